@@ -1,0 +1,22 @@
++define+ALN_REDUCED
+rtl/pkg/aln_pkg.sv
+rtl/lib/aln_ram_1r1w.sv
+rtl/lib/aln_secded_enc.sv
+rtl/lib/aln_secded_dec.sv
+rtl/lib/aln_crc32_128.sv
+rtl/lib/aln_crc16.sv
+rtl/lib/aln_fifo.sv
+rtl/lib/aln_rr_arb.sv
+rtl/lib/aln_rst_sync.sv
+rtl/top/aln_csr.sv
+rtl/ingress/aln_seg.sv
+rtl/ingress/aln_voq.sv
+rtl/ingress/aln_spray.sv
+rtl/link/aln_ltx.sv
+rtl/link/aln_lrx.sv
+rtl/link/aln_lmgr.sv
+rtl/egress/aln_rob.sv
+rtl/egress/aln_reasm.sv
+rtl/egress/aln_csched.sv
+rtl/egress/aln_reach.sv
+rtl/top/aln_top.sv
