@@ -18,8 +18,29 @@ TESTS :=
 
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint test elab model tests-list
+FULL_F := rtl/aln_full.f
+REDUCED_F := rtl/aln_reduced.f
+LINT_WAIVERS := rtl/lint/waivers.vlt
+
+.PHONY: all lint lint-verilator lint-slang test elab synth pnr model tests-list
 all: lint test elab
+
+# Lint: Verilator -Wall and slang on both shipped builds
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(FULL_F) --top-module aln_top
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(REDUCED_F) --top-module aln_top
+
+lint-slang:
+	slang --top aln_top -f $(FULL_F)
+	slang --top aln_top -f $(REDUCED_F)
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	ALN_FILELIST=$(FULL_F) yosys -q -l $(BUILD)/elab/full.log -c syn/elab.tcl
+	ALN_FILELIST=$(REDUCED_F) yosys -q -l $(BUILD)/elab/reduced.log -c syn/elab.tcl
 
 tests-list:
 	@echo $(TESTS)
