@@ -53,6 +53,11 @@ class FabricIf {
   // link_seq and CRC on its own links.
   virtual void push_from_peer(int card, const WireCell& cell) = 0;
 
+  // A copy of each cell we addressed to our own card, taken when the fabric
+  // loops it back toward us, exactly once each. The harness reads credit and
+  // VOQ-state cells of the loopback pair from here.
+  virtual bool pop_loopback_copy(WireCell& cell) = 0;
+
   // Take link l out of service at the given cycle (both directions).
   virtual void kill_link(int link, uint64_t cycle) = 0;
 
