@@ -80,17 +80,19 @@ module aln_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0)
   else $error("aln_fifo: pop while empty");
 
-  count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth))
-  else $error("aln_fifo: count %0d beyond depth %0d", count_q, Depth);
+  if (2 ** CountWidth - 1 > Depth) begin : g_count_check
+    count_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth))
+    else $error("aln_fifo: count %0d beyond depth %0d", count_q, Depth);
+  end
 
   logic out_stalled;
   assign out_stalled = out_valid_o && !out_ready_i && !flush_i;
 
   out_valid_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> out_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> $stable(
       out_data_o
-  ))
+  ) && out_valid_o)
   else $error("aln_fifo: output withdrawn or changed before ready");
   /* verilator lint_on SYNCASYNCNET */
 `endif
