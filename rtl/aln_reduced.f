@@ -8,6 +8,7 @@ rtl/lib/aln_crc16.sv
 rtl/lib/aln_fifo.sv
 rtl/lib/aln_rr_arb.sv
 rtl/lib/aln_rst_sync.sv
+rtl/top/aln_csr_pkg.sv
 rtl/top/aln_csr.sv
 rtl/ingress/aln_seg.sv
 rtl/ingress/aln_voq.sv

@@ -566,20 +566,23 @@ package aln_pkg;
 
   // Header helpers
 
-  function automatic aln_cell_hdr_t cell_header(aln_cell_t data);
-    return aln_cell_hdr_t'(data[0][HeaderBits-1:0]);
+  // The CRC and payload bytes of the first word are not part of the header
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic aln_cell_hdr_t cell_header(aln_word_t first_word);
+    return aln_cell_hdr_t'(first_word[HeaderBits-1:0]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic unit_is_cell(logic [7:0] unit);
-    return unit[7:4] == UnitClassCell;
+  function automatic logic unit_is_cell(logic [3:0] unit_class);
+    return unit_class == UnitClassCell;
   endfunction
 
   // Words a cell needs for a payload of the given bytes, at least four
   function automatic logic [LenWordsBits-1:0] cell_words(logic [7:0] payload_bytes);
-    logic [8:0] padded;
+    logic [LenWordsBits-1:0] payload_words;
     logic [LenWordsBits-1:0] words;
-    padded = {1'b0, payload_bytes} + 9'd15;
-    words = LenWordsBits'(padded[8:4]) + LenWordsBits'(1);
+    payload_words = LenWordsBits'(({1'b0, payload_bytes} + 9'd15) >> 4);
+    words = payload_words + LenWordsBits'(1);
     return (words < LenWordsBits'(MinCellWords)) ? LenWordsBits'(MinCellWords) : words;
   endfunction
 
