@@ -1,4 +1,4 @@
-// aln_ffs: exhaustive at small widths, random sparse vectors at wide ones
+// aln_ffs and aln_ffs_rot: exhaustive at small widths, random sparse vectors at wide ones
 module tb_aln_ffs;
 
   import "DPI-C" function void exit(input int status);
@@ -32,6 +32,10 @@ module tb_aln_ffs;
     logic valid;
     logic [IndexWidth-1:0] index;
     logic [Width-1:0] onehot;
+    logic [IndexWidth-1:0] start;
+    logic rotated_valid;
+    logic [IndexWidth-1:0] rotated_index;
+    logic [Width-1:0] rotated_onehot;
 
     aln_ffs #(
         .Width(Width)
@@ -40,6 +44,16 @@ module tb_aln_ffs;
         .valid_o (valid),
         .index_o (index),
         .onehot_o(onehot)
+    );
+
+    aln_ffs_rot #(
+        .Width(Width)
+    ) u_ffs_rot (
+        .vec_i   (vec),
+        .start_i (start),
+        .valid_o (rotated_valid),
+        .index_o (rotated_index),
+        .onehot_o(rotated_onehot)
     );
 
     logic [31:0] random_state = SeedSparseVectors ^ block;
@@ -53,11 +67,32 @@ module tb_aln_ffs;
 
     task automatic check_vector();
       int lowest;
-      lowest = -1;
+      int rotated;
+      lowest  = -1;
+      rotated = -1;
       for (int position = Width - 1; position >= 0; position--) begin
         if (vec[position]) lowest = position;
       end
+      for (int offset = Width - 1; offset >= 0; offset--) begin
+        if (vec[(32'(start)+offset)%Width]) rotated = (32'(start) + offset) % Width;
+      end
       #1;
+      if (rotated_valid !== (rotated >= 0)) begin
+        fail($sformatf(
+             "width %0d, vector %h, start %0d: rotated valid %0b", Width, vec, start, rotated_valid
+             ));
+      end
+      if (rotated >= 0 && (32'(rotated_index) != rotated ||
+                           rotated_onehot !== Width'(1) << rotated)) begin
+        fail($sformatf(
+             "width %0d, vector %h, start %0d: rotated index %0d, expected %0d",
+             Width,
+             vec,
+             start,
+             rotated_index,
+             rotated
+             ));
+      end
       if (valid !== (lowest >= 0)) begin
         fail($sformatf("width %0d, vector %h: valid %0b", Width, vec, valid));
       end
@@ -79,8 +114,11 @@ module tb_aln_ffs;
     if (Width <= ExhaustiveLimit) begin : g_exhaustive
       initial begin
         for (int unsigned value = 0; value < 2 ** Width; value++) begin
-          vec = Width'(value);
-          check_vector();
+          for (int unsigned first = 0; first < Width; first++) begin
+            vec   = Width'(value);
+            start = IndexWidth'(first);
+            check_vector();
+          end
         end
         blocks_done++;
       end
@@ -89,7 +127,8 @@ module tb_aln_ffs;
       // bit lands across the whole width
       initial begin
         for (int unsigned position = 0; position < Width; position++) begin
-          vec = Width'(1) << position;
+          vec   = Width'(1) << position;
+          start = IndexWidth'(random32() % Width);
           check_vector();
         end
         for (int unsigned count = 0; count < RandomVectors; count++) begin
@@ -98,6 +137,7 @@ module tb_aln_ffs;
           for (int unsigned position = 0; position < Width; position++) begin
             vec[position] = random32() % 100 < keep_percent;
           end
+          start = IndexWidth'(random32() % Width);
           check_vector();
         end
         blocks_done++;

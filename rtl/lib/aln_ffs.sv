@@ -19,8 +19,12 @@ module aln_ffs #(
     end
   end
 
-  assign onehot_o = vec_i & ~(seen << 1);
-  assign valid_o  = seen[Width-1];
+  if (Width > 1) begin : g_wide
+    assign onehot_o = vec_i & ~{seen[Width-2:0], 1'b0};
+  end else begin : g_single
+    assign onehot_o = vec_i;
+  end
+  assign valid_o = seen[Width-1];
 
   // One-hot to index
   typedef logic [IndexWidth-1:0][Width-1:0] index_masks_t;

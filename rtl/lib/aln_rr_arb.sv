@@ -25,6 +25,7 @@ module aln_rr_arb #(
   logic [IndexWidth-1:0] plain_index;
   logic [NumReq-1:0] plain_grant;
   logic [NumReq-1:0] grant_and_above;
+  logic [NumReq-1:0] next_mask;
 
   assign masked_req = req_i & mask_q;
 
@@ -57,11 +58,17 @@ module aln_rr_arb #(
     end
   end
 
+  if (NumReq > 1) begin : g_wide
+    assign next_mask = {grant_and_above[NumReq-2:0], 1'b0};
+  end else begin : g_single
+    assign next_mask = 1'b0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '1;
     end else if (advance_i && grant_valid_o) begin
-      mask_q <= grant_and_above << 1;
+      mask_q <= next_mask;
     end
   end
 

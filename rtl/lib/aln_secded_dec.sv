@@ -67,7 +67,12 @@ module aln_secded_dec #(
   end
 
   assign data_hit = |flip;
-  assign check_hit = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
+  always_comb begin
+    check_hit = 1'b0;
+    for (int row = 0; row < CheckWidth; row++) begin
+      check_hit |= syndrome == CheckWidth'(1) << row;
+    end
+  end
   assign data_o = data ^ flip;
 
   // Error flags
