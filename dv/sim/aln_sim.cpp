@@ -1,0 +1,678 @@
+// Top-level harness: aln_top with the TM models, the fabric and the peer adapters
+#include <verilated.h>
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Valn_top.h"
+#include "aln_regs.h"
+#include "apb.h"
+#include "fabric_if.h"
+#include "peer.h"
+#include "rng.h"
+#include "scoreboard.h"
+#include "tm_model.h"
+#include "wire.h"
+
+using namespace aln;
+
+namespace {
+
+struct RegInfo {
+  const char* name;
+  uint32_t offset;
+  uint32_t reset;
+  uint32_t mask;
+  bool writable;
+};
+
+const RegInfo kRegs[] = {
+    {"ID", ALN_ID_OFFSET, ALN_ID_RESET, ALN_ID_VALUE_MASK, false},
+    {"CARD_ID", ALN_CARD_ID_OFFSET, ALN_CARD_ID_RESET, ALN_CARD_ID_CARD_ID_MASK, true},
+    {"LINK_ENABLE", ALN_LINK_ENABLE_OFFSET, ALN_LINK_ENABLE_RESET, ALN_LINK_ENABLE_MASK_MASK, true},
+    {"ACK_LATENCY", ALN_ACK_LATENCY_OFFSET, ALN_ACK_LATENCY_RESET, ALN_ACK_LATENCY_CYCLES_MASK, true},
+    {"REPLAY_TIMEOUT", ALN_REPLAY_TIMEOUT_OFFSET, ALN_REPLAY_TIMEOUT_RESET,
+     ALN_REPLAY_TIMEOUT_CYCLES_MASK, true},
+    {"ALIGN_INTERVAL", ALN_ALIGN_INTERVAL_OFFSET, ALN_ALIGN_INTERVAL_RESET,
+     ALN_ALIGN_INTERVAL_WORDS_MASK, true},
+    {"ALIGN_LOSS", ALN_ALIGN_LOSS_OFFSET, ALN_ALIGN_LOSS_RESET, ALN_ALIGN_LOSS_CYCLES_MASK, true},
+    {"FLOW_REFRESH", ALN_FLOW_REFRESH_OFFSET, ALN_FLOW_REFRESH_RESET, ALN_FLOW_REFRESH_CYCLES_MASK,
+     true},
+    {"HANDSHAKE_TIMEOUT", ALN_HANDSHAKE_TIMEOUT_OFFSET, ALN_HANDSHAKE_TIMEOUT_RESET,
+     ALN_HANDSHAKE_TIMEOUT_CYCLES_MASK, true},
+    {"CREDIT_QUANTUM", ALN_CREDIT_QUANTUM_OFFSET, ALN_CREDIT_QUANTUM_RESET,
+     ALN_CREDIT_QUANTUM_LOG2_BYTES_MASK, true},
+    {"ALLOWANCE_CAP", ALN_ALLOWANCE_CAP_OFFSET, ALN_ALLOWANCE_CAP_RESET,
+     ALN_ALLOWANCE_CAP_BYTES_MASK, true},
+    {"NEED_CAP", ALN_NEED_CAP_OFFSET, ALN_NEED_CAP_RESET, ALN_NEED_CAP_BYTES_MASK, true},
+    {"LEVEL_HIGH_ON", ALN_LEVEL_HIGH_ON_OFFSET, ALN_LEVEL_HIGH_ON_RESET,
+     ALN_LEVEL_HIGH_ON_BYTES_MASK, true},
+    {"LEVEL_HIGH_OFF", ALN_LEVEL_HIGH_OFF_OFFSET, ALN_LEVEL_HIGH_OFF_RESET,
+     ALN_LEVEL_HIGH_OFF_BYTES_MASK, true},
+    {"VOQ_STATE_PACK", ALN_VOQ_STATE_PACK_OFFSET, ALN_VOQ_STATE_PACK_RESET,
+     ALN_VOQ_STATE_PACK_CYCLES_MASK, true},
+    {"VOQ_REFRESH_STEP", ALN_VOQ_REFRESH_STEP_OFFSET, ALN_VOQ_REFRESH_STEP_RESET,
+     ALN_VOQ_REFRESH_STEP_CYCLES_MASK, true},
+    {"CREDIT_PACK", ALN_CREDIT_PACK_OFFSET, ALN_CREDIT_PACK_RESET, ALN_CREDIT_PACK_CYCLES_MASK,
+     true},
+    {"CREDIT_REFRESH", ALN_CREDIT_REFRESH_OFFSET, ALN_CREDIT_REFRESH_RESET,
+     ALN_CREDIT_REFRESH_CYCLES_MASK, true},
+    {"WINDOW_CELLS", ALN_WINDOW_CELLS_OFFSET, ALN_WINDOW_CELLS_RESET, ALN_WINDOW_CELLS_CELLS_MASK,
+     true},
+    {"POOL_BYTES", ALN_POOL_BYTES_OFFSET, ALN_POOL_BYTES_RESET, ALN_POOL_BYTES_BYTES_MASK, true},
+    {"REORDER_TIMEOUT", ALN_REORDER_TIMEOUT_OFFSET, ALN_REORDER_TIMEOUT_RESET,
+     ALN_REORDER_TIMEOUT_CYCLES_MASK, true},
+    {"REACH_AGE", ALN_REACH_AGE_OFFSET, ALN_REACH_AGE_RESET, ALN_REACH_AGE_CYCLES_MASK, true},
+    {"SOURCE_LOST", ALN_SOURCE_LOST_OFFSET, ALN_SOURCE_LOST_RESET, ALN_SOURCE_LOST_CYCLES_MASK,
+     true},
+    {"PORT_RATE", ALN_PORT_RATE_OFFSET, ALN_PORT_RATE_RESET,
+     ALN_PORT_RATE_BYTES_PER_CYCLE_8_8_MASK, true},
+    {"ROOT_RATE", ALN_ROOT_RATE_OFFSET, ALN_ROOT_RATE_RESET,
+     ALN_ROOT_RATE_BYTES_PER_CYCLE_8_8_MASK, true},
+};
+
+const RegInfo* find_reg(const std::string& name) {
+  for (const auto& reg : kRegs) {
+    if (name == reg.name) return &reg;
+  }
+  return nullptr;
+}
+
+struct Options {
+  std::string name = "aln_sim";
+  uint64_t seed = 1;
+  int own_card = 5;
+  double load = 0.5;
+  double peer_load = -1.0;
+  double cell_err = 0.0;
+  uint64_t cycles = 30000;
+  int latency = 100;
+  double backpressure = 0.0;
+  uint64_t hold = 0;
+  uint64_t hold_period = 0;
+  int packet_min = kMinPacketBytes;
+  int packet_max = kMaxPacketBytes;
+  bool loopback_only = false;
+  std::vector<int> dst_cards;
+  std::vector<int> src_cards;
+  std::vector<int> ports;
+  std::vector<int> peer_ports;
+  std::vector<int> classes;
+  std::vector<std::pair<int, uint64_t>> kills;
+  uint64_t reset_at = 0;
+  uint64_t reset_length = 16;
+  std::vector<std::pair<std::string, uint32_t>> regs;
+  uint64_t warmup = 5000;
+  uint64_t drain = 60000;
+  uint64_t settle = 3000;
+  uint64_t stall_limit = 30000;
+  uint64_t watchdog = 0;
+  double require_goodput = 0.0;
+  uint64_t require_kill_recovery = 0;
+  uint64_t require_port_bytes = 0;
+  int require_port = -1;
+};
+
+[[noreturn]] void usage(const char* problem) {
+  std::fprintf(stderr, "aln_sim: %s\n", problem);
+  std::fprintf(stderr,
+               "usage: aln_sim [--seed N] [--load F] [--peer-load F] [--cell-err P] [--cycles N]\n"
+               "  [--kill-link L@CYCLE] [--latency F] [--backpressure P] [--egress-hold H@PERIOD]\n"
+               "  [--pkt-min B] [--pkt-max B] [--loopback-only] [--dst-cards LIST]\n"
+               "  [--src-cards LIST] [--ports LIST] [--peer-ports LIST] [--classes LIST]\n"
+               "  [--reset-at CYCLE] [--reset-length N] [--reg NAME=VALUE] [--warmup N]\n"
+               "  [--drain N] [--stall-limit N] [--watchdog N] [--require-goodput F]\n"
+               "  [--require-kill-recovery N] [--require-port-gbps PORT@GBPS] [--name NAME]\n");
+  std::exit(2);
+}
+
+std::vector<int> parse_list(const std::string& text, int limit) {
+  std::vector<int> values;
+  std::stringstream stream(text);
+  std::string part;
+  while (std::getline(stream, part, ',')) {
+    size_t dash = part.find('-');
+    int low = std::atoi(part.substr(0, dash).c_str());
+    int high = dash == std::string::npos ? low : std::atoi(part.substr(dash + 1).c_str());
+    if (low < 0 || high >= limit || low > high) usage("list value out of range");
+    for (int v = low; v <= high; ++v) values.push_back(v);
+  }
+  return values;
+}
+
+Options parse(int argc, char** argv) {
+  Options o;
+  std::string require_port_text;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    auto value = [&]() -> std::string {
+      if (i + 1 >= argc) usage(("missing value for " + arg).c_str());
+      return argv[++i];
+    };
+    if (arg == "--seed") o.seed = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--name") o.name = value();
+    else if (arg == "--own-card") o.own_card = std::atoi(value().c_str());
+    else if (arg == "--load") o.load = std::atof(value().c_str());
+    else if (arg == "--peer-load") o.peer_load = std::atof(value().c_str());
+    else if (arg == "--cell-err") o.cell_err = std::atof(value().c_str());
+    else if (arg == "--cycles") o.cycles = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--latency") o.latency = std::atoi(value().c_str());
+    else if (arg == "--backpressure") o.backpressure = std::atof(value().c_str());
+    else if (arg == "--egress-hold") {
+      std::string text = value();
+      size_t at = text.find('@');
+      if (at == std::string::npos) usage("--egress-hold wants HOLD@PERIOD");
+      o.hold = std::strtoull(text.substr(0, at).c_str(), nullptr, 0);
+      o.hold_period = std::strtoull(text.substr(at + 1).c_str(), nullptr, 0);
+    } else if (arg == "--pkt-min") o.packet_min = std::atoi(value().c_str());
+    else if (arg == "--pkt-max") o.packet_max = std::atoi(value().c_str());
+    else if (arg == "--loopback-only") o.loopback_only = true;
+    else if (arg == "--dst-cards") o.dst_cards = parse_list(value(), kNumCards);
+    else if (arg == "--src-cards") o.src_cards = parse_list(value(), kNumCards);
+    else if (arg == "--ports") o.ports = parse_list(value(), kNumPorts);
+    else if (arg == "--peer-ports") o.peer_ports = parse_list(value(), kNumPorts);
+    else if (arg == "--classes") o.classes = parse_list(value(), kNumClasses);
+    else if (arg == "--kill-link") {
+      std::string text = value();
+      size_t at = text.find('@');
+      if (at == std::string::npos) usage("--kill-link wants LINK@CYCLE");
+      int link = std::atoi(text.substr(0, at).c_str());
+      if (link < 0 || link >= kNumLinks) usage("--kill-link link out of range");
+      o.kills.push_back({link, std::strtoull(text.substr(at + 1).c_str(), nullptr, 0)});
+    } else if (arg == "--reset-at") o.reset_at = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--reset-length") o.reset_length = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--reg") {
+      std::string text = value();
+      size_t eq = text.find('=');
+      if (eq == std::string::npos) usage("--reg wants NAME=VALUE");
+      std::string reg = text.substr(0, eq);
+      if (!find_reg(reg) || !find_reg(reg)->writable) usage(("unknown register " + reg).c_str());
+      o.regs.push_back({reg, static_cast<uint32_t>(std::strtoul(text.substr(eq + 1).c_str(), nullptr, 0))});
+    } else if (arg == "--warmup") o.warmup = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--drain") o.drain = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--stall-limit") o.stall_limit = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--watchdog") o.watchdog = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--require-goodput") o.require_goodput = std::atof(value().c_str());
+    else if (arg == "--require-kill-recovery") o.require_kill_recovery = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--require-port-gbps") require_port_text = value();
+    else usage(("unknown option " + arg).c_str());
+  }
+  if (o.packet_min < kMinPacketBytes || o.packet_max > kMaxPacketBytes || o.packet_min > o.packet_max)
+    usage("packet sizes must lie in 64..9216");
+  if (o.own_card < 0 || o.own_card >= kNumCards) usage("own card out of range");
+  if (o.ports.empty()) o.ports = parse_list("0-15", kNumPorts);
+  if (o.peer_ports.empty()) o.peer_ports = o.ports;
+  if (o.classes.empty()) o.classes = parse_list("0-7", kNumClasses);
+  if (o.loopback_only) {
+    o.dst_cards = {o.own_card};
+    o.src_cards.clear();
+    o.peer_load = 0.0;
+  } else {
+    if (o.dst_cards.empty()) o.dst_cards = parse_list("0-63", kNumCards);
+    if (o.src_cards.empty()) {
+      for (int card = 0; card < kNumCards; ++card) {
+        if (card != o.own_card) o.src_cards.push_back(card);
+      }
+    }
+    std::vector<int> sources;
+    for (int card : o.src_cards) {
+      if (card != o.own_card) sources.push_back(card);
+    }
+    o.src_cards = sources;
+    if (o.peer_load < 0.0) o.peer_load = o.load;
+  }
+  if (!require_port_text.empty()) {
+    size_t at = require_port_text.find('@');
+    if (at == std::string::npos) usage("--require-port-gbps wants PORT@GBPS");
+    o.require_port = std::atoi(require_port_text.substr(0, at).c_str());
+    double gbps = std::atof(require_port_text.substr(at + 1).c_str());
+    o.require_port_bytes = static_cast<uint64_t>(gbps);
+  }
+  return o;
+}
+
+double gbps(uint64_t bytes, uint64_t cycles) {
+  if (cycles == 0) return 0.0;
+  return static_cast<double>(bytes) * 8.0 * 0.425 / static_cast<double>(cycles);
+}
+
+// Wide-port helpers
+
+void words_to_link_bytes(const uint32_t* words, LinkWords bytes) {
+  for (int link = 0; link < kNumLinks; ++link) {
+    for (int i = 0; i < kWordBytes; ++i) {
+      bytes[link][i] = static_cast<uint8_t>(words[4 * link + i / 4] >> (8 * (i % 4)));
+    }
+  }
+}
+
+void link_bytes_to_words(const LinkWords bytes, uint32_t* words) {
+  for (int link = 0; link < kNumLinks; ++link) {
+    for (int w = 0; w < 4; ++w) {
+      words[4 * link + w] = static_cast<uint32_t>(bytes[link][4 * w]) |
+                            static_cast<uint32_t>(bytes[link][4 * w + 1]) << 8 |
+                            static_cast<uint32_t>(bytes[link][4 * w + 2]) << 16 |
+                            static_cast<uint32_t>(bytes[link][4 * w + 3]) << 24;
+    }
+  }
+}
+
+class Harness {
+ public:
+  explicit Harness(const Options& options)
+      : o_(options),
+        measure_{0, 0},
+        scoreboard_(options.own_card, Window{0, 0}) {}
+
+  int run();
+
+ private:
+  void configure(bool first);
+  void start_reset(uint64_t cycle);
+  void check_reset_outputs(uint64_t cycle);
+  bool quiescent() const;
+  void report(bool ok, const std::string& reason);
+
+  Options o_;
+  Window measure_;
+  Scoreboard scoreboard_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Valn_top> top_;
+  std::unique_ptr<FabricIf> fabric_;
+  std::unique_ptr<IngressTm> tm_;
+  std::unique_ptr<EgressSink> sink_;
+  std::unique_ptr<PeerSet> peers_;
+  std::unique_ptr<TrafficSource> ingress_traffic_;
+  std::unique_ptr<TrafficSource> peer_traffic_;
+  ApbMaster apb_;
+  bool configured_ = false;
+  uint64_t configured_at_ = 0;
+  uint64_t config_errors_ = 0;
+  bool in_reset_ = false;
+  uint64_t reset_release_ = 0;
+  bool did_reset_ = false;
+  std::string stats_after_;
+};
+
+void Harness::configure(bool first) {
+  auto expect = [this](const char* what, uint32_t want, uint32_t mask) {
+    return [this, what, want, mask](uint32_t data, bool slverr, uint64_t cycle) {
+      if (slverr || (data & mask) != (want & mask)) {
+        char text[200];
+        std::snprintf(text, sizeof text, "cycle %" PRIu64 ": register %s read 0x%08x%s, expected 0x%08x",
+                      cycle, what, data, slverr ? " with PSLVERR" : "", want & mask);
+        scoreboard_.fail(text);
+        ++config_errors_;
+      }
+    };
+  };
+  // In the first cycle after reset the access waits for init_done on pready.
+  apb_.read(ALN_CARD_ID_OFFSET, expect("CARD_ID after reset", ALN_CARD_ID_RESET, ALN_CARD_ID_CARD_ID_MASK));
+  apb_.read(ALN_STATUS_OFFSET, expect("STATUS", 1, ALN_STATUS_INIT_DONE_MASK));
+  if (first) {
+    for (const auto& reg : kRegs) apb_.read(reg.offset, expect(reg.name, reg.reset, reg.mask));
+  }
+  apb_.write(ALN_CARD_ID_OFFSET, static_cast<uint32_t>(o_.own_card));
+  for (const auto& setting : o_.regs) {
+    const RegInfo* reg = find_reg(setting.first);
+    apb_.write(reg->offset, setting.second);
+  }
+  for (const auto& setting : o_.regs) {
+    const RegInfo* reg = find_reg(setting.first);
+    apb_.read(reg->offset, expect(reg->name, setting.second, reg->mask));
+  }
+  apb_.read(ALN_CARD_ID_OFFSET, [this](uint32_t data, bool slverr, uint64_t cycle) {
+    if (slverr || (data & ALN_CARD_ID_CARD_ID_MASK) != static_cast<uint32_t>(o_.own_card)) {
+      char text[160];
+      std::snprintf(text, sizeof text, "cycle %" PRIu64 ": CARD_ID reads 0x%x after writing %d", cycle, data,
+                    o_.own_card);
+      scoreboard_.fail(text);
+    }
+    configured_ = true;
+    configured_at_ = cycle;
+  });
+}
+
+void Harness::start_reset(uint64_t cycle) {
+  std::printf("cycle %" PRIu64 ": block reset for %" PRIu64 " cycles\n", cycle, o_.reset_length);
+  in_reset_ = true;
+  did_reset_ = true;
+  reset_release_ = cycle + o_.reset_length;
+  configured_ = false;
+  tm_->block_reset(cycle);
+  sink_->block_reset();
+  peers_->block_reset();
+  apb_.abandon();
+  // Everything our TM handed over before the reset may be gone.
+  scoreboard_.allow_loss_ordered_before(cycle + 1, o_.own_card, -1);
+}
+
+void Harness::check_reset_outputs(uint64_t cycle) {
+  const char* which = nullptr;
+  if (top_->s_axis_tready_o) which = "s_axis_tready";
+  else if (top_->tm_report_ready_o) which = "tm_report_ready";
+  else if (top_->pready_o) which = "pready";
+  else if (top_->m_axis_tvalid_o) which = "m_axis_tvalid";
+  else if (top_->tm_dequeue_valid_o) which = "tm_dequeue_valid";
+  if (which) {
+    char text[128];
+    std::snprintf(text, sizeof text, "cycle %" PRIu64 ": %s high while rst_ni is low", cycle, which);
+    scoreboard_.fail(text);
+  }
+}
+
+bool Harness::quiescent() const {
+  return scoreboard_.outstanding() == 0 && tm_->idle() && peers_->sources_idle() &&
+         fabric_->in_flight() == 0;
+}
+
+int Harness::run() {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->randReset(2);
+  context_->randSeed(static_cast<int>(o_.seed & 0x7fffffff));
+  context_->fatalOnError(false);
+  top_ = std::make_unique<Valn_top>(context_.get(), "aln_top");
+
+  FabricConfig fabric_config;
+  fabric_config.own_card = o_.own_card;
+  fabric_config.seed = o_.seed * 1000003 + 17;
+  fabric_config.latency = o_.latency;
+  fabric_config.cell_error_rate = o_.cell_err;
+  fabric_ = make_fabric(fabric_config);
+  for (const auto& kill : o_.kills) fabric_->kill_link(kill.first, kill.second);
+  if (!o_.kills.empty()) scoreboard_.set_kill_cycle(o_.kills.front().second);
+
+  TmOptions tm_options;
+  for (const auto& setting : o_.regs) {
+    if (setting.first == "ALLOWANCE_CAP") tm_options.allowance_cap = setting.second;
+  }
+  tm_ = std::make_unique<IngressTm>(o_.own_card, tm_options, scoreboard_, o_.seed * 31 + 1);
+  sink_ = std::make_unique<EgressSink>(o_.own_card, scoreboard_, o_.seed * 31 + 2);
+  sink_->set_backpressure(o_.backpressure);
+  sink_->set_hold(o_.hold, o_.hold_period);
+
+  PeerParams peer_params;
+  peer_params.own_card = o_.own_card;
+  peer_params.quiet = o_.loopback_only;
+  peers_ = std::make_unique<PeerSet>(peer_params, *fabric_, scoreboard_, o_.seed * 31 + 3);
+
+  TrafficConfig ingress;
+  ingress.load = o_.load;
+  ingress.packet_min = o_.packet_min;
+  ingress.packet_max = o_.packet_max;
+  ingress.cards = o_.dst_cards;
+  ingress.ports = o_.ports;
+  ingress.classes = o_.classes;
+  ingress_traffic_ = std::make_unique<TrafficSource>(ingress, o_.seed * 31 + 4);
+  TrafficConfig egress = ingress;
+  egress.load = o_.peer_load;
+  egress.cards = o_.src_cards;
+  egress.ports = o_.peer_ports;
+  peer_traffic_ = std::make_unique<TrafficSource>(egress, o_.seed * 31 + 5);
+
+  const uint64_t power_on_reset = 8;
+  uint64_t watchdog = o_.watchdog ? o_.watchdog : o_.cycles + o_.drain + o_.settle + 20000;
+  uint32_t tx_words[kNumLinks * 4];
+  uint32_t rx_words[kNumLinks * 4];
+  LinkWords rx_bytes;
+  LinkWords tx_bytes;
+  TmPortsOut tm_out;
+  TmPortsIn tm_in;
+  ApbPins pins;
+  uint32_t egress_data[kBeatWords32];
+  uint32_t egress_keep[8];
+  bool traffic_on = false;
+  bool draining = false;
+  uint64_t drain_start = 0;
+  uint64_t quiet_since = 0;
+  bool quiet = false;
+  std::string failure;
+  uint64_t cycle = 0;
+
+  in_reset_ = true;
+  reset_release_ = power_on_reset;
+  for (; cycle < watchdog; ++cycle) {
+    // Resets
+    if (o_.reset_at > 0 && cycle == o_.reset_at) start_reset(cycle);
+    if (in_reset_ && cycle >= reset_release_) {
+      in_reset_ = false;
+      configure(!did_reset_);
+    }
+
+    // Traffic
+    if (configured_ && !traffic_on && !draining && cycle < o_.cycles) {
+      traffic_on = true;
+      uint64_t from = std::max(cycle + o_.warmup, cycle);
+      if (from >= o_.cycles) from = cycle;
+      measure_ = Window{from, o_.cycles};
+      scoreboard_.set_measure(measure_);
+      std::printf("cycle %" PRIu64 ": configured, traffic until %" PRIu64 ", measured from %" PRIu64 "\n",
+                  cycle, o_.cycles, from);
+    }
+    if (traffic_on && cycle >= o_.cycles) {
+      traffic_on = false;
+      draining = true;
+      drain_start = cycle;
+    }
+    if (traffic_on) {
+      ingress_traffic_->tick([&](int card, int port, int tclass, int length) {
+        tm_->add_packet(card, port, tclass, length, cycle);
+      });
+      peer_traffic_->tick([&](int card, int port, int tclass, int length) {
+        peers_->add_packet(card, port, tclass, length, cycle);
+      });
+    }
+
+    // Drive before the edge
+    top_->clk_i = 0;
+    top_->rst_ni = in_reset_ ? 0 : 1;
+    peers_->tick(cycle);
+    if (configured_) {
+      tm_->drive(tm_out, cycle);
+    } else {
+      tm_out = TmPortsOut();
+    }
+    top_->tm_report_valid_i = tm_out.report_valid;
+    for (int w = 0; w < 3; ++w) top_->tm_report_i[w] = tm_out.report[w];
+    top_->tm_dequeue_ready_i = tm_out.dequeue_ready;
+    top_->s_axis_tvalid_i = tm_out.tvalid;
+    for (int w = 0; w < kBeatWords32; ++w) top_->s_axis_tdata_i[w] = tm_out.tdata[w];
+    for (int w = 0; w < 8; ++w) top_->s_axis_tkeep_i[w] = tm_out.tkeep[w];
+    top_->s_axis_tlast_i = tm_out.tlast;
+    top_->s_axis_tuser_i = static_cast<uint16_t>(tm_out.tuser);
+    bool egress_ready = sink_->tready(cycle);
+    top_->m_axis_tready_i = egress_ready;
+    apb_.drive(pins);
+    top_->psel_i = pins.psel;
+    top_->penable_i = pins.penable;
+    top_->pwrite_i = pins.pwrite;
+    top_->paddr_i = static_cast<uint16_t>(pins.paddr);
+    top_->pwdata_i = pins.pwdata;
+    top_->pstrb_i = static_cast<uint8_t>(pins.pstrb);
+    top_->pprot_i = static_cast<uint8_t>(pins.pprot);
+    uint32_t rx_valid = 0;
+    uint32_t tx_strobe = 0;
+    std::memset(rx_bytes, 0, sizeof rx_bytes);
+    fabric_->drive(cycle, &rx_valid, rx_bytes, &tx_strobe);
+    link_bytes_to_words(rx_bytes, rx_words);
+    top_->pcs_rx_valid_i = rx_valid;
+    top_->pcs_tx_strobe_i = tx_strobe;
+    for (int w = 0; w < kNumLinks * 4; ++w) top_->pcs_rx_word_i[w] = rx_words[w];
+    top_->eval();
+
+    // Sample what the edge takes
+    if (in_reset_) check_reset_outputs(cycle);
+    tm_in.report_ready = top_->tm_report_ready_o;
+    tm_in.dequeue_valid = top_->tm_dequeue_valid_o;
+    tm_in.dequeue = top_->tm_dequeue_o;
+    tm_in.tready = top_->s_axis_tready_o;
+    EgressPortsIn egress_in;
+    egress_in.tvalid = top_->m_axis_tvalid_o;
+    for (int w = 0; w < kBeatWords32; ++w) egress_data[w] = top_->m_axis_tdata_o[w];
+    for (int w = 0; w < 8; ++w) egress_keep[w] = top_->m_axis_tkeep_o[w];
+    egress_in.tdata = egress_data;
+    egress_in.tkeep = egress_keep;
+    egress_in.tlast = top_->m_axis_tlast_o;
+    egress_in.tuser = top_->m_axis_tuser_o;
+    bool pready = top_->pready_o;
+    uint32_t prdata = top_->prdata_o;
+    bool pslverr = top_->pslverr_o;
+    for (int w = 0; w < kNumLinks * 4; ++w) tx_words[w] = top_->pcs_tx_word_o[w];
+    words_to_link_bytes(tx_words, tx_bytes);
+
+    // Edge
+    top_->clk_i = 1;
+    top_->eval();
+    context_->timeInc(1);
+
+    // Models see the handshakes of the edge
+    if (!in_reset_) {
+      if (configured_) tm_->edge(tm_in, cycle);
+      sink_->edge(egress_in, egress_ready, cycle);
+      apb_.edge(pready, prdata, pslverr, cycle);
+    }
+    fabric_->sample(cycle, tx_bytes);
+    top_->clk_i = 0;
+    top_->eval();
+
+    // Stop conditions
+    if (context_->gotError() || context_->gotFinish()) {
+      failure = "simulation stopped by an assertion or $stop at cycle " + std::to_string(cycle);
+      break;
+    }
+    if (fabric_->errors() > 0) {
+      failure = "fabric model reports link protocol errors (see stats)";
+      break;
+    }
+    if (scoreboard_.error_count() > 0 && !failure.size()) {
+      failure = scoreboard_.first_error();
+      break;
+    }
+    if (!configured_ && !in_reset_ && apb_.wait_cycles() > 40000) {
+      failure = "pready never rose after reset (init sweeps or register file)";
+      break;
+    }
+    if (traffic_on || draining) {
+      uint64_t last = std::max(scoreboard_.last_progress(), configured_at_);
+      if (scoreboard_.outstanding() > 0 && cycle > last + o_.stall_limit && !in_reset_) {
+        failure = "no packet delivered for " + std::to_string(o_.stall_limit) + " cycles with " +
+                  std::to_string(scoreboard_.outstanding()) + " outstanding";
+        break;
+      }
+    }
+    if (draining) {
+      if (quiescent()) {
+        if (!quiet) {
+          quiet = true;
+          quiet_since = cycle;
+        }
+        if (cycle >= quiet_since + o_.settle) break;
+      } else {
+        quiet = false;
+      }
+      if (cycle > drain_start + o_.drain) {
+        failure = "traffic did not drain within " + std::to_string(o_.drain) + " cycles";
+        break;
+      }
+    }
+  }
+  if (failure.empty() && cycle >= watchdog) failure = "cycle watchdog at " + std::to_string(watchdog);
+  if (failure.empty() && !configured_at_) failure = "block never configured";
+
+  // End-of-run checks
+  uint64_t never_sent = scoreboard_.finish();
+  std::string credit_summary = "credit invariant not checked";
+  if (failure.empty()) {
+    if (never_sent > 0) failure = std::to_string(never_sent) + " packets never left their source";
+  }
+  if (failure.empty()) {
+    if (!peers_->check_credit_invariant(*tm_, credit_summary)) failure = "credit invariant: " + scoreboard_.first_error();
+  }
+  uint64_t fabric_lost = 0;
+  for (int card = 0; card < kNumCards; ++card) fabric_lost += fabric_->lost_cells(card);
+  if (failure.empty() && scoreboard_.lost_not_allowed() > fabric_lost) {
+    failure = std::to_string(scoreboard_.lost_not_allowed()) + " packets lost where the specification allows none";
+  }
+  if (failure.empty() && scoreboard_.failed()) failure = scoreboard_.first_error();
+  if (failure.empty() && !did_reset_ && peers_->max_adoptions() > 1) {
+    failure = "a peer had to adopt a second session although nothing was reset";
+  }
+
+  // Report
+  std::printf("%s", scoreboard_.context_table().c_str());
+  uint64_t window = measure_.to > measure_.from ? measure_.to - measure_.from : 0;
+  double ingress_goodput = scoreboard_.ingress_offered_bytes()
+                               ? static_cast<double>(scoreboard_.ingress_delivered_bytes()) /
+                                     static_cast<double>(scoreboard_.ingress_offered_bytes())
+                               : 0.0;
+  double egress_goodput = scoreboard_.egress_offered_bytes()
+                              ? static_cast<double>(scoreboard_.egress_delivered_bytes()) /
+                                    static_cast<double>(scoreboard_.egress_offered_bytes())
+                              : 0.0;
+  std::printf("packets: %" PRIu64 " created, %" PRIu64 " delivered, %" PRIu64 " lost (%" PRIu64
+              " not allowed), %" PRIu64 " duplicated\n",
+              scoreboard_.packets(), scoreboard_.delivered_total(), scoreboard_.lost_total(),
+              scoreboard_.lost_not_allowed(), scoreboard_.duplicated());
+  std::printf("measured over cycles %" PRIu64 "..%" PRIu64 " (%" PRIu64 " cycles)\n", measure_.from,
+              measure_.to, window);
+  std::printf("target ingress goodput: offered %.1f Gb/s, delivered %.1f Gb/s, %.3f%%\n",
+              gbps(scoreboard_.ingress_offered_bytes(), window),
+              gbps(scoreboard_.ingress_delivered_bytes(), window), 100.0 * ingress_goodput);
+  std::printf("target egress goodput: offered %.1f Gb/s, delivered %.1f Gb/s, %.3f%%\n",
+              gbps(scoreboard_.egress_offered_bytes(), window),
+              gbps(scoreboard_.egress_delivered_bytes(), window), 100.0 * egress_goodput);
+  for (int port = 0; port < kNumPorts; ++port) {
+    if (scoreboard_.port_delivered_bytes(port) == 0) continue;
+    std::printf("egress port %2d: %.1f Gb/s\n", port, gbps(scoreboard_.port_delivered_bytes(port), window));
+  }
+  if (!o_.kills.empty()) {
+    std::printf("target kill-link recovery: longest stall of a busy context after the kill %" PRIu64
+                " cycles (target 1275)\n",
+                scoreboard_.max_kill_stall());
+  }
+  std::printf("%s\n", credit_summary.c_str());
+  std::printf("ingress TM: %" PRIu64 " commands, %" PRIu64 " reports, deepest VOQ %" PRIu64
+              " bytes, egress sink %" PRIu64 " packets (%" PRIu64 " with error flag)\n",
+              tm_->commands(), tm_->reports(), tm_->max_depth(), sink_->packets(),
+              sink_->error_packets());
+  std::printf("%s", peers_->stats().c_str());
+  std::printf("fabric: %s\n", fabric_->stats().c_str());
+  std::printf("ran %" PRIu64 " cycles\n", cycle);
+
+  if (failure.empty() && o_.require_goodput > 0.0) {
+    if (scoreboard_.ingress_offered_bytes() > 0 && ingress_goodput < o_.require_goodput)
+      failure = "ingress goodput below the target";
+    if (scoreboard_.egress_offered_bytes() > 0 && egress_goodput < o_.require_goodput)
+      failure = "egress goodput below the target";
+  }
+  if (failure.empty() && o_.require_kill_recovery > 0 &&
+      scoreboard_.max_kill_stall() > o_.require_kill_recovery) {
+    failure = "kill-link recovery above the target";
+  }
+  if (failure.empty() && o_.require_port >= 0) {
+    double measured = gbps(scoreboard_.port_delivered_bytes(o_.require_port), window);
+    if (measured < static_cast<double>(o_.require_port_bytes)) failure = "port throughput below the requirement";
+  }
+
+  top_->final();
+  if (failure.empty()) {
+    std::printf("PASS %s\n", o_.name.c_str());
+    return 0;
+  }
+  std::printf("FAIL %s: %s\n", o_.name.c_str(), failure.c_str());
+  return 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options options = parse(argc, argv);
+  Harness harness(options);
+  return harness.run();
+}

@@ -1,0 +1,845 @@
+// The other 63 adapters of the chassis, as destinations and as sources
+#include "peer.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+
+namespace aln {
+
+namespace {
+
+constexpr int kFlows = kNumPorts * kNumClasses;
+constexpr uint32_t kHalfQuanta = 1u << 23;
+constexpr uint32_t kHalfCtxSeq = 1u << 13;
+constexpr uint32_t kStampMask = 0xffff;
+constexpr uint32_t kHalfStamp = 1u << 15;
+constexpr uint64_t kTimeoutSweep = 64;
+
+bool newer_stamp(uint32_t stamp, uint32_t last) {
+  uint32_t delta = (stamp - last) & kStampMask;
+  return delta >= 1 && delta < kHalfStamp;
+}
+
+std::string at_cycle(uint64_t cycle) {
+  char text[40];
+  std::snprintf(text, sizeof text, "cycle %llu: ", static_cast<unsigned long long>(cycle));
+  return text;
+}
+
+}  // namespace
+
+struct DestFlow {
+  int level = kLevelEmpty;
+  uint32_t need = 0;
+  bool has_stamp = false;
+  uint32_t stamp = 0;
+  uint32_t issued = 0;
+  uint32_t received_echo = 0;
+  bool has_returned = false;
+  uint32_t returned_last = 0;
+  bool pending = false;
+  bool has_entry = false;
+  VoqStateEntry entry;
+};
+
+struct Slot {
+  bool present = false;
+  bool sop = false;
+  bool eop = false;
+  int port = 0;
+  int payload = 0;
+  uint8_t data[kCellPayloadBytes];
+};
+
+struct DestContext {
+  uint32_t receive_point = 0;
+  int session = 0;
+  std::vector<Slot> slots;
+  int held = 0;
+  uint64_t timer_start = 0;
+};
+
+struct SrcPacket {
+  uint64_t id;
+  int length;
+};
+
+struct SrcVoq {
+  std::deque<SrcPacket> packets;
+  uint64_t depth = 0;
+  uint64_t balance = 0;
+  uint32_t last_seen = 0;
+  uint32_t received = 0;
+  uint32_t returned = 0;
+  uint32_t stamp = 0;
+  int level = kLevelEmpty;
+  int reported_level = kLevelEmpty;
+  uint32_t reported_need = 0;
+  bool queued = false;
+};
+
+struct PeerSet::Peer {
+  int card = 0;
+
+  // Destination of our traffic
+  int session = 0;
+  bool synced = false;
+  bool known = false;
+  DestFlow flows[kFlows];
+  uint64_t pool_used = 0;
+  DestContext contexts[kNumClasses];
+  std::deque<int> credit_pending;
+  uint64_t credit_first = 0;
+  bool window_moved = false;
+  uint64_t last_credit_cell = 0;
+  bool announce = false;
+  bool announce_answer = false;
+  bool grants_dirty = false;
+  int grant_next = 0;
+
+  // Source toward us
+  int src_session = 0;
+  bool adopted = false;
+  int adoptions = 0;
+  uint32_t next_seq[kNumClasses] = {};
+  uint32_t known_receive_point[kNumClasses] = {};
+  SrcVoq voqs[kFlows];
+  std::deque<int> state_pending;
+  uint64_t state_first = 0;
+  bool send_dirty = false;
+  int refresh_next = 0;
+  uint64_t next_refresh = 0;
+  uint64_t queued_packets = 0;
+};
+
+// Loopback monitor
+
+void LoopbackMonitor::block_reset() {
+  credit_session_ = -1;
+  for (auto& flow : flows_) flow = Flow();
+}
+
+void LoopbackMonitor::observe(const WireCell& cell, uint64_t cycle) {
+  std::string problem = check_cell(cell, own_card_);
+  if (!problem.empty()) {
+    scoreboard_.fail(at_cycle(cycle) + "looped-back cell: " + problem);
+    return;
+  }
+  CellHeader h = decode_header(cell);
+  if (h.unit != kUnitCredit && h.unit != kUnitVoqState) return;
+  if (h.src_card != own_card_) {
+    scoreboard_.fail(at_cycle(cycle) + "looped-back control cell with a foreign src_card");
+    return;
+  }
+  auto follow_session = [&](int session) {
+    if (credit_session_ == session) return true;
+    int ahead = (session - credit_session_) & 15;
+    if (credit_session_ < 0 || (ahead >= 1 && ahead <= 7)) {
+      credit_session_ = session;
+      for (auto& flow : flows_) flow = Flow();
+      return true;
+    }
+    return false;
+  };
+  if (h.unit == kUnitCredit) {
+    CreditCell credit;
+    std::string error = parse_credit_cell(cell, credit);
+    if (!error.empty()) {
+      scoreboard_.fail(at_cycle(cycle) + "looped-back " + error);
+      return;
+    }
+    if (!follow_session(credit.session)) return;
+    for (const auto& e : credit.entries) {
+      Flow& flow = flows_[e.port * kNumClasses + e.tclass];
+      uint32_t delta = (e.granted - flow.issued) & kQuantaMask;
+      if (delta >= 1 && delta < kHalfQuanta) flow.issued = e.granted;
+    }
+    return;
+  }
+  VoqStateCell state;
+  std::string error = parse_voq_state_cell(cell, state);
+  if (!error.empty()) {
+    scoreboard_.fail(at_cycle(cycle) + "looped-back " + error);
+    return;
+  }
+  if (state.fresh || credit_session_ < 0) return;
+  if (!follow_session(state.session)) return;
+  for (const auto& e : state.entries) {
+    Flow& flow = flows_[e.port * kNumClasses + e.tclass];
+    if (flow.has_entry && !newer_stamp(e.stamp, flow.entry.stamp)) continue;
+    flow.has_entry = true;
+    flow.entry = e;
+  }
+}
+
+// Peer set
+
+PeerSet::PeerSet(const PeerParams& params, FabricIf& fabric, Scoreboard& scoreboard,
+                 uint64_t seed)
+    : params_(params),
+      fabric_(fabric),
+      scoreboard_(scoreboard),
+      rng_(seed),
+      loopback_(params.own_card, scoreboard),
+      packet_(kMaxPacketBytes + kCellPayloadBytes) {
+  for (int card = 0; card < kNumCards; ++card) {
+    auto peer = std::make_unique<Peer>();
+    peer->card = card;
+    peer->next_refresh = static_cast<uint64_t>(rng_.range(0, static_cast<int>(params_.voq_refresh_step)));
+    peers_.push_back(std::move(peer));
+  }
+}
+
+PeerSet::~PeerSet() = default;
+
+void PeerSet::block_reset() { loopback_.block_reset(); }
+
+void PeerSet::add_packet(int src, int port, int tclass, int length, uint64_t cycle) {
+  now_ = cycle;
+  Peer& peer = *peers_[static_cast<size_t>(src)];
+  uint64_t id = scoreboard_.create(src, params_.own_card, port, tclass, length, cycle);
+  int index = port * kNumClasses + tclass;
+  SrcVoq& voq = peer.voqs[index];
+  voq.packets.push_back({id, length});
+  voq.depth += static_cast<uint64_t>(length);
+  ++peer.queued_packets;
+  src_update_state(peer, index);
+  peer.send_dirty = true;
+}
+
+void PeerSet::tick(uint64_t cycle) {
+  now_ = cycle;
+  WireCell cell;
+  while (fabric_.pop_loopback_copy(cell)) loopback_.observe(cell, cycle);
+
+  for (auto& holder : peers_) {
+    Peer& peer = *holder;
+    if (peer.card == params_.own_card) continue;
+    while (fabric_.pop_to_peer(peer.card, cell)) handle_cell(peer, cell, cycle);
+    if (cycle % kTimeoutSweep == static_cast<uint64_t>(peer.card)) dest_timeouts(peer, cycle);
+    if (peer.grants_dirty) dest_grants(peer, cycle);
+    dest_emit_credit(peer, cycle, false);
+
+    if (params_.quiet) continue;
+    if (cycle >= peer.next_refresh) {
+      peer.next_refresh += params_.voq_refresh_step;
+      int index = peer.refresh_next;
+      peer.refresh_next = (peer.refresh_next + 1) % kFlows;
+      SrcVoq& voq = peer.voqs[index];
+      if (!voq.queued) {
+        voq.queued = true;
+        if (peer.state_pending.empty()) peer.state_first = cycle;
+        peer.state_pending.push_back(index);
+      }
+    }
+    if (peer.send_dirty) src_send(peer, cycle);
+    src_emit_state(peer, cycle);
+  }
+}
+
+void PeerSet::handle_cell(Peer& peer, const WireCell& cell, uint64_t cycle) {
+  std::string problem = check_cell(cell, peer.card);
+  if (!problem.empty()) {
+    fail(at_cycle(cycle) + "cell to card " + std::to_string(peer.card) + ": " + problem + " [" +
+         hex_cell(cell) + "]");
+    return;
+  }
+  CellHeader h = decode_header(cell);
+  if (h.src_card != params_.own_card) {
+    fail(at_cycle(cycle) + "cell to card " + std::to_string(peer.card) + " with src_card " +
+         std::to_string(h.src_card));
+    return;
+  }
+  switch (h.unit) {
+    case kUnitData:
+      ++counters_.data_cells;
+      dest_data(peer, cell, cycle);
+      break;
+    case kUnitCredit: {
+      ++counters_.credit_cells;
+      CreditCell credit;
+      std::string error = parse_credit_cell(cell, credit);
+      if (!error.empty()) {
+        fail(at_cycle(cycle) + error);
+        return;
+      }
+      src_credit(peer, credit, cycle);
+      break;
+    }
+    case kUnitVoqState: {
+      ++counters_.voq_state_cells;
+      VoqStateCell state;
+      std::string error = parse_voq_state_cell(cell, state);
+      if (!error.empty()) {
+        fail(at_cycle(cycle) + error);
+        return;
+      }
+      dest_voq_state(peer, state, cycle);
+      break;
+    }
+    case kUnitNull:
+      ++counters_.null_cells;
+      break;
+    default:
+      fail(at_cycle(cycle) + "our block sent a reachability cell");
+      break;
+  }
+}
+
+// Destination role
+
+void PeerSet::dest_open_session(Peer& peer, int session, bool answer, uint64_t cycle) {
+  (void)cycle;
+  peer.session = session & 15;
+  peer.known = true;
+  peer.synced = false;
+  peer.pool_used = 0;
+  for (auto& flow : peer.flows) flow = DestFlow();
+  peer.credit_pending.clear();
+  for (auto& context : peer.contexts) {
+    for (auto& slot : context.slots) {
+      if (slot.present) ++counters_.flushed_cells;
+      slot.present = false;
+    }
+    context.held = 0;
+    context.receive_point = 0;
+    context.session = peer.session;
+  }
+  peer.announce = true;
+  peer.announce_answer = answer;
+  ++counters_.sessions_opened;
+}
+
+void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cycle) {
+  if (state.fresh) {
+    if (peer.synced || !peer.known) {
+      dest_open_session(peer, peer.known ? peer.session + 1 : 1, true, cycle);
+    } else {
+      peer.announce = true;
+      peer.announce_answer = true;
+    }
+    return;
+  }
+  if (!peer.known) {
+    dest_open_session(peer, state.session + 1, false, cycle);
+    return;
+  }
+  if (state.session != peer.session) {
+    ++counters_.wrong_session;
+    return;
+  }
+  peer.synced = true;
+  for (const auto& e : state.entries) {
+    DestFlow& flow = peer.flows[e.port * kNumClasses + e.tclass];
+    if (flow.has_stamp && !newer_stamp(e.stamp, flow.stamp)) {
+      ++counters_.stale_entries;
+      continue;
+    }
+    if (((flow.issued - e.received) & kQuantaMask) >= kHalfQuanta) {
+      char text[160];
+      std::snprintf(text, sizeof text,
+                    "VOQ %d/%d/%d reports %u quanta received, %u issued by card %d", peer.card,
+                    e.port, e.tclass, e.received, flow.issued, peer.card);
+      fail(at_cycle(cycle) + text);
+    }
+    flow.has_stamp = true;
+    flow.stamp = e.stamp;
+    flow.level = e.level;
+    flow.need = e.need;
+    flow.received_echo = e.received;
+    if (flow.has_returned) {
+      uint64_t delta = static_cast<uint32_t>(e.returned_bytes - flow.returned_last);
+      peer.pool_used -= std::min(delta, peer.pool_used);
+    }
+    flow.has_returned = true;
+    flow.returned_last = e.returned_bytes;
+    flow.has_entry = true;
+    flow.entry = e;
+  }
+  peer.grants_dirty = true;
+}
+
+void PeerSet::dest_grants(Peer& peer, uint64_t cycle) {
+  peer.grants_dirty = false;
+  if (!peer.synced) return;
+  uint64_t quantum = 1ull << params_.quantum_log2;
+  for (int n = 0; n < kFlows; ++n) {
+    int index = (peer.grant_next + n) % kFlows;
+    DestFlow& flow = peer.flows[index];
+    if (flow.level == kLevelEmpty) continue;
+    uint64_t in_flight = static_cast<uint64_t>((flow.issued - flow.received_echo) & kQuantaMask)
+                         << params_.quantum_log2;
+    if (flow.need <= in_flight) continue;
+    uint64_t outstanding = flow.need - in_flight;
+    uint64_t quanta = (outstanding + quantum - 1) >> params_.quantum_log2;
+    uint64_t bytes = quanta << params_.quantum_log2;
+    if (peer.pool_used + bytes > params_.pool_bytes) {
+      ++counters_.pool_full;
+      continue;
+    }
+    flow.issued = (flow.issued + static_cast<uint32_t>(quanta)) & kQuantaMask;
+    peer.pool_used += bytes;
+    ++counters_.grants;
+    if (!flow.pending) {
+      flow.pending = true;
+      if (peer.credit_pending.empty()) peer.credit_first = cycle;
+      peer.credit_pending.push_back(index);
+    }
+  }
+  peer.grant_next = (peer.grant_next + 1) % kFlows;
+}
+
+void PeerSet::dest_emit_credit(Peer& peer, uint64_t cycle, bool force) {
+  bool due = force || peer.announce ||
+             peer.credit_pending.size() >= static_cast<size_t>(kCreditEntriesPerCell) ||
+             (!peer.credit_pending.empty() && cycle - peer.credit_first >= params_.credit_pack_timer) ||
+             (peer.window_moved && cycle - peer.last_credit_cell >= params_.credit_refresh);
+  if (!due || !peer.known) return;
+  CreditCell credit;
+  credit.src_card = peer.card;
+  credit.dst_card = params_.own_card;
+  credit.session = peer.session;
+  credit.session_answer = peer.announce && peer.announce_answer;
+  for (int c = 0; c < kNumClasses; ++c) {
+    credit.window_valid[c] = true;
+    credit.window[c] = peer.contexts[c].receive_point;
+  }
+  while (!peer.credit_pending.empty() &&
+         credit.entries.size() < static_cast<size_t>(kCreditEntriesPerCell)) {
+    int index = peer.credit_pending.front();
+    peer.credit_pending.pop_front();
+    DestFlow& flow = peer.flows[index];
+    flow.pending = false;
+    credit.entries.push_back({index / kNumClasses, index % kNumClasses, flow.issued});
+  }
+  fabric_.push_from_peer(peer.card, build_credit_cell(credit));
+  peer.announce = false;
+  peer.window_moved = false;
+  peer.last_credit_cell = cycle;
+  if (!peer.credit_pending.empty()) peer.credit_first = cycle;
+}
+
+void PeerSet::dest_data(Peer& peer, const WireCell& cell, uint64_t cycle) {
+  CellHeader h = decode_header(cell);
+  DestContext& context = peer.contexts[h.tclass];
+  if (!peer.synced || h.session != context.session) {
+    ++counters_.wrong_session;
+    return;
+  }
+  uint32_t distance = (static_cast<uint32_t>(h.ctx_seq) - context.receive_point) & kCtxSeqMask;
+  if (distance >= params_.window_cells) {
+    if (distance >= (kCtxSeqMask + 1) - 8192) {
+      ++counters_.context_duplicates;
+      return;
+    }
+    char text[160];
+    std::snprintf(text, sizeof text,
+                  "card %d context %d/%d: cell %d beyond the window (receive point %u)",
+                  peer.card, params_.own_card, h.tclass, h.ctx_seq, context.receive_point);
+    fail(at_cycle(cycle) + text);
+    return;
+  }
+  if (context.slots.empty()) context.slots.resize(256);
+  Slot& slot = context.slots[static_cast<size_t>(h.ctx_seq & 255)];
+  if (slot.present) {
+    ++counters_.context_duplicates;
+    return;
+  }
+  slot.present = true;
+  slot.sop = h.sop;
+  slot.eop = h.eop;
+  slot.port = h.dst_port;
+  slot.payload = h.payload_bytes;
+  std::memcpy(slot.data, cell.bytes.data() + kHeaderBytes, static_cast<size_t>(h.payload_bytes));
+  ++context.held;
+  context.timer_start = cycle;
+  dest_release(peer, h.tclass, cycle);
+}
+
+void PeerSet::dest_release(Peer& peer, int tclass, uint64_t cycle) {
+  DestContext& context = peer.contexts[tclass];
+  while (context.held > 0) {
+    int cells = 0;
+    bool whole = false;
+    for (uint32_t k = 0; k < params_.window_cells; ++k) {
+      const Slot& slot = context.slots[(context.receive_point + k) & 255];
+      if (!slot.present) break;
+      if (k == 0 && !slot.sop) {
+        char text[128];
+        std::snprintf(text, sizeof text, "card %d context %d/%d: cell %u at the receive point lacks SOP",
+                      peer.card, params_.own_card, tclass, context.receive_point);
+        fail(at_cycle(cycle) + text);
+        return;
+      }
+      if (k > 0 && slot.sop) {
+        fail(at_cycle(cycle) + "SOP inside a packet on card " + std::to_string(peer.card));
+        return;
+      }
+      ++cells;
+      if (slot.eop) {
+        whole = true;
+        break;
+      }
+    }
+    if (!whole) return;
+
+    int length = 0;
+    int port = context.slots[context.receive_point & 255].port;
+    for (int k = 0; k < cells; ++k) {
+      Slot& slot = context.slots[(context.receive_point + static_cast<uint32_t>(k)) & 255];
+      if (slot.port != port) fail(at_cycle(cycle) + "port changes inside a packet");
+      std::memcpy(packet_.data() + length, slot.data, static_cast<size_t>(slot.payload));
+      length += slot.payload;
+      slot.present = false;
+    }
+    context.held -= cells;
+    context.receive_point = (context.receive_point + static_cast<uint32_t>(cells)) & kCtxSeqMask;
+    peer.window_moved = true;
+    peer.pool_used -= std::min(static_cast<uint64_t>(length), peer.pool_used);
+    peer.grants_dirty = true;
+    scoreboard_.deliver(peer.card, params_.own_card, port, tclass, false, packet_.data(), length,
+                        cycle);
+  }
+}
+
+void PeerSet::dest_timeouts(Peer& peer, uint64_t cycle) {
+  for (int tclass = 0; tclass < kNumClasses; ++tclass) {
+    DestContext& context = peer.contexts[tclass];
+    if (context.held == 0 || cycle - context.timer_start < params_.reorder_timeout) continue;
+    uint32_t next = context.receive_point;
+    uint32_t highest = 0;
+    bool found_sop = false;
+    for (uint32_t k = 1; k < params_.window_cells; ++k) {
+      const Slot& slot = context.slots[(context.receive_point + k) & 255];
+      if (!slot.present) continue;
+      highest = k;
+      if (slot.sop && !found_sop) {
+        found_sop = true;
+        next = context.receive_point + k;
+      }
+    }
+    if (!found_sop) next = context.receive_point + highest + 1;
+    uint64_t dropped = 0;
+    for (uint32_t seq = context.receive_point; seq != next; ++seq) {
+      Slot& slot = context.slots[seq & 255];
+      if (slot.present) {
+        slot.present = false;
+        --context.held;
+        dropped += static_cast<uint64_t>(slot.payload);
+      }
+    }
+    context.receive_point = next & kCtxSeqMask;
+    context.timer_start = cycle;
+    peer.window_moved = true;
+    peer.pool_used -= std::min(dropped, peer.pool_used);
+    ++counters_.timeout_loss;
+    dest_release(peer, tclass, cycle);
+  }
+}
+
+// Source role
+
+void PeerSet::src_adopt(Peer& peer, int session, uint64_t cycle) {
+  if (peer.adopted) scoreboard_.allow_loss_ordered_before(cycle + 1, peer.card, params_.own_card);
+  peer.src_session = session;
+  peer.adopted = true;
+  ++peer.adoptions;
+  ++counters_.sessions_adopted;
+  for (int c = 0; c < kNumClasses; ++c) {
+    peer.next_seq[c] = 0;
+    peer.known_receive_point[c] = 0;
+  }
+  for (int index = 0; index < kFlows; ++index) {
+    SrcVoq& voq = peer.voqs[index];
+    voq.balance = 0;
+    voq.last_seen = 0;
+    voq.received = 0;
+    if (voq.depth > 0 && !voq.queued) {
+      voq.queued = true;
+      if (peer.state_pending.empty()) peer.state_first = cycle;
+      peer.state_pending.push_back(index);
+    }
+  }
+  peer.send_dirty = true;
+}
+
+void PeerSet::src_credit(Peer& peer, const CreditCell& credit, uint64_t cycle) {
+  int ahead = (credit.session - peer.src_session) & 15;
+  if (!(peer.adopted && credit.session == peer.src_session)) {
+    if ((ahead >= 1 && ahead <= 7) || (credit.session_answer && !peer.adopted)) {
+      src_adopt(peer, credit.session, cycle);
+    } else {
+      ++counters_.session_refused;
+      return;
+    }
+  }
+  for (int c = 0; c < kNumClasses; ++c) {
+    if (!credit.window_valid[c]) continue;
+    uint32_t delta = (credit.window[c] - peer.known_receive_point[c]) & kCtxSeqMask;
+    if (delta == 0 || delta >= kHalfCtxSeq) continue;
+    uint32_t ahead_of_sent = (peer.next_seq[c] - credit.window[c]) & kCtxSeqMask;
+    if (ahead_of_sent >= kHalfCtxSeq) {
+      char text[160];
+      std::snprintf(text, sizeof text, "credit cell to card %d moves class %d receive point to %u past %u sent",
+                    peer.card, c, credit.window[c], peer.next_seq[c]);
+      fail(at_cycle(cycle) + text);
+      continue;
+    }
+    peer.known_receive_point[c] = credit.window[c];
+    peer.send_dirty = true;
+  }
+  for (const auto& e : credit.entries) {
+    int index = e.port * kNumClasses + e.tclass;
+    SrcVoq& voq = peer.voqs[index];
+    uint32_t delta = (e.granted - voq.last_seen) & kQuantaMask;
+    if (delta == 0 || delta >= kHalfQuanta) {
+      ++counters_.stale_credit;
+      continue;
+    }
+    voq.last_seen = e.granted;
+    voq.received = (voq.received + delta) & kQuantaMask;
+    voq.balance += static_cast<uint64_t>(delta) << params_.quantum_log2;
+    if (voq.depth == 0) {
+      voq.returned += static_cast<uint32_t>(voq.balance);
+      voq.balance = 0;
+    }
+    src_update_state(peer, index);
+    peer.send_dirty = true;
+  }
+}
+
+void PeerSet::src_update_state(Peer& peer, int index) {
+  SrcVoq& voq = peer.voqs[index];
+  if (voq.depth == 0) {
+    voq.level = kLevelEmpty;
+  } else if (voq.depth >= params_.level_high_on) {
+    voq.level = kLevelHigh;
+  } else if (voq.level != kLevelHigh || voq.depth < params_.level_high_off) {
+    voq.level = kLevelLow;
+  }
+  uint64_t head = voq.packets.empty() ? 0 : static_cast<uint64_t>(voq.packets.front().length);
+  uint64_t want = std::max(head, std::min<uint64_t>(voq.depth, params_.need_cap));
+  uint32_t need = want > voq.balance ? static_cast<uint32_t>(want - voq.balance) : 0;
+  if ((voq.level != voq.reported_level || need != voq.reported_need) && !voq.queued) {
+    voq.queued = true;
+    if (peer.state_pending.empty()) peer.state_first = now_;
+    peer.state_pending.push_back(index);
+  }
+}
+
+void PeerSet::src_send(Peer& peer, uint64_t cycle) {
+  peer.send_dirty = false;
+  if (!peer.adopted) return;
+  for (int index = 0; index < kFlows; ++index) {
+    SrcVoq& voq = peer.voqs[index];
+    if (voq.packets.empty()) continue;
+    int tclass = index % kNumClasses;
+    int port = index / kNumClasses;
+    bool sent = false;
+    while (!voq.packets.empty()) {
+      SrcPacket packet = voq.packets.front();
+      if (voq.balance < static_cast<uint64_t>(packet.length)) break;
+      uint32_t used = (peer.next_seq[tclass] - peer.known_receive_point[tclass]) & kCtxSeqMask;
+      uint32_t room = params_.window_cells > used ? params_.window_cells - used : 0;
+      int cells = packet_cells(packet.length);
+      if (static_cast<uint32_t>(cells) > room) break;
+
+      voq.packets.pop_front();
+      voq.depth -= static_cast<uint64_t>(packet.length);
+      voq.balance -= static_cast<uint64_t>(packet.length);
+      --peer.queued_packets;
+      sent = true;
+      scoreboard_.order(packet.id, cycle);
+      packet_bytes(packet.id, packet.length, packet_.data());
+      for (int k = 0; k < cells; ++k) {
+        int offset = k * kCellPayloadBytes;
+        int payload = std::min(kCellPayloadBytes, packet.length - offset);
+        WireCell cell;
+        CellHeader h;
+        h.unit = kUnitData;
+        h.payload_bytes = payload;
+        h.len_words = cell_words(payload);
+        h.session = peer.src_session;
+        h.src_card = peer.card;
+        h.dst_card = params_.own_card;
+        h.dst_port = port;
+        h.tclass = tclass;
+        h.ctx_seq = static_cast<int>(peer.next_seq[tclass]);
+        h.sop = k == 0;
+        h.eop = k == cells - 1;
+        encode_header(cell, h);
+        std::memcpy(cell.bytes.data() + kHeaderBytes, packet_.data() + offset,
+                    static_cast<size_t>(payload));
+        seal_cell(cell);
+        fabric_.push_from_peer(peer.card, cell);
+        peer.next_seq[tclass] = (peer.next_seq[tclass] + 1) & kCtxSeqMask;
+        ++counters_.cells_sent;
+      }
+    }
+    if (!sent) continue;
+    uint64_t head = voq.packets.empty() ? 0 : static_cast<uint64_t>(voq.packets.front().length);
+    if (voq.depth == 0 || voq.balance < head) {
+      voq.returned += static_cast<uint32_t>(voq.balance);
+      voq.balance = 0;
+    }
+    src_update_state(peer, index);
+  }
+}
+
+void PeerSet::src_emit_state(Peer& peer, uint64_t cycle) {
+  if (peer.state_pending.empty()) return;
+  bool due = peer.state_pending.size() >= static_cast<size_t>(kVoqStateEntriesPerCell) ||
+             cycle - peer.state_first >= params_.voq_state_pack_timer;
+  if (!due) return;
+  VoqStateCell state;
+  state.src_card = peer.card;
+  state.dst_card = params_.own_card;
+  state.session = peer.adopted ? peer.src_session : 0;
+  state.fresh = !peer.adopted;
+  while (!peer.state_pending.empty() &&
+         state.entries.size() < static_cast<size_t>(kVoqStateEntriesPerCell)) {
+    int index = peer.state_pending.front();
+    peer.state_pending.pop_front();
+    SrcVoq& voq = peer.voqs[index];
+    voq.queued = false;
+    uint64_t head = voq.packets.empty() ? 0 : static_cast<uint64_t>(voq.packets.front().length);
+    uint64_t want = std::max(head, std::min<uint64_t>(voq.depth, params_.need_cap));
+    uint32_t need = want > voq.balance ? static_cast<uint32_t>(want - voq.balance) : 0;
+    voq.stamp = (voq.stamp + 1) & kStampMask;
+    voq.reported_level = voq.level;
+    voq.reported_need = need;
+    VoqStateEntry e;
+    e.port = index / kNumClasses;
+    e.tclass = index % kNumClasses;
+    e.level = voq.level;
+    e.stamp = voq.stamp;
+    e.need = need;
+    e.received = voq.received;
+    e.returned_bytes = voq.returned;
+    state.entries.push_back(e);
+  }
+  fabric_.push_from_peer(peer.card, build_voq_state_cell(state));
+  if (!peer.state_pending.empty()) peer.state_first = cycle;
+}
+
+// Results
+
+bool PeerSet::sources_idle() const {
+  for (const auto& peer : peers_) {
+    if (peer->queued_packets > 0) return false;
+  }
+  return true;
+}
+
+uint64_t PeerSet::queued_packets() const {
+  uint64_t total = 0;
+  for (const auto& peer : peers_) total += peer->queued_packets;
+  return total;
+}
+
+PeerCounters PeerSet::totals() const { return counters_; }
+
+int PeerSet::max_adoptions() const {
+  int most = 0;
+  for (const auto& peer : peers_) most = std::max(most, peer->adoptions);
+  return most;
+}
+
+bool PeerSet::check_credit_invariant(const IngressTm& tm, std::string& summary) {
+  uint64_t issued_total = 0;
+  uint64_t dequeued_total = 0;
+  uint64_t returned_total = 0;
+  uint64_t after_total = 0;
+  uint64_t checked = 0;
+  bool ok = true;
+  char text[256];
+  for (int card = 0; card < kNumCards; ++card) {
+    const Peer& peer = *peers_[static_cast<size_t>(card)];
+    for (int port = 0; port < kNumPorts; ++port) {
+      for (int tclass = 0; tclass < kNumClasses; ++tclass) {
+        int index = port * kNumClasses + tclass;
+        uint64_t dequeued = tm.dequeued_bytes(voq_number(card, port, tclass));
+        bool has_entry;
+        VoqStateEntry entry;
+        uint32_t issued;
+        if (card == params_.own_card) {
+          has_entry = loopback_.has_entry(port, tclass);
+          entry = loopback_.entry(port, tclass);
+          issued = loopback_.issued(port, tclass);
+        } else {
+          has_entry = peer.flows[index].has_entry;
+          entry = peer.flows[index].entry;
+          issued = peer.flows[index].issued;
+        }
+        if (!has_entry) {
+          if (dequeued > 0) {
+            std::snprintf(text, sizeof text,
+                          "VOQ %d/%d/%d dequeued %llu bytes and was never reported", card, port,
+                          tclass, static_cast<unsigned long long>(dequeued));
+            fail(text);
+            ok = false;
+          }
+          continue;
+        }
+        ++checked;
+        uint64_t received_bytes = static_cast<uint64_t>(entry.received) << params_.quantum_log2;
+        uint64_t spent = dequeued + entry.returned_bytes;
+        uint32_t after = (issued - entry.received) & kQuantaMask;
+        if (entry.level != kLevelEmpty || received_bytes != spent || after >= kHalfQuanta) {
+          std::snprintf(text, sizeof text,
+                        "credit invariant, VOQ %d/%d/%d: final level %d, received %llu B, "
+                        "dequeued %llu B + returned %u B, issued %u quanta",
+                        card, port, tclass, entry.level,
+                        static_cast<unsigned long long>(received_bytes),
+                        static_cast<unsigned long long>(dequeued), entry.returned_bytes, issued);
+          fail(text);
+          ok = false;
+          continue;
+        }
+        issued_total += static_cast<uint64_t>(issued) << params_.quantum_log2;
+        dequeued_total += dequeued;
+        returned_total += entry.returned_bytes;
+        after_total += static_cast<uint64_t>(after) << params_.quantum_log2;
+      }
+    }
+  }
+  std::snprintf(text, sizeof text,
+                "credit issued to us %llu B = dequeued %llu B + returned %llu B + granted after "
+                "the last report %llu B, balances 0 (%llu VOQs)",
+                static_cast<unsigned long long>(issued_total),
+                static_cast<unsigned long long>(dequeued_total),
+                static_cast<unsigned long long>(returned_total),
+                static_cast<unsigned long long>(after_total),
+                static_cast<unsigned long long>(checked));
+  summary = text;
+  if (issued_total != dequeued_total + returned_total + after_total) ok = false;
+  return ok;
+}
+
+std::string PeerSet::stats() const {
+  char text[768];
+  const PeerCounters& c = counters_;
+  std::snprintf(
+      text, sizeof text,
+      "peers: data cells in %llu, credit in %llu, voq-state in %llu, null %llu, cells out %llu\n"
+      "peers: grants %llu, pool full %llu, sessions opened %llu, adopted %llu, refused %llu\n"
+      "peers: context duplicates %llu, wrong session %llu, stale entries %llu, stale credit "
+      "%llu, timeouts %llu, flushed %llu\n",
+      static_cast<unsigned long long>(c.data_cells), static_cast<unsigned long long>(c.credit_cells),
+      static_cast<unsigned long long>(c.voq_state_cells),
+      static_cast<unsigned long long>(c.null_cells), static_cast<unsigned long long>(c.cells_sent),
+      static_cast<unsigned long long>(c.grants), static_cast<unsigned long long>(c.pool_full),
+      static_cast<unsigned long long>(c.sessions_opened),
+      static_cast<unsigned long long>(c.sessions_adopted),
+      static_cast<unsigned long long>(c.session_refused),
+      static_cast<unsigned long long>(c.context_duplicates),
+      static_cast<unsigned long long>(c.wrong_session),
+      static_cast<unsigned long long>(c.stale_entries),
+      static_cast<unsigned long long>(c.stale_credit),
+      static_cast<unsigned long long>(c.timeout_loss),
+      static_cast<unsigned long long>(c.flushed_cells));
+  return text;
+}
+
+}  // namespace aln

@@ -1,0 +1,128 @@
+// The other 63 adapters of the chassis, as destinations and as sources
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "fabric_if.h"
+#include "rng.h"
+#include "scoreboard.h"
+#include "tm_model.h"
+#include "wire.h"
+
+namespace aln {
+
+struct PeerParams {
+  int own_card = 5;
+  int quantum_log2 = 9;
+  uint32_t window_cells = 256;
+  uint64_t pool_bytes = 262144;
+  uint32_t need_cap = 16384;
+  uint32_t level_high_on = 16384;
+  uint32_t level_high_off = 8192;
+  uint64_t credit_pack_timer = 32;
+  uint64_t credit_refresh = 512;
+  uint64_t voq_state_pack_timer = 64;
+  uint64_t reorder_timeout = 8192;
+  // The model refreshes one of its VOQs toward us every this many cycles
+  uint64_t voq_refresh_step = 64;
+  // Peers send nothing of their own (loopback-only runs)
+  bool quiet = false;
+};
+
+struct PeerCounters {
+  uint64_t data_cells = 0;
+  uint64_t credit_cells = 0;
+  uint64_t voq_state_cells = 0;
+  uint64_t null_cells = 0;
+  uint64_t context_duplicates = 0;
+  uint64_t wrong_session = 0;
+  uint64_t stale_entries = 0;
+  uint64_t stale_credit = 0;
+  uint64_t session_refused = 0;
+  uint64_t sessions_opened = 0;
+  uint64_t sessions_adopted = 0;
+  uint64_t timeout_loss = 0;
+  uint64_t flushed_cells = 0;
+  uint64_t grants = 0;
+  uint64_t cells_sent = 0;
+  uint64_t pool_full = 0;
+};
+
+// Credit and VOQ-state cells of our own card to itself, seen through the
+// fabric's loopback copies, for the credit invariant of the loopback pair
+class LoopbackMonitor {
+ public:
+  LoopbackMonitor(int own_card, Scoreboard& scoreboard) : own_card_(own_card), scoreboard_(scoreboard) {}
+  void observe(const WireCell& cell, uint64_t cycle);
+  void block_reset();
+  bool has_entry(int port, int tclass) const { return flows_[port * kNumClasses + tclass].has_entry; }
+  const VoqStateEntry& entry(int port, int tclass) const { return flows_[port * kNumClasses + tclass].entry; }
+  uint32_t issued(int port, int tclass) const { return flows_[port * kNumClasses + tclass].issued; }
+
+ private:
+  struct Flow {
+    bool has_entry = false;
+    VoqStateEntry entry;
+    uint32_t issued = 0;
+  };
+  int own_card_;
+  Scoreboard& scoreboard_;
+  int credit_session_ = -1;
+  Flow flows_[kNumPorts * kNumClasses];
+};
+
+class PeerSet {
+ public:
+  PeerSet(const PeerParams& params, FabricIf& fabric, Scoreboard& scoreboard, uint64_t seed);
+  ~PeerSet();
+
+  // A packet arrives at peer src's VOQ toward our card
+  void add_packet(int src, int port, int tclass, int length, uint64_t cycle);
+  void tick(uint64_t cycle);
+  // Our block was reset; loopback accounting restarts
+  void block_reset();
+
+  bool sources_idle() const;
+  uint64_t queued_packets() const;
+  PeerCounters totals() const;
+  int max_adoptions() const;
+  // Exact form checked at the end of a drained run, per VOQ of ours toward
+  // a destination D and per session: received x quantum = dequeued + returned
+  // in D's last applied VOQ-state entry, that entry is empty, and the
+  // destination's issued count is at least the received count.
+  bool check_credit_invariant(const IngressTm& tm, std::string& summary);
+  std::string stats() const;
+
+ private:
+  struct Peer;
+  void handle_cell(Peer& peer, const WireCell& cell, uint64_t cycle);
+  void dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cycle);
+  void dest_open_session(Peer& peer, int session, bool answer, uint64_t cycle);
+  void dest_data(Peer& peer, const WireCell& cell, uint64_t cycle);
+  void dest_release(Peer& peer, int tclass, uint64_t cycle);
+  void dest_timeouts(Peer& peer, uint64_t cycle);
+  void dest_grants(Peer& peer, uint64_t cycle);
+  void dest_emit_credit(Peer& peer, uint64_t cycle, bool force);
+  void src_credit(Peer& peer, const CreditCell& credit, uint64_t cycle);
+  void src_adopt(Peer& peer, int session, uint64_t cycle);
+  void src_send(Peer& peer, uint64_t cycle);
+  void src_update_state(Peer& peer, int index);
+  void src_emit_state(Peer& peer, uint64_t cycle);
+  void fail(const std::string& reason) { scoreboard_.fail(reason); }
+
+  PeerParams params_;
+  FabricIf& fabric_;
+  Scoreboard& scoreboard_;
+  Rng rng_;
+  LoopbackMonitor loopback_;
+  std::vector<std::unique_ptr<Peer>> peers_;
+  PeerCounters counters_;
+  std::vector<uint8_t> packet_;
+  uint64_t now_ = 0;
+};
+
+}  // namespace aln

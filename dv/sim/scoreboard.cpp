@@ -1,0 +1,225 @@
+// Reference model of packet delivery in both directions
+#include "scoreboard.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+
+namespace aln {
+
+Scoreboard::Scoreboard(int own_card, Window measure)
+    : own_card_(own_card),
+      measure_(measure),
+      records_(1),
+      contexts_(static_cast<size_t>(kNumCards) * kNumCards * kNumClasses),
+      scratch_(kMaxPacketBytes + 256) {}
+
+void Scoreboard::fail(const std::string& reason) {
+  ++errors_;
+  if (first_error_.empty()) first_error_ = reason;
+  if (errors_ <= 20) std::fprintf(stderr, "error: %s\n", reason.c_str());
+}
+
+uint64_t Scoreboard::create(int src, int dst, int port, int tclass, int length, uint64_t cycle) {
+  PacketRecord record;
+  record.src = src;
+  record.dst = dst;
+  record.port = port;
+  record.tclass = tclass;
+  record.length = length;
+  record.created = cycle;
+  records_.push_back(record);
+  ++outstanding_;
+  if (measure_.contains(cycle)) {
+    if (src == own_card_) ingress_offered_ += static_cast<uint64_t>(length);
+    if (dst == own_card_) egress_offered_ += static_cast<uint64_t>(length);
+  }
+  return records_.size() - 1;
+}
+
+void Scoreboard::order(uint64_t id, uint64_t cycle) {
+  PacketRecord& record = records_[id];
+  if (record.state != kCreated) {
+    char text[128];
+    std::snprintf(text, sizeof text, "packet %llu sent twice by its source",
+                  static_cast<unsigned long long>(id));
+    fail(text);
+    return;
+  }
+  record.state = kOrdered;
+  record.ordered = cycle;
+  contexts_[context_key(record.src, record.dst, record.tclass)].queue.push_back(id);
+}
+
+void Scoreboard::mark_lost(uint64_t id, ContextStats& context) {
+  PacketRecord& record = records_[id];
+  record.state = kLost;
+  ++context.lost;
+  ++lost_;
+  --outstanding_;
+  if (!record.may_lose) ++lost_not_allowed_;
+}
+
+void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
+                         const uint8_t* data, int length, uint64_t cycle) {
+  char text[256];
+  uint64_t id = 0;
+  bool identified = packet_id_of(data, length, id);
+  if (error) {
+    // The packet was ended with the error flag, so it counts as lost where it stood.
+    if (length >= 8) {
+      id = 0;
+      for (int i = 0; i < 8; ++i) id |= static_cast<uint64_t>(data[i]) << (8 * i);
+    }
+    ContextStats& context = contexts_[context_key(src, at_card, tclass)];
+    if (id > 0 && id < records_.size() && !context.queue.empty() && context.queue.front() == id) {
+      context.queue.pop_front();
+      records_[id].error_ended = true;
+      mark_lost(id, context);
+      std::snprintf(text, sizeof text, "packet %llu ended with the tuser error flag",
+                    static_cast<unsigned long long>(id));
+      if (!records_[id].may_lose) fail(text);
+    } else {
+      std::snprintf(text, sizeof text,
+                    "error-flagged packet of %d bytes from card %d class %d not identified",
+                    length, src, tclass);
+      fail(text);
+    }
+    last_progress_ = cycle;
+    return;
+  }
+
+  if (!identified || id == 0 || id >= records_.size()) {
+    std::snprintf(text, sizeof text,
+                  "unidentified packet of %d bytes at card %d (src %d port %d class %d)", length,
+                  at_card, src, port, tclass);
+    fail(text);
+    return;
+  }
+  PacketRecord& record = records_[id];
+  if (record.dst != at_card || record.src != src || record.port != port ||
+      record.tclass != tclass || record.length != length) {
+    std::snprintf(text, sizeof text,
+                  "packet %llu delivered at card %d as src %d port %d class %d len %d, "
+                  "sent from %d to %d port %d class %d len %d",
+                  static_cast<unsigned long long>(id), at_card, src, port, tclass, length,
+                  record.src, record.dst, record.port, record.tclass, record.length);
+    fail(text);
+    return;
+  }
+  packet_bytes(id, length, scratch_.data());
+  if (std::memcmp(scratch_.data(), data, static_cast<size_t>(length)) != 0) {
+    int at = 0;
+    while (at < length && scratch_[at] == data[at]) ++at;
+    std::snprintf(text, sizeof text, "packet %llu (%d bytes) differs from byte %d",
+                  static_cast<unsigned long long>(id), length, at);
+    fail(text);
+    return;
+  }
+  ContextStats& context = contexts_[context_key(src, at_card, tclass)];
+  if (record.state == kDelivered) {
+    ++context.duplicated;
+    ++duplicated_;
+    std::snprintf(text, sizeof text, "packet %llu delivered twice",
+                  static_cast<unsigned long long>(id));
+    fail(text);
+    return;
+  }
+  if (record.state == kLost) {
+    std::snprintf(text, sizeof text, "packet %llu delivered after a later packet of its context",
+                  static_cast<unsigned long long>(id));
+    fail(text);
+    return;
+  }
+  if (record.state != kOrdered) {
+    std::snprintf(text, sizeof text, "packet %llu delivered before its source sent it",
+                  static_cast<unsigned long long>(id));
+    fail(text);
+    return;
+  }
+  while (!context.queue.empty() && context.queue.front() != id) {
+    uint64_t skipped = context.queue.front();
+    context.queue.pop_front();
+    mark_lost(skipped, context);
+  }
+  if (context.queue.empty()) {
+    fail("scoreboard context queue lost a packet");
+    return;
+  }
+  context.queue.pop_front();
+
+  if (cycle >= kill_cycle_ && record.ordered <= kill_cycle_ + 2000) {
+    uint64_t since = std::max({context.last_delivery, kill_cycle_, record.ordered});
+    context.max_kill_stall = std::max(context.max_kill_stall, cycle - since);
+  }
+  context.max_latency = std::max(context.max_latency, cycle - record.ordered);
+  record.state = kDelivered;
+  ++context.delivered;
+  context.delivered_bytes += static_cast<uint64_t>(length);
+  context.last_delivery = cycle;
+  ++delivered_;
+  --outstanding_;
+  last_progress_ = cycle;
+  if (measure_.contains(cycle)) {
+    if (src == own_card_) ingress_delivered_ += static_cast<uint64_t>(length);
+    if (at_card == own_card_) {
+      egress_delivered_ += static_cast<uint64_t>(length);
+      port_delivered_[port] += static_cast<uint64_t>(length);
+    }
+  }
+}
+
+void Scoreboard::allow_loss_ordered_before(uint64_t cycle, int src_filter, int dst_filter) {
+  for (size_t id = 1; id < records_.size(); ++id) {
+    PacketRecord& record = records_[id];
+    if (record.state != kOrdered || record.ordered >= cycle) continue;
+    if (src_filter >= 0 && record.src != src_filter) continue;
+    if (dst_filter >= 0 && record.dst != dst_filter) continue;
+    record.may_lose = true;
+  }
+}
+
+void Scoreboard::allow_loss(uint64_t id) { records_[id].may_lose = true; }
+
+uint64_t Scoreboard::finish() {
+  for (auto& context : contexts_) {
+    while (!context.queue.empty()) {
+      mark_lost(context.queue.front(), context);
+      context.queue.pop_front();
+    }
+  }
+  uint64_t never_sent = 0;
+  for (size_t id = 1; id < records_.size(); ++id) {
+    if (records_[id].state == kCreated) ++never_sent;
+  }
+  return never_sent;
+}
+
+uint64_t Scoreboard::max_kill_stall() const {
+  uint64_t worst = 0;
+  for (const auto& context : contexts_) worst = std::max(worst, context.max_kill_stall);
+  return worst;
+}
+
+std::string Scoreboard::context_table() const {
+  std::string text = "context        delivered       bytes   lost  dup  max_latency\n";
+  char line[128];
+  for (int src = 0; src < kNumCards; ++src) {
+    for (int dst = 0; dst < kNumCards; ++dst) {
+      for (int tclass = 0; tclass < kNumClasses; ++tclass) {
+        const ContextStats& c = contexts_[context_key(src, dst, tclass)];
+        if (c.delivered == 0 && c.lost == 0 && c.duplicated == 0) continue;
+        std::snprintf(line, sizeof line, "%2d->%2d c%d  %12llu %12llu %6llu %4llu %8llu\n", src,
+                      dst, tclass, static_cast<unsigned long long>(c.delivered),
+                      static_cast<unsigned long long>(c.delivered_bytes),
+                      static_cast<unsigned long long>(c.lost),
+                      static_cast<unsigned long long>(c.duplicated),
+                      static_cast<unsigned long long>(c.max_latency));
+        text += line;
+      }
+    }
+  }
+  return text;
+}
+
+}  // namespace aln

@@ -1,0 +1,115 @@
+// Reference model of packet delivery in both directions
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "wire.h"
+
+namespace aln {
+
+enum PacketState : uint8_t { kCreated, kOrdered, kDelivered, kLost };
+
+struct PacketRecord {
+  int src = 0;
+  int dst = 0;
+  int port = 0;
+  int tclass = 0;
+  int length = 0;
+  uint64_t created = 0;
+  uint64_t ordered = 0;
+  PacketState state = kCreated;
+  bool may_lose = false;
+  bool error_ended = false;
+};
+
+struct ContextStats {
+  std::deque<uint64_t> queue;
+  uint64_t delivered = 0;
+  uint64_t delivered_bytes = 0;
+  uint64_t lost = 0;
+  uint64_t duplicated = 0;
+  uint64_t last_delivery = 0;
+  uint64_t max_kill_stall = 0;
+  uint64_t max_latency = 0;
+};
+
+struct Window {
+  uint64_t from = 0;
+  uint64_t to = 0;
+  bool contains(uint64_t cycle) const { return cycle >= from && cycle < to; }
+};
+
+class Scoreboard {
+ public:
+  Scoreboard(int own_card, Window measure);
+  void set_measure(Window measure) { measure_ = measure; }
+
+  uint64_t create(int src, int dst, int port, int tclass, int length, uint64_t cycle);
+  // The packet's place in its context is fixed (stream handshake or segmentation).
+  void order(uint64_t id, uint64_t cycle);
+  // A packet left a receiver's reassembly. A packet whose ordering never
+  // happened, that comes twice, out of order or with other bytes fails.
+  void deliver(int at_card, int src, int port, int tclass, bool error, const uint8_t* data,
+               int length, uint64_t cycle);
+  // Packets of one direction that a reset may legitimately lose
+  void allow_loss_ordered_before(uint64_t cycle, int src_filter, int dst_filter);
+  void allow_loss(uint64_t id);
+  void set_kill_cycle(uint64_t cycle) { kill_cycle_ = cycle; }
+
+  // Undelivered ordered packets become lost; returns packets never ordered
+  uint64_t finish();
+
+  const PacketRecord& record(uint64_t id) const { return records_[id]; }
+  uint64_t packets() const { return records_.size() - 1; }
+  bool failed() const { return !first_error_.empty(); }
+  const std::string& first_error() const { return first_error_; }
+  void fail(const std::string& reason);
+  uint64_t error_count() const { return errors_; }
+
+  // Results
+  uint64_t lost_total() const { return lost_; }
+  uint64_t lost_not_allowed() const { return lost_not_allowed_; }
+  uint64_t duplicated() const { return duplicated_; }
+  uint64_t delivered_total() const { return delivered_; }
+  uint64_t last_progress() const { return last_progress_; }
+  uint64_t outstanding() const { return outstanding_; }
+  uint64_t max_kill_stall() const;
+  uint64_t ingress_offered_bytes() const { return ingress_offered_; }
+  uint64_t ingress_delivered_bytes() const { return ingress_delivered_; }
+  uint64_t egress_offered_bytes() const { return egress_offered_; }
+  uint64_t egress_delivered_bytes() const { return egress_delivered_; }
+  uint64_t port_delivered_bytes(int port) const { return port_delivered_[port]; }
+  std::string context_table() const;
+
+ private:
+  size_t context_key(int src, int dst, int tclass) const {
+    return (static_cast<size_t>(src) * kNumCards + static_cast<size_t>(dst)) * kNumClasses +
+           static_cast<size_t>(tclass);
+  }
+  void mark_lost(uint64_t id, ContextStats& context);
+
+  int own_card_;
+  Window measure_;
+  std::vector<PacketRecord> records_;
+  std::vector<ContextStats> contexts_;
+  std::vector<uint8_t> scratch_;
+  std::string first_error_;
+  uint64_t errors_ = 0;
+  uint64_t lost_ = 0;
+  uint64_t lost_not_allowed_ = 0;
+  uint64_t duplicated_ = 0;
+  uint64_t delivered_ = 0;
+  uint64_t outstanding_ = 0;
+  uint64_t last_progress_ = 0;
+  uint64_t kill_cycle_ = UINT64_MAX;
+  uint64_t ingress_offered_ = 0;
+  uint64_t ingress_delivered_ = 0;
+  uint64_t egress_offered_ = 0;
+  uint64_t egress_delivered_ = 0;
+  uint64_t port_delivered_[kNumPorts] = {};
+};
+
+}  // namespace aln
