@@ -20,6 +20,13 @@ module aln_rst_sync #(
   assign rst_no = sync_q[Stages-1];
 
 `ifndef SYNTHESIS
+  // Lint reads this sampling of the reset as a synchronous use, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  held_while_asserted :
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
+  else $error("aln_rst_sync: reset released while the input is asserted");
+  /* verilator lint_on SYNCASYNCNET */
+
   initial begin
     two_stages_or_more :
     assert (Stages >= 2)

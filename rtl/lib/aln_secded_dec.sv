@@ -66,18 +66,19 @@ module aln_secded_dec #(
     end
   end
 
-  assign data_hit = |flip;
+  assign data_o = data ^ flip;
+
+  // Error flags
+  // An odd syndrome that matches no column comes from three or more flipped
+  // bits, so it is reported as uncorrectable rather than guessed at.
   always_comb begin
     check_hit = 1'b0;
     for (int row = 0; row < CheckWidth; row++) begin
       check_hit |= syndrome == CheckWidth'(1) << row;
     end
   end
-  assign data_o = data ^ flip;
 
-  // Error flags
-  // An odd syndrome that matches no column comes from three or more flipped
-  // bits, so it is reported as uncorrectable rather than guessed at.
+  assign data_hit = |flip;
   assign single_err_o = data_hit | check_hit;
   assign double_err_o = (syndrome != '0) & ~single_err_o;
 
