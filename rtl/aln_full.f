@@ -6,7 +6,6 @@ rtl/lib/aln_crc32_128.sv
 rtl/lib/aln_crc16.sv
 rtl/lib/aln_ffs.sv
 rtl/lib/aln_fifo.sv
-rtl/lib/aln_ffs.sv
 rtl/lib/aln_ffs_rot.sv
 rtl/lib/aln_rr_arb.sv
 rtl/lib/aln_rst_sync.sv
