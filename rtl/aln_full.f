@@ -14,8 +14,16 @@ rtl/top/aln_csr.sv
 rtl/ingress/aln_seg.sv
 rtl/ingress/aln_voq.sv
 rtl/ingress/aln_spray.sv
+rtl/link/aln_ltx_ring.sv
+rtl/link/aln_ltx_retry.sv
+rtl/link/aln_ltx_tx.sv
 rtl/link/aln_ltx.sv
+rtl/link/aln_lrx_frame.sv
+rtl/link/aln_lrx_seq.sv
+rtl/link/aln_lrx_buf.sv
 rtl/link/aln_lrx.sv
+rtl/link/aln_lmgr_link.sv
+rtl/link/aln_lmgr_rescue.sv
 rtl/link/aln_lmgr.sv
 rtl/egress/aln_rob.sv
 rtl/egress/aln_reasm.sv

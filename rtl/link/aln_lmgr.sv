@@ -1,14 +1,26 @@
+// Link manager: one state machine per link, and the rescue engine that
+// hands the unacknowledged cells of failed links back to the spray.
 module aln_lmgr
   import aln_pkg::*;
 #(
+    // Sizes come from the package, which follows the selected build
+    /* verilator lint_off UNUSEDPARAM */
     parameter aln_cfg_t Cfg = AlnCfg
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // Each unit reads only its own fields of the register struct
+    /* verilator lint_off UNUSEDSIGNAL */
     input aln_regs_t regs_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input aln_tx_to_lmgr_t [NumLinks-1:0] tx_i,
     output aln_lmgr_to_tx_t [NumLinks-1:0] tx_o,
+    // Framing errors are counted at the receiver and do not steer the link,
+    // and of a link-management word only the body is read
+    /* verilator lint_off UNUSEDSIGNAL */
     input aln_rx_to_lmgr_t [NumLinks-1:0] rx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output aln_lmgr_to_rx_t [NumLinks-1:0] rx_o,
     output aln_link_state_e [NumLinks-1:0] link_state_o,
     output aln_link_mask_t link_up_o,
@@ -18,5 +30,77 @@ module aln_lmgr
     output aln_cell_t rescue_cell_o,
     output aln_lmgr_events_t [NumLinks-1:0] events_o
 );
+
+  aln_link_mask_t rescue_request;
+  aln_link_mask_t rescue_read;
+  aln_link_seq_t rescue_seq;
+  aln_link_mask_t rescue_done;
+  aln_link_mask_t rescued;
+  aln_link_mask_t ecc_drop;
+  aln_link_seq_t [NumLinks-1:0] acked_seq;
+  aln_link_seq_t [NumLinks-1:0] next_transmit_seq;
+  aln_lmgr_to_tx_t [NumLinks-1:0] link_tx;
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    logic request;
+
+    aln_lmgr_link #(
+        .LinkIndex(link)
+    ) u_link (
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .card_id_i             (regs_i.card_id),
+        .enable_i              (regs_i.link_enable[link]),
+        .align_loss_cycles_i   (regs_i.align_loss_cycles),
+        .handshake_timeout_i   (regs_i.handshake_timeout),
+        .lm_sent_i             (tx_i[link].lm_sent),
+        .retrain_request_i     (tx_i[link].retrain_request),
+        .tx_o                  (link_tx[link]),
+        .align_seen_i          (rx_i[link].align_seen),
+        .lm_valid_i            (rx_i[link].lm_valid),
+        .lm_body_i             (rx_i[link].lm_word[CtrlBodyBits+7:8]),
+        .next_rcv_seq_i        (rx_i[link].next_rcv_seq),
+        .rx_o                  (rx_o[link]),
+        .state_o               (link_state_o[link]),
+        .up_o                  (link_up_o[link]),
+        .rescue_request_o      (request),
+        .rescue_done_i         (rescue_done[link]),
+        .link_up_event_o       (events_o[link].link_up),
+        .link_failed_event_o   (events_o[link].link_failed),
+        .alignment_lost_event_o(events_o[link].alignment_lost)
+    );
+
+    // The snapshot waits until no spray write can still reach the ring
+    assign rescue_request[link] = request && spray_drained_i[link];
+    assign acked_seq[link] = tx_i[link].acked_seq;
+    assign next_transmit_seq[link] = tx_i[link].next_transmit_seq;
+
+    always_comb begin
+      tx_o[link] = link_tx[link];
+      tx_o[link].rescue_read = rescue_read[link];
+      tx_o[link].rescue_seq = rescue_seq;
+    end
+
+    assign events_o[link].retrain = 1'b0;
+    assign events_o[link].rescued_cell = rescued[link];
+    assign events_o[link].rescue_ecc_drop = ecc_drop[link];
+  end
+
+  aln_lmgr_rescue u_rescue (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .request_i          (rescue_request),
+      .acked_seq_i        (acked_seq),
+      .next_transmit_seq_i(next_transmit_seq),
+      .tx_i               (tx_i),
+      .read_o             (rescue_read),
+      .read_seq_o         (rescue_seq),
+      .done_o             (rescue_done),
+      .rescue_valid_o     (rescue_valid_o),
+      .rescue_ready_i     (rescue_ready_i),
+      .rescue_cell_o      (rescue_cell_o),
+      .rescued_o          (rescued),
+      .ecc_drop_o         (ecc_drop)
+  );
 
 endmodule

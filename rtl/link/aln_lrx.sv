@@ -1,12 +1,23 @@
+// Link receiver: framing, CRC and sequence checks, Ack/Nak scheduling and
+// control-word decode of one fabric link.
+// Good cells in sequence order land in two cell buffers toward the egress
+// merge. The receiver asks its own transmitter for Acks, Naks and flow-control
+// words, and hands the peer's Acks, Naks and flow control to it.
 module aln_lrx
   import aln_pkg::*;
 #(
+    // Every link unit takes the same parameters, the receiver needs neither
+    /* verilator lint_off UNUSEDPARAM */
     parameter aln_cfg_t Cfg = AlnCfg,
     parameter int unsigned LinkIndex = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // Each unit reads only its own fields of the register struct
+    /* verilator lint_off UNUSEDSIGNAL */
     input aln_regs_t regs_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic pcs_rx_valid_i,
     input aln_word_t pcs_rx_word_i,
     output aln_rx_to_tx_t rx_to_tx_o,
@@ -17,5 +28,112 @@ module aln_lrx
     input logic cell_pop_i,
     output aln_lrx_events_t events_o
 );
+
+  localparam int unsigned WordIndexBits = $clog2(CellWords);
+
+  logic word_valid;
+  logic [WordIndexBits-1:0] word_index;
+  aln_word_t word;
+  logic cell_done;
+  logic cell_crc_ok;
+  aln_link_seq_t cell_seq;
+  logic cell_malformed;
+  logic cell_null;
+  logic flow_valid;
+  logic flow_xoff;
+  logic framing_error;
+  logic crc16_error;
+  logic accept;
+  logic buffers_full;
+  logic peer_xoff_q;
+
+  aln_lrx_frame u_frame (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (lmgr_i.enable),
+      .card_id_i       (regs_i.card_id),
+      .pcs_valid_i     (pcs_rx_valid_i),
+      .pcs_word_i      (pcs_rx_word_i),
+      .word_valid_o    (word_valid),
+      .word_index_o    (word_index),
+      .word_o          (word),
+      .cell_done_o     (cell_done),
+      .cell_crc_ok_o   (cell_crc_ok),
+      .cell_seq_o      (cell_seq),
+      .cell_malformed_o(cell_malformed),
+      .cell_null_o     (cell_null),
+      .peer_ack_o      (rx_to_tx_o.peer_ack),
+      .peer_nak_o      (rx_to_tx_o.peer_nak),
+      .flow_valid_o    (flow_valid),
+      .flow_xoff_o     (flow_xoff),
+      .lm_valid_o      (lmgr_o.lm_valid),
+      .lm_word_o       (lmgr_o.lm_word),
+      .align_seen_o    (lmgr_o.align_seen),
+      .framing_error_o (framing_error),
+      .crc16_error_o   (crc16_error)
+  );
+
+  aln_lrx_seq u_seq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (lmgr_i.enable),
+      .reset_sequence_i(lmgr_i.reset_sequence),
+      .ack_latency_i   (regs_i.ack_latency),
+      .flow_refresh_i  (regs_i.flow_refresh),
+      .cell_done_i     (cell_done),
+      .cell_crc_ok_i   (cell_crc_ok),
+      .cell_seq_i      (cell_seq),
+      .cell_malformed_i(cell_malformed),
+      .cell_null_i     (cell_null),
+      .buffers_full_i  (buffers_full),
+      .framing_error_i (framing_error),
+      .crc16_error_i   (crc16_error),
+      .accept_o        (accept),
+      .ack_pending_o   (rx_to_tx_o.ack_pending),
+      .nak_pending_o   (rx_to_tx_o.nak_pending),
+      .ack_nak_seq_o   (rx_to_tx_o.ack_nak_seq),
+      .flow_pending_o  (rx_to_tx_o.flow_pending),
+      .flow_xoff_o     (rx_to_tx_o.flow_xoff),
+      .ack_sent_i      (tx_to_rx_i.ack_sent),
+      .nak_sent_i      (tx_to_rx_i.nak_sent),
+      .flow_sent_i     (tx_to_rx_i.flow_sent),
+      .next_rcv_seq_o  (lmgr_o.next_rcv_seq),
+      .cell_received_o (events_o.cell_received),
+      .crc32_error_o   (events_o.crc32_error),
+      .sequence_gap_o  (events_o.sequence_gap),
+      .duplicate_o     (events_o.duplicate),
+      .overrun_o       (events_o.overrun),
+      .malformed_o     (events_o.malformed),
+      .null_cell_o     (events_o.null_cell)
+  );
+
+  aln_lrx_buf u_buf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .word_valid_i(word_valid),
+      .word_index_i(word_index),
+      .word_i      (word),
+      .accept_i    (accept),
+      .cell_o      (cell_o),
+      .pop_i       (cell_pop_i),
+      .full_o      (buffers_full)
+  );
+
+  // Peer's flow control
+  // A fresh bring-up starts from XON, the peer refreshes its state anyway.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_xoff_q <= 1'b0;
+    end else if (lmgr_i.reset_sequence || !lmgr_i.enable) begin
+      peer_xoff_q <= 1'b0;
+    end else if (flow_valid) begin
+      peer_xoff_q <= flow_xoff;
+    end
+  end
+
+  assign rx_to_tx_o.peer_xoff   = peer_xoff_q;
+  assign lmgr_o.framing_error   = framing_error;
+  assign events_o.crc16_error   = crc16_error;
+  assign events_o.framing_error = framing_error;
 
 endmodule

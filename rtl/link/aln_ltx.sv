@@ -1,3 +1,9 @@
+// Link transmitter: replay ring, sequence numbering, Ack/Nak handling and
+// transmit priority of one fabric link.
+// A cell from the spray is stamped with NEXT_TRANSMIT_SEQ and written whole
+// into the ring, then leaves one word per PCS strobe with its CRC-32 appended.
+// It stays in the ring until the peer acknowledges it, and Naks and replay
+// timeouts send it again from the ring.
 module aln_ltx
   import aln_pkg::*;
 #(
@@ -6,7 +12,10 @@ module aln_ltx
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // Each unit reads only its own fields of the register struct
+    /* verilator lint_off UNUSEDSIGNAL */
     input aln_regs_t regs_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input aln_ring_write_t [SprayLanes-1:0] ring_write_i,
     input logic pcs_tx_strobe_i,
     output aln_word_t pcs_tx_word_o,
@@ -17,5 +26,271 @@ module aln_ltx
     output aln_tx_status_t status_o,
     output aln_ltx_events_t events_o
 );
+
+  localparam int unsigned Slots = Cfg.ring_slots;
+  localparam int unsigned SlotBits = $clog2(Slots);
+  localparam int unsigned WordIndexBits = $clog2(CellWords);
+
+  logic [SprayLanes-1:0] lane_hits;
+  logic spray_write;
+  aln_cell_t spray_cell;
+  aln_cell_t stamped_cell;
+  aln_cell_hdr_t stamped_header;
+
+  logic ring_write;
+  logic [SlotBits-1:0] ring_write_slot;
+  aln_cell_t ring_write_cell;
+
+  logic read_en;
+  logic [SlotBits-1:0] read_slot;
+  logic [WordIndexBits-1:0] read_word;
+  aln_word_t read_data;
+  logic read_single_err;
+  logic read_double_err;
+  logic rescue_single_err;
+  logic rescue_double_err;
+  logic rescue_valid_q;
+  logic [LenWordsBits-1:0] rescue_len;
+
+  aln_link_seq_t nts;
+  aln_link_seq_t ackd;
+  aln_link_seq_t send_seq;
+  logic [LenWordsBits-1:0] send_len;
+  logic replay_ready;
+  logic new_ready;
+  logic replay_align;
+  logic start;
+  logic full;
+  logic [15:0] queued_bytes;
+  logic ack_out_of_range;
+  logic nak_received;
+  logic replay_started;
+  logic retrain_event;
+
+  logic busy;
+  logic [SlotBits-1:0] busy_slot;
+  logic rewrite_request;
+  aln_link_seq_t rewrite_request_seq;
+  logic [LenWordsBits-1:0] rewrite_request_len;
+  logic rewrite_pending_q;
+  aln_link_seq_t rewrite_seq_q;
+  logic [LenWordsBits-1:0] rewrite_len_q;
+  logic rewrite_owned;
+  logic rewrite_now;
+  aln_cell_t null_cell;
+  logic ecc_corrected;
+  logic ecc_uncorrectable;
+  logic cell_sent;
+
+  // Spray lanes
+  // At most one lane selects this link in a cycle, so the lanes are ORed.
+  always_comb begin
+    spray_cell = '0;
+    for (int lane = 0; lane < SprayLanes; lane++) begin
+      lane_hits[lane] = ring_write_i[lane].valid && ring_write_i[lane].link_select[LinkIndex];
+      if (lane_hits[lane]) begin
+        spray_cell = spray_cell | ring_write_i[lane].data;
+      end
+    end
+  end
+
+  assign spray_write = |lane_hits;
+
+  // Sequence stamp
+  always_comb begin
+    stamped_cell = spray_cell;
+    stamped_header = aln_cell_hdr_t'(spray_cell[0][HeaderBits-1:0]);
+    stamped_header.link_seq = nts;
+    stamped_cell[0][HeaderBits-1:0] = stamped_header;
+  end
+
+  // Null cell for a slot with an uncorrectable word
+  always_comb begin
+    aln_cell_hdr_t header;
+    header = '0;
+    header.unit = UnitNull;
+    header.len_words = rewrite_len_q;
+    header.link_seq = rewrite_seq_q;
+    header.src_card = regs_i.card_id;
+    null_cell = '0;
+    null_cell[0][HeaderBits-1:0] = header;
+  end
+
+  // The rewrite waits for a cycle without a spray write and while the slot
+  // is not being read, so no cell leaves half old and half null. It is
+  // dropped once the cell is acknowledged, because the slot may be reused.
+  assign rewrite_owned = rewrite_seq_q - ackd - 1'b1 < nts - ackd - 1'b1;
+  assign rewrite_now = rewrite_pending_q && rewrite_owned && !spray_write &&
+      !(busy && busy_slot == rewrite_seq_q[SlotBits-1:0]) && !lmgr_i.reset_sequence;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rewrite_pending_q <= 1'b0;
+      rewrite_seq_q     <= '0;
+      rewrite_len_q     <= LenWordsBits'(MinCellWords);
+    end else if (lmgr_i.reset_sequence) begin
+      rewrite_pending_q <= 1'b0;
+    end else if (rewrite_pending_q) begin
+      rewrite_pending_q <= !(rewrite_now || !rewrite_owned);
+    end else if (rewrite_request) begin
+      rewrite_pending_q <= 1'b1;
+      rewrite_seq_q     <= rewrite_request_seq;
+      rewrite_len_q     <= rewrite_request_len;
+    end
+  end
+
+  // Ring
+  assign ring_write = (spray_write && !lmgr_i.reset_sequence) || rewrite_now;
+  assign ring_write_slot = spray_write ? nts[SlotBits-1:0] : rewrite_seq_q[SlotBits-1:0];
+  assign ring_write_cell = spray_write ? stamped_cell : null_cell;
+
+  aln_ltx_ring #(
+      .Slots(Slots)
+  ) u_ring (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .write_en_i         (ring_write),
+      .write_slot_i       (ring_write_slot),
+      .write_cell_i       (ring_write_cell),
+      .read_en_i          (read_en),
+      .read_slot_i        (read_slot),
+      .read_word_i        (read_word),
+      .read_data_o        (read_data),
+      .read_single_err_o  (read_single_err),
+      .read_double_err_o  (read_double_err),
+      .rescue_en_i        (lmgr_i.rescue_read),
+      .rescue_slot_i      (lmgr_i.rescue_seq[SlotBits-1:0]),
+      .rescue_len_i       (rescue_len),
+      .rescue_cell_o      (lmgr_o.rescue_cell),
+      .rescue_single_err_o(rescue_single_err),
+      .rescue_double_err_o(rescue_double_err)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rescue_valid_q <= 1'b0;
+    end else begin
+      rescue_valid_q <= lmgr_i.rescue_read;
+    end
+  end
+
+  // Sequence and replay state
+  aln_ltx_retry #(
+      .Slots(Slots)
+  ) u_retry (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .replay_timeout_i   (regs_i.replay_timeout),
+      .reset_sequence_i   (lmgr_i.reset_sequence),
+      .write_i            (spray_write),
+      .write_len_i        (stamped_header.len_words),
+      .start_i            (start),
+      .send_seq_o         (send_seq),
+      .send_len_o         (send_len),
+      .replay_ready_o     (replay_ready),
+      .new_ready_o        (new_ready),
+      .replay_align_o     (replay_align),
+      .peer_ack_i         (rx_to_tx_i.peer_ack),
+      .peer_nak_i         (rx_to_tx_i.peer_nak),
+      .replay_request_i   (lmgr_i.replay_request),
+      .retrain_request_o  (lmgr_o.retrain_request),
+      .acked_seq_o        (ackd),
+      .next_transmit_seq_o(nts),
+      .rescue_seq_i       (lmgr_i.rescue_seq),
+      .rescue_len_o       (rescue_len),
+      .full_o             (full),
+      .queued_bytes_o     (queued_bytes),
+      .ack_out_of_range_o (ack_out_of_range),
+      .nak_received_o     (nak_received),
+      .replay_started_o   (replay_started),
+      .retrain_event_o    (retrain_event)
+  );
+
+  // Word sequencer
+  aln_ltx_tx #(
+      .Slots(Slots)
+  ) u_tx (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .mode_i             (lmgr_i.mode),
+      .align_interval_i   (regs_i.align_interval),
+      .strobe_i           (pcs_tx_strobe_i),
+      .word_o             (pcs_tx_word_o),
+      .nak_pending_i      (rx_to_tx_i.nak_pending),
+      .ack_pending_i      (rx_to_tx_i.ack_pending),
+      .ack_nak_seq_i      (rx_to_tx_i.ack_nak_seq),
+      .flow_pending_i     (rx_to_tx_i.flow_pending),
+      .flow_xoff_i        (rx_to_tx_i.flow_xoff),
+      .nak_sent_o         (tx_to_rx_o.nak_sent),
+      .ack_sent_o         (tx_to_rx_o.ack_sent),
+      .flow_sent_o        (tx_to_rx_o.flow_sent),
+      .lm_pending_i       (lmgr_i.lm_pending),
+      .lm_word_i          (lmgr_i.lm_word),
+      .lm_sent_o          (lmgr_o.lm_sent),
+      .replay_ready_i     (replay_ready),
+      .new_ready_i        (new_ready),
+      .peer_xoff_i        (rx_to_tx_i.peer_xoff),
+      .replay_align_i     (replay_align),
+      .send_seq_i         (send_seq),
+      .send_len_i         (send_len),
+      .start_o            (start),
+      .read_en_o          (read_en),
+      .read_slot_o        (read_slot),
+      .read_word_o        (read_word),
+      .read_data_i        (read_data),
+      .read_single_err_i  (read_single_err),
+      .read_double_err_i  (read_double_err),
+      .busy_o             (busy),
+      .busy_slot_o        (busy_slot),
+      .rewrite_o          (rewrite_request),
+      .rewrite_seq_o      (rewrite_request_seq),
+      .rewrite_len_o      (rewrite_request_len),
+      .ecc_corrected_o    (ecc_corrected),
+      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .cell_sent_o        (cell_sent)
+  );
+
+  // Link manager view
+  assign lmgr_o.acked_seq = ackd;
+  assign lmgr_o.next_transmit_seq = nts;
+  assign lmgr_o.rescue_valid = rescue_valid_q;
+  assign lmgr_o.rescue_ecc_error = rescue_valid_q && rescue_double_err;
+
+  // Spray view
+  assign status_o.full = full;
+  assign status_o.xoff = rx_to_tx_i.peer_xoff;
+  assign status_o.queued_bytes = queued_bytes;
+
+  always_comb begin
+    events_o = '0;
+    events_o.ack_out_of_range = ack_out_of_range;
+    events_o.nak_received = nak_received;
+    events_o.replay_started = replay_started;
+    events_o.retrain_request = retrain_event;
+    events_o.ecc_corrected = ecc_corrected || (rescue_valid_q && rescue_single_err);
+    events_o.ecc_uncorrectable = ecc_uncorrectable;
+    events_o.cell_sent = cell_sent;
+  end
+
+`ifndef SYNTHESIS
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  one_lane_per_link :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_hits))
+  else $error("aln_ltx: two spray lanes selected link %0d in one cycle", LinkIndex);
+
+  written_cell_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spray_write |-> stamped_header.len_words >= LenWordsBits'(MinCellWords) &&
+      stamped_header.len_words <= LenWordsBits'(CellWords))
+  else
+    $error("aln_ltx: cell of %0d words written to link %0d", stamped_header.len_words, LinkIndex);
+
+  no_rescue_while_sending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lmgr_i.rescue_read |-> lmgr_i.mode == TxModeIdle)
+  else $error("aln_ltx: rescue read while the link transmits");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

@@ -1,0 +1,155 @@
+// Rescue of failed links, one link at a time.
+// Once the spray has drained a failed link, its unacknowledged cells (ACKD_SEQ
+// + 1 up to the written pointer) are read from its ring one cell a cycle and
+// handed to the spray for another link. Cells with an uncorrectable ECC error
+// and null cells are dropped here.
+module aln_lmgr_rescue
+  import aln_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  aln_link_mask_t                 request_i,
+    input  aln_link_seq_t   [NumLinks-1:0] acked_seq_i,
+    input  aln_link_seq_t   [NumLinks-1:0] next_transmit_seq_i,
+    input  aln_tx_to_lmgr_t [NumLinks-1:0] tx_i,
+    output aln_link_mask_t                 read_o,
+    output aln_link_seq_t                  read_seq_o,
+    output aln_link_mask_t                 done_o,
+
+    output logic      rescue_valid_o,
+    input  logic      rescue_ready_i,
+    output aln_cell_t rescue_cell_o,
+
+    output aln_link_mask_t rescued_o,
+    output aln_link_mask_t ecc_drop_o
+);
+
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned CountBits = $clog2(OutDepth + 1);
+
+  logic busy_q;
+  logic [LinkIndexBits-1:0] link_q;
+  aln_link_seq_t next_q;
+  aln_link_seq_t end_q;
+  logic inflight_q;
+
+  logic grant_valid;
+  logic [LinkIndexBits-1:0] grant_index;
+  aln_link_mask_t grant;
+  logic start;
+  logic room;
+  logic read;
+  logic finish;
+  logic response;
+  aln_cell_t response_cell;
+  logic response_ecc;
+  logic response_null;
+  logic push;
+  logic fifo_ready;
+  logic [CountBits-1:0] fifo_count;
+
+  // Link choice
+  aln_rr_arb #(
+      .NumReq(NumLinks)
+  ) u_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (busy_q ? '0 : request_i),
+      .advance_i    (start),
+      .grant_valid_o(grant_valid),
+      .grant_o      (grant),
+      .grant_index_o(grant_index)
+  );
+
+  assign start  = !busy_q && grant_valid;
+
+  // Ring readout
+  // A read is issued only when its answer has a FIFO entry waiting.
+  assign room   = 32'(fifo_count) + 32'(inflight_q) < OutDepth;
+  assign read   = busy_q && next_q != end_q && room;
+  assign finish = busy_q && next_q == end_q && !inflight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q     <= 1'b0;
+      link_q     <= '0;
+      next_q     <= '0;
+      end_q      <= '0;
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= read;
+      if (start) begin
+        busy_q <= 1'b1;
+        link_q <= grant_index;
+        next_q <= acked_seq_i[grant_index] + 1'b1;
+        end_q  <= next_transmit_seq_i[grant_index];
+      end else if (finish) begin
+        busy_q <= 1'b0;
+      end else if (read) begin
+        next_q <= next_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    read_o = '0;
+    done_o = '0;
+    read_o[link_q] = read;
+    done_o[link_q] = finish;
+  end
+
+  assign read_seq_o = next_q;
+
+  // Answers from the ring
+  assign response = inflight_q;
+  assign response_cell = tx_i[link_q].rescue_cell;
+  assign response_ecc = tx_i[link_q].rescue_ecc_error;
+  assign response_null = response_cell[0][7:0] == UnitNull;
+  assign push = response && !response_ecc && !response_null;
+
+  always_comb begin
+    rescued_o = '0;
+    ecc_drop_o = '0;
+    rescued_o[link_q] = push;
+    ecc_drop_o[link_q] = response && response_ecc;
+  end
+
+  aln_fifo #(
+      .data_t(aln_cell_t),
+      .Depth (OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push),
+      .in_ready_o (fifo_ready),
+      .in_data_i  (response_cell),
+      .out_valid_o(rescue_valid_o),
+      .out_ready_i(rescue_ready_i),
+      .out_data_o (rescue_cell_o),
+      .count_o    (fifo_count)
+  );
+
+`ifndef SYNTHESIS
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  answer_arrives :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) response |-> tx_i[link_q].rescue_valid)
+  else $error("aln_lmgr_rescue: ring of link %0d did not answer a rescue read", link_q);
+
+  answer_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> fifo_ready)
+  else $error("aln_lmgr_rescue: rescued cell found the FIFO full");
+
+  link_stays_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q && !finish |-> request_i[link_q])
+  else $error("aln_lmgr_rescue: link %0d left FAILED during its rescue", link_q);
+
+  grant_matches_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid |-> grant[grant_index])
+  else $error("aln_lmgr_rescue: arbiter grant and index disagree");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,104 @@
+// Cell buffers of one receiver, toward the egress merge.
+// Three slots in flops are used in turn: up to two hold received cells in
+// arrival order and the next one takes the words of the cell on the wire, so
+// a cell is never copied. A rejected cell leaves its slot to the next cell.
+module aln_lrx_buf
+  import aln_pkg::*;
+#(
+    localparam int unsigned WordIndexBits = $clog2(CellWords)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                          word_valid_i,
+    input logic      [WordIndexBits-1:0] word_index_i,
+    input aln_word_t                     word_i,
+    input logic                          accept_i,
+
+    output aln_rx_cell_t cell_o,
+    input  logic         pop_i,
+    output logic         full_o
+);
+
+  localparam int unsigned NumSlots = 3;
+  localparam int unsigned Held = 2;
+
+  typedef logic [1:0] slot_index_t;
+
+  aln_cell_t slots_q[NumSlots];
+  slot_index_t head_q;
+  logic [1:0] count_q;
+  slot_index_t fill;
+  logic pop;
+  aln_cell_t head_cell;
+  logic [LenWordsBits-1:0] head_len;
+  // Only the length field of the head header is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  aln_cell_hdr_t head_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic slot_index_t next_slot(slot_index_t slot);
+    return (slot == slot_index_t'(NumSlots - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  // Slot that takes the words on the wire
+  always_comb begin
+    fill = head_q;
+    for (int step = 0; step < Held; step++) begin
+      if (32'(step) < 32'(count_q)) begin
+        fill = next_slot(fill);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid_i) begin
+      slots_q[fill][word_index_i] <= word_i;
+    end
+  end
+
+  // Order of the held cells
+  assign pop = pop_i && count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (pop) begin
+        head_q <= next_slot(head_q);
+      end
+      count_q <= count_q + 2'(accept_i) - 2'(pop);
+    end
+  end
+
+  // Head cell
+  // Words past the cell length still hold an older cell, so they are shown
+  // as zero.
+  assign head_cell = slots_q[head_q];
+  assign head_header = aln_cell_hdr_t'(head_cell[0][HeaderBits-1:0]);
+  assign head_len = head_header.len_words;
+
+  always_comb begin
+    cell_o.valid = count_q != '0;
+    for (int word = 0; word < CellWords; word++) begin
+      cell_o.data[word] = (32'(word) < 32'(head_len)) ? head_cell[word] : '0;
+    end
+  end
+
+  assign full_o = 32'(count_q) == Held;
+
+`ifndef SYNTHESIS
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  no_accept_beyond_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_i |-> !full_o)
+  else $error("aln_lrx_buf: cell accepted with both buffers full");
+
+  pop_only_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> cell_o.valid)
+  else $error("aln_lrx_buf: pop with no cell");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
