@@ -1,0 +1,210 @@
+Alnaslink-CF design review
+==========================
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it (operations
+meeting on the same state, full queues, errors and resets in mid-operation)
+and recomputed its budgets. Every finding below comes with the case that
+breaks the plan. The plan was then fixed, and each fix is part of the
+architecture and the interface specification. A second review of the fixed
+plan found the six cases in the second table.
+
+A test marked "planned" is not in the suite yet. A test marked "exists" is in
+a ``dv/*/tests.mk`` or is a make target, whether or not it passes today (the
+known-issues list says which do not).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-01
+     - 31 or more flows, each with a 9,216-byte head packet, get one 512-byte
+       quantum at a time. The pool runs out while every balance is still below
+       its head packet, so nothing is dequeued, nothing is released and every
+       grant stops.
+     - High, deadlock
+     - A VOQ reports its need and a grant covers the whole need. Credit that
+       reaches an empty VOQ is returned at once.
+     - ``sim_pool_9216`` (exists): 9,216-byte packets from every peer into
+       one port with a 32 KB pool
+   * - DR-02
+     - A packet release and a cell insert on one context in the same cycle.
+       The release reads a stale present row, sees no whole packet at the new
+       E and unlists the context, which is never listed again.
+     - High, deadlock
+     - One pipeline stage owns ready-list membership and sees every present
+       bit update still in flight.
+     - ``rob_*`` (planned): a packet completing in the cycle of the previous
+       release, at every pipeline offset
+   * - DR-03
+     - Two cells of one context complete on two links in one cycle and both
+       are merged. One present-bit update overwrites the other, so a cell is
+       invisible, its packet times out and its slot leaks.
+     - High, loss
+     - The merge never takes two cells of one context in one cycle, and
+       back-to-back updates of one row are forwarded.
+     - ``rob_*`` (planned): same-context cells on two links in one cycle,
+       repeatedly
+   * - DR-04
+     - A closing report arrives before the segmenter has reported all its
+       packets. The window reservation is released early, a new command goes
+       out, and its cells land beyond E + W and are dropped.
+     - High, loss
+     - A command's worst case is retired only once the segmenter has reported
+       every packet the closing report names.
+     - ``voq_*`` (planned) with the closing report ahead of the segmenter,
+       and ``sim_backpressure`` (exists) with egress holds stopping E
+   * - DR-05
+     - An "empty" VOQ-state entry overtakes a later "backlogged" one on
+       another link. The flow is marked empty and gets nothing until the slow
+       refresh.
+     - High, stall
+     - Every entry carries a per-VOQ change stamp and older entries are
+       ignored.
+     - ``csched_*`` (planned) with reordered VOQ-state cells
+   * - DR-06
+     - A short block reset, or a retrain that fails at one end only, leaves
+       one end with fresh sequence state and the other with old state. Acks
+       free the wrong slots and the link retrains forever.
+     - High, loss and hang
+     - Training words carry a fresh flag and NEXT_RCV_SEQ. A retrain
+       completes only if both ends kept their state and the sequences agree,
+       and otherwise both ends fail.
+     - ``link_*`` (planned): block reset of one end in mid-traffic, one-sided
+       retrain timeout. Also in the message model (``make model``).
+   * - DR-07
+     - After a reset of either end the cumulative credit counts are stale.
+       The source either ignores new credit until the counts catch up, or
+       gains the whole old count at once.
+     - High, hang or overflow
+     - Sessions per pair, owned by the destination. A new session rebases the
+       counts, flushes the pair's contexts and releases the pair's pool share.
+     - ``sim_reset`` (exists): block reset in mid-traffic, then normal
+       delivery and a balanced credit invariant
+   * - DR-08
+     - An uncorrectable ECC error in word 9 of a ring slot is found after
+       word 0 has left. The cell cannot be replaced and every replay reads
+       the same fault.
+     - High, livelock
+     - The cell's CRC is inverted and the slot is rewritten as a null cell of
+       the same sequence and length. Uncorrectable cells found at rescue are
+       dropped and counted.
+     - ``link_*`` (planned): a double-bit error in each word position, and on
+       a rescued cell
+   * - DR-09
+     - A stale "unsynchronized" window update arrives after its context was
+       synchronized again. The source restarts the context once more, and
+       the destination drops the new cells as duplicates, so the send window
+       blocks forever.
+     - High, hang
+     - Sessions are numbered by the destination, and a source adopts only a
+       session 1 to 7 ahead of its own.
+     - Message model (``make model``, planned) and ``sim_reset`` (exists)
+   * - DR-10
+     - A cell is sprayed to a link in the cycle it fails, after the rescue
+       snapshot. It is neither sent nor rescued.
+     - High, loss
+     - The link leaves the spray first, the spray pipeline drains, and only
+       then is the ring read for rescue. A write that still reaches a link
+       that is not UP goes back to the rescue input.
+     - ``spray_*`` (planned): the link leaving UP at every spray pipeline
+       offset
+   * - DR-11
+     - In the kill-link run the cells an FE had in flight toward us on the
+       dead link cannot be recovered, because the FE had no other link to us.
+       They time out after 8,192 cycles.
+     - High, loss and target miss
+     - 12 FEs with two links to every adapter, and an FE re-sprays onto its
+       other link. The testbench fabric is built that way.
+     - ``make sim-target-kill`` (exists), measured in both directions
+   * - DR-12
+     - 241-byte packets at 95% load need 1.86 data cells a cycle from the two
+       spray lanes, which leaves too little room for credit and VOQ-state
+       cells.
+     - Medium, target miss
+     - A third spray lane for rescued and control cells
+     - ``sim_241_95`` (exists), delivered throughput reported
+   * - DR-13
+     - The spray's 24-way minimum, corrected for the previous cycle's choice,
+       is a one-cycle loop of about 5.5 ns against 2.353 ns.
+     - Medium, timing
+     - A pipelined shortlist of the least-loaded links from occupancy a few
+       cycles old, and a small final stage that corrects it and picks
+       distinct links
+     - ``make synth`` timing report of ``aln_spray`` (planned)
+   * - DR-14
+     - Above a one-way fabric latency of about 480 cycles the reservation in
+       flight exceeds the pool, so credit limits throughput.
+     - Medium, throughput
+     - None. This is a stated limit of the pool size. The long-latency run
+       checks correctness and reports its throughput.
+     - ``sim_long_latency`` (exists): 2.6 us round trip, no loss or
+       duplicate
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 11 27 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Leftover credit below the next head packet stays in backlogged VOQs
+       and holds the pool. With 1,008 flows of 520-byte packets granted
+       1,024 bytes each, every flow sends one packet and keeps 504 bytes, and
+       the pool fills with credit nobody can use.
+     - High, stall
+     - After a closing report, a balance below the next head packet is
+       returned whole.
+     - ``voq_*`` leftover return (planned)
+   * - 2
+     - A card is removed. Its needs keep being granted, and the grants fill
+       the destination's pool, so the other sources starve.
+     - High, stall
+     - A source unreachable for longer than a timeout has its session
+       closed, its needs cleared, its contexts flushed and its pool share
+       released.
+     - ``csched_*`` source lost (planned)
+   * - 3
+     - After several sessions, a reset source (now at session 0) refuses the
+       destination's new session, which is 8 or more ahead. A reset
+       destination forgets its number altogether.
+     - High, hang
+     - Fresh requests are exempt from the session check, a fresh source
+       adopts any number flagged as the answer, and a reset destination
+       learns the number from the source's cells.
+     - ``sim_reset`` (exists) and the message model's session part
+       (``make model``, planned)
+   * - 4
+     - A VOQ asks only for its head packet, so a flow gets one packet per
+       credit loop. That limits it to a few Gb/s and breaks the WFQ shares.
+     - High, target miss
+     - A VOQ asks for its backlog up to ``NEED_CAP``, so grants overlap.
+     - ``voq_*`` need cap (planned)
+   * - 5
+     - The reorder timer did not run when the lost cell was inside or at the
+       end of the packet at E, so that context stalled forever.
+     - High, hang
+     - The timer runs whenever the context holds cells and no whole packet
+       sits at E.
+     - ``rob_*`` timeout inside a packet (planned)
+   * - 6
+     - A retrain started by one end became a failure, because a training word
+       received in UP failed the link.
+     - Medium, needless failures
+     - A training word with ``fresh`` clear joins the retrain, and only one
+       with ``fresh`` set fails the link.
+     - ``link_*`` retrain joined (planned)
