@@ -19,16 +19,17 @@ specification decides.
 
 .. code-block:: text
 
-   ingress TM stream --> aln_seg --cells--> aln_spray --3 lanes--> aln_ltx x24 --> links
-   ingress TM reports -> aln_voq              ^    ^    ^               |
-   dequeue commands  <-- aln_voq --VOQ-state--+    |    +-- rescue -- aln_lmgr
-                            ^                      |
-                      credit cells           credit cells
-                            |                      |
-   links --> aln_lrx x24 --> aln_rob --VOQ-state--> aln_csched
-                              |  |
-                              |  +--reach--> aln_reach --link masks--> aln_spray
-                              +--packets--> aln_reasm --> egress TM stream
+   ingress stream ---> aln_seg ---> aln_spray ---> aln_ltx x24 ---> fabric links
+                                     ^  ^  ^
+   depth reports ----> aln_voq ------+  |  +------ rescued cells from aln_lmgr
+   commands <--------- aln_voq          +--------- credit cells from aln_csched
+                         (VOQ-state cells)
+
+   fabric links -----> aln_lrx x24 ---> aln_rob ---> aln_reasm ---> egress stream
+                                          |
+                                          +---> credit cells to aln_voq
+                                          +---> VOQ-state cells to aln_csched
+                                          +---> reachability cells to aln_reach
 
 Sizes
 -----
