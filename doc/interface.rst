@@ -62,7 +62,7 @@ Ports
 -----
 
 Every port is sampled and driven on the rising edge of ``clk_i``. Valid/ready
-pairs follow the AXI4-Stream rules: a transfer takes place in a cycle in which
+pairs follow the AXI4-Stream rules. A transfer takes place in a cycle in which
 valid and ready are both high, and once valid is asserted it stays high, with
 its payload unchanged, until the transfer. The block keeps these rules on its
 outputs and expects them on its inputs.
@@ -367,8 +367,8 @@ Registers and interrupt
 Cells
 -----
 
-Everything on a link is a sequence of *units*: cells of 4 to 16 words and
-control words of one word. Byte i of a 128-bit word is bits [8i+7:8i], and
+Everything on a link is a sequence of *units*, which are cells of 4 to 16
+words and control words of one word. Byte i of a 128-bit word is bits [8i+7:8i], and
 byte 0 of word 0 goes first on the wire. Byte k of a cell is byte (k mod 16) of
 word (k div 16). The first byte of every unit is its type.
 
@@ -826,9 +826,9 @@ The sender keeps NEXT_TRANSMIT_SEQ (NTS, reset 0), ACKD_SEQ (reset 4095), the
 * Cells leave in sequence order. The *sent range* runs from ACKD_SEQ to the
   highest sequence sent so far.
 * An Ack with sequence s inside the sent range frees the ring up to s and sets
-  ACKD_SEQ = s. When s differs from the old ACKD_SEQ this is *progress*:
-  REPLAY_NUM is cleared, and REPLAY_TIMER restarts, or stops if nothing sent
-  remains unacknowledged.
+  ACKD_SEQ = s. When s differs from the old ACKD_SEQ this is *progress*, which
+  clears REPLAY_NUM and restarts REPLAY_TIMER (or stops it if nothing sent
+  remains unacknowledged).
 * A Nak with sequence s inside the sent range frees the ring in the same way
   and then starts a replay, unless it left nothing unacknowledged.
 * An Ack or Nak outside the sent range is ignored and counted.
@@ -874,18 +874,18 @@ A complete cell gets exactly one verdict:
    * - Cell
      - Action
    * - Bad CRC-32
-     - Dropped, counted, *Nak cause*
+     - Dropped and counted, *Nak cause*
    * - Good, ``link_seq`` = NRS, both cell buffers full, not malformed or null
-     - Overrun: dropped, counted, *Nak cause*
+     - Dropped and counted as an overrun, *Nak cause*
    * - Good, ``link_seq`` = NRS, malformed or null
      - NRS increments, NAK_SCHEDULED clears, dropped and counted
    * - Good, ``link_seq`` = NRS, otherwise
      - Passed to the egress, NRS increments, NAK_SCHEDULED clears, the
        AckNak timer starts if it is stopped
    * - Good, ``link_seq`` in NRS - 2048 to NRS - 1
-     - Duplicate: dropped, counted, an Ack is sent at once
+     - Dropped and counted as a duplicate, an Ack is scheduled at once
    * - Good, any other ``link_seq``
-     - Sequence gap: dropped, counted, *Nak cause*
+     - Dropped and counted as a sequence gap, *Nak cause*
 
 A control word with a bad CRC-16 and a framing error are also Nak causes,
 because the damaged word may have been a cell. On a Nak cause one Nak is sent
@@ -974,8 +974,8 @@ Rescue
 When a link fails, it leaves the spray at once. Once no write toward it can
 still be in the spray pipeline, the cells ACKD_SEQ + 1 to NTS - 1 are read from
 its ring one a cycle, in sequence order, and handed back to the spray, which
-sends them on other usable links toward the same destination ahead of every
-other cell. A rescued cell keeps its header and payload and gets a new link
+sends them on other usable links toward the same destination ahead of data
+and control cells. A rescued cell keeps its header and payload and gets a new link
 sequence on its new link. Null cells and cells with an uncorrectable ECC error
 are dropped at this point (the latter counted). One link is rescued at a time
 and the others wait. The ring is then emptied and the link goes to DOWN and
@@ -1079,7 +1079,7 @@ flag it.
 Depth reports
 ~~~~~~~~~~~~~
 
-Depth reports carry absolute values: ``depth`` is the VOQ's bytes after the
+Depth reports carry absolute values. ``depth`` is the VOQ's bytes after the
 change and ``head_length`` the length of its head packet (0 when empty). The TM
 reports a VOQ whenever either value changes. Because the values are absolute,
 the TM may replace a report of a VOQ that is still waiting by a later one.
@@ -1347,7 +1347,7 @@ D is reset later, S's next VOQ-state cell (session 10) teaches D the number and
 D opens 11, which S adopts because it is one ahead.
 
 A source that stays unreachable (its bit of our reachability is low) for
-``SOURCE_LOST`` cycles is lost: its session is closed as if by an opening
+``SOURCE_LOST`` cycles is lost. Its session is closed as if by an opening
 (flows cleared, contexts flushed, share released), it becomes unknown and
 ``source_lost`` is counted. When it is heard again it is learned as above.
 
@@ -1375,7 +1375,7 @@ where ``issued`` is D's count for the flow, ``received`` the source's count,
 ``returned_bytes`` taken mod 2^32. The source side alone keeps
 ``received x Q = charged + balance + returned_bytes`` at every moment.
 
-The testbench checks it at the end of a drained run, for every VOQ, from what
+The testbench checks it at the end of a drained run, forevery VOQ, from what
 is visible outside the block. With V the destination's last applied VOQ-state
 entry for the VOQ in the current session, ``issued`` the destination's
 cumulative grant count in that session and ``dequeued`` the sum of ``done_bytes``
@@ -1475,8 +1475,8 @@ A cell toward card D may use a link that is UP, has D in its reachability
 mask, and is neither under XOFF from the far end nor full. The block prefers
 the usable links with the fewest bytes queued and not yet sent, but the exact
 choice is not specified. The cells of one packet may take different links. Up
-to three cells are written in a cycle, always to three different links: two
-data cells in packet order, and one rescued or control cell. On that third
+to three cells are written in a cycle, always to three different links, which
+are two data cells in packet order and one rescued or control cell. On that third
 lane cells turned back from a failing link go first, then rescued cells, then
 VOQ-state and credit cells in turn.
 
@@ -1665,9 +1665,8 @@ Reset and initialization
 control register is reset. Tables held in RAM (VOQs, flows, reorder windows,
 free lists and context sequences) are cleared by initialization sweeps after
 ``rst_ni`` rises. From the assertion of ``rst_ni`` until every sweep is done, no
-port accepts a transfer: ``s_axis_tready_o``, ``tm_report_ready_o`` and
-``pready_o`` stay low, and ``tm_dequeue_valid_o`` and ``m_axis_tvalid_o`` stay low
-too. The sweeps take about 8,200 cycles and at most 10,000. An APB access
+port accepts a transfer. ``s_axis_tready_o``, ``tm_report_ready_o`` and
+``pready_o`` stay low, and so do ``tm_dequeue_valid_o`` and ``m_axis_tvalid_o``. The sweeps take about 8,200 cycles and at most 10,000. An APB access
 started in the first cycle after reset simply waits for ``pready_o``. After
 initialization every register holds its reset value, so ``CARD_ID`` must be
 written before traffic starts.
