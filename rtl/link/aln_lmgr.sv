@@ -16,8 +16,7 @@ module aln_lmgr
     /* verilator lint_on UNUSEDSIGNAL */
     input aln_tx_to_lmgr_t [NumLinks-1:0] tx_i,
     output aln_lmgr_to_tx_t [NumLinks-1:0] tx_o,
-    // Framing errors are counted at the receiver and do not steer the link,
-    // and of a link-management word only the body is read
+    // Framing errors are counted at the receiver and do not steer the link
     /* verilator lint_off UNUSEDSIGNAL */
     input aln_rx_to_lmgr_t [NumLinks-1:0] rx_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -55,10 +54,12 @@ module aln_lmgr
         .handshake_timeout_i   (regs_i.handshake_timeout),
         .lm_sent_i             (tx_i[link].lm_sent),
         .retrain_request_i     (tx_i[link].retrain_request),
+        .acked_seq_i           (tx_i[link].acked_seq),
+        .next_transmit_seq_i   (tx_i[link].next_transmit_seq),
         .tx_o                  (link_tx[link]),
         .align_seen_i          (rx_i[link].align_seen),
         .lm_valid_i            (rx_i[link].lm_valid),
-        .lm_body_i             (rx_i[link].lm_word[CtrlBodyBits+7:8]),
+        .lm_word_i             (rx_i[link].lm_word),
         .next_rcv_seq_i        (rx_i[link].next_rcv_seq),
         .rx_o                  (rx_o[link]),
         .state_o               (link_state_o[link]),
@@ -67,6 +68,7 @@ module aln_lmgr
         .rescue_done_i         (rescue_done[link]),
         .link_up_event_o       (events_o[link].link_up),
         .link_failed_event_o   (events_o[link].link_failed),
+        .retrain_event_o       (events_o[link].retrain),
         .alignment_lost_event_o(events_o[link].alignment_lost)
     );
 
@@ -81,7 +83,6 @@ module aln_lmgr
       tx_o[link].rescue_seq = rescue_seq;
     end
 
-    assign events_o[link].retrain = 1'b0;
     assign events_o[link].rescued_cell = rescued[link];
     assign events_o[link].rescue_ecc_drop = ecc_drop[link];
   end

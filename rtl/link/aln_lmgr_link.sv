@@ -1,8 +1,9 @@
 // Link state machine of one fabric link.
 // A link comes up from DOWN through ALIGN (wait for the first alignment word)
-// and HANDSHAKE (three-way exchange of link-management words) to UP. Any
-// failure goes to FAILED, where the ring is handed to the rescue engine, and
-// then back to DOWN for a fresh bring-up.
+// and HANDSHAKE (exchange of link-management words) to UP, with fresh
+// sequence state. A retrain repeats the handshake with ring and sequences
+// kept and then replays. Any failure goes to FAILED, where the ring is handed
+// to the rescue engine, and then back to DOWN for a fresh bring-up.
 module aln_lmgr_link
   import aln_pkg::*;
 #(
@@ -17,12 +18,14 @@ module aln_lmgr_link
 
     input  logic            lm_sent_i,
     input  logic            retrain_request_i,
+    input  aln_link_seq_t   acked_seq_i,
+    input  aln_link_seq_t   next_transmit_seq_i,
     output aln_lmgr_to_tx_t tx_o,
     input  logic            align_seen_i,
     input  logic            lm_valid_i,
-    // The handshake reads only the step of a received word
+    // Only the body of a received link-management word is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  aln_lm_body_t    lm_body_i,
+    input  aln_word_t       lm_word_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  aln_link_seq_t   next_rcv_seq_i,
     output aln_lmgr_to_rx_t rx_o,
@@ -36,54 +39,110 @@ module aln_lmgr_link
 
     output logic link_up_event_o,
     output logic link_failed_event_o,
+    output logic retrain_event_o,
     output logic alignment_lost_event_o
 );
 
-  // Handshake progress: which link-management word we send
-  typedef enum logic [1:0] {
-    SendTrain,
-    SendTrainAck,
-    SendConfirm
-  } phase_e;
+  // Link-management body with the training identifiers
+  // Every training attempt has its own id, and answers echo the id they
+  // answer, so a word left over from an earlier attempt cannot complete this
+  // one. The ids sit in body bytes 5 and 6, which the package still lists as
+  // reserved.
+  typedef logic [7:0] train_id_t;
+
+  typedef struct packed {
+    logic [CtrlBodyBits-57:0] reserved;
+    train_id_t                echo;
+    train_id_t                id;
+    logic [3:0]               reserved_b5;
+    aln_link_seq_t            next_rcv_seq;
+    logic [2:0]               reserved_b3;
+    logic [LinkIdBits-1:0]    link_id;
+    logic [1:0]               reserved_b2;
+    aln_card_t                card;
+    logic [4:0]               reserved_b1;
+    logic                     fresh;
+    aln_lm_step_e             step;
+  } lm_body_t;
 
   aln_link_state_e state_q;
   aln_link_state_e state_d;
-  phase_e phase_q;
-  phase_e phase_d;
+  train_id_t id_q;
+  train_id_t peer_id_q;
+  logic heard_q;
   logic confirm_due_q;
-  logic confirm_due_d;
+  logic confirm_first_q;
   logic [15:0] align_timer_q;
   logic [15:0] handshake_timer_q;
 
+  // Received word
+  // Only the step, the fresh flag, the ids and NEXT_RCV_SEQ steer the link,
+  // card and link id are for observation.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lm_body_t peer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic training;
+  logic fresh;
   logic heard_train;
   logic heard_train_ack;
   logic heard_confirm;
-  logic locked_state;
+  logic nrs_in_range;
+  logic peer_consistent;
+  logic up_training_word;
+  logic answers_us;
+  logic from_peer_attempt;
+  logic word_fails;
+  logic word_completes;
   logic alignment_lost;
   logic handshake_expired;
+  logic go_up;
+  logic start_retrain;
   logic fail;
 
-  // Received link-management word
-  assign heard_train = lm_valid_i && lm_body_i.step == LmTrain;
-  assign heard_train_ack = lm_valid_i && lm_body_i.step == LmTrainAck;
-  assign heard_confirm = lm_valid_i && lm_body_i.step == LmConfirm;
+  assign peer = lm_body_t'(lm_word_i[CtrlBodyBits+7:8]);
+  assign training = state_q == LinkHandshake || state_q == LinkRetrain;
+  assign fresh = state_q != LinkRetrain;
+  assign heard_train = lm_valid_i && peer.step == LmTrain;
+  assign heard_train_ack = lm_valid_i && peer.step == LmTrainAck;
+  assign heard_confirm = lm_valid_i && peer.step == LmConfirm;
+  assign answers_us = peer.echo == id_q;
+  assign from_peer_attempt = heard_q && peer.id == peer_id_q;
+
+  // Consistency of a training word
+  // Both ends must agree on fresh. After a retrain the NEXT_RCV_SEQ of the
+  // peer must lie in our range ACKD_SEQ + 1 to NEXT_TRANSMIT_SEQ, or the two
+  // ends no longer agree on which cells were received.
+  assign nrs_in_range = peer.next_rcv_seq - acked_seq_i - 1'b1 <=
+      next_transmit_seq_i - acked_seq_i - 1'b1;
+  assign peer_consistent = peer.fresh == fresh && (peer.fresh || nrs_in_range);
+
+  // A training word in UP, other than a repeat of the peer's LmTrainAck,
+  // means the peer starts over. With fresh clear it retrains and we join,
+  // with fresh set it lost its state and the link fails.
+  assign up_training_word = state_q == LinkUp && (heard_train || heard_train_ack) &&
+      !(heard_train_ack && from_peer_attempt && answers_us);
+  assign start_retrain = state_q == LinkUp && (retrain_request_i ||
+      (up_training_word && !peer.fresh && nrs_in_range));
+  assign word_fails = (training && (heard_train || heard_train_ack) && !peer_consistent) ||
+      (up_training_word && (peer.fresh || !nrs_in_range));
+  assign word_completes = training && ((heard_train_ack && peer_consistent && answers_us) ||
+      (heard_confirm && from_peer_attempt && answers_us));
 
   // Alignment watch and handshake timeout
-  assign locked_state = state_q == LinkHandshake || state_q == LinkUp;
-  assign alignment_lost = locked_state && align_timer_q >= align_loss_cycles_i;
-  assign handshake_expired = state_q == LinkHandshake && handshake_timer_q >= handshake_timeout_i;
+  assign alignment_lost = (training || state_q == LinkUp) && align_timer_q >= align_loss_cycles_i;
+  assign handshake_expired = training && handshake_timer_q >= handshake_timeout_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       align_timer_q     <= '0;
       handshake_timer_q <= '0;
     end else begin
-      if (align_seen_i || !locked_state) begin
+      if (align_seen_i || !(training || state_q == LinkUp)) begin
         align_timer_q <= '0;
       end else if (align_timer_q != '1) begin
         align_timer_q <= align_timer_q + 1'b1;
       end
-      if (state_q != LinkHandshake) begin
+      if (!training || state_d != state_q) begin
         handshake_timer_q <= '0;
       end else if (handshake_timer_q != '1) begin
         handshake_timer_q <= handshake_timer_q + 1'b1;
@@ -92,21 +151,15 @@ module aln_lmgr_link
   end
 
   // State machine
-  // A training word while UP means the peer started over. A fresh peer lost
-  // its sequence state, so the link fails. Retraining with a peer that kept
-  // its state is not built yet and fails the link as well.
-  assign fail = !enable_i || alignment_lost || handshake_expired ||
-      (state_q == LinkUp && (heard_train || retrain_request_i));
+  assign fail  = !enable_i || alignment_lost || handshake_expired || word_fails;
+  assign go_up = word_completes && !fail;
 
   always_comb begin
     state_d = state_q;
-    phase_d = phase_q;
-    confirm_due_d = confirm_due_q;
     unique case (state_q)
       LinkDown: begin
         if (enable_i) begin
           state_d = LinkAlign;
-          phase_d = SendTrain;
         end
       end
       LinkAlign: begin
@@ -116,37 +169,18 @@ module aln_lmgr_link
           state_d = LinkHandshake;
         end
       end
-      LinkHandshake: begin
+      LinkHandshake, LinkRetrain: begin
         if (fail) begin
           state_d = LinkFailed;
-        end else begin
-          unique case (phase_q)
-            SendTrain: begin
-              if (heard_train || heard_train_ack) begin
-                phase_d = SendTrainAck;
-              end
-            end
-            SendTrainAck: begin
-              if (heard_train_ack || heard_confirm) begin
-                phase_d = SendConfirm;
-              end
-            end
-            default: begin
-              if (lm_sent_i) begin
-                state_d = LinkUp;
-                confirm_due_d = 1'b0;
-              end
-            end
-          endcase
+        end else if (go_up) begin
+          state_d = LinkUp;
         end
       end
       LinkUp: begin
         if (fail) begin
           state_d = LinkFailed;
-        end else if (heard_train_ack) begin
-          confirm_due_d = 1'b1;
-        end else if (lm_sent_i) begin
-          confirm_due_d = 1'b0;
+        end else if (start_retrain) begin
+          state_d = LinkRetrain;
         end
       end
       default: begin
@@ -157,52 +191,76 @@ module aln_lmgr_link
     endcase
   end
 
+  // Handshake bookkeeping
+  // A new attempt (bring-up or retrain) takes a new id and forgets the peer.
+  // A retrain that we join on the peer's training word takes that word as
+  // heard at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= LinkDown;
-      phase_q       <= SendTrain;
-      confirm_due_q <= 1'b0;
+      state_q         <= LinkDown;
+      id_q            <= '0;
+      peer_id_q       <= '0;
+      heard_q         <= 1'b0;
+      confirm_due_q   <= 1'b0;
+      confirm_first_q <= 1'b0;
     end else begin
-      state_q       <= state_d;
-      phase_q       <= phase_d;
-      confirm_due_q <= confirm_due_d;
+      state_q <= state_d;
+      if ((state_q == LinkDown && state_d == LinkAlign) ||
+          (state_d == LinkRetrain && state_q != LinkRetrain)) begin
+        id_q            <= id_q + 1'b1;
+        heard_q         <= 1'b0;
+        confirm_due_q   <= 1'b0;
+        confirm_first_q <= 1'b0;
+      end
+      if (training && (heard_train || heard_train_ack) && peer_consistent) begin
+        heard_q   <= 1'b1;
+        peer_id_q <= peer.id;
+      end
+      if (start_retrain && (heard_train || heard_train_ack) && !fail) begin
+        heard_q   <= 1'b1;
+        peer_id_q <= peer.id;
+      end
+      if (go_up) begin
+        confirm_due_q   <= 1'b1;
+        confirm_first_q <= 1'b1;
+      end else if (state_q == LinkUp && heard_train_ack && from_peer_attempt && answers_us) begin
+        confirm_due_q <= 1'b1;
+      end else if (state_q == LinkUp && lm_sent_i) begin
+        confirm_due_q   <= 1'b0;
+        confirm_first_q <= 1'b0;
+      end
     end
   end
 
   // Transmitter and receiver control
-  // Sequence state is held at its fresh values until the peer has shown it
-  // is training with us, so cells from an earlier life of the peer are
-  // dropped without a Nak.
-  logic training;
-  logic sequence_held;
-
-  assign training = state_q == LinkAlign || state_q == LinkHandshake;
-  assign sequence_held = state_q == LinkDown || state_q == LinkAlign ||
-      (state_q == LinkHandshake && phase_q == SendTrain);
-
+  // After the handshake the link is UP, but only alignment and
+  // link-management words go until our LmConfirm has left, so the peer sees
+  // it ahead of our first cell.
   always_comb begin
     aln_ctrl_word_t word;
-    aln_lm_body_t   body;
+    lm_body_t body;
     body = '0;
-    body.step = (state_q == LinkUp || phase_q == SendConfirm) ? LmConfirm :
-        (phase_q == SendTrainAck) ? LmTrainAck : LmTrain;
-    body.fresh = state_q != LinkRetrain;
+    body.step = (state_q == LinkUp) ? LmConfirm : heard_q ? LmTrainAck : LmTrain;
+    body.fresh = fresh;
     body.card = card_id_i;
     body.link_id = LinkIdBits'(LinkIndex);
     body.next_rcv_seq = next_rcv_seq_i;
+    body.id = id_q;
+    body.echo = (state_q == LinkUp || heard_q) ? peer_id_q : '0;
     word = '0;
     word.unit = UnitLinkMgmt;
     word.body = body;
 
     tx_o = '0;
-    tx_o.mode = (state_q == LinkUp) ? TxModeUp : training ? TxModeTraining : TxModeIdle;
-    tx_o.lm_pending = training || (state_q == LinkUp && confirm_due_q);
+    tx_o.mode = (state_q == LinkUp && !confirm_first_q) ? TxModeUp :
+        (state_q == LinkAlign || training || state_q == LinkUp) ? TxModeTraining : TxModeIdle;
+    tx_o.lm_pending = state_q == LinkAlign || training || (state_q == LinkUp && confirm_due_q);
     tx_o.lm_word = aln_word_t'(word);
-    tx_o.reset_sequence = sequence_held;
-    tx_o.replay_request = 1'b0;
+    tx_o.reset_sequence = state_q == LinkDown;
+    tx_o.replay_request = state_q == LinkRetrain && state_d == LinkUp;
 
-    rx_o.reset_sequence = sequence_held;
-    rx_o.enable = enable_i && (training || state_q == LinkUp);
+    rx_o.reset_sequence = state_q == LinkDown;
+    rx_o.enable = enable_i && state_q == LinkUp;
   end
 
   assign state_o = state_q;
@@ -211,19 +269,21 @@ module aln_lmgr_link
 
   assign link_up_event_o = state_d == LinkUp && state_q != LinkUp;
   assign link_failed_event_o = state_d == LinkFailed && state_q != LinkFailed;
+  assign retrain_event_o = state_d == LinkRetrain && state_q != LinkRetrain;
   assign alignment_lost_event_o = alignment_lost;
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
-  retrain_state_unused :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != LinkRetrain)
-  else $error("aln_lmgr_link: RETRAIN entered on link %0d", LinkIndex);
-
   up_only_through_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_d == LinkUp && state_q != LinkUp |-> state_q == LinkHandshake)
+      state_d == LinkUp && state_q != LinkUp |-> training)
   else $error("aln_lmgr_link: link %0d came up without a handshake", LinkIndex);
+
+  fresh_only_from_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_o.reset_sequence |-> state_q == LinkDown && tx_o.mode == TxModeIdle)
+  else $error("aln_lmgr_link: sequence reset outside DOWN on link %0d", LinkIndex);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

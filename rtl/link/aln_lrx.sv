@@ -46,11 +46,12 @@ module aln_lrx
   logic accept;
   logic buffers_full;
   logic peer_xoff_q;
+  aln_seq_msg_t peer_ack;
+  aln_seq_msg_t peer_nak;
 
   aln_lrx_frame u_frame (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .enable_i        (lmgr_i.enable),
       .card_id_i       (regs_i.card_id),
       .pcs_valid_i     (pcs_rx_valid_i),
       .pcs_word_i      (pcs_rx_word_i),
@@ -62,8 +63,8 @@ module aln_lrx
       .cell_seq_o      (cell_seq),
       .cell_malformed_o(cell_malformed),
       .cell_null_o     (cell_null),
-      .peer_ack_o      (rx_to_tx_o.peer_ack),
-      .peer_nak_o      (rx_to_tx_o.peer_nak),
+      .peer_ack_o      (peer_ack),
+      .peer_nak_o      (peer_nak),
       .flow_valid_o    (flow_valid),
       .flow_xoff_o     (flow_xoff),
       .lm_valid_o      (lmgr_o.lm_valid),
@@ -129,6 +130,14 @@ module aln_lrx
     end else if (flow_valid) begin
       peer_xoff_q <= flow_xoff;
     end
+  end
+
+  // The peer's answers count only while the link is up
+  always_comb begin
+    rx_to_tx_o.peer_ack = peer_ack;
+    rx_to_tx_o.peer_nak = peer_nak;
+    rx_to_tx_o.peer_ack.valid = peer_ack.valid && lmgr_i.enable;
+    rx_to_tx_o.peer_nak.valid = peer_nak.valid && lmgr_i.enable;
   end
 
   assign rx_to_tx_o.peer_xoff   = peer_xoff_q;

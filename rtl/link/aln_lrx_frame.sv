@@ -11,7 +11,6 @@ module aln_lrx_frame
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic enable_i,
     input aln_card_t card_id_i,
 
     input logic      pcs_valid_i,
@@ -81,7 +80,7 @@ module aln_lrx_frame
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
     end else begin
-      in_valid_q <= pcs_valid_i && enable_i;
+      in_valid_q <= pcs_valid_i;
     end
   end
 
@@ -92,7 +91,7 @@ module aln_lrx_frame
   end
 
   // Unit classification
-  assign word = in_valid_q && enable_i;
+  assign word = in_valid_q;
   assign unit = ctrl.unit;
   assign header = aln_cell_hdr_t'(in_word_q[HeaderBits-1:0]);
   assign ctrl = aln_ctrl_word_t'(in_word_q);
@@ -115,9 +114,6 @@ module aln_lrx_frame
       in_cell_q    <= 1'b0;
       word_index_q <= '0;
       cell_len_q   <= LenWordsBits'(MinCellWords);
-    end else if (!enable_i) begin
-      hunting_q <= 1'b1;
-      in_cell_q <= 1'b0;
     end else if (word) begin
       if (hunting_q) begin
         hunting_q <= !is_align;

@@ -182,6 +182,7 @@ module aln_ltx
       .rst_ni             (rst_ni),
       .replay_timeout_i   (regs_i.replay_timeout),
       .reset_sequence_i   (lmgr_i.reset_sequence),
+      .running_i          (lmgr_i.mode == TxModeUp),
       .write_i            (spray_write),
       .write_len_i        (stamped_header.len_words),
       .start_i            (start),

@@ -14,6 +14,7 @@ module aln_ltx_retry
     input logic rst_ni,
     input logic [15:0] replay_timeout_i,
     input logic reset_sequence_i,
+    input logic running_i,
 
     // Ring writes
     input logic                    write_i,
@@ -108,12 +109,13 @@ module aln_ltx_retry
 
   // Replay decision
   // An Ack that makes progress in the cycle the timer expires restarts the
-  // timer instead, because the late Ack shows the link is alive.
-  assign timer_expired = timer_run_q && timer_q >= replay_timeout_i && !progress;
-  assign replay_wanted = !retrain_hold_q && ((peer_nak_i.valid && answer_in_range &&
-      new_after_start != ackd_d + 1'b1) || timer_expired);
+  // timer instead, because the late Ack shows the link is alive. The replay
+  // that ends a retrain does not count toward REPLAY_NUM.
+  assign timer_expired = running_i && timer_run_q && timer_q >= replay_timeout_i && !progress;
+  assign replay_wanted = !retrain_hold_q && !replay_request_i && ((peer_nak_i.valid &&
+      answer_in_range && new_after_start != ackd_d + 1'b1) || timer_expired);
   assign rollover = replay_wanted && replay_num_q == 2'd3;
-  assign replay_start = (replay_wanted && !rollover) || (retrain_hold_q && replay_request_i);
+  assign replay_start = (replay_wanted && !rollover) || replay_request_i;
 
   always_comb begin
     nts_d = nts_q;
@@ -151,8 +153,8 @@ module aln_ltx_retry
 
   // REPLAY_TIMER
   // It runs while cells are outstanding and restarts on progress and on every
-  // replay. During a retrain it stops until the link manager asks for the
-  // replay.
+  // replay. It holds while the link is not up, and after a rollover it stays
+  // stopped until the link manager asks for the replay.
   assign outstanding_after = new_after_start != ackd_d + 1'b1;
 
   always_comb begin
@@ -166,6 +168,8 @@ module aln_ltx_retry
     end else if (start_i && !timer_run_q) begin
       timer_run_d = 1'b1;
       timer_d = '0;
+    end else if (!running_i) begin
+      timer_d = timer_q;
     end
     if (!timer_run_d) begin
       timer_d = '0;
