@@ -739,6 +739,14 @@ byte taken most significant bit first). Its check value over the ASCII string
      - ``next_rcv_seq``
      - [43:32]
      - The sender's NEXT_RCV_SEQ
+   * -
+     - ``id``
+     - [55:48]
+     - Training id of the sender's current attempt
+   * -
+     - ``echo``
+     - [63:56]
+     - Training id of the peer attempt answered, 0 in ``LmTrain``
 
 All other body bits are zero. ``LmStatus`` is reserved, and receivers ignore
 it. The ``card`` and ``link_id`` fields are for observation and are not
@@ -831,7 +839,8 @@ The sender keeps NEXT_TRANSMIT_SEQ (NTS, reset 0), ACKD_SEQ (reset 4095), the
   remains unacknowledged).
 * A Nak with sequence s inside the sent range frees the ring in the same way
   and then starts a replay, unless it left nothing unacknowledged.
-* An Ack or Nak outside the sent range is ignored and counted.
+* An Ack or Nak outside the sent range is ignored and counted. Acks and Naks
+  that arrive while the link is not UP are ignored.
 * A replay rewinds the send pointer to ACKD_SEQ + 1 and resends, in order,
   every cell up to the highest one sent (go-back-N). New cells follow it.
 * A replay starts on a Nak or on REPLAY_TIMER expiry, increments REPLAY_NUM and
@@ -930,21 +939,37 @@ Each link has a state machine in ``aln_lmgr`` at both ends.
    * - FAILED
      - The ring is handed to rescue, then the link goes to DOWN
 
-The handshake runs in three phases. An end sends ``LmTrain`` until it has
-received ``LmTrain`` or ``LmTrainAck``, then ``LmTrainAck`` until it has received
-``LmTrainAck`` or ``LmConfirm``, then one ``LmConfirm``, and enters UP when that
-word has been sent. An end in UP that receives ``LmTrainAck`` answers with one
-``LmConfirm``, because the peer missed ours. During ALIGN and HANDSHAKE only
-alignment and link-management words are sent, with alignment words at the
-usual interval.
+Every training attempt (a bring-up or a retrain) takes a new 8-bit training
+id, which its link-management words carry in ``id``. ``LmTrainAck`` and
+``LmConfirm`` also carry in ``echo`` the id of the peer attempt they answer, and
+``LmTrain`` carries an echo of 0. A training word is *consistent* when its
+``fresh`` flag equals ours (set in HANDSHAKE, clear in RETRAIN) and, in a
+retrain, its ``next_rcv_seq`` lies in our range ACKD_SEQ + 1 to NTS.
 
-A bring-up from DOWN is fresh. Its training words carry ``fresh`` = 1, and it
-sets NTS = 0, ACKD_SEQ = 4095, NRS = 0 and NAK_SCHEDULED = 0 and starts with an
-empty ring. Until the first phase of the handshake is over the receiver
-discards cells without a Nak, so cells from an earlier life of the peer cannot
-disturb the new sequence. From the second phase on cells are received normally
-(the peer may already be UP), and their Acks and Naks go out once the link is
-UP.
+The handshake goes like this at each end:
+
+1. Send ``LmTrain`` until a consistent ``LmTrain`` or ``LmTrainAck`` of the peer
+   arrives, and remember that word's id as the peer attempt.
+2. Then send ``LmTrainAck`` with the peer attempt's id in ``echo``.
+3. Enter UP on a consistent ``LmTrainAck`` that echoes our id, or on an
+   ``LmConfirm`` of the remembered peer attempt that echoes our id.
+4. In UP, send one ``LmConfirm`` before any cell.
+
+An inconsistent ``LmTrain`` or ``LmTrainAck`` fails the link. The ids keep a
+word left over from an earlier attempt from completing the current one. In UP
+an ``LmTrainAck`` of the remembered peer attempt that echoes our id means the
+peer missed our ``LmConfirm``, and we send it again. Every other ``LmConfirm``
+in UP is ignored, and the ``fresh`` and ``next_rcv_seq`` fields of an
+``LmConfirm`` are not used. Outside UP only alignment, link-management and idle
+words are sent, with alignment words at the usual interval.
+
+A bring-up from DOWN is fresh. In DOWN the link sets NTS = 0, ACKD_SEQ = 4095,
+NRS = 0 and NAK_SCHEDULED = 0 and empties its ring, and its training words
+carry ``fresh`` = 1. The receiver takes cells only in UP. In every other state
+it discards them without a Nak, and it clears NAK_SCHEDULED, drops any pending
+Ack or Nak and stops the AckNak timer, so cells from an earlier life of the
+peer cannot disturb the new sequence. A cell the peer sends before we are UP is
+recovered by its replay timer.
 
 A link fails when any of these happens:
 
@@ -952,21 +977,24 @@ A link fails when any of these happens:
 * no alignment word has been received for ``ALIGN_LOSS`` cycles in HANDSHAKE,
   UP or RETRAIN,
 * the handshake or a retrain takes longer than ``HANDSHAKE_TIMEOUT``,
-* an ``LmTrain`` word with ``fresh`` = 1 arrives in UP or RETRAIN (the peer was
-  reset and lost its sequence state),
-* a retrain finds the two ends inconsistent.
+* an inconsistent training word arrives in HANDSHAKE or RETRAIN,
+* a training word with ``fresh`` = 1, or with ``next_rcv_seq`` outside our range
+  ACKD_SEQ + 1 to NTS, arrives in UP (other than the repeated ``LmTrainAck``
+  above), because the peer lost or disagrees about its sequence state.
 
 Retrain
 ~~~~~~~
 
-A retrain starts on a REPLAY_NUM rollover, or when an ``LmTrain`` word with
-``fresh`` = 0 arrives in UP (the peer started a retrain and we join it instead
-of failing). It keeps the ring and every sequence counter, sends alignment
-words and repeats the handshake with ``fresh`` = 0. It completes only if neither
-end is fresh and the NRS that each end received from the other lies in its own
-range ACKD_SEQ + 1 to NTS. The link then returns to UP and replays from
-ACKD_SEQ + 1. Otherwise the link fails at both ends, because an end that finds
-the check failing goes to FAILED, comes up fresh, and so fails the other end.
+A retrain starts on a REPLAY_NUM rollover, or when a training word with
+``fresh`` = 0 and a ``next_rcv_seq`` in our range arrives in UP. In the second
+case the peer has started a retrain and we join it, taking that word as the
+first one heard. A retrain keeps the ring and every sequence counter, takes a
+new training id and runs the handshake with ``fresh`` = 0, so it completes only
+if neither end is fresh and each end's NRS lies in the other's range
+ACKD_SEQ + 1 to NTS. When it completes the link returns to UP and replays from
+ACKD_SEQ + 1. An end that finds the peer inconsistent fails, comes up fresh,
+and so fails the other end as well. A retrain that does not complete within
+``HANDSHAKE_TIMEOUT`` fails the link.
 
 Rescue
 ~~~~~~
@@ -1914,8 +1942,6 @@ Not built yet
 
    * - Feature
      - State today
-   * - Retrain
-     - A REPLAY_NUM rollover or a training word in UP fails the link instead
    * - Retrain on an error-rate threshold
      - Not built, no registers
    * - Flap damping
