@@ -16,8 +16,11 @@ module link_smoke_channel
     output logic      rx_valid_o,
     output aln_word_t rx_word_o,
 
-    // Corrupt one payload word of the next cell that starts
+    // Corrupt one payload word of the next cell that starts, or of every
+    // cell, or lose every word
     input logic corrupt_arm_i,
+    input logic corrupt_all_i,
+    input logic blackout_i,
 
     output int unsigned   cells_seen_o,
     output int unsigned   cell_crc_errors_o,
@@ -128,7 +131,7 @@ module link_smoke_channel
             in_cell  = 1'b1;
             cell_len = int'(word[12:8]);
             wire_words.delete();
-            corrupt_this_cell = armed;
+            corrupt_this_cell = armed || corrupt_all_i;
             if (armed) begin
               armed <= 1'b0;
             end
@@ -172,7 +175,9 @@ module link_smoke_channel
           corrupt_this_cell = 1'b0;
           corrupted_o++;
         end
-        flight.push_back('{word: word, due: cycle + Latency});
+        if (!blackout_i) begin
+          flight.push_back('{word: word, due: cycle + Latency});
+        end
       end
     end
   end

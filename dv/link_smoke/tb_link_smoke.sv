@@ -1,10 +1,11 @@
-// Link smoke test: two ends back to back through lossy channels
+// Link smoke tests: two ends back to back through lossy channels
 // The testbench wires every port and reads only what it checks
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_link_smoke;
   import aln_pkg::*;
+  import link_smoke_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 60000;
+  localparam int unsigned WatchdogCycles = 80000;
   localparam int unsigned CellsPerDirection = 400;
   localparam aln_card_t CardA = 6'd5;
   localparam aln_card_t CardB = 6'd9;
@@ -16,16 +17,16 @@ module tb_link_smoke;
   localparam int unsigned SeedWireBA = 32'h5EED_BA01;
 
   logic clk;
-  logic rst_n = 1'b0;
+  logic rst_a_n = 1'b0;
+  logic rst_b_n = 1'b0;
   int unsigned cycle = 0;
+  string scenario;
 
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
-
-  // One end of the link: ltx, lrx and lmgr
   typedef struct {
     aln_ring_write_t [SprayLanes-1:0] ring_write;
     logic cell_pop;
@@ -36,6 +37,8 @@ module tb_link_smoke;
   aln_regs_t regs_b;
   drive_t drive_a;
   drive_t drive_b;
+  logic corrupt_all_ab = 1'b0;
+  logic blackout_ab = 1'b0;
 
   function automatic aln_regs_t default_regs(aln_card_t card);
     aln_regs_t regs;
@@ -105,7 +108,7 @@ module tb_link_smoke;
       .LinkIndex(0)
   ) u_a_ltx (
       .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .rst_ni         (rst_a_n),
       .regs_i         (regs_a),
       .ring_write_i   (drive_a.ring_write),
       .pcs_tx_strobe_i(strobe_a),
@@ -122,7 +125,7 @@ module tb_link_smoke;
       .LinkIndex(0)
   ) u_a_lrx (
       .clk_i         (clk),
-      .rst_ni        (rst_n),
+      .rst_ni        (rst_a_n),
       .regs_i        (regs_a),
       .pcs_rx_valid_i(rx_valid_a),
       .pcs_rx_word_i (rx_word_a),
@@ -137,7 +140,7 @@ module tb_link_smoke;
 
   aln_lmgr u_a_lmgr (
       .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .rst_ni         (rst_a_n),
       .regs_i         (regs_a),
       .tx_i           (tx_to_lmgr_a),
       .tx_o           (lmgr_to_tx_a),
@@ -156,7 +159,7 @@ module tb_link_smoke;
       .LinkIndex(0)
   ) u_b_ltx (
       .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .rst_ni         (rst_b_n),
       .regs_i         (regs_b),
       .ring_write_i   (drive_b.ring_write),
       .pcs_tx_strobe_i(strobe_b),
@@ -173,7 +176,7 @@ module tb_link_smoke;
       .LinkIndex(0)
   ) u_b_lrx (
       .clk_i         (clk),
-      .rst_ni        (rst_n),
+      .rst_ni        (rst_b_n),
       .regs_i        (regs_b),
       .pcs_rx_valid_i(rx_valid_b),
       .pcs_rx_word_i (rx_word_b),
@@ -188,7 +191,7 @@ module tb_link_smoke;
 
   aln_lmgr u_b_lmgr (
       .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .rst_ni         (rst_b_n),
       .regs_i         (regs_b),
       .tx_i           (tx_to_lmgr_b),
       .tx_o           (lmgr_to_tx_b),
@@ -215,12 +218,14 @@ module tb_link_smoke;
       .Seed(SeedWireAB)
   ) u_wire_ab (
       .clk_i            (clk),
-      .rst_ni           (rst_n),
+      .rst_ni           (rst_a_n),
       .strobe_o         (strobe_a),
       .tx_word_i        (tx_word_a),
       .rx_valid_o       (rx_valid_b),
       .rx_word_o        (rx_word_b),
       .corrupt_arm_i    (drive_a.corrupt_arm),
+      .corrupt_all_i    (corrupt_all_ab),
+      .blackout_i       (blackout_ab),
       .cells_seen_o     (cells_seen_ab),
       .cell_crc_errors_o(cell_crc_errors_ab),
       .ctrl_crc_errors_o(ctrl_crc_errors_ab),
@@ -233,12 +238,14 @@ module tb_link_smoke;
       .Seed(SeedWireBA)
   ) u_wire_ba (
       .clk_i            (clk),
-      .rst_ni           (rst_n),
+      .rst_ni           (rst_b_n),
       .strobe_o         (strobe_b),
       .tx_word_i        (tx_word_b),
       .rx_valid_o       (rx_valid_a),
       .rx_word_o        (rx_word_a),
       .corrupt_arm_i    (drive_b.corrupt_arm),
+      .corrupt_all_i    (1'b0),
+      .blackout_i       (1'b0),
       .cells_seen_o     (cells_seen_ba),
       .cell_crc_errors_o(cell_crc_errors_ba),
       .ctrl_crc_errors_o(ctrl_crc_errors_ba),
@@ -247,136 +254,39 @@ module tb_link_smoke;
       .last_bad_seq_o   (bad_seq_ba)
   );
 
-  // Reference model of one direction
-  // Cells written by the spray side, stamped with the sequence the link
-  // must give them, and the cells the far receiver must pass up.
-  typedef struct {
-    aln_cell_t expected[$];
-    int unsigned written = 0;
-    int unsigned delivered = 0;
-    int unsigned malformed = 0;
-    int unsigned nulls = 0;
-    int unsigned random_state = 1;
-  } direction_t;
-
-  direction_t dir_ab;
-  direction_t dir_ba;
-
-  function automatic int unsigned next_random(ref int unsigned state);
-    state ^= state << 13;
-    state ^= state >> 17;
-    state ^= state << 5;
-    return state;
-  endfunction
-
-  function automatic logic [31:0] crc32_cell(aln_cell_t data, int unsigned len);
-    logic [31:0] crc = 32'hFFFF_FFFF;
-    for (int index = 0; index < 16 * len - CrcBytes; index++) begin
-      crc ^= {24'd0, data[index/16][8*(index%16)+:8]};
-      for (int step = 0; step < 8; step++) begin
-        crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
-      end
-    end
-    return ~crc;
-  endfunction
-
-  typedef enum int {
-    KindData,
-    KindCredit,
-    KindMalformed,
-    KindNull
-  } kind_e;
-
-  // Builds a cell as the spray would hand it over. Words past the cell and
-  // the CRC field carry junk, which the link must not pass on.
-  function automatic aln_cell_t make_cell(ref direction_t dir, input kind_e kind,
-                                          input aln_card_t src, input aln_card_t dst);
-    aln_cell_t new_cell;
-    aln_cell_hdr_t header;
-    int unsigned payload;
-    int unsigned len;
-    header = '0;
-    header.src_card = src;
-    header.dst_card = dst;
-    header.dst_port = aln_port_t'(next_random(dir.random_state) % NumPorts);
-    header.tclass = aln_class_t'(next_random(dir.random_state) % NumClasses);
-    header.ctx_seq = aln_ctx_seq_t'(dir.written);
-    header.session = 4'd3;
-    header.link_seq = 12'hABC;
-    header.sop = 1'b1;
-    header.eop = next_random(dir.random_state) % 3 == 0;
-    payload = header.eop ? 1 + next_random(dir.random_state) % MaxPayloadBytes : MaxPayloadBytes;
-    header.unit = UnitData;
-    unique case (kind)
-      KindCredit: begin
-        header.unit = UnitCredit;
-        payload = MaxPayloadBytes;
-      end
-      KindMalformed: header.dst_card = dst + 1'b1;
-      KindNull: header.unit = UnitNull;
-      default: ;
-    endcase
-    header.payload_bytes = 8'(payload);
-    len = int'(cell_words(8'(payload)));
-    header.len_words = 5'(len);
-    for (int word = 0; word < CellWords; word++) begin
-      for (int part = 0; part < 4; part++) begin
-        new_cell[word][32*part+:32] = next_random(dir.random_state);
-      end
-    end
-    for (int index = HeaderBytes + payload; index < 16 * CellWords; index++) begin
-      if (index < 16 * len - CrcBytes) begin
-        new_cell[index/16][8*(index%16)+:8] = '0;
-      end
-    end
-    new_cell[0][HeaderBits-1:0] = header;
-    return new_cell;
-  endfunction
-
-  // What the far receiver must show for a written cell
-  function automatic aln_cell_t expected_cell(aln_cell_t written, aln_link_seq_t seq);
-    aln_cell_t result;
-    aln_cell_hdr_t header;
-    int unsigned len;
-    result = written;
-    header = aln_cell_hdr_t'(written[0][HeaderBits-1:0]);
-    header.link_seq = seq;
-    result[0][HeaderBits-1:0] = header;
-    len = int'(header.len_words);
-    result[len-1][127:96] = crc32_cell(result, len);
-    for (int word = len; word < CellWords; word++) begin
-      result[word] = '0;
-    end
-    return result;
-  endfunction
+  // Scoreboards
+  direction_model dir_ab = new("A to B", SeedTrafficA);
+  direction_model dir_ba = new("B to A", SeedTrafficB);
 
   string failure = "";
 
-  task automatic fail(string reason);
+  function automatic void fail(string reason);
     if (failure == "") begin
       failure = reason;
     end
-  endtask
+  endfunction
 
-  // Test plan, by cycle once both ends are up
-  int unsigned up_cycle = 0;
   logic traffic_on = 1'b0;
   logic stall_b = 1'b0;
-  aln_link_seq_t ecc_single_seq = '0;
-  aln_link_seq_t ecc_double_seq = '0;
-  logic ecc_single_done = 1'b0;
-  logic ecc_double_done = 1'b0;
   int unsigned ecc_corrected_a = 0;
   int unsigned nak_received_a = 0;
   int unsigned replay_started_a = 0;
+  int unsigned retrain_requests_a = 0;
   int unsigned crc32_errors_b = 0;
   int unsigned overruns_b = 0;
   int unsigned null_cells_b = 0;
   int unsigned malformed_b = 0;
-  int unsigned link_failures = 0;
+  int unsigned failures_a = 0;
+  int unsigned failures_b = 0;
+  int unsigned retrains_a = 0;
+  int unsigned retrains_b = 0;
+  int unsigned rescued_a = 0;
+  int unsigned rescued_b = 0;
 
-  // Spray side and merge side of each end
-  task automatic write_cell(ref direction_t dir, ref drive_t drive, input aln_tx_status_t status,
+  // Spray side of one end
+  // It writes only to an UP link that is neither full nor under XOFF, like
+  // the spray, and checks the sequence the ring will stamp.
+  task automatic write_cell(direction_model dir, ref drive_t drive, input aln_tx_status_t status,
                             input logic up, input aln_card_t src, input aln_card_t dst,
                             input aln_link_seq_t next_seq);
     kind_e kind;
@@ -389,52 +299,39 @@ module tb_link_smoke;
     if (next_random(dir.random_state) % 4 == 0) begin
       return;
     end
-    if (next_seq != aln_link_seq_t'(dir.written)) begin
-      fail($sformatf("ring would stamp %0d, %0d cells written", next_seq, dir.written));
+    if (next_seq != dir.next_seq()) begin
+      fail($sformatf(
+           "%s: ring would stamp %0d, model expects %0d", dir.name, next_seq, dir.next_seq()));
     end
     choice = next_random(dir.random_state) % 40;
     kind = (choice == 0) ? KindMalformed : (choice == 1) ? KindNull :
         (choice < 6) ? KindCredit : KindData;
-    new_cell = make_cell(dir, kind, src, dst);
+    new_cell = make_and_write(dir, kind, src, dst);
     drive.ring_write[2].valid = 1'b1;
     drive.ring_write[2].link_select = NumLinks'(1);
     drive.ring_write[2].data = new_cell;
-    if (kind == KindMalformed) begin
-      dir.malformed++;
-    end else if (kind == KindNull) begin
-      dir.nulls++;
-    end else begin
-      dir.expected.push_back(expected_cell(new_cell, aln_link_seq_t'(dir.written)));
-    end
-    dir.written++;
   endtask
 
-  task automatic check_delivery(ref direction_t dir, input aln_rx_cell_t offered, input logic pop,
-                                input string name);
-    if (!pop) begin
-      return;
-    end
-    if (dir.expected.size() == 0) begin
-      fail($sformatf("%s: cell delivered that was never written", name));
-      return;
-    end
-    if (offered.data != dir.expected[0]) begin
-      fail($sformatf("%s: delivered cell %0d differs from the written one", name, dir.delivered));
-    end
-    void'(dir.expected.pop_front());
-    dir.delivered++;
-  endtask
+  function automatic aln_cell_t make_and_write(direction_model dir, kind_e kind, aln_card_t src,
+                                               aln_card_t dst);
+    aln_cell_t new_cell;
+    new_cell = dir.make_cell(kind, src, dst);
+    dir.write(new_cell, kind);
+    return new_cell;
+  endfunction
 
   // Stimulus at the falling edge
   initial begin
+    drive_a = '{ring_write: '0, cell_pop: 1'b0, corrupt_arm: 1'b0};
+    drive_b = '{ring_write: '0, cell_pop: 1'b0, corrupt_arm: 1'b0};
     forever begin
       @(negedge clk);
       cycle++;
       drive_a.corrupt_arm = 1'b0;
       drive_b.corrupt_arm = 1'b0;
-      write_cell(dir_ab, drive_a, status_a, up_a[0], CardA, CardB,
+      write_cell(dir_ab, drive_a, status_a, up_a[0] && rst_a_n, CardA, CardB,
                  tx_to_lmgr_a[0].next_transmit_seq);
-      write_cell(dir_ba, drive_b, status_b, up_b[0], CardB, CardA,
+      write_cell(dir_ba, drive_b, status_b, up_b[0] && rst_b_n, CardB, CardA,
                  tx_to_lmgr_b[0].next_transmit_seq);
       drive_a.cell_pop = cell_a.valid && next_random(dir_ba.random_state) % 10 < 8;
       drive_b.cell_pop = cell_b.valid && !stall_b && next_random(dir_ab.random_state) % 10 < 7;
@@ -442,26 +339,36 @@ module tb_link_smoke;
   end
 
   // Checks at the rising edge
+  // A fresh bring-up numbers the ring from 0 again, which the models follow.
   initial begin
     forever begin
       @(posedge clk);
-      check_delivery(dir_ab, cell_b, drive_b.cell_pop, "A to B");
-      check_delivery(dir_ba, cell_a, drive_a.cell_pop, "B to A");
-      ecc_corrected_a += int'(ltx_events_a.ecc_corrected);
-      nak_received_a += int'(ltx_events_a.nak_received);
-      replay_started_a += int'(ltx_events_a.replay_started);
-      crc32_errors_b += int'(lrx_events_b.crc32_error);
-      overruns_b += int'(lrx_events_b.overrun);
-      null_cells_b += int'(lrx_events_b.null_cell);
-      malformed_b += int'(lrx_events_b.malformed);
-      link_failures += int'(lmgr_events_a[0].link_failed) + int'(lmgr_events_b[0].link_failed);
-      if (rescue_valid_a || rescue_valid_b) begin
-        fail("a cell was rescued although the link never failed");
+      if (drive_b.cell_pop && rst_b_n) dir_ab.deliver(cell_b.data);
+      if (drive_a.cell_pop && rst_a_n) dir_ba.deliver(cell_a.data);
+      if (rescue_valid_a && rst_a_n) dir_ab.rescue(rescue_cell_a);
+      if (rescue_valid_b && rst_b_n) dir_ba.rescue(rescue_cell_b);
+      if (lmgr_to_tx_a[0].reset_sequence && dir_ab.epoch_written != 0) dir_ab.new_epoch();
+      if (lmgr_to_tx_b[0].reset_sequence && dir_ba.epoch_written != 0) dir_ba.new_epoch();
+      if (rst_a_n && rst_b_n) begin
+        ecc_corrected_a += int'(ltx_events_a.ecc_corrected);
+        nak_received_a += int'(ltx_events_a.nak_received);
+        replay_started_a += int'(ltx_events_a.replay_started);
+        retrain_requests_a += int'(ltx_events_a.retrain_request);
+        crc32_errors_b += int'(lrx_events_b.crc32_error);
+        overruns_b += int'(lrx_events_b.overrun);
+        null_cells_b += int'(lrx_events_b.null_cell);
+        malformed_b += int'(lrx_events_b.malformed);
+        failures_a += int'(lmgr_events_a[0].link_failed);
+        failures_b += int'(lmgr_events_b[0].link_failed);
+        retrains_a += int'(lmgr_events_a[0].retrain);
+        retrains_b += int'(lmgr_events_b[0].retrain);
+        rescued_a += int'(rescue_valid_a);
+        rescued_b += int'(rescue_valid_b);
       end
     end
   end
 
-  // Flips bits of one word of a ring slot after the cell was written
+  // Flips bits of one word of a ring slot at A after the cell was written
   task automatic flip_ring_bits(int unsigned slot, int unsigned word, int unsigned bits);
     aln_ecc_word_t mask;
     mask = '0;
@@ -476,115 +383,189 @@ module tb_link_smoke;
     endcase
   endtask
 
-  initial begin
-    regs_a = default_regs(CardA);
-    regs_b = default_regs(CardB);
-    drive_a = '{ring_write: '0, cell_pop: 1'b0, corrupt_arm: 1'b0};
-    drive_b = '{ring_write: '0, cell_pop: 1'b0, corrupt_arm: 1'b0};
-    dir_ab.random_state = SeedTrafficA;
-    dir_ba.random_state = SeedTrafficB;
+  task automatic wait_written(int unsigned count);
+    while (dir_ab.written < count && cycle < WatchdogCycles) @(negedge clk);
+  endtask
 
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+  task automatic wait_up();
+    while (!(up_a[0] && up_b[0]) && cycle < WatchdogCycles) @(posedge clk);
+  endtask
 
-    // Bring-up
-    while (!(up_a[0] && up_b[0]) && cycle < 5000) @(posedge clk);
-    if (!(up_a[0] && up_b[0])) begin
-      fail("links did not come up within 5000 cycles");
-    end
-    up_cycle = cycle;
-    $display("link_smoke: both ends up at cycle %0d", cycle);
-
-    // Traffic, with one corrupted word and ECC errors on the way
-    traffic_on = 1'b1;
-    while (dir_ab.written < 60 && cycle < WatchdogCycles) @(negedge clk);
+  // One corrupted word, ECC errors in the ring and a stalled merge
+  task automatic run_smoke();
+    logic done;
+    aln_link_seq_t single_seq;
+    aln_link_seq_t double_seq;
+    wait_written(60);
     @(negedge clk);
     drive_a.corrupt_arm = 1'b1;
 
-    while (dir_ab.written < 120 && cycle < WatchdogCycles) @(negedge clk);
-    while (!ecc_single_done && cycle < WatchdogCycles) begin
+    wait_written(120);
+    done = 1'b0;
+    while (!done && cycle < WatchdogCycles) begin
       @(posedge clk);
       #1;
       if (drive_a.ring_write[2].valid) begin
-        ecc_single_seq = tx_to_lmgr_a[0].next_transmit_seq - 1'b1;
-        flip_ring_bits(int'(ecc_single_seq) % RingSlots, 0, 1);
-        ecc_single_done = 1'b1;
+        single_seq = tx_to_lmgr_a[0].next_transmit_seq - 1'b1;
+        flip_ring_bits(int'(single_seq) % RingSlots, 0, 1);
+        done = 1'b1;
       end
     end
 
-    while (dir_ab.written < 200 && cycle < WatchdogCycles) @(negedge clk);
-    // Take the next written data cell and break word 3 beyond repair
-    while (!ecc_double_done && cycle < WatchdogCycles) begin
+    // The next data cell of five words or more loses word 3 beyond repair and
+    // turns into a null cell
+    wait_written(200);
+    done = 1'b0;
+    while (!done && cycle < WatchdogCycles) begin
       @(posedge clk);
       #1;
       if (drive_a.ring_write[2].valid && drive_a.ring_write[2].data[0][7:0] == UnitData &&
           drive_a.ring_write[2].data[0][12:8] > 5'd4) begin
-        ecc_double_seq = tx_to_lmgr_a[0].next_transmit_seq - 1'b1;
-        flip_ring_bits(int'(ecc_double_seq) % RingSlots, 3, 2);
-        // The slot turns into a null cell, so the far end will not see it
-        void'(dir_ab.expected.pop_back());
-        dir_ab.nulls++;
-        ecc_double_done = 1'b1;
+        double_seq = tx_to_lmgr_a[0].next_transmit_seq - 1'b1;
+        flip_ring_bits(int'(double_seq) % RingSlots, 3, 2);
+        dir_ab.nulled(double_seq);
+        done = 1'b1;
       end
     end
 
-    // Stall the merge at B long enough for XOFF and overruns
-    while (dir_ab.written < 260 && cycle < WatchdogCycles) @(negedge clk);
+    wait_written(260);
     stall_b = 1'b1;
     repeat (300) @(negedge clk);
     stall_b = 1'b0;
+    drain();
 
-    // Drain
-    while ((dir_ab.written < CellsPerDirection || dir_ba.written < CellsPerDirection ||
-            dir_ab.expected.size() != 0 || dir_ba.expected.size() != 0 ||
-            tx_to_lmgr_a[0].acked_seq + 1'b1 != tx_to_lmgr_a[0].next_transmit_seq ||
-            tx_to_lmgr_b[0].acked_seq + 1'b1 != tx_to_lmgr_b[0].next_transmit_seq) &&
-           cycle < WatchdogCycles) begin
-      @(posedge clk);
-    end
-    repeat (50) @(posedge clk);
-
-    // Verdict
-    if (cycle >= WatchdogCycles) begin
-      fail($sformatf(
-           "watchdog: %0d and %0d cells still expected, rings %0d..%0d and %0d..%0d",
-           dir_ab.expected.size(),
-           dir_ba.expected.size(),
-           tx_to_lmgr_a[0].acked_seq,
-           tx_to_lmgr_a[0].next_transmit_seq,
-           tx_to_lmgr_b[0].acked_seq,
-           tx_to_lmgr_b[0].next_transmit_seq
-           ));
-    end
     if (corrupted_ab != 1) fail("the wire corruption was never applied");
     if (nak_received_a == 0) fail("no Nak reached A");
     if (replay_started_a == 0) fail("A never replayed");
     if (crc32_errors_b < 2) fail("B saw fewer than two CRC-32 errors");
     if (ecc_corrected_a == 0) fail("the single-bit ring error was not corrected");
-    if (cell_crc_errors_ab == 0 || bad_seq_ab != ecc_double_seq) begin
+    if (cell_crc_errors_ab == 0 || bad_seq_ab != double_seq) begin
       fail("the cell with the double-bit ring error did not leave with a stomped CRC");
     end
-    if (cell_crc_errors_ba != 0) fail("B sent a cell with a bad CRC-32");
-    if (ctrl_crc_errors_ab != 0 || ctrl_crc_errors_ba != 0) fail("control word with bad CRC-16");
-    if (framing_errors_ab != 0 || framing_errors_ba != 0) fail("transmitter broke framing");
     if (null_cells_b != dir_ab.nulls) begin
       fail($sformatf("B dropped %0d null cells, %0d expected", null_cells_b, dir_ab.nulls));
     end
     if (malformed_b != dir_ab.malformed) begin
       fail($sformatf("B dropped %0d malformed cells, %0d expected", malformed_b, dir_ab.malformed));
     end
-    if (link_failures != 0) fail("a link failed");
-    if (!(up_a[0] && up_b[0])) fail("link not up at the end");
+    if (failures_a + failures_b != 0) fail("a link failed");
+  endtask
 
-    $display("link_smoke: wire A to B %0d cells, %0d bad CRC-32 (last %0d), double error at %0d",
-             cells_seen_ab, cell_crc_errors_ab, bad_seq_ab, ecc_double_seq);
-    $display("link_smoke: %0d and %0d cells delivered, %0d Naks, %0d replays, %0d overruns",
-             dir_ab.delivered, dir_ba.delivered, nak_received_a, replay_started_a, overruns_b);
+  // Every cell from A corrupted until A rolls REPLAY_NUM over and retrains.
+  // B joins the retrain, and A replays once both ends are UP again.
+  task automatic run_retrain();
+    wait_written(80);
+    corrupt_all_ab = 1'b1;
+    while (state_a[0] != LinkRetrain && cycle < WatchdogCycles) @(posedge clk);
+    corrupt_all_ab = 1'b0;
+    drain();
+    if (retrain_requests_a != 1) fail("A did not roll REPLAY_NUM over exactly once");
+    if (retrains_a != 1 || retrains_b != 1) begin
+      fail($sformatf("retrains %0d at A and %0d at B, one each expected", retrains_a, retrains_b));
+    end
+    if (failures_a + failures_b != 0) fail("a link failed");
+  endtask
+
+  // The wire from A to B goes dark. B loses alignment and fails, A fails on
+  // B's fresh training words, both rescue their rings and come up fresh.
+  task automatic run_kill();
+    wait_written(100);
+    blackout_ab = 1'b1;
+    repeat (1500) @(posedge clk);
+    blackout_ab = 1'b0;
+    drain();
+    if (failures_a == 0 || failures_b == 0) fail("the dark link did not fail at both ends");
+    if (rescued_a == 0) fail("A rescued nothing");
+    if (retrains_a + retrains_b != 0) fail("a retrain was started");
+  endtask
+
+  // B is reset in mid-traffic. What B held is lost, A fails on B's fresh
+  // training words and rescues its unacknowledged cells.
+  task automatic run_reset();
+    wait_written(100);
+    @(negedge clk);
+    rst_b_n = 1'b0;
+    dir_ab.excuse_pending();
+    dir_ba.excuse_pending();
+    dir_ba.new_epoch();
+    repeat (20) @(negedge clk);
+    rst_b_n = 1'b1;
+    drain();
+    if (failures_a == 0) fail("A did not fail after the reset of B");
+    if (rescued_a == 0) fail("A rescued nothing");
+  endtask
+
+  // Wait until every cell is settled and both rings are empty
+  task automatic drain();
+    while ((dir_ab.written < CellsPerDirection || dir_ba.written < CellsPerDirection ||
+            dir_ab.outstanding() != 0 || dir_ba.outstanding() != 0 || !(up_a[0] && up_b[0]) ||
+            tx_to_lmgr_a[0].acked_seq + 1'b1 != tx_to_lmgr_a[0].next_transmit_seq ||
+            tx_to_lmgr_b[0].acked_seq + 1'b1 != tx_to_lmgr_b[0].next_transmit_seq) &&
+           cycle < WatchdogCycles) begin
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    if (cycle >= WatchdogCycles) begin
+      fail($sformatf(
+           "watchdog: %0d and %0d cells outstanding, rings %0d..%0d and %0d..%0d",
+           dir_ab.outstanding(),
+           dir_ba.outstanding(),
+           tx_to_lmgr_a[0].acked_seq,
+           tx_to_lmgr_a[0].next_transmit_seq,
+           tx_to_lmgr_b[0].acked_seq,
+           tx_to_lmgr_b[0].next_transmit_seq
+           ));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("scenario=%s", scenario)) begin
+      scenario = "smoke";
+    end
+    regs_a = default_regs(CardA);
+    regs_b = default_regs(CardB);
+
+    repeat (5) @(posedge clk);
+    rst_a_n = 1'b1;
+    rst_b_n = 1'b1;
+
+    wait_up();
+    if (!(up_a[0] && up_b[0])) begin
+      fail("links did not come up");
+    end
+    $display("link_%s: both ends up at cycle %0d", scenario, cycle);
+    traffic_on = 1'b1;
+
+    unique case (scenario)
+      "smoke": run_smoke();
+      "retrain": run_retrain();
+      "kill": run_kill();
+      "reset": run_reset();
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+
+    // Common verdict
+    // A link that fails cuts the cell on the wire short, so bad CRCs from B
+    // are expected only when a link failed.
+    if (cell_crc_errors_ba != 0 && failures_a + failures_b == 0) begin
+      fail("B sent a cell with a bad CRC-32");
+    end
+    if (ctrl_crc_errors_ab != 0 || ctrl_crc_errors_ba != 0) fail("control word with bad CRC-16");
+    if (framing_errors_ab != 0 || framing_errors_ba != 0) fail("a transmitter broke framing");
+    if (!(up_a[0] && up_b[0])) fail("link not up at the end");
+    if (dir_ab.failure != "") fail(dir_ab.failure);
+    if (dir_ba.failure != "") fail(dir_ba.failure);
+
+    $display("link_%s: delivered %0d and %0d, rescued %0d and %0d, Naks %0d, replays %0d",
+             scenario, dir_ab.delivered, dir_ba.delivered, dir_ab.rescued, dir_ba.rescued,
+             nak_received_a, replay_started_a);
+    $display("link_%s: failures %0d and %0d, retrains %0d and %0d, overruns at B %0d", scenario,
+             failures_a, failures_b, retrains_a, retrains_b, overruns_b);
     if (failure == "") begin
-      $display("PASS link_smoke");
+      $display("PASS link_%s", scenario);
       $finish;
     end else begin
-      $display("FAIL link_smoke: %s", failure);
+      $display("FAIL link_%s: %s", scenario, failure);
       $fatal(1);
     end
   end
@@ -592,7 +573,7 @@ module tb_link_smoke;
   // Cycle watchdog
   initial begin
     #(10 * (WatchdogCycles + 20000));
-    $display("FAIL link_smoke: hard watchdog");
+    $display("FAIL link_%s: hard watchdog", scenario);
     $fatal(1);
   end
 

@@ -1,15 +1,17 @@
-# Link layer smoke test: two ends back to back
+# Link layer smoke tests: two ends back to back, one binary, one scenario each
 
-TESTS += link_smoke
+LINK_SMOKE_TESTS := link_smoke link_retrain link_kill link_reset
+TESTS += $(LINK_SMOKE_TESTS)
 
 LINK_RTL_SRCS := $(sort $(wildcard rtl/link/*.sv))
 LINK_SMOKE_SRCS := $(addprefix $(ROOT)/,rtl/lint/waivers.vlt $(PKG_SRCS) $(LIB_SRCS) $(LINK_RTL_SRCS) \
-  dv/link_smoke/link_smoke_channel.sv dv/link_smoke/tb_link_smoke.sv)
+  dv/link_smoke/link_smoke_pkg.sv dv/link_smoke/link_smoke_channel.sv \
+  dv/link_smoke/tb_link_smoke.sv)
 
 $(BUILD)/link_smoke/Vtb_link_smoke: $(LINK_SMOKE_SRCS)
 	$(VERILATOR) $(VFLAGS_TB) $(VCFLAGS) $(LINK_SMOKE_SRCS) --top-module tb_link_smoke \
 	  -Mdir $(BUILD)/link_smoke
 
-.PHONY: test-link_smoke
-test-link_smoke: $(BUILD)/link_smoke/Vtb_link_smoke
-	$< +verilator+quiet
+.PHONY: $(addprefix test-,$(LINK_SMOKE_TESTS))
+$(addprefix test-,$(LINK_SMOKE_TESTS)): test-link_%: $(BUILD)/link_smoke/Vtb_link_smoke
+	$< +verilator+quiet +scenario=$*

@@ -1,0 +1,234 @@
+// Reference model of one link direction for the link smoke tests
+// The model class lives in the test package, and it reads only the header
+// fields it checks; state passed by reference counts as unused to lint.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+package link_smoke_pkg;
+  import aln_pkg::*;
+
+  function automatic logic [31:0] crc32_cell(aln_cell_t data, int unsigned len);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    for (int index = 0; index < 16 * len - CrcBytes; index++) begin
+      crc ^= {24'd0, data[index/16][8*(index%16)+:8]};
+      for (int step = 0; step < 8; step++) begin
+        crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
+  function automatic int unsigned next_random(ref int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  typedef enum int {
+    KindData,
+    KindCredit,
+    KindMalformed,
+    KindNull
+  } kind_e;
+
+  // Every cell the spray side wrote, in write order
+  typedef struct {
+    aln_cell_t     stamped;
+    aln_cell_t     shown;
+    logic          deliverable;
+    logic          delivered;
+    logic          rescued;
+    logic          excused;
+    int unsigned   epoch;
+    aln_link_seq_t seq;
+  } entry_t;
+
+  // One direction: the sender side writes cells into the ring, the far
+  // receiver must pass up every deliverable one exactly once and in order,
+  // except cells handed to rescue after a failure, which must be exactly the
+  // unacknowledged ones, and cells lost with a reset end.
+  class direction_model;
+    string name;
+    entry_t entries[$];
+    int unsigned next_index = 0;
+    int unsigned epoch = 0;
+    int unsigned epoch_written = 0;
+    int epoch_index[int unsigned];
+    int rescue_last = -1;
+    int unsigned written = 0;
+    int unsigned delivered = 0;
+    int unsigned rescued = 0;
+    int unsigned malformed = 0;
+    int unsigned nulls = 0;
+    int unsigned random_state;
+    string failure = "";
+
+    function new(string label, int unsigned seed);
+      name = label;
+      random_state = seed;
+    endfunction
+
+    function void fail(string reason);
+      if (failure == "") begin
+        failure = $sformatf("%s: %s", name, reason);
+      end
+    endfunction
+
+    // A cell as the spray hands it over. The CRC field and the words past the
+    // cell carry junk, which the link must not pass on.
+    function aln_cell_t make_cell(kind_e kind, aln_card_t src, aln_card_t dst);
+      aln_cell_t new_cell;
+      aln_cell_hdr_t header;
+      int unsigned payload;
+      int unsigned len;
+      header = '0;
+      header.src_card = src;
+      header.dst_card = dst;
+      header.dst_port = aln_port_t'(next_random(random_state) % NumPorts);
+      header.tclass = aln_class_t'(next_random(random_state) % NumClasses);
+      header.ctx_seq = aln_ctx_seq_t'(written);
+      header.session = 4'd3;
+      header.link_seq = 12'hABC;
+      header.sop = 1'b1;
+      header.eop = next_random(random_state) % 3 == 0;
+      payload = header.eop ? 1 + next_random(random_state) % MaxPayloadBytes : MaxPayloadBytes;
+      header.unit = UnitData;
+      unique case (kind)
+        KindCredit: begin
+          header.unit = UnitCredit;
+          payload = MaxPayloadBytes;
+        end
+        KindMalformed: header.dst_card = dst + 1'b1;
+        KindNull: header.unit = UnitNull;
+        default: ;
+      endcase
+      header.payload_bytes = 8'(payload);
+      len = int'(cell_words(8'(payload)));
+      header.len_words = 5'(len);
+      for (int word = 0; word < CellWords; word++) begin
+        for (int part = 0; part < 4; part++) begin
+          new_cell[word][32*part+:32] = next_random(random_state);
+        end
+      end
+      for (int index = HeaderBytes + payload; index < 16 * len - CrcBytes; index++) begin
+        new_cell[index/16][8*(index%16)+:8] = '0;
+      end
+      new_cell[0][HeaderBits-1:0] = header;
+      return new_cell;
+    endfunction
+
+    // The sender's sequence state was reset, numbering starts again at 0
+    function void new_epoch();
+      epoch++;
+      epoch_written = 0;
+      epoch_index.delete();
+      rescue_last = -1;
+    endfunction
+
+    function aln_link_seq_t next_seq();
+      return aln_link_seq_t'(epoch_written);
+    endfunction
+
+    function void write(aln_cell_t cell_in, kind_e kind);
+      entry_t entry;
+      aln_cell_hdr_t header;
+      int unsigned len;
+      entry.stamped = cell_in;
+      header = aln_cell_hdr_t'(cell_in[0][HeaderBits-1:0]);
+      header.link_seq = next_seq();
+      entry.stamped[0][HeaderBits-1:0] = header;
+      len = int'(header.len_words);
+      entry.shown = entry.stamped;
+      entry.shown[len-1][127:96] = crc32_cell(entry.shown, len);
+      for (int word = len; word < CellWords; word++) begin
+        entry.shown[word] = '0;
+      end
+      entry.deliverable = kind == KindData || kind == KindCredit;
+      entry.delivered = 1'b0;
+      entry.rescued = 1'b0;
+      entry.excused = 1'b0;
+      entry.epoch = epoch;
+      entry.seq = next_seq();
+      epoch_index[epoch_written] = entries.size();
+      entries.push_back(entry);
+      epoch_written++;
+      written++;
+      if (kind == KindMalformed) malformed++;
+      if (kind == KindNull) nulls++;
+    endfunction
+
+    // A ring slot turned into a null cell, so the cell is no longer expected
+    function void nulled(aln_link_seq_t seq);
+      int index;
+      index = epoch_index[int'(seq)];
+      entries[index].deliverable = 1'b0;
+      nulls++;
+    endfunction
+
+    function void deliver(aln_cell_t cell_in);
+      while (next_index < entries.size()) begin
+        if (!entries[next_index].deliverable) begin
+          next_index++;
+        end else if (cell_in == entries[next_index].shown) begin
+          entries[next_index].delivered = 1'b1;
+          next_index++;
+          delivered++;
+          return;
+        end else if (entries[next_index].rescued || entries[next_index].excused) begin
+          next_index++;
+        end else begin
+          fail($sformatf(
+               "delivered cell is not cell %0d (epoch %0d, sequence %0d)",
+               next_index,
+               entries[next_index].epoch,
+               entries[next_index].seq
+               ));
+          return;
+        end
+      end
+      fail("delivered a cell that was never written or was already delivered");
+    endfunction
+
+    function void rescue(aln_cell_t cell_in);
+      aln_cell_hdr_t header;
+      int index;
+      header = aln_cell_hdr_t'(cell_in[0][HeaderBits-1:0]);
+      if (!epoch_index.exists(int'(header.link_seq))) begin
+        fail($sformatf("rescued sequence %0d was never written", header.link_seq));
+        return;
+      end
+      index = epoch_index[int'(header.link_seq)];
+      if (cell_in != entries[index].stamped) begin
+        fail($sformatf("rescued cell of sequence %0d differs from the written one", header.link_seq
+             ));
+      end
+      if (rescue_last >= 0 && int'(header.link_seq) <= rescue_last) begin
+        fail("rescue out of sequence order");
+      end
+      rescue_last = int'(header.link_seq);
+      entries[index].rescued = 1'b1;
+      rescued++;
+    endfunction
+
+    // The receiving end was reset, and what it held is gone
+    function void excuse_pending();
+      foreach (entries[index]) begin
+        if (!entries[index].delivered) begin
+          entries[index].excused = 1'b1;
+        end
+      end
+    endfunction
+
+    function int unsigned outstanding();
+      int unsigned count = 0;
+      foreach (entries[index]) begin
+        if (entries[index].deliverable && !entries[index].delivered && !entries[index].rescued &&
+            !entries[index].excused) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+  endclass
+
+endpackage
