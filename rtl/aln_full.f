@@ -13,6 +13,9 @@ rtl/top/aln_csr_pkg.sv
 rtl/top/aln_csr.sv
 rtl/ingress/aln_seg.sv
 rtl/ingress/aln_voq.sv
+rtl/ingress/aln_spray_rank.sv
+rtl/ingress/aln_spray_pick.sv
+rtl/ingress/aln_spray_choose.sv
 rtl/ingress/aln_spray.sv
 rtl/link/aln_ltx_ring.sv
 rtl/link/aln_ltx_retry.sv

@@ -1,0 +1,835 @@
+// Spray testbench: link rings modelled here, cells tracked by tag until acked
+module tb_aln_spray;
+  import aln_pkg::*;
+
+  localparam int unsigned SeedBalance = 32'h5b4a_0001;
+  localparam int unsigned SeedFull = 32'h5b4a_0002;
+  localparam int unsigned SeedUnreachable = 32'h5b4a_0003;
+  localparam int unsigned SeedLinkDown = 32'h5b4a_0004;
+  localparam int unsigned SeedThroughput = 32'h5b4a_0005;
+  localparam longint unsigned WatchdogCycles = 200_000;
+  localparam int unsigned Links = NumLinks;
+  localparam int unsigned RingSlots = 64;
+  localparam int unsigned FullMargin = 4;
+  localparam int unsigned AckDelay = 40;
+
+  typedef enum int unsigned {
+    KindData,
+    KindVoqState,
+    KindCredit,
+    KindRescue
+  } kind_e;
+
+  typedef struct {
+    int unsigned tag;
+    int unsigned words;
+    longint unsigned sent_cycle;
+    aln_cell_t data;
+  } ring_entry_t;
+
+  typedef struct {
+    kind_e kind;
+    aln_card_t card;
+    logic unreachable;
+    logic in_ring;
+    logic acked;
+    int unsigned rescues;
+  } tag_info_t;
+
+  logic clk;
+  logic rst_n;
+  aln_regs_t regs;
+  aln_cell_req_t [1:0] data_cells;
+  logic data_ready;
+  logic voq_state_valid;
+  logic voq_state_ready;
+  aln_cell_t voq_state_cell;
+  logic credit_valid;
+  logic credit_ready;
+  aln_cell_t credit_cell;
+  logic rescue_valid;
+  logic rescue_ready;
+  aln_cell_t rescue_cell;
+  aln_link_mask_t [NumCards-1:0] dst_masks;
+  aln_link_mask_t link_up;
+  aln_tx_status_t [NumLinks-1:0] tx_status;
+  aln_ring_write_t [SprayLanes-1:0] ring_write;
+  aln_link_mask_t drained;
+  aln_spray_events_t events;
+
+  aln_spray dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .regs_i            (regs),
+      .data_cells_i      (data_cells),
+      .data_cells_ready_o(data_ready),
+      .voq_state_valid_i (voq_state_valid),
+      .voq_state_ready_o (voq_state_ready),
+      .voq_state_cell_i  (voq_state_cell),
+      .credit_valid_i    (credit_valid),
+      .credit_ready_o    (credit_ready),
+      .credit_cell_i     (credit_cell),
+      .rescue_valid_i    (rescue_valid),
+      .rescue_ready_o    (rescue_ready),
+      .rescue_cell_i     (rescue_cell),
+      .dst_link_mask_i   (dst_masks),
+      .link_up_i         (link_up),
+      .tx_status_i       (tx_status),
+      .ring_write_o      (ring_write),
+      .drained_o         (drained),
+      .events_o          (events)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  longint unsigned cycle;
+  int unsigned errors;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL spray_basic: watchdog at cycle %0d", cycle);
+      $finish(1);
+    end
+  end
+
+  // Cells and tags
+
+  tag_info_t tags[$];
+  int unsigned expected_unreachable;
+
+  function automatic aln_cell_t make_cell(int unsigned tag, kind_e kind, aln_card_t card,
+                                          int unsigned words);
+    aln_cell_t data;
+    aln_cell_hdr_t header;
+    for (int word = 0; word < CellWords; word++) begin
+      data[word] = {$urandom, $urandom, $urandom, $urandom};
+    end
+    header = '0;
+    case (kind)
+      KindData, KindRescue: header.unit = UnitData;
+      KindVoqState: header.unit = UnitVoqState;
+      default: header.unit = UnitCredit;
+    endcase
+    header.len_words = LenWordsBits'(words);
+    header.dst_card = card;
+    data[0][HeaderBits-1:0] = header;
+    data[1][31:0] = tag;
+    data[1][39:32] = 8'(kind);
+    return data;
+  endfunction
+
+  function automatic int unsigned tag_of(aln_cell_t data);
+    return data[1][31:0];
+  endfunction
+
+  function automatic int unsigned new_tag(kind_e kind, aln_card_t card);
+    tag_info_t info;
+    info.kind = kind;
+    info.card = card;
+    info.unreachable = dst_masks[card] == '0;
+    info.in_ring = 1'b0;
+    info.acked = 1'b0;
+    info.rescues = 0;
+    tags.push_back(info);
+    if (info.unreachable) begin
+      expected_unreachable++;
+    end
+    return tags.size() - 1;
+  endfunction
+
+  // Stimulus knobs
+
+  int unsigned data_percent;
+  int unsigned second_percent;
+  int unsigned control_percent;
+  int unsigned strobe_percent;
+  int unsigned card_limit;
+  int unsigned min_words;
+  int unsigned max_words;
+  logic rescue_hold;
+  logic [NumCards-1:0] card_allowed;
+  logic data_enable;
+  logic control_enable;
+  int unsigned slow_link;
+  int unsigned slow_percent;
+  aln_link_mask_t xoff;
+
+  // Data driver
+
+  function automatic aln_card_t random_card();
+    aln_card_t card;
+    do begin
+      card = aln_card_t'($urandom_range(card_limit - 1));
+    end while (!card_allowed[card]);
+    return card;
+  endfunction
+
+  initial begin
+    aln_card_t card;
+    int unsigned words;
+    logic accepted;
+    data_cells = '0;
+    forever begin
+      @(posedge clk);
+      accepted = data_ready;
+      @(negedge clk);
+      if (data_cells[0].valid && !accepted) begin
+        continue;
+      end
+      data_cells = '0;
+      if (rst_n && data_enable && $urandom_range(99) < data_percent) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          if (lane == 1 && $urandom_range(99) >= second_percent) begin
+            break;
+          end
+          card = random_card();
+          words = $urandom_range(max_words, min_words);
+          data_cells[lane].valid = 1'b1;
+          data_cells[lane].data = make_cell(new_tag(KindData, card), KindData, card, words);
+        end
+      end
+    end
+  end
+
+  // Control drivers
+
+  initial begin
+    aln_card_t card;
+    voq_state_valid = 1'b0;
+    voq_state_cell  = '0;
+    forever begin
+      logic accepted;
+      @(posedge clk);
+      accepted = voq_state_ready;
+      @(negedge clk);
+      if (voq_state_valid && !accepted) begin
+        continue;
+      end
+      voq_state_valid = 1'b0;
+      if (rst_n && control_enable && $urandom_range(99) < control_percent) begin
+        card = random_card();
+        voq_state_valid = 1'b1;
+        voq_state_cell = make_cell(new_tag(KindVoqState, card), KindVoqState, card,
+                                   $urandom_range(max_words, min_words));
+      end
+    end
+  end
+
+  initial begin
+    aln_card_t card;
+    credit_valid = 1'b0;
+    credit_cell  = '0;
+    forever begin
+      logic accepted;
+      @(posedge clk);
+      accepted = credit_ready;
+      @(negedge clk);
+      if (credit_valid && !accepted) begin
+        continue;
+      end
+      credit_valid = 1'b0;
+      if (rst_n && control_enable && $urandom_range(99) < control_percent) begin
+        card = random_card();
+        credit_valid = 1'b1;
+        credit_cell = make_cell(new_tag(KindCredit, card), KindCredit, card,
+                                $urandom_range(max_words, min_words));
+      end
+    end
+  end
+
+  // Rescue driver, fed by the ring model when a link fails
+
+  aln_cell_t rescue_queue[$];
+
+  initial begin
+    rescue_valid = 1'b0;
+    rescue_cell  = '0;
+    forever begin
+      logic accepted;
+      @(posedge clk);
+      accepted = rescue_ready;
+      @(negedge clk);
+      if (rescue_valid && !accepted) begin
+        continue;
+      end
+      rescue_valid = 1'b0;
+      if (rst_n && !rescue_hold && rescue_queue.size() != 0) begin
+        rescue_valid = 1'b1;
+        rescue_cell  = rescue_queue.pop_front();
+      end
+    end
+  end
+
+  // Ring model and monitor
+
+  ring_entry_t rings[Links][$];
+  int unsigned sent_index[Links];
+  int unsigned word_progress[Links];
+  logic rescue_pending[Links];
+  aln_tx_status_t [NumLinks-1:0] status_delay;
+  int unsigned writes_per_link[Links];
+  int unsigned bytes_per_link[Links];
+  int unsigned lane_writes[SprayLanes];
+  int unsigned data_on_control_lane;
+  int unsigned unreachable_events;
+  int unsigned turned_events;
+  int unsigned expected_turned;
+  int unsigned expected_turned_data;
+  int unsigned down_cycles[Links];
+  longint unsigned xoff_cycles[Links];
+  longint unsigned spread_sum;
+  longint unsigned spread_samples;
+  logic measure;
+
+  always @(posedge clk) begin
+    aln_tx_status_t [NumLinks-1:0] status_now;
+    logic [Links-1:0] written_now;
+    int unsigned tag;
+    int unsigned bytes;
+    int unsigned min_queued;
+    int unsigned max_queued;
+    if (rst_n) begin
+      // Writes
+      written_now = '0;
+      for (int lane = 0; lane < SprayLanes; lane++) begin
+        if (!ring_write[lane].valid) begin
+          continue;
+        end
+        if (!$onehot(ring_write[lane].link_select)) begin
+          fail($sformatf("lane %0d link select %h", lane, ring_write[lane].link_select));
+          continue;
+        end
+        tag = tag_of(ring_write[lane].data);
+        for (int link = 0; link < Links; link++) begin
+          if (!ring_write[lane].link_select[link]) begin
+            continue;
+          end
+          if (written_now[link]) fail($sformatf("two writes to link %0d", link));
+          written_now[link] = 1'b1;
+          if (!link_up[link]) fail($sformatf("write to link %0d while down", link));
+          if (drained[link]) fail($sformatf("write to drained link %0d", link));
+          if (rescue_pending[link]) fail($sformatf("write to link %0d awaiting rescue", link));
+          if (xoff_cycles[link] > 3) fail($sformatf("write to link %0d under xoff", link));
+          if (tag >= tags.size()) begin
+            fail("write of an unknown tag");
+            continue;
+          end
+          if (!dst_masks[tags[tag].card][link] &&
+              cycle - mask_changed[tags[tag].card] > MaskSettleCycles) begin
+            fail($sformatf(
+                 "tag %0d for card %0d written to link %0d outside its mask",
+                 tag,
+                 tags[tag].card,
+                 link
+                 ));
+          end
+          if (tags[tag].acked || tags[tag].in_ring) begin
+            fail($sformatf("tag %0d written again", tag));
+          end
+          if (lane < 2 && tags[tag].kind != KindData) begin
+            fail($sformatf("control cell on data lane %0d", lane));
+          end
+          if (lane == 2 && tags[tag].kind == KindData) begin
+            if (tags[tag].rescues != 0) begin
+              tags[tag].rescues--;
+            end else begin
+              data_on_control_lane++;
+            end
+          end
+          tags[tag].in_ring = 1'b1;
+          rings[link].push_back('{tag: tag,
+                                words: int'(cell_header(ring_write[lane].data[0]).len_words),
+                                sent_cycle: 0, data: ring_write[lane].data});
+          if (rings[link].size() > RingSlots) fail($sformatf("ring %0d overflow", link));
+          writes_per_link[link]++;
+          bytes_per_link[link] += 16 * rings[link][$].words;
+          lane_writes[lane]++;
+        end
+      end
+
+      // Sending, acks and rescue
+      for (int link = 0; link < Links; link++) begin
+        if (link_up[link] && !xoff[link] && sent_index[link] < rings[link].size() && $urandom_range(
+                99
+            ) < ((link == slow_link) ? slow_percent : strobe_percent)) begin
+          word_progress[link]++;
+          if (word_progress[link] == rings[link][sent_index[link]].words) begin
+            rings[link][sent_index[link]].sent_cycle = cycle;
+            sent_index[link]++;
+            word_progress[link] = 0;
+          end
+        end
+        while (sent_index[link] != 0 && cycle - rings[link][0].sent_cycle >= AckDelay) begin
+          tags[rings[link][0].tag].acked   = 1'b1;
+          tags[rings[link][0].tag].in_ring = 1'b0;
+          void'(rings[link].pop_front());
+          sent_index[link]--;
+        end
+        if (rescue_pending[link] && drained[link]) begin
+          for (int entry = 0; entry < rings[link].size(); entry++) begin
+            rescue_queue.push_back(rings[link][entry].data);
+            tags[rings[link][entry].tag].in_ring = 1'b0;
+            tags[rings[link][entry].tag].rescues++;
+          end
+          rings[link].delete();
+          sent_index[link] = 0;
+          word_progress[link] = 0;
+          rescue_pending[link] = 1'b0;
+        end
+        if (!link_up[link]) begin
+          down_cycles[link]++;
+          if (down_cycles[link] > 2 && !drained[link]) begin
+            fail($sformatf("link %0d down for %0d cycles but not drained", link, down_cycles[link]
+                 ));
+          end
+        end else begin
+          down_cycles[link] = 0;
+        end
+        xoff_cycles[link] = xoff[link] ? xoff_cycles[link] + 1 : 0;
+      end
+
+      // Status, two cycles behind the ring
+      min_queued = '1;
+      max_queued = 0;
+      for (int link = 0; link < Links; link++) begin
+        bytes = 0;
+        for (int entry = sent_index[link]; entry < rings[link].size(); entry++) begin
+          bytes += 16 * rings[link][entry].words;
+        end
+        status_now[link].queued_bytes = 16'(bytes);
+        status_now[link].full = RingSlots - rings[link].size() < FullMargin;
+        status_now[link].xoff = xoff[link];
+        if (bytes < min_queued) min_queued = bytes;
+        if (bytes > max_queued) max_queued = bytes;
+      end
+      if (measure) begin
+        spread_sum += max_queued - min_queued;
+        spread_samples++;
+      end
+      tx_status <= status_delay;
+      status_delay <= status_now;
+
+      // Events
+      if (events.unreachable_drop) unreachable_events++;
+      if (events.turned_back) turned_events++;
+    end
+  end
+
+  // A destination mask takes effect for writes two cycles after it changes
+  localparam int unsigned MaskSettleCycles = 3;
+
+  aln_link_mask_t [NumCards-1:0] masks_seen;
+  longint unsigned mask_changed[NumCards];
+
+  always @(posedge clk) begin
+    for (int card = 0; card < NumCards; card++) begin
+      if (dst_masks[card] != masks_seen[card]) begin
+        mask_changed[card] = cycle;
+      end
+    end
+    masks_seen <= dst_masks;
+  end
+
+  // Helpers
+
+  function automatic logic all_done();
+    for (int tag = 0; tag < tags.size(); tag++) begin
+      if (!tags[tag].acked && !tags[tag].unreachable) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic settle();
+    int unsigned waited;
+    data_enable = 1'b0;
+    control_enable = 1'b0;
+    waited = 0;
+    while (!all_done() || rescue_queue.size() != 0 || data_cells[0].valid || voq_state_valid ||
+           credit_valid || rescue_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) begin
+        fail("cells left over after the phase");
+        break;
+      end
+    end
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic clear_counts();
+    for (int link = 0; link < Links; link++) begin
+      writes_per_link[link] = 0;
+      bytes_per_link[link]  = 0;
+    end
+    for (int lane = 0; lane < SprayLanes; lane++) begin
+      lane_writes[lane] = 0;
+    end
+    spread_sum = 0;
+    spread_samples = 0;
+  endtask
+
+  // Called just before link_up drops, in the second half of a cycle: a write
+  // shown now to one of those links will be turned back at the next edge.
+  task automatic note_turned(aln_link_mask_t links);
+    for (int lane = 0; lane < SprayLanes; lane++) begin
+      if (ring_write[lane].valid && (ring_write[lane].link_select & links) != '0) begin
+        expected_turned++;
+        if (lane < 2) begin
+          expected_turned_data++;
+        end
+      end
+    end
+  endtask
+
+  task automatic take_down(aln_link_mask_t links);
+    @(negedge clk);
+    note_turned(links);
+    link_up = link_up & ~links;
+    for (int link = 0; link < Links; link++) begin
+      if (links[link]) begin
+        rescue_pending[link] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic wait_write(int unsigned link);
+    logic seen;
+    seen = 1'b0;
+    while (!seen) begin
+      @(posedge clk);
+      for (int lane = 0; lane < SprayLanes; lane++) begin
+        seen |= ring_write[lane].valid && ring_write[lane].link_select[link];
+      end
+    end
+  endtask
+
+  task automatic bring_up(aln_link_mask_t links);
+    while (1) begin
+      logic busy;
+      busy = 1'b0;
+      for (int link = 0; link < Links; link++) begin
+        busy |= links[link] && rescue_pending[link];
+      end
+      if (!busy) break;
+      @(posedge clk);
+    end
+    @(negedge clk);
+    link_up = link_up | links;
+  endtask
+
+  // Phases
+
+  initial begin
+    int unsigned total;
+    int unsigned low;
+    int unsigned high;
+    longint unsigned start;
+    int unsigned data_accepted;
+    int unsigned control_accepted;
+    regs = '0;
+    rst_n = 1'b0;
+    cycle = 0;
+    errors = 0;
+    expected_unreachable = 0;
+    data_on_control_lane = 0;
+    unreachable_events = 0;
+    turned_events = 0;
+    expected_turned = 0;
+    expected_turned_data = 0;
+    data_enable = 1'b0;
+    control_enable = 1'b0;
+    data_percent = 0;
+    second_percent = 0;
+    control_percent = 0;
+    strobe_percent = 92;
+    card_limit = NumCards;
+    card_allowed = '1;
+    min_words = 4;
+    max_words = 16;
+    rescue_hold = 1'b0;
+    slow_link = Links;
+    slow_percent = 0;
+    xoff = '0;
+    measure = 1'b0;
+    link_up = '1;
+    tx_status = '0;
+    status_delay = '0;
+    for (int card = 0; card < NumCards; card++) begin
+      dst_masks[card] = '1;
+      mask_changed[card] = 0;
+    end
+    masks_seen = dst_masks;
+    for (int link = 0; link < Links; link++) begin
+      sent_index[link] = 0;
+      word_progress[link] = 0;
+      rescue_pending[link] = 1'b0;
+      down_cycles[link] = 0;
+      xoff_cycles[link] = 0;
+    end
+    clear_counts();
+
+    repeat (4) begin
+      @(posedge clk);
+      if (data_ready || voq_state_ready || credit_ready || rescue_ready) begin
+        fail("ready during reset");
+      end
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    // Balance: every link up, one link drains at half rate
+    void'($urandom(SeedBalance));
+    data_percent = 70;
+    second_percent = 60;
+    control_percent = 10;
+    slow_link = 5;
+    slow_percent = 46;
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    repeat (500) @(posedge clk);
+    clear_counts();
+    measure = 1'b1;
+    repeat (6000) @(posedge clk);
+    measure = 1'b0;
+    total = 0;
+    low = '1;
+    high = 0;
+    for (int link = 0; link < Links; link++) begin
+      total += bytes_per_link[link];
+      if (link != slow_link && bytes_per_link[link] < low) low = bytes_per_link[link];
+      if (link != slow_link && bytes_per_link[link] > high) high = bytes_per_link[link];
+    end
+    $display("balance: %0d bytes written, per link %0d..%0d, slow link %0d, mean spread %0d bytes",
+             total, low, high, bytes_per_link[slow_link], spread_sum / spread_samples);
+    if (high - low > total / Links / 10) fail("bytes uneven across equal links");
+    if (bytes_per_link[slow_link] > total / Links * 7 / 10) fail("slow link not avoided");
+    if (spread_sum / spread_samples > 2 * CellBytes) fail("queued bytes spread too wide");
+    settle();
+    slow_link = Links;
+
+    // Links full: card 7 reaches only links 3 and 17, which drain slowly
+    void'($urandom(SeedFull));
+    dst_masks[7] = '0;
+    dst_masks[7][3] = 1'b1;
+    dst_masks[7][17] = 1'b1;
+    card_limit = 8;
+    card_allowed = '0;
+    card_allowed[7] = 1'b1;
+    strobe_percent = 30;
+    data_percent = 60;
+    control_percent = 20;
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    repeat (3000) @(posedge clk);
+    settle();
+    $display("links full: link 3 took %0d, link 17 took %0d", writes_per_link[3],
+             writes_per_link[17]);
+    dst_masks[7] = '1;
+    strobe_percent = 92;
+    card_limit = NumCards;
+    card_allowed = '1;
+
+    // XOFF on a third of the links
+    xoff = 24'h0f_00f0;
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    repeat (1000) @(posedge clk);
+    @(negedge clk);
+    xoff = '0;
+    settle();
+
+    // Unreachable destinations mixed with reachable ones
+    void'($urandom(SeedUnreachable));
+    dst_masks[9] = '0;
+    dst_masks[40] = '0;
+    card_limit = 48;
+    repeat (5) @(posedge clk);
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    repeat (1500) @(posedge clk);
+    settle();
+    $display("unreachable: %0d expected drops, %0d counted", expected_unreachable,
+             unreachable_events);
+    dst_masks[9] = '1;
+    dst_masks[40] = '1;
+    card_limit = NumCards;
+
+    // Links leaving UP at every offset, data only so every cell on lane 2
+    // was turned back
+    void'($urandom(SeedLinkDown));
+    data_on_control_lane = 0;
+    turned_events = 0;
+    expected_turned = 0;
+    expected_turned_data = 0;
+    data_percent = 90;
+    second_percent = 80;
+    rescue_hold = 1'b1;
+    data_enable = 1'b1;
+    control_enable = 1'b0;
+    repeat (200) @(posedge clk);
+    for (int offset = 0; offset < 24; offset++) begin
+      aln_link_mask_t links;
+      repeat (offset % 7) @(posedge clk);
+      links = '0;
+      links[offset] = 1'b1;
+      if (offset % 4 == 3) begin
+        links[(offset+5)%Links]  = 1'b1;
+        links[(offset+11)%Links] = 1'b1;
+      end
+      take_down(links);
+      repeat ($urandom_range(40, 5)) @(posedge clk);
+      bring_up(links);
+      repeat ($urandom_range(20, 3)) @(posedge clk);
+    end
+
+    // Then only four links per destination, so the output stage nearly
+    // always holds a write to the link that goes down. The link goes down
+    // 0 to 7 cycles after a write to it was seen.
+    for (int card = 0; card < NumCards; card++) begin
+      dst_masks[card] = 24'h00_000f;
+    end
+    data_percent = 100;
+    second_percent = 100;
+    max_words = 4;
+    strobe_percent = 100;
+    for (int offset = 0; offset < 8; offset++) begin
+      for (int link = 0; link < 4; link++) begin
+        aln_link_mask_t links;
+        links = '0;
+        links[link] = 1'b1;
+        wait_write(link);
+        repeat (offset) @(posedge clk);
+        take_down(links);
+        repeat ($urandom_range(12, 2)) @(posedge clk);
+        bring_up(links);
+      end
+    end
+    for (int card = 0; card < NumCards; card++) begin
+      dst_masks[card] = '1;
+    end
+
+    // Finally links are taken down in the very cycle a write to them goes
+    // out, up to three at once, while earlier ones are still down
+    for (int round = 0; round < 40; round++) begin
+      aln_link_mask_t links;
+      links = '0;
+      while (links == '0) begin
+        @(negedge clk);
+        for (int lane = 0; lane < SprayLanes; lane++) begin
+          if (ring_write[lane].valid) begin
+            links |= ring_write[lane].link_select;
+          end
+        end
+      end
+      note_turned(links);
+      link_up = link_up & ~links;
+      for (int link = 0; link < Links; link++) begin
+        if (links[link]) begin
+          rescue_pending[link] = 1'b1;
+        end
+      end
+      fork
+        automatic aln_link_mask_t held = links;
+        begin
+          repeat ($urandom_range(30, 8)) @(posedge clk);
+          bring_up(held);
+        end
+      join_none
+      repeat ($urandom_range(6, 1)) @(posedge clk);
+    end
+    wait fork;
+    data_enable = 1'b0;
+    repeat (100) @(posedge clk);
+    max_words = 16;
+    strobe_percent = 92;
+    $display(
+        "link down: %0d turned-back events (%0d expected, %0d from data lanes), %0d data cells on lane 2, %0d held for rescue",
+        turned_events, expected_turned, expected_turned_data, data_on_control_lane,
+        rescue_queue.size());
+    if (expected_turned_data < 8) fail("too few writes turned back to cover the case");
+    if (turned_events != expected_turned) fail("turned-back events differ from the model");
+    if (data_on_control_lane != expected_turned_data) begin
+      fail("turned-back data cells and data cells on lane 2 differ");
+    end
+    rescue_hold = 1'b0;
+    settle();
+
+    // Link failures with control and rescue traffic together
+    data_percent = 70;
+    control_percent = 40;
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    for (int round = 0; round < 10; round++) begin
+      aln_link_mask_t links;
+      links = '0;
+      links[$urandom_range(Links-1)] = 1'b1;
+      links[$urandom_range(Links-1)] = 1'b1;
+      repeat ($urandom_range(30, 1)) @(posedge clk);
+      take_down(links);
+      repeat ($urandom_range(60, 5)) @(posedge clk);
+      bring_up(links);
+    end
+    settle();
+
+    // Throughput: short cells drain fast enough for three writes a cycle
+    void'($urandom(SeedThroughput));
+    min_words = 4;
+    data_percent = 100;
+    second_percent = 100;
+    control_percent = 100;
+    strobe_percent = 100;
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    for (int card = 0; card < NumCards; card++) begin
+      dst_masks[card] = '1;
+    end
+    max_words = 4;
+    repeat (100) @(posedge clk);
+    clear_counts();
+    start = cycle;
+    repeat (2000) @(posedge clk);
+    data_accepted = lane_writes[0] + lane_writes[1];
+    control_accepted = lane_writes[2];
+    $display("throughput: %0d data and %0d control writes in %0d cycles", data_accepted,
+             control_accepted, cycle - start);
+    if (data_accepted < 2 * 2000 * 98 / 100) fail("data lanes below two cells a cycle");
+    if (control_accepted < 2000 * 98 / 100) fail("control lane below one cell a cycle");
+    settle();
+    max_words = 16;
+
+    if (expected_unreachable != unreachable_events) begin
+      fail($sformatf(
+           "%0d unreachable drops counted, %0d expected", unreachable_events, expected_unreachable
+           ));
+    end
+    for (int tag = 0; tag < tags.size(); tag++) begin
+      if (!tags[tag].unreachable && !tags[tag].acked) begin
+        fail($sformatf("tag %0d never delivered", tag));
+        break;
+      end
+    end
+    $display("%0d cells, %0d errors", tags.size(), errors);
+    if (errors == 0) begin
+      $display("PASS spray_basic");
+      $finish(0);
+    end else begin
+      $display("FAIL spray_basic: %0d errors", errors);
+      $finish(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+TESTS += spray_basic
+
+SPRAY_SRCS := $(PKG_SRCS) rtl/lib/aln_fifo.sv rtl/lib/aln_ffs.sv rtl/lib/aln_rr_arb.sv \
+  rtl/ingress/aln_spray_rank.sv rtl/ingress/aln_spray_pick.sv rtl/ingress/aln_spray_choose.sv \
+  rtl/ingress/aln_spray.sv
+
+$(BUILD)/spray_basic/Vtb_aln_spray: $(SPRAY_SRCS) dv/spray/tb_aln_spray.sv
+	mkdir -p $(BUILD)/spray_basic
+	$(VERILATOR) $(VFLAGS_TB) $(VCFLAGS) --top-module tb_aln_spray -Mdir $(BUILD)/spray_basic \
+	  $(SPRAY_SRCS) dv/spray/tb_aln_spray.sv > $(BUILD)/spray_basic.build.log 2>&1 || \
+	  { cat $(BUILD)/spray_basic.build.log; exit 1; }
+
+.PHONY: test-spray_basic
+test-spray_basic: $(BUILD)/spray_basic/Vtb_aln_spray
+	$(BUILD)/spray_basic/Vtb_aln_spray
