@@ -22,6 +22,15 @@ module link_smoke_channel
     input logic corrupt_all_i,
     input logic blackout_i,
 
+    // Keep the first good copy of the cells with sequences from record_from_i
+    // on, and send one of them again on inject_i at the next unit boundary
+    input  logic          record_i,
+    input  aln_link_seq_t record_from_i,
+    input  int unsigned   record_count_i,
+    input  logic          inject_i,
+    input  aln_link_seq_t inject_seq_i,
+    output int unsigned   injected_o,
+
     output int unsigned   cells_seen_o,
     output int unsigned   cell_crc_errors_o,
     output int unsigned   ctrl_crc_errors_o,
@@ -45,6 +54,10 @@ module link_smoke_channel
   aln_word_t wire_words[$];
   logic armed;
   logic corrupt_this_cell;
+  aln_cell_t recorded[int unsigned];
+  int unsigned recorded_len[int unsigned];
+  logic inject_pending;
+  aln_link_seq_t inject_seq;
 
   function automatic int unsigned next_random();
     random_state ^= random_state << 13;
@@ -91,6 +104,9 @@ module link_smoke_channel
     ctrl_crc_errors_o = 0;
     framing_errors_o = 0;
     corrupted_o = 0;
+    injected_o = 0;
+    inject_pending = 1'b0;
+    inject_seq = '0;
     last_bad_seq_o = '0;
   end
 
@@ -164,6 +180,14 @@ module link_smoke_channel
             if (crc32_bytes(bytes) != wire_words[cell_len-1][127:96]) begin
               cell_crc_errors_o++;
               last_bad_seq_o = header.link_seq;
+            end else if (record_i && 32'(header.link_seq - record_from_i) < record_count_i &&
+                         !recorded.exists(
+                    int'(header.link_seq)
+                )) begin
+              for (int index = 0; index < cell_len; index++) begin
+                recorded[int'(header.link_seq)][index] = wire_words[index];
+              end
+              recorded_len[int'(header.link_seq)] = cell_len;
             end
             in_cell = 1'b0;
           end
@@ -178,6 +202,19 @@ module link_smoke_channel
         if (!blackout_i) begin
           flight.push_back('{word: word, due: cycle + Latency});
         end
+      end
+
+      // Injected copy, between two units
+      if (inject_i) begin
+        inject_pending = 1'b1;
+        inject_seq = inject_seq_i;
+      end
+      if (inject_pending && !in_cell && recorded.exists(int'(inject_seq))) begin
+        for (int index = 0; index < recorded_len[int'(inject_seq)]; index++) begin
+          flight.push_back('{word: recorded[int'(inject_seq)][index], due: cycle + Latency});
+        end
+        inject_pending = 1'b0;
+        injected_o++;
       end
     end
   end

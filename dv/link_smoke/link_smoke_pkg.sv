@@ -56,6 +56,7 @@ package link_smoke_pkg;
     int epoch_index[int unsigned];
     int rescue_last = -1;
     int unsigned written = 0;
+    int unsigned write_limit = '1;
     int unsigned delivered = 0;
     int unsigned rescued = 0;
     int unsigned malformed = 0;

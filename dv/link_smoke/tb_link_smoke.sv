@@ -5,8 +5,8 @@ module tb_link_smoke;
   import aln_pkg::*;
   import link_smoke_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 80000;
-  localparam int unsigned CellsPerDirection = 400;
+  localparam int unsigned WatchdogCycles = 120000;
+  localparam aln_link_seq_t WrapRecordFrom = 12'd2099;
   localparam aln_card_t CardA = 6'd5;
   localparam aln_card_t CardB = 6'd9;
 
@@ -39,6 +39,12 @@ module tb_link_smoke;
   drive_t drive_b;
   logic corrupt_all_ab = 1'b0;
   logic blackout_ab = 1'b0;
+  logic record_ab = 1'b0;
+  logic inject_ab = 1'b0;
+  aln_link_seq_t inject_seq_ab = '0;
+  int unsigned injected_ab;
+  int unsigned injected_ba;
+  int unsigned cells_per_direction = 400;
 
   function automatic aln_regs_t default_regs(aln_card_t card);
     aln_regs_t regs;
@@ -226,6 +232,12 @@ module tb_link_smoke;
       .corrupt_arm_i    (drive_a.corrupt_arm),
       .corrupt_all_i    (corrupt_all_ab),
       .blackout_i       (blackout_ab),
+      .record_i         (record_ab),
+      .record_from_i    (WrapRecordFrom),
+      .record_count_i   (2),
+      .inject_i         (inject_ab),
+      .inject_seq_i     (inject_seq_ab),
+      .injected_o       (injected_ab),
       .cells_seen_o     (cells_seen_ab),
       .cell_crc_errors_o(cell_crc_errors_ab),
       .ctrl_crc_errors_o(ctrl_crc_errors_ab),
@@ -246,6 +258,12 @@ module tb_link_smoke;
       .corrupt_arm_i    (drive_b.corrupt_arm),
       .corrupt_all_i    (1'b0),
       .blackout_i       (1'b0),
+      .record_i         (1'b0),
+      .record_from_i    ('0),
+      .record_count_i   (0),
+      .inject_i         (1'b0),
+      .inject_seq_i     ('0),
+      .injected_o       (injected_ba),
       .cells_seen_o     (cells_seen_ba),
       .cell_crc_errors_o(cell_crc_errors_ba),
       .ctrl_crc_errors_o(ctrl_crc_errors_ba),
@@ -273,6 +291,8 @@ module tb_link_smoke;
   int unsigned replay_started_a = 0;
   int unsigned retrain_requests_a = 0;
   int unsigned crc32_errors_b = 0;
+  int unsigned duplicates_b = 0;
+  int unsigned gaps_b = 0;
   int unsigned overruns_b = 0;
   int unsigned null_cells_b = 0;
   int unsigned malformed_b = 0;
@@ -293,7 +313,8 @@ module tb_link_smoke;
     aln_cell_t new_cell;
     int unsigned choice;
     drive.ring_write = '0;
-    if (!traffic_on || !up || status.full || status.xoff || dir.written >= CellsPerDirection) begin
+    if (!traffic_on || !up || status.full || status.xoff || dir.written >= cells_per_direction ||
+        dir.written >= dir.write_limit) begin
       return;
     end
     if (next_random(dir.random_state) % 4 == 0) begin
@@ -355,6 +376,8 @@ module tb_link_smoke;
         replay_started_a += int'(ltx_events_a.replay_started);
         retrain_requests_a += int'(ltx_events_a.retrain_request);
         crc32_errors_b += int'(lrx_events_b.crc32_error);
+        duplicates_b += int'(lrx_events_b.duplicate);
+        gaps_b += int'(lrx_events_b.sequence_gap);
         overruns_b += int'(lrx_events_b.overrun);
         null_cells_b += int'(lrx_events_b.null_cell);
         malformed_b += int'(lrx_events_b.malformed);
@@ -495,9 +518,52 @@ module tb_link_smoke;
     if (rescued_a == 0) fail("A rescued nothing");
   endtask
 
+  // The sequence wraps from 4095 to 0. With NEXT_RCV_SEQ at 52, a copy of
+  // cell 2100 is a duplicate just inside the window and a copy of cell 2099
+  // is a gap just outside it.
+  task automatic run_wrap();
+    int unsigned duplicates_before;
+    int unsigned gaps_before;
+    cells_per_direction = 4400;
+    record_ab = 1'b1;
+    dir_ab.write_limit = 4096 + 52;
+    while (!(dir_ab.written == dir_ab.write_limit &&
+             tx_to_lmgr_a[0].acked_seq + 1'b1 == tx_to_lmgr_a[0].next_transmit_seq) &&
+           cycle < WatchdogCycles) begin
+      @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+    if (rx_to_lmgr_b[0].next_rcv_seq != 12'd52) fail("B did not stop at NEXT_RCV_SEQ 52");
+
+    duplicates_before = duplicates_b;
+    gaps_before = gaps_b;
+    @(negedge clk);
+    inject_ab = 1'b1;
+    inject_seq_ab = 12'd2100;
+    @(negedge clk);
+    inject_ab = 1'b0;
+    repeat (200) @(posedge clk);
+    if (duplicates_b != duplicates_before + 1) fail("copy of cell 2100 not taken as a duplicate");
+    if (gaps_b != gaps_before) fail("copy of cell 2100 taken as a gap");
+
+    @(negedge clk);
+    inject_ab = 1'b1;
+    inject_seq_ab = 12'd2099;
+    @(negedge clk);
+    inject_ab = 1'b0;
+    repeat (200) @(posedge clk);
+    if (gaps_b != gaps_before + 1) fail("copy of cell 2099 not taken as a gap");
+    if (duplicates_b != duplicates_before + 1) fail("copy of cell 2099 taken as a duplicate");
+    if (injected_ab != 2) fail("the recorded cells were not injected");
+
+    dir_ab.write_limit = '1;
+    drain();
+    if (failures_a + failures_b != 0) fail("a link failed");
+  endtask
+
   // Wait until every cell is settled and both rings are empty
   task automatic drain();
-    while ((dir_ab.written < CellsPerDirection || dir_ba.written < CellsPerDirection ||
+    while ((dir_ab.written < cells_per_direction || dir_ba.written < cells_per_direction ||
             dir_ab.outstanding() != 0 || dir_ba.outstanding() != 0 || !(up_a[0] && up_b[0]) ||
             tx_to_lmgr_a[0].acked_seq + 1'b1 != tx_to_lmgr_a[0].next_transmit_seq ||
             tx_to_lmgr_b[0].acked_seq + 1'b1 != tx_to_lmgr_b[0].next_transmit_seq) &&
@@ -541,6 +607,7 @@ module tb_link_smoke;
       "retrain": run_retrain();
       "kill": run_kill();
       "reset": run_reset();
+      "wrap": run_wrap();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
