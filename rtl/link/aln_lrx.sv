@@ -52,6 +52,7 @@ module aln_lrx
   aln_lrx_frame u_frame (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .restart_i       (lmgr_i.reset_sequence),
       .card_id_i       (regs_i.card_id),
       .pcs_valid_i     (pcs_rx_valid_i),
       .pcs_word_i      (pcs_rx_word_i),

@@ -2,8 +2,8 @@
 // Units arrive back to back: the first byte of a unit says what it is and a
 // cell's length field says where it ends. Cell words go straight to the cell
 // buffer while the CRC-32 runs over them, and the cell's verdict comes with
-// its last word. After a framing error every word is dropped until the next
-// alignment word.
+// its last word. After a framing error or a restart every word is dropped
+// until the next alignment word.
 module aln_lrx_frame
   import aln_pkg::*;
 #(
@@ -11,6 +11,7 @@ module aln_lrx_frame
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic restart_i,
     input aln_card_t card_id_i,
 
     input logic      pcs_valid_i,
@@ -114,6 +115,9 @@ module aln_lrx_frame
       in_cell_q    <= 1'b0;
       word_index_q <= '0;
       cell_len_q   <= LenWordsBits'(MinCellWords);
+    end else if (restart_i) begin
+      hunting_q <= 1'b1;
+      in_cell_q <= 1'b0;
     end else if (word) begin
       if (hunting_q) begin
         hunting_q <= !is_align;
