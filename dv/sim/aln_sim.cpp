@@ -295,6 +295,8 @@ class Harness {
   uint64_t configured_at_ = 0;
   uint64_t config_errors_ = 0;
   bool in_reset_ = false;
+  bool initializing_ = true;
+  uint64_t init_done_cycle_ = 0;
   uint64_t reset_release_ = 0;
   bool did_reset_ = false;
   std::string stats_after_;
@@ -317,6 +319,25 @@ void Harness::configure(bool first) {
   apb_.read(ALN_STATUS_OFFSET, expect("STATUS", 1, ALN_STATUS_INIT_DONE_MASK));
   if (first) {
     for (const auto& reg : kRegs) apb_.read(reg.offset, expect(reg.name, reg.reset, reg.mask));
+
+    // Unmapped and reserved addresses answer PSLVERR, a write to a read-only
+    // register is ignored, bits above a field read as zero, pstrb is honoured.
+    auto expect_error = [this](const char* what) {
+      return [this, what](uint32_t, bool slverr, uint64_t cycle) {
+        if (!slverr) {
+          scoreboard_.fail("cycle " + std::to_string(cycle) + ": no PSLVERR for " + what);
+        }
+      };
+    };
+    apb_.read(0x008, expect_error("a read of unmapped 0x008"));
+    apb_.read(0x100, expect_error("a read of reserved 0x100"));
+    apb_.write(0x0fc, 0x1234, expect_error("a write to unmapped 0x0fc"));
+    apb_.write(ALN_ID_OFFSET, 0);
+    apb_.read(ALN_ID_OFFSET, expect("ID after a write", ALN_ID_RESET, ALN_ID_VALUE_MASK));
+    apb_.write(ALN_CARD_ID_OFFSET, 0xffffffc0u | 0x2a);
+    apb_.read(ALN_CARD_ID_OFFSET, expect("CARD_ID bits above the field", 0x2a, 0xffffffffu));
+    apb_.write(ALN_CARD_ID_OFFSET, 0x11, nullptr, 0x0);
+    apb_.read(ALN_CARD_ID_OFFSET, expect("CARD_ID after a write without strobes", 0x2a, 0xffffffffu));
   }
   apb_.write(ALN_CARD_ID_OFFSET, static_cast<uint32_t>(o_.own_card));
   for (const auto& setting : o_.regs) {
@@ -334,6 +355,8 @@ void Harness::configure(bool first) {
                     o_.own_card);
       scoreboard_.fail(text);
     }
+    // Loopback control cells of the old session are ignored up to here.
+    if (did_reset_) peers_->block_reset();
     configured_ = true;
     configured_at_ = cycle;
   });
@@ -342,6 +365,7 @@ void Harness::configure(bool first) {
 void Harness::start_reset(uint64_t cycle) {
   std::printf("cycle %" PRIu64 ": block reset for %" PRIu64 " cycles\n", cycle, o_.reset_length);
   in_reset_ = true;
+  initializing_ = true;
   did_reset_ = true;
   reset_release_ = cycle + o_.reset_length;
   configured_ = false;
@@ -357,19 +381,19 @@ void Harness::check_reset_outputs(uint64_t cycle) {
   const char* which = nullptr;
   if (top_->s_axis_tready_o) which = "s_axis_tready";
   else if (top_->tm_report_ready_o) which = "tm_report_ready";
-  else if (top_->pready_o) which = "pready";
+  else if (top_->pready_o && in_reset_) which = "pready";
   else if (top_->m_axis_tvalid_o) which = "m_axis_tvalid";
   else if (top_->tm_dequeue_valid_o) which = "tm_dequeue_valid";
   if (which) {
     char text[128];
-    std::snprintf(text, sizeof text, "cycle %" PRIu64 ": %s high while rst_ni is low", cycle, which);
+    std::snprintf(text, sizeof text, "cycle %" PRIu64 ": %s high %s", cycle, which,
+                  in_reset_ ? "while rst_ni is low" : "before initialization finished");
     scoreboard_.fail(text);
   }
 }
 
 bool Harness::quiescent() const {
-  return scoreboard_.outstanding() == 0 && tm_->idle() && peers_->sources_idle() &&
-         fabric_->in_flight() == 0;
+  return scoreboard_.outstanding() == 0 && tm_->idle() && peers_->sources_idle();
 }
 
 int Harness::run() {
@@ -488,7 +512,7 @@ int Harness::run() {
     top_->s_axis_tuser_i = static_cast<uint16_t>(tm_out.tuser);
     bool egress_ready = sink_->tready(cycle);
     top_->m_axis_tready_i = egress_ready;
-    apb_.drive(pins);
+    apb_.drive(pins, cycle);
     top_->psel_i = pins.psel;
     top_->penable_i = pins.penable;
     top_->pwrite_i = pins.pwrite;
@@ -507,7 +531,17 @@ int Harness::run() {
     top_->eval();
 
     // Sample what the edge takes
-    if (in_reset_) check_reset_outputs(cycle);
+    bool pready_now = top_->pready_o;
+    if (initializing_ && !in_reset_ && pready_now) {
+      initializing_ = false;
+      init_done_cycle_ = cycle;
+      std::printf("cycle %" PRIu64 ": initialization done after %" PRIu64 " cycles\n", cycle,
+                  cycle - reset_release_);
+      if (cycle - reset_release_ > 10000) {
+        scoreboard_.fail("initialization took more than 10,000 cycles");
+      }
+    }
+    if (initializing_) check_reset_outputs(cycle);
     tm_in.report_ready = top_->tm_report_ready_o;
     tm_in.dequeue_valid = top_->tm_dequeue_valid_o;
     tm_in.dequeue = top_->tm_dequeue_o;
@@ -535,6 +569,10 @@ int Harness::run() {
     if (!in_reset_) {
       if (configured_) tm_->edge(tm_in, cycle);
       sink_->edge(egress_in, egress_ready, cycle);
+      if (pins.penable && pready && !initializing_ && apb_.setup_cycle() > init_done_cycle_ &&
+          apb_.wait_cycles() > 0) {
+        scoreboard_.fail("cycle " + std::to_string(cycle) + ": APB access with wait states after initialization");
+      }
       apb_.edge(pready, prdata, pslverr, cycle);
     }
     fabric_->sample(cycle, tx_bytes);

@@ -22,19 +22,22 @@ class ApbMaster {
  public:
   using Done = std::function<void(uint32_t rdata, bool slverr, uint64_t cycle)>;
 
-  void write(uint32_t address, uint32_t data, Done done = nullptr) {
-    queue_.push_back({true, address, data, std::move(done)});
+  void write(uint32_t address, uint32_t data, Done done = nullptr, uint32_t strobe = 0xf) {
+    queue_.push_back({true, address, data, strobe, std::move(done)});
   }
-  void read(uint32_t address, Done done) { queue_.push_back({false, address, 0, std::move(done)}); }
+  void read(uint32_t address, Done done) {
+    queue_.push_back({false, address, 0, 0, std::move(done)});
+  }
 
   // Setup phase in the cycle a transfer is taken from the queue, access
   // phase from the next cycle until pready.
-  void drive(ApbPins& pins) {
+  void drive(ApbPins& pins, uint64_t cycle) {
     if (phase_ == kIdle && !queue_.empty()) {
       current_ = queue_.front();
       queue_.pop_front();
       phase_ = kSetup;
       wait_ = 0;
+      setup_cycle_ = cycle;
     }
     pins = ApbPins();
     if (phase_ == kIdle) return;
@@ -43,7 +46,7 @@ class ApbMaster {
     pins.pwrite = current_.write;
     pins.paddr = current_.address;
     pins.pwdata = current_.write ? current_.data : 0;
-    pins.pstrb = current_.write ? 0xf : 0;
+    pins.pstrb = current_.write ? current_.strobe : 0;
   }
 
   void edge(bool pready, uint32_t prdata, bool pslverr, uint64_t cycle) {
@@ -70,6 +73,7 @@ class ApbMaster {
   bool idle() const { return phase_ == kIdle && queue_.empty(); }
   bool in_setup() const { return phase_ == kSetup; }
   uint64_t wait_cycles() const { return wait_; }
+  uint64_t setup_cycle() const { return setup_cycle_; }
   uint64_t done_count() const { return done_count_; }
 
  private:
@@ -77,6 +81,7 @@ class ApbMaster {
     bool write;
     uint32_t address;
     uint32_t data;
+    uint32_t strobe;
     Done done;
   };
   enum Phase { kIdle, kSetup, kAccess };
@@ -84,6 +89,7 @@ class ApbMaster {
   Transfer current_{};
   Phase phase_ = kIdle;
   uint64_t wait_ = 0;
+  uint64_t setup_cycle_ = 0;
   uint64_t done_count_ = 0;
 };
 

@@ -36,8 +36,7 @@ struct DestFlow {
   uint32_t stamp = 0;
   uint32_t issued = 0;
   uint32_t received_echo = 0;
-  bool has_returned = false;
-  uint32_t returned_last = 0;
+  uint32_t returned_echo = 0;
   bool pending = false;
   bool has_entry = false;
   VoqStateEntry entry;
@@ -54,6 +53,7 @@ struct Slot {
 
 struct DestContext {
   uint32_t receive_point = 0;
+  bool reported = false;
   int session = 0;
   std::vector<Slot> slots;
   int held = 0;
@@ -76,6 +76,7 @@ struct SrcVoq {
   int level = kLevelEmpty;
   int reported_level = kLevelEmpty;
   uint32_t reported_need = 0;
+  uint32_t reported_returned = 0;
   bool queued = false;
 };
 
@@ -304,6 +305,7 @@ void PeerSet::dest_open_session(Peer& peer, int session, bool answer, uint64_t c
     }
     context.held = 0;
     context.receive_point = 0;
+    context.reported = false;
     context.session = peer.session;
   }
   peer.announce = true;
@@ -348,12 +350,9 @@ void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cyc
     flow.level = e.level;
     flow.need = e.need;
     flow.received_echo = e.received;
-    if (flow.has_returned) {
-      uint64_t delta = static_cast<uint32_t>(e.returned_bytes - flow.returned_last);
-      peer.pool_used -= std::min(delta, peer.pool_used);
-    }
-    flow.has_returned = true;
-    flow.returned_last = e.returned_bytes;
+    uint64_t returned = static_cast<uint32_t>(e.returned_bytes - flow.returned_echo);
+    peer.pool_used -= std::min(returned, peer.pool_used);
+    flow.returned_echo = e.returned_bytes;
     flow.has_entry = true;
     flow.entry = e;
   }
@@ -402,7 +401,7 @@ void PeerSet::dest_emit_credit(Peer& peer, uint64_t cycle, bool force) {
   credit.session = peer.session;
   credit.session_answer = peer.announce && peer.announce_answer;
   for (int c = 0; c < kNumClasses; ++c) {
-    credit.window_valid[c] = true;
+    credit.window_valid[c] = peer.contexts[c].reported;
     credit.window[c] = peer.contexts[c].receive_point;
   }
   while (!peer.credit_pending.empty() &&
@@ -495,6 +494,7 @@ void PeerSet::dest_release(Peer& peer, int tclass, uint64_t cycle) {
     }
     context.held -= cells;
     context.receive_point = (context.receive_point + static_cast<uint32_t>(cells)) & kCtxSeqMask;
+    context.reported = true;
     peer.window_moved = true;
     peer.pool_used -= std::min(static_cast<uint64_t>(length), peer.pool_used);
     peer.grants_dirty = true;
@@ -530,6 +530,7 @@ void PeerSet::dest_timeouts(Peer& peer, uint64_t cycle) {
       }
     }
     context.receive_point = next & kCtxSeqMask;
+    context.reported = true;
     context.timer_start = cycle;
     peer.window_moved = true;
     peer.pool_used -= std::min(dropped, peer.pool_used);
@@ -555,6 +556,9 @@ void PeerSet::src_adopt(Peer& peer, int session, uint64_t cycle) {
     voq.balance = 0;
     voq.last_seen = 0;
     voq.received = 0;
+    voq.returned = 0;
+    voq.stamp = 0;
+    voq.reported_returned = 0;
     if (voq.depth > 0 && !voq.queued) {
       voq.queued = true;
       if (peer.state_pending.empty()) peer.state_first = cycle;
@@ -621,7 +625,9 @@ void PeerSet::src_update_state(Peer& peer, int index) {
   uint64_t head = voq.packets.empty() ? 0 : static_cast<uint64_t>(voq.packets.front().length);
   uint64_t want = std::max(head, std::min<uint64_t>(voq.depth, params_.need_cap));
   uint32_t need = want > voq.balance ? static_cast<uint32_t>(want - voq.balance) : 0;
-  if ((voq.level != voq.reported_level || need != voq.reported_need) && !voq.queued) {
+  bool changed = voq.level != voq.reported_level || need != voq.reported_need ||
+                 voq.returned != voq.reported_returned;
+  if (changed && !voq.queued) {
     voq.queued = true;
     if (peer.state_pending.empty()) peer.state_first = now_;
     peer.state_pending.push_back(index);
@@ -709,6 +715,7 @@ void PeerSet::src_emit_state(Peer& peer, uint64_t cycle) {
     voq.stamp = (voq.stamp + 1) & kStampMask;
     voq.reported_level = voq.level;
     voq.reported_need = need;
+    voq.reported_returned = voq.returned;
     VoqStateEntry e;
     e.port = index / kNumClasses;
     e.tclass = index % kNumClasses;

@@ -6,7 +6,10 @@ SIM_HEADERS := $(sort $(wildcard $(ROOT)/dv/sim/*.h))
 SIM_FABRIC_SRCS ?= $(sort $(wildcard $(ROOT)/dv/fabric/*.cpp))
 SIM_FABRIC_HEADERS := $(sort $(wildcard $(ROOT)/dv/fabric/*.h))
 SIM_RTL := $(shell grep -v '^\s*\(//\|$$\)' $(FULL_F))
-SIM_CFLAGS := -std=c++17 -O2 -I$(ROOT)/dv/sim -I$(ROOT)/dv/fabric -I$(ROOT)/sw
+SIM_CFLAGS := -std=c++17 -I$(ROOT)/dv/sim -I$(ROOT)/dv/fabric -I$(ROOT)/sw
+# The generated model is some 40 MB of C++. At -O1, with the slow-path files at
+# -O0, it builds in about a quarter of the time it takes at -O2.
+SIM_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 .PHONY: sim
 sim: $(SIM_DIR)/aln_sim
@@ -16,5 +19,6 @@ $(SIM_DIR)/aln_sim: $(SIM_CPP) $(SIM_HEADERS) $(SIM_FABRIC_SRCS) $(SIM_FABRIC_HE
 	mkdir -p $(BUILD)
 	$(VERILATOR) --cc --exe --build $(VFLAGS_COMMON) -j $(JOBS) $(LINT_WAIVERS) \
 	  -CFLAGS "$(SIM_CFLAGS)" -LDFLAGS -lz --top-module aln_top -f $(FULL_F) \
-	  -Mdir $(SIM_DIR) -o aln_sim $(SIM_CPP) $(SIM_FABRIC_SRCS) > $(BUILD)/sim_build.log 2>&1 || \
+	  -MAKEFLAGS "$(SIM_OPT)" -Mdir $(SIM_DIR) -o aln_sim $(SIM_CPP) $(SIM_FABRIC_SRCS) \
+	  > $(BUILD)/sim_build.log 2>&1 || \
 	  { tail -n 60 $(BUILD)/sim_build.log; exit 1; }

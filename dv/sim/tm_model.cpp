@@ -169,6 +169,11 @@ void IngressTm::accept_command(uint64_t bits, uint64_t cycle) {
   }
 
   entry.command = true;
+  if (++open_commands_ > 64) {
+    std::snprintf(text, sizeof text, "cycle %llu: more than 64 dequeue commands outstanding",
+                  static_cast<unsigned long long>(cycle));
+    scoreboard_.fail(text);
+  }
   entry.command_bytes = 0;
   entry.command_packets = 0;
   uint32_t left = allowance;
@@ -195,6 +200,7 @@ void IngressTm::edge(const TmPortsIn& in, uint64_t cycle) {
     if (presented_.done) {
       Voq& entry = voqs_[static_cast<size_t>(presented_.voq)];
       entry.command = false;
+      --open_commands_;
       entry.dequeued += presented_.done_bytes;
     }
   }
@@ -237,6 +243,7 @@ void IngressTm::block_reset(uint64_t cycle) {
   closing_.clear();
   dirty_.clear();
   presenting_ = false;
+  open_commands_ = 0;
   for (int voq = 0; voq < kNumVoqs; ++voq) {
     Voq& entry = voqs_[static_cast<size_t>(voq)];
     entry.command = false;

@@ -150,6 +150,7 @@ class IngressTm {
   uint64_t queued_packets_ = 0;
   uint64_t queued_bytes_ = 0;
   uint64_t commands_ = 0;
+  uint64_t open_commands_ = 0;
   uint64_t reports_ = 0;
   uint64_t max_depth_ = 0;
   uint8_t beat_bytes_[kBeatBytes] = {};

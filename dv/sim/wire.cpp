@@ -147,6 +147,46 @@ std::string check_cell(const WireCell& cell, int expected_dst) {
       return text;
     }
   }
+  const uint8_t* b = cell.bytes.data();
+  if (get_bits(b, 13, 3) || get_bits(b, 46, 2) || get_bits(b, 55, 1) || get_bits(b, 70, 2) ||
+      get_bits(b, 80, 16)) {
+    return "reserved header bits set";
+  }
+  if (h.unit != kUnitData && h.unit != kUnitNull &&
+      (h.sop || h.eop || h.ctx_seq != 0 || h.dst_port != 0 || h.tclass != 0)) {
+    return "control cell with sop, eop, ctx_seq, dst_port or tclass set";
+  }
+  if (h.unit == kUnitCredit) {
+    if (get_bits(b, kFlagsLsb + 1, 7) || get_bits(b, kFlagsLsb + 16, 16)) return "reserved credit flags set";
+    for (int c = 0; c < kNumClasses; ++c) {
+      if (get_bits(b, kWindowRowLsb + 16 * c + 14, 1)) return "reserved window entry bit set";
+    }
+    int count = static_cast<int>(get_bits(b, kNumEntriesLsb, 8));
+    if (h.payload_bytes != 20 + 4 * count) {
+      std::snprintf(text, sizeof text, "credit cell with %d entries has payload_bytes %d", count,
+                    h.payload_bytes);
+      return text;
+    }
+    for (int i = 0; i < count; ++i) {
+      if (get_bits(b, kCreditEntryLsb + 32 * i + 31, 1)) return "reserved credit entry bit set";
+    }
+  }
+  if (h.unit == kUnitVoqState) {
+    if (get_bits(b, kFlagsLsb + 1, 7) || get_bits(b, kFlagsLsb + 16, 16)) return "reserved VOQ-state flags set";
+    int count = static_cast<int>(get_bits(b, kNumEntriesLsb, 8));
+    if (h.payload_bytes != 4 + 16 * count) {
+      std::snprintf(text, sizeof text, "VOQ-state cell with %d entries has payload_bytes %d", count,
+                    h.payload_bytes);
+      return text;
+    }
+    for (int i = 0; i < count; ++i) {
+      int lsb = kVoqStateEntryLsb + 128 * i;
+      if (get_bits(b, lsb + 7, 1) || get_bits(b, lsb + 10, 6) || get_bits(b, lsb + 56, 8) ||
+          get_bits(b, lsb + 88, 8)) {
+        return "reserved VOQ-state entry bits set";
+      }
+    }
+  }
   for (int i = kHeaderBytes + h.payload_bytes; i < 16 * cell.len_words - 4; ++i) {
     if (cell.bytes[i] != 0) {
       std::snprintf(text, sizeof text, "nonzero padding byte %d", i);
