@@ -54,6 +54,7 @@ package link_smoke_pkg;
     int unsigned epoch = 0;
     int unsigned epoch_written = 0;
     int epoch_index[int unsigned];
+    int older_index[int unsigned];
     int rescue_last = -1;
     int unsigned written = 0;
     int unsigned write_limit = '1;
@@ -119,11 +120,12 @@ package link_smoke_pkg;
     endfunction
 
     // The sender's sequence state was reset, numbering starts again at 0
+    // Rescued cells of the epoch that just ended may still be on their way
     function void new_epoch();
       epoch++;
       epoch_written = 0;
+      older_index   = epoch_index;
       epoch_index.delete();
-      rescue_last = -1;
     endfunction
 
     function aln_link_seq_t next_seq();
@@ -194,19 +196,24 @@ package link_smoke_pkg;
       aln_cell_hdr_t header;
       int index;
       header = aln_cell_hdr_t'(cell_in[0][HeaderBits-1:0]);
-      if (!epoch_index.exists(int'(header.link_seq))) begin
+      if (epoch_index.exists(
+              int'(header.link_seq)
+          ) && cell_in == entries[epoch_index[int'(header.link_seq)]].stamped) begin
+        index = epoch_index[int'(header.link_seq)];
+      end else if (older_index.exists(int'(header.link_seq))) begin
+        index = older_index[int'(header.link_seq)];
+      end else begin
         fail($sformatf("rescued sequence %0d was never written", header.link_seq));
         return;
       end
-      index = epoch_index[int'(header.link_seq)];
       if (cell_in != entries[index].stamped) begin
         fail($sformatf("rescued cell of sequence %0d differs from the written one", header.link_seq
              ));
       end
-      if (rescue_last >= 0 && int'(header.link_seq) <= rescue_last) begin
+      if (index <= rescue_last) begin
         fail("rescue out of sequence order");
       end
-      rescue_last = int'(header.link_seq);
+      rescue_last = index;
       entries[index].rescued = 1'b1;
       rescued++;
     endfunction
@@ -216,6 +223,18 @@ package link_smoke_pkg;
       foreach (entries[index]) begin
         if (!entries[index].delivered) begin
           entries[index].excused = 1'b1;
+        end
+      end
+    endfunction
+
+    function void dump(int unsigned limit);
+      int unsigned shown_count = 0;
+      foreach (entries[index]) begin
+        if (entries[index].deliverable && !entries[index].delivered && !entries[index].rescued &&
+            !entries[index].excused && shown_count < limit) begin
+          $display("%s: entry %0d epoch %0d sequence %0d outstanding, next index %0d", name, index,
+                   entries[index].epoch, entries[index].seq, next_index);
+          shown_count++;
         end
       end
     endfunction

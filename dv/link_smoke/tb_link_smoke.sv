@@ -37,6 +37,8 @@ module tb_link_smoke;
   aln_regs_t regs_b;
   drive_t drive_a;
   drive_t drive_b;
+  logic rescue_ready_a = 1'b0;
+  logic rescue_ready_b = 1'b0;
   logic corrupt_all_ab = 1'b0;
   logic blackout_ab = 1'b0;
   logic record_ab = 1'b0;
@@ -156,7 +158,7 @@ module tb_link_smoke;
       .link_up_o      (up_a),
       .spray_drained_i('1),
       .rescue_valid_o (rescue_valid_a),
-      .rescue_ready_i (1'b1),
+      .rescue_ready_i (rescue_ready_a),
       .rescue_cell_o  (rescue_cell_a),
       .events_o       (lmgr_events_a)
   );
@@ -207,7 +209,7 @@ module tb_link_smoke;
       .link_up_o      (up_b),
       .spray_drained_i('1),
       .rescue_valid_o (rescue_valid_b),
-      .rescue_ready_i (1'b1),
+      .rescue_ready_i (rescue_ready_b),
       .rescue_cell_o  (rescue_cell_b),
       .events_o       (lmgr_events_b)
   );
@@ -354,6 +356,8 @@ module tb_link_smoke;
                  tx_to_lmgr_a[0].next_transmit_seq);
       write_cell(dir_ba, drive_b, status_b, up_b[0] && rst_b_n, CardB, CardA,
                  tx_to_lmgr_b[0].next_transmit_seq);
+      rescue_ready_a <= next_random(dir_ab.random_state) % 3 != 0;
+      rescue_ready_b <= next_random(dir_ba.random_state) % 3 != 0;
       drive_a.cell_pop = cell_a.valid && next_random(dir_ba.random_state) % 10 < 8;
       drive_b.cell_pop = cell_b.valid && !stall_b && next_random(dir_ab.random_state) % 10 < 7;
     end
@@ -366,8 +370,8 @@ module tb_link_smoke;
       @(posedge clk);
       if (drive_b.cell_pop && rst_b_n) dir_ab.deliver(cell_b.data);
       if (drive_a.cell_pop && rst_a_n) dir_ba.deliver(cell_a.data);
-      if (rescue_valid_a && rst_a_n) dir_ab.rescue(rescue_cell_a);
-      if (rescue_valid_b && rst_b_n) dir_ba.rescue(rescue_cell_b);
+      if (rescue_valid_a && rescue_ready_a && rst_a_n) dir_ab.rescue(rescue_cell_a);
+      if (rescue_valid_b && rescue_ready_b && rst_b_n) dir_ba.rescue(rescue_cell_b);
       if (lmgr_to_tx_a[0].reset_sequence && dir_ab.epoch_written != 0) dir_ab.new_epoch();
       if (lmgr_to_tx_b[0].reset_sequence && dir_ba.epoch_written != 0) dir_ba.new_epoch();
       if (rst_a_n && rst_b_n) begin
@@ -385,8 +389,8 @@ module tb_link_smoke;
         failures_b += int'(lmgr_events_b[0].link_failed);
         retrains_a += int'(lmgr_events_a[0].retrain);
         retrains_b += int'(lmgr_events_b[0].retrain);
-        rescued_a += int'(rescue_valid_a);
-        rescued_b += int'(rescue_valid_b);
+        rescued_a += int'(rescue_valid_a && rescue_ready_a);
+        rescued_b += int'(rescue_valid_b && rescue_ready_b);
       end
     end
   end
@@ -572,6 +576,10 @@ module tb_link_smoke;
     end
     repeat (50) @(posedge clk);
     if (cycle >= WatchdogCycles) begin
+      dir_ab.dump(5);
+      dir_ba.dump(5);
+      if (dir_ab.failure != "") fail(dir_ab.failure);
+      if (dir_ba.failure != "") fail(dir_ba.failure);
       fail($sformatf(
            "watchdog: %0d and %0d cells outstanding, rings %0d..%0d and %0d..%0d",
            dir_ab.outstanding(),

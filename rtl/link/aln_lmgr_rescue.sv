@@ -62,12 +62,14 @@ module aln_lmgr_rescue
       .grant_index_o(grant_index)
   );
 
-  assign start  = !busy_q && grant_valid;
+  assign start = !busy_q && grant_valid;
 
   // Ring readout
-  // A read is issued only when its answer has a FIFO entry waiting.
-  assign room   = 32'(fifo_count) + 32'(inflight_q) < OutDepth;
-  assign read   = busy_q && next_q != end_q && room;
+  // A read is issued only when its answer has a FIFO entry waiting. An entry
+  // that leaves in this cycle counts as free, so a spray that takes a cell
+  // every cycle gets one every cycle.
+  assign room = 32'(fifo_count) + 32'(inflight_q) < OutDepth + 32'(rescue_valid_o && rescue_ready_i);
+  assign read = busy_q && next_q != end_q && room;
   assign finish = busy_q && next_q == end_q && !inflight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
