@@ -576,8 +576,6 @@ int Harness::run() {
       apb_.edge(pready, prdata, pslverr, cycle);
     }
     fabric_->sample(cycle, tx_bytes);
-    top_->clk_i = 0;
-    top_->eval();
 
     // Stop conditions
     if (context_->gotError() || context_->gotFinish()) {
@@ -707,9 +705,47 @@ int Harness::run() {
   return 1;
 }
 
+// The worked example of the interface specification: a 64-byte packet from
+// card 5 to card 9, port 3, class 2, context sequence 0x42, session 1, link
+// sequence 0x123, payload bytes 0x00 to 0x3F.
+bool wire_format_matches_example() {
+  static const uint8_t kExpected[80] = {
+      0x11, 0x05, 0x23, 0x11, 0xc5, 0x09, 0x23, 0x42, 0x00, 0x40, 0x00, 0x00, 0x00, 0x01, 0x02, 0x03,
+      0x04, 0x05, 0x06, 0x07, 0x08, 0x09, 0x0a, 0x0b, 0x0c, 0x0d, 0x0e, 0x0f, 0x10, 0x11, 0x12, 0x13,
+      0x14, 0x15, 0x16, 0x17, 0x18, 0x19, 0x1a, 0x1b, 0x1c, 0x1d, 0x1e, 0x1f, 0x20, 0x21, 0x22, 0x23,
+      0x24, 0x25, 0x26, 0x27, 0x28, 0x29, 0x2a, 0x2b, 0x2c, 0x2d, 0x2e, 0x2f, 0x30, 0x31, 0x32, 0x33,
+      0x34, 0x35, 0x36, 0x37, 0x38, 0x39, 0x3a, 0x3b, 0x3c, 0x3d, 0x3e, 0x3f, 0xb1, 0xfd, 0xa1, 0x48};
+  WireCell cell;
+  CellHeader h;
+  h.unit = kUnitData;
+  h.payload_bytes = 64;
+  h.len_words = cell_words(64);
+  h.link_seq = 0x123;
+  h.session = 1;
+  h.src_card = 5;
+  h.sop = true;
+  h.eop = true;
+  h.dst_card = 9;
+  h.dst_port = 3;
+  h.tclass = 2;
+  h.ctx_seq = 0x42;
+  encode_header(cell, h);
+  for (int i = 0; i < 64; ++i) cell.bytes[static_cast<size_t>(kHeaderBytes + i)] = static_cast<uint8_t>(i);
+  seal_cell(cell);
+  if (cell.len_words != 5 || std::memcmp(cell.bytes.data(), kExpected, sizeof kExpected) != 0) return false;
+  CellHeader back = decode_header(cell);
+  return back.ctx_seq == 0x42 && back.session == 1 && back.link_seq == 0x123 && back.dst_port == 3 &&
+         back.tclass == 2 && back.sop && back.eop && check_cell(cell, 9).empty() &&
+         cell_words(240) == 16 && cell_words(48) == 4 && packet_cells(500) == 3;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
+  if (!wire_format_matches_example()) {
+    std::printf("FAIL aln_sim: the harness's cell format disagrees with the worked example\n");
+    return 1;
+  }
   Options options = parse(argc, argv);
   Harness harness(options);
   return harness.run();
