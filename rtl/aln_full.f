@@ -28,6 +28,15 @@ rtl/link/aln_lrx.sv
 rtl/link/aln_lmgr_link.sv
 rtl/link/aln_lmgr_rescue.sv
 rtl/link/aln_lmgr.sv
+rtl/egress/aln_rob_pkg.sv
+rtl/egress/aln_rob_queue.sv
+rtl/egress/aln_rob_merge.sv
+rtl/egress/aln_rob_ready.sv
+rtl/egress/aln_rob_window.sv
+rtl/egress/aln_rob_buffer.sv
+rtl/egress/aln_rob_release.sv
+rtl/egress/aln_rob_control.sv
+rtl/egress/aln_rob_timeout.sv
 rtl/egress/aln_rob.sv
 rtl/egress/aln_reasm.sv
 rtl/egress/aln_csched.sv

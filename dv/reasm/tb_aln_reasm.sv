@@ -202,20 +202,19 @@ module tb_aln_reasm;
   logic presented_pair = 1'b0;
 
   task automatic present();
-    release_cells  <= '0;
-    presented_pair <= 1'b0;
-    if (cells.size() == 0 || random_below(100) < idle_percent) return;
-    release_cells[0].valid <= 1'b1;
-    release_cells[0].data <= cells[0].data;
-    release_cells[0].ecc_error <= cells[0].ecc;
-    if (cells.size() > 1 && !cells[0].last && cells[1].packet == cells[0].packet && random_below(
-            100
-        ) < pair_percent) begin
-      release_cells[1].valid <= 1'b1;
-      release_cells[1].data <= cells[1].data;
-      release_cells[1].ecc_error <= cells[1].ecc;
-      presented_pair <= 1'b1;
+    aln_release_cell_t [1:0] next = '0;
+    logic next_pair = 1'b0;
+    if (cells.size() != 0 && random_below(100) >= idle_percent) begin
+      next[0] = '{valid: 1'b1, ecc_error: cells[0].ecc, data: cells[0].data};
+      if (cells.size() > 1 && !cells[0].last && cells[1].packet == cells[0].packet && random_below(
+              100
+          ) < pair_percent) begin
+        next[1]   = '{valid: 1'b1, ecc_error: cells[1].ecc, data: cells[1].data};
+        next_pair = 1'b1;
+      end
     end
+    release_cells  <= next;
+    presented_pair <= next_pair;
   endtask
 
   // A broken pair decides at the next edge whether the packet had a beat out

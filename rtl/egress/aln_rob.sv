@@ -1,5 +1,11 @@
+// Reorder unit: merge, per-context reorder windows, cell buffer and release.
+// The merge takes up to two data cells a cycle for two different context
+// banks, plus one control cell for its consumer. A data cell is checked
+// against its context's E, window and session in its bank, stored in the
+// buffer, and whole packets at E leave for reassembly up to two cells a cycle.
 module aln_rob
   import aln_pkg::*;
+  import aln_rob_pkg::*;
 #(
     parameter aln_cfg_t Cfg = AlnCfg
 ) (
@@ -25,5 +31,404 @@ module aln_rob
     output logic init_done_o,
     output aln_rob_events_t events_o
 );
+
+  // Initialization
+  logic [RowBanks-1:0] window_init_done;
+  logic buffer_init_done;
+  logic enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= window_init_done == '1 && buffer_init_done;
+    end
+  end
+
+  assign init_done_o = enable_q;
+
+  // Merge
+  logic [RowBanks-1:0] bank_block;
+  logic [1:0] lane_open;
+  logic [NumCards-1:0] hold;
+  rob_lane_t [1:0] lanes;
+
+  aln_rob_merge u_merge (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .enable_i           (enable_q),
+      .rx_cells_i         (rx_cells_i),
+      .rx_pop_o           (rx_pop_o),
+      .bank_block_i       (bank_block),
+      .lane_open_i        (lane_open),
+      .hold_i             (hold),
+      .lanes_o            (lanes),
+      .credit_cell_valid_o(credit_cell_valid_o),
+      .credit_cell_ready_i(credit_cell_ready_i),
+      .credit_cell_o      (credit_cell_o),
+      .voq_state_valid_o  (voq_state_valid_o),
+      .voq_state_ready_i  (voq_state_ready_i),
+      .voq_state_cell_o   (voq_state_cell_o),
+      .reach_cell_o       (reach_cell_o),
+      .reach_ready_i      (reach_ready_i)
+  );
+
+  // Inserts at B0
+  aln_session_t [NumCards-1:0] session;
+  logic [NumCards-1:0] opened;
+  rob_insert_t [1:0] lane_insert;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      // Only the fields that place the cell are read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      aln_cell_hdr_t header;
+      /* verilator lint_on UNUSEDSIGNAL */
+      aln_ctx_index_t ctx;
+      logic [CardIndexBits-1:0] card;
+      header = aln_cell_hdr_t'(lanes[lane].data[0][HeaderBits-1:0]);
+      card = header.src_card[CardIndexBits-1:0];
+      ctx = ctx_index('{card: header.src_card, tclass: header.tclass});
+      lane_insert[lane] = '{
+          valid: lanes[lane].valid,
+          lane: lane[0],
+          session_ok:
+          32'(
+          header.src_card
+          ) <
+          NumCards
+          &&
+          opened[card]
+          &&
+          session[card]
+          ==
+          header.session,
+          entry: entry_of(ctx),
+          seq: header.ctx_seq,
+          sop: header.sop,
+          eop: header.eop
+      };
+    end
+  end
+
+  // Context banks
+  rob_op_t op;
+  rob_pointer_t [1:0] alloc_pointer;
+  logic [1:0] alloc_valid;
+  logic [RowBanks-1:0] accept;
+  logic [RowBanks-1:0] accept_lane;
+  logic [RowBanks-1:0] duplicate;
+  logic [RowBanks-1:0] out_of_window;
+  logic [RowBanks-1:0] wrong_session;
+  logic [RowBanks-1:0] window_valid;
+  rob_entry_t [RowBanks-1:0] window_entry;
+  aln_ctx_seq_t [RowBanks-1:0] window_point;
+  logic [RowBanks-1:0] drop_valid;
+  rob_drop_t [RowBanks-1:0] drop;
+  logic [RowBanks-1:0][1:0] pointer_read;
+  logic [1:0][EntryBits+SlotBits-2:0] pointer_address;
+  rob_pointer_t [RowBanks-1:0][1:0] pointer_data;
+  logic [RowBanks-1:0] ready_valid;
+  rob_ready_t [RowBanks-1:0] ready;
+  logic [RowBanks-1:0] ready_pop;
+  logic [RowBanks-1:0] owner_op_valid;
+  rob_owner_op_t [RowBanks-1:0] owner_op;
+  logic [RowBanks-1:0] restart;
+  rob_entry_t [RowBanks-1:0] restart_entry;
+  logic [RowBanks-1:0] timeout_loss;
+  logic [RowBanks-1:0] timeout_done;
+  logic armed;
+  logic [RowBanks-1:0] flush_request;
+  rob_entry_t [RowBanks-1:0] flush_entry;
+  logic [RowBanks-1:0] flush_ready;
+  logic [RowBanks-1:0] flush_done;
+  logic [RowBanks-1:0][BankContexts-1:0] listed;
+  logic [RowBanks-1:0][BankContexts-1:0] nonempty;
+
+  for (genvar bank = 0; bank < RowBanks; bank++) begin : g_bank
+    rob_insert_t insert;
+    rob_op_t bank_op;
+
+    always_comb begin
+      insert = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lanes[lane].valid && lanes[lane].bank == rob_bank_t'(bank)) begin
+          insert = lane_insert[lane];
+        end
+      end
+      bank_op = op;
+      bank_op.valid = op.valid && op.bank == rob_bank_t'(bank);
+    end
+
+    aln_rob_window #(
+        .Bank(rob_bank_t'(bank))
+    ) u_window (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .window_cells_i   (regs_i.window_cells),
+        .init_done_o      (window_init_done[bank]),
+        .insert_i         (insert),
+        .op_i             (bank_op),
+        .alloc_pointer_i  (alloc_pointer),
+        .alloc_valid_i    (alloc_valid),
+        .accept_o         (accept[bank]),
+        .accept_lane_o    (accept_lane[bank]),
+        .duplicate_o      (duplicate[bank]),
+        .out_of_window_o  (out_of_window[bank]),
+        .wrong_session_o  (wrong_session[bank]),
+        .window_valid_o   (window_valid[bank]),
+        .window_entry_o   (window_entry[bank]),
+        .window_point_o   (window_point[bank]),
+        .drop_valid_o     (drop_valid[bank]),
+        .drop_o           (drop[bank]),
+        .pointer_read_i   (pointer_read[bank]),
+        .pointer_address_i(pointer_address),
+        .pointer_data_o   (pointer_data[bank]),
+        .ready_valid_o    (ready_valid[bank]),
+        .ready_o          (ready[bank]),
+        .ready_pop_i      (ready_pop[bank]),
+        .owner_op_valid_o (owner_op_valid[bank]),
+        .owner_op_o       (owner_op[bank]),
+        .restart_o        (restart[bank]),
+        .restart_entry_o  (restart_entry[bank]),
+        .timeout_loss_o   (timeout_loss[bank]),
+        .timeout_done_o   (timeout_done[bank]),
+        .armed_i          (armed),
+        .flush_request_i  (flush_request[bank]),
+        .flush_entry_i    (flush_entry[bank]),
+        .flush_ready_o    (flush_ready[bank]),
+        .flush_done_o     (flush_done[bank]),
+        .listed_o         (listed[bank]),
+        .nonempty_o       (nonempty[bank])
+    );
+  end
+
+  // Cell buffer
+  logic [1:0] lane_accept;
+  logic [1:0] buffer_read;
+  rob_pointer_t [1:0] buffer_read_pointer;
+  aln_cell_t [1:0] buffer_read_data;
+  logic [1:0] buffer_corrected;
+  logic [1:0] buffer_uncorrectable;
+  logic [1:0] buffer_free;
+  rob_pointer_t [1:0] buffer_free_pointer;
+  logic [FreeCountBits-1:0] free_count;
+
+  always_comb begin
+    lane_accept = '0;
+    for (int bank = 0; bank < RowBanks; bank++) begin
+      lane_accept[accept_lane[bank]] |= accept[bank];
+    end
+  end
+
+  aln_rob_buffer u_buffer (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .init_done_o         (buffer_init_done),
+      .lanes_i             (lanes),
+      .lane_open_o         (lane_open),
+      .alloc_valid_o       (alloc_valid),
+      .alloc_pointer_o     (alloc_pointer),
+      .accept_i            (lane_accept),
+      .read_i              (buffer_read),
+      .read_pointer_i      (buffer_read_pointer),
+      .read_data_o         (buffer_read_data),
+      .read_corrected_o    (buffer_corrected),
+      .read_uncorrectable_o(buffer_uncorrectable),
+      .free_i              (buffer_free),
+      .free_pointer_i      (buffer_free_pointer),
+      .free_count_o        (free_count)
+  );
+
+  // Release
+  logic drop_job_valid;
+  rob_drop_t drop_job;
+  logic drop_job_pop;
+  logic drop_done;
+  logic update_valid;
+  logic update_ready;
+  rob_release_update_t update;
+  logic [1:0] ecc_corrected;
+  logic [1:0] ecc_uncorrectable;
+
+  aln_rob_release u_release (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .ready_valid_i       (ready_valid),
+      .ready_i             (ready),
+      .ready_pop_o         (ready_pop),
+      .drop_valid_i        (drop_job_valid),
+      .drop_i              (drop_job),
+      .drop_pop_o          (drop_job_pop),
+      .drop_done_o         (drop_done),
+      .pointer_read_o      (pointer_read),
+      .pointer_address_o   (pointer_address),
+      .pointer_data_i      (pointer_data),
+      .read_o              (buffer_read),
+      .read_pointer_o      (buffer_read_pointer),
+      .read_data_i         (buffer_read_data),
+      .read_corrected_i    (buffer_corrected),
+      .read_uncorrectable_i(buffer_uncorrectable),
+      .free_o              (buffer_free),
+      .free_pointer_o      (buffer_free_pointer),
+      .update_valid_o      (update_valid),
+      .update_ready_i      (update_ready),
+      .update_o            (update),
+      .release_o           (release_o),
+      .release_ready_i     (release_ready_i),
+      .pool_release_o      (pool_release_o),
+      .pool_drop_o         (pool_drop_o),
+      .ecc_corrected_o     (ecc_corrected),
+      .ecc_uncorrectable_o (ecc_uncorrectable)
+  );
+
+  // Dispatch and sessions
+  logic probe_valid;
+  logic probe_ready;
+  rob_bank_t probe_bank;
+  rob_entry_t probe_entry;
+
+  aln_rob_control u_control (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable_q),
+      .owner_op_valid_i  (owner_op_valid),
+      .owner_op_i        (owner_op),
+      .update_valid_i    (update_valid),
+      .update_ready_o    (update_ready),
+      .update_i          (update),
+      .probe_valid_i     (probe_valid),
+      .probe_ready_o     (probe_ready),
+      .probe_bank_i      (probe_bank),
+      .probe_entry_i     (probe_entry),
+      .bank_block_o      (bank_block),
+      .op_o              (op),
+      .drop_valid_i      (drop_valid),
+      .drop_i            (drop),
+      .drop_valid_o      (drop_job_valid),
+      .drop_o            (drop_job),
+      .drop_pop_i        (drop_job_pop),
+      .drop_done_i       (drop_done),
+      .session_open_i    (session_open_i),
+      .session_o         (session),
+      .opened_o          (opened),
+      .hold_o            (hold),
+      .flush_request_o   (flush_request),
+      .flush_entry_o     (flush_entry),
+      .flush_ready_i     (flush_ready),
+      .flush_done_i      (flush_done),
+      .flush_done_entry_i(restart_entry)
+  );
+
+  // Timeouts
+  aln_rob_timeout u_timeout (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable_q),
+      .timeout_i      (regs_i.reorder_timeout),
+      .restart_i      (restart),
+      .restart_entry_i(restart_entry),
+      .listed_i       (listed),
+      .nonempty_i     (nonempty),
+      .probe_valid_o  (probe_valid),
+      .probe_ready_i  (probe_ready),
+      .probe_bank_o   (probe_bank),
+      .probe_entry_o  (probe_entry),
+      .armed_o        (armed),
+      .timeout_done_i (timeout_done)
+  );
+
+  // Window reports, one bank at a time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_o <= '0;
+    end else begin
+      window_o.valid <= 1'b0;
+      for (int bank = 0; bank < RowBanks; bank++) begin
+        if (window_valid[bank]) begin
+          aln_ctx_index_t ctx;
+          ctx = ctx_of(rob_bank_t'(bank), window_entry[bank]);
+          window_o <= '{
+              valid: 1'b1,
+              ctx: '{
+                  card: aln_card_t'(ctx[CtxIndexBits-1:ClassBits]),
+                  tclass: ctx[ClassBits-1:0]
+              },
+              receive_point: window_point[bank]
+          };
+        end
+      end
+    end
+  end
+
+  // Events
+  // Two cells can be counted in one cycle. A small backlog per event keeps
+  // every count while the single-bit event port sends one pulse a cycle.
+  localparam int unsigned BacklogBits = 16;
+  localparam int unsigned BacklogEvents = 5;
+
+  logic [BacklogEvents-1:0][1:0] event_count;
+  logic [BacklogEvents-1:0][BacklogBits-1:0] backlog_q;
+  logic [BacklogEvents-1:0] event_pulse;
+
+  always_comb begin
+    event_count[0] = 2'($countones(duplicate));
+    event_count[1] = 2'($countones(out_of_window));
+    event_count[2] = 2'($countones(wrong_session));
+    event_count[3] = 2'($countones(ecc_corrected));
+    event_count[4] = 2'($countones(ecc_uncorrectable));
+    for (int kind = 0; kind < BacklogEvents; kind++) begin
+      event_pulse[kind] = backlog_q[kind] != '0 || event_count[kind] != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= '0;
+      events_o  <= '0;
+    end else begin
+      for (int kind = 0; kind < BacklogEvents; kind++) begin
+        logic [BacklogBits:0] next;
+        next = {1'b0, backlog_q[kind]} + (BacklogBits + 1)'(event_count[kind]) -
+            (BacklogBits + 1)'(event_pulse[kind]);
+        backlog_q[kind] <= next[BacklogBits] ? '1 : next[BacklogBits-1:0];
+      end
+      events_o <= '{
+          duplicate: event_pulse[0],
+          out_of_window: event_pulse[1],
+          wrong_session: event_pulse[2],
+          timeout_loss: timeout_loss != '0,
+          session_flush: flush_done != '0,
+          ecc_corrected: event_pulse[3],
+          ecc_uncorrectable: event_pulse[4],
+          packet_released: pool_release_o.valid
+      };
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{free_count, regs_i};
+
+`ifndef SYNTHESIS
+  initial begin
+    configuration_matches :
+    assert (Cfg.num_cards == NumCards && Cfg.num_classes == NumClasses &&
+            Cfg.buf_cells == BufCells && Cfg.buf_banks == BufBanks &&
+            Cfg.rob_window == RobWindow && Cfg.num_links == NumLinks)
+    else $fatal(1, "aln_rob: sizes differ from the package configuration");
+  end
+
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  one_window_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(window_valid))
+  else $error("aln_rob: two window reports in one cycle");
+
+  nothing_before_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !enable_q |-> rx_pop_o == '0 && !release_o[0].valid)
+  else $error("aln_rob: traffic before the initialization sweep ended");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

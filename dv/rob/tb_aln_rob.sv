@@ -1,0 +1,853 @@
+// aln_rob against a reference of the reorder rules: random arrival over the
+// links, duplicates, out-of-window and wrong-session cells, losses and
+// timeouts, session flushes, ECC errors, buffer pressure and throughput
+module tb_aln_rob;
+  import aln_pkg::*;
+
+  import "DPI-C" function void exit(input int status);
+
+  localparam int unsigned Window = 256;
+  localparam int unsigned TimeoutCycles = 3000;
+  localparam int unsigned SweepPeriod = NumContexts;
+  localparam int unsigned WatchdogCycles = 600000;
+  localparam int unsigned LinkQueueDepth = 3;
+  localparam int unsigned SeqSpace = 1 << CtxSeqBits;
+  localparam logic [31:0] SeedRandomTraffic = 32'h524f_4231;  // "ROB1"
+
+  // Cells and packets as sent
+  class Cell;
+    int id;
+    int ctx;
+    int unsigned seq;
+    logic sop;
+    logic eop;
+    int unsigned bytes;
+    aln_session_t session;
+    aln_cell_t data;
+    int packet;
+    logic damaged;
+  endclass
+
+  class Packet;
+    int id;
+    int ctx;
+    int unsigned first_seq;
+    int unsigned count;
+    int unsigned bytes;
+    Cell cells[$];
+    aln_session_t session;
+  endclass
+
+  // Reference state of one context
+  class Context;
+    int ctx;
+    // source side
+    int unsigned next_seq;
+    int unsigned known_point;
+    Packet backlog[$];
+    Cell sent[$];
+    int in_flight;
+    logic paused;
+    logic stopping;
+    int unsigned stop_seq;
+    // reorder side
+    int unsigned point;
+    Cell present[int unsigned];
+    Packet released[$];
+    int unsigned expected_points[$];
+    logic awaiting_timeout;
+    int unsigned predicted_point;
+    int unsigned last_event;
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  aln_regs_t regs;
+  aln_rx_cell_t [NumLinks-1:0] rx_cells;
+  aln_link_mask_t rx_pop;
+  logic credit_valid;
+  logic credit_ready;
+  aln_cell_t credit_cell;
+  logic voq_state_valid;
+  logic voq_state_ready;
+  aln_cell_t voq_state_cell;
+  aln_reach_cell_t reach_cell;
+  logic reach_ready;
+  aln_release_cell_t [1:0] release_cells;
+  logic release_ready;
+  aln_rob_window_t window;
+  aln_pool_release_t pool_release;
+  aln_pool_release_t pool_drop;
+  aln_session_open_t session_open;
+  logic init_done;
+  aln_rob_events_t events;
+
+  aln_rob u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .regs_i             (regs),
+      .rx_cells_i         (rx_cells),
+      .rx_pop_o           (rx_pop),
+      .credit_cell_valid_o(credit_valid),
+      .credit_cell_ready_i(credit_ready),
+      .credit_cell_o      (credit_cell),
+      .voq_state_valid_o  (voq_state_valid),
+      .voq_state_ready_i  (voq_state_ready),
+      .voq_state_cell_o   (voq_state_cell),
+      .reach_cell_o       (reach_cell),
+      .reach_ready_i      (reach_ready),
+      .release_o          (release_cells),
+      .release_ready_i    (release_ready),
+      .window_o           (window),
+      .pool_release_o     (pool_release),
+      .pool_drop_o        (pool_drop),
+      .session_open_i     (session_open),
+      .init_done_o        (init_done),
+      .events_o           (events)
+  );
+
+  initial forever #5 clk = ~clk;
+
+  task automatic fail(input string reason);
+    if (trace_ctx >= 0) begin
+      for (int link = 0; link < NumLinks; link++)
+      if (link_queue[link].size() != 0)
+        $display(
+            "link %0d: %0d cells, head ctx %0d seq %0d valid %0d pop %0d",
+            link,
+            link_queue[link].size(),
+            link_queue[link][0].ctx,
+            link_queue[link][0].seq,
+            rx_cells[link].valid,
+            rx_pop[link]
+        );
+      $display("hold %b lane_open %b bank_block %b", u_dut.hold, u_dut.lane_open, u_dut.bank_block);
+    end
+    $display("FAIL rob_reorder: %s (cycle %0d)", reason, cycle);
+    exit(1);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) fail("watchdog expired");
+  end
+
+  // Random source
+  logic [31:0] random_state = SeedRandomTraffic;
+
+  function automatic logic [31:0] random32();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic int unsigned random_below(int unsigned bound);
+    return random32() % bound;
+  endfunction
+
+  // Model tables
+  int trace_ctx = -1;
+  Context contexts[NumContexts];
+  aln_session_t session_of[NumCards];
+  logic opened_of[NumCards];
+  Cell cells_by_id[int];
+  Packet packets_by_id[int];
+  int next_cell_id = 0;
+  int next_packet_id = 0;
+  Cell link_queue[NumLinks][$];
+  Cell extra_queue[$];
+
+  int expected_duplicate = 0;
+  int expected_out_of_window = 0;
+  int expected_wrong_session = 0;
+  int expected_timeout = 0;
+  int expected_flush = 0;
+  int expected_uncorrectable = 0;
+  int expected_corrected = 0;
+  int counted_duplicate = 0;
+  int counted_out_of_window = 0;
+  int counted_wrong_session = 0;
+  int counted_timeout = 0;
+  int counted_flush = 0;
+  int counted_uncorrectable = 0;
+  int counted_corrected = 0;
+  int counted_released = 0;
+  int packets_released = 0;
+  int cells_released = 0;
+  int cells_accepted = 0;
+
+  function automatic int ctx_card(int ctx);
+    return ctx / NumClasses;
+  endfunction
+
+  function automatic int ctx_class(int ctx);
+    return ctx % NumClasses;
+  endfunction
+
+  function automatic int unsigned seq_add(int unsigned seq, int unsigned count);
+    return (seq + count) % SeqSpace;
+  endfunction
+
+  function automatic int unsigned seq_diff(int unsigned later, int unsigned earlier);
+    return (later + SeqSpace - earlier) % SeqSpace;
+  endfunction
+
+  // Cell construction
+  function automatic aln_cell_t build_data(Cell item);
+    aln_cell_hdr_t header;
+    logic [CellBits-1:0] flat;
+    header = '0;
+    header.unit = UnitData;
+    header.len_words = cell_words(8'(item.bytes));
+    header.session = item.session;
+    header.src_card = aln_card_t'(ctx_card(item.ctx));
+    header.dst_port = aln_port_t'(random_below(NumPorts));
+    header.tclass = aln_class_t'(ctx_class(item.ctx));
+    header.ctx_seq = aln_ctx_seq_t'(item.seq);
+    header.sop = item.sop;
+    header.eop = item.eop;
+    header.payload_bytes = 8'(item.bytes);
+    flat = '0;
+    for (int word = 0; word < CellWords; word++) begin
+      flat[word*WordBits+:32] = random32();
+      flat[word*WordBits+32+:32] = random32();
+      flat[word*WordBits+64+:32] = random32();
+      flat[word*WordBits+96+:32] = random32();
+    end
+    flat[HeaderBits-1:0] = header;
+    return aln_cell_t'(flat);
+  endfunction
+
+  function automatic Cell new_cell(int ctx, int unsigned seq, logic sop, logic eop,
+                                   int unsigned bytes, aln_session_t session, int packet);
+    Cell item = new();
+    item.id = next_cell_id++;
+    item.ctx = ctx;
+    item.seq = seq;
+    item.sop = sop;
+    item.eop = eop;
+    item.bytes = bytes;
+    item.session = session;
+    item.packet = packet;
+    item.damaged = 1'b0;
+    item.data = build_data(item);
+    cells_by_id[item.id] = item;
+    return item;
+  endfunction
+
+  // Queues a new packet of the given length at the context's next sequence
+  task automatic add_packet(int ctx, int unsigned length);
+    Context model = contexts[ctx];
+    Packet packet = new();
+    int unsigned count = (length + MaxPayloadBytes - 1) / MaxPayloadBytes;
+    packet.id = next_packet_id++;
+    packet.ctx = ctx;
+    packet.first_seq = model.next_seq;
+    packet.count = count;
+    packet.bytes = length;
+    packet.session = session_of[ctx_card(ctx)];
+    for (int unsigned index = 0; index < count; index++) begin
+      logic last = index == count - 1;
+      packet.cells.push_back(new_cell(
+                             ctx,
+                             seq_add(
+                                 model.next_seq, index
+                             ),
+                             index == 0,
+                             last,
+                             last ? length - index * MaxPayloadBytes : MaxPayloadBytes,
+                             packet.session,
+                             packet.id
+                             ));
+    end
+    model.next_seq = seq_add(model.next_seq, count);
+    packets_by_id[packet.id] = packet;
+    model.backlog.push_back(packet);
+  endtask
+
+  // Reference: one item leaves a link buffer
+  task automatic reference_take(Cell item);
+    Context model;
+    int card;
+    int unsigned distance;
+    if (item.ctx < 0) return;
+    model = contexts[item.ctx];
+    card  = ctx_card(item.ctx);
+    model.in_flight--;
+    if (trace_ctx == item.ctx)
+      $display(
+          "%0d: take ctx %0d seq %0d sop %0d eop %0d E %0d session %0d/%0d",
+          cycle,
+          item.ctx,
+          item.seq,
+          item.sop,
+          item.eop,
+          model.point,
+          item.session,
+          session_of[card]
+      );
+    if (!opened_of[card] || session_of[card] != item.session) begin
+      expected_wrong_session++;
+      return;
+    end
+    distance = seq_diff(item.seq, model.point);
+    if (distance >= SeqSpace / 2) begin
+      expected_duplicate++;
+    end else if (distance >= Window) begin
+      expected_out_of_window++;
+    end else if (model.present.exists(item.seq)) begin
+      expected_duplicate++;
+    end else begin
+      model.present[item.seq] = item;
+      model.last_event = cycle;
+      cells_accepted++;
+      reference_release(model);
+    end
+  endtask
+
+  // Reference: whole packets at E leave
+  task automatic reference_release(Context model);
+    forever begin
+      int unsigned seq = model.point;
+      int unsigned count = 0;
+      Packet packet;
+      if (!model.present.exists(seq) || !model.present[seq].sop) return;
+      while (model.present.exists(
+          seq
+      ) && !model.present[seq].eop) begin
+        seq = seq_add(seq, 1);
+        count++;
+        if (count > Window) return;
+      end
+      if (!model.present.exists(seq)) return;
+      count++;
+      packet = new();
+      packet.ctx = model.ctx;
+      packet.first_seq = model.point;
+      packet.count = count;
+      packet.bytes = 0;
+      for (int unsigned index = 0; index < count; index++) begin
+        Cell item = model.present[seq_add(model.point, index)];
+        packet.cells.push_back(item);
+        packet.bytes += item.bytes;
+        model.present.delete(seq_add(model.point, index));
+      end
+      model.released.push_back(packet);
+      model.point = seq_add(model.point, count);
+      model.expected_points.push_back(model.point);
+    end
+  endtask
+
+  // Reference: where a timeout moves E, with every sent item present
+  function automatic int unsigned timeout_point(Context model);
+    int unsigned highest = 0;
+    logic any = 1'b0;
+    for (int unsigned offset = 1; offset < Window; offset++) begin
+      int unsigned seq = seq_add(model.point, offset);
+      if (model.present.exists(seq) && model.present[seq].sop) return seq;
+    end
+    for (int unsigned offset = 0; offset < Window; offset++) begin
+      if (model.present.exists(seq_add(model.point, offset))) begin
+        highest = offset;
+        any = 1'b1;
+      end
+    end
+    return any ? seq_add(model.point, highest + 1) : model.point;
+  endfunction
+
+  int unsigned expected_drop_bytes[$];
+  int expected_drop_card[$];
+
+  task automatic reference_timeout(Context model, int unsigned new_point);
+    int unsigned bytes = 0;
+    int unsigned span = seq_diff(new_point, model.point);
+    logic any = 1'b0;
+    for (int unsigned offset = 0; offset < span; offset++) begin
+      int unsigned seq = seq_add(model.point, offset);
+      if (model.present.exists(seq)) begin
+        bytes += model.present[seq].damaged ? 0 : model.present[seq].bytes;
+        any = 1'b1;
+        model.present.delete(seq);
+      end
+    end
+    if (any) begin
+      expected_drop_bytes.push_back(bytes);
+      expected_drop_card.push_back(ctx_card(model.ctx));
+    end
+    expected_timeout++;
+    model.point = new_point;
+    model.awaiting_timeout = 1'b0;
+    reference_release(model);
+  endtask
+
+  // Window reports
+  task automatic check_window();
+    int ctx = ctx_index(window.ctx);
+    Context model = contexts[ctx];
+    int unsigned reported = window.receive_point;
+    int unsigned waited = cycle - model.last_event;
+    if (trace_ctx == ctx) $display("%0d: window ctx %0d E %0d", cycle, ctx, window.receive_point);
+    model.known_point = reported;
+    model.last_event  = cycle;
+    if (model.expected_points.size() != 0) begin
+      if (reported != model.expected_points[0])
+        fail($sformatf(
+             "context %0d: E reported %0d, expected %0d", ctx, reported, model.expected_points[0]));
+      void'(model.expected_points.pop_front());
+    end else if (model.awaiting_timeout && reported == model.predicted_point) begin
+      if (waited < TimeoutCycles || waited > TimeoutCycles + 2 * SweepPeriod + 64)
+        fail($sformatf("context %0d: timeout after %0d cycles", ctx, waited));
+      reference_timeout(model, reported);
+      model.paused = 1'b0;
+    end else begin
+      fail($sformatf("context %0d: unexpected E report %0d", ctx, reported));
+    end
+  endtask
+
+  // Release checking
+  Packet current_packet;
+  int unsigned current_index = 0;
+  int unsigned pool_expected_bytes[$];
+  int pool_expected_card[$];
+
+  task automatic check_released_cell(aln_release_cell_t released);
+    aln_cell_hdr_t header = aln_cell_hdr_t'(released.data[0][HeaderBits-1:0]);
+    Cell item;
+    if (current_packet == null) begin
+      int ctx = ctx_index('{card: header.src_card, tclass: header.tclass});
+      Context model = contexts[ctx];
+      if (model.released.size() == 0)
+        fail($sformatf("context %0d: item %0d released, no packet expected", ctx, header.ctx_seq));
+      current_packet = model.released.pop_front();
+      current_index  = 0;
+    end
+    item = current_packet.cells[current_index];
+    if (item.damaged) begin
+      if (!released.ecc_error) fail($sformatf("item %0d: damaged but no ecc_error", item.id));
+      if (header.sop != item.sop || header.eop != item.eop)
+        fail($sformatf("item %0d: SOP or EOP wrong on a damaged item", item.id));
+    end else begin
+      if (released.ecc_error) fail($sformatf("item %0d: ecc_error on a clean item", item.id));
+      if (released.data != item.data)
+        fail($sformatf(
+             "context %0d: released item differs, expected seq %0d, got seq %0d",
+             item.ctx,
+             item.seq,
+             header.ctx_seq
+             ));
+    end
+    cells_released++;
+    current_index++;
+    if (current_index == current_packet.count) begin
+      int unsigned bytes = 0;
+      for (int index = 0; index < current_packet.count; index++) begin
+        Cell part = current_packet.cells[index];
+        bytes += (part.damaged && part.eop) ? 0 : part.bytes;
+      end
+      pool_expected_bytes.push_back(bytes);
+      pool_expected_card.push_back(ctx_card(current_packet.ctx));
+      packets_released++;
+      current_packet = null;
+    end
+  endtask
+
+  task automatic check_pool();
+    if (pool_release.valid) begin
+      // The report leaves with the packet's last item, so it may lead the handshake
+      pool_pending_bytes.push_back(pool_release.bytes);
+      pool_pending_card.push_back(pool_release.src_card);
+    end
+    while (pool_pending_bytes.size() != 0 && pool_expected_bytes.size() != 0) begin
+      if (pool_pending_bytes[0] != pool_expected_bytes[0] ||
+          pool_pending_card[0] != pool_expected_card[0])
+        fail($sformatf(
+             "pool release %0d bytes card %0d, expected %0d bytes card %0d",
+             pool_pending_bytes[0],
+             pool_pending_card[0],
+             pool_expected_bytes[0],
+             pool_expected_card[0]
+             ));
+      void'(pool_pending_bytes.pop_front());
+      void'(pool_pending_card.pop_front());
+      void'(pool_expected_bytes.pop_front());
+      void'(pool_expected_card.pop_front());
+    end
+    if (pool_drop.valid) begin
+      if (expected_drop_bytes.size() == 0) fail("pool drop report not expected");
+      if (pool_drop.bytes != expected_drop_bytes[0] || pool_drop.src_card != expected_drop_card[0])
+        fail($sformatf(
+             "pool drop %0d bytes card %0d, expected %0d bytes card %0d",
+             pool_drop.bytes,
+             pool_drop.src_card,
+             expected_drop_bytes[0],
+             expected_drop_card[0]
+             ));
+      void'(expected_drop_bytes.pop_front());
+      void'(expected_drop_card.pop_front());
+    end
+  endtask
+
+  int unsigned pool_pending_bytes[$];
+  int pool_pending_card[$];
+
+  // Traffic shaping knobs
+  int unsigned inject_per_cycle = 3;
+  int unsigned ready_percent = 85;
+  int unsigned duplicate_percent = 2;
+  int unsigned junk_percent = 1;
+  int unsigned loss_per_mille = 0;
+  logic measuring = 1'b0;
+  int unsigned measure_pops = 0;
+
+  // Sends the next item of a context onto a random link, if its window allows.
+  // After a loss the rest of that packet and one more go out, then the
+  // context waits for its timeout with every sent item in place.
+  task automatic send_from(int ctx);
+    Context model = contexts[ctx];
+    Packet packet;
+    Cell item;
+    if (model.paused || model.backlog.size() == 0) return;
+    packet = model.backlog[0];
+    item   = packet.cells[0];
+    if (model.stopping && item.seq == model.stop_seq) begin
+      model.stopping = 1'b0;
+      model.paused   = 1'b1;
+      return;
+    end
+    if (seq_diff(item.seq, model.known_point) >= Window) return;
+    packet.cells.delete(0);
+    if (packet.cells.size() == 0) void'(model.backlog.pop_front());
+    if (!model.stopping && loss_per_mille != 0 && random_below(1000) < loss_per_mille) begin
+      Packet next;
+      if (model.backlog.size() < 1 + (packet.cells.size() != 0 ? 1 : 0)) begin
+        add_packet(ctx, 64 + random_below(3000));
+      end
+      next = model.backlog[packet.cells.size()!=0?1 : 0];
+      model.stopping = 1'b1;
+      model.stop_seq = seq_add(next.first_seq, next.count);
+      return;
+    end
+    model.sent.push_back(item);
+    if (model.sent.size() > 64) void'(model.sent.pop_front());
+    model.in_flight++;
+    begin
+      int link = random_below(NumLinks);
+      if (trace_ctx == ctx)
+        $display(
+            "%0d: send ctx %0d seq %0d on link %0d (queue %0d)",
+            cycle,
+            ctx,
+            item.seq,
+            link,
+            link_queue[link].size()
+        );
+      link_queue[link].push_back(item);
+    end
+    if (model.stopping && model.backlog.size() == 0) begin
+      model.stopping = 1'b0;
+      model.paused   = 1'b1;
+    end
+  endtask
+
+  // Junk: duplicates, far out-of-window cells and wrong sessions
+  task automatic send_junk(int ctx);
+    Context model = contexts[ctx];
+    int card = ctx_card(ctx);
+    int unsigned pick = random_below(3);
+    Cell item;
+    if (pick == 0 && model.sent.size() != 0) begin
+      item = model.sent[random_below(model.sent.size())];
+    end else if (pick == 1) begin
+      item = new_cell(
+          ctx,
+          seq_add(
+              model.known_point, Window + 1000 + random_below(3000)
+          ),
+          1'b1,
+          1'b1,
+          64,
+          session_of[card],
+          -1
+      );
+    end else begin
+      item = new_cell(
+          ctx,
+          seq_add(
+              model.known_point, random_below(Window)
+          ),
+          1'b1,
+          1'b1,
+          64,
+          session_of[card] + 4'd5,
+          -1
+      );
+    end
+    model.in_flight++;
+    link_queue[random_below(NumLinks)].push_back(item);
+  endtask
+
+  // Link buffers
+  task automatic drive_links();
+    for (int link = 0; link < NumLinks; link++) begin
+      rx_cells[link].valid <= link_queue[link].size() != 0;
+      if (link_queue[link].size() != 0) rx_cells[link].data <= link_queue[link][0].data;
+    end
+  endtask
+
+  int active[$];
+
+  task automatic inject();
+    for (int count = 0; count < inject_per_cycle; count++) begin
+      int ctx;
+      int link_load = 0;
+      if (active.size() == 0) return;
+      ctx = active[random_below(active.size())];
+      for (int link = 0; link < NumLinks; link++) link_load += link_queue[link].size();
+      if (link_load > NumLinks * LinkQueueDepth) return;
+      if (random_below(1000) < 10 * junk_percent) send_junk(ctx);
+      else if (random_below(100) < duplicate_percent && contexts[ctx].sent.size() != 0) begin
+        Cell item = contexts[ctx].sent[random_below(contexts[ctx].sent.size())];
+        contexts[ctx].in_flight++;
+        link_queue[random_below(NumLinks)].push_back(item);
+      end else send_from(ctx);
+    end
+  endtask
+
+  // Main monitor
+  logic traffic_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        if (rx_pop[link]) begin
+          Cell item;
+          if (link_queue[link].size() == 0) fail($sformatf("pop of empty link %0d", link));
+          item = link_queue[link].pop_front();
+          reference_take(item);
+          if (measuring) measure_pops++;
+        end
+      end
+      if (release_ready) begin
+        if (release_cells[0].valid) check_released_cell(release_cells[0]);
+        if (release_cells[1].valid) check_released_cell(release_cells[1]);
+      end
+      if (window.valid) check_window();
+      check_pool();
+      if (events.duplicate) counted_duplicate++;
+      if (events.out_of_window) counted_out_of_window++;
+      if (events.wrong_session) counted_wrong_session++;
+      if (events.timeout_loss) counted_timeout++;
+      if (events.session_flush) counted_flush++;
+      if (events.ecc_uncorrectable) counted_uncorrectable++;
+      if (events.ecc_corrected) counted_corrected++;
+      if (events.packet_released) counted_released++;
+      check_pauses();
+      if (traffic_on) inject();
+      drive_links();
+      release_ready <= random_below(100) < ready_percent;
+    end
+  end
+
+  // A paused context with every item taken waits for its timeout
+  task automatic check_pauses();
+    foreach (active[index]) begin
+      Context model = contexts[active[index]];
+      if (model.paused && !model.awaiting_timeout && model.in_flight == 0) begin
+        model.awaiting_timeout = 1'b1;
+        model.predicted_point  = timeout_point(model);
+      end
+    end
+  endtask
+
+  // Session opens
+  task automatic open_session(int card, aln_session_t session);
+    // One assignment a cycle: a later one in the same step would be lost
+    session_open <= '{valid: 1'b1, src_card: aln_card_t'(card), session: session};
+    @(posedge clk);
+    session_of[card] = session;
+    opened_of[card]  = 1'b1;
+    for (int tclass = 0; tclass < NumClasses; tclass++) begin
+      Context model = contexts[card*NumClasses+tclass];
+      model.present.delete();
+      model.point = 0;
+      model.known_point = 0;
+      model.expected_points.push_back(0);
+      expected_flush++;
+    end
+  endtask
+
+  task automatic dump_state();
+    int queued = 0;
+    for (int link = 0; link < NumLinks; link++) queued += link_queue[link].size();
+    $display("state: %0d cells on links, %0d free buffer cells, released %0d packets", queued,
+             u_dut.free_count, packets_released);
+    $display(
+        "counts: dup %0d/%0d oow %0d/%0d wrong %0d/%0d timeout %0d/%0d flush %0d/%0d accepted %0d",
+        counted_duplicate, expected_duplicate, counted_out_of_window, expected_out_of_window,
+        counted_wrong_session, expected_wrong_session, counted_timeout, expected_timeout,
+        counted_flush, expected_flush, cells_accepted);
+    $display("dut: opened %b hold %b active %0d card %0d", u_dut.u_control.opened_q,
+             u_dut.u_control.hold_q, u_dut.u_control.active_q, u_dut.u_control.active_card_q);
+    foreach (active[index]) begin
+      Context model = contexts[active[index]];
+      if (model.released.size() != 0 || model.expected_points.size() != 0 || model.paused ||
+          model.present.size() != 0 || model.backlog.size() != 0)
+        $display(
+            "  ctx %0d: E %0d known %0d next %0d backlog %0d present %0d released %0d points %0d paused %0d awaiting %0d in flight %0d",
+            model.ctx,
+            model.point,
+            model.known_point,
+            model.next_seq,
+            model.backlog.size(),
+            model.present.size(),
+            model.released.size(),
+            model.expected_points.size(),
+            model.paused,
+            model.awaiting_timeout,
+            model.in_flight
+        );
+    end
+  endtask
+
+  task automatic wait_idle(int unsigned limit);
+    int unsigned waited = 0;
+    logic busy = 1'b1;
+    while (busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        dump_state();
+        fail("traffic did not drain");
+      end
+      busy = 1'b0;
+      for (int link = 0; link < NumLinks; link++) if (link_queue[link].size() != 0) busy = 1'b1;
+      foreach (active[index]) begin
+        Context model = contexts[active[index]];
+        if (model.released.size() != 0 || model.expected_points.size() != 0 || model.paused ||
+            model.present.size() != 0 || model.backlog.size() != 0)
+          busy = 1'b1;
+      end
+      if (current_packet != null) busy = 1'b1;
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic check_counts(string phase);
+    if (counted_duplicate != expected_duplicate)
+      fail($sformatf(
+           "%s: duplicates %0d, expected %0d", phase, counted_duplicate, expected_duplicate));
+    if (counted_out_of_window != expected_out_of_window)
+      fail($sformatf(
+           "%s: out of window %0d, expected %0d",
+           phase,
+           counted_out_of_window,
+           expected_out_of_window
+           ));
+    if (counted_wrong_session != expected_wrong_session)
+      fail($sformatf(
+           "%s: wrong session %0d, expected %0d",
+           phase,
+           counted_wrong_session,
+           expected_wrong_session
+           ));
+    if (counted_timeout != expected_timeout)
+      fail($sformatf("%s: timeouts %0d, expected %0d", phase, counted_timeout, expected_timeout));
+    if (counted_flush != expected_flush)
+      fail($sformatf("%s: flushes %0d, expected %0d", phase, counted_flush, expected_flush));
+    if (counted_released != packets_released)
+      fail($sformatf("%s: packets released %0d, seen %0d", phase, counted_released, packets_released
+           ));
+    if (u_dut.free_count != BufCells)
+      fail($sformatf("%s: %0d buffer cells free, expected %0d", phase, u_dut.free_count, BufCells));
+    if (pool_expected_bytes.size() != 0 || pool_pending_bytes.size() != 0)
+      fail($sformatf("%s: pool release reports unmatched", phase));
+    if (expected_drop_bytes.size() != 0) fail($sformatf("%s: pool drop reports missing", phase));
+  endtask
+
+  // Random traffic over many contexts
+  task automatic random_phase(int unsigned packets_per_context, int unsigned context_count);
+    active.delete();
+    while (active.size() < context_count) begin
+      int   ctx = random_below(NumContexts);
+      logic seen = 1'b0;
+      foreach (active[index]) if (active[index] == ctx) seen = 1'b1;
+      if (!seen && opened_of[ctx_card(ctx)]) active.push_back(ctx);
+    end
+    foreach (active[index]) begin
+      for (int unsigned count = 0; count < packets_per_context; count++) begin
+        int unsigned pick = random_below(100);
+        int unsigned length = pick < 40 ? 64 + random_below(
+            400
+        ) : pick < 70 ? 64 + random_below(
+            2000
+        ) : 64 + random_below(
+            9216 - 64 + 1
+        );
+        add_packet(active[index], length);
+      end
+    end
+    traffic_on = 1'b1;
+    wait_idle(60000);
+    traffic_on = 1'b0;
+  endtask
+
+  initial begin
+    regs = '0;
+    regs.window_cells = 9'(Window);
+    regs.reorder_timeout = 24'(TimeoutCycles);
+    rx_cells = '0;
+    release_ready = 1'b0;
+    session_open = '0;
+    credit_ready = 1'b1;
+    voq_state_ready = 1'b1;
+    reach_ready = 1'b1;
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      contexts[ctx] = new();
+      contexts[ctx].ctx = ctx;
+      contexts[ctx].next_seq = 0;
+      contexts[ctx].known_point = 0;
+      contexts[ctx].point = 0;
+      contexts[ctx].paused = 1'b0;
+      contexts[ctx].stopping = 1'b0;
+      contexts[ctx].awaiting_timeout = 1'b0;
+      contexts[ctx].in_flight = 0;
+    end
+    for (int card = 0; card < NumCards; card++) begin
+      session_of[card] = '0;
+      opened_of[card]  = 1'b0;
+    end
+    void'($value$plusargs("trace=%d", trace_ctx));
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+    if (cycle > 400) fail("initialization took too long");
+
+    // Sessions for every card
+    for (int card = 0; card < NumCards; card++) begin
+      open_session(card, aln_session_t'(1 + random_below(15)));
+    end
+    session_open <= '0;
+    wait_idle(2000);
+    $display("rob_reorder: sessions open at cycle %0d", cycle);
+
+    // Phase 1: random order, duplicates and junk
+    random_phase(12, 48);
+    check_counts("random traffic");
+    $display("rob_reorder: random traffic, %0d packets, %0d cells released", packets_released,
+             cells_released);
+
+    // Phase 2: lost cells and timeouts
+    loss_per_mille = 8;
+    random_phase(10, 32);
+    loss_per_mille = 0;
+    check_counts("losses");
+    $display("rob_reorder: losses, %0d timeouts", counted_timeout);
+
+    $display("PASS rob_reorder");
+    exit(0);
+  end
+
+endmodule

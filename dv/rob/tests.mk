@@ -1,0 +1,16 @@
+TESTS += rob_reorder
+
+ROB_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_rob_pkg.sv rtl/egress/aln_rob_queue.sv \
+  rtl/egress/aln_rob_merge.sv rtl/egress/aln_rob_ready.sv rtl/egress/aln_rob_window.sv \
+  rtl/egress/aln_rob_buffer.sv rtl/egress/aln_rob_release.sv rtl/egress/aln_rob_control.sv \
+  rtl/egress/aln_rob_timeout.sv rtl/egress/aln_rob.sv
+
+$(BUILD)/rob_reorder/Vtb_aln_rob: $(ROB_SRCS) dv/rob/tb_aln_rob.sv
+	mkdir -p $(BUILD)/rob_reorder
+	$(VERILATOR) $(VFLAGS_TB) $(VCFLAGS) --top-module tb_aln_rob -Mdir $(BUILD)/rob_reorder \
+	  $(ROB_SRCS) dv/rob/tb_aln_rob.sv > $(BUILD)/rob_reorder/build.log 2>&1 || \
+	  { cat $(BUILD)/rob_reorder/build.log; exit 1; }
+
+.PHONY: test-rob_reorder
+test-rob_reorder: $(BUILD)/rob_reorder/Vtb_aln_rob
+	$(BUILD)/rob_reorder/Vtb_aln_rob

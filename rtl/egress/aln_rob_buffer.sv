@@ -1,0 +1,321 @@
+// Cell buffer: banks of whole cells with SECDED, per-bank free lists.
+// The banks are split into two halves, and each cycle one half serves merge
+// lane 0 and the other lane 1, swapping every cycle, so the two writes of a
+// cycle always go to different banks. Reads come back one cycle after the
+// request and stay there until the next read of that lane, decoded.
+module aln_rob_buffer
+  import aln_pkg::*;
+  import aln_rob_pkg::*;
+(
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
+
+    // Writes: lane data at B0, allocation and accept at B1
+    input rob_lane_t [1:0] lanes_i,
+    output logic [1:0] lane_open_o,
+    output logic [1:0] alloc_valid_o,
+    output rob_pointer_t [1:0] alloc_pointer_o,
+    input logic [1:0] accept_i,
+
+    // Reads, never two in one bank
+    input logic [1:0] read_i,
+    input rob_pointer_t [1:0] read_pointer_i,
+    output aln_cell_t [1:0] read_data_o,
+    output logic [1:0] read_corrected_o,
+    output logic [1:0] read_uncorrectable_o,
+
+    // Frees
+    input logic [1:0] free_i,
+    input rob_pointer_t [1:0] free_pointer_i,
+    output logic [FreeCountBits-1:0] free_count_o
+);
+
+  localparam int unsigned HalfBits = $clog2(HalfBanks) > 0 ? $clog2(HalfBanks) : 1;
+  localparam int unsigned HalfCountBits = $clog2(BufCells / 2 + 1);
+
+  // A lane is admitted at the merge only while its half keeps this many free
+  // cells, which covers the three picks in flight and the prefetch latency.
+  localparam int unsigned AdmitMargin = 8;
+
+  typedef logic [BankCellBits-1:0] bank_index_t;
+
+  // Initialization fill of the free lists
+  logic init_q;
+  bank_index_t init_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q       <= 1'b1;
+      init_index_q <= '0;
+    end else if (init_q) begin
+      init_index_q <= init_index_q + 1'b1;
+      if (init_index_q == bank_index_t'(BankCells - 1)) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_q;
+
+  // Half assignment flips every cycle
+  logic phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= !phase_q;
+    end
+  end
+
+  // Free lists
+  logic [BufBanks-1:0] free_push;
+  bank_index_t [BufBanks-1:0] free_push_index;
+  logic [BufBanks-1:0] free_valid;
+  bank_index_t [BufBanks-1:0] free_head;
+  logic [BufBanks-1:0] free_pop;
+
+  always_comb begin
+    for (int bank = 0; bank < BufBanks; bank++) begin
+      free_push[bank] = init_q;
+      free_push_index[bank] = init_index_q;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (free_i[lane] && free_pointer_i[lane][BufPointerBits-1-:BufBankBits] ==
+            rob_buf_bank_t'(bank)) begin
+          free_push[bank] = 1'b1;
+          free_push_index[bank] = free_pointer_i[lane][BankCellBits-1:0];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BufBanks; bank++) begin : g_free
+    logic [$clog2(BankCells+1)-1:0] unused_count;
+
+    aln_rob_queue #(
+        .data_t(bank_index_t),
+        .Depth (BankCells)
+    ) u_free_list (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .push_i     (free_push[bank]),
+        .push_data_i(free_push_index[bank]),
+        .out_valid_o(free_valid[bank]),
+        .out_data_o (free_head[bank]),
+        .pop_i      (free_pop[bank]),
+        .count_o    (unused_count)
+    );
+  end
+
+  // Allocation per half
+  logic [1:0] offer_valid;
+  rob_pointer_t [1:0] offer_pointer;
+  logic [1:0][HalfBanks-1:0] offer_grant;
+  logic [1:0] half_taken;
+
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    logic [HalfBits-1:0] grant_index;
+
+    aln_rr_arb #(
+        .NumReq(HalfBanks)
+    ) u_bank_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (free_valid[half*HalfBanks+:HalfBanks]),
+        .advance_i    (half_taken[half]),
+        .grant_valid_o(offer_valid[half]),
+        .grant_o      (offer_grant[half]),
+        .grant_index_o(grant_index)
+    );
+
+    always_comb begin
+      rob_buf_bank_t bank;
+      bank = rob_buf_bank_t'(half * HalfBanks) + rob_buf_bank_t'(grant_index);
+      offer_pointer[half] = {bank, free_head[bank]};
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      alloc_valid_o[lane]   = offer_valid[1'(lane)^phase_q];
+      alloc_pointer_o[lane] = offer_pointer[1'(lane)^phase_q];
+    end
+    for (int half = 0; half < 2; half++) begin
+      half_taken[half] = accept_i[1'(half)^phase_q];
+    end
+    for (int half = 0; half < 2; half++) begin
+      free_pop[half*HalfBanks+:HalfBanks] = half_taken[half] ? offer_grant[half] : '0;
+    end
+  end
+
+  // Free cells per half
+  logic [1:0][HalfCountBits-1:0] half_count_q;
+  logic [1:0] half_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_count_q <= '0;
+      half_open_q  <= '0;
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        logic [HalfCountBits-1:0] count;
+        count = half_count_q[half] - HalfCountBits'(half_taken[half]);
+        for (int bank = half * HalfBanks; bank < (half + 1) * HalfBanks; bank++) begin
+          count = count + HalfCountBits'(free_push[bank]);
+        end
+        half_count_q[half] <= count;
+        half_open_q[half]  <= count >= HalfCountBits'(AdmitMargin);
+      end
+    end
+  end
+
+  // The merge picks three cycles ahead of the allocation, when the phase has flipped
+  assign lane_open_o[0] = half_open_q[!phase_q];
+  assign lane_open_o[1] = half_open_q[phase_q];
+  assign free_count_o   = FreeCountBits'(half_count_q[0]) + FreeCountBits'(half_count_q[1]);
+
+  // Lane data for the write at B1
+  aln_cell_t [1:0] lane_data_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lanes_i[lane].valid) begin
+        lane_data_q[lane] <= lanes_i[lane].data;
+      end
+    end
+  end
+
+  rob_ecc_cell_t [1:0] encoded;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_encode
+    for (genvar word = 0; word < CellWords; word++) begin : g_word
+      aln_secded_enc u_enc (
+          .data_i(lane_data_q[lane][word]),
+          .code_o(encoded[lane][word*EccWordBits+:EccWordBits])
+      );
+    end
+  end
+
+  // Banks
+  rob_ecc_cell_t [BufBanks-1:0] bank_data;
+  rob_buf_bank_t [1:0] read_bank_q;
+
+  for (genvar bank = 0; bank < BufBanks; bank++) begin : g_bank
+    logic write;
+    logic write_lane;
+    logic read;
+    logic read_lane;
+
+    always_comb begin
+      write = 1'b0;
+      write_lane = 1'b0;
+      read = 1'b0;
+      read_lane = 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (accept_i[lane] && alloc_pointer_o[lane][BufPointerBits-1-:BufBankBits] ==
+            rob_buf_bank_t'(bank)) begin
+          write = 1'b1;
+          write_lane = lane[0];
+        end
+        if (read_i[lane] && read_pointer_i[lane][BufPointerBits-1-:BufBankBits] ==
+            rob_buf_bank_t'(bank)) begin
+          read = 1'b1;
+          read_lane = lane[0];
+        end
+      end
+    end
+
+    aln_ram_1r1w #(
+        .Depth (BankCells),
+        .data_t(rob_ecc_cell_t)
+    ) u_cells (
+        .clk_i    (clk_i),
+        .wr_en_i  (write),
+        .wr_addr_i(alloc_pointer_o[write_lane][BankCellBits-1:0]),
+        .wr_data_i(encoded[write_lane]),
+        .rd_en_i  (read),
+        .rd_addr_i(read_pointer_i[read_lane][BankCellBits-1:0]),
+        .rd_data_o(bank_data[bank])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_bank_q <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (read_i[lane]) begin
+          read_bank_q[lane] <= read_pointer_i[lane][BufPointerBits-1-:BufBankBits];
+        end
+      end
+    end
+  end
+
+  // Decode
+  for (genvar lane = 0; lane < 2; lane++) begin : g_decode
+    rob_ecc_cell_t selected;
+    logic [CellWords-1:0] single;
+    logic [CellWords-1:0] double;
+    // Only the length field is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    aln_cell_hdr_t header;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [CellWords-1:0] used;
+
+    assign selected = bank_data[read_bank_q[lane]];
+
+    for (genvar word = 0; word < CellWords; word++) begin : g_word
+      aln_secded_dec u_dec (
+          .code_i      (selected[word*EccWordBits+:EccWordBits]),
+          .data_o      (read_data_o[lane][word]),
+          .single_err_o(single[word]),
+          .double_err_o(double[word])
+      );
+    end
+
+    // Words past the cell length do not count
+    assign header = aln_cell_hdr_t'(read_data_o[lane][0][HeaderBits-1:0]);
+
+    always_comb begin
+      for (int word = 0; word < CellWords; word++) begin
+        used[word] = word == 0 || LenWordsBits'(word) < header.len_words;
+      end
+    end
+
+    assign read_corrected_o[lane] = (single & used) != '0;
+    assign read_uncorrectable_o[lane] = (double & used) != '0;
+  end
+
+`ifndef SYNTHESIS
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  writes_to_two_banks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept_i == 2'b11 |-> alloc_pointer_o[0][BufPointerBits-1-:BufBankBits] !=
+      alloc_pointer_o[1][BufPointerBits-1-:BufBankBits])
+  else $error("aln_rob_buffer: two writes to one bank");
+
+  reads_from_two_banks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_i == 2'b11 |-> read_pointer_i[0][BufPointerBits-1-:BufBankBits] !=
+      read_pointer_i[1][BufPointerBits-1-:BufBankBits])
+  else $error("aln_rob_buffer: two reads from one bank");
+
+  accept_has_cell :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (accept_i & ~alloc_valid_o) == '0)
+  else $error("aln_rob_buffer: accept without a free cell");
+
+  frees_to_two_banks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_i == 2'b11 |-> free_pointer_i[0][BufPointerBits-1-:BufBankBits] !=
+      free_pointer_i[1][BufPointerBits-1-:BufBankBits])
+  else $error("aln_rob_buffer: two frees to one bank");
+
+  no_free_during_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> free_i == '0 && accept_i == '0)
+  else $error("aln_rob_buffer: buffer used during the initialization fill");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

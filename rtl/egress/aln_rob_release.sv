@@ -1,0 +1,401 @@
+// Release engine: whole packets to reassembly, dropped cells back to the free lists.
+// A job is either a whole packet at E from a bank's ready list or the cells
+// left by a timeout or a session flush. Slot pointers are read two a cycle
+// into a short queue, and cells are read from the buffer two a cycle when
+// they sit in different banks and belong to one packet, one otherwise. The
+// release update that moves E is sent once every pointer of the packet is read.
+module aln_rob_release
+  import aln_pkg::*;
+  import aln_rob_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Jobs
+    input logic [RowBanks-1:0] ready_valid_i,
+    input rob_ready_t [RowBanks-1:0] ready_i,
+    output logic [RowBanks-1:0] ready_pop_o,
+    input logic drop_valid_i,
+    input rob_drop_t drop_i,
+    output logic drop_pop_o,
+    output logic drop_done_o,
+
+    // Slot pointers, even slot then odd slot per bank
+    output logic [RowBanks-1:0][1:0] pointer_read_o,
+    output logic [1:0][EntryBits+SlotBits-2:0] pointer_address_o,
+    input rob_pointer_t [RowBanks-1:0][1:0] pointer_data_i,
+
+    // Cell buffer
+    output logic [1:0] read_o,
+    output rob_pointer_t [1:0] read_pointer_o,
+    input aln_cell_t [1:0] read_data_i,
+    input logic [1:0] read_corrected_i,
+    input logic [1:0] read_uncorrectable_i,
+    output logic [1:0] free_o,
+    output rob_pointer_t [1:0] free_pointer_o,
+
+    // Release updates toward the dispatcher
+    output logic update_valid_o,
+    input logic update_ready_i,
+    output rob_release_update_t update_o,
+
+    // Reassembly and pool
+    output aln_release_cell_t [1:0] release_o,
+    input logic release_ready_i,
+    output aln_pool_release_t pool_release_o,
+    output aln_pool_release_t pool_drop_o,
+    output logic [1:0] ecc_corrected_o,
+    output logic [1:0] ecc_uncorrectable_o
+);
+
+  localparam int unsigned PairBits = EntryBits + SlotBits - 1;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueBits = $clog2(QueueDepth);
+  localparam logic [7:0] FullPayload = 8'(MaxPayloadBytes);
+
+  typedef struct packed {
+    logic         drop;
+    logic         flush;
+    logic         first;
+    logic         last;
+    aln_card_t    card;
+    rob_pointer_t pointer;
+  } pending_t;
+
+  logic stall;
+  assign stall = release_o[0].valid && !release_ready_i;
+
+  // Current job
+  logic job_valid_q;
+  logic job_drop_q;
+  logic job_flush_q;
+  rob_bank_t job_bank_q;
+  rob_entry_t job_entry_q;
+  aln_ctx_seq_t job_point_q;
+  rob_span_t job_cells_q;
+  rob_span_t job_done_q;
+  rob_row_t job_slots_q;
+  aln_card_t job_card;
+
+  aln_ctx_index_t job_ctx;
+
+  assign job_ctx  = ctx_of(job_bank_q, job_entry_q);
+  assign job_card = aln_card_t'(job_ctx[CtxIndexBits-1:ClassBits]);
+
+  logic unused_job_class;
+  assign unused_job_class = ^job_ctx[ClassBits-1:0];
+
+  // Pointer queue occupancy, with the reads still on their way
+  logic [QueueBits:0] queue_count_q;
+  logic [1:0] arriving_q;
+  logic queue_room;
+
+  assign queue_room = 32'(queue_count_q) + 32'(arriving_q[0]) + 32'(arriving_q[1]) + 2 <=
+      QueueDepth;
+
+  // Slots of this cycle
+  rob_slot_t slot_a;
+  rob_slot_t slot_b;
+  logic want_b;
+  logic finishing;
+  logic issue;
+  logic drop_any;
+  rob_slot_t drop_slot;
+  rob_row_t drop_onehot;
+  rob_row_t slots_left;
+
+  aln_ffs #(
+      .Width(WindowSlots)
+  ) u_drop_slot (
+      .vec_i   (job_slots_q),
+      .valid_o (drop_any),
+      .index_o (drop_slot),
+      .onehot_o(drop_onehot)
+  );
+
+  assign slots_left = job_slots_q & ~drop_onehot;
+
+  always_comb begin
+    slot_a = job_drop_q ? drop_slot : rob_slot_t'(job_point_q) + rob_slot_t'(job_done_q);
+    slot_b = slot_a + 1'b1;
+    want_b = !job_drop_q && job_done_q + rob_span_t'(2) <= job_cells_q;
+    if (job_drop_q) begin
+      finishing = !drop_any || slots_left == '0;
+    end else begin
+      finishing = job_done_q + (want_b ? rob_span_t'(2) : rob_span_t'(1)) >= job_cells_q;
+    end
+    issue = job_valid_q && !stall && queue_room && (job_drop_q || !finishing || update_ready_i);
+  end
+
+  // Pointer reads
+  logic read_a;
+  logic read_b;
+
+  assign read_a = issue && (!job_drop_q || drop_any);
+  assign read_b = issue && want_b;
+
+  always_comb begin
+    pointer_read_o = '0;
+    pointer_address_o = '0;
+    for (int bank = 0; bank < RowBanks; bank++) begin
+      if (job_bank_q == rob_bank_t'(bank)) begin
+        pointer_read_o[bank][slot_a[0]] = read_a;
+        pointer_read_o[bank][slot_b[0]] = read_b;
+      end
+    end
+    pointer_address_o[slot_a[0]] = PairBits'({job_entry_q, slot_a[SlotBits-1:1]});
+    pointer_address_o[slot_b[0]] = PairBits'({job_entry_q, slot_b[SlotBits-1:1]});
+  end
+
+  // Release update once the last pointer is read
+  assign update_valid_o = issue && !job_drop_q && finishing;
+  assign update_o = '{
+          bank: job_bank_q,
+          entry: job_entry_q,
+          from : job_point_q,
+          to: job_point_q + aln_ctx_seq_t'(job_cells_q)
+      };
+  assign drop_done_o = issue && job_drop_q && finishing;
+
+  // Next job, drops first
+  logic take_next;
+  logic ready_any;
+  logic [RowBanks-1:0] ready_grant;
+  logic [RowBankBits-1:0] ready_index;
+
+  assign take_next = !job_valid_q || (issue && finishing);
+
+  aln_rr_arb #(
+      .NumReq(RowBanks)
+  ) u_bank_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ready_valid_i),
+      .advance_i    (take_next && !drop_valid_i),
+      .grant_valid_o(ready_any),
+      .grant_o      (ready_grant),
+      .grant_index_o(ready_index)
+  );
+
+  assign drop_pop_o  = take_next && drop_valid_i;
+  assign ready_pop_o = (take_next && !drop_valid_i) ? ready_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+      job_drop_q  <= 1'b0;
+      job_flush_q <= 1'b0;
+      job_bank_q  <= '0;
+      job_entry_q <= '0;
+      job_point_q <= '0;
+      job_cells_q <= '0;
+      job_done_q  <= '0;
+      job_slots_q <= '0;
+    end else if (take_next) begin
+      job_valid_q <= drop_valid_i || ready_any;
+      job_drop_q  <= drop_valid_i;
+      job_flush_q <= drop_i.flush;
+      job_done_q  <= '0;
+      job_slots_q <= drop_i.slots;
+      if (drop_valid_i) begin
+        job_bank_q  <= drop_i.bank;
+        job_entry_q <= drop_i.entry;
+      end else begin
+        job_bank_q  <= ready_index;
+        job_entry_q <= ready_i[ready_index].entry;
+        job_point_q <= ready_i[ready_index].receive_point;
+        job_cells_q <= ready_i[ready_index].cells;
+      end
+    end else if (issue) begin
+      job_done_q  <= job_done_q + (want_b ? rob_span_t'(2) : rob_span_t'(1));
+      job_slots_q <= slots_left;
+    end
+  end
+
+  // Pointer data arrives
+  pending_t [1:0] arriving_info_q;
+  logic arriving_parity_q;
+  rob_bank_t arriving_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arriving_q        <= '0;
+      arriving_info_q   <= '0;
+      arriving_parity_q <= 1'b0;
+      arriving_bank_q   <= '0;
+    end else begin
+      arriving_q <= {read_b, read_a};
+      arriving_parity_q <= slot_a[0];
+      arriving_bank_q <= job_bank_q;
+      arriving_info_q[0] <= '{
+          drop: job_drop_q,
+          flush: job_flush_q,
+          first: !job_drop_q && job_done_q == '0,
+          last: finishing && !want_b,
+          card: job_card,
+          pointer: '0
+      };
+      arriving_info_q[1] <= '{
+          drop: job_drop_q,
+          flush: job_flush_q,
+          first: 1'b0,
+          last: finishing,
+          card: job_card,
+          pointer: '0
+      };
+    end
+  end
+
+  pending_t [1:0] arriving;
+
+  always_comb begin
+    arriving = arriving_info_q;
+    arriving[0].pointer = pointer_data_i[arriving_bank_q][arriving_parity_q];
+    arriving[1].pointer = pointer_data_i[arriving_bank_q][!arriving_parity_q];
+  end
+
+  // Pointer queue
+  pending_t [QueueDepth-1:0] queue_q;
+  logic [QueueBits-1:0] head_q;
+  logic [QueueBits-1:0] tail_q;
+  pending_t head0;
+  pending_t head1;
+  logic take0;
+  logic take1;
+
+  assign head0 = queue_q[head_q];
+  assign head1 = queue_q[head_q+1'b1];
+  assign take0 = !stall && queue_count_q != '0;
+  assign take1 = take0 && queue_count_q >= 2 && !head0.last &&
+      head0.pointer[BufPointerBits-1-:BufBankBits] != head1.pointer[BufPointerBits-1-:BufBankBits];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q        <= '0;
+      tail_q        <= '0;
+      queue_count_q <= '0;
+    end else begin
+      head_q <= head_q + QueueBits'(take0) + QueueBits'(take1);
+      tail_q <= tail_q + QueueBits'(arriving_q[0]) + QueueBits'(arriving_q[1]);
+      queue_count_q <= queue_count_q + (QueueBits + 1)'(arriving_q[0]) +
+          (QueueBits + 1)'(arriving_q[1]) - (QueueBits + 1)'(take0) - (QueueBits + 1)'(take1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arriving_q[0]) begin
+      queue_q[tail_q] <= arriving[0];
+    end
+    if (arriving_q[1]) begin
+      queue_q[tail_q+QueueBits'(arriving_q[0])] <= arriving[1];
+    end
+  end
+
+  // Buffer reads, freed in the same cycle
+  assign read_o = {take1, take0};
+  assign read_pointer_o = {head1.pointer, head0.pointer};
+  assign free_o = read_o;
+  assign free_pointer_o = read_pointer_o;
+
+  pending_t [1:0] reading_q;
+  logic [1:0] reading_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reading_q       <= '0;
+      reading_valid_q <= '0;
+    end else if (!stall) begin
+      reading_q       <= {head1, head0};
+      reading_valid_q <= {take1, take0};
+    end
+  end
+
+  // Decoded cells to the output register
+  aln_cell_t [1:0] out_data;
+  logic [1:0][8:0] out_bytes;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      aln_cell_hdr_t header;
+      out_data[lane] = read_data_i[lane];
+      header = aln_cell_hdr_t'(read_data_i[lane][0][HeaderBits-1:0]);
+      if (read_uncorrectable_i[lane]) begin
+        // The header may be damaged, so SOP and EOP come from the packet position
+        header.sop = reading_q[lane].first;
+        header.eop = reading_q[lane].last;
+        out_data[lane][0][HeaderBits-1:0] = header;
+        out_bytes[lane] = '0;
+      end else begin
+        out_bytes[lane] = 9'(header.payload_bytes > FullPayload ? FullPayload :
+            header.payload_bytes);
+      end
+      if (!reading_q[lane].drop && !reading_q[lane].last) begin
+        out_bytes[lane] = 9'(FullPayload);
+      end
+    end
+  end
+
+  logic [ByteCountBits-1:0] bytes_q;
+  logic [ByteCountBits-1:0] bytes_sum;
+  logic [1:0] lane_last;
+
+  assign lane_last = reading_valid_q & {reading_q[1].last, reading_q[0].last};
+  assign bytes_sum = bytes_q + ByteCountBits'(reading_valid_q[0] ? out_bytes[0] : '0) +
+      ByteCountBits'(reading_valid_q[1] ? out_bytes[1] : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_o <= '0;
+      bytes_q <= '0;
+      pool_release_o <= '0;
+      pool_drop_o <= '0;
+      ecc_corrected_o <= '0;
+      ecc_uncorrectable_o <= '0;
+    end else begin
+      pool_release_o.valid <= 1'b0;
+      pool_drop_o.valid <= 1'b0;
+      ecc_corrected_o <= '0;
+      ecc_uncorrectable_o <= '0;
+      if (!stall) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          release_o[lane].valid <= reading_valid_q[lane] && !reading_q[lane].drop;
+          release_o[lane].ecc_error <= read_uncorrectable_i[lane];
+          if (reading_valid_q[lane] && !reading_q[lane].drop) begin
+            release_o[lane].data <= out_data[lane];
+          end
+        end
+        ecc_corrected_o <= reading_valid_q & read_corrected_i;
+        ecc_uncorrectable_o <= reading_valid_q & read_uncorrectable_i;
+        if (reading_valid_q != '0) begin
+          bytes_q <= (lane_last != '0) ? '0 : bytes_sum;
+        end
+        if (lane_last != '0) begin
+          if (!reading_q[0].drop) begin
+            pool_release_o <= '{valid: 1'b1, src_card: reading_q[0].card, bytes: bytes_sum};
+          end else if (!reading_q[0].flush) begin
+            pool_drop_o <= '{valid: 1'b1, src_card: reading_q[0].card, bytes: bytes_sum};
+          end
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  queue_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(queue_count_q) <= QueueDepth)
+  else $error("aln_rob_release: pointer queue overflow");
+
+  pair_from_one_packet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_o[1].valid |-> release_o[0].valid)
+  else $error("aln_rob_release: lane 1 without lane 0");
+
+  release_job_has_cells :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_q && !job_drop_q |-> job_cells_q != '0)
+  else $error("aln_rob_release: release job of no cells");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
