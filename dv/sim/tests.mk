@@ -1,0 +1,47 @@
+# Top-level tests on fixed seeds. Cycle numbers are absolute; the block
+# spends its first cycles in reset, the init sweeps and configuration.
+
+SIM_TESTS := sim_loopback sim_both_50 sim_both_95 sim_backpressure sim_cell_err \
+  sim_241_95 sim_pool_9216 sim_reset sim_kill_link sim_long_latency
+TESTS += $(SIM_TESTS)
+
+SIM_DIR ?= $(ROOT)/obj_dir
+SIM_BIN = $(SIM_DIR)/aln_sim
+
+SIM_ARGS_sim_loopback := --seed 101 --loopback-only --load 0.5 --cycles 30000
+SIM_ARGS_sim_both_50 := --seed 202 --load 0.5 --cycles 30000
+SIM_ARGS_sim_both_95 := --seed 303 --load 0.95 --cycles 30000
+# Long tready holds stop egress release, so the receive points stall and
+# the send windows must hold the sources back.
+SIM_ARGS_sim_backpressure := --seed 404 --load 0.5 --backpressure 0.3 \
+  --egress-hold 3000@9000 --cycles 40000
+SIM_ARGS_sim_cell_err := --seed 505 --load 0.5 --cell-err 1e-4 --cycles 30000
+SIM_ARGS_sim_241_95 := --seed 606 --load 0.95 --pkt-min 241 --pkt-max 241 --cycles 30000 \
+  --require-goodput 0.995
+# Every peer and class sends 9,216-byte packets into port 0 at four times its
+# rate, with the pool cut to 32 KB so that it stays nearly full.
+SIM_ARGS_sim_pool_9216 := --seed 707 --load 0.1 --peer-load 0.5 --peer-ports 0 \
+  --pkt-min 9216 --pkt-max 9216 --reg POOL_BYTES=32768 --cycles 40000 \
+  --require-port-gbps 0@50
+SIM_ARGS_sim_reset := --seed 808 --load 0.5 --reset-at 22000 --cycles 50000
+SIM_ARGS_sim_kill_link := --seed 909 --load 0.5 --kill-link 7@20000 --cycles 35000
+# 2.6 us round trip
+SIM_ARGS_sim_long_latency := --seed 1010 --load 0.95 --latency 552 --cycles 30000
+
+define sim_test
+.PHONY: test-$(1)
+test-$(1): $(SIM_BIN)
+	$(SIM_BIN) --name $(1) $(SIM_ARGS_$(1))
+endef
+
+$(foreach name,$(SIM_TESTS),$(eval $(call sim_test,$(name))))
+
+# Target runs, outside CI because of their length
+.PHONY: sim-target sim-target-kill
+sim-target: $(SIM_BIN)
+	$(SIM_BIN) --name sim_target_95 --seed 3 --load 0.95 --cell-err 1e-4 --cycles 200000 \
+	  --require-goodput 0.995
+
+sim-target-kill: $(SIM_BIN)
+	$(SIM_BIN) --name sim_target_kill --seed 3 --load 0.95 --cell-err 1e-4 \
+	  --kill-link 7@20000 --cycles 200000 --require-goodput 0.995 --require-kill-recovery 1275
