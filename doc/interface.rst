@@ -1457,9 +1457,10 @@ bytes are released from the pool (``packet_released``).
 
 A context's reorder timer runs while the context holds any cell and no whole
 packet sits at E, and it restarts whenever a cell is accepted into the context.
-The timeout fires no earlier than ``REORDER_TIMEOUT`` cycles and no later than
-``REORDER_TIMEOUT`` + 1,024 cycles after the last accepted cell, because a sweep
-checks the contexts. On a timeout E moves to the first present SOP cell after
+The timeout fires no earlier than ``REORDER_TIMEOUT`` cycles after the last
+accepted cell. A sweep visits the contexts one a cycle, so it normally fires
+within 512 cycles after that, and contexts that expire together are handled
+one after another. On a timeout E moves to the first present SOP cell after
 E, or to one past the highest present sequence if there is none. The present
 cells between the old and the new E are dropped, their bytes are released from
 the pool and one ``timeout_loss`` is counted. A cell of that context arriving
@@ -1470,8 +1471,8 @@ present and 101 lost, the timeout drops 100 and 102, sets E = 103 and releases
 the packet 103 to 104.
 
 A session opening or closing for a source flushes its eight contexts. Their
-cells are freed and counted (``session_flush``, one per cell), E becomes 0 and
-the context takes the new session. These bytes leave the pool with the
+cells are freed, the flush is counted (``session_flush``), E becomes 0 and the
+context takes the new session. These bytes leave the pool with the
 source's share.
 
 The reorder buffer holds 4,096 cells. Credit normally keeps it from filling. If
