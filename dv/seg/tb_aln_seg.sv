@@ -66,6 +66,8 @@ module tb_aln_seg;
   bytes_t sent_packets[$];
   packet_info_t sent_info[$];
   int unsigned packets_sent = 0;
+  int unsigned packets_lost = 0;
+  logic flush_inputs = 1'b0;
   int unsigned packets_checked = 0;
   int unsigned cells_checked = 0;
   int unsigned reports_checked;
@@ -175,13 +177,13 @@ module tb_aln_seg;
       s_axis_tuser = '{voq: beat.voq};
       s_axis_tvalid = 1'b1;
       @(posedge clk);
-      while (!s_axis_tready) begin
+      while (!s_axis_tready && !flush_inputs) begin
         if (burst_check) begin
           burst_input_stalls++;
         end
         @(posedge clk);
       end
-      if (beat.first) begin
+      if (beat.first && !flush_inputs) begin
         sent_info[beat.packet].first_accept_cycle = cycle;
       end
     end
@@ -416,7 +418,8 @@ module tb_aln_seg;
     quiet = 0;
     while (quiet < 20) begin
       @(posedge clk);
-      if (beat_queue.size() == 0 && !s_axis_tvalid && packets_checked == packets_sent &&
+      if (beat_queue.size() == 0 && !s_axis_tvalid &&
+          packets_checked + packets_lost == packets_sent &&
           expected_reports.size() == 0) begin
         quiet++;
       end else begin
@@ -568,9 +571,52 @@ module tb_aln_seg;
       end
     end
 
+    // Reset in mid-traffic. Whatever was in flight is lost, and the block
+    // starts over with every context at sequence 0 and every session at 0.
+    input_gap_percent = 5;
+    ready_percent = 70;
+    for (int unsigned packet = 0; packet < 30; packet++) begin
+      send_packet(random_voq(4, 8), $urandom_range(3000, 64));
+    end
+    repeat (150) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    flush_inputs = 1'b1;
+    beat_queue.delete();
+    repeat (3) begin
+      @(posedge clk);
+      if (s_axis_tready || cells[0].valid || cells[1].valid || report_valid || init_done) begin
+        fail("activity during reset");
+      end
+    end
+    packets_lost = packets_sent - packets_checked;
+    rebuild.delete();
+    rebuild_cells  = 0;
+    rebuild_packet = packets_sent;
+    expected_reports.delete();
+    for (int card = 0; card < NumCards; card++) begin
+      model_session[card] = '0;
+      restart_wait[card]  = 1'b0;
+      for (int class_index = 0; class_index < NumClasses; class_index++) begin
+        model_seq[card][class_index] = '0;
+      end
+    end
+    @(negedge clk);
+    flush_inputs = 1'b0;
+    rst_n = 1'b1;
+    // A beat is offered in the first cycle after reset
+    for (int unsigned packet = 0; packet < 40; packet++) begin
+      send_packet(random_voq(4, 8), $urandom_range(3000, 64));
+    end
+    @(posedge clk);
+    if (s_axis_tready) fail("tready in the first cycle after reset");
+    wait_drained();
+    $display("reset in traffic: %0d packets lost, later packets checked", packets_lost);
+
     $display("cells checked %0d, packets %0d, reports %0d", cells_checked, packets_checked,
              reports_checked);
-    if (packets_checked != packets_sent || reports_checked != packets_sent) begin
+    if (packets_checked + packets_lost != packets_sent ||
+        reports_checked + packets_lost != packets_sent) begin
       fail("not every packet came back");
     end
     if (errors == 0) begin

@@ -9,9 +9,9 @@ module tb_aln_spray;
   localparam int unsigned SeedThroughput = 32'h5b4a_0005;
   localparam longint unsigned WatchdogCycles = 200_000;
   localparam int unsigned Links = NumLinks;
-  localparam int unsigned RingSlots = 64;
+  localparam int unsigned RingDepth = 64;
   localparam int unsigned FullMargin = 4;
-  localparam int unsigned AckDelay = 40;
+  localparam longint unsigned AckDelay = 40;
 
   typedef enum int unsigned {
     KindData,
@@ -31,6 +31,7 @@ module tb_aln_spray;
     kind_e kind;
     aln_card_t card;
     logic unreachable;
+    logic lost;
     logic in_ring;
     logic acked;
     int unsigned rescues;
@@ -109,7 +110,7 @@ module tb_aln_spray;
   int unsigned expected_unreachable;
 
   function automatic aln_cell_t make_cell(int unsigned tag, kind_e kind, aln_card_t card,
-                                          int unsigned words);
+                                          logic [LenWordsBits-1:0] words);
     aln_cell_t data;
     aln_cell_hdr_t header;
     for (int word = 0; word < CellWords; word++) begin
@@ -121,16 +122,12 @@ module tb_aln_spray;
       KindVoqState: header.unit = UnitVoqState;
       default: header.unit = UnitCredit;
     endcase
-    header.len_words = LenWordsBits'(words);
+    header.len_words = words;
     header.dst_card = card;
     data[0][HeaderBits-1:0] = header;
     data[1][31:0] = tag;
     data[1][39:32] = 8'(kind);
     return data;
-  endfunction
-
-  function automatic int unsigned tag_of(aln_cell_t data);
-    return data[1][31:0];
   endfunction
 
   function automatic int unsigned new_tag(kind_e kind, aln_card_t card);
@@ -139,6 +136,7 @@ module tb_aln_spray;
     info.card = card;
     info.unreachable = dst_masks[card] == '0;
     info.in_ring = 1'b0;
+    info.lost = 1'b0;
     info.acked = 1'b0;
     info.rescues = 0;
     tags.push_back(info);
@@ -158,6 +156,7 @@ module tb_aln_spray;
   int unsigned min_words;
   int unsigned max_words;
   logic rescue_hold;
+  logic flush_inputs;
   logic [NumCards-1:0] card_allowed;
   logic data_enable;
   logic control_enable;
@@ -177,14 +176,14 @@ module tb_aln_spray;
 
   initial begin
     aln_card_t card;
-    int unsigned words;
+    logic [LenWordsBits-1:0] words;
     logic accepted;
     data_cells = '0;
     forever begin
       @(posedge clk);
       accepted = data_ready;
       @(negedge clk);
-      if (data_cells[0].valid && !accepted) begin
+      if (data_cells[0].valid && !accepted && !flush_inputs) begin
         continue;
       end
       data_cells = '0;
@@ -194,7 +193,7 @@ module tb_aln_spray;
             break;
           end
           card = random_card();
-          words = $urandom_range(max_words, min_words);
+          words = LenWordsBits'($urandom_range(max_words, min_words));
           data_cells[lane].valid = 1'b1;
           data_cells[lane].data = make_cell(new_tag(KindData, card), KindData, card, words);
         end
@@ -213,15 +212,22 @@ module tb_aln_spray;
       @(posedge clk);
       accepted = voq_state_ready;
       @(negedge clk);
-      if (voq_state_valid && !accepted) begin
+      if (voq_state_valid && !accepted && !flush_inputs) begin
         continue;
       end
       voq_state_valid = 1'b0;
       if (rst_n && control_enable && $urandom_range(99) < control_percent) begin
         card = random_card();
         voq_state_valid = 1'b1;
-        voq_state_cell = make_cell(new_tag(KindVoqState, card), KindVoqState, card,
-                                   $urandom_range(max_words, min_words));
+        voq_state_cell = make_cell(
+            new_tag(
+                KindVoqState, card
+            ),
+            KindVoqState,
+            card,
+            LenWordsBits'($urandom_range(
+                max_words, min_words))
+        );
       end
     end
   end
@@ -235,15 +241,22 @@ module tb_aln_spray;
       @(posedge clk);
       accepted = credit_ready;
       @(negedge clk);
-      if (credit_valid && !accepted) begin
+      if (credit_valid && !accepted && !flush_inputs) begin
         continue;
       end
       credit_valid = 1'b0;
       if (rst_n && control_enable && $urandom_range(99) < control_percent) begin
         card = random_card();
         credit_valid = 1'b1;
-        credit_cell = make_cell(new_tag(KindCredit, card), KindCredit, card,
-                                $urandom_range(max_words, min_words));
+        credit_cell = make_cell(
+            new_tag(
+                KindCredit, card
+            ),
+            KindCredit,
+            card,
+            LenWordsBits'($urandom_range(
+                max_words, min_words))
+        );
       end
     end
   end
@@ -260,7 +273,7 @@ module tb_aln_spray;
       @(posedge clk);
       accepted = rescue_ready;
       @(negedge clk);
-      if (rescue_valid && !accepted) begin
+      if (rescue_valid && !accepted && !flush_inputs) begin
         continue;
       end
       rescue_valid = 1'b0;
@@ -272,6 +285,9 @@ module tb_aln_spray;
   end
 
   // Ring model and monitor
+  // The model updates its own state in order within each edge, so it uses
+  // blocking assignments on purpose.
+  /* verilator lint_off BLKSEQ */
 
   ring_entry_t rings[Links][$];
   int unsigned sent_index[Links];
@@ -310,7 +326,7 @@ module tb_aln_spray;
           fail($sformatf("lane %0d link select %h", lane, ring_write[lane].link_select));
           continue;
         end
-        tag = tag_of(ring_write[lane].data);
+        tag = ring_write[lane].data[1][31:0];
         for (int link = 0; link < Links; link++) begin
           if (!ring_write[lane].link_select[link]) begin
             continue;
@@ -351,7 +367,7 @@ module tb_aln_spray;
           rings[link].push_back('{tag: tag,
                                 words: int'(cell_header(ring_write[lane].data[0]).len_words),
                                 sent_cycle: 0, data: ring_write[lane].data});
-          if (rings[link].size() > RingSlots) fail($sformatf("ring %0d overflow", link));
+          if (rings[link].size() > RingDepth) fail($sformatf("ring %0d overflow", link));
           writes_per_link[link]++;
           bytes_per_link[link] += 16 * rings[link][$].words;
           lane_writes[lane]++;
@@ -408,13 +424,13 @@ module tb_aln_spray;
           bytes += 16 * rings[link][entry].words;
         end
         status_now[link].queued_bytes = 16'(bytes);
-        status_now[link].full = RingSlots - rings[link].size() < FullMargin;
+        status_now[link].full = RingDepth - rings[link].size() < FullMargin;
         status_now[link].xoff = xoff[link];
         if (bytes < min_queued) min_queued = bytes;
         if (bytes > max_queued) max_queued = bytes;
       end
       if (measure) begin
-        spread_sum += max_queued - min_queued;
+        spread_sum += 64'(max_queued) - 64'(min_queued);
         spread_samples++;
       end
       tx_status <= status_delay;
@@ -427,7 +443,7 @@ module tb_aln_spray;
   end
 
   // A destination mask takes effect for writes two cycles after it changes
-  localparam int unsigned MaskSettleCycles = 3;
+  localparam longint unsigned MaskSettleCycles = 3;
 
   aln_link_mask_t [NumCards-1:0] masks_seen;
   longint unsigned mask_changed[NumCards];
@@ -441,11 +457,13 @@ module tb_aln_spray;
     masks_seen <= dst_masks;
   end
 
+  /* verilator lint_on BLKSEQ */
+
   // Helpers
 
   function automatic logic all_done();
     for (int tag = 0; tag < tags.size(); tag++) begin
-      if (!tags[tag].acked && !tags[tag].unreachable) begin
+      if (!tags[tag].acked && !tags[tag].unreachable && !tags[tag].lost) begin
         return 1'b0;
       end
     end
@@ -505,7 +523,7 @@ module tb_aln_spray;
     end
   endtask
 
-  task automatic wait_write(int unsigned link);
+  task automatic wait_write(logic [LinkIndexBits-1:0] link);
     logic seen;
     seen = 1'b0;
     while (!seen) begin
@@ -560,6 +578,7 @@ module tb_aln_spray;
     min_words = 4;
     max_words = 16;
     rescue_hold = 1'b0;
+    flush_inputs = 1'b0;
     slow_link = Links;
     slow_percent = 0;
     xoff = '0;
@@ -711,7 +730,7 @@ module tb_aln_spray;
         aln_link_mask_t links;
         links = '0;
         links[link] = 1'b1;
-        wait_write(link);
+        wait_write(LinkIndexBits'(link));
         repeat (offset) @(posedge clk);
         take_down(links);
         repeat ($urandom_range(12, 2)) @(posedge clk);
@@ -811,13 +830,54 @@ module tb_aln_spray;
     settle();
     max_words = 16;
 
+    // Reset in mid-traffic: what is in flight is lost, nothing is accepted
+    // in reset, and traffic afterwards is delivered in full
+    data_percent = 80;
+    control_percent = 30;
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    repeat (300) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    flush_inputs = 1'b1;
+    data_enable = 1'b0;
+    control_enable = 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      if (data_ready || voq_state_ready || credit_ready || rescue_ready) fail("ready during reset");
+      for (int lane = 0; lane < SprayLanes; lane++) begin
+        if (ring_write[lane].valid) fail("ring write during reset");
+      end
+      if (drained != '1) fail("links not drained during reset");
+    end
+    for (int tag = 0; tag < tags.size(); tag++) begin
+      if (!tags[tag].acked) begin
+        tags[tag].lost = 1'b1;
+      end
+    end
+    for (int link = 0; link < Links; link++) begin
+      rings[link].delete();
+      sent_index[link] = 0;
+      word_progress[link] = 0;
+    end
+    rescue_queue.delete();
+    @(negedge clk);
+    flush_inputs = 1'b0;
+    rst_n = 1'b1;
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    @(posedge clk);
+    if (data_ready || voq_state_ready || credit_ready) fail("ready in the first cycle after reset");
+    repeat (1000) @(posedge clk);
+    settle();
+
     if (expected_unreachable != unreachable_events) begin
       fail($sformatf(
            "%0d unreachable drops counted, %0d expected", unreachable_events, expected_unreachable
            ));
     end
     for (int tag = 0; tag < tags.size(); tag++) begin
-      if (!tags[tag].unreachable && !tags[tag].acked) begin
+      if (!tags[tag].unreachable && !tags[tag].acked && !tags[tag].lost) begin
         fail($sformatf("tag %0d never delivered", tag));
         break;
       end
