@@ -13,6 +13,15 @@ rtl/lib/aln_rst_sync.sv
 rtl/top/aln_csr_pkg.sv
 rtl/top/aln_csr.sv
 rtl/ingress/aln_seg.sv
+rtl/ingress/aln_voq_pkg.sv
+rtl/ingress/aln_voq_cells.sv
+rtl/ingress/aln_voq_table.sv
+rtl/ingress/aln_voq_sched.sv
+rtl/ingress/aln_voq_issue.sv
+rtl/ingress/aln_voq_slots.sv
+rtl/ingress/aln_voq_window.sv
+rtl/ingress/aln_voq_credit.sv
+rtl/ingress/aln_voq_state.sv
 rtl/ingress/aln_voq.sv
 rtl/ingress/aln_spray_rank.sv
 rtl/ingress/aln_spray_pick.sv

@@ -1,0 +1,1636 @@
+// aln_voq against its own TM, segmenter and destination models
+
+// The models are behavioural: they count in 32-bit integers and keep their
+// own state in blocking assignments at the clock edge.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+module tb_aln_voq;
+
+  import aln_pkg::*;
+
+  localparam int unsigned OurCard = 5;
+  localparam int unsigned FabricDelay = 100;
+  localparam int unsigned VoqsPerCard = NumPorts * NumClasses;
+  localparam int unsigned QuantaMask = (1 << QuantaBits) - 1;
+  localparam int unsigned ClosedSlotTimeout = 15 * 4096 + 4096;
+
+  // Seeds, one per test
+  localparam longint unsigned SeedBasic = 64'h0BA5_1C00_0000_0001;
+  localparam longint unsigned SeedReturn = 64'h0BE7_0124_0000_0002;
+  localparam longint unsigned SeedNeedCap = 64'h0CA9_0004_0000_0003;
+  localparam longint unsigned SeedCloseFirst = 64'h0D04_C105_0000_0004;
+  localparam longint unsigned SeedWindow = 64'h0F11_1000_0000_0005;
+  localparam longint unsigned SeedCreditLoss = 64'h0C4E_D170_0000_0006;
+  localparam longint unsigned SeedSession = 64'h05E5_5104_0000_0007;
+  localparam longint unsigned SeedTmErrors = 64'h0E44_0425_0000_0008;
+  localparam longint unsigned SeedRandomMix = 64'h4A4D_0313_0000_0009;
+
+  // Clock, reset and test bookkeeping
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned watchdog_limit = 200000;
+  string test_name;
+
+  always #5 clk = ~clk;
+
+  function automatic void fail(input string reason);
+    $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle);
+    $fatal(1);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) begin
+      fail($sformatf("watchdog expired after %0d cycles", watchdog_limit));
+    end
+  end
+
+  // Random numbers, xorshift64
+  longint unsigned rng_state = 64'h1;
+
+  function automatic int unsigned random32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int unsigned below(int unsigned limit);
+    return (limit == 0) ? 0 : random32() % limit;
+  endfunction
+
+  function automatic int unsigned between(int unsigned low, int unsigned high);
+    return low + below(high - low + 1);
+  endfunction
+
+  function automatic bit chance(int unsigned permille);
+    return below(1000) < permille;
+  endfunction
+
+  // Register defaults
+
+  aln_regs_t regs;
+
+  function automatic aln_regs_t default_regs();
+    aln_regs_t value;
+    value = '0;
+    value.card_id = aln_card_t'(OurCard);
+    value.credit_quantum_log2 = 4'd9;
+    value.allowance_cap = 24'd16384;
+    value.need_cap = 24'd16384;
+    value.level_high_on = 24'd16384;
+    value.level_high_off = 24'd8192;
+    value.voq_state_pack_timer = 16'd64;
+    value.voq_refresh_step = 16'd8;
+    value.window_cells = 9'd256;
+    return value;
+  endfunction
+
+  function automatic int unsigned quantum();
+    return 1 << regs.credit_quantum_log2;
+  endfunction
+
+  // Device under test
+
+  logic tm_report_valid = 1'b0;
+  logic tm_report_ready;
+  aln_depth_report_t tm_report = '0;
+  logic tm_dequeue_valid;
+  logic tm_dequeue_ready = 1'b0;
+  aln_dequeue_cmd_t tm_dequeue;
+  logic seg_report_valid = 1'b0;
+  aln_seg_report_t seg_report = '0;
+  logic seg_restart_valid;
+  aln_seg_restart_t seg_restart;
+  logic credit_valid = 1'b0;
+  logic credit_ready;
+  aln_cell_t credit_cell = '0;
+  aln_card_mask_t reachable = '1;
+  logic state_valid;
+  logic state_ready = 1'b0;
+  aln_cell_t state_cell;
+  logic init_done;
+  aln_voq_events_t events;
+
+  aln_voq u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .regs_i             (regs),
+      .tm_report_valid_i  (tm_report_valid),
+      .tm_report_ready_o  (tm_report_ready),
+      .tm_report_i        (tm_report),
+      .tm_dequeue_valid_o (tm_dequeue_valid),
+      .tm_dequeue_ready_i (tm_dequeue_ready),
+      .tm_dequeue_o       (tm_dequeue),
+      .seg_report_valid_i (seg_report_valid),
+      .seg_report_i       (seg_report),
+      .seg_restart_valid_o(seg_restart_valid),
+      .seg_restart_o      (seg_restart),
+      .credit_cell_valid_i(credit_valid),
+      .credit_cell_ready_o(credit_ready),
+      .credit_cell_i      (credit_cell),
+      .dst_reachable_i    (reachable),
+      .voq_state_valid_o  (state_valid),
+      .voq_state_ready_i  (state_ready),
+      .voq_state_cell_o   (state_cell),
+      .init_done_o        (init_done),
+      .events_o           (events)
+  );
+
+  // Cell count reference and the unit under its own check
+  aln_pkt_len_t cells_length = '0;
+  logic [6:0] cells_result;
+
+  aln_voq_cells u_cells (
+      .length_i(cells_length),
+      .cells_o (cells_result)
+  );
+
+  function automatic int unsigned cells_of(int unsigned length);
+    return (length + 239) / 240;
+  endfunction
+
+  // VOQ numbering
+
+  function automatic int unsigned voq_number(int unsigned card, int unsigned port,
+                                             int unsigned tclass);
+    return (card * NumPorts + port) * NumClasses + tclass;
+  endfunction
+
+  function automatic int unsigned card_of(int unsigned voq);
+    return voq / VoqsPerCard;
+  endfunction
+
+  function automatic int unsigned context_of(int unsigned voq);
+    return card_of(voq) * NumClasses + voq % NumClasses;
+  endfunction
+
+  function automatic aln_voq_id_t voq_id_of(int unsigned voq);
+    aln_voq_id_t id;
+    id.card = aln_card_t'(card_of(voq));
+    id.port = aln_port_t'((voq / NumClasses) % NumPorts);
+    id.tclass = aln_class_t'(voq % NumClasses);
+    return id;
+  endfunction
+
+  function automatic int unsigned voq_of_id(aln_voq_id_t id);
+    return voq_number(id.card, id.port, id.tclass);
+  endfunction
+
+  // Stimulus knobs
+
+  int unsigned command_ready_permille = 1000;
+  int unsigned state_ready_permille = 1000;
+  int unsigned report_gap_permille = 0;
+  int unsigned tm_delay_min = 2;
+  int unsigned tm_delay_max = 6;
+  int unsigned seg_delay_min = 2;
+  int unsigned seg_delay_max = 8;
+  int unsigned close_delay_min = 2;
+  int unsigned close_delay_max = 8;
+  int unsigned close_error_permille = 0;
+  int unsigned dequeue_report_permille = 0;
+  bit auto_grant = 1'b1;
+  int unsigned extra_grant_permille = 0;
+  int unsigned credit_loss_permille = 0;
+  int unsigned credit_duplicate_permille = 0;
+  int unsigned credit_delay_min = 20;
+  int unsigned credit_delay_max = 20;
+  bit freeze_receive_point = 1'b0;
+  bit card_paused[NumCards];
+  bit audit_enable = 1'b1;
+
+  // Expected event counts
+
+  int unsigned expected_mismatch = 0;
+  int unsigned expected_no_command = 0;
+  int unsigned expected_stale = 0;
+  int unsigned expected_adopted = 0;
+  int unsigned expected_refused = 0;
+  int unsigned seen_mismatch = 0;
+  int unsigned seen_no_command = 0;
+  int unsigned seen_stale = 0;
+  int unsigned seen_adopted = 0;
+  int unsigned seen_refused = 0;
+
+  // TM model
+
+  typedef struct {
+    int unsigned voq;
+    int unsigned due;
+    int unsigned allowance;
+  } command_work_t;
+
+  typedef struct {
+    int unsigned voq;
+    int unsigned due;
+    int unsigned packets;
+    int unsigned bytes;
+  } close_work_t;
+
+  typedef struct {
+    int unsigned due;
+    aln_seg_report_t report;
+    bit counted;
+  } seg_work_t;
+
+  int unsigned tm_packets[NumVoqs][$];
+  int unsigned tm_depth[NumVoqs];
+  int unsigned tm_backlog = 0;
+  int unsigned commands_in_flight = 0;
+  bit command_open[NumVoqs];
+  bit command_closed[NumVoqs];
+  int unsigned command_seg_left[NumVoqs];
+  int unsigned command_worst[NumVoqs];
+  int unsigned command_sent_cells[NumVoqs];
+  int unsigned command_count[NumVoqs];
+  int unsigned command_allowance_log[NumVoqs][$];
+  int unsigned last_command_cycle[NumVoqs];
+  longint unsigned charged[NumVoqs];
+  aln_depth_report_t report_queue[$];
+  command_work_t command_queue[$];
+  close_work_t close_queue[$];
+  seg_work_t seg_queue[$];
+  int unsigned last_seg_due = 0;
+  int unsigned last_seg_cycle[NumVoqs];
+  int unsigned commands_seen = 0;
+  int unsigned packets_sent = 0;
+
+  function automatic aln_pkt_len_t head_of(int unsigned voq);
+    return (tm_packets[voq].size() == 0) ? '0 : aln_pkt_len_t'(tm_packets[voq][0]);
+  endfunction
+
+  function automatic void push_report(int unsigned voq, bit done, int unsigned done_bytes,
+                                      int unsigned done_packets);
+    aln_depth_report_t report;
+    report.voq = voq_id_of(voq);
+    report.depth = aln_bytes_t'(tm_depth[voq]);
+    report.head_length = head_of(voq);
+    report.done = done;
+    report.done_bytes = aln_bytes_t'(done_bytes);
+    report.done_packets = 16'(done_packets);
+    report_queue.push_back(report);
+  endfunction
+
+  function automatic void tm_enqueue(int unsigned voq, int unsigned length);
+    tm_packets[voq].push_back(length);
+    tm_backlog++;
+    tm_depth[voq] += length;
+    push_report(voq, 1'b0, 0, 0);
+  endfunction
+
+  // Window bound of a context as the spec defines it: cells beyond the
+  // receive point the unit can know, plus what outstanding commands may
+  // still send.
+  int unsigned seg_next[NumContexts];
+  int unsigned seg_session[NumCards];
+  int unsigned known_point[NumContexts];
+  int unsigned known_point_session[NumContexts];
+
+  function automatic int unsigned known_receive_point(int unsigned context_index);
+    int unsigned card = context_index / NumClasses;
+    return (known_point_session[context_index] == seg_session[card]) ?
+        known_point[context_index] : 0;
+  endfunction
+
+  function automatic int unsigned window_bound(int unsigned context_index);
+    int unsigned bound;
+    bound = (seg_next[context_index] - known_receive_point(context_index)) & 16'h3FFF;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      int unsigned voq = voq_number(context_index / NumClasses, port,
+                                    context_index % NumClasses);
+      if (command_open[voq]) begin
+        bound += command_worst[voq] - command_sent_cells[voq];
+      end
+    end
+    return bound;
+  endfunction
+
+  // Destination models, one per card
+
+  bit dest_known[NumCards];
+  bit dest_synced[NumCards];
+  int unsigned dest_session[NumCards];
+  int unsigned dest_receive_point[NumContexts];
+  int unsigned dest_held_cells[NumContexts];
+  bit dest_point_moved[NumCards];
+  int unsigned dest_last_cell[NumCards];
+  bit dest_announce[NumCards];
+  bit dest_answer[NumCards];
+  int unsigned dest_pending[NumCards][$];
+  int unsigned dest_pending_since[NumCards];
+  bit dest_pending_flag[NumVoqs];
+  int unsigned issued[NumVoqs];
+  int unsigned flow_need[NumVoqs];
+  aln_level_e flow_level[NumVoqs];
+  int unsigned flow_stamp[NumVoqs];
+  int unsigned flow_received[NumVoqs];
+  int unsigned flow_returned[NumVoqs];
+  int unsigned flow_last_grant[NumVoqs];
+  int unsigned dirty_flows[$];
+  bit dirty_flag[NumVoqs];
+
+  typedef struct {
+    int unsigned due;
+    int unsigned context_index;
+    int unsigned cells;
+    int unsigned session;
+  } fabric_work_t;
+
+  fabric_work_t fabric_queue[$];
+  int unsigned held_contexts[$];
+
+  typedef struct {
+    int unsigned due;
+    aln_cell_t cell_data;
+  } credit_work_t;
+
+  credit_work_t credit_network[$];
+  int unsigned credit_cells_sent = 0;
+  int unsigned credit_cells_lost = 0;
+
+  function automatic aln_cell_t credit_cell_for(int unsigned card, int unsigned session,
+                                                bit answer, int unsigned voqs[$]);
+    aln_cell_t cell_data;
+    aln_cell_hdr_t header;
+    aln_ctrl_cell_flags_t flags;
+    int unsigned payload;
+    cell_data = '0;
+    payload = 20 + 4 * voqs.size();
+    header = '0;
+    header.unit = UnitCredit;
+    header.len_words = cell_words(8'(payload));
+    header.payload_bytes = 8'(payload);
+    header.src_card = aln_card_t'(card);
+    header.dst_card = aln_card_t'(OurCard);
+    header.session = aln_session_t'(session);
+    flags = '0;
+    flags.num_entries = 8'(voqs.size());
+    flags.session_answer = answer;
+    cell_data[0] = {flags, header};
+    for (int unsigned class_index = 0; class_index < NumClasses; class_index++) begin
+      aln_window_entry_t entry;
+      entry.valid = 1'b1;
+      entry.reserved = 1'b0;
+      entry.receive_point = aln_ctx_seq_t'(dest_receive_point[card*NumClasses+class_index]);
+      cell_data[1][16*class_index+:16] = entry;
+    end
+    foreach (voqs[index]) begin
+      aln_credit_entry_t entry;
+      aln_voq_id_t id = voq_id_of(voqs[index]);
+      entry.reserved = 1'b0;
+      entry.port = id.port;
+      entry.tclass = id.tclass;
+      entry.granted = aln_quanta_t'(issued[voqs[index]]);
+      cell_data[2+index/4][32*(index%4)+:32] = entry;
+    end
+    return cell_data;
+  endfunction
+
+  function automatic void network_send(aln_cell_t cell_data);
+    credit_cells_sent++;
+    if (chance(credit_loss_permille)) begin
+      credit_cells_lost++;
+      return;
+    end
+    credit_network.push_back('{due: cycle + between(credit_delay_min, credit_delay_max),
+                               cell_data: cell_data});
+    if (chance(credit_duplicate_permille)) begin
+      credit_network.push_back('{due: cycle + between(credit_delay_min, credit_delay_max),
+                                 cell_data: cell_data});
+    end
+  endfunction
+
+  function automatic void dest_open(int unsigned card, int unsigned session, bit answer);
+    dest_session[card] = session & 15;
+    dest_known[card] = 1'b1;
+    dest_synced[card] = 1'b0;
+    dest_announce[card] = 1'b1;
+    dest_answer[card] = answer;
+    for (int unsigned class_index = 0; class_index < NumClasses; class_index++) begin
+      dest_receive_point[card*NumClasses+class_index] = 0;
+      dest_held_cells[card*NumClasses+class_index] = 0;
+    end
+    for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+      int unsigned voq = card * VoqsPerCard + offset;
+      issued[voq] = 0;
+      flow_need[voq] = 0;
+      flow_level[voq] = LevelEmpty;
+      flow_stamp[voq] = 0;
+      flow_received[voq] = 0;
+      flow_returned[voq] = 0;
+      dest_pending_flag[voq] = 1'b0;
+    end
+    dest_pending[card].delete();
+  endfunction
+
+  function automatic void grant(int unsigned voq, int unsigned quanta);
+    int unsigned card = card_of(voq);
+    issued[voq] = (issued[voq] + quanta) & QuantaMask;
+    flow_last_grant[voq] = cycle;
+    if (!dest_pending_flag[voq]) begin
+      if (dest_pending[card].size() == 0) begin
+        dest_pending_since[card] = cycle;
+      end
+      dest_pending[card].push_back(voq);
+      dest_pending_flag[voq] = 1'b1;
+    end
+  endfunction
+
+  // VOQ-state cells as the unit states them
+  bit dut_adopted[NumCards];
+  int unsigned dut_session[NumCards];
+  int unsigned dut_state_change[NumCards];
+  bit dut_previous_adopted[NumCards];
+  int unsigned dut_previous_session[NumCards];
+  int unsigned voq_state_cells = 0;
+  int unsigned voq_state_entries = 0;
+  bit last_entry_valid[NumVoqs];
+  aln_voq_state_entry_t last_entry[NumVoqs];
+  int unsigned last_entry_cycle[NumVoqs];
+
+  function automatic void receive_voq_state(aln_cell_t cell_data);
+    aln_cell_hdr_t header;
+    aln_voq_state_flags_t flags;
+    int unsigned card;
+    int unsigned count;
+    bit state_ok;
+    header = aln_cell_hdr_t'(cell_data[0][HeaderBits-1:0]);
+    flags = aln_voq_state_flags_t'(cell_data[0][WordBits-1:HeaderBits]);
+    card = header.dst_card;
+    count = flags.num_entries;
+    voq_state_cells++;
+    if (header.unit != UnitVoqState || header.src_card != aln_card_t'(OurCard)) begin
+      fail("VOQ-state cell with a wrong unit or source card");
+    end
+    if (count == 0 || count > VoqStateEntriesPerCell
+        || header.payload_bytes != 8'(4 + 16 * count)
+        || header.len_words != cell_words(header.payload_bytes)) begin
+      fail($sformatf("VOQ-state cell with %0d entries and %0d payload bytes", count,
+                     header.payload_bytes));
+    end
+    for (int unsigned word = count + 1; word < CellWords; word++) begin
+      if (cell_data[word] != '0) begin
+        fail("VOQ-state cell not zero past its entries");
+      end
+    end
+
+    // Fresh flag and session follow the adoptions seen on seg_restart
+    state_ok = (flags.fresh == !dut_adopted[card])
+        && (header.session == aln_session_t'(dut_adopted[card] ? dut_session[card] : 0));
+    if (!state_ok && cycle - dut_state_change[card] < 16) begin
+      state_ok = (flags.fresh == !dut_previous_adopted[card])
+          && (header.session == aln_session_t'(dut_previous_adopted[card] ?
+              dut_previous_session[card] : 0));
+    end
+    if (!state_ok) begin
+      fail($sformatf("VOQ-state cell to card %0d with fresh %0d session %0d", card, flags.fresh,
+                     header.session));
+    end
+
+    // Destination session handling
+    if (flags.fresh) begin
+      if (dest_synced[card] || !dest_known[card]) begin
+        dest_open(card, dest_known[card] ? dest_session[card] + 1 : 1, 1'b1);
+      end else begin
+        dest_announce[card] = 1'b1;
+        dest_answer[card] = 1'b1;
+      end
+      return;
+    end
+    if (!dest_known[card]) begin
+      dest_open(card, header.session + 1, 1'b0);
+      return;
+    end
+    if (header.session != aln_session_t'(dest_session[card])) begin
+      return;
+    end
+    dest_synced[card] = 1'b1;
+
+    for (int unsigned index = 0; index < count; index++) begin
+      aln_voq_state_entry_t entry;
+      int unsigned voq;
+      int unsigned stamp_step;
+      entry = aln_voq_state_entry_t'(cell_data[1+index]);
+      voq = voq_number(card, entry.port, entry.tclass);
+      voq_state_entries++;
+      if (entry.port >= NumPorts) begin
+        fail("VOQ-state entry for a port out of range");
+      end
+      if (last_entry_valid[voq] && entry.stamp == last_entry[voq].stamp) begin
+        fail($sformatf("VOQ %0d sent stamp %0d twice", voq, entry.stamp));
+      end
+      last_entry_valid[voq] = 1'b1;
+      last_entry[voq] = entry;
+      last_entry_cycle[voq] = cycle;
+      stamp_step = (entry.stamp - flow_stamp[voq]) & 16'hFFFF;
+      if (stamp_step != 0 && stamp_step < 32768) begin
+        flow_stamp[voq] = entry.stamp;
+        flow_level[voq] = entry.level;
+        flow_need[voq] = entry.need;
+        flow_received[voq] = entry.received;
+        flow_returned[voq] = entry.returned_bytes;
+        if (!dirty_flag[voq]) begin
+          dirty_flows.push_back(voq);
+          dirty_flag[voq] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Grants for the needs the destination has seen
+  function automatic void grant_flow(int unsigned voq);
+    int unsigned card = card_of(voq);
+    longint outstanding;
+    int unsigned unreceived;
+    if (!dest_synced[card] || flow_level[voq] == LevelEmpty) begin
+      return;
+    end
+    unreceived = (issued[voq] - flow_received[voq]) & QuantaMask;
+    if (unreceived >= (1 << 23)) begin
+      unreceived = 0;
+    end
+    outstanding = longint'(flow_need[voq]) - (longint'(unreceived) << regs.credit_quantum_log2);
+    if (outstanding > 0) begin
+      grant(voq, int'((outstanding + quantum() - 1) >> regs.credit_quantum_log2));
+    end
+  endfunction
+
+  // Mirror of the unit's session and credit rules, applied at the port
+  bit mirror_adopted[NumCards];
+  int unsigned mirror_session[NumCards];
+  int unsigned mirror_seen[NumVoqs];
+
+  function automatic void account_credit_cell(aln_cell_t cell_data);
+    aln_cell_hdr_t header;
+    aln_ctrl_cell_flags_t flags;
+    int unsigned card;
+    int unsigned ahead;
+    bit same;
+    bit adopt;
+    header = aln_cell_hdr_t'(cell_data[0][HeaderBits-1:0]);
+    flags = aln_ctrl_cell_flags_t'(cell_data[0][WordBits-1:HeaderBits]);
+    card = header.src_card;
+    same = mirror_adopted[card] && header.session == aln_session_t'(mirror_session[card]);
+    ahead = (header.session - mirror_session[card]) & 15;
+    adopt = !same && (mirror_adopted[card] ? (ahead >= 1 && ahead <= 7) : flags.session_answer);
+    if (!same && !adopt) begin
+      expected_refused++;
+      return;
+    end
+    if (adopt) begin
+      expected_adopted++;
+      mirror_adopted[card] = 1'b1;
+      mirror_session[card] = header.session;
+      for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+        mirror_seen[card*VoqsPerCard+offset] = 0;
+        charged[card*VoqsPerCard+offset] = 0;
+      end
+    end
+    for (int unsigned class_index = 0; class_index < NumClasses; class_index++) begin
+      aln_window_entry_t entry = cell_data[1][16*class_index+:16];
+      int unsigned context_index = card * NumClasses + class_index;
+      int unsigned base = (known_point_session[context_index] == header.session && !adopt) ?
+          known_point[context_index] : 0;
+      int unsigned step = (entry.receive_point - base) & 16'h3FFF;
+      if (entry.valid && step != 0 && step < 8192) begin
+        known_point[context_index] = entry.receive_point;
+      end else begin
+        known_point[context_index] = base;
+      end
+      known_point_session[context_index] = header.session;
+    end
+    for (int unsigned index = 0; index < flags.num_entries; index++) begin
+      aln_credit_entry_t entry = cell_data[2+index/4][32*(index%4)+:32];
+      int unsigned voq = voq_number(card, entry.port, entry.tclass);
+      int unsigned step = (entry.granted - mirror_seen[voq]) & QuantaMask;
+      if (step != 0 && step < (1 << 23)) begin
+        mirror_seen[voq] = entry.granted;
+      end else begin
+        expected_stale++;
+      end
+    end
+  endfunction
+
+  // Per-cycle models
+
+  bit seg_emit;
+  aln_seg_report_t seg_emit_report;
+  int unsigned report_drive_index;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Events
+      seen_mismatch += int'(events.tm_count_mismatch);
+      seen_no_command += int'(events.tm_no_command);
+      seen_stale += int'(events.credit_stale);
+      seen_adopted += int'(events.session_adopted);
+      seen_refused += int'(events.session_refused);
+
+      // Restarts toward the segmenter
+      if (seg_restart_valid) begin
+        automatic int unsigned card = seg_restart.card;
+        dut_previous_adopted[card] = dut_adopted[card];
+        dut_previous_session[card] = dut_session[card];
+        dut_adopted[card] = 1'b1;
+        dut_session[card] = seg_restart.session;
+        dut_state_change[card] = cycle;
+        seg_session[card] = seg_restart.session;
+        for (int unsigned class_index = 0; class_index < NumClasses; class_index++) begin
+          seg_next[card*NumClasses+class_index] = 0;
+        end
+        for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+          last_entry_valid[card*VoqsPerCard+offset] = 1'b0;
+        end
+      end
+
+      // Depth reports
+      if (tm_report_valid && tm_report_ready) begin
+        void'(report_queue.pop_front());
+      end
+
+      // Dequeue commands
+      if (tm_dequeue_valid && tm_dequeue_ready) begin
+        automatic int unsigned voq = voq_of_id(tm_dequeue.voq);
+        automatic int unsigned allowance = tm_dequeue.allowance;
+        automatic int unsigned head = head_of(voq);
+        automatic int unsigned cap = (regs.allowance_cap > head) ? regs.allowance_cap : head;
+        automatic int unsigned head_cells = cells_of(head);
+        automatic int unsigned worst = head_cells + (allowance - head) / 64;
+        automatic longint available;
+        commands_seen++;
+        if (command_open[voq]) begin
+          fail($sformatf("second command for VOQ %0d before the first was retired", voq));
+        end
+        if (head == 0 || allowance < head) begin
+          fail($sformatf("VOQ %0d allowance %0d does not cover head %0d", voq, allowance, head));
+        end
+        if (allowance > cap) begin
+          fail($sformatf("VOQ %0d allowance %0d above the cap", voq, allowance));
+        end
+        available = (longint'(mirror_seen[voq]) << regs.credit_quantum_log2) - charged[voq]
+            - longint'(last_entry_valid[voq] ? last_entry[voq].returned_bytes : 0);
+        if (longint'(allowance) > available) begin
+          fail($sformatf("VOQ %0d allowance %0d above the credit it can hold (%0d)", voq,
+                         allowance, available));
+        end
+        if (!dut_adopted[card_of(voq)] || !reachable[card_of(voq)]) begin
+          fail($sformatf("command for VOQ %0d toward an unusable card", voq));
+        end
+        if (window_bound(context_of(voq)) + worst > regs.window_cells) begin
+          fail($sformatf("command for VOQ %0d overfills the window (%0d + %0d)", voq,
+                         window_bound(context_of(voq)), worst));
+        end
+        command_open[voq] = 1'b1;
+        commands_in_flight++;
+        command_closed[voq] = 1'b0;
+        command_seg_left[voq] = 0;
+        command_worst[voq] = worst;
+        command_sent_cells[voq] = 0;
+        command_count[voq]++;
+        command_allowance_log[voq].push_back(allowance);
+        last_command_cycle[voq] = cycle;
+        command_queue.push_back('{voq: voq, due: cycle + between(tm_delay_min, tm_delay_max),
+                                  allowance: allowance});
+      end
+
+      // The TM sends whole packets while they fit
+      for (int index = 0; index < command_queue.size(); index++) begin
+        if (command_queue[index].due <= cycle) begin
+          automatic int unsigned voq = command_queue[index].voq;
+          automatic int unsigned left = command_queue[index].allowance;
+          automatic int unsigned packets = 0;
+          automatic int unsigned bytes = 0;
+          while (tm_packets[voq].size() != 0 && tm_packets[voq][0] <= left) begin
+            automatic int unsigned length = tm_packets[voq].pop_front();
+            automatic seg_work_t work;
+            tm_backlog--;
+            left -= length;
+            packets++;
+            bytes += length;
+            tm_depth[voq] -= length;
+            charged[voq] += length;
+            packets_sent++;
+            work.due = cycle + between(seg_delay_min, seg_delay_max);
+            if (work.due < last_seg_due) begin
+              work.due = last_seg_due;
+            end
+            last_seg_due = work.due;
+            work.report.voq = voq_id_of(voq);
+            work.report.bytes = aln_pkt_len_t'(length);
+            work.report.cells = 6'(cells_of(length));
+            work.counted = 1'b1;
+            seg_queue.push_back(work);
+          end
+          command_seg_left[voq] = packets;
+          // The TM may report the new depth before it closes the command
+          if (chance(dequeue_report_permille)) begin
+            push_report(voq, 1'b0, 0, 0);
+          end
+          close_queue.push_back('{voq: voq, due: cycle + between(close_delay_min,
+                                                                  close_delay_max),
+                                  packets: packets, bytes: bytes});
+          command_queue.delete(index);
+          index--;
+        end
+      end
+
+      // Closing reports
+      for (int index = 0; index < close_queue.size(); index++) begin
+        if (close_queue[index].due <= cycle) begin
+          automatic int unsigned voq = close_queue[index].voq;
+          automatic int unsigned bytes = close_queue[index].bytes;
+          if (chance(close_error_permille)) begin
+            bytes += 7;
+            expected_mismatch++;
+          end
+          push_report(voq, 1'b1, bytes, close_queue[index].packets);
+          command_closed[voq] = 1'b1;
+          if (command_seg_left[voq] == 0) begin
+            command_open[voq] = 1'b0;
+            commands_in_flight--;
+          end
+          close_queue.delete(index);
+          index--;
+        end
+      end
+
+      // Segmenter reports, one a cycle in stream order
+      seg_emit = 1'b0;
+      if (seg_queue.size() != 0 && seg_queue[0].due <= cycle) begin
+        automatic seg_work_t work = seg_queue.pop_front();
+        automatic int unsigned voq = voq_of_id(work.report.voq);
+        automatic int unsigned context_index = context_of(voq);
+        automatic int unsigned card = card_of(voq);
+        seg_emit = 1'b1;
+        seg_emit_report = work.report;
+        last_seg_cycle[voq] = cycle;
+        seg_next[context_index] += work.report.cells;
+        if (((seg_next[context_index] - known_receive_point(context_index)) & 16'h3FFF)
+            > regs.window_cells) begin
+          fail($sformatf("context %0d sends cell %0d with receive point %0d", context_index,
+                         seg_next[context_index], known_receive_point(context_index)));
+        end
+        fabric_queue.push_back('{due: cycle + FabricDelay, context_index: context_index,
+                                 cells: work.report.cells, session: seg_session[card]});
+        if (command_open[voq] && work.counted) begin
+          command_sent_cells[voq] += work.report.cells;
+          command_seg_left[voq]--;
+          if (command_seg_left[voq] == 0 && command_closed[voq]) begin
+            command_open[voq] = 1'b0;
+            commands_in_flight--;
+          end
+        end
+      end
+
+      // Cells reach the destinations
+      while (fabric_queue.size() != 0 && fabric_queue[0].due <= cycle) begin
+        automatic fabric_work_t work = fabric_queue.pop_front();
+        automatic int unsigned card = work.context_index / NumClasses;
+        if (dest_synced[card] && work.session == dest_session[card]) begin
+          dest_held_cells[work.context_index] += work.cells;
+          held_contexts.push_back(work.context_index);
+        end
+      end
+      if (!freeze_receive_point) begin
+        while (held_contexts.size() != 0) begin
+          automatic int unsigned context_index = held_contexts.pop_front();
+          if (dest_held_cells[context_index] != 0) begin
+            dest_receive_point[context_index] =
+                (dest_receive_point[context_index] + dest_held_cells[context_index]) & 16'h3FFF;
+            dest_held_cells[context_index] = 0;
+            dest_point_moved[context_index/NumClasses] = 1'b1;
+          end
+        end
+      end
+
+      // VOQ-state cells
+      if (state_valid && state_ready) begin
+        receive_voq_state(state_cell);
+      end
+
+      // Grants
+      if (auto_grant) begin
+        for (int step = 0; step < 4 && dirty_flows.size() != 0; step++) begin
+          automatic int unsigned voq = dirty_flows.pop_front();
+          dirty_flag[voq] = 1'b0;
+          grant_flow(voq);
+        end
+      end
+      if (extra_grant_permille != 0 && chance(extra_grant_permille)) begin
+        automatic int unsigned voq = below(NumVoqs);
+        if (dest_synced[card_of(voq)] && !card_paused[card_of(voq)]) begin
+          grant(voq, between(1, 3));
+        end
+      end
+
+      // Audit of counts the source has not echoed
+      if (audit_enable && cycle % 1024 == 0) begin
+        for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+          if (dest_synced[card_of(voq)] && issued[voq] != flow_received[voq]
+              && cycle - flow_last_grant[voq] > 1500) begin
+            grant(voq, 0);
+          end
+        end
+      end
+
+      // Credit cells out of the destinations
+      for (int unsigned card = 0; card < NumCards; card++) begin
+        if (dest_announce[card]) begin
+          automatic int unsigned none[$];
+          network_send(credit_cell_for(card, dest_session[card], dest_answer[card], none));
+          dest_announce[card] = 1'b0;
+          dest_last_cell[card] = cycle;
+        end else if (dest_synced[card] && (dest_pending[card].size() >= CreditEntriesPerCell
+            || (dest_pending[card].size() != 0 && cycle - dest_pending_since[card] >= 32)
+            || (dest_point_moved[card] && cycle - dest_last_cell[card] >= 128))) begin
+          automatic int unsigned voqs[$];
+          while (voqs.size() < CreditEntriesPerCell && dest_pending[card].size() != 0) begin
+            automatic int unsigned voq = dest_pending[card].pop_front();
+            dest_pending_flag[voq] = 1'b0;
+            voqs.push_back(voq);
+          end
+          dest_pending_since[card] = cycle;
+          network_send(credit_cell_for(card, dest_session[card], 1'b0, voqs));
+          dest_point_moved[card] = 1'b0;
+          dest_last_cell[card] = cycle;
+        end
+      end
+
+      // Credit port
+      if (credit_valid && credit_ready) begin
+        account_credit_cell(credit_cell);
+        credit_valid <= 1'b0;
+      end
+      if (!credit_valid || credit_ready) begin
+        automatic int pick = -1;
+        foreach (credit_network[index]) begin
+          if (credit_network[index].due <= cycle
+              && (pick < 0 || credit_network[index].due < credit_network[pick].due)) begin
+            pick = index;
+          end
+        end
+        if (pick >= 0) begin
+          credit_valid <= 1'b1;
+          credit_cell <= credit_network[pick].cell_data;
+          credit_network.delete(pick);
+        end
+      end
+
+      // Drives for the next cycle
+      if (report_queue.size() != 0 && !chance(report_gap_permille)) begin
+        tm_report_valid <= 1'b1;
+        tm_report <= report_queue[0];
+      end else begin
+        tm_report_valid <= 1'b0;
+      end
+      seg_report_valid <= seg_emit;
+      seg_report <= seg_emit_report;
+      tm_dequeue_ready <= chance(command_ready_permille);
+      state_ready <= chance(state_ready_permille);
+    end else begin
+      tm_report_valid <= 1'b0;
+      seg_report_valid <= 1'b0;
+      credit_valid <= 1'b0;
+      tm_dequeue_ready <= 1'b0;
+      state_ready <= 1'b0;
+    end
+  end
+
+  // Scenario helpers
+
+  task automatic step(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic reset_unit();
+    rst_n = 1'b0;
+    step(4);
+    for (int unsigned card = 0; card < NumCards; card++) begin
+      dut_adopted[card] = 1'b0;
+      dut_session[card] = 0;
+      mirror_adopted[card] = 1'b0;
+      mirror_session[card] = 0;
+      seg_session[card] = 0;
+    end
+    for (int unsigned context_index = 0; context_index < NumContexts; context_index++) begin
+      seg_next[context_index] = 0;
+      known_point[context_index] = 0;
+      known_point_session[context_index] = 0;
+    end
+    for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+      mirror_seen[voq] = 0;
+      last_entry_valid[voq] = 1'b0;
+      charged[voq] = 0;
+    end
+    report_queue.delete();
+    credit_network.delete();
+    // Cells the unit had taken but not yet processed are lost in the reset
+    expected_stale = seen_stale;
+    expected_adopted = seen_adopted;
+    expected_refused = seen_refused;
+    rst_n = 1'b1;
+    step(2);
+    if (tm_report_ready || credit_ready) begin
+      fail("a port is ready before the table is initialized");
+    end
+    while (!init_done) begin
+      if (tm_report_ready || credit_ready) begin
+        fail("a port is ready during initialization");
+      end
+      step(1);
+    end
+  endtask
+
+  function automatic bit quiet();
+    if (report_queue.size() != 0 || command_queue.size() != 0 || close_queue.size() != 0
+        || seg_queue.size() != 0 || tm_dequeue_valid || commands_in_flight != 0) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit credit_settled();
+    if (credit_network.size() != 0 || credit_valid) begin
+      return 1'b0;
+    end
+    for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+      if (dest_synced[card_of(voq)] && issued[voq] != mirror_seen[voq]) begin
+        return 1'b0;
+      end
+    end
+    for (int unsigned card = 0; card < NumCards; card++) begin
+      if (dest_pending[card].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit backlog_empty();
+    return tm_backlog == 0;
+  endfunction
+
+  task automatic wait_quiet(input int unsigned settle);
+    int unsigned calm = 0;
+    while (calm < settle) begin
+      step(1);
+      calm = quiet() ? calm + 1 : 0;
+    end
+  endtask
+
+  task automatic wait_entry(input int unsigned voq, input int unsigned need,
+                            input int unsigned returned, input int unsigned limit);
+    int unsigned waited = 0;
+    while (!(last_entry_valid[voq] && last_entry[voq].need == need
+             && last_entry[voq].returned_bytes == returned)) begin
+      step(1);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("VOQ %0d entry need %0d returned %0d, expected %0d and %0d", voq,
+                       last_entry[voq].need, last_entry[voq].returned_bytes, need, returned));
+      end
+    end
+  endtask
+
+  task automatic expect_level(input int unsigned voq, input aln_level_e level);
+    if (last_entry[voq].level != level) begin
+      fail($sformatf("VOQ %0d reports level %0d, expected %0d", voq, last_entry[voq].level,
+                     level));
+    end
+  endtask
+
+  task automatic wait_commands(input int unsigned voq, input int unsigned count,
+                               input int unsigned limit);
+    int unsigned waited = 0;
+    while (command_count[voq] < count) begin
+      step(1);
+      waited++;
+      if (waited > limit) begin
+        dump_stuck();
+        fail($sformatf("VOQ %0d got %0d commands, expected %0d", voq, command_count[voq],
+                       count));
+      end
+    end
+  endtask
+
+  task automatic expect_allowance(input int unsigned voq, input int unsigned index,
+                                  input int unsigned allowance);
+    if (command_allowance_log[voq].size() <= index) begin
+      fail($sformatf("VOQ %0d has no command %0d", voq, index));
+    end
+    if (command_allowance_log[voq][index] != allowance) begin
+      fail($sformatf("VOQ %0d command %0d allowance %0d, expected %0d", voq, index,
+                     command_allowance_log[voq][index], allowance));
+    end
+  endtask
+
+  // Sessions are set up before any traffic: one enqueue per card announces
+  // the fresh state and the destination answers.
+  task automatic open_sessions(input int unsigned cards[$]);
+    foreach (cards[index]) begin
+      tm_enqueue(voq_number(cards[index], 0, 0), 64);
+    end
+    foreach (cards[index]) begin
+      int unsigned waited = 0;
+      while (!(dut_adopted[cards[index]] && dest_synced[cards[index]])) begin
+        step(1);
+        waited++;
+        if (waited > 20000) begin
+          fail($sformatf("no session with card %0d", cards[index]));
+        end
+      end
+    end
+    wait_quiet(50);
+  endtask
+
+  function automatic void dump_stuck();
+    int unsigned shown = 0;
+    $display("queues: reports %0d commands %0d closes %0d segs %0d network %0d", report_queue.size(),
+             command_queue.size(), close_queue.size(), seg_queue.size(), credit_network.size());
+    for (int unsigned voq = 0; voq < NumVoqs && shown < 8; voq++) begin
+      if (tm_packets[voq].size() != 0 || command_open[voq]
+          || (dest_synced[card_of(voq)] && issued[voq] != mirror_seen[voq])) begin
+        shown++;
+        $display("VOQ %0d packets %0d head %0d open %0d issued %0d seen %0d echo %0d need %0d level %0d ready %0d pending %0d side %p ctxopen %0d inflight %0d reserved %0d",
+                 voq, tm_packets[voq].size(), head_of(voq), command_open[voq], issued[voq],
+                 mirror_seen[voq], flow_received[voq], flow_need[voq], flow_level[voq],
+                 u_dut.u_sched.ready_q[voq], u_dut.u_sched.pending_q[voq],
+                 u_dut.u_table.u_issue_table.memory[voq], u_dut.context_open[context_of(voq)],
+                 u_dut.u_window.inflight_q[context_of(voq)],
+                 u_dut.u_window.reserved_q[context_of(voq)]);
+      end
+    end
+  endfunction
+
+  // Credit invariant after the drain: every VOQ has sent its backlog, so all
+  // credit it was granted has been either charged or returned.
+  task automatic drain_and_check(input int unsigned limit);
+    int unsigned waited = 0;
+    int unsigned checked = 0;
+    extra_grant_permille = 0;
+    while (!(backlog_empty() && quiet() && credit_settled())) begin
+      step(16);
+      waited += 16;
+      if (waited > limit) begin
+        dump_stuck();
+        fail("backlog did not drain");
+      end
+    end
+    regs.voq_refresh_step = 16'd1;
+    begin
+      automatic int unsigned sweep_start = cycle;
+      automatic bit swept = 1'b0;
+      while (!swept) begin
+        step(64);
+        swept = 1'b1;
+        for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+          swept &= !dut_adopted[card_of(voq)] || last_entry_cycle[voq] > sweep_start;
+        end
+        if (cycle - sweep_start > 4 * NumVoqs) begin
+          fail("the refresh sweep did not reach every VOQ");
+        end
+      end
+      $display("refresh sweep took %0d cycles", cycle - sweep_start);
+    end
+    for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+      longint unsigned granted_bytes = longint'(mirror_seen[voq]) << regs.credit_quantum_log2;
+      longint unsigned returned = last_entry_valid[voq] ? last_entry[voq].returned_bytes : 0;
+      if (!dut_adopted[card_of(voq)]) begin
+        continue;
+      end
+      if (!last_entry_valid[voq]) begin
+        fail($sformatf("VOQ %0d was never refreshed", voq));
+      end
+      if (granted_bytes != charged[voq] + returned) begin
+        fail($sformatf("VOQ %0d granted %0d bytes, charged %0d, returned %0d", voq,
+                       granted_bytes, charged[voq], returned));
+      end
+      if (last_entry[voq].received != aln_quanta_t'(mirror_seen[voq])) begin
+        fail($sformatf("VOQ %0d reports %0d quanta received, %0d were applied", voq,
+                       last_entry[voq].received, mirror_seen[voq]));
+      end
+      if (last_entry[voq].need != '0 || last_entry[voq].level != LevelEmpty) begin
+        fail($sformatf("VOQ %0d still reports need %0d", voq, last_entry[voq].need));
+      end
+      if (u_dut.u_table.u_table.memory[voq].balance != '0
+          && u_dut.u_table.u_table.memory[voq].epoch == u_dut.epoch[card_of(voq)]) begin
+        fail($sformatf("VOQ %0d keeps a balance of %0d while empty", voq,
+                       u_dut.u_table.u_table.memory[voq].balance));
+      end
+      if (granted_bytes != 0) begin
+        checked++;
+      end
+    end
+    if (checked == 0) begin
+      fail("no VOQ was granted any credit");
+    end
+    $display("credit invariant holds on %0d VOQs", checked);
+  endtask
+
+  task automatic check_events();
+    // Counts are compared once every credit cell taken has been processed
+    while (credit_network.size() != 0 || credit_valid || u_dut.u_credit.head_valid
+           || u_dut.u_credit.state_q != 0) begin
+      step(1);
+    end
+    step(4);
+    if (seen_mismatch != expected_mismatch || seen_no_command != expected_no_command
+        || seen_stale != expected_stale || seen_adopted != expected_adopted
+        || seen_refused != expected_refused) begin
+      fail($sformatf({"events mismatch %0d/%0d, no command %0d/%0d, stale %0d/%0d, ",
+                      "adopted %0d/%0d, refused %0d/%0d (seen/expected)"}, seen_mismatch,
+                     expected_mismatch, seen_no_command, expected_no_command, seen_stale,
+                     expected_stale, seen_adopted, expected_adopted, seen_refused,
+                     expected_refused));
+    end
+  endtask
+
+  // Tests
+
+  task automatic test_cells();
+    for (int unsigned length = 1; length < 16384; length++) begin
+      cells_length = aln_pkt_len_t'(length);
+      #1;
+      if (32'(cells_result) != cells_of(length)) begin
+        fail($sformatf("cells(%0d) = %0d, expected %0d", length, cells_result,
+                       cells_of(length)));
+      end
+    end
+  endtask
+
+  task automatic test_basic();
+    int unsigned single = voq_number(1, 2, 3);
+    int unsigned busy = voq_number(1, 7, 3);
+    int unsigned cards[$] = '{1, 2, 3};
+    rng_state = SeedBasic;
+    open_sessions(cards);
+
+    // One VOQ, one grant, one command
+    auto_grant = 1'b0;
+    repeat (3) tm_enqueue(single, 1000);
+    wait_entry(single, 3000, 0, 2000);
+    grant(single, 6);
+    wait_commands(single, 1, 5000);
+    expect_allowance(single, 0, 3072);
+    wait_entry(single, 0, 72, 5000);
+
+    // Back-to-back commands of one VOQ under the allowance cap
+    regs.allowance_cap = 24'd2048;
+    repeat (20) tm_enqueue(busy, 700);
+    wait_entry(busy, 14000, 0, 2000);
+    grant(busy, 28);
+    wait_commands(busy, 10, 20000);
+    for (int index = 0; index < 9; index++) begin
+      expect_allowance(busy, index, 2048);
+    end
+    expect_allowance(busy, 9, 14336 - 9 * 1400);
+    wait_entry(busy, 0, 336, 5000);
+    regs.allowance_cap = 24'd16384;
+    auto_grant = 1'b1;
+
+    // Many VOQs at once
+    for (int unsigned count = 0; count < 300; count++) begin
+      tm_enqueue(voq_number(cards[below(3)], below(NumPorts), below(NumClasses)),
+                 between(64, 3000));
+    end
+    drain_and_check(100000);
+  endtask
+
+  task automatic test_return();
+    int unsigned voq = voq_number(2, 4, 6);
+    int unsigned empty = voq_number(2, 9, 1);
+    int unsigned cards[$] = '{2};
+    rng_state = SeedReturn;
+    open_sessions(cards);
+    auto_grant = 1'b0;
+
+    // A 1,024-byte grant against 520-byte packets leaves 504 bytes that
+    // cannot send the next head, so they go back at once.
+    repeat (2) tm_enqueue(voq, 520);
+    wait_entry(voq, 1040, 0, 2000);
+    grant(voq, 2);
+    wait_commands(voq, 1, 2000);
+    expect_allowance(voq, 0, 1024);
+    wait_entry(voq, 520, 504, 2000);
+    grant(voq, 2);
+    wait_commands(voq, 2, 2000);
+    expect_allowance(voq, 1, 1024);
+    wait_entry(voq, 0, 1008, 2000);
+
+    // Credit reaching an empty VOQ goes straight back
+    grant(empty, 3);
+    wait_entry(empty, 0, 1536, 2000);
+    auto_grant = 1'b1;
+    drain_and_check(20000);
+  endtask
+
+  task automatic test_need_cap();
+    int unsigned voq = voq_number(3, 1, 0);
+    int unsigned levels = voq_number(3, 9, 4);
+    int unsigned cards[$] = '{3};
+    rng_state = SeedNeedCap;
+    open_sessions(cards);
+    auto_grant = 1'b0;
+
+    // The need asks for the backlog up to the cap
+    repeat (40) tm_enqueue(voq, 9000);
+    wait_entry(voq, 16384, 0, 2000);
+    grant(voq, 10);
+    wait_entry(voq, 16384 - 5120, 0, 2000);
+    grant(voq, 8);
+    wait_commands(voq, 1, 2000);
+    expect_allowance(voq, 0, 9216);
+    wait_entry(voq, 16384, 216, 2000);
+
+    // A lower cap still asks for the whole head packet
+    regs.need_cap = 24'd4096;
+    tm_enqueue(voq, 9000);
+    wait_entry(voq, 9000, 216, 2000);
+    regs.need_cap = 24'd16384;
+
+    // Levels: high from 16,384 bytes, low again only below 8,192
+    repeat (2) tm_enqueue(levels, 9000);
+    wait_entry(levels, 16384, 0, 2000);
+    expect_level(levels, LevelHigh);
+    grant(levels, 18);
+    wait_entry(levels, 9000, 216, 2000);
+    expect_level(levels, LevelHigh);
+    grant(levels, 18);
+    wait_entry(levels, 0, 432, 2000);
+    expect_level(levels, LevelEmpty);
+    tm_enqueue(levels, 9000);
+    wait_entry(levels, 9000, 432, 2000);
+    expect_level(levels, LevelLow);
+    auto_grant = 1'b1;
+    drain_and_check(200000);
+  endtask
+
+  task automatic test_close_first();
+    int unsigned first = voq_number(2, 0, 1);
+    int unsigned second = voq_number(2, 5, 1);
+    int unsigned cards[$] = '{2};
+    int unsigned last_first_seg;
+    rng_state = SeedCloseFirst;
+    regs.window_cells = 9'd64;
+    open_sessions(cards);
+    auto_grant = 1'b0;
+    freeze_receive_point = 1'b1;
+
+    // The closing report arrives long before the segmenter's reports
+    close_delay_min = 2;
+    close_delay_max = 4;
+    seg_delay_min = 300;
+    seg_delay_max = 300;
+    repeat (30) tm_enqueue(first, 240);
+    grant(first, 9);
+    wait_commands(first, 1, 3000);
+    expect_allowance(first, 0, 240 + 63 * 64);
+    tm_enqueue(second, 240);
+    grant(second, 1);
+    while (seg_queue.size() != 0) begin
+      step(1);
+      if (command_count[second] != 0 || command_count[first] != 1) begin
+        fail("a command went out before the segmenter reported the closed one");
+      end
+    end
+    last_first_seg = last_seg_cycle[first];
+    seg_delay_min = 2;
+    seg_delay_max = 8;
+    wait_commands(second, 1, 3000);
+    if (last_command_cycle[second] <= last_first_seg) begin
+      fail("second VOQ served before the first command was retired");
+    end
+    expect_allowance(second, 0, 512);
+    freeze_receive_point = 1'b0;
+    auto_grant = 1'b1;
+    drain_and_check(50000);
+  endtask
+
+  // A credit cell that reports one receive point for the VOQ's context
+  task automatic window_point_cell(input int unsigned voq, input int unsigned point);
+    automatic int unsigned none[$];
+    automatic int unsigned context_index = context_of(voq);
+    automatic int unsigned saved = dest_receive_point[context_index];
+    dest_receive_point[context_index] = point;
+    network_send(credit_cell_for(card_of(voq), dest_session[card_of(voq)], 1'b0, none));
+    dest_receive_point[context_index] = saved;
+  endtask
+
+  task automatic test_window();
+    int unsigned voq = voq_number(4, 3, 2);
+    int unsigned cards[$] = '{4};
+    rng_state = SeedWindow;
+    regs.window_cells = 9'd32;
+    open_sessions(cards);
+
+    // Heads of five cells: the window takes 10, 10, 5 and 5 cells, and then
+    // two cells of room are open but too few for the next head.
+    freeze_receive_point = 1'b1;
+    repeat (60) tm_enqueue(voq, 1000);
+    step(4000);
+    if (seg_next[context_of(voq)] != 30) begin
+      fail($sformatf("window of 32 cells let %0d cells out, expected 30",
+                     seg_next[context_of(voq)]));
+    end
+    expect_allowance(voq, 0, 1000 + 27 * 64);
+    expect_allowance(voq, 2, 1000 + 7 * 64);
+
+    // Receive points out of order: 30, then an older 10, then 30 again. Only
+    // the first may open the window, so at most 30 + 32 cells go out.
+    window_point_cell(voq, 30);
+    step(300);
+    window_point_cell(voq, 10);
+    step(300);
+    window_point_cell(voq, 30);
+    step(2000);
+    if (seg_next[context_of(voq)] > 62 || seg_next[context_of(voq)] < 55) begin
+      fail($sformatf("%0d cells out after the receive point 30 in a window of 32",
+                     seg_next[context_of(voq)]));
+    end
+    freeze_receive_point = 1'b0;
+    drain_and_check(200000);
+    if (seg_next[context_of(voq)] < 300) begin
+      fail("sending did not resume after the window opened");
+    end
+  endtask
+
+  task automatic test_credit_loss();
+    int unsigned cards[$] = '{1, 6};
+    rng_state = SeedCreditLoss;
+    open_sessions(cards);
+    credit_loss_permille = 100;
+    credit_duplicate_permille = 150;
+    dequeue_report_permille = 300;
+    extra_grant_permille = 5;
+    credit_delay_min = 10;
+    credit_delay_max = 400;
+    for (int unsigned round = 0; round < 20; round++) begin
+      for (int unsigned count = 0; count < 40; count++) begin
+        tm_enqueue(voq_number(cards[below(2)], below(NumPorts), below(NumClasses)),
+                   between(64, 4000));
+      end
+      step(500);
+    end
+    drain_and_check(400000);
+    credit_loss_permille = 0;
+    credit_duplicate_permille = 0;
+    if (expected_stale == 0 || credit_cells_lost == 0) begin
+      fail("no credit cell was lost or duplicated");
+    end
+  endtask
+
+  task automatic test_session();
+    int unsigned card = 7;
+    int unsigned voq = voq_number(card, 2, 5);
+    int unsigned idle = voq_number(card, 11, 0);
+    int unsigned cards[$] = '{7};
+    aln_cell_t old_cell;
+    automatic int unsigned none[$];
+    rng_state = SeedSession;
+    open_sessions(cards);
+    if (dut_session[card] != 1) begin
+      fail("first session is not 1");
+    end
+
+    // A VOQ that holds credit state from the first session and is left alone
+    // afterwards. More adoptions follow than the epoch can count, so its old
+    // state must be cleared by the full rebase sweep.
+    regs.voq_refresh_step = 16'd0;
+    repeat (2) tm_enqueue(idle, 300);
+    grant(idle, 4);
+    wait_quiet(300);
+
+    // The destination loses its state and learns our session again
+    for (int unsigned round = 2; round <= 20; round++) begin
+      int unsigned waited = 0;
+      old_cell = credit_cell_for(card, dest_session[card], 1'b0, none);
+      repeat (3) tm_enqueue(voq, between(64, 2000));
+      wait_quiet(200);
+      dest_known[card] = 1'b0;
+      dest_synced[card] = 1'b0;
+      tm_enqueue(voq, 100);
+      while (!(dut_session[card] == round % 16 && dest_synced[card])) begin
+        step(1);
+        waited++;
+        if (waited > 20000) begin
+          fail($sformatf("session %0d not adopted", round));
+        end
+      end
+      // A stale cell of the previous session is refused
+      network_send(old_cell);
+      wait_quiet(200);
+    end
+    drain_and_check(100000);
+    check_events();
+
+    // A cell eight sessions ahead is refused
+    network_send(credit_cell_for(card, dest_session[card] + 8, 1'b0, none));
+    step(300);
+    check_events();
+
+    // After our own reset a plain cell of the old session 4 is refused,
+    // because a fresh source takes only an answer. Our fresh request then
+    // makes the destination open session 5 and answer with it.
+    regs.voq_refresh_step = 16'd0;
+    reset_unit();
+    network_send(credit_cell_for(card, 4, 1'b0, none));
+    step(300);
+    check_events();
+    if (dut_adopted[card]) begin
+      fail("a fresh source adopted a session without an answer");
+    end
+    tm_enqueue(voq, 500);
+    begin
+      int unsigned waited = 0;
+      while (!(dut_adopted[card] && dest_synced[card])) begin
+        step(1);
+        waited++;
+        if (waited > 20000) begin
+          fail("fresh source did not adopt the answer");
+        end
+      end
+    end
+    if (dut_session[card] != 5) begin
+      fail($sformatf("fresh source adopted session %0d, expected 5", dut_session[card]));
+    end
+    for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+      charged[card*VoqsPerCard+offset] = 0;
+    end
+    drain_and_check(50000);
+  endtask
+
+  task automatic test_tm_errors();
+    int unsigned voq = voq_number(6, 6, 6);
+    int unsigned other = voq_number(6, 1, 1);
+    int unsigned cards[$] = '{6};
+    rng_state = SeedTmErrors;
+    open_sessions(cards);
+    auto_grant = 1'b0;
+
+    // A closing report that overstates its bytes settles to the count of the
+    // segmenter, so the leftover is what the segmenter saw.
+    repeat (2) tm_enqueue(voq, 1000);
+    grant(voq, 4);
+    close_error_permille = 1000;
+    wait_commands(voq, 1, 3000);
+    expect_allowance(voq, 0, 2048);
+    wait_entry(voq, 0, 48, 3000);
+    close_error_permille = 0;
+
+    // A packet with no command behind it is counted and charged. The card
+    // is unreachable meanwhile, so the balance waits for the next command.
+    reachable[6] = 1'b0;
+    tm_enqueue(other, 1000);
+    grant(other, 4);
+    step(600);
+    expected_no_command++;
+    charged[other] += 300;
+    last_seg_due = cycle;
+    seg_queue.push_back('{due: cycle, report: '{voq: voq_id_of(other), bytes: 14'd300,
+                                                cells: 6'd2}, counted: 1'b0});
+    step(100);
+    reachable[6] = 1'b1;
+    wait_commands(other, 1, 3000);
+    expect_allowance(other, 0, 2048 - 300);
+    wait_entry(other, 0, 2048 - 300 - 1000, 3000);
+
+    // A closing report with no command is counted and ignored
+    expected_mismatch++;
+    push_report(other, 1'b1, 100, 1);
+    step(200);
+    check_events();
+    auto_grant = 1'b1;
+    drain_and_check(50000);
+    check_events();
+  endtask
+
+  task automatic test_random();
+    int unsigned cards[$] = '{0, 2, 5, 9, 33, 63};
+    int unsigned active[$];
+    int unsigned pause_card;
+    int unsigned pause_state = 0;
+    int unsigned pause_since = 0;
+    int unsigned sessions_changed = 0;
+    rng_state = SeedRandomMix;
+    open_sessions(cards);
+    for (int unsigned count = 0; count < 400; count++) begin
+      active.push_back(voq_number(cards[below(cards.size())], below(NumPorts),
+                                  below(NumClasses)));
+    end
+    command_ready_permille = 800;
+    state_ready_permille = 900;
+    report_gap_permille = 100;
+    seg_delay_min = 1;
+    seg_delay_max = 40;
+    close_delay_min = 1;
+    close_delay_max = 40;
+    close_error_permille = 10;
+    dequeue_report_permille = 500;
+    extra_grant_permille = 5;
+    credit_loss_permille = 20;
+    credit_duplicate_permille = 20;
+    credit_delay_min = 20;
+    credit_delay_max = 200;
+    regs.window_cells = 9'd128;
+
+    for (int unsigned time_step = 0; time_step < 60000 || pause_state != 0; time_step++) begin
+      if (chance(80)) begin
+        int unsigned voq = active[below(active.size())];
+        if (!card_paused[card_of(voq)]) begin
+          tm_enqueue(voq, chance(500) ? between(64, 300) : between(64, 9216));
+        end
+      end
+
+      // Now and then one card goes quiet and its destination loses its state
+      unique case (pause_state)
+        0: begin
+          if (time_step % 15000 == 5000 && time_step < 60000) begin
+            pause_card = cards[below(cards.size())];
+            card_paused[pause_card] = 1'b1;
+            pause_state = 1;
+          end
+        end
+        1: begin
+          bit calm = 1'b1;
+          for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+            int unsigned voq = pause_card * VoqsPerCard + offset;
+            calm &= tm_packets[voq].size() == 0 && !command_open[voq]
+                && issued[voq] == mirror_seen[voq];
+          end
+          foreach (credit_network[index]) begin
+            calm &= cell_header(credit_network[index].cell_data).src_card != aln_card_t'(pause_card);
+          end
+          if (calm && !credit_valid) begin
+            pause_since = time_step;
+            pause_state = 2;
+          end
+        end
+        2: begin
+          if (time_step - pause_since > 600) begin
+            for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+              int unsigned voq = pause_card * VoqsPerCard + offset;
+              longint unsigned granted_bytes = longint'(mirror_seen[voq])
+                  << regs.credit_quantum_log2;
+              longint unsigned returned = last_entry_valid[voq] ?
+                  last_entry[voq].returned_bytes : 0;
+              if (granted_bytes != charged[voq] + returned) begin
+                fail($sformatf("paused VOQ %0d granted %0d, charged %0d, returned %0d", voq,
+                               granted_bytes, charged[voq], returned));
+              end
+            end
+            dest_known[pause_card] = 1'b0;
+            dest_synced[pause_card] = 1'b0;
+            card_paused[pause_card] = 1'b0;
+            sessions_changed++;
+            pause_state = 0;
+          end
+        end
+        default: ;
+      endcase
+      step(1);
+    end
+    drain_and_check(400000);
+    check_events();
+    if (sessions_changed < 3 || expected_mismatch == 0 || expected_stale == 0) begin
+      fail($sformatf("the random mix missed sessions (%0d), TM errors (%0d) or stale credit (%0d)",
+                     sessions_changed, expected_mismatch, expected_stale));
+    end
+    $display("%0d commands, %0d packets, %0d credit cells (%0d lost), %0d VOQ-state cells",
+             commands_seen, packets_sent, credit_cells_sent, credit_cells_lost,
+             voq_state_cells);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "voq_basic";
+    end
+    regs = default_regs();
+    for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+      flow_level[voq] = LevelEmpty;
+    end
+    if (test_name == "voq_cells") begin
+      test_cells();
+    end else begin
+      watchdog_limit = (test_name == "voq_random") ? 900000 : 600000;
+      reset_unit();
+      if (test_name == "voq_basic") test_basic();
+      else if (test_name == "voq_return") test_return();
+      else if (test_name == "voq_need_cap") test_need_cap();
+      else if (test_name == "voq_close_first") test_close_first();
+      else if (test_name == "voq_window") test_window();
+      else if (test_name == "voq_credit_loss") test_credit_loss();
+      else if (test_name == "voq_session") test_session();
+      else if (test_name == "voq_tm_errors") test_tm_errors();
+      else if (test_name == "voq_random") test_random();
+      else fail("unknown test");
+      check_events();
+    end
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,26 @@
+# VOQ unit tests: one testbench, one scenario per test
+
+VOQ_TESTS := voq_cells voq_basic voq_return voq_need_cap voq_close_first voq_window \
+  voq_credit_loss voq_session voq_tm_errors voq_random
+TESTS += $(VOQ_TESTS)
+
+VOQ_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/ingress/aln_voq_pkg.sv rtl/ingress/aln_voq_cells.sv \
+  rtl/ingress/aln_voq_table.sv rtl/ingress/aln_voq_sched.sv rtl/ingress/aln_voq_issue.sv \
+  rtl/ingress/aln_voq_slots.sv rtl/ingress/aln_voq_window.sv rtl/ingress/aln_voq_credit.sv \
+  rtl/ingress/aln_voq_state.sv rtl/ingress/aln_voq.sv
+
+# The scenarios share one binary so that CI builds it once
+$(BUILD)/voq_tb/Vtb_aln_voq: $(VOQ_SRCS) dv/voq/tb_aln_voq.sv
+	mkdir -p $(BUILD)/voq_tb
+	$(VERILATOR) $(VFLAGS_TB) $(VCFLAGS) --top-module tb_aln_voq -Mdir $(BUILD)/voq_tb \
+	  $(VOQ_SRCS) dv/voq/tb_aln_voq.sv > $(BUILD)/voq_tb.build.log 2>&1 || \
+	  { cat $(BUILD)/voq_tb.build.log; exit 1; }
+
+define voq_test
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/voq_tb/Vtb_aln_voq
+	mkdir -p $(BUILD)/$(1)
+	cd $(BUILD)/$(1) && $(BUILD)/voq_tb/Vtb_aln_voq +test=$(1) +verilator+quiet
+endef
+
+$(foreach name,$(VOQ_TESTS),$(eval $(call voq_test,$(name))))
