@@ -235,6 +235,7 @@ module tb_aln_rob;
     item.damaged = 1'b0;
     item.data = build_data(item);
     cells_by_id[item.id] = item;
+    if (ctx >= 0) stored_by_key[cell_key(ctx, seq, session)] = item;
     return item;
   endfunction
 
@@ -501,6 +502,11 @@ module tb_aln_rob;
   int unsigned loss_per_mille = 0;
   logic measuring = 1'b0;
   int unsigned measure_pops = 0;
+  int unsigned measure_released = 0;
+  int unsigned ecc_per_mille = 0;
+  int unsigned min_free = BufCells;
+  logic ready_forced = 1'b0;
+  logic ready_value = 1'b1;
 
   // Sends the next item of a context onto a random link, if its window allows.
   // After a loss the rest of that packet and one more go out, then the
@@ -590,6 +596,78 @@ module tb_aln_rob;
   endtask
 
   // Link buffers
+  // Buffer writes, some of which get damaged
+  Cell stored_by_key[longint];
+  int unsigned damage_bank[$];
+  int unsigned damage_index[$];
+  int damage_bits[$];
+
+  function automatic longint cell_key(int ctx, int unsigned seq, int unsigned session);
+    return longint'(ctx) * 1000000 + longint'(session) * 20000 + longint'(seq);
+  endfunction
+
+  task automatic watch_buffer_writes();
+    // Entries already applied
+    while (damage_cycle.size() != 0 && damage_cycle[0] < cycle) begin
+      void'(damage_cycle.pop_front());
+      void'(damage_bank.pop_front());
+      void'(damage_index.pop_front());
+      void'(damage_bits.pop_front());
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (u_dut.u_buffer.accept_i[lane] && ecc_per_mille != 0 && random_below(
+              1000
+          ) < ecc_per_mille) begin
+        aln_cell_hdr_t header;
+        int ctx;
+        Cell item;
+        int unsigned pointer = u_dut.u_buffer.alloc_pointer_o[lane];
+        int unsigned words;
+        int unsigned word;
+        int unsigned first_bit;
+        header = aln_cell_hdr_t'(u_dut.u_buffer.lane_data_q[lane][0][HeaderBits-1:0]);
+        ctx = ctx_index('{card: header.src_card, tclass: header.tclass});
+        if (!stored_by_key.exists(cell_key(ctx, header.ctx_seq, header.session)))
+          fail("written cell not known to the testbench");
+        item = stored_by_key[cell_key(ctx, header.ctx_seq, header.session)];
+        words = header.len_words;
+        word = random_below(words);
+        first_bit = word * EccWordBits + random_below(EccWordBits);
+        damage_cycle.push_back(cycle + 1);
+        damage_bank.push_back(pointer / (BufCells / BufBanks));
+        damage_index.push_back(pointer % (BufCells / BufBanks));
+        damage_bits.push_back(first_bit);
+        if (random_below(2) == 0) begin
+          int unsigned second_bit = word * EccWordBits + random_below(EccWordBits);
+          while (second_bit == first_bit)
+          second_bit = word * EccWordBits + random_below(EccWordBits);
+          damage_cycle.push_back(cycle + 1);
+          damage_bank.push_back(pointer / (BufCells / BufBanks));
+          damage_index.push_back(pointer % (BufCells / BufBanks));
+          damage_bits.push_back(second_bit);
+          item.damaged = 1'b1;
+          expected_uncorrectable++;
+        end else begin
+          expected_corrected++;
+        end
+      end
+    end
+  endtask
+
+  // Damage lands in the RAM contents on the falling edge after the write
+  int unsigned damage_cycle[$];
+
+  for (genvar bank = 0; bank < BufBanks; bank++) begin : g_damage
+    always @(negedge clk) begin
+      foreach (damage_bank[entry]) begin
+        if (damage_bank[entry] == bank && damage_cycle[entry] == cycle) begin
+          u_dut.u_buffer.g_bank[bank].u_cells.memory[damage_index[entry]][damage_bits[entry]] =
+              ~u_dut.u_buffer.g_bank[bank].u_cells.memory[damage_index[entry]][damage_bits[entry]];
+        end
+      end
+    end
+  end
+
   task automatic drive_links();
     for (int link = 0; link < NumLinks; link++) begin
       rx_cells[link].valid <= link_queue[link].size() != 0;
@@ -617,6 +695,12 @@ module tb_aln_rob;
   endtask
 
   // Main monitor
+  // A popped cell is classified three cycles after the pop is seen, the same
+  // delay after which a window report of an operation in that cycle shows up,
+  // so the reference orders inserts and E moves of one context as the DUT does.
+  localparam int unsigned TakeDelay = 3;
+  Cell take_queue[$];
+  int unsigned take_due[$];
   logic traffic_on = 1'b0;
 
   always @(posedge clk) begin
@@ -626,9 +710,18 @@ module tb_aln_rob;
           Cell item;
           if (link_queue[link].size() == 0) fail($sformatf("pop of empty link %0d", link));
           item = link_queue[link].pop_front();
-          reference_take(item);
-          if (measuring) measure_pops++;
+          take_queue.push_back(item);
+          take_due.push_back(cycle + TakeDelay);
+          if (measuring && item.ctx >= 0) measure_pops++;
         end
+      end
+      while (take_due.size() != 0 && take_due[0] <= cycle) begin
+        void'(take_due.pop_front());
+        reference_take(take_queue.pop_front());
+      end
+      watch_buffer_writes();
+      if (measuring && release_ready) begin
+        measure_released += (release_cells[0].valid ? 1 : 0) + (release_cells[1].valid ? 1 : 0);
       end
       if (release_ready) begin
         if (release_cells[0].valid) check_released_cell(release_cells[0]);
@@ -647,7 +740,8 @@ module tb_aln_rob;
       check_pauses();
       if (traffic_on) inject();
       drive_links();
-      release_ready <= random_below(100) < ready_percent;
+      release_ready <= ready_forced ? ready_value : random_below(100) < ready_percent;
+      if (u_dut.free_count < min_free) min_free = u_dut.free_count;
     end
   end
 
@@ -658,6 +752,12 @@ module tb_aln_rob;
       if (model.paused && !model.awaiting_timeout && model.in_flight == 0) begin
         model.awaiting_timeout = 1'b1;
         model.predicted_point  = timeout_point(model);
+      end
+      // A late cell completed the packet instead
+      if (model.awaiting_timeout && model.in_flight == 0 && model.present.size() == 0 &&
+          model.expected_points.size() == 0 && model.released.size() == 0) begin
+        model.awaiting_timeout = 1'b0;
+        model.paused = 1'b0;
       end
     end
   endtask
@@ -768,8 +868,9 @@ module tb_aln_rob;
   endtask
 
   // Random traffic over many contexts
-  task automatic random_phase(int unsigned packets_per_context, int unsigned context_count);
-    active.delete();
+  task automatic random_phase_setup(int unsigned packets_per_context, int unsigned context_count,
+                                    logic fresh);
+    if (fresh) active.delete();
     while (active.size() < context_count) begin
       int   ctx = random_below(NumContexts);
       logic seen = 1'b0;
@@ -789,9 +890,263 @@ module tb_aln_rob;
         add_packet(active[index], length);
       end
     end
+  endtask
+
+  task automatic random_phase(int unsigned packets_per_context, int unsigned context_count);
+    random_phase_setup(packets_per_context, context_count, 1'b1);
     traffic_on = 1'b1;
     wait_idle(60000);
     traffic_on = 1'b0;
+  endtask
+
+  // Directed helpers
+  task automatic take_packet(int ctx, int unsigned length, output Packet packet);
+    add_packet(ctx, length);
+    packet = contexts[ctx].backlog.pop_back();
+  endtask
+
+  task automatic push_cell(Cell item, int link);
+    if (item.ctx >= 0) begin
+      contexts[item.ctx].in_flight++;
+      contexts[item.ctx].sent.push_back(item);
+    end
+    link_queue[link].push_back(item);
+  endtask
+
+  task automatic use_contexts(int first, int count);
+    active.delete();
+    for (int ctx = first; ctx < first + count; ctx++) active.push_back(ctx);
+  endtask
+
+  // Cells of sources without a session are dropped
+  task automatic before_open_phase();
+    for (int count = 0; count < 40; count++) begin
+      int ctx = random_below(NumContexts);
+      push_cell(new_cell(ctx, random_below(Window), 1'b1, 1'b1, 64, '0, -1), random_below(NumLinks
+                ));
+    end
+    use_contexts(0, 0);
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Cells of one context on every link in the same cycle, again and again
+  task automatic same_context_phase();
+    int first = 3 * NumClasses + 1;
+    // Context first + 4 is the same class pair in the next card, so it shares the bank
+    int other = first + NumClasses;
+    use_contexts(first, 1);
+    active.push_back(other);
+    for (int round = 0; round < 12; round++) begin
+      Packet packet;
+      Packet second;
+      take_packet(first, 24 * MaxPayloadBytes, packet);
+      take_packet(other, 12 * MaxPayloadBytes, second);
+      @(posedge clk);
+      for (int link = 0; link < NumLinks; link++) begin
+        if (round % 2 == 0 || link % 2 == 0) push_cell(packet.cells[link], link);
+      end
+      for (int link = 0; link < NumLinks; link++) begin
+        if (round % 2 == 1 && link % 2 == 1) push_cell(packet.cells[link], link);
+      end
+      for (int index = 0; index < 12; index++) push_cell(second.cells[index], 2 * index + 1);
+      repeat (30) @(posedge clk);
+    end
+    wait_idle(20000);
+  endtask
+
+  // A packet completes around the release of the one before it, at every offset
+  task automatic release_offset_phase();
+    int ctx = 5 * NumClasses + 2;
+    use_contexts(ctx, 1);
+    for (int offset = 0; offset < 28; offset++) begin
+      Packet first;
+      Packet second;
+      take_packet(ctx, 2 * MaxPayloadBytes, first);
+      take_packet(ctx, 2 * MaxPayloadBytes, second);
+      @(posedge clk);
+      push_cell(first.cells[0], 0);
+      push_cell(second.cells[0], 1);
+      repeat (6) @(posedge clk);
+      push_cell(first.cells[1], 2);
+      repeat (offset) @(posedge clk);
+      push_cell(second.cells[1], 3);
+      wait_idle(4000);
+    end
+  endtask
+
+  // The missing cell arrives around the cycle its context times out
+  int unsigned fire_seen = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_timeout.fire && u_dut.u_timeout.probe_ready_i) fire_seen = cycle;
+  end
+
+  int unsigned profile[8];
+
+  always @(posedge clk) begin
+    if (measuring) begin
+      if (!u_dut.u_release.take0) begin
+        if (u_dut.u_release.queue_count_q == 0) begin
+          if (!u_dut.u_release.job_valid_q) profile[0]++;
+          else profile[1]++;
+        end else profile[2]++;
+      end else if (!u_dut.u_release.take1) begin
+        if (u_dut.u_release.queue_count_q < 2) profile[3]++;
+        else if (u_dut.u_release.head0.last) profile[4]++;
+        else profile[5]++;
+      end else profile[6]++;
+    end
+  end
+
+  task automatic timeout_race_phase();
+    int ctx = 9 * NumClasses + 6;
+    int unsigned start;
+    int unsigned delay;
+    int accepted_up_to = -100;
+    use_contexts(ctx, 1);
+    for (int offset = -4; offset <= 16; offset++) begin
+      Packet packet;
+      Packet next;
+      int timeouts_before;
+      take_packet(ctx, 3 * MaxPayloadBytes, packet);
+      take_packet(ctx, 100, next);
+      timeouts_before = expected_timeout;
+      // Start each round at the same sweep phase
+      while (cycle % SweepPeriod != 0) @(posedge clk);
+      start = cycle;
+      contexts[ctx].paused = 1'b1;
+      push_cell(packet.cells[0], 4);
+      push_cell(packet.cells[2], 5);
+      push_cell(next.cells[0], 6);
+      if (offset == -4) begin
+        // First round learns when the sweep fires for this phase
+        fire_seen = 0;
+        while (fire_seen == 0) @(posedge clk);
+        delay = fire_seen - start;
+        wait_idle(20000);
+        push_cell(packet.cells[1], 7);
+        wait_idle(4000);
+        continue;
+      end
+      while (cycle < start + delay - 1 + offset) @(posedge clk);
+      push_cell(packet.cells[1], 7);
+      wait_idle(20000);
+      if (expected_timeout == timeouts_before) accepted_up_to = offset;
+      else if (offset <= 0) fail($sformatf("late cell at offset %0d lost to the timeout", offset));
+    end
+    $display("rob_reorder: a late cell is still accepted up to %0d cycles after the timeout fires",
+             accepted_up_to);
+  endtask
+
+  // A session opens while the source's contexts hold incomplete packets
+  task automatic flush_phase(int card);
+    aln_session_t session = session_of[card] + 4'd1;
+    use_contexts(card * NumClasses, NumClasses);
+    for (int tclass = 0; tclass < NumClasses; tclass++) begin
+      int ctx = card * NumClasses + tclass;
+      Packet whole;
+      Packet broken;
+      take_packet(ctx, 700, whole);
+      take_packet(ctx, 3 * MaxPayloadBytes, broken);
+      foreach (whole.cells[index]) push_cell(whole.cells[index], random_below(NumLinks));
+      push_cell(broken.cells[0], random_below(NumLinks));
+      push_cell(broken.cells[2], random_below(NumLinks));
+    end
+    while (1) begin
+      logic busy = 1'b0;
+      @(posedge clk);
+      foreach (active[index]) begin
+        Context model = contexts[active[index]];
+        if (model.in_flight != 0 || model.released.size() != 0 || model.expected_points.size() != 0)
+          busy = 1'b1;
+      end
+      if (!busy) break;
+    end
+    repeat (10) @(posedge clk);
+    open_session(card, session);
+    session_open <= '0;
+    // Old cells after the open are of the wrong session
+    for (int tclass = 0; tclass < NumClasses; tclass++) begin
+      int ctx = card * NumClasses + tclass;
+      push_cell(new_cell(ctx, 0, 1'b1, 1'b1, 80, session - 4'd1, -1), random_below(NumLinks));
+      contexts[ctx].next_seq = 0;
+      contexts[ctx].sent.delete();
+    end
+    wait_idle(5000);
+    // The new session starts at sequence 0
+    for (int tclass = 0; tclass < NumClasses; tclass++) begin
+      for (int count = 0; count < 6; count++) begin
+        add_packet(card * NumClasses + tclass, 64 + random_below(3000));
+      end
+    end
+    traffic_on = 1'b1;
+    wait_idle(40000);
+    traffic_on = 1'b0;
+  endtask
+
+  // Reassembly holds off long enough to fill the buffer
+  task automatic pressure_phase();
+    int unsigned filled_at;
+    random_phase_setup(12, 48, 1'b0);
+    ready_forced = 1'b1;
+    ready_value = 1'b0;
+    traffic_on = 1'b1;
+    min_free = BufCells;
+    filled_at = cycle;
+    while (min_free > 64 && cycle < filled_at + 20000) @(posedge clk);
+    repeat (500) @(posedge clk);
+    if (min_free > 64) fail($sformatf("buffer never filled, %0d cells stayed free", min_free));
+    ready_forced = 1'b0;
+    wait_idle(60000);
+    traffic_on = 1'b0;
+    $display("rob_reorder: buffer filled to %0d free cells and drained", min_free);
+  endtask
+
+  // Full-size cells from every link with reassembly always ready
+  task automatic throughput_phase();
+    int unsigned burst_start;
+    real accept_rate;
+    real release_rate;
+    use_contexts(0, 0);
+    for (int ctx = 64; ctx < 64 + 40; ctx++) begin
+      active.push_back(ctx);
+      for (int count = 0; count < 8; count++) add_packet(ctx, 38 * MaxPayloadBytes);
+    end
+    ready_forced = 1'b1;
+    ready_value = 1'b1;
+    junk_percent = 0;
+    duplicate_percent = 0;
+    inject_per_cycle = 8;
+    traffic_on = 1'b1;
+    repeat (30) @(posedge clk);
+    measure_pops = 0;
+    measure_released = 0;
+    measuring = 1'b1;
+    burst_start = cycle;
+    repeat (1000) @(posedge clk);
+    accept_rate = real'(measure_pops) / 1000.0;
+    // Release rate while draining a buffer full of whole packets
+    ready_value = 1'b0;
+    repeat (3000) @(posedge clk);
+    ready_value = 1'b1;
+    measure_released = 0;
+    for (int kind = 0; kind < 8; kind++) profile[kind] = 0;
+    repeat (1000) @(posedge clk);
+    release_rate = real'(measure_released) / 1000.0;
+    measuring = 1'b0;
+    $display("rob_reorder: accepted %0.3f cells per cycle, released %0.3f cells per cycle",
+             accept_rate, release_rate);
+    $display(
+        "profile: nojob %0d jobnoptr %0d stall %0d one-short %0d one-last %0d one-bank %0d two %0d",
+        profile[0], profile[1], profile[2], profile[3], profile[4], profile[5], profile[6]);
+    if (accept_rate < 1.9) fail($sformatf("accept rate %0.3f below 1.9", accept_rate));
+    if (release_rate < 1.9) fail($sformatf("release rate %0.3f below 1.9", release_rate));
+    wait_idle(60000);
+    traffic_on = 1'b0;
+    ready_forced = 1'b0;
+    inject_per_cycle = 3;
+    junk_percent = 1;
+    duplicate_percent = 2;
   endtask
 
   initial begin
@@ -825,26 +1180,54 @@ module tb_aln_rob;
     while (!init_done) @(posedge clk);
     if (cycle > 400) fail("initialization took too long");
 
+    // Sources without a session
+    before_open_phase();
+    check_counts("before any session");
+
     // Sessions for every card
     for (int card = 0; card < NumCards; card++) begin
       open_session(card, aln_session_t'(1 + random_below(15)));
     end
     session_open <= '0;
-    wait_idle(2000);
+    wait_idle(4000);
     $display("rob_reorder: sessions open at cycle %0d", cycle);
 
-    // Phase 1: random order, duplicates and junk
+    // Random order, duplicates and junk, with some cells damaged in the buffer
+    ecc_per_mille = 20;
     random_phase(12, 48);
+    ecc_per_mille = 0;
     check_counts("random traffic");
-    $display("rob_reorder: random traffic, %0d packets, %0d cells released", packets_released,
-             cells_released);
+    if (counted_uncorrectable != expected_uncorrectable || counted_corrected != expected_corrected)
+      fail($sformatf(
+           "ecc counts %0d/%0d uncorrectable, %0d/%0d corrected",
+           counted_uncorrectable,
+           expected_uncorrectable,
+           counted_corrected,
+           expected_corrected
+           ));
+    $display("rob_reorder: random traffic, %0d packets, %0d cells, %0d and %0d ECC errors",
+             packets_released, cells_released, expected_uncorrectable, expected_corrected);
 
-    // Phase 2: lost cells and timeouts
+    same_context_phase();
+    check_counts("same context on every link");
+    release_offset_phase();
+    check_counts("completion at every release offset");
+
+    // Lost cells and timeouts
     loss_per_mille = 8;
     random_phase(10, 32);
     loss_per_mille = 0;
     check_counts("losses");
-    $display("rob_reorder: losses, %0d timeouts", counted_timeout);
+    timeout_race_phase();
+    check_counts("timeout race");
+    $display("rob_reorder: %0d timeouts", counted_timeout);
+
+    flush_phase(11);
+    check_counts("session flush");
+    pressure_phase();
+    check_counts("buffer pressure");
+    throughput_phase();
+    check_counts("throughput");
 
     $display("PASS rob_reorder");
     exit(0);

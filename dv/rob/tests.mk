@@ -5,9 +5,13 @@ ROB_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_rob_pkg.sv rtl/egress/aln_rob
   rtl/egress/aln_rob_buffer.sv rtl/egress/aln_rob_release.sv rtl/egress/aln_rob_control.sv \
   rtl/egress/aln_rob_timeout.sv rtl/egress/aln_rob.sv
 
+# The wide datapaths make large C++, which builds four times faster unoptimized
+# and still runs in seconds.
+ROB_CFLAGS := -CFLAGS -O0
+
 $(BUILD)/rob_reorder/Vtb_aln_rob: $(ROB_SRCS) dv/rob/tb_aln_rob.sv
 	mkdir -p $(BUILD)/rob_reorder
-	$(VERILATOR) $(VFLAGS_TB) $(VCFLAGS) --top-module tb_aln_rob -Mdir $(BUILD)/rob_reorder \
+	$(VERILATOR) $(VFLAGS_TB) $(ROB_CFLAGS) --top-module tb_aln_rob -Mdir $(BUILD)/rob_reorder \
 	  $(ROB_SRCS) dv/rob/tb_aln_rob.sv > $(BUILD)/rob_reorder/build.log 2>&1 || \
 	  { cat $(BUILD)/rob_reorder/build.log; exit 1; }
 

@@ -1,7 +1,8 @@
 // Cell buffer: banks of whole cells with SECDED, per-bank free lists.
-// The banks are split into two halves, and each cycle one half serves merge
-// lane 0 and the other lane 1, swapping every cycle, so the two writes of a
-// cycle always go to different banks. Reads come back one cycle after the
+// A cell goes to a bank in the half chosen by the parity of its context
+// sequence when that half has a free cell, so neighbouring cells of a packet
+// sit in different banks and are read back as a pair. The two writes of a
+// cycle always use two different banks. Reads come back one cycle after the
 // request and stay there until the next read of that lane, decoded.
 module aln_rob_buffer
   import aln_pkg::*;
@@ -31,12 +32,11 @@ module aln_rob_buffer
     output logic [FreeCountBits-1:0] free_count_o
 );
 
-  localparam int unsigned HalfBits = $clog2(HalfBanks) > 0 ? $clog2(HalfBanks) : 1;
-  localparam int unsigned HalfCountBits = $clog2(BufCells / 2 + 1);
+  localparam int unsigned CountBits = $clog2(BankCells + 1);
 
-  // A lane is admitted at the merge only while its half keeps this many free
-  // cells, which covers the three picks in flight and the prefetch latency.
-  localparam int unsigned AdmitMargin = 8;
+  // A bank with this many free cells still has one after the three cycles of
+  // allocations that can follow the merge's look at the counts.
+  localparam int unsigned AdmitFree = 4;
 
   typedef logic [BankCellBits-1:0] bank_index_t;
 
@@ -57,17 +57,6 @@ module aln_rob_buffer
   end
 
   assign init_done_o = !init_q;
-
-  // Half assignment flips every cycle
-  logic phase_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q <= 1'b0;
-    end else begin
-      phase_q <= !phase_q;
-    end
-  end
 
   // Free lists
   logic [BufBanks-1:0] free_push;
@@ -90,9 +79,9 @@ module aln_rob_buffer
     end
   end
 
-  for (genvar bank = 0; bank < BufBanks; bank++) begin : g_free
-    logic [$clog2(BankCells+1)-1:0] unused_count;
+  logic [BufBanks-1:0][CountBits-1:0] free_count;
 
+  for (genvar bank = 0; bank < BufBanks; bank++) begin : g_free
     aln_rob_queue #(
         .data_t(bank_index_t),
         .Depth (BankCells)
@@ -104,76 +93,83 @@ module aln_rob_buffer
         .out_valid_o(free_valid[bank]),
         .out_data_o (free_head[bank]),
         .pop_i      (free_pop[bank]),
-        .count_o    (unused_count)
+        .count_o    (free_count[bank])
     );
   end
 
-  // Allocation per half
-  logic [1:0] offer_valid;
-  rob_pointer_t [1:0] offer_pointer;
-  logic [1:0][HalfBanks-1:0] offer_grant;
-  logic [1:0] half_taken;
-
-  for (genvar half = 0; half < 2; half++) begin : g_half
-    logic [HalfBits-1:0] grant_index;
-
-    aln_rr_arb #(
-        .NumReq(HalfBanks)
-    ) u_bank_arb (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .req_i        (free_valid[half*HalfBanks+:HalfBanks]),
-        .advance_i    (half_taken[half]),
-        .grant_valid_o(offer_valid[half]),
-        .grant_o      (offer_grant[half]),
-        .grant_index_o(grant_index)
-    );
-
-    always_comb begin
-      rob_buf_bank_t bank;
-      bank = rob_buf_bank_t'(half * HalfBanks) + rob_buf_bank_t'(grant_index);
-      offer_pointer[half] = {bank, free_head[bank]};
-    end
-  end
+  // Allocation at B1
+  // Lane 1 picks after lane 0 so that the two never share a bank.
+  logic lane0_valid_q;
+  logic [1:0] preferred;
+  logic [BufBanks-1:0] upper_half;
+  logic [BufBanks-1:0] lane0_candidates;
+  logic [BufBanks-1:0] lane1_candidates;
+  logic [BufBanks-1:0] lane0_grant;
+  logic [BufBanks-1:0] lane1_grant;
+  logic [BufBankBits-1:0] lane0_index;
+  logic [BufBankBits-1:0] lane1_index;
 
   always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      alloc_valid_o[lane]   = offer_valid[1'(lane)^phase_q];
-      alloc_pointer_o[lane] = offer_pointer[1'(lane)^phase_q];
-    end
-    for (int half = 0; half < 2; half++) begin
-      half_taken[half] = accept_i[1'(half)^phase_q];
-    end
-    for (int half = 0; half < 2; half++) begin
-      free_pop[half*HalfBanks+:HalfBanks] = half_taken[half] ? offer_grant[half] : '0;
+    for (int bank = 0; bank < BufBanks; bank++) begin
+      upper_half[bank] = bank >= HalfBanks;
     end
   end
 
-  // Free cells per half
-  logic [1:0][HalfCountBits-1:0] half_count_q;
-  logic [1:0] half_open_q;
+  function automatic logic [BufBanks-1:0] choose(logic [BufBanks-1:0] usable, logic upper,
+                                                 logic [BufBanks-1:0] halves);
+    logic [BufBanks-1:0] wanted;
+    wanted = usable & (upper ? halves : ~halves);
+    return (wanted != '0) ? wanted : usable;
+  endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      half_count_q <= '0;
-      half_open_q  <= '0;
-    end else begin
-      for (int half = 0; half < 2; half++) begin
-        logic [HalfCountBits-1:0] count;
-        count = half_count_q[half] - HalfCountBits'(half_taken[half]);
-        for (int bank = half * HalfBanks; bank < (half + 1) * HalfBanks; bank++) begin
-          count = count + HalfCountBits'(free_push[bank]);
-        end
-        half_count_q[half] <= count;
-        half_open_q[half]  <= count >= HalfCountBits'(AdmitMargin);
-      end
+  assign lane0_candidates = choose(free_valid, preferred[0], upper_half);
+  assign lane1_candidates = choose(
+      free_valid & ~(lane0_valid_q ? lane0_grant : '0), preferred[1], upper_half
+  );
+
+  aln_rr_arb #(
+      .NumReq(BufBanks)
+  ) u_lane0_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (lane0_candidates),
+      .advance_i    (accept_i[0]),
+      .grant_valid_o(alloc_valid_o[0]),
+      .grant_o      (lane0_grant),
+      .grant_index_o(lane0_index)
+  );
+
+  aln_rr_arb #(
+      .NumReq(BufBanks)
+  ) u_lane1_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (lane1_candidates),
+      .advance_i    (accept_i[1]),
+      .grant_valid_o(alloc_valid_o[1]),
+      .grant_o      (lane1_grant),
+      .grant_index_o(lane1_index)
+  );
+
+  assign alloc_pointer_o[0] = {lane0_index, free_head[lane0_index]};
+  assign alloc_pointer_o[1] = {lane1_index, free_head[lane1_index]};
+  assign free_pop = (accept_i[0] ? lane0_grant : '0) | (accept_i[1] ? lane1_grant : '0);
+
+  // Admission at the merge
+  logic [BufBanks-1:0] roomy;
+  logic [FreeCountBits-1:0] total;
+
+  always_comb begin
+    total = '0;
+    for (int bank = 0; bank < BufBanks; bank++) begin
+      roomy[bank] = free_count[bank] >= CountBits'(AdmitFree);
+      total += FreeCountBits'(free_count[bank]);
     end
   end
 
-  // The merge picks three cycles ahead of the allocation, when the phase has flipped
-  assign lane_open_o[0] = half_open_q[!phase_q];
-  assign lane_open_o[1] = half_open_q[phase_q];
-  assign free_count_o   = FreeCountBits'(half_count_q[0]) + FreeCountBits'(half_count_q[1]);
+  assign lane_open_o[0] = roomy != '0;
+  assign lane_open_o[1] = $countones(roomy) >= 2;
+  assign free_count_o   = total;
 
   // Lane data for the write at B1
   aln_cell_t [1:0] lane_data_q;
@@ -183,6 +179,25 @@ module aln_rob_buffer
       if (lanes_i[lane].valid) begin
         lane_data_q[lane] <= lanes_i[lane].data;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane0_valid_q <= 1'b0;
+    end else begin
+      lane0_valid_q <= lanes_i[0].valid;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      // Only the sequence parity is read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      aln_cell_hdr_t header;
+      /* verilator lint_on UNUSEDSIGNAL */
+      header = aln_cell_hdr_t'(lane_data_q[lane][0][HeaderBits-1:0]);
+      preferred[lane] = header.ctx_seq[0];
     end
   end
 

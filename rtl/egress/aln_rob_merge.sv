@@ -217,18 +217,18 @@ module aln_rob_merge
   assign rx_pop_o = popping_q;
 
   // Head mux
-  function automatic aln_cell_t select_head(aln_link_mask_t select,
-                                            aln_rx_cell_t [NumLinks-1:0] heads);
-    aln_cell_t data = '0;
-    for (int link = 0; link < NumLinks; link++) begin
-      data |= select[link] ? heads[link].data : '0;
-    end
-    return data;
-  endfunction
-
+  aln_cell_t [1:0] lane_data;
   aln_cell_t control_data;
 
-  assign control_data = select_head(control_select_q, rx_cells_i);
+  always_comb begin
+    lane_data = '0;
+    control_data = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      lane_data[0] |= lane_select_q[0][link] ? rx_cells_i[link].data : '0;
+      lane_data[1] |= lane_select_q[1][link] ? rx_cells_i[link].data : '0;
+      control_data |= control_select_q[link] ? rx_cells_i[link].data : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,7 +238,7 @@ module aln_rob_merge
         lanes_o[lane].valid <= lane_pick_q[lane];
         lanes_o[lane].bank  <= lane_bank_q[lane];
         if (lane_pick_q[lane]) begin
-          lanes_o[lane].data <= select_head(lane_select_q[lane], rx_cells_i);
+          lanes_o[lane].data <= lane_data[lane];
         end
       end
     end
