@@ -1,0 +1,304 @@
+// Fabric model: 12 fabric elements with two links to every adapter
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+#include <sstream>
+#include <vector>
+
+#include "fabric_if.h"
+#include "link_endpoint.h"
+#include "rng.h"
+#include "wire.h"
+
+namespace aln {
+
+namespace {
+
+// Cycles the fabric element needs to see a dark link, as our receiver does
+constexpr int kDarkDetectCycles = 320;
+
+class Fabric : public FabricIf {
+ public:
+  explicit Fabric(const FabricConfig& config)
+      : config_(config), rng_(config.seed), to_peer_(kNumCards), lost_(kNumCards, 0) {
+    to_fe_delay_ = std::max(1, config_.latency / 2);
+    to_us_delay_ = std::max(1, config_.latency - to_fe_delay_);
+    LinkTimers timers;
+    for (int link = 0; link < kNumLinks; ++link) {
+      // The fabric element numbers its links toward us by our link index
+      auto endpoint = std::make_unique<LinkEndpoint>(link / 2, link, timers);
+      endpoint->pull_cell = [this, link](WireCell& cell) { return pull(link, cell); };
+      endpoint->deliver = [this, link](const WireCell& cell) { route(link, cell); };
+      endpoint->rescue = [this, link](std::vector<WireCell>& cells) { respray(link, cells); };
+      endpoints_.push_back(std::move(endpoint));
+    }
+  }
+
+  void drive(uint64_t cycle, uint32_t* rx_valid_mask, LinkWords rx_words,
+             uint32_t* tx_strobe_mask) override {
+    now_ = cycle;
+    apply_kills();
+    admit_from_peers();
+    *rx_valid_mask = 0;
+    *tx_strobe_mask = 0;
+    for (int link = 0; link < kNumLinks; ++link) {
+      std::fill(rx_words[link], rx_words[link] + kWordBytes, 0);
+      if (dead_[link]) {
+        // A dark link still strobes, but nothing it sends goes anywhere
+        *tx_strobe_mask |= 1u << link;
+        continue;
+      }
+      if ((cycle + 97ull * link) % static_cast<uint64_t>(config_.reach_interval) == 0) {
+        link_queue_[link].push_back(reach_cell(link));
+      }
+      LinkEndpoint& endpoint = *endpoints_[link];
+      endpoint.tick(cycle);
+      Word word;
+      if (from_us_[link].pop(cycle, word)) endpoint.receive(word);
+      if (rng_.chance(config_.strobe_rate)) {
+        to_us_[link].push(cycle + to_us_delay_, endpoint.transmit(), rng_, config_.cell_error_rate);
+      }
+      if (to_us_[link].pop(cycle, word)) {
+        *rx_valid_mask |= 1u << link;
+        std::copy(word.begin(), word.end(), rx_words[link]);
+      }
+      if (rng_.chance(config_.strobe_rate)) *tx_strobe_mask |= 1u << link;
+    }
+    strobe_mask_ = *tx_strobe_mask;
+  }
+
+  void sample(uint64_t cycle, const LinkWords tx_words) override {
+    for (int link = 0; link < kNumLinks; ++link) {
+      if (dead_[link] || !(strobe_mask_ & (1u << link))) continue;
+      Word word;
+      std::copy(tx_words[link], tx_words[link] + kWordBytes, word.begin());
+      check_unit_start(link, word);
+      from_us_[link].push(cycle + to_fe_delay_, word, rng_, config_.cell_error_rate);
+    }
+  }
+
+  bool pop_to_peer(int card, WireCell& cell) override {
+    auto& queue = to_peer_[card];
+    if (queue.empty() || queue.front().first > now_) return false;
+    cell = queue.front().second;
+    queue.pop_front();
+    return true;
+  }
+
+  void push_from_peer(int card, const WireCell& cell) override {
+    (void)card;
+    from_peers_.emplace_back(now_ + to_fe_delay_, cell);
+  }
+
+  bool pop_loopback_copy(WireCell& cell) override {
+    if (loopback_copies_.empty()) return false;
+    cell = loopback_copies_.front();
+    loopback_copies_.pop_front();
+    return true;
+  }
+
+  void kill_link(int link, uint64_t cycle) override { kills_.emplace_back(link, cycle); }
+
+  size_t in_flight() const override {
+    size_t count = from_peers_.size();
+    for (const auto& queue : fe_queue_) count += queue.size();
+    for (const auto& queue : to_peer_) count += queue.size();
+    for (int link = 0; link < kNumLinks; ++link) {
+      if (!dead_[link]) count += endpoints_[link]->unacked();
+    }
+    return count;
+  }
+
+  uint64_t errors() const override { return errors_; }
+
+  uint64_t lost_cells(int card) const override { return lost_[card]; }
+
+  std::string stats() const override {
+    std::ostringstream out;
+    for (int link = 0; link < kNumLinks; ++link) {
+      const EndpointCounters& c = endpoints_[link]->counters();
+      out << "\n  link " << link << (dead_[link] ? " dark" : "") << ": ups " << c.link_ups
+          << " failures " << c.failures << " sent " << c.cells_sent << " replayed "
+          << c.cells_replayed << " received " << c.cells_received << " crc32 " << c.crc32_errors
+          << " crc16 " << c.crc16_errors << " framing " << c.framing_errors << " gaps " << c.gaps
+          << " dups " << c.duplicates << " naks " << c.naks_sent << "/" << c.naks_received
+          << " replays " << c.replays << " retrains " << c.retrains << " corrupted "
+          << from_us_[link].corrupted() << "/" << to_us_[link].corrupted();
+      if (!endpoints_[link]->last_failure().empty()) {
+        out << " last failure: " << endpoints_[link]->last_failure();
+      }
+    }
+    for (const auto& text : error_texts_) out << "\n  protocol error: " << text;
+    return out.str();
+  }
+
+ private:
+  void apply_kills() {
+    for (const auto& kill : kills_) {
+      int link = kill.first;
+      if (kill.second == now_) {
+        dead_[link] = true;
+        detect_at_[link] = now_ + kDarkDetectCycles;
+        from_us_[link].clear();
+        to_us_[link].clear();
+      }
+      if (dead_[link] && detect_at_[link] == now_) {
+        // The fabric element sees the dark link and re-sprays its cells
+        endpoints_[link]->fail("link dark");
+        std::vector<WireCell> cells(link_queue_[link].begin(), link_queue_[link].end());
+        link_queue_[link].clear();
+        for (const WireCell& cell : cells) {
+          if (cell.bytes[0] != kUnitReach) fe_queue_[link / 2].push_front(cell);
+        }
+      }
+    }
+  }
+
+  // Cells from peers enter the fabric element with the fewest queued cells
+  void admit_from_peers() {
+    while (!from_peers_.empty() && from_peers_.front().first <= now_) {
+      int best = -1;
+      for (int fe = 0; fe < kNumFabricElements; ++fe) {
+        int element = (fe + next_fe_) % kNumFabricElements;
+        if (dead_[2 * element] && dead_[2 * element + 1]) continue;
+        if (best < 0 || fe_queue_[element].size() < fe_queue_[best].size()) best = element;
+      }
+      next_fe_ = (next_fe_ + 1) % kNumFabricElements;
+      const WireCell& cell = from_peers_.front().second;
+      if (best < 0) {
+        ++lost_[config_.own_card];
+      } else {
+        fe_queue_[best].push_back(cell);
+      }
+      from_peers_.pop_front();
+    }
+  }
+
+  bool pull(int link, WireCell& cell) {
+    if (!link_queue_[link].empty()) {
+      cell = link_queue_[link].front();
+      link_queue_[link].pop_front();
+      return true;
+    }
+    auto& queue = fe_queue_[link / 2];
+    if (queue.empty()) return false;
+    cell = queue.front();
+    queue.pop_front();
+    return true;
+  }
+
+  // A cell the fabric element received from us
+  void route(int link, const WireCell& cell) {
+    CellHeader header = decode_header(cell);
+    if (header.unit == kUnitReach || header.unit < kUnitData || header.unit > kUnitNull) {
+      note_error(link, "cell of unit 0x%02x from the adapter", header.unit);
+      return;
+    }
+    if (cell_words(header.payload_bytes) != header.len_words) {
+      note_error(link, "cell with %d payload bytes in %d words", header.payload_bytes,
+                 header.len_words);
+      return;
+    }
+    if (header.dst_card == config_.own_card) {
+      fe_queue_[link / 2].push_back(cell);
+      loopback_copies_.push_back(cell);
+    } else {
+      to_peer_[header.dst_card].emplace_back(now_ + to_us_delay_, cell);
+    }
+  }
+
+  // Unacknowledged cells of a failed link go out on the other link of the
+  // same fabric element, ahead of newer cells.
+  void respray(int link, std::vector<WireCell>& cells) {
+    int element = link / 2;
+    bool other_alive = !dead_[link ^ 1];
+    for (auto cell = cells.rbegin(); cell != cells.rend(); ++cell) {
+      if (cell->bytes[0] == kUnitReach) continue;
+      if (other_alive || !dead_[link]) {
+        fe_queue_[element].push_front(*cell);
+      } else {
+        ++lost_[config_.own_card];
+      }
+    }
+  }
+
+  WireCell reach_cell(int link) const {
+    WireCell cell;
+    CellHeader header;
+    header.unit = kUnitReach;
+    header.src_card = link / 2;
+    header.dst_card = config_.own_card;
+    header.payload_bytes = 12;
+    header.len_words = cell_words(header.payload_bytes);
+    encode_header(cell, header);
+    for (int byte = 0; byte < 8; ++byte) cell.bytes[16 + byte] = 0xff;
+    seal_cell(cell);
+    return cell;
+  }
+
+  // Structure of what we send: units must be known types
+  void check_unit_start(int link, const Word& word) {
+    int& remaining = tx_remaining_[link];
+    if (remaining > 0) {
+      --remaining;
+      return;
+    }
+    uint8_t unit = word[0];
+    if ((unit >> 4) == 1) {
+      int len = word[1] & 0x1f;
+      if (len < 4 || len > 16) {
+        note_error(link, "transmitted cell with length %d", len);
+        return;
+      }
+      remaining = len - 1;
+      return;
+    }
+    bool known = unit == kUnitIdle || unit == kUnitAck || unit == kUnitNak || unit == kUnitFlow ||
+                 unit == kUnitLinkMgmt || is_align_word(word);
+    if (!known) note_error(link, "transmitted unknown unit 0x%02x", unit);
+  }
+
+  template <typename... Args>
+  void note_error(int link, const char* format, Args... args) {
+    ++errors_;
+    if (error_texts_.size() < 20) {
+      char text[200];
+      std::snprintf(text, sizeof text, format, args...);
+      char line[260];
+      std::snprintf(line, sizeof line, "cycle %llu link %d: %s",
+                    static_cast<unsigned long long>(now_), link, text);
+      error_texts_.emplace_back(line);
+    }
+  }
+
+  FabricConfig config_;
+  Rng rng_;
+  int to_fe_delay_ = 50;
+  int to_us_delay_ = 50;
+  uint64_t now_ = 0;
+  uint32_t strobe_mask_ = 0;
+  int next_fe_ = 0;
+  std::vector<std::unique_ptr<LinkEndpoint>> endpoints_;
+  WireLine from_us_[kNumLinks];
+  WireLine to_us_[kNumLinks];
+  int tx_remaining_[kNumLinks] = {};
+  bool dead_[kNumLinks] = {};
+  uint64_t detect_at_[kNumLinks] = {};
+  std::deque<WireCell> link_queue_[kNumLinks];
+  std::deque<WireCell> fe_queue_[kNumFabricElements];
+  std::vector<std::deque<std::pair<uint64_t, WireCell>>> to_peer_;
+  std::deque<std::pair<uint64_t, WireCell>> from_peers_;
+  std::deque<WireCell> loopback_copies_;
+  std::vector<std::pair<int, uint64_t>> kills_;
+  std::vector<uint64_t> lost_;
+  uint64_t errors_ = 0;
+  std::vector<std::string> error_texts_;
+};
+
+}  // namespace
+
+std::unique_ptr<FabricIf> make_fabric(const FabricConfig& config) {
+  return std::make_unique<Fabric>(config);
+}
+
+}  // namespace aln

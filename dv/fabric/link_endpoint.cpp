@@ -1,0 +1,495 @@
+// One end of a fabric link, written from the interface specification
+#include "link_endpoint.h"
+
+#include <cstdio>
+
+#include "wire.h"
+
+namespace aln {
+
+namespace {
+
+constexpr int kStepTrain = 0;
+constexpr int kStepTrainAck = 1;
+constexpr int kStepConfirm = 2;
+constexpr uint8_t kAlignFill = 0xa5;
+
+}  // namespace
+
+uint16_t crc16_ibm3740(const uint8_t* bytes, int count) {
+  uint16_t crc = 0xffff;
+  for (int i = 0; i < count; ++i) {
+    crc ^= static_cast<uint16_t>(bytes[i]) << 8;
+    for (int bit = 0; bit < 8; ++bit) {
+      crc = (crc & 0x8000) ? static_cast<uint16_t>((crc << 1) ^ 0x1021)
+                           : static_cast<uint16_t>(crc << 1);
+    }
+  }
+  return crc;
+}
+
+Word make_align_word() {
+  Word word;
+  word.fill(kAlignFill);
+  word[0] = kUnitAlign;
+  return word;
+}
+
+bool is_align_word(const Word& word) { return word == make_align_word(); }
+
+LinkEndpoint::LinkEndpoint(int card, int link_id, const LinkTimers& timers)
+    : card_(card), link_id_(link_id), timers_(timers) {}
+
+size_t LinkEndpoint::unacked() const { return static_cast<size_t>(seq_diff(nts_, ackd_ + 1)); }
+
+// Link states
+
+void LinkEndpoint::bring_up_fresh() {
+  nts_ = 0;
+  ackd_ = 4095;
+  send_seq_ = 0;
+  sent_end_ = 0;
+  nrs_ = 0;
+  nak_scheduled_ = false;
+  nak_pending_ = false;
+  ack_pending_ = false;
+  ack_timer_on_ = false;
+  replay_num_ = 0;
+  replay_pending_ = false;
+  replay_timer_on_ = false;
+  align_before_replay_ = false;
+  peer_xoff_ = false;
+  aligned_ = false;
+  rx_cell_.clear();
+  fresh_ = true;
+  my_id_ = (my_id_ % 255) + 1;
+  peer_id_ = -1;
+  step_ = 1;
+  training_start_ = cycle_;
+  last_align_ = cycle_;
+  state_ = LinkState::kAlign;
+}
+
+void LinkEndpoint::enter_up() {
+  bool from_retrain = state_ == LinkState::kRetrain;
+  state_ = LinkState::kUp;
+  confirm_pending_ = true;
+  ++counters_.link_ups;
+  if (from_retrain && seq_diff(sent_end_, ackd_ + 1) != 0) {
+    // The replay after a retrain does not count toward REPLAY_NUM
+    replay_pending_ = true;
+    align_before_replay_ = true;
+    replay_after_retrain_ = true;
+  }
+}
+
+void LinkEndpoint::start_retrain(bool joined, int peer_id) {
+  ++counters_.retrains;
+  state_ = LinkState::kRetrain;
+  fresh_ = false;
+  my_id_ = (my_id_ % 255) + 1;
+  peer_id_ = joined ? peer_id : -1;
+  step_ = joined ? 2 : 1;
+  training_start_ = cycle_;
+  replay_timer_on_ = false;
+  replay_pending_ = false;
+  nak_pending_ = false;
+  ack_pending_ = false;
+  ack_timer_on_ = false;
+  nak_scheduled_ = false;
+}
+
+void LinkEndpoint::fail(const char* reason) {
+  if (state_ == LinkState::kDown) return;
+  ++counters_.failures;
+  last_failure_ = reason;
+  std::vector<WireCell> cells;
+  for (int seq = (ackd_ + 1) & 0xfff; seq != nts_; seq = (seq + 1) & 0xfff) {
+    const WireCell& cell = ring_[seq & 63];
+    if (cell.bytes[0] != kUnitNull) cells.push_back(cell);
+  }
+  unit_words_.clear();
+  unit_index_ = 0;
+  state_ = LinkState::kDown;
+  if (rescue && !cells.empty()) rescue(cells);
+}
+
+bool LinkEndpoint::seq_in_our_range(int seq) const {
+  // ACKD_SEQ + 1 to NTS inclusive
+  return seq_diff(seq, ackd_ + 1) <= seq_diff(nts_, ackd_ + 1);
+}
+
+bool LinkEndpoint::consistent(const LmWord& word) const {
+  if (word.fresh != fresh_) return false;
+  if (state_ == LinkState::kRetrain && !seq_in_our_range(word.next_rcv_seq)) return false;
+  return true;
+}
+
+void LinkEndpoint::handle_lm(const LmWord& word) {
+  if (word.step != kStepTrain && word.step != kStepTrainAck && word.step != kStepConfirm) return;
+  switch (state_) {
+    case LinkState::kHandshake:
+    case LinkState::kRetrain:
+      if (word.step == kStepConfirm) {
+        if (step_ == 2 && word.id == peer_id_ && word.echo == my_id_) enter_up();
+        return;
+      }
+      if (!consistent(word)) {
+        fail("inconsistent training word");
+        return;
+      }
+      if (step_ == 1) {
+        peer_id_ = word.id;
+        step_ = 2;
+      } else if (word.step == kStepTrain) {
+        peer_id_ = word.id;
+      }
+      if (word.step == kStepTrainAck && word.echo == my_id_) {
+        peer_id_ = word.id;
+        enter_up();
+      }
+      return;
+    case LinkState::kUp:
+      if (word.step == kStepConfirm) return;
+      if (word.step == kStepTrainAck && word.id == peer_id_ && word.echo == my_id_) {
+        confirm_pending_ = true;
+        return;
+      }
+      if (word.fresh || !seq_in_our_range(word.next_rcv_seq)) {
+        fail("training word in UP");
+        return;
+      }
+      start_retrain(true, word.id);
+      if (word.step == kStepTrainAck && word.echo == my_id_) enter_up();
+      return;
+    default:
+      return;
+  }
+}
+
+// Sender
+
+void LinkEndpoint::request_replay() {
+  if (replay_num_ == 3) {
+    // The fourth replay without progress becomes a retrain
+    start_retrain(false, -1);
+    return;
+  }
+  ++replay_num_;
+  ++counters_.replays;
+  replay_pending_ = true;
+  align_before_replay_ = true;
+  replay_timer_on_ = true;
+  replay_timer_start_ = cycle_;
+}
+
+void LinkEndpoint::handle_ack(int seq, bool nak) {
+  if (state_ != LinkState::kUp) return;
+  int highest_sent = (sent_end_ - 1) & 0xfff;
+  int span = seq_diff(highest_sent, ackd_);
+  int offset = seq_diff(seq, ackd_);
+  if (offset > span) {
+    ++counters_.acks_out_of_range;
+    return;
+  }
+  if (offset > 0) {
+    // Cells the replay had not reached yet are freed too
+    if (seq_diff(send_seq_, ackd_ + 1) < offset) send_seq_ = (seq + 1) & 0xfff;
+    ackd_ = seq;
+    replay_num_ = 0;
+    bool outstanding = seq_diff(sent_end_, ackd_ + 1) != 0;
+    replay_timer_on_ = outstanding;
+    replay_timer_start_ = cycle_;
+  }
+  if (nak) {
+    ++counters_.naks_received;
+    if (seq_diff(sent_end_, ackd_ + 1) != 0) request_replay();
+  }
+}
+
+Word LinkEndpoint::control_word(uint8_t unit, int value) const {
+  Word word{};
+  word[0] = unit;
+  if (unit == kUnitFlow) {
+    word[1] = static_cast<uint8_t>(value & 1);
+  } else {
+    word[1] = static_cast<uint8_t>(value & 0xff);
+    word[2] = static_cast<uint8_t>((value >> 8) & 0x0f);
+  }
+  uint16_t crc = crc16_ibm3740(word.data(), 14);
+  word[14] = static_cast<uint8_t>(crc & 0xff);
+  word[15] = static_cast<uint8_t>(crc >> 8);
+  return word;
+}
+
+Word LinkEndpoint::lm_word(int step) const {
+  Word word{};
+  word[0] = kUnitLinkMgmt;
+  word[1] = static_cast<uint8_t>((step & 3) | (fresh_ ? 4 : 0));
+  word[2] = static_cast<uint8_t>(card_ & 0x3f);
+  word[3] = static_cast<uint8_t>(link_id_ & 0x1f);
+  word[4] = static_cast<uint8_t>(nrs_ & 0xff);
+  word[5] = static_cast<uint8_t>((nrs_ >> 8) & 0x0f);
+  word[6] = static_cast<uint8_t>(my_id_);
+  word[7] = static_cast<uint8_t>(step == kStepTrain ? 0 : (peer_id_ < 0 ? 0 : peer_id_));
+  uint16_t crc = crc16_ibm3740(word.data(), 14);
+  word[14] = static_cast<uint8_t>(crc & 0xff);
+  word[15] = static_cast<uint8_t>(crc >> 8);
+  return word;
+}
+
+void LinkEndpoint::begin_cell(const WireCell& cell) {
+  unit_words_.resize(cell.len_words);
+  for (int w = 0; w < cell.len_words; ++w) {
+    for (int b = 0; b < kWordBytes; ++b) unit_words_[w][b] = cell.bytes[16 * w + b];
+  }
+  unit_index_ = 0;
+  if (!replay_timer_on_) {
+    replay_timer_on_ = true;
+    replay_timer_start_ = cycle_;
+  }
+}
+
+void LinkEndpoint::tick(uint64_t cycle) {
+  cycle_ = cycle;
+  if (state_ == LinkState::kDown) {
+    bring_up_fresh();
+    return;
+  }
+  bool training = state_ == LinkState::kHandshake || state_ == LinkState::kRetrain;
+  if ((training || state_ == LinkState::kUp) && cycle_ - last_align_ > static_cast<uint64_t>(timers_.align_loss)) {
+    fail("alignment lost");
+    return;
+  }
+  if (training && cycle_ - training_start_ > static_cast<uint64_t>(timers_.handshake_timeout)) {
+    fail("handshake timeout");
+    return;
+  }
+  if (state_ != LinkState::kUp) return;
+  if (replay_timer_on_ && cycle_ - replay_timer_start_ >= static_cast<uint64_t>(timers_.replay_timeout)) {
+    replay_timer_start_ = cycle_;
+    request_replay();
+  }
+  if (ack_timer_on_ && cycle_ - ack_timer_start_ >= static_cast<uint64_t>(timers_.ack_latency)) {
+    ack_pending_ = true;
+  }
+  if (cycle_ - last_flow_ >= static_cast<uint64_t>(timers_.flow_refresh)) flow_pending_ = true;
+}
+
+Word LinkEndpoint::transmit() {
+  Word idle{};
+  if (unit_index_ < unit_words_.size()) {
+    ++words_since_align_;
+    return unit_words_[unit_index_++];
+  }
+  unit_words_.clear();
+  unit_index_ = 0;
+  if (state_ == LinkState::kDown) return idle;
+
+  bool align_due = words_since_align_ >= timers_.align_interval;
+  if (state_ != LinkState::kUp) {
+    if (align_due || state_ == LinkState::kAlign) {
+      // In ALIGN every other word is an alignment word
+      if (align_due || words_since_align_ > 0) {
+        words_since_align_ = 0;
+        return make_align_word();
+      }
+    }
+    ++words_since_align_;
+    return lm_word(step_ == 1 ? kStepTrain : kStepTrainAck);
+  }
+
+  bool replay_starting = replay_pending_ && align_before_replay_;
+  if (align_due || replay_starting) {
+    words_since_align_ = 0;
+    align_before_replay_ = false;
+    return make_align_word();
+  }
+  ++words_since_align_;
+  if (nak_pending_) {
+    nak_pending_ = false;
+    ack_pending_ = false;
+    ack_timer_on_ = false;
+    ++counters_.naks_sent;
+    return control_word(kUnitNak, (nrs_ - 1) & 0xfff);
+  }
+  if (ack_pending_) {
+    ack_pending_ = false;
+    ack_timer_on_ = false;
+    return control_word(kUnitAck, (nrs_ - 1) & 0xfff);
+  }
+  if (flow_pending_) {
+    flow_pending_ = false;
+    last_flow_ = cycle_;
+    return control_word(kUnitFlow, 0);
+  }
+  if (confirm_pending_) {
+    confirm_pending_ = false;
+    return lm_word(kStepConfirm);
+  }
+  if (replay_pending_) {
+    replay_pending_ = false;
+    replay_after_retrain_ = false;
+    send_seq_ = (ackd_ + 1) & 0xfff;
+  }
+  if (send_seq_ != sent_end_) {
+    ++counters_.cells_replayed;
+    begin_cell(ring_[send_seq_ & 63]);
+    send_seq_ = (send_seq_ + 1) & 0xfff;
+    return unit_words_[unit_index_++];
+  }
+  if (!peer_xoff_ && unacked() < 64 && pull_cell) {
+    WireCell cell;
+    if (pull_cell(cell)) {
+      put_bits(cell.bytes.data(), 16, 12, static_cast<uint64_t>(nts_));
+      seal_cell(cell);
+      ring_[nts_ & 63] = cell;
+      nts_ = (nts_ + 1) & 0xfff;
+      send_seq_ = nts_;
+      sent_end_ = nts_;
+      ++counters_.cells_sent;
+      begin_cell(cell);
+      return unit_words_[unit_index_++];
+    }
+  }
+  return idle;
+}
+
+// Receiver
+
+void LinkEndpoint::nak_cause() {
+  if (state_ != LinkState::kUp) return;
+  if (!nak_scheduled_) {
+    nak_scheduled_ = true;
+    nak_pending_ = true;
+  }
+}
+
+void LinkEndpoint::handle_cell(const WireCell& cell) {
+  if (state_ != LinkState::kUp) return;
+  if (!crc_ok(cell)) {
+    ++counters_.crc32_errors;
+    nak_cause();
+    return;
+  }
+  int seq = static_cast<int>(get_bits(cell.bytes.data(), 16, 12));
+  if (seq == nrs_) {
+    nrs_ = (nrs_ + 1) & 0xfff;
+    nak_scheduled_ = false;
+    ++counters_.cells_received;
+    if (!ack_timer_on_) {
+      ack_timer_on_ = true;
+      ack_timer_start_ = cycle_;
+    }
+    if (cell.bytes[0] != kUnitNull && deliver) deliver(cell);
+    return;
+  }
+  int behind = seq_diff(nrs_, seq);
+  if (behind >= 1 && behind <= 2048) {
+    ++counters_.duplicates;
+    ack_pending_ = true;
+    return;
+  }
+  ++counters_.gaps;
+  nak_cause();
+}
+
+void LinkEndpoint::unit_start(const Word& word) {
+  uint8_t unit = word[0];
+  if (unit == kUnitIdle) return;
+  if (is_align_word(word)) {
+    last_align_ = cycle_;
+    if (state_ == LinkState::kAlign) {
+      state_ = LinkState::kHandshake;
+      training_start_ = cycle_;
+    }
+    return;
+  }
+  if ((unit >> 4) == 1) {
+    int len = word[1] & 0x1f;
+    if (len >= 4 && len <= 16) {
+      rx_cell_.assign(1, word);
+      rx_cell_len_ = len;
+      return;
+    }
+  }
+  if (unit == kUnitAck || unit == kUnitNak || unit == kUnitFlow || unit == kUnitLinkMgmt) {
+    uint16_t crc = crc16_ibm3740(word.data(), 14);
+    if (word[14] != (crc & 0xff) || word[15] != (crc >> 8)) {
+      ++counters_.crc16_errors;
+      nak_cause();
+      return;
+    }
+    if (unit == kUnitAck || unit == kUnitNak) {
+      handle_ack(word[1] | ((word[2] & 0x0f) << 8), unit == kUnitNak);
+    } else if (unit == kUnitFlow) {
+      peer_xoff_ = (word[1] & 1) != 0;
+    } else {
+      LmWord lm;
+      lm.step = word[1] & 3;
+      lm.fresh = (word[1] & 4) != 0;
+      lm.next_rcv_seq = word[4] | ((word[5] & 0x0f) << 8);
+      lm.id = word[6];
+      lm.echo = word[7];
+      handle_lm(lm);
+    }
+    return;
+  }
+  ++counters_.framing_errors;
+  aligned_ = false;
+  nak_cause();
+}
+
+void LinkEndpoint::receive(const Word& word) {
+  if (state_ == LinkState::kDown) return;
+  if (!rx_cell_.empty()) {
+    rx_cell_.push_back(word);
+    if (static_cast<int>(rx_cell_.size()) == rx_cell_len_) {
+      WireCell cell;
+      cell.len_words = rx_cell_len_;
+      for (int w = 0; w < rx_cell_len_; ++w) {
+        for (int b = 0; b < kWordBytes; ++b) cell.bytes[16 * w + b] = rx_cell_[w][b];
+      }
+      rx_cell_.clear();
+      handle_cell(cell);
+    }
+    return;
+  }
+  if (!aligned_) {
+    if (is_align_word(word)) {
+      aligned_ = true;
+      unit_start(word);
+    }
+    return;
+  }
+  unit_start(word);
+}
+
+// Wire
+
+void WireLine::push(uint64_t arrival, Word word, Rng& rng, double unit_error_rate) {
+  if (remaining_ == 0) {
+    int len = 1;
+    if ((word[0] >> 4) == 1 && (word[1] & 0x1f) >= 4 && (word[1] & 0x1f) <= 16) len = word[1] & 0x1f;
+    remaining_ = len;
+    index_ = 0;
+    corrupt_at_ = (word[0] != kUnitIdle && rng.chance(unit_error_rate)) ? rng.range(0, len - 1) : -1;
+  }
+  if (index_ == corrupt_at_) {
+    int bit = rng.range(0, 127);
+    word[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+    ++corrupted_;
+  }
+  ++index_;
+  --remaining_;
+  words_.emplace_back(arrival, word);
+}
+
+bool WireLine::pop(uint64_t cycle, Word& word) {
+  if (words_.empty() || words_.front().first > cycle) return false;
+  word = words_.front().second;
+  words_.pop_front();
+  return true;
+}
+
+}  // namespace aln
