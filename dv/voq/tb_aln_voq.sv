@@ -1,10 +1,15 @@
 // aln_voq against its own TM, segmenter and destination models
 
-// The models are behavioural: they count in 32-bit integers and keep their
-// own state in blocking assignments at the clock edge.
+// The models are behavioural: they count in 32-bit integers, decode only the
+// fields they check, keep their own state in blocking assignments at the clock
+// edge and give their variables starting values. The reset is also sampled by
+// the clocked models, which is harmless in a testbench.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off SYNCASYNCNET */
 module tb_aln_voq;
 
   import aln_pkg::*;
@@ -13,7 +18,8 @@ module tb_aln_voq;
   localparam int unsigned FabricDelay = 100;
   localparam int unsigned VoqsPerCard = NumPorts * NumClasses;
   localparam int unsigned QuantaMask = (1 << QuantaBits) - 1;
-  localparam int unsigned ClosedSlotTimeout = 15 * 4096 + 4096;
+  localparam int unsigned ClosedTimeoutMin = 14 * 4096;
+  localparam int unsigned ClosedTimeoutMax = 15 * 4096;
 
   // Seeds, one per test
   localparam longint unsigned SeedBasic = 64'h0BA5_1C00_0000_0001;
@@ -25,6 +31,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedSession = 64'h05E5_5104_0000_0007;
   localparam longint unsigned SeedTmErrors = 64'h0E44_0425_0000_0008;
   localparam longint unsigned SeedRandomMix = 64'h4A4D_0313_0000_0009;
+  localparam longint unsigned SeedReset = 64'h4E5E_7000_0000_000A;
 
   // Clock, reset and test bookkeeping
 
@@ -193,6 +200,8 @@ module tb_aln_voq;
   int unsigned close_delay_max = 8;
   int unsigned close_error_permille = 0;
   int unsigned dequeue_report_permille = 0;
+  bit close_extra_packet = 1'b0;
+  int unsigned extra_packet_close_cycle = 0;
   bit auto_grant = 1'b1;
   int unsigned extra_grant_permille = 0;
   int unsigned credit_loss_permille = 0;
@@ -328,7 +337,6 @@ module tb_aln_voq;
   aln_level_e flow_level[NumVoqs];
   int unsigned flow_stamp[NumVoqs];
   int unsigned flow_received[NumVoqs];
-  int unsigned flow_returned[NumVoqs];
   int unsigned flow_last_grant[NumVoqs];
   int unsigned dirty_flows[$];
   bit dirty_flag[NumVoqs];
@@ -421,7 +429,6 @@ module tb_aln_voq;
       flow_level[voq] = LevelEmpty;
       flow_stamp[voq] = 0;
       flow_received[voq] = 0;
-      flow_returned[voq] = 0;
       dest_pending_flag[voq] = 1'b0;
     end
     dest_pending[card].delete();
@@ -532,7 +539,6 @@ module tb_aln_voq;
         flow_level[voq] = entry.level;
         flow_need[voq] = entry.need;
         flow_received[voq] = entry.received;
-        flow_returned[voq] = entry.returned_bytes;
         if (!dirty_flag[voq]) begin
           dirty_flows.push_back(voq);
           dirty_flag[voq] = 1'b1;
@@ -619,7 +625,6 @@ module tb_aln_voq;
 
   bit seg_emit;
   aln_seg_report_t seg_emit_report;
-  int unsigned report_drive_index;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -686,6 +691,9 @@ module tb_aln_voq;
         end
         command_open[voq] = 1'b1;
         commands_in_flight++;
+        if (commands_in_flight > 64) begin
+          fail("more than 64 commands outstanding");
+        end
         command_closed[voq] = 1'b0;
         command_seg_left[voq] = 0;
         command_worst[voq] = worst;
@@ -743,11 +751,18 @@ module tb_aln_voq;
         if (close_queue[index].due <= cycle) begin
           automatic int unsigned voq = close_queue[index].voq;
           automatic int unsigned bytes = close_queue[index].bytes;
+          automatic int unsigned packets = close_queue[index].packets;
           if (chance(close_error_permille)) begin
             bytes += 7;
             expected_mismatch++;
           end
-          push_report(voq, 1'b1, bytes, close_queue[index].packets);
+          if (close_extra_packet) begin
+            packets++;
+            expected_mismatch++;
+            close_extra_packet = 1'b0;
+            extra_packet_close_cycle = cycle;
+          end
+          push_report(voq, 1'b1, bytes, packets);
           command_closed[voq] = 1'b1;
           if (command_seg_left[voq] == 0) begin
             command_open[voq] = 1'b0;
@@ -1192,11 +1207,25 @@ module tb_aln_voq;
     regs.allowance_cap = 24'd16384;
     auto_grant = 1'b1;
 
-    // Many VOQs at once
+    // Many VOQs at once, under a TM slow enough to run out of command slots
+    tm_delay_min = 300;
+    tm_delay_max = 600;
     for (int unsigned count = 0; count < 300; count++) begin
       tm_enqueue(voq_number(cards[below(3)], below(NumPorts), below(NumClasses)),
                  between(64, 3000));
     end
+    begin
+      automatic int unsigned most = 0;
+      repeat (3000) begin
+        step(1);
+        most = (commands_in_flight > most) ? commands_in_flight : most;
+      end
+      if (most < 60) begin
+        fail($sformatf("only %0d commands were outstanding at once", most));
+      end
+    end
+    tm_delay_min = 2;
+    tm_delay_max = 6;
     drain_and_check(100000);
   endtask
 
@@ -1466,6 +1495,7 @@ module tb_aln_voq;
   task automatic test_tm_errors();
     int unsigned voq = voq_number(6, 6, 6);
     int unsigned other = voq_number(6, 1, 1);
+    int unsigned third = voq_number(6, 12, 7);
     int unsigned cards[$] = '{6};
     rng_state = SeedTmErrors;
     open_sessions(cards);
@@ -1498,6 +1528,24 @@ module tb_aln_voq;
     expect_allowance(other, 0, 2048 - 300);
     wait_entry(other, 0, 2048 - 300 - 1000, 3000);
 
+    // A closing report that names a packet more than was sent holds the
+    // command until the slot timeout retires it with the segmented bytes.
+    regs.allowance_cap = 24'd1000;
+    repeat (3) tm_enqueue(third, 500);
+    grant(third, 4);
+    close_extra_packet = 1'b1;
+    wait_commands(third, 2, ClosedTimeoutMax + 3000);
+    if (last_command_cycle[third] - extra_packet_close_cycle < ClosedTimeoutMin
+        || last_command_cycle[third] - extra_packet_close_cycle > ClosedTimeoutMax + 300) begin
+      fail($sformatf("command held for %0d cycles after the over-counted closing report",
+                     last_command_cycle[third] - extra_packet_close_cycle));
+    end
+    $display("over-counted command retired after %0d cycles",
+             last_command_cycle[third] - extra_packet_close_cycle);
+    expect_allowance(third, 1, 1000);
+    wait_entry(third, 0, 2048 - 1500, 3000);
+    regs.allowance_cap = 24'd16384;
+
     // A closing report with no command is counted and ignored
     expected_mismatch++;
     push_report(other, 1'b1, 100, 1);
@@ -1506,6 +1554,51 @@ module tb_aln_voq;
     auto_grant = 1'b1;
     drain_and_check(50000);
     check_events();
+  endtask
+
+  // Reset in mid-traffic: commands, reports and credit in flight are lost,
+  // the TM reports its backlog again and every pair opens a new session.
+  task automatic test_reset();
+    int unsigned cards[$] = '{1, 3};
+    rng_state = SeedReset;
+    open_sessions(cards);
+    tm_delay_min = 20;
+    tm_delay_max = 200;
+    seg_delay_min = 1;
+    seg_delay_max = 60;
+    repeat (3000) begin
+      if (chance(150)) begin
+        tm_enqueue(voq_number(cards[below(2)], below(NumPorts), below(NumClasses)),
+                   between(64, 9216));
+      end
+      step(1);
+    end
+    while (commands_in_flight < 4 || seg_queue.size() == 0 || report_queue.size() == 0) begin
+      tm_enqueue(voq_number(cards[below(2)], below(NumPorts), below(NumClasses)),
+                 between(64, 9216));
+      step(1);
+    end
+    if (commands_in_flight == 0 || seg_queue.size() == 0) begin
+      fail($sformatf("no traffic in flight at the reset (%0d commands, %0d reports, %0d sent)", commands_in_flight, seg_queue.size(), packets_sent));
+    end
+    command_queue.delete();
+    close_queue.delete();
+    seg_queue.delete();
+    for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+      command_open[voq] = 1'b0;
+    end
+    commands_in_flight = 0;
+    reset_unit();
+    for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+      if (tm_packets[voq].size() != 0) begin
+        push_report(voq, 1'b0, 0, 0);
+      end
+    end
+    tm_delay_min = 2;
+    tm_delay_max = 6;
+    seg_delay_min = 2;
+    seg_delay_max = 8;
+    drain_and_check(200000);
   endtask
 
   task automatic test_random();
@@ -1626,6 +1719,7 @@ module tb_aln_voq;
       else if (test_name == "voq_session") test_session();
       else if (test_name == "voq_tm_errors") test_tm_errors();
       else if (test_name == "voq_random") test_random();
+      else if (test_name == "voq_reset") test_reset();
       else fail("unknown test");
       check_events();
     end

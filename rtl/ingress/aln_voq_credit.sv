@@ -151,7 +151,8 @@ module aln_voq_credit
   assign entry_last = EntryIndexBits'(entry_count - 8'd1);
 
   assign entry_words = head[FirstEntryWord+EntryWords-1:FirstEntryWord];
-  assign entry = aln_credit_entry_t'(entry_words[32'(entry_index_q)*CreditEntryBits+:CreditEntryBits]);
+  assign entry = aln_credit_entry_t'(
+      entry_words[32'(entry_index_q)*CreditEntryBits+:CreditEntryBits]);
   assign entry_in_range = 32'(entry.port) < NumPorts;
 
   assign nonempty_card_o = card_q;

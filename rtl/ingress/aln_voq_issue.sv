@@ -60,6 +60,14 @@ module aln_voq_issue
     return hit;
   endfunction
 
+  // Table operations on the candidate's VOQ, stage by stage
+  logic busy_0;
+  logic busy_1;
+  logic busy_2;
+  logic busy_3;
+  logic busy_4;
+  logic busy_5;
+
   // Stage 1, dequeue table read
 
   logic valid_1_q;
@@ -77,7 +85,7 @@ module aln_voq_issue
     end else begin
       valid_1_q <= candidate_valid_i;
       voq_1_q   <= candidate_voq_i;
-      abort_1_q <= busy_hit(busy_valid_i, busy_voq_i, candidate_voq_i);
+      abort_1_q <= busy_0;
     end
   end
 
@@ -101,7 +109,7 @@ module aln_voq_issue
     end else begin
       valid_2_q <= valid_1_q;
       voq_2_q   <= voq_1_q;
-      abort_2_q <= abort_1_q || busy_hit(busy_valid_i, busy_voq_i, voq_1_q);
+      abort_2_q <= abort_1_q || busy_1;
       entry_2_q <= side_entry_i;
     end
   end
@@ -144,9 +152,8 @@ module aln_voq_issue
     end else begin
       valid_3_q <= valid_2_q;
       voq_3_q <= voq_2_q;
-      abort_3_q <= abort_2_q || busy_hit(
-          busy_valid_i, busy_voq_i, voq_2_q
-      ) || context_conflict_2 || !entry_2_q.ready || entry_2_q.epoch != epoch_i[card_2];
+      abort_3_q <= abort_2_q || busy_2 || context_conflict_2 || !entry_2_q.ready
+          || entry_2_q.epoch != epoch_i[card_2];
       epoch_3_q <= entry_2_q.epoch;
       head_3_q <= entry_2_q.head_length;
       balance_3_q <= entry_2_q.balance;
@@ -189,9 +196,7 @@ module aln_voq_issue
     end else begin
       valid_4_q <= valid_3_q;
       voq_4_q <= voq_3_q;
-      abort_4_q <= abort_3_q || busy_hit(
-          busy_valid_i, busy_voq_i, voq_3_q
-      ) || balance_excess_3[ByteCountBits];
+      abort_4_q <= abort_3_q || busy_3 || balance_excess_3[ByteCountBits];
       epoch_4_q <= epoch_3_q;
       head_4_q <= head_3_q;
       head_cells_4_q <= head_cells_3_q;
@@ -240,7 +245,7 @@ module aln_voq_issue
     end else begin
       valid_5_q <= valid_4_q;
       voq_5_q <= voq_4_q;
-      abort_5_q <= abort_4_q || busy_hit(busy_valid_i, busy_voq_i, voq_4_q) || spare_4 < 0;
+      abort_5_q <= abort_4_q || busy_4 || spare_4 < 0;
       epoch_5_q <= epoch_4_q;
       head_5_q <= head_4_q;
       head_cells_5_q <= head_cells_4_q;
@@ -261,6 +266,13 @@ module aln_voq_issue
       WindowBits'(extra_5_q[ByteCountBits-1:6]) : spare_5_q;
   assign worst_cells_5 = WindowBits'(head_cells_5_q) + further_cells_5;
 
+  assign busy_0 = busy_hit(busy_valid_i, busy_voq_i, candidate_voq_i);
+  assign busy_1 = busy_hit(busy_valid_i, busy_voq_i, voq_1_q);
+  assign busy_2 = busy_hit(busy_valid_i, busy_voq_i, voq_2_q);
+  assign busy_3 = busy_hit(busy_valid_i, busy_voq_i, voq_3_q);
+  assign busy_4 = busy_hit(busy_valid_i, busy_voq_i, voq_4_q);
+  assign busy_5 = busy_hit(busy_valid_i, busy_voq_i, voq_5_q);
+
   assign card_5 = voq_card(voq_5_q);
   assign pending_voq_o = voq_5_q;
 
@@ -276,10 +288,8 @@ module aln_voq_issue
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign commit = valid_5_q && !abort_5_q && !busy_hit(
-      busy_valid_i, busy_voq_i, voq_5_q
-  ) && !pending_i && card_open_i[card_5] && epoch_5_q == epoch_i[card_5] && slot_valid &&
-      command_ready;
+  assign commit = valid_5_q && !abort_5_q && !busy_5 && !pending_i && card_open_i[card_5]
+      && epoch_5_q == epoch_i[card_5] && slot_valid && command_ready;
 
   assign alloc_valid_o = commit;
   assign alloc_o = '{slot: slot_index, voq: voq_5_q, cells: worst_cells_5};

@@ -65,6 +65,7 @@ module aln_voq_table
   typedef struct packed {
     aln_voq_op_t    op;
     aln_voq_entry_t entry;
+    aln_bytes_t     credit_bytes;
     aln_bytes_t     target;
     logic           high_on;
     logic           below_off;
@@ -320,7 +321,6 @@ module aln_voq_table
   logic credit_newer;
   logic [ShiftBits-1:0] credit_shifted;
   aln_bytes_t credit_bytes;
-  logic [ByteCountBits:0] credit_sum;
   logic [ByteCountBits:0] charge_difference;
   aln_bytes_t capped_depth;
   aln_bytes_t target;
@@ -361,7 +361,6 @@ module aln_voq_table
   assign credit_shifted = ShiftBits'(credit_delta) << regs_i.credit_quantum_log2;
   assign credit_bytes = (credit_shifted[ShiftBits-1:ByteCountBits] != '0) ? '1 :
       credit_shifted[ByteCountBits-1:0];
-  assign credit_sum = {1'b0, base.balance} + {1'b0, credit_bytes};
 
   // Charge, floored at zero
   assign charge_difference = {1'b0, base.balance} - {1'b0, op_c_q.amount};
@@ -376,7 +375,6 @@ module aln_voq_table
       OpCredit: begin
         if (credit_newer) begin
           applied.received = op_c_q.amount;
-          applied.balance  = credit_sum[ByteCountBits] ? '1 : credit_sum[ByteCountBits-1:0];
         end
       end
       OpRetire, OpCharge: begin
@@ -394,11 +392,16 @@ module aln_voq_table
 
   assign pending_voq_o = op_c_q.voq;
 
-  // Stage D, returns, need and level
+  // Stage D, credit, returns, need and level
+  // The credit entry's bytes are added here rather than in stage C, where
+  // they would follow the delta subtraction and the quantum shift.
 
   logic empty_d;
   logic retiring_d;
+  logic [ByteCountBits:0] credit_sum_d;
+  aln_bytes_t balance_d;
   logic return_d;
+  logic ready_d;
   logic [ByteCountBits:0] need_difference;
   aln_bytes_t need_d;
   aln_level_e level_d;
@@ -416,6 +419,7 @@ module aln_voq_table
     decide_q <= '{
         op: op_c_q,
         entry: applied,
+        credit_bytes: (op_c_q.kind == OpCredit && credit_newer) ? credit_bytes : '0,
         target: target,
         high_on: applied.depth >= regs_i.level_high_on,
         below_off: applied.depth < regs_i.level_high_off,
@@ -426,16 +430,17 @@ module aln_voq_table
 
   assign empty_d = decide_q.entry.depth == '0;
   assign retiring_d = decide_q.op.kind == OpRetire;
+  assign credit_sum_d = {1'b0, decide_q.entry.balance} + {1'b0, decide_q.credit_bytes};
+  assign balance_d = credit_sum_d[ByteCountBits] ? '1 : credit_sum_d[ByteCountBits-1:0];
 
   // Balance return
   // Nothing is returned while a command is out, because its retirement
   // still has to be charged against this balance.
-  assign return_d = decide_q.entry.balance != '0
-      && (retiring_d || !decide_q.pending)
-      && (empty_d || (retiring_d
-          && decide_q.entry.balance < aln_bytes_t'(decide_q.entry.head_length)));
+  assign return_d = balance_d != '0 && (retiring_d || !decide_q.pending)
+      && (empty_d || (retiring_d && balance_d < aln_bytes_t'(decide_q.entry.head_length)));
+  assign ready_d = !empty_d && !return_d && aln_bytes_t'(decide_q.entry.head_length) <= balance_d;
 
-  assign need_difference = {1'b0, decide_q.target} - {1'b0, decide_q.entry.balance};
+  assign need_difference = {1'b0, decide_q.target} - {1'b0, balance_d};
   assign need_d = return_d ? decide_q.target :
       (need_difference[ByteCountBits] ? '0 : need_difference[ByteCountBits-1:0]);
 
@@ -452,11 +457,12 @@ module aln_voq_table
 
   always_comb begin
     decided = decide_q.entry;
+    decided.balance = balance_d;
     decided.level = level_d;
     decided.need_sent = need_d;
     if (return_d) begin
       decided.balance = '0;
-      decided.returned_bytes = decide_q.entry.returned_bytes + 32'(decide_q.entry.balance);
+      decided.returned_bytes = decide_q.entry.returned_bytes + 32'(balance_d);
     end
   end
 
@@ -481,17 +487,7 @@ module aln_voq_table
         old_level: decide_q.entry.level,
         old_need: decide_q.entry.need_sent,
         returned: return_d,
-        ready:
-        !
-        empty_d
-        && !
-        return_d
-        &&
-        aln_bytes_t
-        '(
-        decide_q.entry.head_length
-        ) <=
-        decide_q.entry.balance,
+        ready: ready_d,
         stale: decide_q.stale
     };
   end
