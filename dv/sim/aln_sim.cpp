@@ -459,6 +459,13 @@ int Harness::run() {
   std::string failure;
   uint64_t cycle = 0;
 
+  // A falling edge on rst_ni at time zero, so the asynchronous reset acts
+  // before the first clock edge and no random initial value reaches a port.
+  top_->clk_i = 0;
+  top_->rst_ni = 1;
+  top_->eval();
+  top_->rst_ni = 0;
+  top_->eval();
   in_reset_ = true;
   reset_release_ = power_on_reset;
   for (; cycle < watchdog; ++cycle) {

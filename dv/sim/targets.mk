@@ -3,7 +3,7 @@
 SIM_DIR ?= $(ROOT)/obj_dir
 SIM_CPP := $(sort $(wildcard $(ROOT)/dv/sim/*.cpp))
 SIM_HEADERS := $(sort $(wildcard $(ROOT)/dv/sim/*.h))
-SIM_FABRIC_SRCS ?= $(sort $(wildcard $(ROOT)/dv/fabric/*.cpp))
+SIM_FABRIC_SRCS ?= $(filter-out $(ROOT)/dv/fabric/tb_%,$(sort $(wildcard $(ROOT)/dv/fabric/*.cpp)))
 SIM_FABRIC_HEADERS := $(sort $(wildcard $(ROOT)/dv/fabric/*.h))
 SIM_RTL := $(shell grep -v '^\s*\(//\|$$\)' $(FULL_F))
 SIM_CFLAGS := -std=c++17 -I$(ROOT)/dv/sim -I$(ROOT)/dv/fabric -I$(ROOT)/sw
