@@ -353,8 +353,8 @@ module tb_aln_seg;
         end
       end
       expected_reports.push_back('{voq: info.voq, bytes: aln_pkt_len_t'(info.length),
-                                 cells: 6'((info.length + MaxPayloadBytes - 1) / MaxPayloadBytes)
-                                 });
+                                 cells: 6'((info.length + MaxPayloadBytes - 1) / MaxPayloadBytes),
+                                 session: rebuild_session});
       if (rebuild_cells != (info.length + MaxPayloadBytes - 1) / MaxPayloadBytes) begin
         fail("cell count of packet wrong");
       end

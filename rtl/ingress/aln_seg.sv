@@ -440,11 +440,12 @@ module aln_seg
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      cell_data_q[0]     <= build_cell(first_header, first_lanes);
-      cell_data_q[1]     <= build_cell(second_header, tail_lanes);
-      out_report_q.voq   <= a_beat_q.user.voq;
-      out_report_q.bytes <= packet_bytes;
-      out_report_q.cells <= packet_cells;
+      cell_data_q[0]       <= build_cell(first_header, first_lanes);
+      cell_data_q[1]       <= build_cell(second_header, tail_lanes);
+      out_report_q.voq     <= a_beat_q.user.voq;
+      out_report_q.bytes   <= packet_bytes;
+      out_report_q.cells   <= packet_cells;
+      out_report_q.session <= a_session;
     end
   end
 

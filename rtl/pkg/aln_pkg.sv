@@ -336,6 +336,7 @@ package aln_pkg;
     aln_voq_id_t  voq;
     aln_pkt_len_t bytes;
     logic [5:0]   cells;
+    aln_session_t session;
   } aln_seg_report_t;
 
   // VOQ unit to segmenter: restart the contexts toward one card
