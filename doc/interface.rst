@@ -1332,6 +1332,9 @@ and every such cell carries it.
      - Adopted, then applied
    * - Credit cell with ``session_answer`` = 1 while fresh toward D
      - Adopted whatever its number, then applied
+   * - Credit cell without ``session_answer`` while fresh toward D
+     - Dropped (``session_refused``), because it may be left over from before
+       our reset
    * - Any other credit cell
      - Dropped (``session_refused``)
 
@@ -1362,6 +1365,13 @@ split across two sessions.
        ``session_answer``
    * - Any other VOQ-state cell
      - Dropped (``wrong_session``)
+
+D opens a new session for a synchronized source only when at least
+``REORDER_TIMEOUT`` cycles have passed since its last opening for that source.
+A fresh request that arrives earlier is remembered and served when that time
+is up. The hold-off outlasts any cell of the older session still in the
+fabric, so a late answer of that session cannot be adopted by a source that
+was reset again.
 
 Opening a session counts ``session_opened``. D releases S's pool share, clears
 S's flows (``issued`` 0, no stamp, level empty, need 0), and flushes S's eight
