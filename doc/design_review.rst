@@ -42,8 +42,9 @@ First review
      - High, deadlock
      - One pipeline stage owns ready-list membership and sees every present
        bit update still in flight.
-     - ``rob_*`` (planned): a packet completing in the cycle of the previous
-       release, at every pipeline offset
+     - ``rob_reorder`` (exists), its release-offset phase: a packet
+       completing in the cycle of the previous release, at every pipeline
+       offset
    * - DR-03
      - Two cells of one context complete on two links in one cycle and both
        are merged. One present-bit update overwrites the other, so a cell is
@@ -51,8 +52,8 @@ First review
      - High, loss
      - The merge never takes two cells of one context in one cycle, and
        back-to-back updates of one row are forwarded.
-     - ``rob_*`` (planned): same-context cells on two links in one cycle,
-       repeatedly
+     - ``rob_reorder`` (exists), its same-context phase: cells of one context
+       on two links in one cycle, repeatedly
    * - DR-04
      - A closing report arrives before the segmenter has reported all its
        packets. The window reservation is released early, a new command goes
@@ -60,8 +61,8 @@ First review
      - High, loss
      - A command's worst case is retired only once the segmenter has reported
        every packet the closing report names.
-     - ``voq_*`` (planned) with the closing report ahead of the segmenter,
-       and ``sim_backpressure`` (exists) with egress holds stopping E
+     - ``voq_close_first`` (exists), closing report ahead of the segmenter,
+       and ``sim_backpressure`` (exists), egress holds stopping E
    * - DR-05
      - An "empty" VOQ-state entry overtakes a later "backlogged" one on
        another link. The flow is marked empty and gets nothing until the slow
@@ -69,7 +70,7 @@ First review
      - High, stall
      - Every entry carries a per-VOQ change stamp and older entries are
        ignored.
-     - ``csched_*`` (planned) with reordered VOQ-state cells
+     - ``csched_stamp`` (planned) with reordered VOQ-state cells
    * - DR-06
      - A short block reset, or a retrain that fails at one end only, leaves
        one end with fresh sequence state and the other with old state. Acks
@@ -78,8 +79,9 @@ First review
      - Training words carry a fresh flag and NEXT_RCV_SEQ. A retrain
        completes only if both ends kept their state and the sequences agree,
        and otherwise both ends fail.
-     - ``link_*`` (planned): block reset of one end in mid-traffic, one-sided
-       retrain timeout. Also in the message model (``make model``).
+     - ``link_reset`` (exists), one end reset in mid-traffic. A one-sided
+       retrain timeout in ``link_*`` and the message model (``make model``)
+       are planned.
    * - DR-07
      - After a reset of either end the cumulative credit counts are stale.
        The source either ignores new credit until the counts catch up, or
@@ -97,8 +99,8 @@ First review
      - The cell's CRC is inverted and the slot is rewritten as a null cell of
        the same sequence and length. Uncorrectable cells found at rescue are
        dropped and counted.
-     - ``link_*`` (planned): a double-bit error in each word position, and on
-       a rescued cell
+     - ``link_smoke`` (exists) with a double-bit error in one word position.
+       Every word position and a rescued cell in ``link_*`` are planned.
    * - DR-09
      - A stale "unsynchronized" window update arrives after its context was
        synchronized again. The source restarts the context once more, and
@@ -115,7 +117,7 @@ First review
      - The link leaves the spray first, the spray pipeline drains, and only
        then is the ring read for rescue. A write that still reaches a link
        that is not UP goes back to the rescue input.
-     - ``spray_*`` (planned): the link leaving UP at every spray pipeline
+     - ``spray_basic`` (exists), links leaving UP at every spray pipeline
        offset
    * - DR-11
      - In the kill-link run the cells an FE had in flight toward us on the
@@ -169,7 +171,7 @@ Second review
      - High, stall
      - After a closing report, a balance below the next head packet is
        returned whole.
-     - ``voq_*`` leftover return (planned)
+     - ``voq_return`` (exists)
    * - 2
      - A card is removed. Its needs keep being granted, and the grants fill
        the destination's pool, so the other sources starve.
@@ -177,7 +179,7 @@ Second review
      - A source unreachable for longer than a timeout has its session
        closed, its needs cleared, its contexts flushed and its pool share
        released.
-     - ``csched_*`` source lost (planned)
+     - ``csched_lost`` (planned)
    * - 3
      - After several sessions, a reset source (now at session 0) refuses the
        destination's new session, which is 8 or more ahead. A reset
@@ -186,25 +188,27 @@ Second review
      - Fresh requests are exempt from the session check, a fresh source
        adopts any number flagged as the answer, and a reset destination
        learns the number from the source's cells.
-     - ``sim_reset`` (exists) and the message model's session part
-       (``make model``, planned)
+     - ``voq_session`` (exists), ``sim_reset`` (exists) and the message
+       model's session part (``make model``, planned)
    * - 4
      - A VOQ asks only for its head packet, so a flow gets one packet per
        credit loop. That limits it to a few Gb/s and breaks the WFQ shares.
      - High, target miss
      - A VOQ asks for its backlog up to ``NEED_CAP``, so grants overlap.
-     - ``voq_*`` need cap (planned)
+     - ``voq_need_cap`` (exists)
    * - 5
      - The reorder timer did not run when the lost cell was inside or at the
        end of the packet at E, so that context stalled forever.
      - High, hang
      - The timer runs whenever the context holds cells and no whole packet
        sits at E.
-     - ``rob_*`` timeout inside a packet (planned)
+     - ``rob_reorder`` (exists), which loses cells at random places inside
+       packets
    * - 6
      - A retrain started by one end became a failure, because a training word
        received in UP failed the link.
      - Medium, needless failures
      - A training word with ``fresh`` clear joins the retrain, and only one
        with ``fresh`` set fails the link.
-     - ``link_*`` retrain joined (planned)
+     - ``link_retrain`` (exists), where one end rolls REPLAY_NUM over and
+       the other joins
