@@ -15,3 +15,17 @@ $(BUILD)/link_smoke/Vtb_link_smoke: $(LINK_SMOKE_SRCS)
 .PHONY: $(addprefix test-,$(LINK_SMOKE_TESTS))
 $(addprefix test-,$(LINK_SMOKE_TESTS)): test-link_%: $(BUILD)/link_smoke/Vtb_link_smoke
 	$< +verilator+quiet +scenario=$*
+
+# Sender retry rules against a cycle model
+TESTS += link_retry
+
+LINK_RETRY_SRCS := $(addprefix $(ROOT)/,rtl/lint/waivers.vlt $(PKG_SRCS) \
+  rtl/link/aln_ltx_retry.sv dv/link_smoke/tb_link_retry.sv)
+
+$(BUILD)/link_retry/Vtb_link_retry: $(LINK_RETRY_SRCS)
+	$(VERILATOR) $(VFLAGS_TB) $(VCFLAGS) $(LINK_RETRY_SRCS) --top-module tb_link_retry \
+	  -Mdir $(BUILD)/link_retry
+
+.PHONY: test-link_retry
+test-link_retry: $(BUILD)/link_retry/Vtb_link_retry
+	$< +verilator+quiet

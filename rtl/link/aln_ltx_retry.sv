@@ -109,12 +109,13 @@ module aln_ltx_retry
 
   // Replay decision
   // An Ack that makes progress in the cycle the timer expires restarts the
-  // timer instead, because the late Ack shows the link is alive. The replay
-  // that ends a retrain does not count toward REPLAY_NUM.
+  // timer instead, because the late Ack shows the link is alive. A Nak that
+  // makes progress clears REPLAY_NUM before its replay counts, and the
+  // replay that ends a retrain does not count at all.
   assign timer_expired = running_i && timer_run_q && timer_q >= replay_timeout_i && !progress;
   assign replay_wanted = !retrain_hold_q && !replay_request_i && ((peer_nak_i.valid &&
-      answer_in_range && new_after_start != ackd_d + 1'b1) || timer_expired);
-  assign rollover = replay_wanted && replay_num_q == 2'd3;
+      answer_in_range && new_seq_q != ackd_d + 1'b1) || timer_expired);
+  assign rollover = replay_wanted && replay_num_q == 2'd3 && !progress;
   assign replay_start = (replay_wanted && !rollover) || replay_request_i;
 
   always_comb begin
@@ -230,7 +231,7 @@ module aln_ltx_retry
   assign rescue_len_o = lengths_q[rescue_seq_i[SlotBits-1:0]];
   assign replay_ready_o = !retrain_hold_q && send_seq_q != new_seq_q;
   assign new_ready_o = !retrain_hold_q && send_seq_q == new_seq_q && new_seq_q != nts_q;
-  assign replay_align_o = replay_start;
+  assign replay_align_o = replay_start && !reset_sequence_i;
 
   assign retrain_request_o = retrain_hold_q;
   assign acked_seq_o = ackd_q;
