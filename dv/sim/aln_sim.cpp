@@ -117,6 +117,7 @@ struct Options {
   uint64_t require_kill_recovery = 0;
   uint64_t require_port_bytes = 0;
   int require_port = -1;
+  uint64_t progress = 0;
 };
 
 [[noreturn]] void usage(const char* problem) {
@@ -128,7 +129,9 @@ struct Options {
                "  [--src-cards LIST] [--ports LIST] [--peer-ports LIST] [--classes LIST]\n"
                "  [--reset-at CYCLE] [--reset-length N] [--reg NAME=VALUE] [--warmup N]\n"
                "  [--drain N] [--stall-limit N] [--watchdog N] [--require-goodput F]\n"
-               "  [--require-kill-recovery N] [--require-port-gbps PORT@GBPS] [--name NAME]\n");
+               "  [--require-kill-recovery N] [--require-port-gbps PORT@GBPS] [--progress N]\n"
+               "  [--trace-voq CARD,PORT,CLASS]\n"
+               "  [--name NAME]\n");
   std::exit(2);
 }
 
@@ -201,6 +204,12 @@ Options parse(int argc, char** argv) {
     else if (arg == "--require-goodput") o.require_goodput = std::atof(value().c_str());
     else if (arg == "--require-kill-recovery") o.require_kill_recovery = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--require-port-gbps") require_port_text = value();
+    else if (arg == "--progress") o.progress = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--trace-voq") {
+      std::vector<int> parts = parse_list(value(), kNumCards);
+      if (parts.size() != 3) usage("--trace-voq wants CARD,PORT,CLASS");
+      g_trace_voq = voq_number(parts[0], parts[1], parts[2]);
+    }
     else usage(("unknown option " + arg).c_str());
   }
   if (o.packet_min < kMinPacketBytes || o.packet_max > kMaxPacketBytes || o.packet_min > o.packet_max)
@@ -584,6 +593,13 @@ int Harness::run() {
     }
     fabric_->sample(cycle, tx_bytes);
 
+    if (o_.progress > 0 && cycle % o_.progress == 0) {
+      std::printf("cycle %" PRIu64 ": %" PRIu64 " delivered, %" PRIu64 " outstanding, TM holds %" PRIu64
+                  " packets (%" PRIu64 " bytes), peers hold %" PRIu64 " packets, %" PRIu64 " commands\n",
+                  cycle, scoreboard_.delivered_total(), scoreboard_.outstanding(), tm_->queued_packets(),
+                  tm_->queued_bytes(), peers_->queued_packets(), tm_->commands());
+    }
+
     // Stop conditions
     if (context_->gotError() || context_->gotFinish()) {
       failure = "simulation stopped by an assertion or $stop at cycle " + std::to_string(cycle);
@@ -681,8 +697,11 @@ int Harness::run() {
   }
   std::printf("%s\n", credit_summary.c_str());
   std::printf("ingress TM: %" PRIu64 " commands, %" PRIu64 " reports, deepest VOQ %" PRIu64
-              " bytes, egress sink %" PRIu64 " packets (%" PRIu64 " with error flag)\n",
-              tm_->commands(), tm_->reports(), tm_->max_depth(), sink_->packets(),
+              " bytes, %" PRIu64 " beats, %" PRIu64 " cycles with a beat waiting for tready, "
+              "%.1f commands open on average\n",
+              tm_->commands(), tm_->reports(), tm_->max_depth(), tm_->beats(), tm_->stalled_cycles(),
+              cycle > 0 ? static_cast<double>(tm_->open_command_cycles()) / static_cast<double>(cycle) : 0.0);
+  std::printf("egress sink: %" PRIu64 " packets (%" PRIu64 " with error flag)\n", sink_->packets(),
               sink_->error_packets());
   std::printf("%s", peers_->stats().c_str());
   std::printf("fabric: %s\n", fabric_->stats().c_str());

@@ -355,6 +355,11 @@ void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cyc
     flow.returned_echo = e.returned_bytes;
     flow.has_entry = true;
     flow.entry = e;
+    if (voq_number(peer.card, e.port, e.tclass) == g_trace_voq) {
+      std::printf("trace %llu: entry applied at card %d, level %d need %u received %u returned %u stamp %u\n",
+                  static_cast<unsigned long long>(cycle), peer.card, e.level, e.need, e.received,
+                  e.returned_bytes, e.stamp);
+    }
   }
   peer.grants_dirty = true;
 }
@@ -380,6 +385,10 @@ void PeerSet::dest_grants(Peer& peer, uint64_t cycle) {
     flow.issued = (flow.issued + static_cast<uint32_t>(quanta)) & kQuantaMask;
     peer.pool_used += bytes;
     ++counters_.grants;
+    if (voq_number(peer.card, index / kNumClasses, index % kNumClasses) == g_trace_voq) {
+      std::printf("trace %llu: grant %llu quanta, issued %u\n", static_cast<unsigned long long>(cycle),
+                  static_cast<unsigned long long>(quanta), flow.issued);
+    }
     if (!flow.pending) {
       flow.pending = true;
       if (peer.credit_pending.empty()) peer.credit_first = cycle;
@@ -411,6 +420,12 @@ void PeerSet::dest_emit_credit(Peer& peer, uint64_t cycle, bool force) {
     DestFlow& flow = peer.flows[index];
     flow.pending = false;
     credit.entries.push_back({index / kNumClasses, index % kNumClasses, flow.issued});
+  }
+  for (const auto& e : credit.entries) {
+    if (voq_number(peer.card, e.port, e.tclass) == g_trace_voq) {
+      std::printf("trace %llu: credit cell sent with granted %u\n", static_cast<unsigned long long>(cycle),
+                  e.granted);
+    }
   }
   fabric_.push_from_peer(peer.card, build_credit_cell(credit));
   peer.announce = false;

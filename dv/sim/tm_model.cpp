@@ -137,6 +137,10 @@ void IngressTm::accept_command(uint64_t bits, uint64_t cycle) {
   uint32_t allowance = static_cast<uint32_t>(bits & 0xffffff);
   int voq = static_cast<int>((bits >> 24) & 0x1fff);
   Voq& entry = voqs_[static_cast<size_t>(voq)];
+  if (voq == g_trace_voq) {
+    std::printf("trace %llu: dequeue command, allowance %u\n", static_cast<unsigned long long>(cycle),
+                allowance);
+  }
   int card = voq >> 7;
   int port = (voq >> 3) & 15;
   int tclass = voq & 7;
@@ -197,6 +201,11 @@ void IngressTm::edge(const TmPortsIn& in, uint64_t cycle) {
   if (presenting_ && in.report_ready) {
     presenting_ = false;
     ++reports_;
+    if (presented_.voq == g_trace_voq) {
+      std::printf("trace %llu: TM report depth %llu head %d%s\n", static_cast<unsigned long long>(cycle),
+                  static_cast<unsigned long long>(presented_.depth), presented_.head,
+                  presented_.done ? " closing" : "");
+    }
     if (presented_.done) {
       Voq& entry = voqs_[static_cast<size_t>(presented_.voq)];
       entry.command = false;
@@ -206,8 +215,11 @@ void IngressTm::edge(const TmPortsIn& in, uint64_t cycle) {
   }
 
   if (in.dequeue_valid && dequeue_ready_) accept_command(in.dequeue, cycle);
+  open_command_cycles_ += open_commands_;
+  if (tvalid_ && !in.tready) ++stalled_;
 
   if (tvalid_ && in.tready) {
+    ++beats_;
     StreamPacket& packet = stream_.front();
     if (beat_ == 0) scoreboard_.order(packet.id, cycle);
     ++beat_;

@@ -99,6 +99,9 @@ class IngressTm {
   uint64_t commands() const { return commands_; }
   uint64_t reports() const { return reports_; }
   uint64_t max_depth() const { return max_depth_; }
+  uint64_t beats() const { return beats_; }
+  uint64_t stalled_cycles() const { return stalled_; }
+  uint64_t open_command_cycles() const { return open_command_cycles_; }
 
  private:
   struct Packet {
@@ -153,6 +156,9 @@ class IngressTm {
   uint64_t open_commands_ = 0;
   uint64_t reports_ = 0;
   uint64_t max_depth_ = 0;
+  uint64_t beats_ = 0;
+  uint64_t stalled_ = 0;
+  uint64_t open_command_cycles_ = 0;
   uint8_t beat_bytes_[kBeatBytes] = {};
   std::vector<uint8_t> packet_;
 };

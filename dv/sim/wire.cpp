@@ -8,6 +8,8 @@
 
 namespace aln {
 
+int g_trace_voq = -1;
+
 uint64_t get_bits(const uint8_t* bytes, int lsb, int width) {
   uint64_t value = 0;
   for (int i = 0; i < width; ++i) {

@@ -115,4 +115,7 @@ bool packet_id_of(const uint8_t* data, int length, uint64_t& id);
 
 std::string hex_cell(const WireCell& cell);
 
+// VOQ (card, port, class) whose events are printed, or -1
+extern int g_trace_voq;
+
 }  // namespace aln
