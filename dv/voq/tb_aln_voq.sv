@@ -727,6 +727,7 @@ module tb_aln_voq;
               work.due = last_seg_due;
             end
             last_seg_due = work.due;
+            work.report = '0;
             work.report.voq = voq_id_of(voq);
             work.report.bytes = aln_pkt_len_t'(length);
             work.report.cells = 6'(cells_of(length));
@@ -1143,6 +1144,21 @@ module tb_aln_voq;
     if (checked == 0) begin
       fail("no VOQ was granted any credit");
     end
+
+    // The unit's window counts agree with what was sent and reported
+    for (int unsigned context_index = 0; context_index < NumContexts; context_index++) begin
+      automatic int unsigned sent = (seg_next[context_index]
+          - known_receive_point(context_index)) & 16'h3FFF;
+      if (!dut_adopted[context_index/NumClasses]) begin
+        continue;
+      end
+      if (u_dut.u_window.inflight_q[context_index] != sent
+          || u_dut.u_window.reserved_q[context_index] != '0) begin
+        fail($sformatf("context %0d holds %0d cells in flight and %0d reserved, expected %0d",
+                       context_index, u_dut.u_window.inflight_q[context_index],
+                       u_dut.u_window.reserved_q[context_index], sent));
+      end
+    end
     $display("credit invariant holds on %0d VOQs", checked);
   endtask
 
@@ -1184,10 +1200,23 @@ module tb_aln_voq;
     rng_state = SeedBasic;
     open_sessions(cards);
 
-    // One VOQ, one grant, one command
+    // One VOQ, one grant, one command. With the refresh sweep off, the
+    // entries of the three reports leave together one packing time after
+    // the first.
     auto_grant = 1'b0;
-    repeat (3) tm_enqueue(single, 1000);
-    wait_entry(single, 3000, 0, 2000);
+    regs.voq_refresh_step = 16'd0;
+    step(200);
+    begin
+      automatic int unsigned start = cycle;
+      repeat (3) tm_enqueue(single, 1000);
+      wait_entry(single, 3000, 0, 2000);
+      if (last_entry_cycle[single] - start < regs.voq_state_pack_timer
+          || last_entry_cycle[single] - start > regs.voq_state_pack_timer + 24) begin
+        fail($sformatf("VOQ-state cell left %0d cycles after the report",
+                       last_entry_cycle[single] - start));
+      end
+    end
+    regs.voq_refresh_step = 16'd8;
     grant(single, 6);
     wait_commands(single, 1, 5000);
     expect_allowance(single, 0, 3072);
@@ -1520,8 +1549,16 @@ module tb_aln_voq;
     expected_no_command++;
     charged[other] += 300;
     last_seg_due = cycle;
-    seg_queue.push_back('{due: cycle, report: '{voq: voq_id_of(other), bytes: 14'd300,
-                                                cells: 6'd2}, counted: 1'b0});
+    begin
+      automatic seg_work_t stray;
+      stray.due = cycle;
+      stray.report = '0;
+      stray.report.voq = voq_id_of(other);
+      stray.report.bytes = 14'd300;
+      stray.report.cells = 6'd2;
+      stray.counted = 1'b0;
+      seg_queue.push_back(stray);
+    end
     step(100);
     reachable[6] = 1'b1;
     wait_commands(other, 1, 3000);
