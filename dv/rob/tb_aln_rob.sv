@@ -270,6 +270,9 @@ module tb_aln_rob;
   endtask
 
   // Reference: one item leaves a link buffer
+  int unsigned take_cycle [int];
+  int unsigned point_cycle[longint];
+
   task automatic reference_take(Cell item);
     Context model;
     int card;
@@ -278,6 +281,7 @@ module tb_aln_rob;
     model = contexts[item.ctx];
     card  = ctx_card(item.ctx);
     model.in_flight--;
+    take_cycle[item.id] = cycle;
     if (trace_ctx == item.ctx)
       $display(
           "%0d: take ctx %0d seq %0d sop %0d eop %0d E %0d session %0d/%0d",
@@ -392,7 +396,8 @@ module tb_aln_rob;
     int unsigned waited = cycle - model.last_event;
     if (trace_ctx == ctx) $display("%0d: window ctx %0d E %0d", cycle, ctx, window.receive_point);
     model.known_point = reported;
-    model.last_event  = cycle;
+    model.last_event = cycle;
+    point_cycle[longint'(ctx)*SeqSpace+reported] = cycle;
     if (model.expected_points.size() != 0) begin
       if (reported != model.expected_points[0])
         fail($sformatf(
@@ -957,6 +962,9 @@ module tb_aln_rob;
   // A packet completes around the release of the one before it, at every offset
   task automatic release_offset_phase();
     int ctx = 5 * NumClasses + 2;
+    logic covered[int];
+    int first_offset;
+    int last_offset;
     use_contexts(ctx, 1);
     for (int offset = 0; offset < 28; offset++) begin
       Packet first;
@@ -971,7 +979,23 @@ module tb_aln_rob;
       repeat (offset) @(posedge clk);
       push_cell(second.cells[1], 3);
       wait_idle(4000);
+      // Insert of the completing cell against the release of the packet before
+      covered[int'(take_cycle[second.cells[1].id])-
+              int'(point_cycle[longint'(ctx)*SeqSpace+seq_add(first.first_seq, 2)])] = 1'b1;
     end
+    // Offset 0 cannot occur: an operation keeps inserts off its bank for that cycle
+    for (int offset = -4; offset <= 4; offset++) begin
+      if (offset != 0 && !covered.exists(offset))
+        fail($sformatf("completion %0d cycles from the release never tested", offset));
+    end
+    first_offset = 0;
+    last_offset  = 0;
+    foreach (covered[offset]) begin
+      if (offset < first_offset) first_offset = offset;
+      if (offset > last_offset) last_offset = offset;
+    end
+    $display("rob_reorder: completions tested from %0d to %0d cycles around the release",
+             first_offset, last_offset);
   endtask
 
   // The missing cell arrives around the cycle its context times out
@@ -979,23 +1003,6 @@ module tb_aln_rob;
 
   always @(posedge clk) begin
     if (u_dut.u_timeout.fire && u_dut.u_timeout.probe_ready_i) fire_seen = cycle;
-  end
-
-  int unsigned profile[8];
-
-  always @(posedge clk) begin
-    if (measuring) begin
-      if (!u_dut.u_release.take0) begin
-        if (u_dut.u_release.queue_count_q == 0) begin
-          if (!u_dut.u_release.job_valid_q) profile[0]++;
-          else profile[1]++;
-        end else profile[2]++;
-      end else if (!u_dut.u_release.take1) begin
-        if (u_dut.u_release.queue_count_q < 2) profile[3]++;
-        else if (u_dut.u_release.head0.last) profile[4]++;
-        else profile[5]++;
-      end else profile[6]++;
-    end
   end
 
   task automatic timeout_race_phase();
@@ -1036,6 +1043,22 @@ module tb_aln_rob;
     end
     $display("rob_reorder: a late cell is still accepted up to %0d cycles after the timeout fires",
              accepted_up_to);
+    // A late cell that leaves the packet incomplete restarts the timer
+    for (int offset = -2; offset <= 8; offset += 2) begin
+      Packet packet;
+      Packet next;
+      take_packet(ctx, 4 * MaxPayloadBytes, packet);
+      take_packet(ctx, 100, next);
+      while (cycle % SweepPeriod != 0) @(posedge clk);
+      start = cycle;
+      contexts[ctx].paused = 1'b1;
+      push_cell(packet.cells[0], 4);
+      push_cell(packet.cells[3], 5);
+      push_cell(next.cells[0], 6);
+      while (cycle < start + delay - 1 + offset) @(posedge clk);
+      push_cell(packet.cells[1], 7);
+      wait_idle(20000);
+    end
   endtask
 
   // A session opens while the source's contexts hold incomplete packets
@@ -1130,15 +1153,11 @@ module tb_aln_rob;
     repeat (3000) @(posedge clk);
     ready_value = 1'b1;
     measure_released = 0;
-    for (int kind = 0; kind < 8; kind++) profile[kind] = 0;
     repeat (1000) @(posedge clk);
     release_rate = real'(measure_released) / 1000.0;
     measuring = 1'b0;
     $display("rob_reorder: accepted %0.3f cells per cycle, released %0.3f cells per cycle",
              accept_rate, release_rate);
-    $display(
-        "profile: nojob %0d jobnoptr %0d stall %0d one-short %0d one-last %0d one-bank %0d two %0d",
-        profile[0], profile[1], profile[2], profile[3], profile[4], profile[5], profile[6]);
     if (accept_rate < 1.9) fail($sformatf("accept rate %0.3f below 1.9", accept_rate));
     if (release_rate < 1.9) fail($sformatf("release rate %0.3f below 1.9", release_rate));
     wait_idle(60000);

@@ -339,25 +339,28 @@ module aln_rob
   );
 
   // Window reports, one bank at a time
+  aln_rob_window_t window_next;
+
+  always_comb begin
+    window_next = '0;
+    for (int bank = 0; bank < RowBanks; bank++) begin
+      aln_ctx_index_t ctx;
+      ctx = ctx_of(rob_bank_t'(bank), window_entry[bank]);
+      if (window_valid[bank]) begin
+        window_next = '{
+            valid: 1'b1,
+            ctx: '{card: aln_card_t'(ctx[CtxIndexBits-1:ClassBits]), tclass: ctx[ClassBits-1:0]},
+            receive_point: window_point[bank]
+        };
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_o <= '0;
     end else begin
-      window_o.valid <= 1'b0;
-      for (int bank = 0; bank < RowBanks; bank++) begin
-        if (window_valid[bank]) begin
-          aln_ctx_index_t ctx;
-          ctx = ctx_of(rob_bank_t'(bank), window_entry[bank]);
-          window_o <= '{
-              valid: 1'b1,
-              ctx: '{
-                  card: aln_card_t'(ctx[CtxIndexBits-1:ClassBits]),
-                  tclass: ctx[ClassBits-1:0]
-              },
-              receive_point: window_point[bank]
-          };
-        end
-      end
+      window_o <= window_next;
     end
   end
 
@@ -369,6 +372,7 @@ module aln_rob
 
   logic [BacklogEvents-1:0][1:0] event_count;
   logic [BacklogEvents-1:0][BacklogBits-1:0] backlog_q;
+  logic [BacklogEvents-1:0][BacklogBits-1:0] backlog_d;
   logic [BacklogEvents-1:0] event_pulse;
 
   always_comb begin
@@ -378,7 +382,11 @@ module aln_rob
     event_count[3] = 2'($countones(ecc_corrected));
     event_count[4] = 2'($countones(ecc_uncorrectable));
     for (int kind = 0; kind < BacklogEvents; kind++) begin
+      logic [BacklogBits:0] next;
       event_pulse[kind] = backlog_q[kind] != '0 || event_count[kind] != '0;
+      next = {1'b0, backlog_q[kind]} + (BacklogBits + 1)'(event_count[kind]) -
+          (BacklogBits + 1)'(event_pulse[kind]);
+      backlog_d[kind] = next[BacklogBits] ? '1 : next[BacklogBits-1:0];
     end
   end
 
@@ -387,12 +395,7 @@ module aln_rob
       backlog_q <= '0;
       events_o  <= '0;
     end else begin
-      for (int kind = 0; kind < BacklogEvents; kind++) begin
-        logic [BacklogBits:0] next;
-        next = {1'b0, backlog_q[kind]} + (BacklogBits + 1)'(event_count[kind]) -
-            (BacklogBits + 1)'(event_pulse[kind]);
-        backlog_q[kind] <= next[BacklogBits] ? '1 : next[BacklogBits-1:0];
-      end
+      backlog_q <= backlog_d;
       events_o <= '{
           duplicate: event_pulse[0],
           out_of_window: event_pulse[1],
