@@ -1,0 +1,299 @@
+// Link-layer testbench: channel, RTL end driver, wire monitor and scoreboard
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "link_endpoint.h"
+#include "rng.h"
+#include "wire.h"
+
+class Vtb_link_wrap;
+class VerilatedContext;
+
+namespace linktb {
+
+using aln::Rng;
+using aln::WireCell;
+using aln::Word;
+
+constexpr int kSeqMask = 0xfff;
+constexpr int kRingSlots = 64;
+
+// Link states of aln_link_state_e
+enum LinkState { kDown = 0, kAlign = 1, kHandshake = 2, kUp = 3, kRetrain = 4, kFailed = 5 };
+const char* state_name(int state);
+
+// Event bits, numbered from the last field of each packed struct
+enum LtxEvent {
+  kTxCellSent = 0,
+  kTxEccUncorrectable,
+  kTxEccCorrected,
+  kTxRetrainRequest,
+  kTxReplayStarted,
+  kTxNakReceived,
+  kTxAckOutOfRange,
+  kTxEventCount
+};
+enum LrxEvent {
+  kRxNullCell = 0,
+  kRxMalformed,
+  kRxOverrun,
+  kRxDuplicate,
+  kRxSequenceGap,
+  kRxFramingError,
+  kRxCrc16Error,
+  kRxCrc32Error,
+  kRxCellReceived,
+  kRxEventCount
+};
+enum LmgrEvent {
+  kMgrRescueEccDrop = 0,
+  kMgrRescuedCell,
+  kMgrAlignmentLost,
+  kMgrRetrain,
+  kMgrLinkFailed,
+  kMgrLinkUp,
+  kMgrEventCount
+};
+
+inline int seq_diff(int a, int b) { return (a - b) & kSeqMask; }
+
+// Wire helpers
+bool unit_is_cell(const Word& word);
+int unit_length(const Word& word);
+Word control_word(uint8_t unit, uint32_t value);
+Word lm_word(int step, bool fresh, int card, int link, int next_rcv_seq, int id, int echo);
+bool crc16_ok(const Word& word);
+uint32_t cell_crc(const WireCell& cell);
+uint32_t stored_crc(const WireCell& cell);
+std::string hex_word(const Word& word);
+uint64_t seed_from_name(const std::string& name);
+
+// What the channel does to one word of a unit
+enum class Fault { kNone, kDrop, kCorrupt, kDuplicate, kDropUnit };
+
+struct UnitFault {
+  Fault fault = Fault::kNone;
+  int word = 0;
+};
+
+// One direction of a link: a fixed delay, words in order, and faults.
+// Words leave exactly `latency` cycles after they were sent, so the
+// receive valid follows the far strobe pattern.
+class Channel {
+ public:
+  Channel(const std::string& name, uint64_t seed) : name_(name), rng_(seed) {}
+
+  int latency = 20;
+  double unit_error_rate = 0.0;
+  bool blackout = false;
+  // Chooses the fate of a unit from its first word when set
+  std::function<UnitFault(const Word& first, int length)> filter;
+
+  void send(uint64_t cycle, const Word& word);
+  bool receive(uint64_t cycle, Word& word);
+  // Puts a word in at the first unit boundary that arrives at or after the cycle
+  void inject(const Word& word, uint64_t cycle);
+  void clear();
+  size_t pending() const { return queue_.size(); }
+
+  uint64_t faults = 0;
+  uint64_t units = 0;
+
+ private:
+  struct Entry {
+    uint64_t arrival;
+    Word word;
+    bool unit_start;
+  };
+  void push(uint64_t arrival, const Word& word, bool unit_start);
+
+  std::string name_;
+  Rng rng_;
+  std::deque<Entry> queue_;
+  std::vector<Word> deferred_;
+  int remaining_ = 0;
+  int index_ = 0;
+  UnitFault current_;
+  uint64_t last_arrival_ = 0;
+};
+
+// A cell as the writer made it, with what the receiver must do with it
+struct SentCell {
+  uint64_t uid = 0;
+  WireCell image;
+  bool skip = false;  // acknowledged and dropped by the receiver (null, malformed, ECC victim)
+};
+
+// In-order, exactly-once check of one direction across link lives.
+// A life starts at every fresh bring-up of the sender.
+class Scoreboard {
+ public:
+  explicit Scoreboard(const std::string& name) : name_(name) {}
+
+  std::function<void(const std::string&)> error;
+
+  void sender_fresh(bool lost_allowed_before);
+  void receiver_fresh(bool lost_allowed_before);
+  // Returns the link sequence the cell gets
+  int write(const SentCell& cell);
+  // The last n writes of the current life did not reach the ring
+  void unwrite(int count, std::vector<SentCell>& returned);
+  void mark_skip(int life_index, int seq);
+  void deliver(const WireCell& cell);
+  // Rescue of the current sender life; returns the cell to send again
+  bool rescue(const WireCell& cell, SentCell& again);
+  void end_of_rescue();
+  void check_drained(bool require_all);
+
+  uint64_t delivered() const { return delivered_; }
+  uint64_t written() const { return written_; }
+  uint64_t rescued() const { return rescued_; }
+  size_t life() const { return lives_.size() - 1; }
+  // Cells written in the current life and not yet delivered
+  size_t outstanding() const;
+  // Cells of the current sender life the receiver may have acknowledged:
+  // those passed up plus any skipped ones right after them. -1 when the
+  // receiver is still taking cells of an older life.
+  long acked_limit() const;
+  // Delivered index (one past) of the current sender life
+  size_t delivered_in_life() const { return lives_.back().delivered; }
+  const std::vector<SentCell>& life_cells() const { return lives_.back().cells; }
+
+ private:
+  struct Life {
+    std::vector<SentCell> cells;
+    size_t delivered = 0;  // cells before this index reached the receiver or were skipped
+    long rescue_start = -1;
+    size_t rescue_next = 0;
+    bool lost_allowed = false;        // the sender was reset, its ring is gone
+    bool acked_loss_allowed = false;  // the receiver was reset with acknowledged cells inside
+  };
+  void fail(const std::string& text);
+  bool same_content(const WireCell& a, const WireCell& b, bool compare_seq) const;
+
+  std::string name_;
+  std::vector<Life> lives_{Life{}};
+  long paired_ = -1;  // sender life the receiver is taking cells from
+  std::map<uint64_t, int> delivered_count_;
+  std::map<uint64_t, int> rescued_count_;
+  uint64_t delivered_ = 0;
+  uint64_t written_ = 0;
+  uint64_t rescued_ = 0;
+};
+
+// A unit seen leaving a transmitter
+struct TxUnit {
+  uint64_t cycle = 0;  // cycle of its first word
+  uint8_t type = 0;
+  int length = 1;
+  Word first{};
+  WireCell cell;
+  int seq = -1;
+  bool crc_good = true;
+  bool stomped = false;
+  bool replay_start = false;
+  bool after_align = false;
+};
+
+struct EndConfig {
+  int card = 5;
+  int peer_card = 9;
+  aln::LinkTimers timers;
+};
+
+// One RTL link end (tb_link_wrap) with its wire monitor
+class RtlEnd {
+ public:
+  RtlEnd(VerilatedContext* context, const std::string& name, const EndConfig& config);
+  ~RtlEnd();
+
+  const std::string& name() const { return name_; }
+  Vtb_link_wrap* top() { return top_; }
+  const EndConfig& config() const { return config_; }
+
+  // Cycle phases, driven by the bench
+  void drive(bool reset, bool strobe, bool rx_valid, const Word& rx_word, bool pop, bool rescue_ready);
+  void settle();
+  bool can_write() const;
+  void write(const WireCell& cell, int lane);
+  void no_write();
+  void sample(uint64_t cycle);
+  void rising_edge();
+
+  // Results of the sampled cycle
+  bool tx_taken = false;
+  Word tx_word{};
+  bool cell_taken = false;
+  WireCell cell_out;
+  bool rescue_taken = false;
+  WireCell rescue_out;
+
+  int state() const { return state_; }
+  bool up() const { return state_ == kUp; }
+  int acked_seq() const;
+  int next_transmit_seq() const;
+  int next_rcv_seq() const;
+  bool full() const;
+  bool xoff() const;
+  uint64_t ltx_event(int bit) const { return ltx_events_[bit]; }
+  uint64_t lrx_event(int bit) const { return lrx_events_[bit]; }
+  uint64_t lmgr_event(int bit) const { return lmgr_events_[bit]; }
+  std::string event_summary() const;
+
+  // Flips bits of one stored ring word
+  void ring_flip(int slot, int word, const uint8_t* mask17);
+
+  // Monitor hooks and state
+  std::function<void(const std::string&)> error;
+  std::function<void(const TxUnit&)> on_unit;
+  uint64_t units_sent = 0;
+  uint64_t cells_started = 0;
+  uint64_t stomped_cells = 0;
+  uint64_t null_cells = 0;
+  uint64_t align_words = 0;
+  // Boundaries where an alignment word was due and another unit went out.
+  // Only a lateness of align_tolerance words or more is reported as an error.
+  uint64_t align_late = 0;
+  int align_tolerance = 3;
+  uint64_t words_sent = 0;
+  uint64_t fresh_training_words = 0;
+  int highest_seq = -1;  // highest link sequence sent in this life
+  uint64_t last_up_cycle = 0;
+  int64_t first_cell_cycle = -1;
+
+ private:
+  void monitor_word(uint64_t cycle, const Word& word);
+  void monitor_unit(TxUnit& unit);
+
+  std::string name_;
+  EndConfig config_;
+  Vtb_link_wrap* top_;
+  int state_ = kDown;
+  uint64_t ltx_events_[kTxEventCount] = {};
+  uint64_t lrx_events_[kRxEventCount] = {};
+  uint64_t lmgr_events_[kMgrEventCount] = {};
+
+  // Monitor
+  bool in_unit_ = false;
+  TxUnit unit_;
+  int unit_words_ = 0;
+  int words_since_align_ = 0;
+  bool align_seen_ = false;
+  bool align_late_counted_ = false;
+  bool align_error_reported_ = false;
+  bool last_unit_align_ = false;
+  bool confirm_owed_ = false;
+  int prev_cell_seq_ = -1;
+  int last_ack_seq_ = -1;
+  uint64_t cycle_ = 0;
+  bool trace_ = false;
+};
+
+}  // namespace linktb

@@ -1,0 +1,22 @@
+# Link-layer testbench: RTL link ends against the C++ endpoint or each other
+
+LINK_TB_TESTS := link_tb_bringup link_tb_ep_rand_1e4 link_tb_ep_rand_1e2 link_tb_b2b_rand_1e4 \
+  link_tb_b2b_rand_1e2 link_tb_throughput
+TESTS += $(LINK_TB_TESTS)
+
+LINK_TB_BUILD := $(BUILD)/link_tb_model
+LINK_TB_RTL := $(addprefix $(ROOT)/,rtl/lint/waivers.vlt $(PKG_SRCS) $(LIB_SRCS) \
+  $(sort $(wildcard rtl/link/*.sv)) dv/link/tb_link_wrap.sv)
+LINK_TB_CPP := $(addprefix $(ROOT)/,dv/link/link_tb.cpp dv/link/link_tests.cpp dv/link/link_bench.cpp \
+  dv/link/link_parts.cpp dv/link/link_end.cpp dv/fabric/link_endpoint.cpp dv/sim/wire.cpp)
+LINK_TB_HDRS := $(addprefix $(ROOT)/,dv/link/link_tb.h dv/link/link_bench.h dv/link/link_tests.h \
+  dv/fabric/link_endpoint.h dv/sim/wire.h dv/sim/rng.h dv/sim/fabric_if.h)
+
+$(LINK_TB_BUILD)/Vtb_link_wrap: $(LINK_TB_RTL) $(LINK_TB_CPP) $(LINK_TB_HDRS)
+	$(VERILATOR) --cc --exe --build -Wall --assert --x-assign unique --x-initial unique -O2 -j $(JOBS) \
+	  -CFLAGS "-O2 -std=c++17 -I$(ROOT)/dv/link -I$(ROOT)/dv/fabric -I$(ROOT)/dv/sim" -LDFLAGS -lz \
+	  $(LINK_TB_RTL) $(LINK_TB_CPP) --top-module tb_link_wrap -Mdir $(LINK_TB_BUILD)
+
+.PHONY: $(addprefix test-,$(LINK_TB_TESTS))
+$(addprefix test-,$(LINK_TB_TESTS)): test-%: $(LINK_TB_BUILD)/Vtb_link_wrap
+	$< +verilator+rand+reset+2 +verilator+seed+7 --test $*
