@@ -844,7 +844,8 @@ The sender keeps NEXT_TRANSMIT_SEQ (NTS, reset 0), ACKD_SEQ (reset 4095), the
 * A replay rewinds the send pointer to ACKD_SEQ + 1 and resends, in order,
   every cell up to the highest one sent (go-back-N). New cells follow it.
 * A replay starts on a Nak or on REPLAY_TIMER expiry, increments REPLAY_NUM and
-  restarts REPLAY_TIMER. A replay asked for while a cell is leaving starts at
+  restarts REPLAY_TIMER. A Nak that makes progress clears REPLAY_NUM first, so
+  it leaves REPLAY_NUM at 1. A replay asked for while a cell is leaving starts at
   the next cell boundary. A Nak during a replay restarts the replay, from the
   new ACKD_SEQ + 1, at the next cell boundary.
 * REPLAY_TIMER runs while sent cells are unacknowledged and the link is UP. It
