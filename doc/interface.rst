@@ -1414,7 +1414,7 @@ where ``issued`` is D's count for the flow, ``received`` the source's count,
 ``returned_bytes`` taken mod 2^32. The source side alone keeps
 ``received x Q = charged + balance + returned_bytes`` at every moment.
 
-The testbench checks it at the end of a drained run, forevery VOQ, from what
+The testbench checks it at the end of a drained run, for every VOQ, from what
 is visible outside the block. With V the destination's last applied VOQ-state
 entry for the VOQ in the current session, ``issued`` the destination's
 cumulative grant count in that session and ``dequeued`` the sum of ``done_bytes``
