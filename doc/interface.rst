@@ -667,12 +667,13 @@ Checks on received cells
 A cell that passes its CRC-32 and arrives in link sequence is checked once
 more. It is *malformed* when any of these holds:
 
-* unknown type: ``unit`` is 0x10 or 0x16 to 0x1F,
-* destination out of range: ``dst_card`` differs from ``CARD_ID``, or a data
-  cell has ``dst_port`` or ``tclass`` beyond the build's ports or classes,
-* bad length: ``len_words`` differs from ``cell_words(payload_bytes)``, or a
-  data cell has ``payload_bytes`` = 0, or a data cell without ``eop`` has
-  ``payload_bytes`` other than 240.
+* an unknown type, which is ``unit`` 0x10 or 0x16 to 0x1F,
+* a destination out of range, which is a ``dst_card`` other than ``CARD_ID``,
+  or in a data cell a ``dst_port`` or ``tclass`` beyond the build's ports or
+  classes,
+* a bad length, which is a ``len_words`` other than
+  ``cell_words(payload_bytes)``, or in a data cell ``payload_bytes`` = 0, or
+  ``payload_bytes`` other than 240 without ``eop``.
 
 A malformed cell is acknowledged by the link (its sequence counts as
 received), dropped and counted, and never reaches the egress stream. A null
