@@ -729,6 +729,7 @@ module tb_aln_voq;
             last_seg_due = work.due;
             work.report = '0;
             work.report.voq = voq_id_of(voq);
+            work.report.session = aln_session_t'(seg_session[card_of(voq)]);
             work.report.bytes = aln_pkt_len_t'(length);
             work.report.cells = 6'(cells_of(length));
             work.counted = 1'b1;
@@ -784,14 +785,16 @@ module tb_aln_voq;
         seg_emit = 1'b1;
         seg_emit_report = work.report;
         last_seg_cycle[voq] = cycle;
-        seg_next[context_index] += work.report.cells;
+        if (work.report.session == aln_session_t'(seg_session[card])) begin
+          seg_next[context_index] += work.report.cells;
+        end
         if (((seg_next[context_index] - known_receive_point(context_index)) & 16'h3FFF)
             > regs.window_cells) begin
           fail($sformatf("context %0d sends cell %0d with receive point %0d", context_index,
                          seg_next[context_index], known_receive_point(context_index)));
         end
         fabric_queue.push_back('{due: cycle + FabricDelay, context_index: context_index,
-                                 cells: work.report.cells, session: seg_session[card]});
+                                 cells: work.report.cells, session: work.report.session});
         if (command_open[voq] && work.counted) begin
           command_sent_cells[voq] += work.report.cells;
           command_seg_left[voq]--;
@@ -1466,8 +1469,21 @@ module tb_aln_voq;
     for (int unsigned round = 2; round <= 20; round++) begin
       int unsigned waited = 0;
       old_cell = credit_cell_for(card, dest_session[card], 1'b0, none);
-      repeat (3) tm_enqueue(voq, between(64, 2000));
-      wait_quiet(200);
+      if (round == 20) begin
+        // The segmenter reports these packets only after the adoption, so
+        // they retire the command but stay out of the new session's window.
+        seg_delay_min = 4000;
+        seg_delay_max = 4000;
+        repeat (3) tm_enqueue(voq, between(64, 2000));
+        while (seg_queue.size() == 0) begin
+          step(1);
+        end
+        seg_delay_min = 2;
+        seg_delay_max = 8;
+      end else begin
+        repeat (3) tm_enqueue(voq, between(64, 2000));
+        wait_quiet(200);
+      end
       dest_known[card] = 1'b0;
       dest_synced[card] = 1'b0;
       tm_enqueue(voq, 100);
@@ -1556,6 +1572,7 @@ module tb_aln_voq;
       stray.report.voq = voq_id_of(other);
       stray.report.bytes = 14'd300;
       stray.report.cells = 6'd2;
+      stray.report.session = aln_session_t'(seg_session[6]);
       stray.counted = 1'b0;
       seg_queue.push_back(stray);
     end

@@ -242,6 +242,8 @@ module aln_voq
       .release_cells_i  (release_cells),
       .sent_valid_i     (seg_report_valid_i),
       .sent_i           (seg_report_i),
+      .session_i        (session),
+      .adopted_i        (adopted),
       .row_valid_i      (row_valid),
       .row_card_i       (row_card),
       .row_restart_i    (row_restart),

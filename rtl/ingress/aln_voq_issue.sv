@@ -292,7 +292,7 @@ module aln_voq_issue
       && epoch_5_q == epoch_i[card_5] && slot_valid && command_ready;
 
   assign alloc_valid_o = commit;
-  assign alloc_o = '{slot: slot_index, voq: voq_5_q, cells: worst_cells_5};
+  assign alloc_o = '{slot: slot_index, voq: voq_5_q, epoch: epoch_5_q, cells: worst_cells_5};
   assign pending_set_o = commit;
   assign pending_set_voq_o = voq_5_q;
 

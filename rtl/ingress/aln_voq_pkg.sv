@@ -38,10 +38,12 @@ package aln_voq_pkg;
   } aln_voq_op_e;
 
   // amount is the granted count of a credit entry, the done bytes of a
-  // report, or the bytes charged by a retirement or a stray packet.
+  // report, or the bytes charged by a retirement or a stray packet. A
+  // retirement also carries the epoch its command was issued under.
   typedef struct packed {
     aln_voq_op_e    kind;
     aln_voq_index_t voq;
+    aln_epoch_t     epoch;
     aln_bytes_t     depth;
     aln_pkt_len_t   head_length;
     logic           done;
@@ -84,6 +86,7 @@ package aln_voq_pkg;
   typedef struct packed {
     aln_slot_index_t   slot;
     aln_voq_index_t    voq;
+    aln_epoch_t        epoch;
     aln_window_count_t cells;
   } aln_voq_reservation_t;
 

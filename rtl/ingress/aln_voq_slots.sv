@@ -44,6 +44,7 @@ module aln_voq_slots
 
   typedef struct packed {
     aln_voq_index_t     voq;
+    aln_epoch_t         epoch;
     aln_window_count_t  cells;
     logic               closed;
     logic [15:0]        done_packets;
@@ -206,6 +207,7 @@ module aln_voq_slots
         valid_q[alloc_i.slot] <= 1'b1;
         slots_q[alloc_i.slot] <= '{
             voq: alloc_i.voq,
+            epoch: alloc_i.epoch,
             cells: alloc_i.cells,
             closed: 1'b0,
             done_packets: '0,
@@ -238,6 +240,7 @@ module aln_voq_slots
       '{
           kind: OpRetire,
           voq: retiring.voq,
+          epoch: retiring.epoch,
           depth: '0,
           head_length: '0,
           done: 1'b0,
@@ -284,6 +287,7 @@ module aln_voq_slots
       '{
           kind: OpCharge,
           voq: seg_voq_2_q,
+          epoch: '0,
           depth: '0,
           head_length: '0,
           done: 1'b0,

@@ -196,6 +196,7 @@ module aln_voq_table
     source_op[SourceReport] = '{
         kind: OpReport,
         voq: voq_index(report_head.voq),
+        epoch: '0,
         depth: report_head.depth,
         head_length: report_head.head_length,
         done: report_head.done,
@@ -322,6 +323,7 @@ module aln_voq_table
   logic [ShiftBits-1:0] credit_shifted;
   aln_bytes_t credit_bytes;
   logic [ByteCountBits:0] charge_difference;
+  logic stale_command;
   aln_bytes_t capped_depth;
   aln_bytes_t target;
 
@@ -363,7 +365,10 @@ module aln_voq_table
       credit_shifted[ByteCountBits-1:0];
 
   // Charge, floored at zero
+  // A command issued before the card's last adoption was covered by a
+  // balance that has since been dropped, so its retirement charges nothing.
   assign charge_difference = {1'b0, base.balance} - {1'b0, op_c_q.amount};
+  assign stale_command = op_c_q.kind == OpRetire && op_c_q.epoch != epoch_i[card_c];
 
   always_comb begin
     applied = base;
@@ -378,8 +383,10 @@ module aln_voq_table
         end
       end
       OpRetire, OpCharge: begin
-        applied.balance = charge_difference[ByteCountBits] ? '0 :
-            charge_difference[ByteCountBits-1:0];
+        if (!stale_command) begin
+          applied.balance = charge_difference[ByteCountBits] ? '0 :
+              charge_difference[ByteCountBits-1:0];
+        end
       end
       default: ;
     endcase

@@ -26,10 +26,12 @@ module aln_voq_window
     input  aln_ctx_index_t                      release_context_i,
     input  aln_window_count_t                   release_cells_i,
     input  logic                                sent_valid_i,
-    // Only the VOQ and cell count of a report are used here
+    // The byte count of a report is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  aln_seg_report_t                     sent_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  aln_session_t      [   NumCards-1:0] session_i,
+    input  logic              [   NumCards-1:0] adopted_i,
     input  logic                                row_valid_i,
     input  aln_card_index_t                     row_card_i,
     input  logic                                row_restart_i,
@@ -51,7 +53,10 @@ module aln_voq_window
   // Registered inputs
 
   logic sent_valid_q;
+  aln_session_t sent_session_q;
   aln_ctx_index_t sent_context_q;
+  aln_card_index_t sent_card;
+  logic sent_counts;
   logic [5:0] sent_cells_q;
   logic row_valid_q;
   aln_card_index_t row_card_q;
@@ -61,6 +66,7 @@ module aln_voq_window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sent_valid_q   <= 1'b0;
+      sent_session_q <= '0;
       sent_context_q <= '0;
       sent_cells_q   <= '0;
       row_valid_q    <= 1'b0;
@@ -69,6 +75,7 @@ module aln_voq_window
       row_q          <= '0;
     end else begin
       sent_valid_q   <= sent_valid_i;
+      sent_session_q <= sent_i.session;
       sent_context_q <= voq_context(voq_index(sent_i.voq));
       sent_cells_q   <= sent_i.cells;
       row_valid_q    <= row_valid_i;
@@ -77,6 +84,12 @@ module aln_voq_window
       row_q          <= row_i;
     end
   end
+
+  // Cells of a session we have since replaced were never numbered in the
+  // current one, so their reports leave the window alone.
+  assign sent_card = aln_card_index_t'(sent_context_q >> ClassBits);
+  assign sent_counts = sent_valid_q && adopted_i[sent_card]
+      && sent_session_q == session_i[sent_card];
 
   // Receive points of one card
   // A newer E retires the cells it covers. Sent cells of the same cycle are
@@ -94,7 +107,7 @@ module aln_voq_window
       automatic logic newer = row_q[class_index].valid && advance != '0 && !advance[CtxSeqBits-1];
       automatic logic [CtxSeqBits:0] sum;
       automatic logic [CtxSeqBits+1:0] left;
-      row_sent_here[class_index] = sent_valid_q && sent_context_q == context_index;
+      row_sent_here[class_index] = sent_counts && sent_context_q == context_index;
       sum = {1'b0, old_inflight} + ((CtxSeqBits + 1)'(sent_cells_q) & {(CtxSeqBits + 1){
           row_sent_here[class_index]}});
       left = {1'b0, sum} - (newer ? (CtxSeqBits + 2)'(advance) : '0);
@@ -113,7 +126,7 @@ module aln_voq_window
   logic sent_alone;
   logic [CtxSeqBits:0] sent_sum;
 
-  assign sent_alone = sent_valid_q && !(row_valid_q && row_sent_here != '0);
+  assign sent_alone = sent_counts && !(row_valid_q && row_sent_here != '0);
   assign sent_sum   = {1'b0, inflight_q[sent_context_q]} + (CtxSeqBits + 1)'(sent_cells_q);
 
   // Reservations
