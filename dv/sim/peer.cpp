@@ -98,6 +98,9 @@ struct PeerSet::Peer {
   bool announce_answer = false;
   bool grants_dirty = false;
   int grant_next = 0;
+  bool opened = false;
+  uint64_t last_open = 0;
+  bool open_waiting = false;
 
   // Source toward us
   int src_session = 0;
@@ -219,6 +222,9 @@ void PeerSet::tick(uint64_t cycle) {
     if (peer.card == params_.own_card) continue;
     while (fabric_.pop_to_peer(peer.card, cell)) handle_cell(peer, cell, cycle);
     if (cycle % kTimeoutSweep == static_cast<uint64_t>(peer.card)) dest_timeouts(peer, cycle);
+    if (peer.open_waiting && cycle - peer.last_open >= params_.reorder_timeout) {
+      dest_open_session(peer, peer.session + 1, true, cycle);
+    }
     if (peer.grants_dirty) dest_grants(peer, cycle);
     dest_emit_credit(peer, cycle, false);
 
@@ -291,7 +297,6 @@ void PeerSet::handle_cell(Peer& peer, const WireCell& cell, uint64_t cycle) {
 // Destination role
 
 void PeerSet::dest_open_session(Peer& peer, int session, bool answer, uint64_t cycle) {
-  (void)cycle;
   peer.session = session & 15;
   peer.known = true;
   peer.synced = false;
@@ -310,12 +315,18 @@ void PeerSet::dest_open_session(Peer& peer, int session, bool answer, uint64_t c
   }
   peer.announce = true;
   peer.announce_answer = answer;
+  peer.opened = true;
+  peer.last_open = cycle;
+  peer.open_waiting = false;
   ++counters_.sessions_opened;
 }
 
 void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cycle) {
   if (state.fresh) {
-    if (peer.synced || !peer.known) {
+    if (peer.synced && peer.opened && cycle - peer.last_open < params_.reorder_timeout) {
+      // A new session for a synchronized source waits out the hold-off.
+      peer.open_waiting = true;
+    } else if (peer.synced || !peer.known) {
       dest_open_session(peer, peer.known ? peer.session + 1 : 1, true, cycle);
     } else {
       peer.announce = true;
@@ -584,14 +595,21 @@ void PeerSet::src_adopt(Peer& peer, int session, uint64_t cycle) {
 }
 
 void PeerSet::src_credit(Peer& peer, const CreditCell& credit, uint64_t cycle) {
+  // While fresh only an answer is adopted, because any other credit cell may
+  // be left over from before the reset.
   int ahead = (credit.session - peer.src_session) & 15;
-  if (!(peer.adopted && credit.session == peer.src_session)) {
-    if ((ahead >= 1 && ahead <= 7) || (credit.session_answer && !peer.adopted)) {
-      src_adopt(peer, credit.session, cycle);
-    } else {
+  if (!peer.adopted) {
+    if (!credit.session_answer) {
       ++counters_.session_refused;
       return;
     }
+    src_adopt(peer, credit.session, cycle);
+  } else if (credit.session != peer.src_session) {
+    if (ahead < 1 || ahead > 7) {
+      ++counters_.session_refused;
+      return;
+    }
+    src_adopt(peer, credit.session, cycle);
   }
   for (int c = 0; c < kNumClasses; ++c) {
     if (!credit.window_valid[c]) continue;
