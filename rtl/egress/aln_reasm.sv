@@ -1,9 +1,9 @@
 // Packet reassembly from released cells into egress beats.
-// Cell payloads are appended at 16-byte steps to an accumulator of four beats,
-// and beat 0 of the accumulator leaves as soon as it is full or closes its
-// packet, so every packet starts at byte 0 of a beat. We check SOP, EOP and the
-// byte count as cells arrive, drop a broken packet whole while none of its
-// beats has left, and otherwise close it with tlast and the error flag.
+// Cell payloads are written at 16-byte steps into a ring of four beats, and
+// the oldest beat leaves as soon as it is full or closes its packet, so every
+// packet starts at byte 0 of a beat. We check SOP, EOP and the byte count as
+// cells arrive, drop a broken packet whole while none of its beats has left,
+// and otherwise close it with tlast and the error flag.
 module aln_reasm
   import aln_pkg::*;
 #(
@@ -25,12 +25,14 @@ module aln_reasm
 
   localparam int unsigned ChunkBits = WordBits;
   localparam int unsigned BeatChunks = BeatBytes / WordBytes;
+  localparam int unsigned BeatChunkBits = $clog2(BeatChunks);
   localparam int unsigned CellChunks = MaxPayloadBytes / WordBytes;
   localparam int unsigned PairChunks = 2 * CellChunks;
-  localparam int unsigned AccBeats = 4;
-  localparam int unsigned AccChunks = AccBeats * BeatChunks;
-  localparam int unsigned FillBits = $clog2(AccChunks + 1);
-  localparam int unsigned SlotBits = $clog2(AccBeats);
+  localparam int unsigned RingBeats = 4;
+  localparam int unsigned RingChunks = RingBeats * BeatChunks;
+  localparam int unsigned PositionBits = $clog2(RingChunks);
+  localparam int unsigned FillBits = $clog2(RingChunks + 1);
+  localparam int unsigned SlotBits = $clog2(RingBeats);
   localparam int unsigned ChunkCountBits = $clog2(PairChunks + 1);
   localparam int unsigned BeatByteBits = $clog2(BeatBytes + 1);
   localparam int unsigned PacketBytesBits = 15;
@@ -38,15 +40,15 @@ module aln_reasm
 
   // A pair is taken only while a new packet could still start on a beat
   // boundary with a whole pair behind it.
-  localparam int unsigned ReadyFill = AccChunks - 2 * BeatChunks;
+  localparam int unsigned ReadyFill = RingChunks - 2 * BeatChunks;
 
   localparam logic [PacketBytesBits-1:0] MinPacket = PacketBytesBits'(Cfg.min_packet_bytes);
   localparam logic [PacketBytesBits-1:0] MaxPacket = PacketBytesBits'(Cfg.max_packet_bytes);
   localparam logic [7:0] FullPayload = 8'(MaxPayloadBytes);
 
   typedef logic [FillBits-1:0] fill_t;
-  typedef logic [AccChunks-1:0][ChunkBits-1:0] acc_t;
-  typedef logic [PairChunks-1:0][ChunkBits-1:0] pair_t;
+  typedef logic [PositionBits-1:0] position_t;
+  typedef logic [RingChunks-1:0][ChunkBits-1:0] ring_t;
 
   typedef struct packed {
     aln_class_t tclass;
@@ -61,16 +63,15 @@ module aln_reasm
     beat_user_t              user;
   } beat_meta_t;
 
-  typedef beat_meta_t [AccBeats-1:0] meta_t;
-
   // State
-  acc_t acc_q;
+  ring_t ring_q;
+  logic [SlotBits-1:0] read_slot_q;
   fill_t fill_q;
-  meta_t meta_q;
+  beat_meta_t [RingBeats-1:0] meta_q;
   logic in_packet_q;
   logic discard_q;
   logic first_left_q;
-  logic [SlotBits-1:0] start_slot_q;
+  fill_t packet_chunks_q;
   logic [PacketBytesBits-1:0] packet_bytes_q;
   beat_user_t user_q;
   logic ready_q;
@@ -81,35 +82,28 @@ module aln_reasm
   logic out_last_q;
   aln_egress_user_t out_user_q;
 
-  acc_t acc_d;
-  fill_t fill_d;
-  meta_t meta_d;
-  logic in_packet_d;
-  logic discard_d;
-  logic first_left_d;
-  logic [SlotBits-1:0] start_slot_d;
-  logic [PacketBytesBits-1:0] packet_bytes_d;
-  beat_user_t user_d;
-
   // Cell fields
   // Only the fields that shape the packet are read here
   /* verilator lint_off UNUSEDSIGNAL */
   aln_cell_hdr_t header0;
   aln_cell_hdr_t header1;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CellBits-1:0] flat0;
+  logic [CellBits-1:0] flat1;
   logic take;
   logic pair;
   logic sop_in;
   logic eop_in;
   logic ecc_in;
   logic bad_shape;
+  logic bad_payload0;
+  logic bad_payload1;
   logic [ChunkCountBits-1:0] chunks_in;
   logic [PacketBytesBits-1:0] bytes_in;
-  pair_t pair_payload;
+  logic [PacketBytesBits-1:0] total;
+  logic broken_in;
+  logic [PairChunks-1:0][ChunkBits-1:0] pair_payload;
   beat_user_t user_in;
-
-  logic [CellBits-1:0] flat0;
-  logic [CellBits-1:0] flat1;
 
   assign flat0 = release_i[0].data;
   assign flat1 = release_i[1].data;
@@ -138,29 +132,36 @@ module aln_reasm
   assign sop_in = header0.sop;
   assign eop_in = pair ? header1.eop : header0.eop;
   assign ecc_in = release_i[0].ecc_error || (pair && release_i[1].ecc_error);
-  logic bad_payload0;
-  logic bad_payload1;
-  logic [ChunkCountBits-1:0] chunks1;
-
   assign bad_payload0 = payload_bad(header0.eop, header0.payload_bytes);
   assign bad_payload1 = payload_bad(header1.eop, header1.payload_bytes);
   assign bad_shape = bad_payload0 || (pair && (header1.sop || header0.eop || bad_payload1));
-  assign chunks1 = payload_chunks(header1.payload_bytes);
-  assign chunks_in = pair ? ChunkCountBits'(CellChunks) + chunks1 : payload_chunks(
+  assign chunks_in = pair ? ChunkCountBits'(CellChunks) + payload_chunks(
+      header1.payload_bytes
+  ) : payload_chunks(
       header0.payload_bytes
   );
   assign bytes_in = pair ? PacketBytesBits'(header0.payload_bytes) +
       PacketBytesBits'(header1.payload_bytes) : PacketBytesBits'(header0.payload_bytes);
+  assign total = sop_in ? bytes_in : packet_bytes_q + bytes_in;
   assign user_in = '{tclass: header0.tclass, port: header0.dst_port, src_card: header0.src_card};
 
+  // Anything that ends the packet early
+  assign broken_in = ecc_in || bad_shape || total > MaxPacket || (eop_in && total < MinPacket) ||
+      (sop_in && in_packet_q);
+
   // Output register
+  // The first beat of a packet stays in the ring for a cycle when a broken
+  // pair of that packet arrives, so the drop decision never depends on tready.
   logic out_free;
-  logic beat_ready;
+  logic hold_first;
   logic fire;
+  logic fire_current;
 
   assign out_free = !out_valid_q || m_axis_tready_i;
-  assign beat_ready = fill_q >= fill_t'(BeatChunks);
-  assign fire = out_free && beat_ready;
+  assign hold_first = take && broken_in && in_packet_q && !first_left_q &&
+      fill_q == packet_chunks_q;
+  assign fire = out_free && fill_q >= fill_t'(BeatChunks) && !hold_first;
+  assign fire_current = fire && in_packet_q && fill_q == packet_chunks_q;
 
   function automatic logic [BeatBytes-1:0] keep_mask(logic [BeatByteBits-1:0] bytes);
     logic [BeatBytes-1:0] mask;
@@ -170,6 +171,9 @@ module aln_reasm
     return mask;
   endfunction
 
+  beat_meta_t head_meta;
+  assign head_meta = meta_q[read_slot_q];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -177,15 +181,15 @@ module aln_reasm
       out_keep_q  <= '0;
       out_user_q  <= '0;
     end else if (out_free) begin
-      out_valid_q <= beat_ready;
-      if (beat_ready) begin
-        out_last_q <= meta_q[0].last;
-        out_keep_q <= meta_q[0].last ? keep_mask(meta_q[0].bytes) : '1;
+      out_valid_q <= fire;
+      if (fire) begin
+        out_last_q <= head_meta.last;
+        out_keep_q <= head_meta.last ? keep_mask(head_meta.bytes) : '1;
         out_user_q <= '{
-            error: meta_q[0].error,
-            tclass: meta_q[0].user.tclass,
-            port: meta_q[0].user.port,
-            src_card: meta_q[0].user.src_card
+            error: head_meta.error,
+            tclass: head_meta.user.tclass,
+            port: head_meta.user.port,
+            src_card: head_meta.user.src_card
         };
       end
     end
@@ -193,7 +197,7 @@ module aln_reasm
 
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      out_data_q <= acc_q[BeatChunks-1:0];
+      out_data_q <= ring_q[read_slot_q*BeatChunks+:BeatChunks];
     end
   end
 
@@ -203,55 +207,15 @@ module aln_reasm
   assign m_axis_tlast_o  = out_last_q;
   assign m_axis_tuser_o  = out_user_q;
 
-  // Accumulator after this cycle's beat
-  acc_t acc_shifted;
-  fill_t fill_shifted;
-  meta_t meta_shifted;
-  logic [SlotBits-1:0] start_slot_shifted;
-  logic first_left_shifted;
-
-  always_comb begin
-    acc_shifted = acc_q;
-    fill_shifted = fill_q;
-    meta_shifted = meta_q;
-    start_slot_shifted = start_slot_q;
-    first_left_shifted = first_left_q;
-    if (fire) begin
-      acc_shifted  = acc_q >> BeatBits;
-      fill_shifted = fill_q - fill_t'(BeatChunks);
-      for (int slot = 0; slot < AccBeats - 1; slot++) begin
-        meta_shifted[slot] = meta_q[slot+1];
-      end
-      meta_shifted[AccBeats-1] = '{last: 1'b0, error: 1'b0, bytes: '0, user: user_q};
-      if (start_slot_q == '0) begin
-        first_left_shifted = first_left_q || in_packet_q;
-      end else begin
-        start_slot_shifted = start_slot_q - 1'b1;
-      end
-    end
-  end
-
+  // Input step
+  // Positions count chunks from the oldest beat in the ring, so they do not
+  // move when that beat leaves in the same cycle.
   function automatic fill_t round_up(fill_t fill);
     return (fill + fill_t'(BeatChunks - 1)) & ~fill_t'(BeatChunks - 1);
   endfunction
 
-  function automatic logic [SlotBits-1:0] slot_of(fill_t chunk);
-    return SlotBits'(chunk >> $clog2(BeatChunks));
-  endfunction
-
-  // Closes the beat holding the chunk before end as a packet's last beat
-  function automatic meta_t close_beat(meta_t meta, fill_t end_chunk, logic error,
-                                       logic [BeatByteBits-1:0] bytes);
-    meta_t result = meta;
-    logic [SlotBits-1:0] slot = slot_of(end_chunk - 1'b1);
-    result[slot].last  = 1'b1;
-    result[slot].error = error;
-    result[slot].bytes = bytes;
-    return result;
-  endfunction
-
   function automatic logic [BeatByteBits-1:0] chunk_bytes(fill_t end_chunk);
-    logic [$clog2(BeatChunks)-1:0] used = $clog2(BeatChunks)'(end_chunk - 1'b1);
+    logic [BeatChunkBits-1:0] used = BeatChunkBits'(end_chunk - 1'b1);
     return BeatByteBits'({1'b0, used} + 1'b1) << $clog2(WordBytes);
   endfunction
 
@@ -259,117 +223,129 @@ module aln_reasm
     return (tail == '0) ? BeatByteBits'(BeatBytes) : BeatByteBits'(tail);
   endfunction
 
-  // Input step
   logic append;
   logic append_zero;
   fill_t append_at;
   logic [ChunkCountBits-1:0] append_chunks;
+  logic [1:0] close;
+  fill_t [1:0] close_at;
+  logic [1:0] close_error;
+  logic [1:0][BeatByteBits-1:0] close_bytes;
+  fill_t fill_end;
+  logic in_packet_d;
+  logic discard_d;
+  logic first_left_d;
+  fill_t packet_chunks_d;
+  logic [PacketBytesBits-1:0] packet_bytes_d;
+  beat_user_t user_d;
   logic event_malformed;
   logic event_error_end;
   logic event_ecc_drop;
 
   always_comb begin
-    logic [PacketBytesBits-1:0] total;
-    logic broken;
-    logic left;
-    fill_t fill_work;
-    fill_t fill_end;
+    fill_t position;
+    logic  left;
+    logic  dropped;
 
-    meta_d = meta_shifted;
-    fill_d = fill_shifted;
-    in_packet_d = in_packet_q;
-    discard_d = discard_q;
-    first_left_d = first_left_shifted;
-    start_slot_d = start_slot_shifted;
-    packet_bytes_d = packet_bytes_q;
-    user_d = user_q;
     append = 1'b0;
     append_zero = 1'b0;
-    append_at = fill_shifted;
+    append_at = fill_q;
     append_chunks = chunks_in;
+    close = '0;
+    close_at = '0;
+    close_error = '0;
+    close_bytes = '0;
+    fill_end = fill_q;
+    in_packet_d = in_packet_q;
+    discard_d = discard_q;
+    first_left_d = first_left_q || fire_current;
+    packet_chunks_d = packet_chunks_q;
+    packet_bytes_d = packet_bytes_q;
+    user_d = user_q;
     event_malformed = 1'b0;
     event_error_end = 1'b0;
     event_ecc_drop = 1'b0;
-    total = '0;
-    broken = 1'b0;
-    left = first_left_shifted;
-    fill_work = fill_shifted;
-    fill_end = '0;
+    position = fill_q;
+    left = first_left_q && !sop_in;
+    dropped = 1'b0;
 
     if (take) begin
       // Previous packet without its EOP
       if (sop_in && in_packet_q) begin
         event_malformed = 1'b1;
-        in_packet_d = 1'b0;
-        if (!left) begin
-          fill_work = fill_t'(start_slot_shifted) << $clog2(BeatChunks);
-        end else if (fill_work > (fill_t'(start_slot_shifted) << $clog2(BeatChunks))) begin
+        if (!first_left_q) begin
+          position = fill_q - packet_chunks_q;
+        end else if (packet_chunks_q[BeatChunkBits-1:0] != '0) begin
           event_error_end = 1'b1;
-          meta_d = close_beat(meta_d, fill_work, 1'b1, chunk_bytes(fill_work));
-          fill_work = round_up(fill_work);
+          close[0] = 1'b1;
+          close_at[0] = fill_q;
+          close_error[0] = 1'b1;
+          close_bytes[0] = chunk_bytes(fill_q);
+          position = round_up(fill_q);
         end else begin
-          // Every beat of it has left, so an extra beat carries the error end.
-          // The new packet is given up for lack of room.
+          // Every beat of it is complete, so an extra beat carries the error
+          // end. The new packet is given up for lack of room.
           event_error_end = 1'b1;
           append = 1'b1;
           append_zero = 1'b1;
-          append_at = fill_work;
+          append_at = fill_q;
           append_chunks = ChunkCountBits'(1);
-          fill_work = fill_work + fill_t'(BeatChunks);
-          meta_d = close_beat(meta_d, fill_work, 1'b1, BeatByteBits'(WordBytes));
-          broken = 1'b1;
-          discard_d = !eop_in;
+          close[0] = 1'b1;
+          close_at[0] = fill_q + 1'b1;
+          close_error[0] = 1'b1;
+          close_bytes[0] = BeatByteBits'(WordBytes);
+          position = fill_q + fill_t'(BeatChunks);
+          dropped = 1'b1;
         end
+        in_packet_d = 1'b0;
       end
 
-      if (broken) begin
-        fill_d = fill_work;
+      if (dropped) begin
+        discard_d = !eop_in;
+        fill_end  = position;
       end else if (!sop_in && !in_packet_q) begin
         // Cells outside a packet
         if (!discard_q) begin
           event_malformed = 1'b1;
         end
         discard_d = !eop_in;
-        fill_d = fill_work;
       end else begin
         if (sop_in) begin
           in_packet_d = 1'b1;
           discard_d = 1'b0;
-          left = 1'b0;
           first_left_d = 1'b0;
-          start_slot_d = slot_of(fill_work);
+          packet_chunks_d = '0;
           user_d = user_in;
-          for (int slot = 0; slot < AccBeats; slot++) begin
-            if (SlotBits'(slot) >= slot_of(fill_work)) begin
-              meta_d[slot].user = user_in;
-            end
-          end
-          total = bytes_in;
-        end else begin
-          total = packet_bytes_q + bytes_in;
         end
         packet_bytes_d = total;
-        fill_end = fill_work + fill_t'(chunks_in);
 
-        if (!ecc_in && !bad_shape && total <= MaxPacket && !(eop_in && total < MinPacket)) begin
+        if (!(ecc_in || bad_shape || total > MaxPacket || (eop_in && total < MinPacket))) begin
           append = 1'b1;
-          append_at = fill_work;
-          fill_d = fill_end;
+          append_at = position;
+          fill_end = position + fill_t'(chunks_in);
+          packet_chunks_d = (sop_in ? '0 : packet_chunks_q - (fire_current ? fill_t'(BeatChunks) :
+              '0)) + fill_t'(chunks_in);
           if (eop_in) begin
             in_packet_d = 1'b0;
-            meta_d = close_beat(meta_d, fill_end, 1'b0, last_beat_bytes(total[7:0]));
-            fill_d = round_up(fill_end);
+            close[1] = 1'b1;
+            close_at[1] = fill_end;
+            close_bytes[1] = last_beat_bytes(total[7:0]);
+            fill_end = round_up(fill_end);
           end
         end else if (left) begin
           // Some beats have left: keep what came and end the packet here
           event_error_end = 1'b1;
           event_malformed = !ecc_in;
           append = 1'b1;
-          append_at = fill_work;
+          append_at = position;
+          fill_end = position + fill_t'(chunks_in);
           in_packet_d = 1'b0;
           discard_d = !eop_in;
-          meta_d = close_beat(meta_d, fill_end, 1'b1, chunk_bytes(fill_end));
-          fill_d = round_up(fill_end);
+          close[1] = 1'b1;
+          close_at[1] = fill_end;
+          close_error[1] = 1'b1;
+          close_bytes[1] = chunk_bytes(fill_end);
+          fill_end = round_up(fill_end);
         end else begin
           // Nothing has left: drop the packet whole
           if (ecc_in) begin
@@ -379,61 +355,111 @@ module aln_reasm
           end
           in_packet_d = 1'b0;
           discard_d = !eop_in;
-          fill_d = fill_t'(start_slot_d) << $clog2(BeatChunks);
+          fill_end = sop_in ? position : fill_q - packet_chunks_q;
         end
       end
+    end else if (fire_current) begin
+      packet_chunks_d = packet_chunks_q - fill_t'(BeatChunks);
+    end
+    if (!in_packet_d) begin
+      packet_chunks_d = '0;
     end
   end
 
-  // Realigner
+  // Ring write
+  // The pair is rotated to the write position, which comes from registers
+  // and the incoming cells only.
+  position_t write_at;
+  ring_t block;
+  logic [RingChunks-1:0] written;
+
+  assign write_at = {read_slot_q, BeatChunkBits'(0)} + append_at[PositionBits-1:0];
+
   always_comb begin
-    acc_t block;
-    logic [AccChunks-1:0] written;
-    block   = '0;
-    written = '0;
+    ring_t raw;
+    logic [RingChunks-1:0] mask;
+    raw  = '0;
+    mask = '0;
     if (!append_zero) begin
-      block[PairChunks-1:0] = pair_payload;
+      raw[PairChunks-1:0] = pair_payload;
     end
-    for (int chunk = 0; chunk < AccChunks; chunk++) begin
-      written[chunk] = chunk < append_chunks;
+    for (int chunk = 0; chunk < RingChunks; chunk++) begin
+      mask[chunk] = chunk < append_chunks;
     end
-    block   = block << (ChunkBits * append_at);
-    written = written << append_at;
-    acc_d   = acc_shifted;
-    if (append) begin
-      for (int chunk = 0; chunk < AccChunks; chunk++) begin
-        if (written[chunk]) begin
-          acc_d[chunk] = block[chunk];
-        end
-      end
+    block   = ring_t'({raw, raw} >> (ChunkBits * (RingChunks - 32'(write_at))));
+    written = RingChunks'({mask, mask} >> (RingChunks - 32'(write_at)));
+    if (!append) begin
+      written = '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    acc_q <= acc_d;
+    for (int chunk = 0; chunk < RingChunks; chunk++) begin
+      if (written[chunk]) begin
+        ring_q[chunk] <= block[chunk];
+      end
+    end
   end
+
+  // Beat descriptors
+  beat_meta_t [RingBeats-1:0] meta_d;
+
+  function automatic logic [SlotBits-1:0] slot_at(logic [SlotBits-1:0] read_slot, fill_t position);
+    return read_slot + SlotBits'(position >> BeatChunkBits);
+  endfunction
+
+  always_comb begin
+    logic [SlotBits-1:0] close_slot;
+    meta_d = meta_q;
+    close_slot = '0;
+    if (fire) begin
+      meta_d[read_slot_q].last  = 1'b0;
+      meta_d[read_slot_q].error = 1'b0;
+      meta_d[read_slot_q].bytes = '0;
+    end
+    if (append) begin
+      for (int slot = 0; slot < RingBeats; slot++) begin
+        if (written[slot*BeatChunks+:BeatChunks] != '0) begin
+          meta_d[slot].user = user_d;
+        end
+      end
+    end
+    for (int index = 0; index < 2; index++) begin
+      if (close[index]) begin
+        close_slot = slot_at(read_slot_q, close_at[index] - 1'b1);
+        meta_d[close_slot].last = 1'b1;
+        meta_d[close_slot].error = close_error[index];
+        meta_d[close_slot].bytes = close_bytes[index];
+      end
+    end
+  end
+
+  fill_t fill_d;
+  assign fill_d = fill_end - (fire ? fill_t'(BeatChunks) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_q         <= '0;
-      meta_q         <= '0;
-      in_packet_q    <= 1'b0;
-      discard_q      <= 1'b0;
-      first_left_q   <= 1'b0;
-      start_slot_q   <= '0;
-      packet_bytes_q <= '0;
-      user_q         <= '0;
-      ready_q        <= 1'b0;
+      read_slot_q     <= '0;
+      fill_q          <= '0;
+      meta_q          <= '0;
+      in_packet_q     <= 1'b0;
+      discard_q       <= 1'b0;
+      first_left_q    <= 1'b0;
+      packet_chunks_q <= '0;
+      packet_bytes_q  <= '0;
+      user_q          <= '0;
+      ready_q         <= 1'b0;
     end else begin
-      fill_q         <= fill_d;
-      meta_q         <= meta_d;
-      in_packet_q    <= in_packet_d;
-      discard_q      <= discard_d;
-      first_left_q   <= first_left_d;
-      start_slot_q   <= start_slot_d;
-      packet_bytes_q <= packet_bytes_d;
-      user_q         <= user_d;
-      ready_q        <= fill_d <= fill_t'(ReadyFill);
+      read_slot_q     <= read_slot_q + SlotBits'(fire);
+      fill_q          <= fill_d;
+      meta_q          <= meta_d;
+      in_packet_q     <= in_packet_d;
+      discard_q       <= discard_d;
+      first_left_q    <= first_left_d;
+      packet_chunks_q <= packet_chunks_d;
+      packet_bytes_q  <= packet_bytes_d;
+      user_q          <= user_d;
+      ready_q         <= fill_d <= fill_t'(ReadyFill);
     end
   end
 
@@ -453,8 +479,8 @@ module aln_reasm
     end
   end
 
-  logic unused_regs;
-  assign unused_regs = ^regs_i;
+  logic unused_inputs;
+  assign unused_inputs = ^{regs_i, append_at[PositionBits]};
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
@@ -464,8 +490,12 @@ module aln_reasm
   else $error("aln_reasm: lane 1 valid without lane 0");
 
   fill_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q <= fill_t'(AccChunks))
-  else $error("aln_reasm: accumulator overflow, fill %0d", fill_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q <= fill_t'(RingChunks))
+  else $error("aln_reasm: ring overflow, fill %0d", fill_q);
+
+  packet_inside_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) packet_chunks_q <= fill_q)
+  else $error("aln_reasm: packet larger than the ring contents");
 
   beat_held_until_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
