@@ -32,7 +32,15 @@ SentCell make_cell(Rng& rng, int src, int dst, const CellMix& mix, uint64_t uid)
   double pick = rng.uniform();
   double total = mix.data + mix.credit + mix.voq_state + mix.reach + mix.null_cell + mix.malformed;
   pick *= total;
-  if (mix.full_only || pick < mix.data) {
+  if (mix.small_only) {
+    header.unit = aln::kUnitData;
+    header.eop = true;
+    header.sop = rng.chance(0.5);
+    header.payload_bytes = rng.range(1, 48);
+    header.dst_port = rng.range(0, 15);
+    header.tclass = rng.range(0, 7);
+    header.ctx_seq = rng.range(0, 0x3fff);
+  } else if (mix.full_only || pick < mix.data) {
     header.unit = aln::kUnitData;
     header.eop = mix.full_only ? rng.chance(0.5) : rng.chance(0.5);
     header.sop = rng.chance(0.5);
@@ -213,6 +221,7 @@ void Bench::step_end(int index) {
 
   Word rx_word{};
   bool rx_valid = in.receive(cycle, rx_word);
+  if (rx_valid && on_rx) on_rx(index, cycle, rx_word);
   bool strobe = rng.chance(config.strobe_rate);
   bool pop = pop_now(pop_pattern);
   end->top()->spray_drained_i = since_write_[index] >= 3;

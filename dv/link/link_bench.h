@@ -19,6 +19,7 @@ struct CellMix {
   double null_cell = 0.0;
   double malformed = 0.0;
   bool full_only = false;
+  bool small_only = false;  // one-word payloads, so cells of four words
 };
 
 SentCell make_cell(Rng& rng, int src, int dst, const CellMix& mix, uint64_t uid);
@@ -102,6 +103,8 @@ class Bench {
   uint64_t cells_delivered_far = 0;
   uint64_t words_delivered_far = 0;
   bool check_ack_limit = true;
+  // Words as they reach an RTL receiver (0 is A, 1 is B)
+  std::function<void(int end, uint64_t cycle, const Word& word)> on_rx;
 
  private:
   void step_end(int index);

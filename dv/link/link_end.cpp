@@ -114,6 +114,9 @@ void RtlEnd::sample(uint64_t cycle) {
     prev_cell_seq_ = -1;
     last_ack_seq_ = -1;
   }
+  // The alignment count starts again at the first alignment word after a
+  // failure, because FAILED and DOWN send idle words only
+  if (state == kDown || state == kFailed) align_seen_ = false;
   state_ = state;
 
   tx_taken = top_->pcs_tx_strobe_i;
@@ -126,6 +129,7 @@ void RtlEnd::sample(uint64_t cycle) {
   rescue_taken = top_->rescue_valid_o && top_->rescue_ready_i;
   if (rescue_taken) rescue_out = wide_to_cell(top_->rescue_cell_o);
 
+  if (trace_ && (top_->ltx_events_o & ~1u)) printf("%llu %s ltx events %02x\n", (unsigned long long)cycle, name_.c_str(), top_->ltx_events_o);
   for (int bit = 0; bit < kTxEventCount; ++bit) ltx_events_[bit] += (top_->ltx_events_o >> bit) & 1;
   for (int bit = 0; bit < kRxEventCount; ++bit) lrx_events_[bit] += (top_->lrx_events_o >> bit) & 1;
   for (int bit = 0; bit < kMgrEventCount; ++bit) lmgr_events_[bit] += (top_->lmgr_events_o >> bit) & 1;
@@ -194,7 +198,10 @@ void RtlEnd::monitor_word(uint64_t cycle, const Word& word) {
   bool is_align = aln::is_align_word(word);
   int due = config_.timers.align_interval;
   if (align_seen_ && state_ != kDown && words_since_align_ >= due && !is_align) {
-    if (!align_late_counted_) ++align_late;
+    if (!align_late_counted_) {
+      ++align_late;
+      if (trace_) printf("%llu %s alignment due after %d words, sends %02x\n", (unsigned long long)cycle, name_.c_str(), words_since_align_, word[0]);
+    }
     align_late_counted_ = true;
     if (words_since_align_ >= due + align_tolerance && !align_error_reported_ && error) {
       error(name_ + ": alignment word due after " + std::to_string(words_since_align_) + " words, sent " +
@@ -260,7 +267,14 @@ void RtlEnd::monitor_unit(TxUnit& unit) {
     unit.crc_good = computed == stored;
     unit.stomped = stored == ~computed;
     if (unit.stomped) ++stomped_cells;
-    if (!unit.crc_good && !unit.stomped) report("cell with a wrong CRC-32\n  " + aln::hex_cell(unit.cell));
+    if (!unit.crc_good && !unit.stomped) {
+      if (state_ == kFailed || state_ == kDown) {
+        ++cells_cut;
+        if (trace_) printf("%llu %s cell cut short by the failure\n", (unsigned long long)cycle_, name_.c_str());
+        return;
+      }
+      report("cell with a wrong CRC-32\n  " + aln::hex_cell(unit.cell));
+    }
     unit.seq = static_cast<int>(aln::get_bits(unit.cell.bytes.data(), 16, 12));
     if (!recently_up) report(std::string("cell sent in state ") + state_name(state_));
     if (confirm_owed_) report("cell sent before LmConfirm");

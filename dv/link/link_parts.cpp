@@ -111,8 +111,6 @@ void Channel::send(uint64_t cycle, const Word& word) {
       current_.word = rng_.range(0, remaining_ - 1);
     }
     if (current_.fault != Fault::kNone) ++faults;
-    for (const Word& injected : deferred_) push(arrival, injected, true);
-    deferred_.clear();
   }
   bool start = index_ == 0;
   ++index_;
@@ -147,29 +145,30 @@ void Channel::send(uint64_t cycle, const Word& word) {
 }
 
 bool Channel::receive(uint64_t cycle, Word& word) {
+  bool boundary = queue_.empty() ? remaining_ == 0 : queue_.front().unit_start;
+  if (injecting_.empty() && !pending_.empty() && pending_.front().cycle <= cycle && boundary) {
+    for (const Word& injected : pending_.front().words) injecting_.push_back(injected);
+    pending_.pop_front();
+  }
+  if (!injecting_.empty()) {
+    word = injecting_.front();
+    injecting_.pop_front();
+    return true;
+  }
   if (queue_.empty() || queue_.front().arrival > cycle) return false;
   word = queue_.front().word;
   queue_.pop_front();
   return true;
 }
 
-void Channel::inject(const Word& word, uint64_t cycle) {
-  for (auto it = queue_.begin(); it != queue_.end(); ++it) {
-    if (it->unit_start && it->arrival >= cycle) {
-      queue_.insert(it, Entry{cycle, word, true});
-      return;
-    }
-  }
-  if (remaining_ == 0) {
-    push(cycle, word, true);
-  } else {
-    deferred_.push_back(word);
-  }
+void Channel::inject(const std::vector<Word>& words, uint64_t cycle) {
+  pending_.push_back(Injection{cycle, words});
 }
 
 void Channel::clear() {
   queue_.clear();
-  deferred_.clear();
+  pending_.clear();
+  injecting_.clear();
   remaining_ = 0;
 }
 
@@ -287,7 +286,11 @@ void Scoreboard::deliver(const WireCell& cell) {
 }
 
 bool Scoreboard::rescue(const WireCell& cell, SentCell& again) {
-  Life& life = lives_.back();
+  // The last cells of a rescue may come out after the link reached DOWN and
+  // a new life began, so an empty new life hands over to the one before.
+  size_t target = lives_.size() - 1;
+  if (target > 0 && lives_[target].cells.empty() && lives_[target].rescue_start < 0) --target;
+  Life& life = lives_[target];
   if (life.rescue_start < 0) {
     int seq = static_cast<int>(aln::get_bits(cell.bytes.data(), 16, 12));
     size_t from = life.cells.size() > kRingSlots ? life.cells.size() - kRingSlots : 0;

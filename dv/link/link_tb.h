@@ -98,8 +98,9 @@ class Channel {
 
   void send(uint64_t cycle, const Word& word);
   bool receive(uint64_t cycle, Word& word);
-  // Puts a word in at the first unit boundary that arrives at or after the cycle
-  void inject(const Word& word, uint64_t cycle);
+  // Hands a unit to the receiver at the first unit boundary at or after the cycle
+  void inject(const std::vector<Word>& words, uint64_t cycle);
+  void inject(const Word& word, uint64_t cycle) { inject(std::vector<Word>{word}, cycle); }
   void clear();
   size_t pending() const { return queue_.size(); }
 
@@ -117,7 +118,12 @@ class Channel {
   std::string name_;
   Rng rng_;
   std::deque<Entry> queue_;
-  std::vector<Word> deferred_;
+  struct Injection {
+    uint64_t cycle;
+    std::vector<Word> words;
+  };
+  std::deque<Injection> pending_;
+  std::deque<Word> injecting_;
   int remaining_ = 0;
   int index_ = 0;
   UnitFault current_;
@@ -236,6 +242,8 @@ class RtlEnd {
   WireCell rescue_out;
 
   int state() const { return state_; }
+  // Words of the cell now leaving that have been sent, 0 between units
+  int cell_words_sent() const { return in_unit_ ? unit_words_ : 0; }
   bool up() const { return state_ == kUp; }
   int acked_seq() const;
   int next_transmit_seq() const;
@@ -257,6 +265,8 @@ class RtlEnd {
   uint64_t cells_started = 0;
   uint64_t stomped_cells = 0;
   uint64_t null_cells = 0;
+  // Cells whose words stopped when the link failed
+  uint64_t cells_cut = 0;
   uint64_t align_words = 0;
   // Boundaries where an alignment word was due and another unit went out.
   // Only a lateness of align_tolerance words or more is reported as an error.

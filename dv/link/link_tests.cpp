@@ -142,6 +142,807 @@ Result throughput(const std::string& seed) {
   return finish(bench, ratio >= 0.99 ? "" : reason);
 }
 
+// Directed stimulus
+
+Word ack_word(int seq) { return control_word(aln::kUnitAck, static_cast<uint32_t>(seq & kSeqMask)); }
+Word nak_word(int seq) { return control_word(aln::kUnitNak, static_cast<uint32_t>(seq & kSeqMask)); }
+Word flow_word(bool xoff) { return control_word(aln::kUnitFlow, xoff ? 1 : 0); }
+
+Word flip_bit(Word word, int bit) {
+  word[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+  return word;
+}
+
+std::vector<Word> cell_words_of(const WireCell& cell) {
+  std::vector<Word> words(static_cast<size_t>(cell.len_words));
+  for (int w = 0; w < cell.len_words; ++w) {
+    for (int b = 0; b < 16; ++b) words[static_cast<size_t>(w)][static_cast<size_t>(b)] = cell.bytes[16 * w + b];
+  }
+  return words;
+}
+
+// Drops every unit of the given types
+std::function<UnitFault(const Word&, int)> drop_types(std::vector<uint8_t> types) {
+  return [types](const Word& first, int) {
+    UnitFault fault;
+    for (uint8_t type : types) {
+      if (first[0] == type && !unit_is_cell(first)) fault.fault = Fault::kDropUnit;
+    }
+    return fault;
+  };
+}
+
+void inject_to_a(Bench& bench, const Word& word) { bench.far_to_a.inject(word, bench.cycle); }
+
+void queue_cells(Bench& bench, Source& source, int count, const CellMix& mix) {
+  for (int i = 0; i < count; ++i) source.queued.push_back(make_cell(bench.rng, source.src, source.dst, mix, source.next_uid++));
+}
+
+// Units A has sent since the log was cleared
+struct UnitLog {
+  std::vector<TxUnit> units;
+  void attach(RtlEnd& end) {
+    end.on_unit = [this](const TxUnit& unit) { units.push_back(unit); };
+  }
+  int count(uint8_t type, int seq = -1) const {
+    int found = 0;
+    for (const TxUnit& unit : units) {
+      if (unit.type == type && (seq < 0 || unit.seq == seq)) ++found;
+    }
+    return found;
+  }
+  const TxUnit* first_cell_after(uint64_t cycle) const {
+    for (const TxUnit& unit : units) {
+      if (unit_is_cell(unit.first) && unit.cycle > cycle) return &unit;
+    }
+    return nullptr;
+  }
+};
+
+// Sequence wrap from 4095 to 0 in both directions
+
+Result sequence_wrap(const std::string& seed) {
+  BenchConfig config = base_config("wrap", seed, false);
+  config.latency = 10;
+  Bench bench(config);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  CellMix small;
+  small.small_only = true;
+  queue_cells(bench, bench.a_source, 4091, small);
+  queue_cells(bench, bench.far_source, 4096, small);
+  UnitLog log;
+  log.attach(*bench.a);
+  if (!bench.run_until(
+          [&]() {
+            return bench.a_sent.delivered() == 4091 && bench.far_sent.delivered() == 4096 &&
+                   bench.a->acked_seq() == 4090;
+          },
+          60000, "4,091 cells from A and 4,096 to A")) {
+    return finish(bench);
+  }
+  expect(bench, bench.a->next_rcv_seq() == 0, "NEXT_RCV_SEQ 0 after 4,096 cells");
+
+  // A duplicate just inside the window is re-acknowledged at once
+  log.units.clear();
+  uint64_t duplicates = bench.a->lrx_event(kRxDuplicate);
+  bench.far_to_a.inject(cell_words_of(bench.far_sent.life_cells()[2048].image), bench.cycle);
+  bench.run_until([&]() { return log.count(aln::kUnitAck, 4095) > 0; }, 80, "Ack(4095) for a duplicate of 2048");
+  expect(bench, bench.a->lrx_event(kRxDuplicate) == duplicates + 1, "one duplicate counted for 2048");
+
+  // Just outside the window it is a gap and gets a Nak
+  log.units.clear();
+  uint64_t gaps = bench.a->lrx_event(kRxSequenceGap);
+  bench.far_to_a.inject(cell_words_of(bench.far_sent.life_cells()[2047].image), bench.cycle);
+  bench.run_until([&]() { return log.count(aln::kUnitNak, 4095) > 0; }, 80, "Nak(4095) for a cell 2047");
+  expect(bench, bench.a->lrx_event(kRxSequenceGap) == gaps + 1, "one sequence gap counted for 2047");
+
+  // While NAK_SCHEDULED is set another gap gets no Nak
+  log.units.clear();
+  bench.far_to_a.inject(cell_words_of(bench.far_sent.life_cells()[100].image), bench.cycle);
+  bench.run(300);
+  expect(bench, log.count(aln::kUnitNak) == 0, "no second Nak while NAK_SCHEDULED is set");
+  expect(bench, bench.a->lrx_event(kRxSequenceGap) == gaps + 2, "the second gap counted");
+
+  // Sender: Ack(4095) with ACKD_SEQ = 4090 and cells up to 2 sent frees 4091 to 4095
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  queue_cells(bench, bench.a_source, 8, small);
+  bench.run_until([&]() { return bench.a->highest_seq == 2 && log.count(0x11, 2) > 0; }, 600, "cells 4091 to 2 sent");
+  bench.run(12);
+  expect(bench, bench.a->acked_seq() == 4090, "ACKD_SEQ 4090 while Acks are held back");
+  uint64_t replays = bench.a->ltx_event(kTxReplayStarted);
+  inject_to_a(bench, ack_word(4095));
+  bench.run_until([&]() { return bench.a->acked_seq() == 4095; }, 60, "ACKD_SEQ 4095 after Ack(4095)");
+  expect(bench, seq_diff(bench.a->next_transmit_seq(), bench.a->acked_seq() + 1) == 3, "cells 0 to 2 left in the ring");
+  expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays, "no replay around the Ack");
+  bench.far_to_a.filter = nullptr;
+
+  queue_cells(bench, bench.a_source, 50, small);
+  queue_cells(bench, bench.far_source, 50, small);
+  bench.drain(20000);
+  return finish(bench);
+}
+
+// Nak during a replay
+
+Result nak_during_replay(const std::string& seed) {
+  BenchConfig config = base_config("nak_replay", seed, false);
+  config.latency = 8;
+  Bench bench(config);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  CellMix full;
+  full.full_only = true;
+  UnitLog log;
+  log.attach(*bench.a);
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  queue_cells(bench, bench.a_source, 4, full);
+  bench.drain(5000);
+  int base = (bench.a->acked_seq() + 1) & kSeqMask;
+
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  queue_cells(bench, bench.a_source, 30, full);
+  int last = (base + 29) & kSeqMask;
+  bench.run_until([&]() { return log.count(0x11, last) > 0; }, 1500, "30 cells sent");
+  bench.run(20);
+  uint64_t replays = bench.a->ltx_event(kTxReplayStarted);
+
+  // First replay from base, asked by a Nak without progress
+  log.units.clear();
+  inject_to_a(bench, nak_word(base - 1));
+  int third = (base + 3) & kSeqMask;
+  bench.run_until([&]() { return log.count(0x11, third) > 0; }, 400, "replay reaching base + 3");
+  expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays + 1, "one replay for the first Nak");
+  const TxUnit* start = log.first_cell_after(0);
+  expect(bench, start && start->seq == base && start->replay_start, "the replay to start at ACKD_SEQ + 1");
+
+  // Nak(base + 5) while base + 3 is on the wire
+  bench.run(4);
+  uint64_t arrival = bench.cycle + 1;
+  int nak_seq = (base + 5) & kSeqMask;
+  inject_to_a(bench, nak_word(nak_seq));
+  bench.run_until([&]() { return bench.a->acked_seq() == nak_seq; }, 60, "ACKD_SEQ to follow the Nak");
+  bench.run(200);
+  const TxUnit* restart = log.first_cell_after(arrival + 6);
+  int restart_seq = (base + 6) & kSeqMask;
+  if (!restart) {
+    bench.fail("no cell after the Nak during the replay");
+  } else {
+    expect(bench, restart->seq == restart_seq,
+           "the replay to restart at " + std::to_string(restart_seq) + ", first cell after the Nak was " +
+               std::to_string(restart->seq));
+    expect(bench, restart->after_align, "an alignment word before the restarted replay");
+  }
+  expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays + 2, "one more replay for the Nak during the replay");
+
+  // The Nak with progress left REPLAY_NUM at 1: two more Naks without
+  // progress replay, the third rolls it over
+  uint64_t retrains = bench.a->ltx_event(kTxRetrainRequest);
+  uint64_t before = bench.a->ltx_event(kTxReplayStarted);
+  uint64_t replays_before_rollover = 0;
+  for (int i = 0; i < 3 && !bench.failed() && bench.a->ltx_event(kTxRetrainRequest) == retrains; ++i) {
+    uint64_t seen = bench.a->ltx_event(kTxReplayStarted) + bench.a->ltx_event(kTxRetrainRequest);
+    inject_to_a(bench, nak_word(nak_seq));
+    bench.run_until([&]() { return bench.a->ltx_event(kTxReplayStarted) + bench.a->ltx_event(kTxRetrainRequest) > seen; },
+                    200, "reaction to a Nak without progress");
+    replays_before_rollover = bench.a->ltx_event(kTxReplayStarted) - before;
+    bench.run(40);
+  }
+  expect(bench, replays_before_rollover == 2 && bench.a->ltx_event(kTxRetrainRequest) == retrains + 1,
+         "two replays and then a rollover, so REPLAY_NUM was 1 after the Nak with progress (saw " +
+             std::to_string(replays_before_rollover) + " replays)");
+  bench.far_to_a.filter = nullptr;
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "UP after the retrain");
+
+  bench.far_to_a.filter = nullptr;
+  bench.drain(10000);
+  return finish(bench);
+}
+
+// REPLAY_NUM rollover in the middle of a cell
+
+Result replay_rollover(const std::string& seed) {
+  BenchConfig config = base_config("rollover", seed, false);
+  config.latency = 8;
+  Bench bench(config);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  CellMix full;
+  full.full_only = true;
+  UnitLog log;
+  log.attach(*bench.a);
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  queue_cells(bench, bench.a_source, 4, full);
+  bench.drain(5000);
+  int base = (bench.a->acked_seq() + 1) & kSeqMask;
+
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  queue_cells(bench, bench.a_source, 20, full);
+  int last = (base + 19) & kSeqMask;
+  bench.run_until([&]() { return log.count(0x11, last) > 0; }, 1500, "20 cells sent");
+  bench.run(20);
+  uint64_t replays = bench.a->ltx_event(kTxReplayStarted);
+  uint64_t retrain_requests = bench.a->ltx_event(kTxRetrainRequest);
+
+  // Three Naks without progress, each during the replay of the one before
+  for (int i = 0; i < 3; ++i) {
+    log.units.clear();
+    inject_to_a(bench, nak_word(base - 1));
+    int second = (base + 1) & kSeqMask;
+    bench.run_until([&]() { return log.count(0x11, second) > 0; }, 400, "replay " + std::to_string(i + 1));
+  }
+  expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays + 3, "three replays");
+
+  // The fourth arrives a few words into a cell
+  bench.run_until([&]() { return bench.a->cell_words_sent() == 2; }, 200, "a cell in progress");
+  inject_to_a(bench, nak_word(base - 1));
+  uint64_t nak_cycle = bench.cycle;
+  bench.run_until([&]() { return bench.a->state() == kRetrain; }, 100, "RETRAIN after the fourth Nak");
+  expect(bench, bench.a->ltx_event(kTxRetrainRequest) == retrain_requests + 1, "one retrain request");
+  expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays + 3, "no fourth replay");
+  const TxUnit* after = log.first_cell_after(nak_cycle + 8);
+  expect(bench, after == nullptr, "no cell started in the retrain");
+
+  // The endpoint joins, both come back, and the replay follows the retrain
+  bench.far_to_a.filter = nullptr;
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "UP after the retrain");
+  uint64_t up_cycle = bench.cycle;
+  bench.run(300);
+  const TxUnit* replay = log.first_cell_after(up_cycle);
+  if (!replay) {
+    bench.fail("no replay after the retrain");
+  } else {
+    expect(bench, replay->seq == base, "the replay after the retrain to start at ACKD_SEQ + 1");
+    expect(bench, replay->after_align, "an alignment word before the replay after the retrain");
+  }
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0, "no link failure");
+  bench.drain(10000);
+  return finish(bench);
+}
+
+// Replay timeout in the same cycle as the late Ack. The Ack's arrival is
+// swept across the expiry, so one of the trials lands in the same cycle.
+// After every trial REPLAY_NUM must be 0 again, which we see by counting
+// the replays before the next rollover.
+
+Result timeout_vs_ack(const std::string& seed) {
+  BenchConfig config = base_config("timeout_ack", seed, false);
+  config.latency = 8;
+  Bench bench(config);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  CellMix full;
+  full.full_only = true;
+  UnitLog log;
+  log.attach(*bench.a);
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  queue_cells(bench, bench.a_source, 2, full);
+  bench.drain(5000);
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+
+  auto send_one = [&](int& seq, uint64_t& first_word) {
+    seq = (bench.a->acked_seq() + 1) & kSeqMask;
+    log.units.clear();
+    queue_cells(bench, bench.a_source, 1, full);
+    int wanted = seq;
+    bench.run_until([&]() { return log.count(0x11, wanted) > 0; }, 400, "cell " + std::to_string(seq) + " sent");
+    first_word = log.units.empty() ? bench.cycle : log.units.back().cycle;
+  };
+
+  // Calibration: when does the replay start after a cell leaves
+  int seq = 0;
+  uint64_t first_word = 0;
+  send_one(seq, first_word);
+  uint64_t replays = bench.a->ltx_event(kTxReplayStarted);
+  bench.run_until([&]() { return bench.a->ltx_event(kTxReplayStarted) > replays; }, 1500, "calibration replay");
+  uint64_t delay = bench.cycle - first_word;
+  printf("replay starts %llu cycles after the first word of the cell\n", static_cast<unsigned long long>(delay));
+  bench.run(60);
+  inject_to_a(bench, ack_word(seq));
+  bench.run_until([&]() { return bench.a->acked_seq() == seq; }, 100, "calibration Ack");
+
+  int replayed_trials = 0;
+  int clean_trials = 0;
+  for (int offset = -10; offset <= 4 && !bench.failed(); ++offset) {
+    send_one(seq, first_word);
+    replays = bench.a->ltx_event(kTxReplayStarted);
+    uint64_t arrival = first_word + delay + static_cast<uint64_t>(offset + 20) - 20;
+    bench.far_to_a.inject(ack_word(seq), arrival);
+    uint64_t freed_at = 0;
+    bench.run_until([&]() { return bench.a->acked_seq() == seq; }, delay + 200, "ACKD_SEQ after the late Ack");
+    freed_at = bench.cycle;
+    bench.run(120);
+    bool replayed = bench.a->ltx_event(kTxReplayStarted) > replays;
+    (replayed ? replayed_trials : clean_trials)++;
+    for (const TxUnit& unit : log.units) {
+      if (unit_is_cell(unit.first) && unit.seq == seq && unit.cycle > freed_at + 2) {
+        bench.fail("cell " + std::to_string(seq) + " replayed after the Ack freed it (offset " +
+                   std::to_string(offset) + ")");
+      }
+    }
+    printf("offset %+d: Ack arrives %llu, %s\n", offset, static_cast<unsigned long long>(arrival),
+           replayed ? "replay started" : "no replay");
+
+    // REPLAY_NUM probe: three replays without progress, then the retrain
+    uint64_t probe_replays = bench.a->ltx_event(kTxReplayStarted);
+    uint64_t retrains = bench.a->ltx_event(kTxRetrainRequest);
+    int probe_seq = 0;
+    send_one(probe_seq, first_word);
+    bench.run_until([&]() { return bench.a->ltx_event(kTxRetrainRequest) > retrains; }, 4000, "rollover of the probe");
+    uint64_t counted = bench.a->ltx_event(kTxReplayStarted) - probe_replays;
+    if (counted != 3) {
+      bench.fail("after the trial at offset " + std::to_string(offset) + " the rollover came after " +
+                 std::to_string(counted) + " replays instead of 3, so REPLAY_NUM was not cleared");
+    }
+    bench.far_to_a.filter = nullptr;
+    bench.run_until([&]() { return bench.both_up() && bench.a->acked_seq() == probe_seq; }, 9000,
+                    "recovery after the probe");
+    bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  }
+  expect(bench, replayed_trials > 0 && clean_trials > 0, "the sweep to straddle the expiry");
+
+  // A Nak without progress swept across the expiry. Whatever the order,
+  // replays without progress count once each, so exactly three replays
+  // come before the rollover.
+  for (int offset = -4; offset <= 2 && !bench.failed(); ++offset) {
+    send_one(seq, first_word);
+    uint64_t before = bench.a->ltx_event(kTxReplayStarted);
+    uint64_t retrains = bench.a->ltx_event(kTxRetrainRequest);
+    bench.far_to_a.inject(nak_word(seq - 1), first_word + delay + static_cast<uint64_t>(offset + 20) - 20);
+    bench.run_until([&]() { return bench.a->ltx_event(kTxRetrainRequest) > retrains; }, 4000,
+                    "rollover after the Nak at offset " + std::to_string(offset));
+    uint64_t counted = bench.a->ltx_event(kTxReplayStarted) - before;
+    printf("Nak at offset %+d: %llu replays before the rollover\n", offset, static_cast<unsigned long long>(counted));
+    if (counted != 3) {
+      bench.fail("Nak at offset " + std::to_string(offset) + " from the expiry: " + std::to_string(counted) +
+                 " replays before the rollover instead of 3");
+    }
+    bench.far_to_a.filter = nullptr;
+    bench.run_until([&]() { return bench.both_up() && bench.a->acked_seq() == seq; }, 9000, "recovery after the Nak trial");
+    bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  }
+
+  // An Ack without progress does not stop the replay
+  send_one(seq, first_word);
+  replays = bench.a->ltx_event(kTxReplayStarted);
+  bench.far_to_a.inject(ack_word(seq - 1), first_word + delay);
+  bench.run(delay + 100);
+  expect(bench, bench.a->ltx_event(kTxReplayStarted) > replays, "a replay although an Ack without progress came");
+  inject_to_a(bench, ack_word(seq));
+  bench.run_until([&]() { return bench.a->acked_seq() == seq; }, 200, "final Ack");
+  bench.far_to_a.filter = nullptr;
+  bench.drain(10000);
+  return finish(bench);
+}
+
+// Corrupted Ack, Nak and flow-control words, then XOFF and XON
+
+Result corrupted_control(const std::string& seed) {
+  BenchConfig config = base_config("bad_ctrl", seed, false);
+  config.latency = 8;
+  Bench bench(config);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  CellMix full;
+  full.full_only = true;
+  UnitLog log;
+  log.attach(*bench.a);
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  queue_cells(bench, bench.a_source, 2, full);
+  bench.drain(5000);
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak, aln::kUnitFlow});
+
+  auto send_cells = [&](int count) {
+    int last = (bench.a->next_transmit_seq() + count - 1) & kSeqMask;
+    queue_cells(bench, bench.a_source, count, full);
+    bench.run_until([&]() { return log.count(0x11, last) > 0; }, 800, "cells up to " + std::to_string(last) + " sent");
+    return last;
+  };
+  auto clear_nak_scheduled = [&]() {
+    uint64_t delivered = bench.far_sent.delivered();
+    queue_cells(bench, bench.far_source, 1, full);
+    bench.run_until([&]() { return bench.far_sent.delivered() > delivered; }, 300, "a good cell at A");
+  };
+  auto free_all = [&](int last) {
+    bench.run_until([&]() { return bench.a_sent.outstanding() == 0; }, 400, "the endpoint to receive every cell");
+    inject_to_a(bench, ack_word(last));
+    bench.run_until([&]() { return bench.a->acked_seq() == last; }, 100, "Ack of everything");
+  };
+  uint64_t crc16 = bench.a->lrx_event(kRxCrc16Error);
+
+  // Corrupted Ack: dropped, counted, answered with a Nak
+  int last = send_cells(5);
+  int acked = bench.a->acked_seq();
+  log.units.clear();
+  inject_to_a(bench, flip_bit(ack_word(last), 17));
+  bench.run(80);
+  expect(bench, bench.a->lrx_event(kRxCrc16Error) == crc16 + 1, "the corrupted Ack counted as a CRC-16 error");
+  expect(bench, bench.a->acked_seq() == acked, "ACKD_SEQ kept after a corrupted Ack");
+  expect(bench, log.count(aln::kUnitNak) == 1, "one Nak for the corrupted Ack");
+  free_all(last);
+
+  // Corrupted Nak: no replay
+  clear_nak_scheduled();
+  last = send_cells(3);
+  acked = bench.a->acked_seq();
+  uint64_t replays = bench.a->ltx_event(kTxReplayStarted);
+  log.units.clear();
+  inject_to_a(bench, flip_bit(nak_word(acked), 90));
+  bench.run(80);
+  expect(bench, bench.a->lrx_event(kRxCrc16Error) == crc16 + 2, "the corrupted Nak counted as a CRC-16 error");
+  expect(bench, bench.a->acked_seq() == acked, "ACKD_SEQ kept after a corrupted Nak");
+  expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays, "no replay for a corrupted Nak");
+  expect(bench, log.count(aln::kUnitNak) == 1, "one Nak for the corrupted Nak");
+  free_all(last);
+
+  // Corrupted XOFF: not applied
+  clear_nak_scheduled();
+  log.units.clear();
+  inject_to_a(bench, flip_bit(flow_word(true), 60));
+  bench.run(80);
+  expect(bench, bench.a->lrx_event(kRxCrc16Error) == crc16 + 3, "the corrupted XOFF counted as a CRC-16 error");
+  expect(bench, log.count(aln::kUnitNak) == 1, "one Nak for the corrupted XOFF");
+  expect(bench, !bench.a->xoff(), "no XOFF from a corrupted flow-control word");
+  last = send_cells(3);
+  free_all(last);
+
+  // XOFF stops new cells but not a replay, XON lets them go
+  last = send_cells(3);
+  inject_to_a(bench, flow_word(true));
+  bench.run_until([&]() { return bench.a->xoff(); }, 40, "XOFF seen by the transmitter");
+  uint64_t xoff_cycle = bench.cycle;
+  int highest = bench.a->highest_seq;
+  log.units.clear();
+  queue_cells(bench, bench.a_source, 5, full);
+  bench.run(150);
+  replays = bench.a->ltx_event(kTxReplayStarted);
+  inject_to_a(bench, nak_word(bench.a->acked_seq()));
+  bench.run(250);
+  expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays + 1, "a replay under XOFF");
+  for (const TxUnit& unit : log.units) {
+    if (unit_is_cell(unit.first) && seq_diff(unit.seq, highest) >= 1 && seq_diff(unit.seq, highest) < 64 &&
+        unit.cycle > xoff_cycle + 4) {
+      bench.fail("new cell " + std::to_string(unit.seq) + " started under XOFF");
+      break;
+    }
+  }
+  expect(bench, log.count(0x11, (highest + 1 - 3) & kSeqMask) > 0, "the replay to send the unacknowledged cells");
+  inject_to_a(bench, flow_word(false));
+  bench.run_until([&]() { return !bench.a->xoff(); }, 40, "XON seen by the transmitter");
+  int newest = (highest + 5) & kSeqMask;
+  bench.run_until([&]() { return log.count(0x11, newest) > 0; }, 600, "new cells after XON");
+  free_all(newest);
+
+  bench.far_to_a.filter = nullptr;
+  bench.drain(10000);
+  return finish(bench);
+}
+
+// Framing errors, relock on alignment, and loss of alignment
+
+Result framing(const std::string& seed) {
+  BenchConfig config = base_config("framing", seed, false);
+  config.latency = 10;
+  Bench bench(config);
+  UnitLog log;
+  log.attach(*bench.a);
+  uint64_t last_align_at_a = 0;
+  bool watch = false;
+  Word marker{};
+  uint64_t marker_at = 0;
+  bench.on_rx = [&](int end, uint64_t cycle, const Word& word) {
+    if (end != 0) return;
+    if (aln::is_align_word(word)) last_align_at_a = cycle;
+    if (watch && word == marker && marker_at == 0) marker_at = cycle;
+  };
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(2000);
+
+  // A word that starts no unit: Nak, then nothing is taken before the next alignment word
+  uint64_t framing = bench.a->lrx_event(kRxFramingError);
+  marker.fill(0x5a);
+  marker[0] = 0x37;
+  watch = true;
+  log.units.clear();
+  inject_to_a(bench, marker);
+  bench.run_until([&]() { return marker_at != 0; }, 200, "the bad word to arrive");
+  uint64_t align_before = last_align_at_a;
+  int nrs = bench.a->next_rcv_seq();
+  uint64_t cells_between = 0;
+  bench.run(4);
+  while (last_align_at_a == align_before && !bench.failed() && bench.cycle < marker_at + 400) {
+    if (bench.a->next_rcv_seq() != nrs) {
+      bench.fail("a cell was accepted after the framing error and before the next alignment word");
+      break;
+    }
+    ++cells_between;
+    bench.step();
+  }
+  watch = false;
+  bench.run(100);
+  expect(bench, bench.a->lrx_event(kRxFramingError) == framing + 1, "one framing error");
+  expect(bench, log.count(aln::kUnitNak) >= 1, "a Nak for the framing error");
+  printf("framing error at %llu, next alignment word at %llu\n", static_cast<unsigned long long>(marker_at),
+         static_cast<unsigned long long>(last_align_at_a));
+  bench.run(2000);
+
+  // A word dropped from a cell
+  uint64_t errors = bench.a->lrx_event(kRxCrc32Error) + bench.a->lrx_event(kRxFramingError);
+  bool done = false;
+  bench.far_to_a.filter = [&done](const Word& first, int length) {
+    UnitFault fault;
+    if (!done && unit_is_cell(first) && length == 16) {
+      fault.fault = Fault::kDrop;
+      fault.word = 5;
+      done = true;
+    }
+    return fault;
+  };
+  bench.run(2000);
+  bench.far_to_a.filter = nullptr;
+  expect(bench, done, "a cell to lose a word");
+  expect(bench, bench.a->lrx_event(kRxCrc32Error) + bench.a->lrx_event(kRxFramingError) > errors,
+         "the shortened cell to be dropped");
+
+  // Alignment lost: the link fails, rescues and both ends come up fresh
+  uint64_t fresh_words = bench.a->fresh_training_words;
+  uint64_t endpoint_failures = bench.endpoint->counters().failures;
+  bench.far_to_a.blackout = true;
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrAlignmentLost) > 0; }, 1200, "alignment loss");
+  uint64_t silent = bench.cycle - last_align_at_a;
+  printf("alignment lost %llu cycles after the last alignment word\n", static_cast<unsigned long long>(silent));
+  int loss = config.timers.align_loss;
+  expect(bench, silent + 2 >= static_cast<uint64_t>(loss) && silent <= static_cast<uint64_t>(loss) + 16,
+         "alignment loss " + std::to_string(loss) + " cycles after the last alignment word, seen after " +
+             std::to_string(silent));
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 1, "the link to fail");
+  bench.far_to_a.blackout = false;
+  bench.run_until([&]() { return bench.a->state() == kDown; }, 500, "A to reach DOWN");
+  bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the failure");
+  expect(bench, bench.a->fresh_training_words > fresh_words, "A to come up fresh");
+  expect(bench, bench.endpoint->counters().failures > endpoint_failures, "the endpoint to fail too");
+  bench.run(3000);
+  bench.drain(20000);
+  return finish(bench);
+}
+
+// Receive overrun: the far end ignores XOFF while A holds its cells
+
+Result overrun(const std::string& seed) {
+  BenchConfig config = base_config("overrun", seed, false);
+  config.latency = 20;
+  Bench bench(config);
+  bench.a_source.mix.small_only = true;
+  bench.a->on_unit = nullptr;
+  int xoff_words = 0;
+  int xon_words = 0;
+  bench.a->on_unit = [&](const TxUnit& unit) {
+    if (unit.type == aln::kUnitFlow) (unit.first[1] & 1 ? xoff_words : xon_words)++;
+  };
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(1000);
+  bench.a_to_far.filter = drop_types({aln::kUnitFlow});
+  bench.a_pop.hold = true;
+  bench.run(1500);
+  expect(bench, bench.a->lrx_event(kRxOverrun) > 0, "overruns while A holds its cells");
+  expect(bench, xoff_words > 0, "A to send XOFF");
+  int xon_before = xon_words;
+  bench.a_pop.hold = false;
+  bench.run(1500);
+  expect(bench, xon_words > xon_before, "A to send XON again");
+  bench.a_to_far.filter = nullptr;
+  bench.run(1000);
+  bench.drain(20000);
+  return finish(bench);
+}
+
+// Double-bit ECC errors in each word of a leaving cell
+
+Result ring_ecc(const std::string& seed) {
+  BenchConfig config = base_config("ecc", seed, false);
+  config.latency = 8;
+  Bench bench(config);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  CellMix full;
+  full.full_only = true;
+  CellMix small;
+  small.small_only = true;
+  UnitLog log;
+  log.attach(*bench.a);
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  queue_cells(bench, bench.a_source, 2, full);
+  bench.drain(5000);
+  bench.far_to_a.filter = drop_types({aln::kUnitFlow});
+
+  // Holds a cell in the ring under XOFF and flips bits of one of its words
+  auto hold_and_flip = [&](int word, int bits, bool skip) {
+    inject_to_a(bench, flow_word(true));
+    bench.run_until([&]() { return bench.a->xoff(); }, 40, "XOFF");
+    size_t before = bench.a_sent.life_cells().size();
+    queue_cells(bench, bench.a_source, 1, full);
+    queue_cells(bench, bench.a_source, 1, small);
+    bench.run_until([&]() { return bench.a_sent.life_cells().size() == before + 2; }, 50, "two writes");
+    bench.run(6);
+    int seq = static_cast<int>(before & kSeqMask);
+    uint8_t mask[17] = {};
+    int low = word == 0 ? 40 : 0;
+    int first = bench.rng.range(low, 95);
+    int second = first;
+    while (second == first) second = bench.rng.range(low, 95);
+    mask[first / 8] ^= static_cast<uint8_t>(1u << (first % 8));
+    if (bits == 2) mask[second / 8] ^= static_cast<uint8_t>(1u << (second % 8));
+    bench.a->ring_flip(seq % kRingSlots, word, mask);
+    if (skip) bench.a_sent.mark_skip(static_cast<int>(bench.a_sent.life()), seq);
+    return seq;
+  };
+
+  for (int word = 0; word < 16 && !bench.failed(); ++word) {
+    uint64_t uncorrectable = bench.a->ltx_event(kTxEccUncorrectable);
+    uint64_t delivered = bench.a_sent.delivered();
+    log.units.clear();
+    int seq = hold_and_flip(word, 2, true);
+    inject_to_a(bench, flow_word(false));
+    bench.run_until([&]() { return bench.a_sent.delivered() == delivered + 1; }, 800,
+                    "the cell after the damaged one, word " + std::to_string(word));
+    bool stomped = false;
+    bool null_cell = false;
+    for (const TxUnit& unit : log.units) {
+      if (unit.seq != seq || !unit_is_cell(unit.first)) continue;
+      if (unit.type == aln::kUnitData && unit.stomped) stomped = true;
+      if (unit.type == aln::kUnitNull && unit.crc_good && unit.length == 16) null_cell = true;
+    }
+    std::string where = " (word " + std::to_string(word) + ")";
+    expect(bench, stomped, "the damaged cell to leave with its CRC-32 inverted" + where);
+    expect(bench, null_cell, "a null cell of 16 words in its place on the replay" + where);
+    expect(bench, bench.a->ltx_event(kTxEccUncorrectable) > uncorrectable, "an uncorrectable error counted" + where);
+  }
+
+  // A single-bit error is corrected
+  uint64_t corrected = bench.a->ltx_event(kTxEccCorrected);
+  uint64_t delivered = bench.a_sent.delivered();
+  hold_and_flip(7, 1, false);
+  inject_to_a(bench, flow_word(false));
+  bench.run_until([&]() { return bench.a_sent.delivered() == delivered + 2; }, 800, "both cells after a corrected error");
+  expect(bench, bench.a->ltx_event(kTxEccCorrected) > corrected, "a corrected error counted");
+
+  // A damaged cell found at rescue is dropped
+  uint64_t rescue_drops = bench.a->lmgr_event(kMgrRescueEccDrop);
+  hold_and_flip(3, 2, true);
+  bench.far_to_a.blackout = true;
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > 0; }, 1200, "failure by alignment loss");
+  bench.far_to_a.filter = nullptr;
+  bench.far_to_a.blackout = false;
+  bench.run_until([&]() { return bench.a->state() == kDown; }, 500, "A to reach DOWN");
+  bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the failure");
+  expect(bench, bench.a->lmgr_event(kMgrRescueEccDrop) == rescue_drops + 1, "the damaged cell dropped at rescue");
+  bench.drain(10000);
+  return finish(bench);
+}
+
+// One end reset in mid-traffic
+
+Result one_end_reset(const std::string& seed) {
+  BenchConfig config = base_config("reset", seed, true);
+  Bench bench(config);
+  bench.a_pop.rate = 0.9;
+  bench.far_pop.rate = 0.9;
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(3000);
+  for (int round = 0; round < 2 && !bench.failed(); ++round) {
+    RtlEnd& reset_end = round == 0 ? *bench.a : *bench.b;
+    RtlEnd& other = round == 0 ? *bench.b : *bench.a;
+    uint64_t failures = other.lmgr_event(kMgrLinkFailed);
+    uint64_t fresh = other.fresh_training_words;
+    uint64_t rescued = other.lmgr_event(kMgrRescuedCell);
+    bool& reset = round == 0 ? bench.reset_a : bench.reset_b;
+    reset = true;
+    bench.run(10);
+    reset = false;
+    bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after resetting " + reset_end.name());
+    expect(bench, other.lmgr_event(kMgrLinkFailed) == failures + 1, other.name() + " to fail once");
+    expect(bench, other.fresh_training_words > fresh, other.name() + " to come up fresh");
+    printf("after resetting %s: %s rescued %llu cells\n", reset_end.name().c_str(), other.name().c_str(),
+           static_cast<unsigned long long>(other.lmgr_event(kMgrRescuedCell) - rescued));
+    bench.run(3000);
+  }
+  bench.drain(20000);
+  return finish(bench);
+}
+
+// A retrain started by one end and joined by the other, then a retrain
+// that the other end never answers
+
+Result retrain_join(const std::string& seed) {
+  BenchConfig config = base_config("retrain_join", seed, true);
+  Bench bench(config);
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(2000);
+  uint64_t fresh_a = bench.a->fresh_training_words;
+  uint64_t fresh_b = bench.b->fresh_training_words;
+  uint64_t retrains_b = bench.b->lmgr_event(kMgrRetrain);
+
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  bench.run_until([&]() { return bench.a->state() == kRetrain; }, 5000, "A to retrain on REPLAY_NUM rollover");
+  bench.far_to_a.filter = nullptr;
+  bench.run_until([&]() { return bench.b->state() == kRetrain; }, 500, "B to join the retrain");
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "both ends back in UP");
+  expect(bench, bench.b->lmgr_event(kMgrRetrain) == retrains_b + 1, "B to count the retrain it joined");
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0 && bench.b->lmgr_event(kMgrLinkFailed) == 0,
+         "no failure in a joined retrain");
+  expect(bench, bench.a->fresh_training_words == fresh_a && bench.b->fresh_training_words == fresh_b,
+         "no fresh training words in a retrain");
+  expect(bench, bench.a_sent.life() == 0 && bench.far_sent.life() == 0, "the sequence state kept");
+  bench.run(2000);
+
+  // B's training words never reach A: both ends fail and come up fresh
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  bench.run_until([&]() { return bench.a->state() == kRetrain; }, 5000, "A to retrain again");
+  uint64_t retrain_start = bench.cycle;
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak, aln::kUnitLinkMgmt});
+  int timeout = config.timers.handshake_timeout;
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > 0; }, static_cast<uint64_t>(timeout) + 2000,
+                  "A to give up the retrain");
+  uint64_t took = bench.cycle - retrain_start;
+  printf("one-sided retrain failed after %llu cycles\n", static_cast<unsigned long long>(took));
+  expect(bench, took + 4 >= static_cast<uint64_t>(timeout) && took <= static_cast<uint64_t>(timeout) + 40,
+         "the retrain to fail after HANDSHAKE_TIMEOUT, took " + std::to_string(took));
+  bench.far_to_a.filter = nullptr;
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "both ends up after the failed retrain");
+  expect(bench, bench.b->lmgr_event(kMgrLinkFailed) >= 1, "B to fail as well");
+  expect(bench, bench.a->fresh_training_words > fresh_a && bench.b->fresh_training_words > fresh_b,
+         "both ends to come up fresh");
+  bench.run(2000);
+  bench.drain(20000);
+  return finish(bench);
+}
+
+// Alignment words exactly every ALIGN_INTERVAL words, loaded and idle
+
+Result align_interval(const std::string& seed) {
+  BenchConfig config = base_config("align", seed, true);
+  Bench bench(config);
+  bench.a_pop.rate = 0.9;
+  bench.far_pop.rate = 0.9;
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(8000);
+  bench.drain(5000);
+  bench.run(3000);
+  printf("alignment words late: A %llu of %llu, B %llu of %llu\n", static_cast<unsigned long long>(bench.a->align_late),
+         static_cast<unsigned long long>(bench.a->align_words), static_cast<unsigned long long>(bench.b->align_late),
+         static_cast<unsigned long long>(bench.b->align_words));
+  std::string late;
+  if (bench.a->align_late + bench.b->align_late > 0) {
+    late = "alignment word not sent at " + std::to_string(bench.a->align_late + bench.b->align_late) +
+           " boundaries where one was due";
+  }
+  return finish(bench, late);
+}
+
+// A link that fails while a cell is leaving still finishes the cell
+
+Result fail_mid_cell(const std::string& seed) {
+  BenchConfig config = base_config("fail_mid_cell", seed, true);
+  Bench bench(config);
+  bench.a_source.mix.full_only = true;
+  bench.far_source.mix.full_only = true;
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  for (int round = 0; round < 4 && !bench.failed(); ++round) {
+    bench.run(1500);
+    uint64_t failures = bench.b->lmgr_event(kMgrLinkFailed);
+    bench.reset_a = true;
+    bench.run(10);
+    bench.reset_a = false;
+    bench.run_until([&]() { return bench.b->lmgr_event(kMgrLinkFailed) > failures; }, 2000, "B to fail");
+    bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the reset");
+  }
+  printf("cells cut short when B failed: %llu\n", static_cast<unsigned long long>(bench.b->cells_cut));
+  bench.drain(20000);
+  std::string cut;
+  if (bench.b->cells_cut > 0) cut = std::to_string(bench.b->cells_cut) + " cells cut short when the link failed";
+  return finish(bench, cut);
+}
+
 }  // namespace
 
 const std::map<std::string, TestCase>& all_tests() {
@@ -156,6 +957,18 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_b2b_rand_1e2",
        {"obsidian", [](const std::string& seed) { return random_run(seed, true, 1e-2, 60000); }}},
       {"link_tb_throughput", {"steady", throughput}},
+      {"link_tb_wrap", {"wraparound", sequence_wrap}},
+      {"link_tb_nak_replay", {"rewind", nak_during_replay}},
+      {"link_tb_rollover", {"fourth-strike", replay_rollover}},
+      {"link_tb_timeout_ack", {"photo-finish", timeout_vs_ack}},
+      {"link_tb_bad_ctrl", {"static", corrupted_control}},
+      {"link_tb_framing", {"lost-thread", framing}},
+      {"link_tb_overrun", {"deluge", overrun}},
+      {"link_tb_ecc", {"cosmic-ray", ring_ecc}},
+      {"link_tb_reset", {"cold-start", one_end_reset}},
+      {"link_tb_retrain_join", {"handshake", retrain_join}},
+      {"link_tb_align", {"metronome", align_interval}},
+      {"link_tb_fail_mid_cell", {"guillotine", fail_mid_cell}},
   };
   return tests;
 }
