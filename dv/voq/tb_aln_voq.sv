@@ -65,6 +65,15 @@ module tb_aln_voq;
     return rng_state[31:0];
   endfunction
 
+  // A +seed=N run replays a test on another seed. CI runs the named ones.
+  function automatic longint unsigned seed_for(longint unsigned named);
+    longint unsigned chosen;
+    if ($value$plusargs("seed=%d", chosen)) begin
+      return chosen;
+    end
+    return named;
+  endfunction
+
   function automatic int unsigned below(int unsigned limit);
     return (limit == 0) ? 0 : random32() % limit;
   endfunction
@@ -513,6 +522,12 @@ module tb_aln_voq;
       return;
     end
     if (header.session != aln_session_t'(dest_session[card])) begin
+      // A source that has not taken our session yet is told again, so a lost
+      // announcement cannot stall the pair
+      if (!dest_synced[card]) begin
+        dest_announce[card] = 1'b1;
+        dest_answer[card] = 1'b0;
+      end
       return;
     end
     dest_synced[card] = 1'b1;
@@ -1200,7 +1215,7 @@ module tb_aln_voq;
     int unsigned single = voq_number(1, 2, 3);
     int unsigned busy = voq_number(1, 7, 3);
     int unsigned cards[$] = '{1, 2, 3};
-    rng_state = SeedBasic;
+    rng_state = seed_for(SeedBasic);
     open_sessions(cards);
 
     // One VOQ, one grant, one command. With the refresh sweep off, the
@@ -1265,7 +1280,7 @@ module tb_aln_voq;
     int unsigned voq = voq_number(2, 4, 6);
     int unsigned empty = voq_number(2, 9, 1);
     int unsigned cards[$] = '{2};
-    rng_state = SeedReturn;
+    rng_state = seed_for(SeedReturn);
     open_sessions(cards);
     auto_grant = 1'b0;
 
@@ -1293,7 +1308,7 @@ module tb_aln_voq;
     int unsigned voq = voq_number(3, 1, 0);
     int unsigned levels = voq_number(3, 9, 4);
     int unsigned cards[$] = '{3};
-    rng_state = SeedNeedCap;
+    rng_state = seed_for(SeedNeedCap);
     open_sessions(cards);
     auto_grant = 1'b0;
 
@@ -1335,7 +1350,7 @@ module tb_aln_voq;
     int unsigned second = voq_number(2, 5, 1);
     int unsigned cards[$] = '{2};
     int unsigned last_first_seg;
-    rng_state = SeedCloseFirst;
+    rng_state = seed_for(SeedCloseFirst);
     regs.window_cells = 9'd64;
     open_sessions(cards);
     auto_grant = 1'b0;
@@ -1384,7 +1399,7 @@ module tb_aln_voq;
   task automatic test_window();
     int unsigned voq = voq_number(4, 3, 2);
     int unsigned cards[$] = '{4};
-    rng_state = SeedWindow;
+    rng_state = seed_for(SeedWindow);
     regs.window_cells = 9'd32;
     open_sessions(cards);
 
@@ -1421,7 +1436,7 @@ module tb_aln_voq;
 
   task automatic test_credit_loss();
     int unsigned cards[$] = '{1, 6};
-    rng_state = SeedCreditLoss;
+    rng_state = seed_for(SeedCreditLoss);
     open_sessions(cards);
     credit_loss_permille = 100;
     credit_duplicate_permille = 150;
@@ -1451,7 +1466,7 @@ module tb_aln_voq;
     int unsigned cards[$] = '{7};
     aln_cell_t old_cell;
     automatic int unsigned none[$];
-    rng_state = SeedSession;
+    rng_state = seed_for(SeedSession);
     open_sessions(cards);
     if (dut_session[card] != 1) begin
       fail("first session is not 1");
@@ -1542,7 +1557,7 @@ module tb_aln_voq;
     int unsigned other = voq_number(6, 1, 1);
     int unsigned third = voq_number(6, 12, 7);
     int unsigned cards[$] = '{6};
-    rng_state = SeedTmErrors;
+    rng_state = seed_for(SeedTmErrors);
     open_sessions(cards);
     auto_grant = 1'b0;
 
@@ -1614,7 +1629,7 @@ module tb_aln_voq;
   // the TM reports its backlog again and every pair opens a new session.
   task automatic test_reset();
     int unsigned cards[$] = '{1, 3};
-    rng_state = SeedReset;
+    rng_state = seed_for(SeedReset);
     open_sessions(cards);
     tm_delay_min = 20;
     tm_delay_max = 200;
@@ -1662,7 +1677,7 @@ module tb_aln_voq;
     int unsigned pause_state = 0;
     int unsigned pause_since = 0;
     int unsigned sessions_changed = 0;
-    rng_state = SeedRandomMix;
+    rng_state = seed_for(SeedRandomMix);
     open_sessions(cards);
     for (int unsigned count = 0; count < 400; count++) begin
       active.push_back(voq_number(cards[below(cards.size())], below(NumPorts),

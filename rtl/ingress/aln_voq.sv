@@ -316,6 +316,27 @@ module aln_voq
     assert (Cfg == AlnCfg)
     else $fatal(1, "aln_voq: tables are sized by the package configuration");
   end
+
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  nothing_before_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !init_done |-> !tm_report_ready_o && !credit_cell_ready_o && !tm_dequeue_valid_o)
+  else $error("aln_voq: a port moved before the table was initialized");
+
+  command_held_until_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tm_dequeue_valid_o && !tm_dequeue_ready_i |=> tm_dequeue_valid_o && $stable(
+      tm_dequeue_o
+  ))
+  else $error("aln_voq: dequeue command withdrawn before it was taken");
+
+  command_only_when_usable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> card_open[voq_card(
+      alloc.voq
+  )])
+  else $error("aln_voq: command toward a card that is unreachable or not adopted");
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule
