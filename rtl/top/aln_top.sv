@@ -11,28 +11,28 @@ module aln_top
     input logic rst_ni,
 
     // Ingress stream from the TM
-    input  logic                   s_axis_tvalid_i,
-    output logic                   s_axis_tready_o,
-    input  logic [   BeatBits-1:0] s_axis_tdata_i,
-    input  logic [  BeatBytes-1:0] s_axis_tkeep_i,
-    input  logic                   s_axis_tlast_i,
-    input  aln_ingress_user_t      s_axis_tuser_i,
+    input  logic                              s_axis_tvalid_i,
+    output logic                              s_axis_tready_o,
+    input  logic              [ BeatBits-1:0] s_axis_tdata_i,
+    input  logic              [BeatBytes-1:0] s_axis_tkeep_i,
+    input  logic                              s_axis_tlast_i,
+    input  aln_ingress_user_t                 s_axis_tuser_i,
 
     // Egress stream toward the TM
-    output logic                   m_axis_tvalid_o,
-    input  logic                   m_axis_tready_i,
-    output logic [   BeatBits-1:0] m_axis_tdata_o,
-    output logic [  BeatBytes-1:0] m_axis_tkeep_o,
-    output logic                   m_axis_tlast_o,
-    output aln_egress_user_t       m_axis_tuser_o,
+    output logic                             m_axis_tvalid_o,
+    input  logic                             m_axis_tready_i,
+    output logic             [ BeatBits-1:0] m_axis_tdata_o,
+    output logic             [BeatBytes-1:0] m_axis_tkeep_o,
+    output logic                             m_axis_tlast_o,
+    output aln_egress_user_t                 m_axis_tuser_o,
 
     // TM depth reports and dequeue commands
-    input  logic                   tm_report_valid_i,
-    output logic                   tm_report_ready_o,
-    input  aln_depth_report_t      tm_report_i,
-    output logic                   tm_dequeue_valid_o,
-    input  logic                   tm_dequeue_ready_i,
-    output aln_dequeue_cmd_t       tm_dequeue_o,
+    input  logic              tm_report_valid_i,
+    output logic              tm_report_ready_o,
+    input  aln_depth_report_t tm_report_i,
+    output logic              tm_dequeue_valid_o,
+    input  logic              tm_dequeue_ready_i,
+    output aln_dequeue_cmd_t  tm_dequeue_o,
 
     // Fabric links
     input  logic      [NumLinks-1:0] pcs_tx_strobe_i,
@@ -119,7 +119,27 @@ module aln_top
   aln_reasm_events_t reasm_events;
   aln_csched_events_t csched_events;
 
+  // Initialization gate. No port takes a transfer before every sweep is done.
+  logic init_done_q;
+  logic seg_tvalid;
+  logic seg_tready;
+  logic voq_report_valid;
+  logic voq_report_ready;
+
   assign init_done = seg_init_done & voq_init_done & rob_init_done & csched_init_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done;
+    end
+  end
+
+  assign seg_tvalid        = s_axis_tvalid_i & init_done_q;
+  assign s_axis_tready_o   = seg_tready & init_done_q;
+  assign voq_report_valid  = tm_report_valid_i & init_done_q;
+  assign tm_report_ready_o = voq_report_ready & init_done_q;
 
   // Registers
 
@@ -151,8 +171,8 @@ module aln_top
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .regs_i         (regs),
-      .s_axis_tvalid_i(s_axis_tvalid_i),
-      .s_axis_tready_o(s_axis_tready_o),
+      .s_axis_tvalid_i(seg_tvalid),
+      .s_axis_tready_o(seg_tready),
       .s_axis_tdata_i (s_axis_tdata_i),
       .s_axis_tkeep_i (s_axis_tkeep_i),
       .s_axis_tlast_i (s_axis_tlast_i),
@@ -172,8 +192,8 @@ module aln_top
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .regs_i             (regs),
-      .tm_report_valid_i  (tm_report_valid_i),
-      .tm_report_ready_o  (tm_report_ready_o),
+      .tm_report_valid_i  (voq_report_valid),
+      .tm_report_ready_o  (voq_report_ready),
       .tm_report_i        (tm_report_i),
       .tm_dequeue_valid_o (tm_dequeue_valid_o),
       .tm_dequeue_ready_i (tm_dequeue_ready_i),
