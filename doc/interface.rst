@@ -1345,7 +1345,10 @@ everything toward D. Balances are dropped and not returned, because D has
 rebased. ``received``, ``returned_bytes`` and the stamps of the VOQs toward D
 restart at 0. The eight contexts toward D restart at context sequence 0 with
 E = 0, and the segmenter applies this at a packet boundary, so no packet is
-split across two sessions.
+split across two sessions. A command outstanding at the adoption completes as
+usual, but its retirement charges nothing, because the balance that covered it
+was dropped. Packets it had segmented before the restart do not count in the
+new session's send window.
 
 .. list-table:: Destination D, per source S
    :header-rows: 1
