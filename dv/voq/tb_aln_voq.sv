@@ -43,9 +43,11 @@ module tb_aln_voq;
 
   always #5 clk = ~clk;
 
+  import "DPI-C" function void exit(input int status);
+
   function automatic void fail(input string reason);
     $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle);
-    $fatal(1);
+    exit(1);
   endfunction
 
   always @(posedge clk) begin
