@@ -79,9 +79,10 @@ First review
      - Training words carry a fresh flag and NEXT_RCV_SEQ. A retrain
        completes only if both ends kept their state and the sequences agree,
        and otherwise both ends fail.
-     - ``link_reset`` (exists), one end reset in mid-traffic. A one-sided
-       retrain timeout in ``link_*`` and the message model (``make model``)
-       are planned.
+     - ``link_tb_reset`` and ``link_reset`` (exist), one end reset in
+       mid-traffic, and ``link_tb_retrain_join`` (exists), which ends with a
+       retrain the other end never answers. The message model
+       (``make model``) is planned.
    * - DR-07
      - After a reset of either end the cumulative credit counts are stale.
        The source either ignores new credit until the counts catch up, or
@@ -99,8 +100,8 @@ First review
      - The cell's CRC is inverted and the slot is rewritten as a null cell of
        the same sequence and length. Uncorrectable cells found at rescue are
        dropped and counted.
-     - ``link_smoke`` (exists) with a double-bit error in one word position.
-       Every word position and a rescued cell in ``link_*`` are planned.
+     - ``link_tb_ecc`` (exists), a double-bit error in each word of a leaving
+       cell and in a cell found at rescue
    * - DR-09
      - A stale "unsynchronized" window update arrives after its context was
        synchronized again. The source restarts the context once more, and
@@ -210,5 +211,5 @@ Second review
      - Medium, needless failures
      - A training word with ``fresh`` clear joins the retrain, and only one
        with ``fresh`` set fails the link.
-     - ``link_retrain`` (exists), where one end rolls REPLAY_NUM over and
-       the other joins
+     - ``link_tb_retrain_join`` and ``link_retrain`` (exist), where one end
+       starts a retrain and the other joins
