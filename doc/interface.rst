@@ -1348,7 +1348,10 @@ E = 0, and the segmenter applies this at a packet boundary, so no packet is
 split across two sessions. A command outstanding at the adoption completes as
 usual, but its retirement charges nothing, because the balance that covered it
 was dropped. Packets it had segmented before the restart do not count in the
-new session's send window.
+new session's send window. Because D ignores the entries of fresh cells and
+clears S's flows when it opens a session, S queues an entry for every VOQ
+toward D that is not empty as soon as it adopts, so D learns the needs
+without waiting for the refresh sweep.
 
 .. list-table:: Destination D, per source S
    :header-rows: 1
