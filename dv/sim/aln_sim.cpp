@@ -698,9 +698,11 @@ int Harness::run() {
   std::printf("%s\n", credit_summary.c_str());
   std::printf("ingress TM: %" PRIu64 " commands, %" PRIu64 " reports, deepest VOQ %" PRIu64
               " bytes, %" PRIu64 " beats, %" PRIu64 " cycles with a beat waiting for tready, "
-              "%.1f commands open on average\n",
+              "%.1f commands open on average, %" PRIu64 " cycles with a report waiting for ready, "
+              "%" PRIu64 " cycles with a command offered\n",
               tm_->commands(), tm_->reports(), tm_->max_depth(), tm_->beats(), tm_->stalled_cycles(),
-              cycle > 0 ? static_cast<double>(tm_->open_command_cycles()) / static_cast<double>(cycle) : 0.0);
+              cycle > 0 ? static_cast<double>(tm_->open_command_cycles()) / static_cast<double>(cycle) : 0.0,
+              tm_->report_stalls(), tm_->dequeue_offers());
   std::printf("egress sink: %" PRIu64 " packets (%" PRIu64 " with error flag)\n", sink_->packets(),
               sink_->error_packets());
   std::printf("%s", peers_->stats().c_str());

@@ -439,6 +439,8 @@ void PeerSet::dest_emit_credit(Peer& peer, uint64_t cycle, bool force) {
     }
   }
   fabric_.push_from_peer(peer.card, build_credit_cell(credit));
+  ++counters_.credit_cells_out;
+  counters_.credit_entries_out += credit.entries.size();
   peer.announce = false;
   peer.window_moved = false;
   peer.last_credit_cell = cycle;
@@ -760,6 +762,7 @@ void PeerSet::src_emit_state(Peer& peer, uint64_t cycle) {
     state.entries.push_back(e);
   }
   fabric_.push_from_peer(peer.card, build_voq_state_cell(state));
+  ++counters_.voq_state_cells_out;
   if (!peer.state_pending.empty()) peer.state_first = cycle;
 }
 
@@ -862,13 +865,17 @@ std::string PeerSet::stats() const {
   const PeerCounters& c = counters_;
   std::snprintf(
       text, sizeof text,
-      "peers: data cells in %llu, credit in %llu, voq-state in %llu, null %llu, cells out %llu\n"
+      "peers: data cells in %llu, credit in %llu, voq-state in %llu, null %llu, data cells out %llu, "
+      "credit out %llu (%llu entries), voq-state out %llu\n"
       "peers: grants %llu, pool full %llu, sessions opened %llu, adopted %llu, refused %llu\n"
       "peers: context duplicates %llu, wrong session %llu, stale entries %llu, stale credit "
       "%llu, timeouts %llu, flushed %llu\n",
       static_cast<unsigned long long>(c.data_cells), static_cast<unsigned long long>(c.credit_cells),
       static_cast<unsigned long long>(c.voq_state_cells),
       static_cast<unsigned long long>(c.null_cells), static_cast<unsigned long long>(c.cells_sent),
+      static_cast<unsigned long long>(c.credit_cells_out),
+      static_cast<unsigned long long>(c.credit_entries_out),
+      static_cast<unsigned long long>(c.voq_state_cells_out),
       static_cast<unsigned long long>(c.grants), static_cast<unsigned long long>(c.pool_full),
       static_cast<unsigned long long>(c.sessions_opened),
       static_cast<unsigned long long>(c.sessions_adopted),

@@ -49,6 +49,9 @@ struct PeerCounters {
   uint64_t flushed_cells = 0;
   uint64_t grants = 0;
   uint64_t cells_sent = 0;
+  uint64_t credit_cells_out = 0;
+  uint64_t credit_entries_out = 0;
+  uint64_t voq_state_cells_out = 0;
   uint64_t pool_full = 0;
 };
 

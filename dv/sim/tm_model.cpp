@@ -198,6 +198,8 @@ void IngressTm::accept_command(uint64_t bits, uint64_t cycle) {
 }
 
 void IngressTm::edge(const TmPortsIn& in, uint64_t cycle) {
+  if (presenting_ && !in.report_ready) ++report_stalls_;
+  if (in.dequeue_valid) ++dequeue_offers_;
   if (presenting_ && in.report_ready) {
     presenting_ = false;
     ++reports_;

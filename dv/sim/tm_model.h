@@ -101,6 +101,8 @@ class IngressTm {
   uint64_t max_depth() const { return max_depth_; }
   uint64_t beats() const { return beats_; }
   uint64_t stalled_cycles() const { return stalled_; }
+  uint64_t report_stalls() const { return report_stalls_; }
+  uint64_t dequeue_offers() const { return dequeue_offers_; }
   uint64_t open_command_cycles() const { return open_command_cycles_; }
 
  private:
@@ -158,6 +160,8 @@ class IngressTm {
   uint64_t max_depth_ = 0;
   uint64_t beats_ = 0;
   uint64_t stalled_ = 0;
+  uint64_t report_stalls_ = 0;
+  uint64_t dequeue_offers_ = 0;
   uint64_t open_command_cycles_ = 0;
   uint8_t beat_bytes_[kBeatBytes] = {};
   std::vector<uint8_t> packet_;
