@@ -65,6 +65,7 @@ SentCell make_cell(Rng& rng, int src, int dst, const CellMix& mix, uint64_t uid)
     header.dst_card = 0;
     header.payload_bytes = 0;
     sent.skip = true;
+    sent.rescue_drop = true;
   } else {
     header.unit = aln::kUnitData;
     header.eop = true;

@@ -109,6 +109,9 @@ void RtlEnd::sample(uint64_t cycle) {
   int state = top_->link_state_o;
   if (trace_ && state != state_) printf("%llu %s state %s\n", (unsigned long long)cycle, name_.c_str(), state_name(state));
   if (state == kUp) last_up_cycle = cycle;
+  if (state == kUp && state_ != kUp) up_since_ = cycle;
+  if (state != state_) state_since_ = cycle;
+  check_timers(cycle, state);
   if (state == kDown && state_ != kDown) {
     highest_seq = -1;
     prev_cell_seq_ = -1;
@@ -165,6 +168,8 @@ std::string RtlEnd::event_summary() const {
   return text;
 }
 
+void RtlEnd::set_link_enable(bool enable) { top_->link_enable_i = enable; }
+
 void RtlEnd::ring_flip(int slot, int word, const uint8_t* mask17) {
   svLogicVecVal mask[5];
   std::memset(mask, 0, sizeof(mask));
@@ -178,6 +183,33 @@ void RtlEnd::ring_flip(int slot, int word, const uint8_t* mask17) {
   svSetScope(scope);
   tb_ring_flip(slot, word, mask);
   top_->eval();
+}
+
+// Ack latency and flow-control refresh, while the link stays UP. The slack
+// covers a cell in progress, higher-priority words and the pipeline.
+void RtlEnd::check_timers(uint64_t cycle, int state) {
+  constexpr uint64_t kSlack = 48;
+  int nrs = next_rcv_seq();
+  if (state != kUp) {
+    ack_owed_since_ = -1;
+  } else {
+    if (nrs != last_nrs_ && ack_owed_since_ < 0) ack_owed_since_ = static_cast<int64_t>(cycle);
+    uint64_t limit = static_cast<uint64_t>(config_.timers.ack_latency) + kSlack;
+    if (ack_owed_since_ >= 0 && cycle - static_cast<uint64_t>(ack_owed_since_) > limit) {
+      if (error) {
+        error(name_ + ": no Ack or Nak for NEXT_RCV_SEQ " + std::to_string(nrs) + " within " + std::to_string(limit) +
+              " cycles at cycle " + std::to_string(cycle));
+      }
+      ack_owed_since_ = -1;
+    }
+    uint64_t since = last_flow_cycle_ > up_since_ ? last_flow_cycle_ : up_since_;
+    uint64_t refresh = static_cast<uint64_t>(config_.timers.flow_refresh) + kSlack;
+    if (cycle - since > refresh) {
+      if (error) error(name_ + ": no flow-control word for " + std::to_string(cycle - since) + " cycles");
+      last_flow_cycle_ = cycle;
+    }
+  }
+  last_nrs_ = nrs;
 }
 
 // Wire monitor
@@ -208,6 +240,9 @@ void RtlEnd::monitor_word(uint64_t cycle, const Word& word) {
             hex_word(word) + " at cycle " + std::to_string(cycle));
       align_error_reported_ = true;
     }
+  }
+  if (state_ == kDown && cycle > state_since_ + kStateSlack && word[0] != aln::kUnitIdle && error) {
+    error(name_ + ": " + hex_word(word) + " sent in DOWN at cycle " + std::to_string(cycle));
   }
   if (word[0] == aln::kUnitIdle) {
     if (word != Word{} && error) error(name_ + ": idle word with nonzero bytes " + hex_word(word));
@@ -338,11 +373,13 @@ void RtlEnd::monitor_unit(TxUnit& unit) {
       report("Ack or Nak went back from " + std::to_string(last_ack_seq_) + " to " + std::to_string(unit.seq));
     }
     last_ack_seq_ = unit.seq;
+    ack_owed_since_ = unit.seq == ((next_rcv_seq() - 1) & kSeqMask) ? -1 : static_cast<int64_t>(unit.cycle);
   } else if (type == aln::kUnitFlow) {
     bool zero = (word[1] & 0xfe) == 0;
     for (int i = 2; i < 14; ++i) zero = zero && word[i] == 0;
     if (!zero) report("flow-control word with reserved bits set: " + hex_word(word));
     if (!recently_up) report(std::string("flow-control word sent in state ") + state_name(state_));
+    last_flow_cycle_ = unit.cycle;
   } else {
     int step = word[1] & 3;
     bool fresh = (word[1] & 4) != 0;
@@ -353,6 +390,14 @@ void RtlEnd::monitor_unit(TxUnit& unit) {
     if ((word[2] & 0x3f) != config_.card) report("link-management word with another card: " + hex_word(word));
     if ((word[3] & 0x1f) != kLinkIndex) report("link-management word with another link: " + hex_word(word));
     if (step == 0 && word[7] != 0) report("LmTrain with a nonzero echo: " + hex_word(word));
+    bool settled = unit.cycle > state_since_ + kStateSlack;
+    if ((step == 0 || step == 1) && settled) {
+      if (state_ == kRetrain && fresh) report("training word with fresh set in RETRAIN: " + hex_word(word));
+      if ((state_ == kAlign || state_ == kHandshake) && !fresh) {
+        report("training word without fresh in a bring-up: " + hex_word(word));
+      }
+      if (state_ == kAlign && step != 0) report("LmTrainAck sent in ALIGN: " + hex_word(word));
+    }
     if (step == 0 || step == 1) {
       confirm_owed_ = true;
       if (fresh) ++fresh_training_words;

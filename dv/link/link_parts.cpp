@@ -225,6 +225,7 @@ void Scoreboard::mark_skip(int life_index, int seq) {
   for (size_t i = life.cells.size(); i-- > 0;) {
     if (static_cast<int>(i & kSeqMask) == seq) {
       life.cells[i].skip = true;
+      life.cells[i].rescue_drop = true;
       return;
     }
   }
@@ -309,7 +310,7 @@ bool Scoreboard::rescue(const WireCell& cell, SentCell& again) {
     life.rescue_start = found;
     life.rescue_next = static_cast<size_t>(found);
   }
-  while (life.rescue_next < life.cells.size() && life.cells[life.rescue_next].skip) ++life.rescue_next;
+  while (life.rescue_next < life.cells.size() && life.cells[life.rescue_next].rescue_drop) ++life.rescue_next;
   if (life.rescue_next >= life.cells.size() || !same_content(cell, life.cells[life.rescue_next].image, false)) {
     fail("rescued cell out of order, expected index " + std::to_string(life.rescue_next) + "\n  " +
          aln::hex_cell(cell));

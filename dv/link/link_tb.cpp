@@ -17,6 +17,8 @@ int main(int argc, char** argv) {
     std::string arg = argv[i];
     if (arg == "--test") test = argv[i + 1];
     if (arg == "--seed") seed = argv[i + 1];
+    if (arg == "--latency") linktb::run_options().latency = std::atoi(argv[i + 1]);
+    if (arg == "--cycles") linktb::run_options().cycles = std::strtoull(argv[i + 1], nullptr, 10);
   }
   const std::map<std::string, linktb::TestCase>& tests = linktb::all_tests();
   auto it = tests.find(test);

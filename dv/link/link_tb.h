@@ -134,7 +134,8 @@ class Channel {
 struct SentCell {
   uint64_t uid = 0;
   WireCell image;
-  bool skip = false;  // acknowledged and dropped by the receiver (null, malformed, ECC victim)
+  bool skip = false;         // acknowledged and dropped by the receiver (null, malformed, ECC victim)
+  bool rescue_drop = false;  // dropped by the sender at rescue (null, ECC victim)
 };
 
 // In-order, exactly-once check of one direction across link lives.
@@ -151,6 +152,7 @@ class Scoreboard {
   int write(const SentCell& cell);
   // The last n writes of the current life did not reach the ring
   void unwrite(int count, std::vector<SentCell>& returned);
+  // The cell with this sequence became a null cell, or has an uncorrectable error
   void mark_skip(int life_index, int seq);
   void deliver(const WireCell& cell);
   // Rescue of the current sender life; returns the cell to send again
@@ -255,6 +257,7 @@ class RtlEnd {
   uint64_t lmgr_event(int bit) const { return lmgr_events_[bit]; }
   std::string event_summary() const;
 
+  void set_link_enable(bool enable);
   // Flips bits of one stored ring word
   void ring_flip(int slot, int word, const uint8_t* mask17);
 
@@ -279,6 +282,7 @@ class RtlEnd {
   int64_t first_cell_cycle = -1;
 
  private:
+  void check_timers(uint64_t cycle, int state);
   void monitor_word(uint64_t cycle, const Word& word);
   void monitor_unit(TxUnit& unit);
 
@@ -304,6 +308,11 @@ class RtlEnd {
   int last_ack_seq_ = -1;
   uint64_t cycle_ = 0;
   bool trace_ = false;
+  int last_nrs_ = 0;
+  int64_t ack_owed_since_ = -1;
+  uint64_t up_since_ = 0;
+  uint64_t state_since_ = 0;
+  uint64_t last_flow_cycle_ = 0;
 };
 
 }  // namespace linktb

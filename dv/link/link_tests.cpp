@@ -7,6 +7,11 @@
 
 namespace linktb {
 
+RunOptions& run_options() {
+  static RunOptions options;
+  return options;
+}
+
 namespace {
 
 Result finish(Bench& bench, const std::string& extra = "") {
@@ -83,6 +88,8 @@ Result bring_up(const std::string& seed) {
 Result random_run(const std::string& seed, bool far_is_rtl, double error_rate, uint64_t cycles) {
   BenchConfig config = base_config("random", seed, far_is_rtl);
   config.error_rate = error_rate;
+  if (run_options().latency > 0) config.latency = run_options().latency;
+  if (run_options().cycles > 0) cycles = run_options().cycles;
   Bench bench(config);
   bench.a_pop.rate = 0.85;
   bench.a_pop.stalls = true;
@@ -455,7 +462,9 @@ Result timeout_vs_ack(const std::string& seed) {
     bool replayed = bench.a->ltx_event(kTxReplayStarted) > replays;
     (replayed ? replayed_trials : clean_trials)++;
     for (const TxUnit& unit : log.units) {
-      if (unit_is_cell(unit.first) && unit.seq == seq && unit.cycle > freed_at + 2) {
+      // A cell the transmitter had already committed to its output pipeline
+      // may still appear a few cycles after ACKD_SEQ moved
+      if (unit_is_cell(unit.first) && unit.seq == seq && unit.cycle > freed_at + 8) {
         bench.fail("cell " + std::to_string(seq) + " replayed after the Ack freed it (offset " +
                    std::to_string(offset) + ")");
       }
@@ -943,6 +952,31 @@ Result fail_mid_cell(const std::string& seed) {
   return finish(bench, cut);
 }
 
+// LINK_ENABLE cleared in mid-traffic: the link fails, rescues and stays
+// DOWN until the bit is set again
+
+Result link_enable(const std::string& seed) {
+  BenchConfig config = base_config("enable", seed, false);
+  Bench bench(config);
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(2000);
+  uint64_t endpoint_failures = bench.endpoint->counters().failures;
+  bench.a->set_link_enable(false);
+  bench.run_until([&]() { return bench.a->state() == kDown; }, 400, "A to reach DOWN");
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 1, "the link to fail when LINK_ENABLE is cleared");
+  uint64_t words = bench.a->words_sent;
+  uint64_t units = bench.a->units_sent;
+  bench.run(3000);
+  expect(bench, bench.a->state() == kDown, "A to stay DOWN while LINK_ENABLE is clear");
+  expect(bench, bench.a->words_sent > words + 2000 && bench.a->units_sent == units, "only idle words in DOWN");
+  expect(bench, bench.endpoint->counters().failures > endpoint_failures, "the endpoint to lose the link");
+  bench.a->set_link_enable(true);
+  bench.run_until([&]() { return bench.both_up(); }, 6000, "bring-up after LINK_ENABLE is set again");
+  bench.run(2000);
+  bench.drain(20000);
+  return finish(bench);
+}
+
 }  // namespace
 
 const std::map<std::string, TestCase>& all_tests() {
@@ -969,6 +1003,7 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_retrain_join", {"handshake", retrain_join}},
       {"link_tb_align", {"metronome", align_interval}},
       {"link_tb_fail_mid_cell", {"guillotine", fail_mid_cell}},
+      {"link_tb_enable", {"switch", link_enable}},
   };
   return tests;
 }

@@ -3,7 +3,7 @@
 LINK_TB_TESTS := link_tb_bringup link_tb_ep_rand_1e4 link_tb_ep_rand_1e2 link_tb_b2b_rand_1e4 \
   link_tb_b2b_rand_1e2 link_tb_throughput link_tb_wrap link_tb_nak_replay link_tb_rollover \
   link_tb_timeout_ack link_tb_bad_ctrl link_tb_framing link_tb_overrun link_tb_ecc link_tb_reset \
-  link_tb_retrain_join link_tb_align link_tb_fail_mid_cell
+  link_tb_retrain_join link_tb_align link_tb_fail_mid_cell link_tb_enable
 TESTS += $(LINK_TB_TESTS)
 
 LINK_TB_BUILD := $(BUILD)/link_tb_model
@@ -16,7 +16,7 @@ LINK_TB_HDRS := $(addprefix $(ROOT)/,dv/link/link_tb.h dv/link/link_bench.h dv/l
 
 $(LINK_TB_BUILD)/Vtb_link_wrap: $(LINK_TB_RTL) $(LINK_TB_CPP) $(LINK_TB_HDRS)
 	$(VERILATOR) --cc --exe --build -Wall --assert --x-assign unique --x-initial unique -O2 -j $(JOBS) \
-	  -CFLAGS "-O2 -std=c++17 -I$(ROOT)/dv/link -I$(ROOT)/dv/fabric -I$(ROOT)/dv/sim" -LDFLAGS -lz \
+	  -CFLAGS "-O1 -std=c++17 -I$(ROOT)/dv/link -I$(ROOT)/dv/fabric -I$(ROOT)/dv/sim" -LDFLAGS -lz \
 	  $(LINK_TB_RTL) $(LINK_TB_CPP) --top-module tb_link_wrap -Mdir $(LINK_TB_BUILD)
 
 .PHONY: $(addprefix test-,$(LINK_TB_TESTS))
