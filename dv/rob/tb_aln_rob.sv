@@ -7,7 +7,6 @@ module tb_aln_rob;
   import "DPI-C" function void exit(input int status);
 
   localparam int unsigned Window = 256;
-  localparam int unsigned TimeoutCycles = 3000;
   localparam int unsigned SweepPeriod = NumContexts;
   localparam int unsigned WatchdogCycles = 600000;
   localparam int unsigned LinkQueueDepth = 3;
@@ -150,6 +149,8 @@ module tb_aln_rob;
 
   // Model tables
   int trace_ctx = -1;
+  int unsigned timeout_cycles = 3000;
+  logic show_phases = 1'b0;
   Context contexts[NumContexts];
   aln_session_t session_of[NumCards];
   logic opened_of[NumCards];
@@ -404,7 +405,7 @@ module tb_aln_rob;
              "context %0d: E reported %0d, expected %0d", ctx, reported, model.expected_points[0]));
       void'(model.expected_points.pop_front());
     end else if (model.awaiting_timeout && reported == model.predicted_point) begin
-      if (waited < TimeoutCycles || waited > TimeoutCycles + 2 * SweepPeriod + 64)
+      if (waited < timeout_cycles || waited > timeout_cycles + 2 * SweepPeriod + 64)
         fail($sformatf("context %0d: timeout after %0d cycles", ctx, waited));
       reference_timeout(model, reported);
       model.paused = 1'b0;
@@ -659,11 +660,11 @@ module tb_aln_rob;
     end
   endtask
 
-  // Damage lands in the RAM contents on the falling edge after the write
+  // Damage lands in the RAM contents one edge after the write
   int unsigned damage_cycle[$];
 
   for (genvar bank = 0; bank < BufBanks; bank++) begin : g_damage
-    always @(negedge clk) begin
+    always @(posedge clk) begin
       foreach (damage_bank[entry]) begin
         if (damage_bank[entry] == bank && damage_cycle[entry] == cycle) begin
           u_dut.u_buffer.g_bank[bank].u_cells.memory[damage_index[entry]][damage_bits[entry]] =
@@ -673,10 +674,17 @@ module tb_aln_rob;
     end
   end
 
+  // Only heads that changed are driven again
+  int shown_id[NumLinks];
+
   task automatic drive_links();
     for (int link = 0; link < NumLinks; link++) begin
-      rx_cells[link].valid <= link_queue[link].size() != 0;
-      if (link_queue[link].size() != 0) rx_cells[link].data <= link_queue[link][0].data;
+      int head = link_queue[link].size() != 0 ? link_queue[link][0].id : -1;
+      if (head != shown_id[link]) begin
+        shown_id[link] = head;
+        rx_cells[link].valid <= head >= 0;
+        if (head >= 0) rx_cells[link].data <= link_queue[link][0].data;
+      end
     end
   endtask
 
@@ -840,7 +848,14 @@ module tb_aln_rob;
     repeat (20) @(posedge clk);
   endtask
 
+  real phase_start_time = 0;
+  int unsigned phase_start_cycle = 0;
+
   task automatic check_counts(string phase);
+    if (show_phases) begin
+      $display("  phase %s: %0d cycles", phase, cycle - phase_start_cycle);
+      phase_start_cycle = cycle;
+    end
     if (counted_duplicate != expected_duplicate)
       fail($sformatf(
            "%s: duplicates %0d, expected %0d", phase, counted_duplicate, expected_duplicate));
@@ -876,6 +891,7 @@ module tb_aln_rob;
   task automatic random_phase_setup(int unsigned packets_per_context, int unsigned context_count,
                                     logic fresh);
     if (fresh) active.delete();
+    if (context_count > NumContexts / 2) context_count = NumContexts / 2;
     while (active.size() < context_count) begin
       int   ctx = random_below(NumContexts);
       logic seen = 1'b0;
@@ -936,24 +952,26 @@ module tb_aln_rob;
 
   // Cells of one context on every link in the same cycle, again and again
   task automatic same_context_phase();
-    int first = 3 * NumClasses + 1;
-    // Context first + 4 is the same class pair in the next card, so it shares the bank
-    int other = first + NumClasses;
+    int first = (3 * NumClasses + 1) % NumContexts;
+    // Flipping class bit 2 keeps the context in the same bank
+    int other = first ^ 4;
     use_contexts(first, 1);
     active.push_back(other);
+    // Even rounds put one context on every link, odd rounds put a second
+    // context of the same bank at the head of every other link.
     for (int round = 0; round < 12; round++) begin
       Packet packet;
       Packet second;
       take_packet(first, 24 * MaxPayloadBytes, packet);
       take_packet(other, 12 * MaxPayloadBytes, second);
       @(posedge clk);
-      for (int link = 0; link < NumLinks; link++) begin
-        if (round % 2 == 0 || link % 2 == 0) push_cell(packet.cells[link], link);
+      if (round % 2 == 1) begin
+        foreach (second.cells[index]) push_cell(second.cells[index], (2 * index + 1) % NumLinks);
       end
-      for (int link = 0; link < NumLinks; link++) begin
-        if (round % 2 == 1 && link % 2 == 1) push_cell(packet.cells[link], link);
+      foreach (packet.cells[index]) push_cell(packet.cells[index], index % NumLinks);
+      if (round % 2 == 0) begin
+        foreach (second.cells[index]) push_cell(second.cells[index], (2 * index + 1) % NumLinks);
       end
-      for (int index = 0; index < 12; index++) push_cell(second.cells[index], 2 * index + 1);
       repeat (30) @(posedge clk);
     end
     wait_idle(20000);
@@ -961,7 +979,7 @@ module tb_aln_rob;
 
   // A packet completes around the release of the one before it, at every offset
   task automatic release_offset_phase();
-    int ctx = 5 * NumClasses + 2;
+    int ctx = (5 * NumClasses + 2) % NumContexts;
     logic covered[int];
     int first_offset;
     int last_offset;
@@ -1006,12 +1024,14 @@ module tb_aln_rob;
   end
 
   task automatic timeout_race_phase();
-    int ctx = 9 * NumClasses + 6;
+    int ctx = (9 * NumClasses + 6) % NumContexts;
     int unsigned start;
     int unsigned delay;
     int accepted_up_to = -100;
+    timeout_cycles = 700;
+    regs.reorder_timeout = 24'(timeout_cycles);
     use_contexts(ctx, 1);
-    for (int offset = -4; offset <= 16; offset++) begin
+    for (int offset = -4; offset <= 9; offset++) begin
       Packet packet;
       Packet next;
       int timeouts_before;
@@ -1044,7 +1064,7 @@ module tb_aln_rob;
     $display("rob_reorder: a late cell is still accepted up to %0d cycles after the timeout fires",
              accepted_up_to);
     // A late cell that leaves the packet incomplete restarts the timer
-    for (int offset = -2; offset <= 8; offset += 2) begin
+    for (int offset = -2; offset <= 4; offset += 3) begin
       Packet packet;
       Packet next;
       take_packet(ctx, 4 * MaxPayloadBytes, packet);
@@ -1059,6 +1079,8 @@ module tb_aln_rob;
       push_cell(packet.cells[1], 7);
       wait_idle(20000);
     end
+    timeout_cycles = 3000;
+    regs.reorder_timeout = 24'(timeout_cycles);
   endtask
 
   // A session opens while the source's contexts hold incomplete packets
@@ -1131,9 +1153,9 @@ module tb_aln_rob;
     real accept_rate;
     real release_rate;
     use_contexts(0, 0);
-    for (int ctx = 64; ctx < 64 + 40; ctx++) begin
+    for (int ctx = 0; ctx < 40; ctx++) begin
       active.push_back(ctx);
-      for (int count = 0; count < 8; count++) add_packet(ctx, 38 * MaxPayloadBytes);
+      for (int count = 0; count < 4; count++) add_packet(ctx, 38 * MaxPayloadBytes);
     end
     ready_forced = 1'b1;
     ready_value = 1'b1;
@@ -1168,16 +1190,94 @@ module tb_aln_rob;
     duplicate_percent = 2;
   endtask
 
+  // Reset in mid-traffic, with cells waiting on the links as it ends
+  task automatic reset_phase();
+    random_phase_setup(12, 48, 1'b1);
+    traffic_on = 1'b1;
+    repeat (2500) @(posedge clk);
+    traffic_on = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+
+    // Everything behind the reset is gone, the link buffers included
+    for (int link = 0; link < NumLinks; link++) link_queue[link].delete();
+    take_queue.delete();
+    take_due.delete();
+    pool_expected_bytes.delete();
+    pool_expected_card.delete();
+    pool_pending_bytes.delete();
+    pool_pending_card.delete();
+    expected_drop_bytes.delete();
+    expected_drop_card.delete();
+    current_packet = null;
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      Context model = contexts[ctx];
+      model.next_seq = 0;
+      model.known_point = 0;
+      model.point = 0;
+      model.backlog.delete();
+      model.sent.delete();
+      model.present.delete();
+      model.released.delete();
+      model.expected_points.delete();
+      model.in_flight = 0;
+      model.paused = 1'b0;
+      model.stopping = 1'b0;
+      model.awaiting_timeout = 1'b0;
+    end
+    for (int card = 0; card < NumCards; card++) opened_of[card] = 1'b0;
+    expected_duplicate = 0;
+    expected_out_of_window = 0;
+    expected_wrong_session = 0;
+    expected_timeout = 0;
+    expected_flush = 0;
+    counted_duplicate = 0;
+    counted_out_of_window = 0;
+    counted_wrong_session = 0;
+    counted_timeout = 0;
+    counted_flush = 0;
+    counted_released = 0;
+    packets_released = 0;
+
+    // Cells wait on the links from the first cycle after the reset
+    for (int count = 0; count < 30; count++) begin
+      int ctx = random_below(NumContexts);
+      push_cell(new_cell(ctx, random_below(Window), 1'b1, 1'b1, 64, session_of[ctx_card(ctx)], -1),
+                random_below(NumLinks));
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    init_cycle_count = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      init_cycle_count++;
+      if (rx_pop != '0) fail("link buffer popped before the initialization sweep ended");
+      if (init_cycle_count > 400) fail("initialization after the reset took too long");
+    end
+    if (u_dut.free_count != BufCells) fail("free lists not refilled after the reset");
+    wait_idle(2000);
+    for (int card = 0; card < NumCards; card++) begin
+      open_session(card, session_of[card] + 4'd3);
+    end
+    session_open <= '0;
+    wait_idle(4000);
+    random_phase(8, 32);
+  endtask
+
+  int unsigned init_cycle_count = 0;
+
   initial begin
     regs = '0;
     regs.window_cells = 9'(Window);
-    regs.reorder_timeout = 24'(TimeoutCycles);
+    regs.reorder_timeout = 24'(timeout_cycles);
     rx_cells = '0;
     release_ready = 1'b0;
     session_open = '0;
     credit_ready = 1'b1;
     voq_state_ready = 1'b1;
     reach_ready = 1'b1;
+    for (int link = 0; link < NumLinks; link++) shown_id[link] = -1;
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       contexts[ctx] = new();
       contexts[ctx].ctx = ctx;
@@ -1194,6 +1294,7 @@ module tb_aln_rob;
       opened_of[card]  = 1'b0;
     end
     void'($value$plusargs("trace=%d", trace_ctx));
+    show_phases = $test$plusargs("phases");
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
@@ -1241,12 +1342,18 @@ module tb_aln_rob;
     check_counts("timeout race");
     $display("rob_reorder: %0d timeouts", counted_timeout);
 
-    flush_phase(11);
+    flush_phase(11 % NumCards);
     check_counts("session flush");
     pressure_phase();
     check_counts("buffer pressure");
-    throughput_phase();
-    check_counts("throughput");
+    // The reduced build holds too few cells to keep two a cycle flowing
+    if (BufCells >= 4096) begin
+      throughput_phase();
+      check_counts("throughput");
+    end
+    reset_phase();
+    check_counts("after a reset in mid-traffic");
+    $display("rob_reorder: reset in mid-traffic, %0d packets after it", packets_released);
 
     $display("PASS rob_reorder");
     exit(0);

@@ -6,7 +6,7 @@ ROB_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_rob_pkg.sv rtl/egress/aln_rob
   rtl/egress/aln_rob_timeout.sv rtl/egress/aln_rob.sv
 
 # The wide datapaths make large C++, which builds four times faster unoptimized
-# and still runs in seconds.
+# and still runs in under a minute.
 ROB_CFLAGS := -CFLAGS -O0
 
 $(BUILD)/rob_reorder/Vtb_aln_rob: $(ROB_SRCS) dv/rob/tb_aln_rob.sv
@@ -18,3 +18,15 @@ $(BUILD)/rob_reorder/Vtb_aln_rob: $(ROB_SRCS) dv/rob/tb_aln_rob.sv
 .PHONY: test-rob_reorder
 test-rob_reorder: $(BUILD)/rob_reorder/Vtb_aln_rob
 	$(BUILD)/rob_reorder/Vtb_aln_rob
+
+# The same test on the reduced build, run by hand rather than in every test pass
+$(BUILD)/rob_reorder_reduced/Vtb_aln_rob: $(ROB_SRCS) dv/rob/tb_aln_rob.sv
+	mkdir -p $(BUILD)/rob_reorder_reduced
+	$(VERILATOR) $(VFLAGS_TB) $(ROB_CFLAGS) +define+ALN_REDUCED --top-module tb_aln_rob \
+	  -Mdir $(BUILD)/rob_reorder_reduced $(ROB_SRCS) dv/rob/tb_aln_rob.sv \
+	  > $(BUILD)/rob_reorder_reduced/build.log 2>&1 || \
+	  { cat $(BUILD)/rob_reorder_reduced/build.log; exit 1; }
+
+.PHONY: test-rob_reorder_reduced
+test-rob_reorder_reduced: $(BUILD)/rob_reorder_reduced/Vtb_aln_rob
+	$(BUILD)/rob_reorder_reduced/Vtb_aln_rob
