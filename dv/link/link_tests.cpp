@@ -390,10 +390,17 @@ Result replay_rollover(const std::string& seed) {
   const TxUnit* after = log.first_cell_after(nak_cycle + 8);
   expect(bench, after == nullptr, "no cell started in the retrain");
 
+  // An Ack that arrives in RETRAIN is ignored
+  inject_to_a(bench, ack_word(last));
+  bench.run(30);
+  expect(bench, bench.a->state() != kRetrain || bench.a->acked_seq() == ((base - 1) & kSeqMask),
+         "an Ack in RETRAIN to be ignored");
+
   // The endpoint joins, both come back, and the replay follows the retrain
   bench.far_to_a.filter = nullptr;
-  bench.run_until([&]() { return bench.both_up(); }, 9000, "UP after the retrain");
+  bench.run_until([&]() { return bench.a->up(); }, 9000, "A in UP after the retrain");
   uint64_t up_cycle = bench.cycle;
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "both in UP after the retrain");
   bench.run(300);
   const TxUnit* replay = log.first_cell_after(up_cycle);
   if (!replay) {
@@ -595,6 +602,27 @@ Result corrupted_control(const std::string& seed) {
   last = send_cells(3);
   free_all(last);
 
+  // Acks outside the sent range are ignored and counted
+  last = send_cells(3);
+  bench.run_until([&]() { return bench.a_sent.outstanding() == 0; }, 400, "the endpoint to receive every cell");
+  acked = bench.a->acked_seq();
+  uint64_t out_of_range = bench.a->ltx_event(kTxAckOutOfRange);
+  inject_to_a(bench, ack_word(last + 5));
+  bench.run(40);
+  inject_to_a(bench, ack_word(acked - 10));
+  bench.run(40);
+  inject_to_a(bench, nak_word(last + 1));
+  bench.run(40);
+  expect(bench, bench.a->acked_seq() == acked, "ACKD_SEQ kept after Acks outside the sent range");
+  expect(bench, bench.a->ltx_event(kTxAckOutOfRange) == out_of_range + 3, "three Acks or Naks out of range counted");
+
+  // A Nak that acknowledges everything sent starts no replay
+  replays = bench.a->ltx_event(kTxReplayStarted);
+  inject_to_a(bench, nak_word(last));
+  bench.run_until([&]() { return bench.a->acked_seq() == last; }, 60, "ACKD_SEQ after a Nak of everything");
+  bench.run(100);
+  expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays, "no replay when a Nak leaves nothing unacknowledged");
+
   // XOFF stops new cells but not a replay, XON lets them go
   last = send_cells(3);
   inject_to_a(bench, flow_word(true));
@@ -675,6 +703,36 @@ Result framing(const std::string& seed) {
          static_cast<unsigned long long>(last_align_at_a));
   bench.run(2000);
 
+  // Other words that start no unit, each followed by a relock, and an idle
+  // word with junk after byte 0, which is skipped
+  std::vector<Word> bad_words;
+  Word bad = aln::make_align_word();
+  bad[9] ^= 0x10;
+  bad_words.push_back(bad);
+  bad = Word{};
+  bad[0] = 0x11;
+  bad[1] = 3;
+  bad_words.push_back(bad);
+  bad[1] = 17;
+  bad_words.push_back(bad);
+  bad = control_word(0x26, 0);
+  bad_words.push_back(bad);
+  bad = lm_word(0, false, 9, 3, 0, 1, 0);
+  bad[0] = 0x20;
+  bad_words.push_back(bad);
+  for (const Word& word : bad_words) {
+    framing = bench.a->lrx_event(kRxFramingError);
+    inject_to_a(bench, word);
+    bench.run(400);
+    expect(bench, bench.a->lrx_event(kRxFramingError) == framing + 1, "a framing error for " + hex_word(word));
+  }
+  Word junk_idle{};
+  junk_idle[5] = 0x77;
+  framing = bench.a->lrx_event(kRxFramingError);
+  inject_to_a(bench, junk_idle);
+  bench.run(400);
+  expect(bench, bench.a->lrx_event(kRxFramingError) == framing, "an idle word with junk to be skipped");
+
   // A word dropped from a cell
   uint64_t errors = bench.a->lrx_event(kRxCrc32Error) + bench.a->lrx_event(kRxFramingError);
   bool done = false;
@@ -741,6 +799,40 @@ Result overrun(const std::string& seed) {
   expect(bench, xon_words > xon_before, "A to send XON again");
   bench.a_to_far.filter = nullptr;
   bench.run(1000);
+  bench.drain(20000);
+
+  // With both buffers full a malformed or null cell in sequence is still
+  // taken, because it needs no buffer, and the good cell behind it overruns
+  bench.far_source.generate = false;
+  bench.a_source.generate = false;
+  bench.a_pop.hold = true;
+  bench.a_to_far.filter = drop_types({aln::kUnitFlow});
+  CellMix good;
+  good.small_only = true;
+  CellMix malformed;
+  malformed.data = 0.0;
+  malformed.credit = 0.0;
+  malformed.voq_state = 0.0;
+  malformed.malformed = 1.0;
+  CellMix null_only = malformed;
+  null_only.malformed = 0.0;
+  null_only.null_cell = 1.0;
+  int nrs = bench.a->next_rcv_seq();
+  uint64_t malformed_count = bench.a->lrx_event(kRxMalformed);
+  uint64_t null_count = bench.a->lrx_event(kRxNullCell);
+  uint64_t overruns = bench.a->lrx_event(kRxOverrun);
+  queue_cells(bench, bench.far_source, 2, good);
+  queue_cells(bench, bench.far_source, 1, malformed);
+  queue_cells(bench, bench.far_source, 1, null_only);
+  queue_cells(bench, bench.far_source, 1, good);
+  bench.run(300);
+  expect(bench, bench.a->lrx_event(kRxMalformed) == malformed_count + 1, "the malformed cell taken with full buffers");
+  expect(bench, bench.a->lrx_event(kRxNullCell) == null_count + 1, "the null cell taken with full buffers");
+  expect(bench, bench.a->next_rcv_seq() == ((nrs + 4) & kSeqMask), "NEXT_RCV_SEQ past the two buffered cells and both "
+         "dropped ones");
+  expect(bench, bench.a->lrx_event(kRxOverrun) > overruns, "the good cell behind them to overrun");
+  bench.a_pop.hold = false;
+  bench.a_to_far.filter = nullptr;
   bench.drain(20000);
   return finish(bench);
 }
@@ -815,11 +907,28 @@ Result ring_ecc(const std::string& seed) {
   bench.run_until([&]() { return bench.a_sent.delivered() == delivered + 2; }, 800, "both cells after a corrected error");
   expect(bench, bench.a->ltx_event(kTxEccCorrected) > corrected, "a corrected error counted");
 
-  // A damaged cell found at rescue is dropped
+  // A null cell that replaced a damaged one is dropped at rescue without
+  // being counted as an ECC drop
   uint64_t rescue_drops = bench.a->lmgr_event(kMgrRescueEccDrop);
-  hold_and_flip(3, 2, true);
+  delivered = bench.a_sent.delivered();
+  int null_seq = hold_and_flip(11, 2, true);
+  bench.far_to_a.filter = drop_types({aln::kUnitFlow, aln::kUnitAck, aln::kUnitNak});
+  log.units.clear();
+  inject_to_a(bench, flow_word(false));
+  bench.run_until([&]() { return log.count(aln::kUnitData, null_seq) > 0; }, 400, "the damaged cell to leave");
   bench.far_to_a.blackout = true;
   bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > 0; }, 1200, "failure by alignment loss");
+  bench.far_to_a.filter = drop_types({aln::kUnitFlow});
+  bench.far_to_a.blackout = false;
+  bench.run_until([&]() { return bench.a->state() == kDown; }, 500, "A to reach DOWN");
+  bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the failure");
+  expect(bench, bench.a->lmgr_event(kMgrRescueEccDrop) == rescue_drops, "no ECC drop for a null cell at rescue");
+  bench.run_until([&]() { return bench.a_sent.delivered() == delivered + 1; }, 2000, "the cell after the null cell");
+
+  // A damaged cell found at rescue is dropped
+  hold_and_flip(3, 2, true);
+  bench.far_to_a.blackout = true;
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > 1; }, 1200, "failure by alignment loss");
   bench.far_to_a.filter = nullptr;
   bench.far_to_a.blackout = false;
   bench.run_until([&]() { return bench.a->state() == kDown; }, 500, "A to reach DOWN");
@@ -977,6 +1086,50 @@ Result link_enable(const std::string& seed) {
   return finish(bench);
 }
 
+// Training words that reach an end in UP
+
+Result training_words(const std::string& seed) {
+  BenchConfig config = base_config("training", seed, false);
+  Bench bench(config);
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(1000);
+
+  // LmStatus is ignored, and so is an LmConfirm in UP
+  inject_to_a(bench, lm_word(3, false, 9, 3, 0, 7, 0));
+  inject_to_a(bench, lm_word(2, false, 9, 3, 0, 7, 9));
+  bench.run(500);
+  expect(bench, bench.a->state() == kUp && bench.a->lmgr_event(kMgrLinkFailed) == 0 &&
+                    bench.a->lmgr_event(kMgrRetrain) == 0,
+         "LmStatus and a stray LmConfirm to be ignored in UP");
+
+  // An LmTrain without fresh and with a NEXT_RCV_SEQ in our range starts a
+  // retrain that A joins. The endpoint then joins it as well.
+  int in_range = (bench.a->acked_seq() + 1) & kSeqMask;
+  inject_to_a(bench, lm_word(0, false, 9, 3, in_range, 200, 0));
+  bench.run_until([&]() { return bench.a->state() == kRetrain; }, 60, "A to join a retrain");
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "UP after the joined retrain");
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0, "no failure in the joined retrain");
+  bench.run(1000);
+
+  // NEXT_RCV_SEQ outside our range fails the link
+  int outside = (bench.a->next_transmit_seq() + 100) & kSeqMask;
+  inject_to_a(bench, lm_word(0, false, 9, 3, outside, 201, 0));
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) == 1; }, 60,
+                  "failure on a training word outside our range");
+  bench.run_until([&]() { return bench.a->state() == kDown; }, 500, "A to reach DOWN");
+  bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the failure");
+  bench.run(1000);
+
+  // A fresh training word in UP fails the link
+  inject_to_a(bench, lm_word(0, true, 9, 3, 0, 202, 0));
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) == 2; }, 60, "failure on a fresh training word");
+  bench.run_until([&]() { return bench.a->state() == kDown; }, 500, "A to reach DOWN");
+  bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the failure");
+  bench.run(1000);
+  bench.drain(20000);
+  return finish(bench);
+}
+
 }  // namespace
 
 const std::map<std::string, TestCase>& all_tests() {
@@ -1004,6 +1157,7 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_align", {"metronome", align_interval}},
       {"link_tb_fail_mid_cell", {"guillotine", fail_mid_cell}},
       {"link_tb_enable", {"switch", link_enable}},
+      {"link_tb_training", {"dance-card", training_words}},
   };
   return tests;
 }
