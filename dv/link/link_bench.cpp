@@ -308,6 +308,7 @@ void Bench::check_end(int index) {
     if (end->state() != kDown) {
       int lag = seq_diff(static_cast<int>(writes_in_life_[index] & kSeqMask), nts);
       if (lag > 0 && lag <= 2) {
+        turned_back += static_cast<uint64_t>(lag);
         std::vector<SentCell> returned;
         sent.unwrite(lag, returned);
         for (auto it = returned.rbegin(); it != returned.rend(); ++it) source.rescued.push_front(*it);
@@ -427,12 +428,12 @@ std::string Bench::summary() const {
   char text[512];
   snprintf(text, sizeof(text),
            "cycles %llu, A to far %llu cells written, %llu delivered, %llu rescued; far to A %llu written, %llu "
-           "delivered, %llu rescued; channel faults %llu and %llu",
+           "delivered, %llu rescued; channel faults %llu and %llu; writes turned back %llu",
            static_cast<unsigned long long>(cycle), static_cast<unsigned long long>(a_sent.written()),
            static_cast<unsigned long long>(a_sent.delivered()), static_cast<unsigned long long>(a_sent.rescued()),
            static_cast<unsigned long long>(far_sent.written()), static_cast<unsigned long long>(far_sent.delivered()),
            static_cast<unsigned long long>(far_sent.rescued()), static_cast<unsigned long long>(a_to_far.faults),
-           static_cast<unsigned long long>(far_to_a.faults));
+           static_cast<unsigned long long>(far_to_a.faults), static_cast<unsigned long long>(turned_back));
   return text;
 }
 

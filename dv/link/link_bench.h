@@ -103,6 +103,8 @@ class Bench {
   uint64_t cells_delivered_far = 0;
   uint64_t words_delivered_far = 0;
   bool check_ack_limit = true;
+  // Writes made in the cycle the link left UP that never reached the ring
+  uint64_t turned_back = 0;
   // Words as they reach an RTL receiver (0 is A, 1 is B)
   std::function<void(int end, uint64_t cycle, const Word& word)> on_rx;
 
