@@ -620,9 +620,8 @@ module tb_link_smoke;
     endcase
 
     // Common verdict
-    // A link that fails cuts the cell on the wire short, so bad CRCs from B
-    // are expected only when a link failed.
-    if (cell_crc_errors_ba != 0 && failures_a + failures_b == 0) begin
+    // Only a reset cuts a cell on the wire short, a failing link finishes it
+    if (cell_crc_errors_ba != 0 && scenario != "reset") begin
       fail("B sent a cell with a bad CRC-32");
     end
     if (ctrl_crc_errors_ab != 0 || ctrl_crc_errors_ba != 0) fail("control word with bad CRC-16");

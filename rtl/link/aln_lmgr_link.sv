@@ -65,8 +65,15 @@ module aln_lmgr_link
     aln_lm_step_e             step;
   } lm_body_t;
 
+  // A failed link waits this long before its ring is rescued, so the cell it
+  // was sending can finish, because rescue and transmit share the ring read
+  // port.
+  localparam int unsigned FailDrainCycles = 32;
+  localparam int unsigned DrainBits = $clog2(FailDrainCycles + 1);
+
   aln_link_state_e state_q;
   aln_link_state_e state_d;
+  logic [DrainBits-1:0] drain_count_q;
   train_id_t id_q;
   train_id_t peer_id_q;
   logic heard_q;
@@ -265,7 +272,17 @@ module aln_lmgr_link
 
   assign state_o = state_q;
   assign up_o = state_q == LinkUp;
-  assign rescue_request_o = state_q == LinkFailed;
+  assign rescue_request_o = state_q == LinkFailed && 32'(drain_count_q) == FailDrainCycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_count_q <= '0;
+    end else if (state_q != LinkFailed) begin
+      drain_count_q <= '0;
+    end else if (32'(drain_count_q) != FailDrainCycles) begin
+      drain_count_q <= drain_count_q + 1'b1;
+    end
+  end
 
   assign link_up_event_o = state_d == LinkUp && state_q != LinkUp;
   assign link_failed_event_o = state_d == LinkFailed && state_q != LinkFailed;

@@ -215,6 +215,7 @@ module aln_ltx
       .rst_ni             (rst_ni),
       .mode_i             (lmgr_i.mode),
       .align_interval_i   (regs_i.align_interval),
+      .hold_i             (lmgr_i.rescue_read),
       .strobe_i           (pcs_tx_strobe_i),
       .word_o             (pcs_tx_word_o),
       .nak_pending_i      (rx_to_tx_i.nak_pending),

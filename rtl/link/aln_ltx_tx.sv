@@ -3,7 +3,9 @@
 // issues one word a cycle into a three-stage pipeline (ring read, SECDED
 // decode or CRC-16, CRC-32) that ends in a short output FIFO. The PCS takes
 // the FIFO head on its strobe, and an empty FIFO sends idle words, which can
-// only happen between units because issue runs ahead of the FIFO.
+// only happen between units because issue runs ahead of the FIFO. Periodic
+// alignment words are put in at the output, so their spacing on the wire is
+// exact.
 module aln_ltx_tx
   import aln_pkg::*;
 #(
@@ -15,6 +17,7 @@ module aln_ltx_tx
     input logic rst_ni,
     input aln_tx_mode_e mode_i,
     input logic [15:0] align_interval_i,
+    input logic hold_i,
 
     // PCS
     input  logic      strobe_i,
@@ -81,11 +84,12 @@ module aln_ltx_tx
     logic                    is_cell;
     logic                    first;
     logic                    last;
+    logic                    align;
     aln_link_seq_t           seq;
     logic [LenWordsBits-1:0] len;
   } stage_t;
 
-  logic flush;
+  logic idle_mode;
   logic [CountBits-1:0] fifo_count;
   logic fifo_ready;
   logic fifo_valid;
@@ -97,7 +101,9 @@ module aln_ltx_tx
   aln_link_seq_t cell_seq_q;
   logic [15:0] align_count_q;
   logic replay_align_q;
-  logic align_due;
+  logic wire_open_q;
+  logic insert_align;
+  logic head_is_align;
 
   issue_e choice;
   logic issue_word;
@@ -122,18 +128,19 @@ module aln_ltx_tx
   logic cell_bad;
   aln_word_t word_c;
 
-  assign flush = mode_i == TxModeIdle;
+  assign idle_mode = mode_i == TxModeIdle;
 
   // Unit choice
   // Every issued word has an output FIFO entry waiting for it, so issue only
   // stops between words when the FIFO and the pipeline hold OutDepth words.
+  // A cell that has started is finished in every mode, and a rescue read of
+  // the ring holds issue for its cycle.
   assign room = 32'(fifo_count) + 32'(stage_b_q.valid) + 32'(stage_c_q.valid) < OutDepth;
-  assign align_due = align_count_q >= align_interval_i || replay_align_q;
 
   always_comb begin
     choice = IssueNone;
-    if (!flush && room && !unit_active_q) begin
-      if (align_due) begin
+    if (!idle_mode && room && !hold_i && !unit_active_q) begin
+      if (replay_align_q) begin
         choice = IssueAlign;
       end else if (mode_i == TxModeUp && nak_pending_i) begin
         choice = IssueNak;
@@ -181,7 +188,7 @@ module aln_ltx_tx
   end
 
   // Word issue
-  assign issue_word  = !flush && room && (unit_active_q || choice != IssueNone);
+  assign issue_word  = room && !hold_i && (unit_active_q || choice != IssueNone);
   assign issue_first = !unit_active_q && choice == IssueCell;
   assign issue_last  = unit_active_q && 32'(word_index_q) + 1 == 32'(cell_len_q);
 
@@ -189,6 +196,7 @@ module aln_ltx_tx
     issue = '0;
     issue.valid = issue_word;
     issue.is_cell = unit_active_q || choice == IssueCell;
+    issue.align = !unit_active_q && choice == IssueAlign;
     issue.first = issue_first;
     issue.last = issue_last;
     issue.seq = unit_active_q ? cell_seq_q : send_seq_i;
@@ -215,9 +223,6 @@ module aln_ltx_tx
       word_index_q  <= '0;
       cell_len_q    <= LenWordsBits'(MinCellWords);
       cell_seq_q    <= '0;
-    end else if (flush) begin
-      unit_active_q <= 1'b0;
-      word_index_q  <= '0;
     end else if (issue_first) begin
       unit_active_q <= 1'b1;
       word_index_q  <= WordIndexBits'(1);
@@ -229,31 +234,20 @@ module aln_ltx_tx
     end
   end
 
-  // Alignment schedule
-  // The interval counts words taken by the PCS, idle words included.
+  // Replay alignment
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      align_count_q  <= '0;
       replay_align_q <= 1'b0;
-    end else begin
-      if (choice == IssueAlign) begin
-        align_count_q <= '0;
-      end else if (strobe_i && align_count_q != '1) begin
-        align_count_q <= align_count_q + 1'b1;
-      end
-      if (replay_align_i) begin
-        replay_align_q <= 1'b1;
-      end else if (choice == IssueAlign) begin
-        replay_align_q <= 1'b0;
-      end
+    end else if (replay_align_i) begin
+      replay_align_q <= 1'b1;
+    end else if (choice == IssueAlign) begin
+      replay_align_q <= 1'b0;
     end
   end
 
   // Stage B: ring read or CRC-16
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_b_q <= '0;
-    end else if (flush) begin
       stage_b_q <= '0;
     end else begin
       stage_b_q <= issue;
@@ -287,10 +281,6 @@ module aln_ltx_tx
   // Stage C: CRC-32 and output
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_c_q  <= '0;
-      single_c_q <= 1'b0;
-      double_c_q <= 1'b0;
-    end else if (flush) begin
       stage_c_q  <= '0;
       single_c_q <= 1'b0;
       double_c_q <= 1'b0;
@@ -344,10 +334,11 @@ module aln_ltx_tx
   assign ecc_uncorrectable_o = stage_c_q.valid && double_c_q;
 
   // Output FIFO
-  // Each entry also says whether a cell continues after it, which only the
-  // underrun check reads.
+  // Each entry also says whether a cell continues after it and whether it is
+  // an alignment word.
   typedef struct packed {
     logic      continues;
+    logic      align;
     aln_word_t word;
   } out_entry_t;
 
@@ -359,38 +350,48 @@ module aln_ltx_tx
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (flush),
+      .flush_i    (1'b0),
       .in_valid_i (stage_c_q.valid),
       .in_ready_o (fifo_ready),
-      .in_data_i  ({stage_c_q.is_cell && !stage_c_q.last, word_c}),
+      .in_data_i  ({stage_c_q.is_cell && !stage_c_q.last, stage_c_q.align, word_c}),
       .out_valid_o(fifo_valid),
-      .out_ready_i(strobe_i),
+      .out_ready_i(strobe_i && !insert_align),
       .out_data_o (fifo_entry),
       .count_o    (fifo_count)
   );
 
-  assign word_o = fifo_valid ? fifo_entry.word : IdleWord;
+  // Alignment on the wire
+  // The interval counts every word the PCS takes, idle words included. Once
+  // it is reached, the next unit boundary on the wire gets an alignment word
+  // ahead of the FIFO head, unless the head is one already.
+  assign head_is_align = fifo_valid && fifo_entry.align;
+  assign insert_align = !idle_mode && align_count_q >= align_interval_i && !wire_open_q &&
+      !head_is_align;
 
-`ifndef SYNTHESIS
-  no_fifo_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_c_q.valid && !flush |-> fifo_ready)
-  else $error("aln_ltx_tx: pipeline word found the output FIFO full");
-
-  // A cell once started on the wire is never broken by an idle word
-  logic wire_open_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wire_open_q <= 1'b0;
-    end else if (flush) begin
-      wire_open_q <= 1'b0;
-    end else if (strobe_i && fifo_valid) begin
-      wire_open_q <= fifo_entry.continues;
+      align_count_q <= '0;
+      wire_open_q   <= 1'b0;
+    end else if (strobe_i) begin
+      if (insert_align || head_is_align) begin
+        align_count_q <= '0;
+      end else if (align_count_q != '1) begin
+        align_count_q <= align_count_q + 1'b1;
+      end
+      wire_open_q <= !insert_align && fifo_valid && fifo_entry.continues;
     end
   end
 
+  assign word_o = insert_align ? AlignWord : fifo_valid ? fifo_entry.word : IdleWord;
+
+`ifndef SYNTHESIS
+  no_fifo_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_c_q.valid |-> fifo_ready)
+  else $error("aln_ltx_tx: pipeline word found the output FIFO full");
+
+  // A cell once started on the wire is never broken by an idle word
   no_underrun_in_cell :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      strobe_i && !flush && wire_open_q |-> fifo_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i && wire_open_q |-> fifo_valid)
   else $error("aln_ltx_tx: idle word inside a cell");
 
   cell_length_legal :
