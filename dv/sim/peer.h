@@ -28,7 +28,7 @@ struct PeerParams {
   uint64_t voq_state_pack_timer = 64;
   uint64_t reorder_timeout = 8192;
   // The model refreshes one of its VOQs toward us every this many cycles
-  uint64_t voq_refresh_step = 64;
+  uint64_t voq_refresh_step = 512;
   // Peers send nothing of their own (loopback-only runs)
   bool quiet = false;
 };
