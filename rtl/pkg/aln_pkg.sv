@@ -206,7 +206,9 @@ package aln_pkg;
 
   // Link-management body
   typedef struct packed {
-    logic [CtrlBodyBits-41:0] reserved;
+    logic [CtrlBodyBits-57:0] reserved;
+    logic [7:0]               echo;
+    logic [7:0]               id;
     logic [3:0]               reserved_b5;
     aln_link_seq_t            next_rcv_seq;
     logic [2:0]               reserved_b3;
