@@ -32,6 +32,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedTmErrors = 64'h0E44_0425_0000_0008;
   localparam longint unsigned SeedRandomMix = 64'h4A4D_0313_0000_0009;
   localparam longint unsigned SeedReset = 64'h4E5E_7000_0000_000A;
+  localparam longint unsigned SeedAdoptBacklog = 64'h0AD0_9B10_0000_000B;
 
   // Clock, reset and test bookkeeping
 
@@ -1672,6 +1673,109 @@ module tb_aln_voq;
     drain_and_check(200000);
   endtask
 
+  // After an adoption every non-empty VOQ toward the card must reach the
+  // destination with its need, although nothing about it has changed.
+  task automatic expect_backlog_announced(input int unsigned card, input int unsigned session);
+    int unsigned waited = 0;
+    int unsigned adopted_at;
+    int unsigned limit;
+    bit announced;
+    while (!(dut_adopted[card] && dut_session[card] == session)) begin
+      step(1);
+      waited++;
+      if (waited > 20000) begin
+        fail($sformatf("session %0d with card %0d not adopted", session, card));
+      end
+    end
+    adopted_at = cycle;
+
+    // The adoption may visit every VOQ of the card, one a cycle
+    limit = regs.voq_state_pack_timer + VoqsPerCard + 48;
+    announced = 1'b0;
+    while (!announced) begin
+      if (cycle - adopted_at < 12 && chance(250)) begin
+        tm_enqueue(voq_number(card, below(NumPorts), below(NumClasses)), between(64, 9216));
+      end
+      step(1);
+      announced = dest_synced[card];
+      for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+        automatic int unsigned voq = card * VoqsPerCard + offset;
+        automatic int unsigned capped = (tm_depth[voq] < regs.need_cap) ? tm_depth[voq] :
+            regs.need_cap;
+        automatic int unsigned need = (head_of(voq) > capped) ? head_of(voq) : capped;
+        if (tm_depth[voq] != 0) begin
+          announced &= last_entry_valid[voq] && flow_level[voq] != LevelEmpty
+              && flow_need[voq] == need;
+        end
+      end
+      if (!announced && cycle - adopted_at > limit) begin
+        for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+          automatic int unsigned voq = card * VoqsPerCard + offset;
+          if (tm_depth[voq] != 0
+              && !(last_entry_valid[voq] && flow_level[voq] != LevelEmpty)) begin
+            fail($sformatf("VOQ %0d (depth %0d) not announced %0d cycles after adopting %0d",
+                           voq, tm_depth[voq], cycle - adopted_at, session));
+          end
+        end
+        fail($sformatf("session %0d: synchronized %0d, needs out of date after %0d cycles",
+                       session, dest_synced[card], cycle - adopted_at));
+      end
+    end
+  endtask
+
+  task automatic test_adopt_backlog();
+    int unsigned card = 9;
+    int unsigned trigger = voq_number(card, 15, 7);
+    int unsigned backlogged = 0;
+    rng_state = seed_for(SeedAdoptBacklog);
+    regs.voq_refresh_step = 16'd0;
+    auto_grant = 1'b0;
+
+    // The answer to our fresh request is slow, so the backlog builds while
+    // its entries go out in fresh cells that the destination ignores.
+    credit_delay_min = 1500;
+    credit_delay_max = 1500;
+    repeat (1200) begin
+      if (chance(40)) begin
+        tm_enqueue(voq_number(card, below(NumPorts), below(NumClasses)), between(64, 9216));
+      end
+      step(1);
+    end
+    if (dut_adopted[card] || voq_state_cells == 0) begin
+      fail("the backlog was not built while fresh");
+    end
+    for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+      backlogged += int'(tm_depth[card*VoqsPerCard+offset] != 0);
+    end
+    $display("%0d VOQs backlogged before the first adoption", backlogged);
+    expect_backlog_announced(card, 1);
+    credit_delay_min = 20;
+    credit_delay_max = 20;
+
+    // The destination loses its state and opens the next session. Sixteen
+    // adoptions include one that rebases every VOQ of the card.
+    for (int unsigned round = 2; round <= 17; round++) begin
+      repeat (between(1, 4)) begin
+        tm_enqueue(voq_number(card, below(NumPorts), below(NumClasses)), between(64, 9216));
+      end
+      step(200);
+      dest_known[card] = 1'b0;
+      dest_synced[card] = 1'b0;
+      tm_enqueue(trigger, 64);
+      expect_backlog_announced(card, round % 16);
+    end
+
+    auto_grant = 1'b1;
+    for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+      automatic int unsigned voq = card * VoqsPerCard + offset;
+      if (!dirty_flag[voq]) begin
+        dirty_flows.push_back(voq);
+        dirty_flag[voq] = 1'b1;
+      end
+    end
+    drain_and_check(400000);
+  endtask
+
   task automatic test_random();
     int unsigned cards[$] = '{0, 2, 5, 9, 33, 63};
     int unsigned active[$];
@@ -1791,6 +1895,7 @@ module tb_aln_voq;
       else if (test_name == "voq_tm_errors") test_tm_errors();
       else if (test_name == "voq_random") test_random();
       else if (test_name == "voq_reset") test_reset();
+      else if (test_name == "voq_adopt_backlog") test_adopt_backlog();
       else fail("unknown test");
       check_events();
     end
