@@ -690,6 +690,54 @@ module tb_aln_rob;
 
   int active[$];
 
+  // Control cells go to their consumers in link order, the unknown ones nowhere
+  int unsigned control_percent = 0;
+  Cell control_pending[3][$];
+  int control_link[int];
+  int controls_delivered = 0;
+
+  task automatic send_control();
+    aln_unit_e kinds[4] = '{UnitCredit, UnitVoqState, UnitReach, aln_unit_e'(8'h10)};
+    int unsigned pick = random_below(4);
+    int link = random_below(NumLinks);
+    Cell item = new();
+    aln_cell_hdr_t header;
+    logic [CellBits-1:0] flat;
+    item.id = next_cell_id++;
+    item.ctx = -2;
+    item.damaged = 1'b0;
+    for (int word = 0; word < CellWords; word++) begin
+      for (int part = 0; part < 4; part++) flat[word*WordBits+32*part+:32] = random32();
+    end
+    header = aln_cell_hdr_t'(flat[HeaderBits-1:0]);
+    header.unit = kinds[pick];
+    header.len_words = LenWordsBits'(4 + random_below(13));
+    flat[HeaderBits-1:0] = header;
+    item.data = aln_cell_t'(flat);
+    if (pick < 3) begin
+      control_pending[pick].push_back(item);
+      control_link[item.id] = link;
+    end
+    link_queue[link].push_back(item);
+  endtask
+
+  task automatic check_control(int route, aln_cell_t data, int link);
+    foreach (control_pending[route][index]) begin
+      if (control_pending[route][index].data == data) begin
+        if (route == 2 && control_link[control_pending[route][index].id] != link)
+          fail($sformatf(
+               "reachability cell reported on link %0d, came on link %0d",
+               link,
+               control_link[control_pending[route][index].id]
+               ));
+        control_pending[route].delete(index);
+        controls_delivered++;
+        return;
+      end
+    end
+    fail($sformatf("control cell on route %0d not sent or sent twice", route));
+  endtask
+
   task automatic inject();
     for (int count = 0; count < inject_per_cycle; count++) begin
       int ctx;
@@ -698,7 +746,8 @@ module tb_aln_rob;
       ctx = active[random_below(active.size())];
       for (int link = 0; link < NumLinks; link++) link_load += link_queue[link].size();
       if (link_load > NumLinks * LinkQueueDepth) return;
-      if (random_below(1000) < 10 * junk_percent) send_junk(ctx);
+      if (random_below(100) < control_percent) send_control();
+      else if (random_below(1000) < 10 * junk_percent) send_junk(ctx);
       else if (random_below(100) < duplicate_percent && contexts[ctx].sent.size() != 0) begin
         Cell item = contexts[ctx].sent[random_below(contexts[ctx].sent.size())];
         contexts[ctx].in_flight++;
@@ -741,6 +790,12 @@ module tb_aln_rob;
         if (release_cells[1].valid) check_released_cell(release_cells[1]);
       end
       if (window.valid) check_window();
+      if (credit_valid && credit_ready) check_control(0, credit_cell, -1);
+      if (voq_state_valid && voq_state_ready) check_control(1, voq_state_cell, -1);
+      if (reach_cell.valid && reach_ready) check_control(2, reach_cell.data, int'(reach_cell.link));
+      credit_ready <= random_below(100) < 60;
+      voq_state_ready <= random_below(100) < 60;
+      reach_ready <= random_below(100) < 60;
       check_pool();
       if (events.duplicate) counted_duplicate++;
       if (events.out_of_window) counted_out_of_window++;
@@ -825,6 +880,21 @@ module tb_aln_rob;
     end
   endtask
 
+  // Every E report of the session flushes has come back
+  task automatic wait_flushes(int unsigned limit);
+    int unsigned waited = 0;
+    logic busy = 1'b1;
+    while (busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) fail("session flushes did not finish");
+      busy = 1'b0;
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (contexts[ctx].expected_points.size() != 0) busy = 1'b1;
+      end
+    end
+  endtask
+
   task automatic wait_idle(int unsigned limit);
     int unsigned waited = 0;
     logic busy = 1'b1;
@@ -844,6 +914,7 @@ module tb_aln_rob;
           busy = 1'b1;
       end
       if (current_packet != null) busy = 1'b1;
+      for (int route = 0; route < 3; route++) if (control_pending[route].size() != 0) busy = 1'b1;
     end
     repeat (20) @(posedge clk);
   endtask
@@ -918,6 +989,42 @@ module tb_aln_rob;
     traffic_on = 1'b1;
     wait_idle(60000);
     traffic_on = 1'b0;
+  endtask
+
+  // Backdoor: a context starts just below the sequence wrap
+  int preload_ctx = -1;
+  int wrapped_contexts[$];
+  int unsigned preload_value = 0;
+
+  for (genvar bank = 0; bank < aln_rob_pkg::RowBanks; bank++) begin : g_preload
+    always @(posedge clk) begin
+      if (preload_ctx >= 0 && aln_rob_pkg::bank_of(aln_ctx_index_t'(preload_ctx)) == bank) begin
+        u_dut.g_bank[bank].u_window.u_state_ram.memory[
+            aln_rob_pkg::entry_of(aln_ctx_index_t'(preload_ctx))].receive_point =
+            aln_ctx_seq_t'(preload_value);
+      end
+    end
+  end
+
+  task automatic preload_near_wrap(int count);
+    active.delete();
+    for (int index = 0; index < count; index++) begin
+      int ctx = random_below(NumContexts);
+      int unsigned point = SeqSpace - 5 - random_below(20);
+      logic seen = 1'b0;
+      foreach (active[other]) if (active[other] == ctx) seen = 1'b1;
+      if (seen) continue;
+      preload_ctx   = ctx;
+      preload_value = point;
+      @(posedge clk);
+      @(posedge clk);
+      preload_ctx = -1;
+      wrapped_contexts.push_back(ctx);
+      contexts[ctx].point = point;
+      contexts[ctx].known_point = point;
+      contexts[ctx].next_seq = point;
+      active.push_back(ctx);
+    end
   endtask
 
   // Directed helpers
@@ -1261,7 +1368,7 @@ module tb_aln_rob;
       open_session(card, session_of[card] + 4'd3);
     end
     session_open <= '0;
-    wait_idle(4000);
+    wait_flushes(6000);
     random_phase(8, 32);
   endtask
 
@@ -1309,13 +1416,22 @@ module tb_aln_rob;
       open_session(card, aln_session_t'(1 + random_below(15)));
     end
     session_open <= '0;
-    wait_idle(4000);
+    wait_flushes(6000);
     $display("rob_reorder: sessions open at cycle %0d", cycle);
 
     // Random order, duplicates and junk, with some cells damaged in the buffer
-    ecc_per_mille = 20;
-    random_phase(12, 48);
+    ecc_per_mille   = 20;
+    control_percent = 4;
+    preload_near_wrap(6);
+    random_phase_setup(12, 48, 1'b0);
+    traffic_on = 1'b1;
+    wait_idle(60000);
+    traffic_on = 1'b0;
     ecc_per_mille = 0;
+    foreach (wrapped_contexts[index]) begin
+      if (contexts[wrapped_contexts[index]].point > SeqSpace / 2)
+        fail($sformatf("context %0d never crossed the sequence wrap", wrapped_contexts[index]));
+    end
     check_counts("random traffic");
     if (counted_uncorrectable != expected_uncorrectable || counted_corrected != expected_corrected)
       fail($sformatf(
@@ -1325,8 +1441,10 @@ module tb_aln_rob;
            counted_corrected,
            expected_corrected
            ));
-    $display("rob_reorder: random traffic, %0d packets, %0d cells, %0d and %0d ECC errors",
-             packets_released, cells_released, expected_uncorrectable, expected_corrected);
+    $display(
+        "rob_reorder: random traffic, %0d packets, %0d cells, %0d and %0d ECC errors, %0d control cells",
+        packets_released, cells_released, expected_uncorrectable, expected_corrected,
+        controls_delivered);
 
     same_context_phase();
     check_counts("same context on every link");
