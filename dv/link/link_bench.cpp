@@ -150,7 +150,11 @@ Bench::Bench(const BenchConfig& bench_config)
     endpoint.reset(new aln::LinkEndpoint(9, 3, config.timers));
     endpoint->pull_cell = [this](WireCell& cell) {
       SentCell sent;
-      if (!far_source.take(rng, sent)) return false;
+      if (!far_source.rescued.empty() || rng.chance(write_rate_[1])) {
+        if (!far_source.take(rng, sent)) return false;
+      } else {
+        return false;
+      }
       far_sent.write(sent);
       cell = sent.image;
       return true;
@@ -230,8 +234,9 @@ void Bench::step_end(int index) {
   end->settle();
 
   // Spray lane write, with another lane carrying a cell for another link
+  update_write_rate(index);
   bool wrote = false;
-  if (!reset && end->can_write() && rng.chance(config.write_rate)) {
+  if (!reset && end->can_write() && rng.chance(write_rate_[index])) {
     SentCell cell;
     if (source.take(rng, cell)) {
       int lane = rng.range(0, 2);
@@ -327,6 +332,8 @@ void Bench::check_end(int index) {
     writes_in_life_[index] = static_cast<uint64_t>(nts);
   }
   int occupancy = seq_diff(nts, acked + 1);
+  if (occupancy > max_occupancy[index]) max_occupancy[index] = occupancy;
+  if (end->full()) ++full_cycles[index];
   if (occupancy > kRingSlots) {
     fail(end->name() + ": ring holds " + std::to_string(occupancy) + " cells (ACKD_SEQ " + std::to_string(acked) +
          ", NTS " + std::to_string(nts) + ")");
@@ -361,10 +368,21 @@ void Bench::check_end(int index) {
   }
 }
 
+void Bench::update_write_rate(int index) {
+  if (!config.write_phases) {
+    write_rate_[index] = config.write_rate;
+  } else if (cycle >= write_phase_end_[index]) {
+    static const double kRates[] = {0.005, 0.03, 0.1, 0.3, 1.0};
+    write_rate_[index] = kRates[rng.range(0, 4)];
+    write_phase_end_[index] = cycle + static_cast<uint64_t>(rng.range(500, 5000));
+  }
+}
+
 void Bench::step() {
   step_end(0);
   if (b) step_end(1);
   if (endpoint) {
+    update_write_rate(1);
     endpoint->tick(cycle);
     Word word;
     if (a_to_far.receive(cycle, word)) endpoint->receive(word);
@@ -434,7 +452,11 @@ std::string Bench::summary() const {
            static_cast<unsigned long long>(far_sent.written()), static_cast<unsigned long long>(far_sent.delivered()),
            static_cast<unsigned long long>(far_sent.rescued()), static_cast<unsigned long long>(a_to_far.faults),
            static_cast<unsigned long long>(far_to_a.faults), static_cast<unsigned long long>(turned_back));
-  return text;
+  std::string line = text;
+  snprintf(text, sizeof(text), "; ring peak A %d, far %d; cycles full A %llu, far %llu", max_occupancy[0],
+           max_occupancy[1], static_cast<unsigned long long>(full_cycles[0]),
+           static_cast<unsigned long long>(full_cycles[1]));
+  return line + text;
 }
 
 }  // namespace linktb

@@ -46,6 +46,9 @@ struct BenchConfig {
   double error_rate = 0.0;
   double strobe_rate = 0.92;
   double write_rate = 1.0;
+  // When set, the write rate changes every 500 to 5,000 cycles among light
+  // and saturating loads
+  bool write_phases = false;
   double rescue_ready_rate = 0.8;
 };
 
@@ -105,6 +108,8 @@ class Bench {
   bool check_ack_limit = true;
   // Writes made in the cycle the link left UP that never reached the ring
   uint64_t turned_back = 0;
+  int max_occupancy[2] = {0, 0};
+  uint64_t full_cycles[2] = {0, 0};
   // Words as they reach an RTL receiver (0 is A, 1 is B)
   std::function<void(int end, uint64_t cycle, const Word& word)> on_rx;
 
@@ -112,12 +117,15 @@ class Bench {
   void step_end(int index);
   void check_end(int index);
   bool pop_now(PopPattern& pattern);
+  void update_write_rate(int index);
 
   std::vector<std::string> failures_;
   int prev_state_[2] = {kDown, kDown};
   uint64_t writes_in_life_[2] = {0, 0};
   int since_write_[2] = {100, 100};
   int64_t turnback_check_[2] = {-1, -1};
+  double write_rate_[2] = {1.0, 1.0};
+  uint64_t write_phase_end_[2] = {0, 0};
   uint64_t endpoint_failures_ = 0;
 };
 

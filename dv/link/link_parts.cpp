@@ -196,7 +196,11 @@ void Scoreboard::sender_fresh(bool lost_allowed_before) {
 }
 
 void Scoreboard::receiver_fresh(bool lost_allowed_before) {
-  if (lost_allowed_before && paired_ >= 0) lives_[paired_].acked_loss_allowed = true;
+  if (lost_allowed_before && paired_ >= 0) lives_[static_cast<size_t>(paired_)].acked_loss_allowed = true;
+  // A receiver that failed may still hold up to two accepted cells, which
+  // leave after the failure. A reset empties its buffers.
+  previous_ = lost_allowed_before ? -1 : paired_;
+  previous_left_ = 2;
   paired_ = -1;
 }
 
@@ -250,6 +254,17 @@ long Scoreboard::acked_limit() const {
 }
 
 void Scoreboard::deliver(const WireCell& cell) {
+  if (paired_ < 0 && previous_ >= 0 && previous_left_ > 0) {
+    Life& old = lives_[static_cast<size_t>(previous_)];
+    size_t next = old.delivered;
+    while (next < old.cells.size() && old.cells[next].skip) ++next;
+    if (next < old.cells.size() && same_content(cell, old.cells[next].image, true)) {
+      --previous_left_;
+      deliver_to(old, next);
+      return;
+    }
+  }
+  previous_ = -1;
   if (paired_ < 0) paired_ = static_cast<long>(lives_.size()) - 1;
   Life& life = lives_[static_cast<size_t>(paired_)];
   size_t index = life.delivered;
@@ -277,6 +292,11 @@ void Scoreboard::deliver(const WireCell& cell) {
     life.delivered = index + 1;
     return;
   }
+  deliver_to(life, index);
+}
+
+void Scoreboard::deliver_to(Life& life, size_t index) {
+  const SentCell& expected = life.cells[index];
   life.delivered = index + 1;
   ++delivered_;
   int count = ++delivered_count_[expected.uid];

@@ -184,11 +184,14 @@ class Scoreboard {
     bool acked_loss_allowed = false;  // the receiver was reset with acknowledged cells inside
   };
   void fail(const std::string& text);
+  void deliver_to(Life& life, size_t index);
   bool same_content(const WireCell& a, const WireCell& b, bool compare_seq) const;
 
   std::string name_;
   std::vector<Life> lives_{Life{}};
-  long paired_ = -1;  // sender life the receiver is taking cells from
+  long paired_ = -1;    // sender life the receiver is taking cells from
+  long previous_ = -1;  // the life it took cells from before its last failure
+  int previous_left_ = 0;
   std::map<uint64_t, int> delivered_count_;
   std::map<uint64_t, int> rescued_count_;
   uint64_t delivered_ = 0;

@@ -88,6 +88,7 @@ Result bring_up(const std::string& seed) {
 Result random_run(const std::string& seed, bool far_is_rtl, double error_rate, uint64_t cycles) {
   BenchConfig config = base_config("random", seed, far_is_rtl);
   config.error_rate = error_rate;
+  config.write_phases = true;
   if (run_options().latency > 0) config.latency = run_options().latency;
   if (run_options().cycles > 0) cycles = run_options().cycles;
   Bench bench(config);
