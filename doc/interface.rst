@@ -952,10 +952,23 @@ The handshake goes like this at each end:
 
 1. Send ``LmTrain`` until a consistent ``LmTrain`` or ``LmTrainAck`` of the peer
    arrives, and remember that word's id as the peer attempt.
-2. Then send ``LmTrainAck`` with the peer attempt's id in ``echo``.
+2. Then send ``LmTrainAck`` with the peer attempt's id in ``echo``. Every later
+   consistent ``LmTrain`` or ``LmTrainAck`` replaces the remembered id with its
+   own, because the peer may have given up the attempt we remember.
 3. Enter UP on a consistent ``LmTrainAck`` that echoes our id, or on an
-   ``LmConfirm`` of the remembered peer attempt that echoes our id.
-4. In UP, send one ``LmConfirm`` before any cell.
+   ``LmConfirm`` of the remembered peer attempt that echoes our id. Entering
+   through an ``LmTrainAck`` makes that word's id the remembered peer attempt.
+4. In UP, send one ``LmConfirm`` before any cell, with the remembered peer
+   attempt's id in ``echo``.
+
+The replacement rule matters when one end gives up its attempt halfway. Say A
+answers B's attempt 1 with ``LmTrainAck``, and the wire from A to B then stays
+dark for longer than ``ALIGN_LOSS``. B fails and comes back with attempt 2,
+hears A's ``LmTrainAck`` and answers it with ``LmTrainAck`` (id 2, echo of A's
+id). A enters UP remembering attempt 2 and confirms it, so B enters UP as well.
+Had A kept attempt 1, B would ignore A's ``LmConfirm`` and B's next
+``LmTrainAck`` would fail A in UP. The two ends would then swap roles and
+never come up.
 
 An inconsistent ``LmTrain`` or ``LmTrainAck`` fails the link. The ids keep a
 word left over from an earlier attempt from completing the current one. In UP

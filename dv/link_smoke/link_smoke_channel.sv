@@ -17,10 +17,12 @@ module link_smoke_channel
     output aln_word_t rx_word_o,
 
     // Corrupt one payload word of the next cell that starts, or of every
-    // cell, or lose every word
-    input logic corrupt_arm_i,
-    input logic corrupt_all_i,
-    input logic blackout_i,
+    // cell, or lose every word, or lose the link-management words of the
+    // marked steps
+    input logic       corrupt_arm_i,
+    input logic       corrupt_all_i,
+    input logic       blackout_i,
+    input logic [3:0] drop_lm_steps_i,
 
     // Keep the first good copy of the cells with sequences from record_from_i
     // on, and send one of them again on inject_i at the next unit boundary
@@ -58,6 +60,7 @@ module link_smoke_channel
   int unsigned recorded_len[int unsigned];
   logic inject_pending;
   aln_link_seq_t inject_seq;
+  logic drop_word;
 
   function automatic int unsigned next_random();
     random_state ^= random_state << 13;
@@ -139,6 +142,7 @@ module link_smoke_channel
         byte unsigned bytes[$];
         word = tx_word_i;
         bytes.delete();
+        drop_word = 1'b0;
 
         if (!in_cell) begin
           logic [7:0] unit;
@@ -162,6 +166,11 @@ module link_smoke_channel
             end
             if (crc16_bytes(bytes) != word[127:112]) begin
               ctrl_crc_errors_o++;
+            end
+            if (unit == UnitLinkMgmt) begin
+              aln_lm_body_t body;
+              body = aln_lm_body_t'(word[CtrlBodyBits+7:8]);
+              drop_word = drop_lm_steps_i[body.step];
             end
           end else if (unit != UnitIdle && word != AlignWord) begin
             framing_errors_o++;
@@ -199,7 +208,7 @@ module link_smoke_channel
           corrupt_this_cell = 1'b0;
           corrupted_o++;
         end
-        if (!blackout_i) begin
+        if (!blackout_i && !drop_word) begin
           flight.push_back('{word: word, due: cycle + Latency});
         end
       end

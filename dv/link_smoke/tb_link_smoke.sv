@@ -6,6 +6,7 @@ module tb_link_smoke;
   import link_smoke_pkg::*;
 
   localparam int unsigned WatchdogCycles = 120000;
+  localparam int unsigned RejoinCycles = 3000;
   localparam aln_link_seq_t WrapRecordFrom = 12'd2099;
   localparam aln_card_t CardA = 6'd5;
   localparam aln_card_t CardB = 6'd9;
@@ -41,6 +42,8 @@ module tb_link_smoke;
   logic rescue_ready_b = 1'b0;
   logic corrupt_all_ab = 1'b0;
   logic blackout_ab = 1'b0;
+  logic [3:0] drop_lm_ab = '0;
+  logic [3:0] drop_lm_ba = '0;
   logic record_ab = 1'b0;
   logic inject_ab = 1'b0;
   aln_link_seq_t inject_seq_ab = '0;
@@ -234,6 +237,7 @@ module tb_link_smoke;
       .corrupt_arm_i    (drive_a.corrupt_arm),
       .corrupt_all_i    (corrupt_all_ab),
       .blackout_i       (blackout_ab),
+      .drop_lm_steps_i  (drop_lm_ab),
       .record_i         (record_ab),
       .record_from_i    (WrapRecordFrom),
       .record_count_i   (2),
@@ -260,6 +264,7 @@ module tb_link_smoke;
       .corrupt_arm_i    (drive_b.corrupt_arm),
       .corrupt_all_i    (1'b0),
       .blackout_i       (1'b0),
+      .drop_lm_steps_i  (drop_lm_ba),
       .record_i         (1'b0),
       .record_from_i    ('0),
       .record_count_i   (0),
@@ -273,6 +278,19 @@ module tb_link_smoke;
       .corrupted_o      (corrupted_ba),
       .last_bad_seq_o   (bad_seq_ba)
   );
+
+  // Link-management words as they leave each end
+  aln_lm_body_t lm_sent_a;
+  aln_lm_body_t lm_sent_b;
+  logic lm_valid_a;
+  logic lm_valid_b;
+
+  always @(posedge clk) begin
+    lm_valid_a <= strobe_a && rst_a_n && tx_word_a[7:0] == UnitLinkMgmt;
+    lm_valid_b <= strobe_b && rst_b_n && tx_word_b[7:0] == UnitLinkMgmt;
+    lm_sent_a  <= aln_lm_body_t'(tx_word_a[CtrlBodyBits+7:8]);
+    lm_sent_b  <= aln_lm_body_t'(tx_word_b[CtrlBodyBits+7:8]);
+  end
 
   // Scoreboards
   direction_model dir_ab = new("A to B", SeedTrafficA);
@@ -415,7 +433,7 @@ module tb_link_smoke;
   endtask
 
   task automatic wait_up();
-    while (!(up_a[0] && up_b[0]) && cycle < WatchdogCycles) @(posedge clk);
+    while (!(up_a[0] && up_b[0]) && cycle < WatchdogCycles && failure == "") @(posedge clk);
   endtask
 
   // One corrupted word, ECC errors in the ring and a stalled merge
@@ -565,6 +583,103 @@ module tb_link_smoke;
     if (failures_a + failures_b != 0) fail("a link failed");
   endtask
 
+  // A answers the first training attempt of B, which B never hears because
+  // the wire from A carries no link-management words yet. The wire from A
+  // then goes dark for longer than ALIGN_LOSS, so B gives its attempt up,
+  // fails and starts a new one. With hide_train set, A never sees the new
+  // attempt's LmTrain words and learns its id only from B's LmTrainAck.
+  // Both ends must then come up at once, A without a failure, and each
+  // LmConfirm must echo the other end's current attempt.
+  logic [7:0] first_id_b;
+  logic [7:0] second_id_b;
+  logic [7:0] id_a;
+  int unsigned rejoin_start;
+
+  task automatic run_rejoin(logic hide_train);
+    logic seen_ack;
+    logic seen_second;
+    logic seen_confirm_a;
+    logic seen_confirm_b;
+
+    // A in step 2, B still in step 1
+    seen_ack = 1'b0;
+    while (!(seen_ack && state_b[0] == LinkHandshake) && cycle < WatchdogCycles) begin
+      @(posedge clk);
+      if (lm_valid_a && lm_sent_a.step == LmTrainAck) begin
+        seen_ack   = 1'b1;
+        id_a       = lm_sent_a.id;
+        first_id_b = lm_sent_a.echo;
+      end
+    end
+    if (!seen_ack) fail("A never answered the first attempt of B");
+
+    // Outage from A to B
+    @(negedge clk);
+    blackout_ab = 1'b1;
+    if (hide_train) drop_lm_ba[LmTrain] = 1'b1;
+    while (!(failures_b != 0 && state_b[0] == LinkAlign) && cycle < WatchdogCycles) begin
+      @(posedge clk);
+    end
+    seen_second = 1'b0;
+    while (!seen_second && cycle < WatchdogCycles) begin
+      @(posedge clk);
+      if (lm_valid_b) begin
+        seen_second = 1'b1;
+        second_id_b = lm_sent_b.id;
+      end
+    end
+    repeat (40) @(posedge clk);
+    if (failures_a != 0) fail("A failed during the outage, so the case was not reached");
+    if (state_a[0] != LinkHandshake) fail("A left the handshake during the outage");
+    if (second_id_b == first_id_b) fail("the new attempt of B reused the id of the first");
+    @(negedge clk);
+    blackout_ab = 1'b0;
+    drop_lm_ab = '0;
+    rejoin_start = cycle;
+
+    // Both ends come up, each confirming the other's current attempt
+    seen_confirm_a = 1'b0;
+    seen_confirm_b = 1'b0;
+    while (!(up_a[0] && up_b[0] && seen_confirm_a) && cycle < rejoin_start + RejoinCycles) begin
+      @(posedge clk);
+      if (state_a[0] != LinkHandshake) drop_lm_ba = '0;
+      if (lm_valid_a && lm_sent_a.step == LmConfirm && !seen_confirm_a) begin
+        seen_confirm_a = 1'b1;
+        if (lm_sent_a.echo != second_id_b) begin
+          fail($sformatf(
+               "A confirmed attempt %0d of B, the current one is %0d", lm_sent_a.echo, second_id_b
+               ));
+        end
+      end
+      if (lm_valid_b && lm_sent_b.step == LmConfirm && !seen_confirm_b) begin
+        seen_confirm_b = 1'b1;
+        if (lm_sent_b.echo != id_a) begin
+          fail($sformatf(
+               "B confirmed attempt %0d of A, the current one is %0d", lm_sent_b.echo, id_a));
+        end
+      end
+    end
+    if (!(up_a[0] && up_b[0])) begin
+      fail($sformatf(
+           "not both up %0d cycles after the outage, failures %0d at A and %0d at B",
+           RejoinCycles,
+           failures_a,
+           failures_b
+           ));
+    end
+    $display("link_%s: attempts %0d and %0d of B, %0d of A, both up %0d cycles after the outage",
+             scenario, first_id_b, second_id_b, id_a, cycle - rejoin_start);
+  endtask
+
+  task automatic check_rejoin();
+    if (failure == "") drain();
+    if (failures_a != 0 || failures_b != 1) begin
+      fail($sformatf("failures %0d at A and %0d at B, none and one expected", failures_a, failures_b
+           ));
+    end
+    if (retrains_a + retrains_b != 0) fail("a retrain was started");
+  endtask
+
   // Wait until every cell is settled and both rings are empty
   task automatic drain();
     while ((dir_ab.written < cells_per_direction || dir_ba.written < cells_per_direction ||
@@ -598,11 +713,17 @@ module tb_link_smoke;
     end
     regs_a = default_regs(CardA);
     regs_b = default_regs(CardB);
+    if (scenario == "rejoin" || scenario == "rejoin_ack") begin
+      drop_lm_ab = '1;
+    end
 
     repeat (5) @(posedge clk);
     rst_a_n = 1'b1;
     rst_b_n = 1'b1;
 
+    if (scenario == "rejoin" || scenario == "rejoin_ack") begin
+      run_rejoin(scenario == "rejoin_ack");
+    end
     wait_up();
     if (!(up_a[0] && up_b[0])) begin
       fail("links did not come up");
@@ -616,6 +737,7 @@ module tb_link_smoke;
       "kill": run_kill();
       "reset": run_reset();
       "wrap": run_wrap();
+      "rejoin", "rejoin_ack": check_rejoin();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 

@@ -43,27 +43,7 @@ module aln_lmgr_link
     output logic alignment_lost_event_o
 );
 
-  // Link-management body with the training identifiers
-  // Every training attempt has its own id, and answers echo the id they
-  // answer, so a word left over from an earlier attempt cannot complete this
-  // one. The ids sit in body bytes 5 and 6, which the package still lists as
-  // reserved.
   typedef logic [7:0] train_id_t;
-
-  typedef struct packed {
-    logic [CtrlBodyBits-57:0] reserved;
-    train_id_t                echo;
-    train_id_t                id;
-    logic [3:0]               reserved_b5;
-    aln_link_seq_t            next_rcv_seq;
-    logic [2:0]               reserved_b3;
-    logic [LinkIdBits-1:0]    link_id;
-    logic [1:0]               reserved_b2;
-    aln_card_t                card;
-    logic [4:0]               reserved_b1;
-    logic                     fresh;
-    aln_lm_step_e             step;
-  } lm_body_t;
 
   // A failed link waits this long before its ring is rescued, so the cell it
   // was sending can finish, because rescue and transmit share the ring read
@@ -86,7 +66,7 @@ module aln_lmgr_link
   // Only the step, the fresh flag, the ids and NEXT_RCV_SEQ steer the link,
   // card and link id are for observation.
   /* verilator lint_off UNUSEDSIGNAL */
-  lm_body_t peer;
+  aln_lm_body_t peer;
   /* verilator lint_on UNUSEDSIGNAL */
   logic training;
   logic fresh;
@@ -106,7 +86,7 @@ module aln_lmgr_link
   logic start_retrain;
   logic fail;
 
-  assign peer = lm_body_t'(lm_word_i[CtrlBodyBits+7:8]);
+  assign peer = aln_lm_body_t'(lm_word_i[CtrlBodyBits+7:8]);
   assign training = state_q == LinkHandshake || state_q == LinkRetrain;
   assign fresh = state_q != LinkRetrain;
   assign heard_train = lm_valid_i && peer.step == LmTrain;
@@ -201,7 +181,11 @@ module aln_lmgr_link
   // Handshake bookkeeping
   // A new attempt (bring-up or retrain) takes a new id and forgets the peer.
   // A retrain that we join on the peer's training word takes that word as
-  // heard at once.
+  // heard at once. Every consistent LmTrain or LmTrainAck heard while training
+  // replaces the remembered peer attempt, in step 2 and on the LmTrainAck that
+  // takes us UP too, because the peer may have given up the attempt we
+  // remember. Confirming a dead attempt would fail us on the peer's next
+  // LmTrainAck and leave the two ends taking turns for ever.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= LinkDown;
@@ -245,7 +229,7 @@ module aln_lmgr_link
   // it ahead of our first cell.
   always_comb begin
     aln_ctrl_word_t word;
-    lm_body_t body;
+    aln_lm_body_t   body;
     body = '0;
     body.step = (state_q == LinkUp) ? LmConfirm : heard_q ? LmTrainAck : LmTrain;
     body.fresh = fresh;
@@ -301,6 +285,12 @@ module aln_lmgr_link
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tx_o.reset_sequence |-> state_q == LinkDown && tx_o.mode == TxModeIdle)
   else $error("aln_lmgr_link: sequence reset outside DOWN on link %0d", LinkIndex);
+
+  up_remembers_answering_attempt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go_up && heard_train_ack |=> $past(
+      peer.id
+  ) == peer_id_q)
+  else $error("aln_lmgr_link: link %0d came up remembering a stale peer attempt", LinkIndex);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
