@@ -49,6 +49,12 @@ rtl/egress/aln_rob_control.sv
 rtl/egress/aln_rob_timeout.sv
 rtl/egress/aln_rob.sv
 rtl/egress/aln_reasm.sv
+rtl/egress/aln_csched_pkg.sv
+rtl/egress/aln_csched_flow.sv
+rtl/egress/aln_csched_grant.sv
+rtl/egress/aln_csched_pack.sv
+rtl/egress/aln_csched_pool.sv
+rtl/egress/aln_csched_session.sv
 rtl/egress/aln_csched.sv
 rtl/egress/aln_reach.sv
 rtl/top/aln_top.sv

@@ -138,12 +138,9 @@ void LinkEndpoint::handle_lm(const LmWord& word) {
         fail("inconsistent training word");
         return;
       }
-      if (step_ == 1) {
-        peer_id_ = word.id;
-        step_ = 2;
-      } else if (word.step == kStepTrain) {
-        peer_id_ = word.id;
-      }
+      // Every consistent training word names the peer's current attempt
+      peer_id_ = word.id;
+      step_ = 2;
       if (word.step == kStepTrainAck && word.echo == my_id_) {
         peer_id_ = word.id;
         enter_up();

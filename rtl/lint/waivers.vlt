@@ -5,5 +5,5 @@
 lint_off -rule SYNCASYNCNET
 // The packages hold constants for every unit and both builds, so a build
 // leaves some of them unused.
-lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/aln_pkg.sv"
-lint_off -rule UNUSEDPARAM -file "*/rtl/top/aln_csr_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*aln_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*aln_csr_pkg.sv"

@@ -7,7 +7,11 @@ module aln_csr
   import aln_pkg::*;
   import aln_csr_pkg::*;
 #(
+    // Every unit takes the configuration; the register file has no table
+    // that depends on it.
+    /* verilator lint_off UNUSEDPARAM */
     parameter aln_cfg_t Cfg = AlnCfg
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,

@@ -71,8 +71,6 @@ module aln_top
   logic voq_state_valid;
   logic voq_state_ready;
   aln_cell_t voq_state_cell;
-  aln_voq_events_t voq_events;
-  aln_spray_events_t spray_events;
   aln_ring_write_t [SprayLanes-1:0] ring_write;
   aln_link_mask_t spray_drained;
 
@@ -84,10 +82,6 @@ module aln_top
   aln_rx_to_lmgr_t [NumLinks-1:0] rx_to_lmgr;
   aln_lmgr_to_rx_t [NumLinks-1:0] lmgr_to_rx;
   aln_tx_status_t [NumLinks-1:0] tx_status;
-  aln_ltx_events_t [NumLinks-1:0] ltx_events;
-  aln_lrx_events_t [NumLinks-1:0] lrx_events;
-  aln_lmgr_events_t [NumLinks-1:0] lmgr_events;
-  aln_link_state_e [NumLinks-1:0] link_state;
   aln_link_mask_t link_up;
   aln_rx_cell_t [NumLinks-1:0] rx_cells;
   aln_link_mask_t rx_pop;
@@ -115,9 +109,20 @@ module aln_top
   logic credit_out_valid;
   logic credit_out_ready;
   aln_cell_t credit_out_cell;
+
+  // Event pulses and link states feed the counter and status registers,
+  // which are not built yet, so nothing reads them here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  aln_voq_events_t voq_events;
+  aln_spray_events_t spray_events;
+  aln_ltx_events_t [NumLinks-1:0] ltx_events;
+  aln_lrx_events_t [NumLinks-1:0] lrx_events;
+  aln_lmgr_events_t [NumLinks-1:0] lmgr_events;
+  aln_link_state_e [NumLinks-1:0] link_state;
   aln_rob_events_t rob_events;
   aln_reasm_events_t reasm_events;
   aln_csched_events_t csched_events;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Initialization gate. No port takes a transfer before every sweep is done.
   logic init_done_q;

@@ -1,0 +1,202 @@
+// Reservation pool. Every source has its own share of bytes granted and not
+// yet released, kept at or above zero, and the pool total is the sum of the
+// shares through a pipelined adder tree. Grants of the last few cycles that
+// the total does not show yet are held in a short delay line and taken off
+// the room, so the room is never larger than the pool really has free.
+module aln_csched_pool
+  import aln_pkg::*;
+  import aln_csched_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the pool size is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input aln_regs_t regs_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input grant_t grant_i,
+    input aln_pool_release_t returned_i,
+    input source_event_t clear_i,
+    input aln_pool_release_t release_i,
+    input aln_pool_release_t drop_i,
+    output aln_bytes_t room_o
+);
+
+  localparam int unsigned ShareBits = ByteCountBits;
+  localparam int unsigned SumBits = ShareBits + 3;
+  localparam int unsigned Levels = (Sources > 1) ? $clog2(Sources) : 0;
+  localparam int unsigned TreeWidth = 1 << Levels;
+  localparam int unsigned TotalBits = ShareBits + Levels;
+
+  // A register after every second level of the tree
+  localparam int unsigned TreeStages = (Levels + 1) / 2;
+
+  // A grant reaches the total one cycle after its event register, plus the
+  // tree and the base register. It stays in the delay line one cycle longer
+  // than that, because counting it twice only makes the room smaller.
+  localparam int unsigned DelayCycles = TreeStages + 2;
+
+  localparam int unsigned InFlightBits = ShareBits + 4;
+
+  typedef logic [ShareBits-1:0] share_t;
+  typedef logic signed [SumBits-1:0] sum_t;
+  typedef logic [TotalBits-1:0] total_t;
+
+  typedef struct packed {
+    logic    valid;
+    source_t source;
+    share_t  bytes;
+  } event_t;
+
+  function automatic event_t from_release(aln_pool_release_t release_event);
+    event_t result;
+    result.valid  = release_event.valid && 32'(release_event.src_card) < Sources;
+    result.source = source_t'(release_event.src_card);
+    result.bytes  = release_event.bytes;
+    return result;
+  endfunction
+
+  // Event registers
+  event_t charge_q;
+  event_t returned_q;
+  event_t release_q;
+  event_t drop_q;
+  source_event_t clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_q   <= '0;
+      returned_q <= '0;
+      release_q  <= '0;
+      drop_q     <= '0;
+      clear_q    <= '0;
+    end else begin
+      charge_q.valid <= grant_i.valid;
+      charge_q.source <= grant_i.flow.source;
+      charge_q.bytes <= share_t'(grant_i.bytes);
+      returned_q <= from_release(returned_i);
+      release_q <= from_release(release_i);
+      drop_q <= from_release(drop_i);
+      clear_q <= clear_i;
+    end
+  end
+
+  // Shares
+  share_t [Sources-1:0] share_q;
+
+  function automatic sum_t matched(event_t item, int source);
+    return (item.valid && 32'(item.source) == source) ? sum_t'(item.bytes) : '0;
+  endfunction
+
+  for (genvar source = 0; source < Sources; source++) begin : g_share
+    sum_t released_packets;
+    sum_t dropped_packets;
+    sum_t returned_bytes;
+    sum_t released;
+    sum_t next;
+    assign released_packets = matched(release_q, source);
+    assign dropped_packets = matched(drop_q, source);
+    assign returned_bytes = matched(returned_q, source);
+    assign released = released_packets + dropped_packets + returned_bytes;
+    assign next = sum_t'(share_q[source]) + matched(charge_q, source) - released;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        share_q[source] <= '0;
+      end else if (clear_q.valid && 32'(clear_q.source) == source) begin
+        share_q[source] <= '0;
+      end else if (next < 0) begin
+        share_q[source] <= '0;
+      end else begin
+        share_q[source] <= share_t'(next);
+      end
+    end
+  end
+
+  // Total of the shares
+  total_t total;
+
+  for (genvar level = 0; level <= Levels; level++) begin : g_level
+    localparam int unsigned Width = TreeWidth >> level;
+    total_t sums[Width];
+
+    for (genvar index = 0; index < Width; index++) begin : g_node
+      if (level == 0) begin : g_leaf
+        if (index < Sources) begin : g_used
+          assign sums[index] = total_t'(share_q[index]);
+        end else begin : g_empty
+          assign sums[index] = '0;
+        end
+      end else begin : g_sum
+        total_t node;
+        assign node = g_level[level-1].sums[2*index] + g_level[level-1].sums[2*index+1];
+        if (level % 2 == 0 || level == Levels) begin : g_registered
+          always_ff @(posedge clk_i or negedge rst_ni) begin
+            if (!rst_ni) begin
+              sums[index] <= '0;
+            end else begin
+              sums[index] <= node;
+            end
+          end
+        end else begin : g_direct
+          assign sums[index] = node;
+        end
+      end
+    end
+  end
+
+  assign total = g_level[Levels].sums[0];
+
+  // Room
+  total_t base_q;
+  share_t [DelayCycles-1:0] delay_q;
+  logic [InFlightBits-1:0] in_flight_q;
+  share_t room_q;
+  share_t charge_bytes;
+  logic signed [TotalBits+1:0] room_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+      delay_q <= '0;
+      in_flight_q <= '0;
+      room_q <= '0;
+    end else begin
+      base_q <= (total_t'(regs_i.pool_bytes) > total) ? total_t'(regs_i.pool_bytes) - total : '0;
+      delay_q <= {delay_q[DelayCycles-2:0], charge_bytes};
+      in_flight_q <= in_flight_q + InFlightBits'(charge_bytes) -
+          InFlightBits'(delay_q[DelayCycles-1]);
+      if (room_next < 0) begin
+        room_q <= '0;
+      end else begin
+        room_q <= share_t'(room_next);
+      end
+    end
+  end
+
+  assign charge_bytes = charge_q.valid ? charge_q.bytes : '0;
+  assign room_next = $signed(
+      {2'b00, base_q}
+  ) - $signed(
+      (TotalBits + 2)'(in_flight_q)
+  ) - $signed(
+      (TotalBits + 2)'(charge_bytes)
+  );
+  assign room_o = room_q;
+
+`ifndef SYNTHESIS
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  room_within_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(
+      regs_i.pool_bytes
+  ) |-> room_q <= regs_i.pool_bytes)
+  else $error("aln_csched_pool: room %0d beyond the pool size", room_q);
+
+  charge_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_i.valid |-> grant_i.bytes <= grant_bytes_t'(room_o))
+  else $error("aln_csched_pool: grant of %0d bytes with room %0d", grant_i.bytes, room_o);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
