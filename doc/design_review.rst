@@ -213,3 +213,93 @@ Second review
        with ``fresh`` set fails the link.
      - ``link_tb_retrain_join`` and ``link_retrain`` (exist), where one end
        starts a retrain and the other joins
+
+Review of the changes
+---------------------
+
+The fixes above changed the plan, so the changed parts (need and leftover
+return, sessions, the source-lost timeout, the reorder timer, the allowance
+rule and the training ids) were reviewed again on paper by a reviewer who had
+only the requirements, the plan and the specification. Nothing was run for
+this review. The cases below are the faults it showed. Those marked open are
+in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status and test
+   * - R3-1
+     - During a handshake one end keeps the id of a peer attempt that the
+       peer has given up. It enters UP on the peer's new ``LmTrainAck``, its
+       ``LmConfirm`` echoes the old id and is ignored, and the peer's next
+       training word fails the link again, with the roles swapped each time.
+     - High, livelock
+     - Every consistent training word received in the handshake replaces
+       the remembered peer attempt, including the ``LmTrainAck`` that takes
+       the link UP.
+     - The RTL already did this. The specification now states it, an
+       assertion holds it, and ``link_rejoin`` and ``link_rejoin_ack`` drive
+       the case (both fail on a copy of the RTL with the narrower rule).
+   * - R3-2
+     - A fresh VOQ-state cell delayed by a replay or a rescue reaches the
+       destination after the source has adopted the answer. Inside the
+       hold-off it is remembered, and when the hold-off ends a second
+       session opens and flushes the pair again.
+     - High, loss
+     - While the hold-off runs, drop fresh cells from a synchronized source.
+       A source that really was reset repeats them every 512 cycles.
+     - Open. Test planned: late fresh cell after adoption.
+   * - R3-3
+     - Some state travels in a single credit cell: the announcement of a
+       session learned after a destination reset, and a window update while
+       no grant is due. If that one cell is lost (no usable link yet, or an
+       uncorrectable ring error), nothing sends it again and the pair or the
+       context stalls.
+     - High, hang
+     - Send every known source a credit cell every ``CREDIT_REFRESH`` cycles,
+       and open s + 1 on any non-fresh cell carrying another session s.
+     - Open. Test planned: credit cell loss after a destination reset.
+   * - R3-4
+     - Packets of a command that was outstanding when the source adopted a
+       new session reach the destination before it counts the source as
+       synchronized and are dropped. The context then waits for a reorder
+       timeout with E = 0 missing.
+     - Medium, stall
+     - The segmenter discards and counts packets of commands issued before
+       the adoption, and those commands still retire.
+     - Open. Test planned: adoption with a command in flight.
+   * - R3-5
+     - A cell held by four replays, a retrain that times out and a rescue
+       can arrive after its context's reorder timeout, and its packet is
+       counted lost although the link delivered it.
+     - Low, loss
+     - Require ``REORDER_TIMEOUT`` to exceed four replay timeouts plus
+       ``HANDSHAKE_TIMEOUT`` plus a round trip, with a smaller default
+       handshake timeout.
+     - Open. The register rule is not in the specification yet.
+   * - R3-6
+     - All-or-nothing grants in a plain rotation can starve a flow with a
+       large need while small needs keep taking the freed pool bytes.
+     - Medium, starvation
+     - The rotation stops at the first flow that does not fit until it fits.
+     - Open for the scheduler proper, which is not built yet.
+   * - R3-7
+     - A timeout that moves E to one past the highest present cell can land
+       inside a packet whose end is only late, and the late EOP then sits at
+       E without its SOP and causes a second timeout.
+     - Low, double count
+     - Keep a per-context flag that discards cells until the next SOP.
+     - Open. Test planned in ``rob_reorder``.
+   * - R3-8
+     - Two commands of one context decided in consecutive cycles can both
+       see the same window room if the reservation is not forwarded.
+     - High if present, loss
+     - The specification's contention table must state that the second
+       decision sees the first one's reservation.
+     - Open in the specification. ``voq_window`` fills a window exactly,
+       which would show an overrun of this kind.
