@@ -1,0 +1,1583 @@
+// aln_csched unit testbench. The test is chosen with +test=NAME.
+module tb_aln_csched;
+  import aln_pkg::*;
+
+  import "DPI-C" function void exit(input int status);
+
+  localparam int unsigned Rows = NumPorts * NumClasses;
+  localparam int unsigned EntriesPerVoqCell = VoqStateEntriesPerCell;
+  localparam int unsigned CountModulus = 1 << QuantaBits;
+  localparam int unsigned MaxPool = (1 << 24) - 1;
+  localparam int unsigned MaxRate = 16'hFFFF;
+  localparam int unsigned Candidates = 16;
+
+  // Latencies the checks allow. Entry to grant covers the input FIFO, the
+  // unpacking and the flow pipeline with some queueing, and a credit message is
+  // built within a few cycles once its source is chosen.
+  localparam int unsigned EntryToGrantCycles = 40;
+  localparam int unsigned BuildCycles = 70;
+
+  logic clk = 1'b0;
+  logic setup_done = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_limit = 200000;
+  string test_name;
+
+  aln_regs_t regs;
+  logic voq_state_valid = 1'b0;
+  logic voq_state_ready;
+  aln_cell_t voq_state_cell = '0;
+  aln_rob_window_t window = '0;
+  aln_pool_release_t pool_release = '0;
+  aln_pool_release_t pool_drop = '0;
+  aln_session_open_t session_open;
+  logic credit_valid;
+  logic credit_ready = 1'b1;
+  aln_cell_t credit_cell;
+  aln_card_mask_t src_reachable = '1;
+  logic init_done;
+  aln_csched_events_t events;
+
+  aln_csched u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .regs_i           (regs),
+      .voq_state_valid_i(voq_state_valid),
+      .voq_state_ready_o(voq_state_ready),
+      .voq_state_cell_i (voq_state_cell),
+      .window_i         (window),
+      .pool_release_i   (pool_release),
+      .pool_drop_i      (pool_drop),
+      .session_open_o   (session_open),
+      .credit_valid_o   (credit_valid),
+      .credit_ready_i   (credit_ready),
+      .credit_cell_o    (credit_cell),
+      .src_reachable_i  (src_reachable),
+      .init_done_o      (init_done),
+      .events_o         (events)
+  );
+
+  initial forever #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) fail($sformatf("watchdog expired at cycle %0d", cycle));
+  end
+
+  function automatic void fail(input string reason);
+    $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle);
+    exit(1);
+  endfunction
+
+  // Random source with named seeds
+  logic [31:0] random_state;
+
+  function automatic logic [31:0] seed_of(input string name);
+    logic [31:0] seed = 32'h811C_9DC5;
+    for (int index = 0; index < name.len(); index++) begin
+      seed = (seed ^ 32'(name[index])) * 32'h0100_0193;
+    end
+    return (seed == '0) ? 32'h1 : seed;
+  endfunction
+
+  function automatic logic [31:0] random32();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic int unsigned random_range(input int unsigned low, input int unsigned high);
+    return low + (random32() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int unsigned per_mille);
+    return (random32() % 1000) < per_mille;
+  endfunction
+
+  // Register defaults from the specification
+  function automatic aln_regs_t default_regs();
+    aln_regs_t value;
+    value = '0;
+    value.card_id = 6'd5;
+    value.link_enable = '1;
+    value.ack_latency = 16'd213;
+    value.replay_timeout = 16'd639;
+    value.align_interval = 16'd128;
+    value.align_loss_cycles = 16'd320;
+    value.flow_refresh = 16'd256;
+    value.handshake_timeout = 16'd8192;
+    value.credit_quantum_log2 = 4'd9;
+    value.allowance_cap = 24'd16384;
+    value.need_cap = 24'd16384;
+    value.level_high_on = 24'd16384;
+    value.level_high_off = 24'd8192;
+    value.voq_state_pack_timer = 16'd64;
+    value.voq_refresh_step = 16'd8;
+    value.credit_pack_timer = 16'd32;
+    value.credit_refresh = 16'd512;
+    value.window_cells = 9'd256;
+    value.pool_bytes = 24'd262144;
+    value.reorder_timeout = 24'd8192;
+    value.reach_age_timeout = 24'd16384;
+    value.source_lost_timeout = 24'd65536;
+    value.port_rate = 16'd7529;
+    value.root_rate = 16'd60235;
+    return value;
+  endfunction
+
+  function automatic int unsigned quantum();
+    return 1 << regs.credit_quantum_log2;
+  endfunction
+
+  function automatic logic [23:0] quanta_of(input longint unsigned bytes);
+    return 24'((bytes + quantum() - 1) >> regs.credit_quantum_log2);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // VOQ-state cells toward the unit
+  // ---------------------------------------------------------------------
+
+  typedef aln_voq_state_entry_t entry_list_t[$];
+
+  aln_cell_t cell_queue[$];
+  longint unsigned cell_accept_cycle[$];
+  int unsigned input_gap_per_mille = 0;
+  logic input_accepted = 1'b0;
+  int unsigned cells_accepted = 0;
+
+  function automatic aln_cell_t state_cell(input int source, input bit fresh,
+                                           input aln_session_t session,
+                                           input aln_voq_state_entry_t entries[$]);
+    aln_cell_t message;
+    aln_cell_hdr_t header;
+    aln_voq_state_flags_t flags;
+    int unsigned payload;
+    message = '0;
+    payload = 4 + 16 * entries.size();
+    header = '0;
+    header.unit = UnitVoqState;
+    header.len_words = cell_words(8'(payload));
+    header.session = fresh ? '0 : session;
+    header.src_card = aln_card_t'(source);
+    header.dst_card = regs.card_id;
+    header.payload_bytes = 8'(payload);
+    flags = '0;
+    flags.fresh = fresh;
+    flags.num_entries = 8'(entries.size());
+    message[0] = {flags, header};
+    foreach (entries[index]) message[index+1] = entries[index];
+    return message;
+  endfunction
+
+  function automatic aln_voq_state_entry_t make_entry(
+      input int row, input aln_level_e level, input longint unsigned need, input logic [15:0] stamp,
+      input logic [23:0] received, input logic [31:0] returned);
+    aln_voq_state_entry_t entry;
+    entry = '0;
+    entry.port = aln_port_t'(row >> ClassBits);
+    entry.tclass = aln_class_t'(row);
+    entry.level = level;
+    entry.need = aln_bytes_t'(need);
+    entry.stamp = stamp;
+    entry.received = received;
+    entry.returned_bytes = returned;
+    return entry;
+  endfunction
+
+  always @(posedge clk) begin
+    if (voq_state_valid && voq_state_ready) begin
+      input_accepted <= 1'b1;
+      cells_accepted++;
+      cell_accept_cycle.push_back(cycle);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      voq_state_valid = 1'b0;
+      input_accepted  = 1'b0;
+    end else begin
+      if (input_accepted) begin
+        voq_state_valid = 1'b0;
+        input_accepted  = 1'b0;
+      end
+      if (!voq_state_valid && cell_queue.size() != 0 && !chance(input_gap_per_mille)) begin
+        voq_state_cell  = cell_queue.pop_front();
+        voq_state_valid = 1'b1;
+      end
+    end
+    if (!init_done && voq_state_ready) fail("VOQ-state input ready before the table was cleared");
+  end
+
+  task automatic wait_input_idle();
+    while (cell_queue.size() != 0 || voq_state_valid) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Credit cells from the unit
+  // ---------------------------------------------------------------------
+
+  class CreditCell;
+    longint unsigned cycle;
+    int source;
+    aln_session_t session;
+    bit answer;
+    aln_window_entry_t window[NumClasses];
+    aln_credit_entry_t entries[$];
+  endclass
+
+  CreditCell credit_log[NumCards][$];
+  int unsigned credit_ready_per_mille = 1000;
+  int unsigned credit_cells = 0;
+  int unsigned credit_entries = 0;
+  aln_session_t opened_session[NumCards];
+  bit opened_valid[NumCards];
+  bit lost_closed[NumCards];
+  bit straggler_ok[NumCards];
+  aln_session_t previous_session[NumCards];
+  longint unsigned granted_total[NumCards];
+  bit model_enabled[NumCards];
+
+  function automatic CreditCell decode_credit(input aln_cell_t message);
+    CreditCell decoded;
+    aln_cell_hdr_t header;
+    aln_ctrl_cell_flags_t flags;
+    int unsigned payload;
+    int unsigned entry_count;
+    decoded = new();
+    header = cell_header(message[0]);
+    flags = aln_ctrl_cell_flags_t'(message[0][127:96]);
+    entry_count = flags.num_entries;
+    payload = header.payload_bytes;
+    if (header.unit != UnitCredit) fail($sformatf("credit message of unit %0h", header.unit));
+    if (header.src_card != regs.card_id) fail("credit message with a foreign source card");
+    if (32'(header.dst_card) >= NumCards) fail("credit message for a card out of range");
+    if (entry_count > CreditEntriesPerCell) fail($sformatf("%0d credit entries", entry_count));
+    if (payload != 20 + 4 * entry_count)
+      fail($sformatf("payload %0d for %0d entries", payload, entry_count));
+    if (header.len_words != cell_words(header.payload_bytes)) fail("credit message length");
+    if (header.link_seq != '0 || header.sop || header.eop || header.ctx_seq != '0 ||
+        header.reserved_b1 != '0 || header.reserved_b5 != '0 || header.reserved_b6 != '0 ||
+        header.reserved_b8 != '0 || header.reserved_b10 != '0 || header.dst_port != '0 ||
+        header.tclass != '0) begin
+      fail("credit message header field not zero");
+    end
+    if (flags.reserved != '0 || flags.reserved_flags != '0) fail("credit message flag bits");
+    for (int byte_index = 12 + payload; byte_index < CellBytes; byte_index++) begin
+      if (message[byte_index/16][(byte_index%16)*8+:8] != '0) begin
+        fail($sformatf("credit message byte %0d beyond the payload is not zero", byte_index));
+      end
+    end
+    decoded.cycle   = cycle;
+    decoded.source  = header.dst_card;
+    decoded.session = header.session;
+    decoded.answer  = flags.session_answer;
+    for (int tclass = 0; tclass < NumClasses; tclass++) begin
+      decoded.window[tclass] = aln_window_entry_t'(message[1][tclass*16+:16]);
+      if (decoded.window[tclass].reserved) fail("window entry reserved bit");
+    end
+    for (int index = 0; index < entry_count; index++) begin
+      aln_credit_entry_t entry;
+      entry = aln_credit_entry_t'(message[2+index/4][(index%4)*32+:32]);
+      if (entry.reserved || 32'(entry.port) >= NumPorts) fail("credit entry port field");
+      decoded.entries.push_back(entry);
+    end
+    return decoded;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && credit_valid && credit_ready) begin
+      CreditCell decoded;
+      decoded = decode_credit(credit_cell);
+      credit_cells++;
+      credit_entries += decoded.entries.size();
+      // One message already waiting in the output register may still leave in
+      // the old session after a session opens or closes
+      if (opened_valid[decoded.source] && !lost_closed[decoded.source] &&
+          decoded.session == opened_session[decoded.source]) begin
+        straggler_ok[decoded.source] = 1'b0;
+      end else if (straggler_ok[decoded.source] &&
+                   decoded.session == previous_session[decoded.source]) begin
+        straggler_ok[decoded.source] = 1'b0;
+      end else begin
+        fail($sformatf(
+             "credit message for source %0d in session %0d, open %0d, valid %0d, closed %0d",
+             decoded.source,
+             decoded.session,
+             opened_session[decoded.source],
+             opened_valid[decoded.source],
+             lost_closed[decoded.source]
+             ));
+      end
+      credit_log[decoded.source].push_back(decoded);
+      if (model_enabled[decoded.source]) model_credit(decoded);
+    end
+  end
+
+  always @(negedge clk) credit_ready = chance(credit_ready_per_mille);
+
+  // Session openings toward the reorder unit
+  int unsigned session_opens = 0;
+  aln_session_open_t open_log[$];
+  longint unsigned open_cycle[$];
+
+  always @(posedge clk) begin
+    if (rst_n && session_open.valid) begin
+      session_opens++;
+      open_log.push_back(session_open);
+      open_cycle.push_back(cycle);
+      straggler_ok[session_open.src_card] = opened_valid[session_open.src_card];
+      previous_session[session_open.src_card] = opened_session[session_open.src_card];
+      opened_session[session_open.src_card] = session_open.session;
+      opened_valid[session_open.src_card] = 1'b1;
+      model_session_open(int'(session_open.src_card));
+    end
+  end
+
+  // Event counters
+  int unsigned count_session_opened = 0;
+  int unsigned count_stale_state = 0;
+  int unsigned count_wrong_session = 0;
+  int unsigned count_pool_full = 0;
+  int unsigned count_source_lost = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_session_opened += int'(events.session_opened);
+      count_stale_state += int'(events.stale_state);
+      count_wrong_session += int'(events.wrong_session);
+      count_pool_full += int'(events.pool_full);
+      count_source_lost += int'(events.source_lost);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Pool releases toward the unit
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned due;
+    int source;
+    int unsigned bytes;
+    bit drop;
+  } release_t;
+
+  release_t release_queue[$];
+  longint tb_share[NumCards];
+  int unsigned drop_per_mille = 0;
+
+  function automatic void schedule_release(input int source, input int unsigned bytes,
+                                           input int unsigned delay);
+    release_t item;
+    int position;
+    item.due = cycle + delay;
+    item.source = source;
+    item.bytes = bytes;
+    item.drop = chance(drop_per_mille);
+    position = release_queue.size();
+    while (position > 0 && release_queue[position-1].due > item.due) position--;
+    release_queue.insert(position, item);
+  endfunction
+
+  always @(negedge clk) begin
+    pool_release = '0;
+    pool_drop = '0;
+    if (rst_n && release_queue.size() != 0 && release_queue[0].due <= cycle) begin
+      release_t item;
+      item = release_queue.pop_front();
+      if (item.drop) begin
+        pool_drop.valid = 1'b1;
+        pool_drop.src_card = aln_card_t'(item.source);
+        pool_drop.bytes = aln_bytes_t'(item.bytes);
+      end else begin
+        pool_release.valid = 1'b1;
+        pool_release.src_card = aln_card_t'(item.source);
+        pool_release.bytes = aln_bytes_t'(item.bytes);
+      end
+      tb_share[item.source] -= item.bytes;
+    end
+  end
+
+  // Granted bytes seen in credit cells less bytes released can never pass
+  // the pool, because the unit grants before we see it and releases after.
+  function automatic void check_pool();
+    longint total = 0;
+    foreach (tb_share[source]) total += tb_share[source];
+    if (total > longint'(regs.pool_bytes)) begin
+      fail($sformatf("%0d bytes granted and not released, pool is %0d", total, regs.pool_bytes));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Source model
+  // ---------------------------------------------------------------------
+
+  class FlowModel;
+    int row;
+    int unsigned packets[$];
+    longint unsigned depth;
+    longint unsigned balance;
+    logic [23:0] last_seen;
+    logic [31:0] returned;
+    logic [15:0] stamp;
+    aln_level_e level;
+    longint unsigned need_sent;
+    aln_level_e level_sent;
+    logic [23:0] expected[$];
+    int unsigned grants;
+    int unsigned delivered;
+    longint unsigned last_need_cycle;
+  endclass
+
+  FlowModel flows[NumCards][Rows];
+  bit source_adopted[NumCards];
+  bit source_fresh[NumCards];
+  aln_session_t source_session[NumCards];
+  aln_voq_state_entry_t pending[NumCards][$];
+  longint unsigned pending_since[NumCards];
+  int unsigned source_pack_cycles = 16;
+  int unsigned release_delay_low = 100;
+  int unsigned release_delay_high = 400;
+  int unsigned adoptions = 0;
+  int unsigned refused_cells = 0;
+
+  function automatic FlowModel flow_of(input int source, input int row);
+    if (flows[source][row] == null) begin
+      flows[source][row] = new();
+      flows[source][row].row = row;
+      flows[source][row].level = LevelEmpty;
+      flows[source][row].level_sent = LevelEmpty;
+    end
+    return flows[source][row];
+  endfunction
+
+  function automatic longint unsigned flow_need(input FlowModel flow);
+    longint unsigned head;
+    longint unsigned backlog;
+    longint unsigned wanted;
+    head = (flow.packets.size() != 0) ? flow.packets[0] : 0;
+    backlog = (flow.depth < regs.need_cap) ? flow.depth : regs.need_cap;
+    wanted = (head > backlog) ? head : backlog;
+    return (wanted > flow.balance) ? wanted - flow.balance : 0;
+  endfunction
+
+  // Entry for a changed flow, queued for the source's next message
+  function automatic void flow_update(input int source, input FlowModel flow, input bit forced);
+    longint unsigned need;
+    aln_level_e level;
+    need = flow_need(flow);
+    if (flow.depth == 0) level = LevelEmpty;
+    else if (flow.depth >= regs.level_high_on) level = LevelHigh;
+    else if (flow.level == LevelHigh && flow.depth >= regs.level_high_off) level = LevelHigh;
+    else level = LevelLow;
+    flow.level = level;
+    if (!forced && need == flow.need_sent && level == flow.level_sent) return;
+    flow.need_sent  = need;
+    flow.level_sent = level;
+    flow.stamp++;
+    if (need != 0 && flow.last_need_cycle == 0) flow.last_need_cycle = cycle;
+    if (need == 0) flow.last_need_cycle = 0;
+    flow.expected.push_back(flow.last_seen + quanta_of(need));
+    if (flow.expected.size() > Candidates) void'(flow.expected.pop_front());
+    if (pending[source].size() == 0) pending_since[source] = cycle;
+    pending[source].push_back(make_entry(
+                              flow.row, level, need, flow.stamp, flow.last_seen, flow.returned));
+  endfunction
+
+  function automatic void flow_return(input int source, input FlowModel flow);
+    flow.returned += 32'(flow.balance);
+    tb_share[source] -= longint'(flow.balance);
+    flow.balance = 0;
+  endfunction
+
+  // Dequeue against credit, then return what cannot be used
+  function automatic void flow_dequeue(input int source, input FlowModel flow);
+    bit sent = 1'b0;
+    while (flow.packets.size() != 0 && flow.packets[0] <= flow.balance) begin
+      int unsigned bytes;
+      bytes = flow.packets.pop_front();
+      flow.depth -= bytes;
+      flow.balance -= bytes;
+      flow.delivered++;
+      schedule_release(source, bytes, random_range(release_delay_low, release_delay_high));
+      sent = 1'b1;
+    end
+    if (flow.depth == 0 || (sent && flow.packets[0] > flow.balance)) flow_return(source, flow);
+  endfunction
+
+  function automatic void flow_enqueue(input int source, input int row, input int unsigned bytes);
+    FlowModel flow;
+    flow = flow_of(source, row);
+    flow.packets.push_back(bytes);
+    flow.depth += bytes;
+    if (source_adopted[source] || source_fresh[source]) flow_update(source, flow, 1'b0);
+  endfunction
+
+  // A credit message at the source: session rules, then every newer count
+  function automatic void model_credit(input CreditCell message);
+    int source;
+    aln_session_t ahead;
+    FlowModel first;
+    source = message.source;
+    ahead  = message.session - source_session[source];
+    if (source_adopted[source] && message.session == source_session[source]) begin
+      // applied below
+    end else if ((source_adopted[source] && ahead >= 1 && ahead <= 7) ||
+                 (source_fresh[source] && message.answer)) begin
+      adoptions++;
+      source_adopted[source] = 1'b1;
+      source_fresh[source]   = 1'b0;
+      source_session[source] = message.session;
+      pending[source].delete();
+      for (int row = 0; row < Rows; row++) begin
+        if (flows[source][row] != null) begin
+          flows[source][row].balance   = 0;
+          flows[source][row].last_seen = '0;
+          flows[source][row].returned  = '0;
+        end
+      end
+      for (int row = 0; row < Rows; row++) begin
+        if (flows[source][row] != null) flow_update(source, flows[source][row], 1'b1);
+      end
+      // With no flow at all, one empty entry still carries the session
+      if (pending[source].size() == 0) begin
+        first = flow_of(source, 0);
+        first.stamp++;
+        pending_since[source] = cycle;
+        pending[source].push_back(make_entry(0, LevelEmpty, 0, first.stamp, '0, '0));
+      end
+    end else begin
+      refused_cells++;
+      return;
+    end
+
+    foreach (message.entries[index]) begin
+      FlowModel flow;
+      logic [23:0] delta;
+      bit expected;
+      int row;
+      row = (int'(message.entries[index].port) << ClassBits) | int'(message.entries[index].tclass);
+      flow = flow_of(source, row);
+      delta = message.entries[index].granted - flow.last_seen;
+      if (delta == '0 || delta[23]) continue;
+      expected = 1'b0;
+      foreach (flow.expected[position]) begin
+        if (flow.expected[position] == message.entries[index].granted) expected = 1'b1;
+      end
+      if (!expected) begin
+        foreach (flow.expected[position]) $display("  expected %0d", flow.expected[position]);
+        $display("  last seen %0d adopted %0d fresh %0d", flow.last_seen, source_adopted[source],
+                 source_fresh[source]);
+        fail($sformatf(
+             "source %0d row %0d granted up to %0d, no entry sent asks for that",
+             source,
+             row,
+             message.entries[index].granted
+             ));
+      end
+      flow.grants++;
+      flow.last_seen = message.entries[index].granted;
+      flow.balance += longint'(delta) << regs.credit_quantum_log2;
+      tb_share[source] += longint'(delta) << regs.credit_quantum_log2;
+      granted_total[source] += longint'(delta) << regs.credit_quantum_log2;
+      check_pool();
+
+      // The need drops with the credit before the dequeue, as at the VOQ unit
+      flow_update(source, flow, 1'b0);
+      flow_dequeue(source, flow);
+      flow_update(source, flow, 1'b0);
+    end
+  endfunction
+
+  // A new session at the unit ends everything of the old one for the pool
+  function automatic void model_session_open(input int source);
+    for (int index = release_queue.size() - 1; index >= 0; index--) begin
+      if (release_queue[index].source == source) release_queue.delete(index);
+    end
+    tb_share[source] = 0;
+  endfunction
+
+  // Sources pack their entries like the VOQ unit does
+  always @(negedge clk) begin
+    if (rst_n && init_done) begin
+      for (int source = 0; source < NumCards; source++) begin
+        if (model_enabled[source] && pending[source].size() != 0 &&
+            (pending[source].size() >= EntriesPerVoqCell ||
+             cycle - pending_since[source] >= source_pack_cycles)) begin
+          automatic aln_voq_state_entry_t entries[$];
+          while (entries.size() < EntriesPerVoqCell && pending[source].size() != 0) begin
+            entries.push_back(pending[source].pop_front());
+          end
+          pending_since[source] = cycle;
+          cell_queue.push_back(state_cell(
+                               source, source_fresh[source], source_session[source], entries));
+        end
+      end
+    end
+  end
+
+  function automatic void model_start_source(input int source);
+    model_enabled[source]  = 1'b1;
+    source_fresh[source]   = 1'b1;
+    source_adopted[source] = 1'b0;
+    source_session[source] = '0;
+    pending_since[source]  = cycle;
+    cell_queue.push_back(state_cell(source, 1'b1, '0, pending[source]));
+    pending[source].delete();
+  endfunction
+
+  // Every flow of the enabled sources has sent all its packets, and every
+  // byte granted has come back
+  task automatic wait_model_drained(input longint unsigned limit);
+    longint unsigned start;
+    bit busy;
+    start = cycle;
+    do begin
+      repeat (64) @(negedge clk);
+      busy = release_queue.size() != 0 || cell_queue.size() != 0;
+      for (int source = 0; source < NumCards; source++) begin
+        if (!model_enabled[source]) continue;
+        if (pending[source].size() != 0) busy = 1'b1;
+        for (int row = 0; row < Rows; row++) begin
+          if (flows[source][row] != null && flows[source][row].depth != 0) busy = 1'b1;
+        end
+      end
+      if (cycle - start > limit) begin
+        report_stuck_flows();
+        fail("packets still waiting for credit");
+      end
+    end while (busy);
+  endtask
+
+  function automatic void report_stuck_flows();
+    for (int source = 0; source < NumCards; source++) begin
+      if (!model_enabled[source]) continue;
+      for (int row = 0; row < Rows; row++) begin
+        if (flows[source][row] != null && flows[source][row].depth != 0) begin
+          $display("  source %0d row %0d: depth %0d balance %0d need %0d seen %0d", source, row,
+                   flows[source][row].depth, flows[source][row].balance, flow_need(
+                   flows[source][row]), flows[source][row].last_seen);
+        end
+      end
+    end
+  endfunction
+
+  // With nothing granted and unreleased, the unit's pool room must be the
+  // whole pool again
+  task automatic check_shares_zero();
+    foreach (tb_share[source]) begin
+      if (tb_share[source] != 0) begin
+        fail($sformatf("source %0d still holds %0d granted bytes", source, tb_share[source]));
+      end
+    end
+    repeat (50) @(negedge clk);
+    if (u_dut.u_pool.room_o != regs.pool_bytes) begin
+      fail($sformatf(
+           "pool room %0d after everything was released, pool is %0d",
+           u_dut.u_pool.room_o,
+           regs.pool_bytes
+           ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Common steps
+  // ---------------------------------------------------------------------
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    cell_queue.delete();
+    release_queue.delete();
+    repeat (3) @(negedge clk);
+    if (voq_state_ready !== 1'b0 || credit_valid !== 1'b0 || session_open.valid !== 1'b0) begin
+      fail("outputs active in reset");
+    end
+    for (int source = 0; source < NumCards; source++) begin
+      opened_valid[source] = 1'b0;
+      lost_closed[source] = 1'b0;
+      straggler_ok[source] = 1'b0;
+      tb_share[source] = 0;
+    end
+    rst_n = 1'b1;
+    #1;
+    if (voq_state_ready !== 1'b0) fail("VOQ-state input ready in the first cycle after reset");
+    while (!init_done) @(negedge clk);
+  endtask
+
+  // Raw credit cells of one source, in arrival order
+  task automatic next_credit(input int source, input longint unsigned limit,
+                             output CreditCell message);
+    longint unsigned start;
+    start = cycle;
+    while (credit_log[source].size() == 0) begin
+      @(negedge clk);
+      if (cycle - start > limit) fail($sformatf("no credit message for source %0d", source));
+    end
+    message = credit_log[source].pop_front();
+  endtask
+
+  task automatic expect_no_credit(input int source, input longint unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      if (credit_log[source].size() != 0) begin
+        fail($sformatf("unexpected credit message for source %0d", source));
+      end
+    end
+  endtask
+
+  function automatic logic [23:0] granted_for(input CreditCell message, input int row,
+                                              input bit found);
+    foreach (message.entries[index]) begin
+      if (((int'(message.entries[index].port) << ClassBits) | int'(message.entries[index].tclass)) == row)
+        return message.entries[index].granted;
+    end
+    if (found) fail($sformatf("credit message without an entry for row %0d", row));
+    return '0;
+  endfunction
+
+  // Opens a session for a raw source and syncs it, returns the session
+  task automatic raw_sync(input int source, output aln_session_t session);
+    CreditCell message;
+    aln_voq_state_entry_t none[$];
+    cell_queue.push_back(state_cell(source, 1'b1, '0, none));
+    next_credit(source, 2000, message);
+    if (!message.answer || message.entries.size() != 0) fail("announcement of a fresh source");
+    session = message.session;
+    cell_queue.push_back(state_cell(source, 1'b0, session, none));
+    wait_input_idle();
+
+    // The new session clears every flow of the source first
+    repeat (Rows + 40) @(negedge clk);
+  endtask
+
+  task automatic send_entries(input int source, input bit fresh, input aln_session_t session,
+                              input aln_voq_state_entry_t entries[$]);
+    cell_queue.push_back(state_cell(source, fresh, session, entries));
+  endtask
+
+  function automatic entry_list_t one(input aln_voq_state_entry_t entry);
+    entry_list_t list;
+    list.push_back(entry);
+    return list;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------
+
+  // Random traffic with a pool that never limits: every grant must be the
+  // need of an entry the source sent, rounded up to quanta, and every packet
+  // must get its credit.
+  task automatic test_grant();
+    int sources[$] = '{0, 1, 2, 7, 13, 40, 62, 63};
+    int rows[NumCards][$];
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    credit_ready_per_mille = 700;
+    input_gap_per_mille = 200;
+    foreach (sources[index]) begin
+      int source = sources[index];
+      for (int count = 0; count < 6; count++) rows[source].push_back(random_range(0, Rows - 1));
+      model_start_source(source);
+    end
+    for (int step = 0; step < 30000; step++) begin
+      @(negedge clk);
+      foreach (sources[index]) begin
+        int source = sources[index];
+        if (chance(6)) begin
+          flow_enqueue(source, rows[source][random_range(0, 5)], random_range(64, 9216));
+        end
+      end
+    end
+    wait_model_drained(40000);
+    check_shares_zero();
+    if (adoptions != sources.size() || credit_entries < 1000) begin
+      fail($sformatf("weak run (%0d adoptions, %0d credit entries)", adoptions, credit_entries));
+    end
+    $display("%s: %0d credit cells, %0d entries", test_name, credit_cells, credit_entries);
+  endtask
+
+  // The quantum register changes the rounding of every grant
+  task automatic test_quantum();
+    int source = 9;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate  = 16'(MaxRate);
+    regs.root_rate  = 16'(MaxRate);
+    for (int log2 = 6; log2 <= 12; log2 += 3) begin
+      regs.credit_quantum_log2 = 4'(log2);
+      model_start_source(source);
+      for (int count = 0; count < 200; count++) begin
+        flow_enqueue(source, random_range(0, Rows - 1), random_range(64, 9216));
+        repeat (random_range(5, 60)) @(negedge clk);
+      end
+      wait_model_drained(30000);
+      check_shares_zero();
+      source++;
+    end
+  endtask
+
+  // DR-01: many flows with 9,216-byte heads into one port and the pool
+  // nearly full. Grants must keep coming as the pool is released.
+  task automatic test_pool();
+    int sources[$] = '{3, 11, 20, 33, 50};
+    int port = 3;
+    int unsigned per_flow = 8;
+    int unsigned delivered = 0;
+    regs.need_cap = 24'd9216;
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    // The egress holds each packet long enough that the pool, not the
+    // shapers, limits the grants
+    release_delay_low = 1500;
+    release_delay_high = 3000;
+    drop_per_mille = 50;
+    foreach (sources[index]) model_start_source(sources[index]);
+    repeat (200) @(negedge clk);
+    foreach (sources[index]) begin
+      for (int tclass = 0; tclass < NumClasses; tclass++) begin
+        for (int count = 0; count < per_flow; count++) begin
+          flow_enqueue(sources[index], port * NumClasses + tclass, 9216);
+        end
+      end
+    end
+    wait_model_drained(150000);
+    check_shares_zero();
+    foreach (sources[index]) begin
+      for (int tclass = 0; tclass < NumClasses; tclass++) begin
+        delivered += flow_of(sources[index], port * NumClasses + tclass).delivered;
+      end
+    end
+    if (delivered != sources.size() * NumClasses * per_flow) fail("packets missing");
+    if (count_pool_full == 0) fail("the pool never limited the grants");
+    $display("%s: %0d packets, pool refusals %0d", test_name, delivered, count_pool_full);
+  endtask
+
+  // DR-05: entries overtaking each other, and stamps that wrap
+  task automatic test_stamp();
+    int source = 21;
+    int row = 37;
+    aln_session_t session;
+    CreditCell message;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate  = 16'(MaxRate);
+    regs.root_rate  = 16'(MaxRate);
+    raw_sync(source, session);
+
+    // Newer backlogged entry first, then the older empty one
+    send_entries(source, 1'b0, session, one(make_entry(row, LevelLow, 8192, 16'd2, '0, '0)));
+    send_entries(source, 1'b0, session, one(make_entry(row, LevelEmpty, 0, 16'd1, '0, '0)));
+    next_credit(source, 500, message);
+    if (granted_for(message, row, 1'b1) != 24'd16) fail("grant for the newer entry");
+    wait_input_idle();
+    repeat (20) @(negedge clk);
+    if (count_stale_state != 1) fail("older entry not counted as stale");
+
+    // A repeated stamp and an older one asking for more change nothing
+    send_entries(source, 1'b0, session, one(make_entry(row, LevelHigh, 30000, 16'd2, '0, '0)));
+    send_entries(source, 1'b0, session, one(make_entry(row, LevelHigh, 30000, 16'hF000, '0, '0)));
+    expect_no_credit(source, 300);
+    if (count_stale_state != 3) fail("repeated stamps not counted as stale");
+
+    // Wrap from 0xFFFF to 0x0001 through the half-range rule
+    send_entries(source, 1'b0, session, one(make_entry(row, LevelLow, 12000, 16'h7FFF, 24'd16, '0)
+                 ));
+    next_credit(source, 500, message);
+    if (granted_for(message, row, 1'b1) != 24'd16 + quanta_of(12000)) fail("grant after a jump");
+    send_entries(source, 1'b0, session, one(make_entry(row, LevelLow, 16000, 16'hF000, 24'd16, '0)
+                 ));
+    next_credit(source, 500, message);
+    if (granted_for(message, row, 1'b1) != 24'd16 + quanta_of(16000)) fail("grant at stamp F000");
+    send_entries(source, 1'b0, session, one(make_entry(row, LevelLow, 20000, 16'hFFFF, 24'd16, '0)
+                 ));
+    next_credit(source, 500, message);
+    if (granted_for(message, row, 1'b1) != 24'd16 + quanta_of(20000)) fail("grant at stamp FFFF");
+    send_entries(source, 1'b0, session, one(make_entry(row, LevelLow, 30000, 16'h0001, 24'd16, '0)
+                 ));
+    next_credit(source, 500, message);
+    if (granted_for(message, row, 1'b1) != 24'd16 + quanta_of(30000)) fail("grant after the wrap");
+
+    // Reordered pairs on many flows at once. Each newer entry asks for one
+    // more quantum than the source has received so far.
+    for (int round = 0; round < 40; round++) begin
+      aln_voq_state_entry_t newer[$];
+      aln_voq_state_entry_t older[$];
+      logic [23:0] target[6];
+      int base = random_range(40, Rows - 6);
+      for (int index = 0; index < 6; index++) begin
+        int flow_row = base + index;
+        newer.push_back(make_entry(
+                        flow_row,
+                        LevelLow,
+                        512 * (round + 1),
+                        raw_stamp[source][flow_row] + 16'd2,
+                        raw_granted[source][flow_row],
+                        '0
+                        ));
+        older.push_back(make_entry(
+                        flow_row,
+                        LevelEmpty,
+                        0,
+                        raw_stamp[source][flow_row] + 16'd1,
+                        raw_granted[source][flow_row],
+                        '0
+                        ));
+        raw_stamp[source][flow_row] += 16'd2;
+      end
+      for (int index = 0; index < 6; index++) begin
+        target[index] = raw_granted[source][base+index] + 24'(round + 1);
+      end
+      send_entries(source, 1'b0, session, newer);
+      send_entries(source, 1'b0, session, older);
+      for (int index = 0; index < 6; index++) wait_grant(source, base + index, target[index]);
+    end
+    if (count_stale_state != 3 + 40 * 6) fail("stale entries of the reordered pairs");
+  endtask
+
+  logic [15:0] raw_stamp[NumCards][Rows];
+
+  // Waits until one row of a raw source shows the granted count
+  logic [23:0] raw_granted[NumCards][Rows];
+
+  aln_window_entry_t last_window[NumCards][NumClasses];
+
+  task automatic drive_window(input int source, input int tclass, input aln_ctx_seq_t value);
+    window.valid = 1'b1;
+    window.ctx.card = aln_card_t'(source);
+    window.ctx.tclass = aln_class_t'(tclass);
+    window.receive_point = value;
+    @(negedge clk);
+    window = '0;
+  endtask
+
+  task automatic wait_grant(input int source, input int row, input logic [23:0] granted);
+    CreditCell message;
+    longint unsigned start;
+    start = cycle;
+    while (raw_granted[source][row] != granted) begin
+      if (credit_log[source].size() != 0) begin
+        message = credit_log[source].pop_front();
+        last_window[source] = message.window;
+        foreach (message.entries[index]) begin
+          raw_granted[source][(int'(message.entries[index].port) << ClassBits) |
+                              int'(message.entries[index].tclass)] = message.entries[index].granted;
+        end
+      end else begin
+        @(negedge clk);
+      end
+      if (cycle - start > 2000) begin
+        fail($sformatf(
+             "source %0d row %0d granted %0d, expected %0d",
+             source,
+             row,
+             raw_granted[source][row],
+             granted
+             ));
+      end
+    end
+  endtask
+
+  // Packing: timer, full cells, refresh of moving windows, backpressure
+  task automatic test_pack();
+    int source = 30;
+    aln_session_t session;
+    CreditCell message;
+    longint unsigned sent;
+    aln_voq_state_entry_t entries[$];
+    int unsigned total;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate  = 16'(MaxRate);
+    regs.root_rate  = 16'(MaxRate);
+    raw_sync(source, session);
+
+    // One grant goes out after the packing timer and not before
+    for (int round = 0; round < 10; round++) begin
+      regs.credit_pack_timer = 16'(random_range(20, 200));
+      send_entries(source, 1'b0, session, one(make_entry(round, LevelLow, 1000, 16'd1, '0, '0)));
+      wait_input_idle();
+      sent = cell_accept_cycle[$];
+      next_credit(source, 2000, message);
+      if (message.entries.size() != 1) fail("one grant, one entry");
+      if (message.cycle < sent + regs.credit_pack_timer ||
+          message.cycle > sent + regs.credit_pack_timer + EntryToGrantCycles + BuildCycles) begin
+        fail($sformatf(
+             "credit message %0d cycles after the entry, timer %0d",
+             message.cycle - sent,
+             regs.credit_pack_timer
+             ));
+      end
+    end
+
+    // A full message goes out at once with 52 entries, the rest after the timer
+    regs.credit_pack_timer = 16'd3000;
+    for (int row = 0; row < 60; row++) begin
+      entries.push_back(make_entry(16 + row, LevelLow, 700, 16'd1, '0, '0));
+      if (entries.size() == EntriesPerVoqCell || row == 59) begin
+        send_entries(source, 1'b0, session, entries);
+        entries.delete();
+      end
+    end
+    wait_input_idle();
+    sent = cycle;
+    next_credit(source, 500, message);
+    if (message.entries.size() != CreditEntriesPerCell) fail("first message not full");
+    next_credit(source, 4000, message);
+    if (message.entries.size() != 60 - CreditEntriesPerCell) fail("second message size");
+    if (message.cycle < sent + 2900) fail("partial message before its timer");
+
+    // Moving windows bring a message at least every refresh interval
+    regs.credit_pack_timer = 16'd32;
+    regs.credit_refresh = 16'd300;
+    test_refresh(source);
+
+    // Many sources with grants and a slow output
+    credit_ready_per_mille = 150;
+    total = 0;
+    for (int other = 0; other < 12; other++) begin
+      aln_session_t other_session;
+      raw_sync(other, other_session);
+      entries.delete();
+      for (int row = 0; row < 20; row++) begin
+        entries.push_back(make_entry(row, LevelLow, 100 + row, 16'd1, '0, '0));
+        if (entries.size() == EntriesPerVoqCell || row == 19) begin
+          send_entries(other, 1'b0, other_session, entries);
+          entries.delete();
+        end
+      end
+    end
+    for (int other = 0; other < 12; other++) begin
+      for (int row = 0; row < 20; row++) wait_grant(other, row, quanta_of(100 + row));
+    end
+  endtask
+
+  // Windows reports in random classes, checked against every message
+  aln_ctx_seq_t window_sent[NumClasses][$];
+  longint unsigned window_cycle[NumClasses][$];
+
+  task automatic test_refresh(input int source);
+    CreditCell message;
+    aln_ctx_seq_t receive_point[NumClasses];
+    bit reported[NumClasses];
+    longint unsigned last_cell;
+    longint unsigned first_move;
+    longint unsigned deadline;
+    bit moved;
+    int unsigned cells = 0;
+    credit_log[source].delete();
+    last_cell = cycle;
+    moved = 1'b0;
+    first_move = 0;
+    foreach (receive_point[tclass]) begin
+      receive_point[tclass] = '0;
+      reported[tclass] = 1'b0;
+    end
+    for (int step = 0; step < 6000; step++) begin
+      @(negedge clk);
+      window = '0;
+      if (chance(20)) begin
+        int tclass = random_range(0, NumClasses - 2);
+        receive_point[tclass] += 14'(random_range(1, 40));
+        reported[tclass] = 1'b1;
+        window.valid = 1'b1;
+        window.ctx.card = aln_card_t'(source);
+        window.ctx.tclass = aln_class_t'(tclass);
+        window.receive_point = receive_point[tclass];
+        window_sent[tclass].push_back(receive_point[tclass]);
+        window_cycle[tclass].push_back(cycle);
+        if (!moved) first_move = cycle;
+        moved = 1'b1;
+      end
+      if (credit_log[source].size() != 0) begin
+        message = credit_log[source].pop_front();
+        cells++;
+        check_window_row(message, reported);
+        last_cell = message.cycle;
+        moved = window.valid;
+        first_move = cycle;
+      end
+
+      // Windows that moved since the last message bring the next one within
+      // the refresh interval of that message, or at once if it has passed
+      deadline = last_cell + regs.credit_refresh;
+      if (first_move > deadline) deadline = first_move;
+      if (moved && cycle > deadline + 8) begin
+        fail($sformatf("no refresh for %0d cycles while windows moved", cycle - last_cell));
+      end
+    end
+    window = '0;
+    if (cells < 6000 / (regs.credit_refresh + 50)) fail("too few refresh cells");
+
+    // Quiet windows send nothing more after the last refresh
+    repeat (regs.credit_refresh + 20) @(negedge clk);
+    credit_log[source].delete();
+    expect_no_credit(source, 3 * regs.credit_refresh);
+  endtask
+
+  // A window entry must be a value we reported, no older than the newest
+  // value reported a few cycles before the message
+  function automatic void check_window_row(input CreditCell message,
+                                           input bit reported[NumClasses]);
+    for (int tclass = 0; tclass < NumClasses; tclass++) begin
+      int newest_before = -1;
+      int match = -1;
+      if (message.window[tclass].valid != reported[tclass] && reported[tclass] == 1'b0) begin
+        fail($sformatf("window class %0d valid without a report", tclass));
+      end
+      if (!message.window[tclass].valid) continue;
+      foreach (window_sent[tclass][index]) begin
+        if (window_cycle[tclass][index] + BuildCycles < message.cycle) newest_before = index;
+        if (window_sent[tclass][index] == message.window[tclass].receive_point) match = index;
+      end
+      if (match < 0 || match < newest_before) begin
+        fail($sformatf(
+             "window class %0d carries %0d, stale or never reported",
+             tclass,
+             message.window[tclass].receive_point
+             ));
+      end
+    end
+  endfunction
+
+  // Sessions: fresh sources, repeated restarts, stale cells, our own reset
+  task automatic test_session();
+    int source = 44;
+    int other = 45;
+    aln_session_t session;
+    aln_session_t next;
+    CreditCell message;
+    int unsigned opens;
+    longint unsigned asked;
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    regs.reorder_timeout = 24'd3000;
+
+    // Fresh source: session 1 with an answer and a flush toward the reorder unit
+    raw_sync(source, session);
+    if (session != 4'd1) fail("first session is not 1");
+    if (open_log.size() != 1 || open_log[0].src_card != source || open_log[0].session != 1) begin
+      fail("session open toward the reorder unit");
+    end
+
+    // Fill the whole pool with grants the source keeps
+    for (int row = 0; row < 16; row++) begin
+      send_entries(source, 1'b0, session, one(make_entry(row, LevelHigh, 16384, 16'd1, '0, '0)));
+    end
+    for (int row = 0; row < 16; row++) wait_grant(source, row, 24'd32);
+    raw_sync(other, next);
+    send_entries(other, 1'b0, next, one(make_entry(0, LevelLow, 4096, 16'd1, '0, '0)));
+    expect_no_credit(other, 400);
+    if (count_pool_full == 0) fail("full pool not counted");
+
+    // The source restarts: new session, its share is released. A window
+    // report that the reorder unit made just after the flush still belongs
+    // to the old session and must not reach the source.
+    drive_window(source, 3, 14'd500);
+    next_credit(source, regs.credit_refresh + 100, message);
+    if (!message.window[3].valid || message.window[3].receive_point != 14'd500) begin
+      fail("refresh with the window report");
+    end
+    while (cycle < open_cycle[$] + regs.reorder_timeout) @(negedge clk);
+    opens = open_log.size();
+    cell_queue.push_back(state_cell(
+                         source, 1'b1, '0, one(make_entry(0, LevelLow, 1000, 16'd1, '0, '0))));
+    while (open_log.size() == opens) @(negedge clk);
+    repeat (5) @(negedge clk);
+    drive_window(source, 3, 14'd777);
+    next_credit(source, 500, message);
+    if (message.session != 4'd2 || !message.answer) fail("second session announcement");
+    if (message.window[3].valid) fail("old window row in the announcement");
+    if (open_log.size() != opens + 1 || open_log[$].session != 2) fail("second session open");
+    wait_grant(other, 0, 24'd8);
+
+    // A message of the old session is refused and answered with the new one
+    send_entries(source, 1'b0, 4'd1, one(make_entry(1, LevelLow, 5000, 16'd2, '0, '0)));
+    next_credit(source, 500, message);
+    if (message.session != 4'd2 || message.answer || message.entries.size() != 0) begin
+      fail("announcement after a stale message");
+    end
+    if (count_wrong_session != 1) fail("stale message not counted");
+
+    // A fresh message while not yet synced repeats the answer, no new session
+    cell_queue.push_back(state_cell(
+                         source, 1'b1, '0, one(make_entry(0, LevelLow, 1000, 16'd1, '0, '0))));
+    next_credit(source, 500, message);
+    if (message.session != 4'd2 || !message.answer) fail("repeated answer");
+    if (open_log.size() != opens + 1) fail("repeated fresh message opened a session");
+
+    // Synced in session 2: counts start from zero, fresh entries were ignored
+    clear_raw(source);
+    send_entries(source, 1'b0, 4'd2, one(make_entry(5, LevelLow, 2000, 16'd1, '0, '0)));
+    wait_grant(source, 5, quanta_of(2000));
+    if (last_window[source][3].valid) fail("window report of the old session kept");
+    repeat (200) @(negedge clk);
+    wait_grant(source, 0, 24'd0);
+
+    // A report after the flush is carried
+    drive_window(source, 3, 14'd900);
+    send_entries(source, 1'b0, 4'd2, one(make_entry(6, LevelLow, 2000, 16'd1, '0, '0)));
+    wait_grant(source, 6, quanta_of(2000));
+    if (!last_window[source][3].valid || last_window[source][3].receive_point != 14'd900) begin
+      fail("window report of the new session missing");
+    end
+
+    // A restart soon after the last opening waits for the hold-off
+    asked = cycle;
+    if (asked + 500 > open_cycle[$] + regs.reorder_timeout) fail("restart not early enough");
+    opens = open_log.size();
+    cell_queue.push_back(state_cell(
+                         source, 1'b1, '0, one(make_entry(0, LevelLow, 1000, 16'd1, '0, '0))));
+    next_credit(source, regs.reorder_timeout + 500, message);
+    if (message.session != 4'd3 || !message.answer) fail("held session announcement");
+    if (open_log.size() != opens + 1) fail("held session open");
+    if (open_cycle[$] < open_cycle[$-1] + regs.reorder_timeout ||
+        open_cycle[$] > open_cycle[$-1] + regs.reorder_timeout + 200 ||
+        open_cycle[$] < asked + 100) begin
+      fail($sformatf(
+           "held session opened %0d cycles after the last one", open_cycle[$] - open_cycle[$-1]));
+    end
+    send_entries(source, 1'b0, 4'd3, one(make_entry(1, LevelLow, 512, 16'd2, '0, '0)));
+    clear_raw(source);
+    wait_grant(source, 1, 24'd1);
+
+    // Many restarts wrap the session number
+    regs.reorder_timeout = 24'd300;
+    for (int round = 0; round < 17; round++) begin
+      next = session_after(source);
+      cell_queue.push_back(state_cell(
+                           source, 1'b1, '0, one(make_entry(0, LevelLow, 1000, 16'd1, '0, '0))));
+      next_credit(source, 500, message);
+      if (message.session != next || !message.answer) fail("session number after a restart");
+      send_entries(source, 1'b0, next, one(make_entry(1, LevelLow, 512, 16'd1, '0, '0)));
+      clear_raw(source);
+      wait_grant(source, 1, 24'd1);
+    end
+
+    // Our own reset: the source keeps its session, we learn it and open the next
+    session = session_after(source) - 1'b1;
+    reset_dut();
+    clear_raw(source);
+    opens = open_log.size();
+    send_entries(source, 1'b0, session, one(make_entry(2, LevelLow, 3000, 16'd9, '0, '0)));
+    next_credit(source, 500, message);
+    if (message.session != session + 1'b1 || message.answer)
+      fail("session learned after our reset");
+    if (open_log.size() != opens + 1 || open_log[$].session != session + 1'b1) begin
+      fail("session open after our reset");
+    end
+    expect_no_credit(source, 200);
+    send_entries(source, 1'b0, session + 1'b1, one(make_entry(2, LevelLow, 3000, 16'd10, '0, '0)));
+    wait_grant(source, 2, quanta_of(3000));
+    if (count_wrong_session != 1) fail("wrong-session count after our reset");
+  endtask
+
+  function automatic aln_session_t session_after(input int source);
+    return opened_session[source] + 1'b1;
+  endfunction
+
+  function automatic void clear_raw(input int source);
+    credit_log[source].delete();
+    for (int row = 0; row < Rows; row++) raw_granted[source][row] = '0;
+  endfunction
+
+  // Closed-loop sources across a restart of one source and our own reset
+  task automatic test_session_traffic();
+    int sources[$] = '{4, 8, 15, 16, 23, 42};
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    foreach (sources[index]) model_start_source(sources[index]);
+    for (int step = 0; step < 24000; step++) begin
+      @(negedge clk);
+      foreach (sources[index]) begin
+        if (chance(5)) flow_enqueue(sources[index], random_range(0, 15), random_range(64, 9216));
+      end
+      // A source restarts and loses everything it had queued
+      if (step == 8000) begin
+        for (int row = 0; row < Rows; row++) flows[15][row] = null;
+        pending[15].delete();
+        model_start_source(15);
+      end
+      // We restart; sources keep their sessions and get a new one
+      if (step == 16000) begin
+        reset_dut();
+        foreach (sources[index]) pending[sources[index]].delete();
+        foreach (sources[index]) begin
+          for (int row = 0; row < Rows; row++) begin
+            if (flows[sources[index]][row] != null) begin
+              flow_update(sources[index], flows[sources[index]][row], 1'b1);
+            end
+          end
+        end
+      end
+    end
+    wait_model_drained(60000);
+    check_shares_zero();
+    if (adoptions < sources.size() + 1 + sources.size()) fail("sources did not adopt sessions");
+  endtask
+
+  // Source lost: the session closes after the timeout and the share returns
+  task automatic test_lost();
+    int source = 60;
+    int other = 61;
+    aln_session_t session;
+    aln_session_t other_session;
+    CreditCell message;
+    longint unsigned dark;
+    int unsigned opens;
+    regs.source_lost_timeout = 24'd700;
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    raw_sync(source, session);
+    raw_sync(other, other_session);
+    for (int row = 0; row < 15; row++) begin
+      send_entries(source, 1'b0, session, one(make_entry(row, LevelHigh, 16384, 16'd1, '0, '0)));
+    end
+    for (int row = 0; row < 15; row++) wait_grant(source, row, 24'd32);
+
+    // Short outage: nothing happens
+    opens = open_log.size();
+    src_reachable[source] = 1'b0;
+    repeat (regs.source_lost_timeout - 5) @(negedge clk);
+    src_reachable[source] = 1'b1;
+    repeat (100) @(negedge clk);
+    if (open_log.size() != opens || count_source_lost != 0) fail("short outage closed a session");
+
+    // A grant queued just before the loss is never sent
+    regs.credit_pack_timer = 16'd2000;
+    send_entries(source, 1'b0, session, one(make_entry(20, LevelLow, 100, 16'd1, '0, '0)));
+    send_entries(other, 1'b0, other_session, one(make_entry(0, LevelLow, 20480, 16'd1, '0, '0)));
+    wait_input_idle();
+    repeat (40) @(negedge clk);
+    if (credit_log[other].size() != 0) fail("grant beyond the pool room");
+    src_reachable[source] = 1'b0;
+    dark = cycle;
+    while (open_log.size() == opens) begin
+      @(negedge clk);
+      if (cycle - dark > regs.source_lost_timeout + 40) fail("lost source not closed");
+    end
+    if (cycle - dark < regs.source_lost_timeout) fail("lost source closed early");
+    if (open_log[$].src_card != source || open_log[$].session != session + 1'b1) begin
+      fail("flush of the lost source");
+    end
+    lost_closed[source] = 1'b1;
+    repeat (10) @(negedge clk);
+    if (count_source_lost != 1) fail("source lost not counted");
+    regs.credit_pack_timer = 16'd32;
+
+    // Its share went back to the pool, so the other source is granted
+    wait_grant(other, 0, 24'd40);
+    expect_no_credit(source, 2500);
+
+    // Heard again: we learn its session and open the next one
+    src_reachable[source] = 1'b1;
+    lost_closed[source]   = 1'b0;
+    clear_raw(source);
+    send_entries(source, 1'b0, session, one(make_entry(3, LevelLow, 600, 16'd2, '0, '0)));
+    next_credit(source, 500, message);
+    if (message.session != session + 1'b1 || message.answer)
+      fail("session after the source came back");
+    send_entries(source, 1'b0, session + 1'b1, one(make_entry(3, LevelLow, 600, 16'd3, '0, '0)));
+    wait_grant(source, 3, quanta_of(600));
+  endtask
+
+  // Returned bytes in entries release the pool
+  task automatic test_returned();
+    int source = 12;
+    int other = 13;
+    aln_session_t session;
+    aln_session_t other_session;
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    raw_sync(source, session);
+    raw_sync(other, other_session);
+    for (int row = 0; row < 16; row++) begin
+      send_entries(source, 1'b0, session, one(make_entry(row, LevelHigh, 16384, 16'd1, '0, '0)));
+    end
+    for (int row = 0; row < 16; row++) wait_grant(source, row, 24'd32);
+
+    // The pool is full, so a need of 6,000 bytes waits
+    send_entries(other, 1'b0, other_session, one(make_entry(7, LevelLow, 6000, 16'd1, '0, '0)));
+    expect_no_credit(other, 400);
+
+    // 5,000 returned bytes are not enough for 12 quanta, 7,000 more are
+    send_entries(source, 1'b0, session, one(make_entry(0, LevelEmpty, 0, 16'd2, 24'd32, 32'd5000)));
+    expect_no_credit(other, 400);
+    send_entries(source, 1'b0, session, one(make_entry(1, LevelEmpty, 0, 16'd2, 24'd32, 32'd7000)));
+    wait_grant(other, 7, quanta_of(6000));
+
+    // A cumulative count that wraps still releases only the difference
+    send_entries(source, 1'b0, session, one(
+                 make_entry(2, LevelEmpty, 0, 16'd2, 24'd32, 32'hFFFF_F000)));
+    send_entries(source, 1'b0, session, one(
+                 make_entry(2, LevelEmpty, 0, 16'd3, 24'd32, 32'h0000_0400)));
+    send_entries(other, 1'b0, other_session, one(make_entry(8, LevelLow, 12000, 16'd1, '0, '0)));
+    expect_no_credit(other, 400);
+    send_entries(source, 1'b0, session, one(make_entry(3, LevelEmpty, 0, 16'd2, 24'd32, 32'd2000)));
+    wait_grant(other, 8, quanta_of(12000));
+  endtask
+
+  // Port shaping: one port's grants follow its rate
+  task automatic test_shaping();
+    int sources[$] = '{1, 2, 3, 4};
+    longint unsigned start;
+    longint unsigned granted_bytes = 0;
+    real rate;
+    real expected;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate = 16'd7529;
+    regs.root_rate = 16'(MaxRate);
+    regs.need_cap = 24'd4096;
+    release_delay_low = 20;
+    release_delay_high = 40;
+    foreach (sources[index]) model_start_source(sources[index]);
+    repeat (300) @(negedge clk);
+    foreach (sources[index]) begin
+      for (int count = 0; count < 300; count++) flow_enqueue(sources[index], 5 * 8 + index, 1500);
+    end
+    repeat (2000) @(negedge clk);
+    start = cycle;
+    foreach (sources[index]) tb_granted_start[index] = granted_total[sources[index]];
+    repeat (20000) @(negedge clk);
+    foreach (sources[index]) begin
+      granted_bytes += granted_total[sources[index]] - tb_granted_start[index];
+    end
+    rate = real'(granted_bytes) / real'(cycle - start);
+    expected = real'(regs.port_rate) / 256.0;
+    $display("%s: port granted %0.2f bytes a cycle, rate register %0.2f", test_name, rate,
+             expected);
+    if (rate > expected * 1.03 || rate < expected * 0.97) fail("port rate not kept");
+    wait_model_drained(200000);
+  endtask
+
+  longint unsigned tb_granted_start[4];
+
+  // ---------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "csched_grant";
+    random_state = seed_of(test_name);
+    regs = default_regs();
+    for (int source = 0; source < NumCards; source++) begin
+      opened_valid[source] = 1'b0;
+      lost_closed[source] = 1'b0;
+      model_enabled[source] = 1'b0;
+      tb_share[source] = 0;
+      for (int row = 0; row < Rows; row++) begin
+        raw_granted[source][row] = '0;
+        raw_stamp[source][row]   = 16'd1;
+      end
+      granted_total[source] = 0;
+    end
+    reset_dut();
+
+    setup_done = 1'b1;
+  end
+
+  // Each test runs in its own process, which keeps the generated code of
+  // every process small enough to compile quickly
+  function automatic void finish_test();
+    $display("PASS %s", test_name);
+    exit(0);
+  endfunction
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_grant") begin
+      watchdog_limit = 120000;
+      test_grant();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_quantum") begin
+      watchdog_limit = 200000;
+      test_quantum();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_pool") begin
+      watchdog_limit = 200000;
+      test_pool();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_stamp") begin
+      watchdog_limit = 100000;
+      test_stamp();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_pack") begin
+      watchdog_limit = 150000;
+      test_pack();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_session") begin
+      watchdog_limit = 150000;
+      test_session();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_session_traffic") begin
+      watchdog_limit = 150000;
+      test_session_traffic();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_lost") begin
+      watchdog_limit = 100000;
+      test_lost();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_returned") begin
+      watchdog_limit = 60000;
+      test_returned();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_shaping") begin
+      watchdog_limit = 300000;
+      test_shaping();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    #1;
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping"}))
+      fail("unknown test");
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+CSCHED_TESTS := csched_grant csched_quantum csched_pool csched_stamp csched_pack \
+  csched_session csched_session_traffic csched_lost csched_returned csched_shaping
+TESTS += $(CSCHED_TESTS)
+
+CSCHED_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_csched_pkg.sv \
+  rtl/egress/aln_csched_session.sv rtl/egress/aln_csched_flow.sv \
+  rtl/egress/aln_csched_grant.sv rtl/egress/aln_csched_pool.sv \
+  rtl/egress/aln_csched_pack.sv rtl/egress/aln_csched.sv
+
+# Loops over the 64 sources are left rolled, because unrolling them makes the
+# C++ compile take minutes
+CSCHED_VFLAGS := --unroll-count 8
+
+# One testbench binary, each test picks its scenario with +test
+$(BUILD)/csched_tb/Vtb_aln_csched: $(CSCHED_SRCS) dv/csched/tb_aln_csched.sv
+	mkdir -p $(BUILD)/csched_tb
+	$(VERILATOR) $(VFLAGS_TB) $(VCFLAGS) $(CSCHED_VFLAGS) --top-module tb_aln_csched -Mdir $(BUILD)/csched_tb \
+	  $(CSCHED_SRCS) dv/csched/tb_aln_csched.sv > $(BUILD)/csched_tb/build.log 2>&1 || \
+	  { cat $(BUILD)/csched_tb/build.log; exit 1; }
+
+$(addprefix test-,$(CSCHED_TESTS)): test-%: $(BUILD)/csched_tb/Vtb_aln_csched
+	$(BUILD)/csched_tb/Vtb_aln_csched +test=$*
