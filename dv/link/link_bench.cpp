@@ -184,6 +184,23 @@ Bench::Bench(const BenchConfig& bench_config)
   a->error = a_sent.error;
   if (b) b->error = a_sent.error;
 
+  // A new cell may still start up to 16 cycles after XOFF arrives (receive
+  // and transmit pipelines) and right after XON
+  constexpr uint64_t kXoffSlack = 16;
+  for (int index = 0; index < 2; ++index) {
+    RtlEnd* end = index == 0 ? a.get() : b.get();
+    if (!end) continue;
+    end->peer_xoff_at = [this, index](uint64_t at) {
+      if (!check_xoff) return false;
+      const FlowTracker& flow = flow_[index];
+      if (flow.xoff && at > flow.xoff_since + kXoffSlack) return true;
+      for (const auto& span : flow.xoff_spans) {
+        if (at > span.first + kXoffSlack && at < span.second) return true;
+      }
+      return false;
+    };
+  }
+
   // Reset for a few cycles
   reset_a = true;
   reset_b = true;
@@ -227,6 +244,8 @@ void Bench::step_end(int index) {
   Word rx_word{};
   bool rx_valid = in.receive(cycle, rx_word);
   if (rx_valid && on_rx) on_rx(index, cycle, rx_word);
+  if (rx_valid && check_xoff) track_flow(index, rx_word);
+  if (reset) flow_[index] = FlowTracker{};
   bool strobe = rng.chance(config.strobe_rate);
   bool pop = pop_now(pop_pattern);
   end->top()->spray_drained_i = since_write_[index] >= 3;
@@ -283,6 +302,9 @@ void Bench::step_end(int index) {
   // Life changes: a fresh start at every entry to DOWN
   int state = end->state();
   if (state == kDown && prev_state_[index] != kDown) {
+    // A fresh bring-up forgets the peer's XOFF, which the specification
+    // does not state
+    flow_[index] = FlowTracker{};
     sent.sender_fresh(reset);
     received.receiver_fresh(reset);
     writes_in_life_[index] = 0;
@@ -365,6 +387,32 @@ void Bench::check_end(int index) {
         check_ack_limit = false;
       }
     }
+  }
+}
+
+void Bench::track_flow(int index, const Word& word) {
+  FlowTracker& flow = flow_[index];
+  if (flow.remaining > 0) {
+    --flow.remaining;
+    return;
+  }
+  if (aln::is_align_word(word)) {
+    flow.synced = true;
+    return;
+  }
+  if (!flow.synced || word[0] == aln::kUnitIdle) return;
+  if (unit_is_cell(word)) {
+    flow.remaining = unit_length(word) - 1;
+  } else if (word[0] == aln::kUnitFlow && crc16_ok(word)) {
+    bool xoff = (word[1] & 1) != 0;
+    if (xoff && !flow.xoff) flow.xoff_since = cycle;
+    if (!xoff && flow.xoff) {
+      flow.xoff_spans.emplace_back(flow.xoff_since, cycle);
+      if (flow.xoff_spans.size() > 8) flow.xoff_spans.pop_front();
+    }
+    flow.xoff = xoff;
+  } else if (word[0] != aln::kUnitAck && word[0] != aln::kUnitNak && word[0] != aln::kUnitLinkMgmt) {
+    flow.synced = false;
   }
 }
 

@@ -110,6 +110,9 @@ class Bench {
   uint64_t turned_back = 0;
   int max_occupancy[2] = {0, 0};
   uint64_t full_cycles[2] = {0, 0};
+  // Follows the flow-control words reaching each RTL end and fails a new
+  // cell started under XOFF. Only for channels that damage no words.
+  bool check_xoff = false;
   // Words as they reach an RTL receiver (0 is A, 1 is B)
   std::function<void(int end, uint64_t cycle, const Word& word)> on_rx;
 
@@ -118,6 +121,17 @@ class Bench {
   void check_end(int index);
   bool pop_now(PopPattern& pattern);
   void update_write_rate(int index);
+  void track_flow(int index, const Word& word);
+
+  // Unit parser of the words reaching each RTL end, for the XOFF check
+  struct FlowTracker {
+    bool synced = false;
+    int remaining = 0;
+    bool xoff = false;
+    uint64_t xoff_since = 0;
+    std::deque<std::pair<uint64_t, uint64_t>> xoff_spans;
+  };
+  FlowTracker flow_[2];
 
   std::vector<std::string> failures_;
   int prev_state_[2] = {kDown, kDown};

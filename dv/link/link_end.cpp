@@ -108,6 +108,11 @@ void RtlEnd::sample(uint64_t cycle) {
   cycle_ = cycle;
   int state = top_->link_state_o;
   if (trace_ && state != state_) printf("%llu %s state %s\n", (unsigned long long)cycle, name_.c_str(), state_name(state));
+  if (trace_ && top_->xoff_o != last_xoff_) printf("%llu %s xoff %d\n", (unsigned long long)cycle, name_.c_str(), top_->xoff_o);
+  last_xoff_ = top_->xoff_o;
+  if (trace_ && top_->pcs_rx_valid_i && top_->pcs_rx_word_i[0] != 0) {
+    printf("%llu %s receives %s\n", (unsigned long long)cycle, name_.c_str(), hex_word(wide_to_word(top_->pcs_rx_word_i, 0)).c_str());
+  }
   if (state == kUp) last_up_cycle = cycle;
   if (state == kUp && state_ != kUp) up_since_ = cycle;
   if (state != state_) state_since_ = cycle;
@@ -319,6 +324,7 @@ void RtlEnd::monitor_unit(TxUnit& unit) {
       highest_seq = unit.seq;
     } else if (seq_diff(unit.seq, highest_seq) == 1) {
       highest_seq = unit.seq;
+      if (peer_xoff_at && peer_xoff_at(unit.cycle)) report("new cell " + std::to_string(unit.seq) + " started under XOFF");
     } else if (seq_diff(highest_seq, unit.seq) >= kRingSlots) {
       report("cell link_seq " + std::to_string(unit.seq) + " is neither new nor within the ring (highest " +
              std::to_string(highest_seq) + ")");

@@ -267,6 +267,8 @@ class RtlEnd {
   // Monitor hooks and state
   std::function<void(const std::string&)> error;
   std::function<void(const TxUnit&)> on_unit;
+  // True when the peer's XOFF had reached this end well before the cycle
+  std::function<bool(uint64_t cycle)> peer_xoff_at;
   uint64_t units_sent = 0;
   uint64_t cells_started = 0;
   uint64_t stomped_cells = 0;
@@ -315,6 +317,7 @@ class RtlEnd {
   int64_t ack_owed_since_ = -1;
   uint64_t up_since_ = 0;
   uint64_t state_since_ = 0;
+  bool last_xoff_ = false;
   uint64_t last_flow_cycle_ = 0;
 };
 

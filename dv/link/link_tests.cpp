@@ -39,6 +39,9 @@ BenchConfig base_config(const std::string& test, const std::string& seed, bool f
   return config;
 }
 
+// Clean channels let the harness follow XOFF at every RTL end
+void follow_xoff(Bench& bench) { bench.check_xoff = bench.config.error_rate == 0.0; }
+
 void expect(Bench& bench, bool condition, const std::string& text) {
   if (!condition) bench.fail("expected " + text);
 }
@@ -49,6 +52,7 @@ Result bring_up(const std::string& seed) {
   // Both RTL ends out of reset together
   {
     Bench bench(base_config("bringup", seed, true));
+    follow_xoff(bench);
     if (bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up of both ends")) {
       for (RtlEnd* end : {bench.a.get(), bench.b.get()}) {
         expect(bench, end->lmgr_event(kMgrLinkUp) == 1, end->name() + " to count one link_up");
@@ -64,6 +68,7 @@ Result bring_up(const std::string& seed) {
   // B held in reset while A trains, then released
   {
     Bench bench(base_config("bringup", seed + "/late", true));
+    follow_xoff(bench);
     bench.reset_b = true;
     bench.run(1500);
     expect(bench, !bench.a->up(), "A to wait for its peer");
@@ -76,6 +81,7 @@ Result bring_up(const std::string& seed) {
   }
   // RTL end against the C++ endpoint
   Bench bench(base_config("bringup", seed + "/endpoint", false));
+  follow_xoff(bench);
   if (bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up against the endpoint")) {
     bench.run(3000);
     bench.drain(5000);
@@ -92,6 +98,7 @@ Result random_run(const std::string& seed, bool far_is_rtl, double error_rate, u
   if (run_options().latency > 0) config.latency = run_options().latency;
   if (run_options().cycles > 0) cycles = run_options().cycles;
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_pop.rate = 0.85;
   bench.a_pop.stalls = true;
   bench.far_pop.rate = 0.85;
@@ -130,6 +137,7 @@ Result random_run(const std::string& seed, bool far_is_rtl, double error_rate, u
 Result throughput(const std::string& seed) {
   BenchConfig config = base_config("throughput", seed, true);
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_source.mix.full_only = true;
   bench.far_source.mix.full_only = true;
   bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
@@ -213,6 +221,7 @@ Result sequence_wrap(const std::string& seed) {
   BenchConfig config = base_config("wrap", seed, false);
   config.latency = 10;
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_source.generate = false;
   bench.far_source.generate = false;
   CellMix small;
@@ -277,6 +286,7 @@ Result nak_during_replay(const std::string& seed) {
   BenchConfig config = base_config("nak_replay", seed, false);
   config.latency = 8;
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_source.generate = false;
   bench.far_source.generate = false;
   CellMix full;
@@ -353,6 +363,7 @@ Result replay_rollover(const std::string& seed) {
   BenchConfig config = base_config("rollover", seed, false);
   config.latency = 8;
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_source.generate = false;
   bench.far_source.generate = false;
   CellMix full;
@@ -424,6 +435,7 @@ Result timeout_vs_ack(const std::string& seed) {
   BenchConfig config = base_config("timeout_ack", seed, false);
   config.latency = 8;
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_source.generate = false;
   bench.far_source.generate = false;
   CellMix full;
@@ -538,6 +550,7 @@ Result corrupted_control(const std::string& seed) {
   BenchConfig config = base_config("bad_ctrl", seed, false);
   config.latency = 8;
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_source.generate = false;
   bench.far_source.generate = false;
   CellMix full;
@@ -780,6 +793,7 @@ Result overrun(const std::string& seed) {
   BenchConfig config = base_config("overrun", seed, false);
   config.latency = 20;
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_source.mix.small_only = true;
   bench.a->on_unit = nullptr;
   int xoff_words = 0;
@@ -844,6 +858,7 @@ Result ring_ecc(const std::string& seed) {
   BenchConfig config = base_config("ecc", seed, false);
   config.latency = 8;
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_source.generate = false;
   bench.far_source.generate = false;
   CellMix full;
@@ -856,6 +871,7 @@ Result ring_ecc(const std::string& seed) {
   queue_cells(bench, bench.a_source, 2, full);
   bench.drain(5000);
   bench.far_to_a.filter = drop_types({aln::kUnitFlow});
+  bench.run(2 * config.latency + 20);
 
   // Holds a cell in the ring under XOFF and flips bits of one of its words
   auto hold_and_flip = [&](int word, int bits, bool skip) {
@@ -866,6 +882,7 @@ Result ring_ecc(const std::string& seed) {
     queue_cells(bench, bench.a_source, 1, small);
     bench.run_until([&]() { return bench.a_sent.life_cells().size() == before + 2; }, 50, "two writes");
     bench.run(6);
+    expect(bench, bench.a->xoff(), "XOFF to hold the cell in the ring");
     int seq = static_cast<int>(before & kSeqMask);
     uint8_t mask[17] = {};
     int low = word == 0 ? 40 : 0;
@@ -944,6 +961,7 @@ Result ring_ecc(const std::string& seed) {
 Result one_end_reset(const std::string& seed) {
   BenchConfig config = base_config("reset", seed, true);
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_pop.rate = 0.9;
   bench.far_pop.rate = 0.9;
   bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
@@ -975,6 +993,7 @@ Result one_end_reset(const std::string& seed) {
 Result retrain_join(const std::string& seed) {
   BenchConfig config = base_config("retrain_join", seed, true);
   Bench bench(config);
+  follow_xoff(bench);
   bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
   bench.run(2000);
   uint64_t fresh_a = bench.a->fresh_training_words;
@@ -1021,6 +1040,7 @@ Result retrain_join(const std::string& seed) {
 Result align_interval(const std::string& seed) {
   BenchConfig config = base_config("align", seed, true);
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_pop.rate = 0.9;
   bench.far_pop.rate = 0.9;
   bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
@@ -1043,6 +1063,7 @@ Result align_interval(const std::string& seed) {
 Result fail_mid_cell(const std::string& seed) {
   BenchConfig config = base_config("fail_mid_cell", seed, true);
   Bench bench(config);
+  follow_xoff(bench);
   bench.a_source.mix.full_only = true;
   bench.far_source.mix.full_only = true;
   bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
@@ -1068,6 +1089,7 @@ Result fail_mid_cell(const std::string& seed) {
 Result link_enable(const std::string& seed) {
   BenchConfig config = base_config("enable", seed, false);
   Bench bench(config);
+  follow_xoff(bench);
   bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
   bench.run(2000);
   uint64_t endpoint_failures = bench.endpoint->counters().failures;
@@ -1092,6 +1114,7 @@ Result link_enable(const std::string& seed) {
 Result training_words(const std::string& seed) {
   BenchConfig config = base_config("training", seed, false);
   Bench bench(config);
+  follow_xoff(bench);
   bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
   bench.run(1000);
 
