@@ -898,6 +898,7 @@ Result ring_ecc(const std::string& seed) {
 
   for (int word = 0; word < 16 && !bench.failed(); ++word) {
     uint64_t uncorrectable = bench.a->ltx_event(kTxEccUncorrectable);
+    uint64_t naks = bench.a->ltx_event(kTxNakReceived);
     uint64_t delivered = bench.a_sent.delivered();
     log.units.clear();
     int seq = hold_and_flip(word, 2, true);
@@ -915,6 +916,7 @@ Result ring_ecc(const std::string& seed) {
     expect(bench, stomped, "the damaged cell to leave with its CRC-32 inverted" + where);
     expect(bench, null_cell, "a null cell of 16 words in its place on the replay" + where);
     expect(bench, bench.a->ltx_event(kTxEccUncorrectable) > uncorrectable, "an uncorrectable error counted" + where);
+    expect(bench, bench.a->ltx_event(kTxNakReceived) > naks, "a Nak for the inverted CRC" + where);
   }
 
   // A single-bit error is corrected
