@@ -42,7 +42,7 @@ SentCell make_cell(Rng& rng, int src, int dst, const CellMix& mix, uint64_t uid)
     header.ctx_seq = rng.range(0, 0x3fff);
   } else if (mix.full_only || pick < mix.data) {
     header.unit = aln::kUnitData;
-    header.eop = mix.full_only ? rng.chance(0.5) : rng.chance(0.5);
+    header.eop = rng.chance(0.5);
     header.sop = rng.chance(0.5);
     header.payload_bytes = (header.eop && !mix.full_only) ? rng.range(1, 240) : 240;
     header.dst_port = rng.range(0, 15);
@@ -137,13 +137,11 @@ Bench::Bench(const BenchConfig& bench_config)
   context->fatalOnVpiError(false);
   EndConfig a_config;
   a_config.card = 5;
-  a_config.peer_card = 9;
   a_config.timers = config.timers;
   a.reset(new RtlEnd(context.get(), "a", a_config));
   if (config.far_is_rtl) {
     EndConfig b_config;
     b_config.card = 9;
-    b_config.peer_card = 5;
     b_config.timers = config.timers;
     b.reset(new RtlEnd(context.get(), "b", b_config));
   } else {
@@ -160,7 +158,6 @@ Bench::Bench(const BenchConfig& bench_config)
       return true;
     };
     endpoint->deliver = [this](const WireCell& cell) {
-      ++cells_delivered_far;
       words_delivered_far += static_cast<uint64_t>(cell.len_words);
       a_sent.deliver(cell);
     };
@@ -289,7 +286,6 @@ void Bench::step_end(int index) {
   }
   if (end->cell_taken) {
     if (index == 1) {
-      ++cells_delivered_far;
       words_delivered_far += static_cast<uint64_t>(end->cell_out.len_words);
     }
     received.deliver(end->cell_out);
@@ -434,7 +430,7 @@ void Bench::step() {
     endpoint->tick(cycle);
     Word word;
     if (a_to_far.receive(cycle, word)) endpoint->receive(word);
-    if (!ep_strobe_hold && rng.chance(config.strobe_rate)) far_to_a.send(cycle, endpoint->transmit());
+    if (rng.chance(config.strobe_rate)) far_to_a.send(cycle, endpoint->transmit());
     if (endpoint->counters().failures != endpoint_failures_) {
       endpoint_failures_ = endpoint->counters().failures;
       far_sent.sender_fresh(false);

@@ -100,10 +100,8 @@ class Bench {
   PopPattern far_pop;
   bool reset_a = false;
   bool reset_b = false;
-  bool ep_strobe_hold = false;
   uint64_t cycle = 0;
   uint64_t strobes_a = 0;
-  uint64_t cells_delivered_far = 0;
   uint64_t words_delivered_far = 0;
   bool check_ack_limit = true;
   // Writes made in the cycle the link left UP that never reached the ring

@@ -102,8 +102,6 @@ void RtlEnd::write(const WireCell& cell, int lane) {
   }
 }
 
-void RtlEnd::no_write() {}
-
 void RtlEnd::sample(uint64_t cycle) {
   cycle_ = cycle;
   int state = top_->link_state_o;
@@ -301,7 +299,6 @@ void RtlEnd::monitor_unit(TxUnit& unit) {
 
   if (unit_is_cell(word)) {
     ++cells_started;
-    if (first_cell_cycle < 0) first_cell_cycle = static_cast<int64_t>(unit.cycle);
     uint32_t computed = cell_crc(unit.cell);
     uint32_t stored = stored_crc(unit.cell);
     unit.crc_good = computed == stored;

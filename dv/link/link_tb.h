@@ -127,7 +127,6 @@ class Channel {
   int remaining_ = 0;
   int index_ = 0;
   UnitFault current_;
-  uint64_t last_arrival_ = 0;
 };
 
 // A cell as the writer made it, with what the receiver must do with it
@@ -170,8 +169,6 @@ class Scoreboard {
   // those passed up plus any skipped ones right after them. -1 when the
   // receiver is still taking cells of an older life.
   long acked_limit() const;
-  // Delivered index (one past) of the current sender life
-  size_t delivered_in_life() const { return lives_.back().delivered; }
   const std::vector<SentCell>& life_cells() const { return lives_.back().cells; }
 
  private:
@@ -215,7 +212,6 @@ struct TxUnit {
 
 struct EndConfig {
   int card = 5;
-  int peer_card = 9;
   aln::LinkTimers timers;
 };
 
@@ -234,7 +230,6 @@ class RtlEnd {
   void settle();
   bool can_write() const;
   void write(const WireCell& cell, int lane);
-  void no_write();
   void sample(uint64_t cycle);
   void rising_edge();
 
@@ -284,7 +279,6 @@ class RtlEnd {
   uint64_t fresh_training_words = 0;
   int highest_seq = -1;  // highest link sequence sent in this life
   uint64_t last_up_cycle = 0;
-  int64_t first_cell_cycle = -1;
 
  private:
   void check_timers(uint64_t cycle, int state);
