@@ -381,22 +381,47 @@ module tb_aln_csched;
     release_queue.insert(position, item);
   endfunction
 
+  function automatic void queue_release(input int source, input int unsigned bytes, input bit drop);
+    release_t item;
+    item.due = cycle;
+    item.source = source;
+    item.bytes = bytes;
+    item.drop = drop;
+    release_queue.push_front(item);
+  endfunction
+
+  // A release and a drop can meet in one cycle, also for one source
   always @(negedge clk) begin
+    automatic int release_index = -1;
+    automatic int drop_index = -1;
     pool_release = '0;
     pool_drop = '0;
-    if (rst_n && release_queue.size() != 0 && release_queue[0].due <= cycle) begin
-      release_t item;
-      item = release_queue.pop_front();
-      if (item.drop) begin
-        pool_drop.valid = 1'b1;
-        pool_drop.src_card = aln_card_t'(item.source);
-        pool_drop.bytes = aln_bytes_t'(item.bytes);
-      end else begin
-        pool_release.valid = 1'b1;
-        pool_release.src_card = aln_card_t'(item.source);
-        pool_release.bytes = aln_bytes_t'(item.bytes);
+    if (rst_n) begin
+      for (
+          int index = 0; index < release_queue.size() && release_queue[index].due <= cycle; index++
+      ) begin
+        if (release_queue[index].drop && drop_index < 0) drop_index = index;
+        if (!release_queue[index].drop && release_index < 0) release_index = index;
       end
-      tb_share[item.source] -= item.bytes;
+      if (drop_index >= 0) begin
+        pool_drop.valid = 1'b1;
+        pool_drop.src_card = aln_card_t'(release_queue[drop_index].source);
+        pool_drop.bytes = aln_bytes_t'(release_queue[drop_index].bytes);
+        tb_share[release_queue[drop_index].source] -= release_queue[drop_index].bytes;
+      end
+      if (release_index >= 0) begin
+        pool_release.valid = 1'b1;
+        pool_release.src_card = aln_card_t'(release_queue[release_index].source);
+        pool_release.bytes = aln_bytes_t'(release_queue[release_index].bytes);
+        tb_share[release_queue[release_index].source] -= release_queue[release_index].bytes;
+      end
+      if (drop_index > release_index) begin
+        release_queue.delete(drop_index);
+        if (release_index >= 0) release_queue.delete(release_index);
+      end else begin
+        if (release_index >= 0) release_queue.delete(release_index);
+        if (drop_index >= 0) release_queue.delete(drop_index);
+      end
     end
   end
 
@@ -778,6 +803,7 @@ module tb_aln_csched;
     regs.root_rate = 16'(MaxRate);
     credit_ready_per_mille = 700;
     input_gap_per_mille = 200;
+    drop_per_mille = 200;
     foreach (sources[index]) begin
       int source = sources[index];
       for (int count = 0; count < 6; count++) rows[source].push_back(random_range(0, Rows - 1));
@@ -833,7 +859,7 @@ module tb_aln_csched;
     // shapers, limits the grants
     release_delay_low = 1500;
     release_delay_high = 3000;
-    drop_per_mille = 50;
+    drop_per_mille = 300;
     foreach (sources[index]) model_start_source(sources[index]);
     repeat (200) @(negedge clk);
     foreach (sources[index]) begin
@@ -1415,6 +1441,15 @@ module tb_aln_csched;
     expect_no_credit(other, 400);
     send_entries(source, 1'b0, session, one(make_entry(3, LevelEmpty, 0, 16'd2, 24'd32, 32'd2000)));
     wait_grant(other, 8, quanta_of(12000));
+
+    // A release and a drop of one source in the same cycle both count. The
+    // room is 688 bytes before and 8,880 after.
+    queue_release(source, 4096, 1'b0);
+    queue_release(source, 4096, 1'b1);
+    send_entries(other, 1'b0, other_session, one(make_entry(9, LevelLow, 8704, 16'd1, '0, '0)));
+    wait_grant(other, 9, quanta_of(8704));
+    send_entries(other, 1'b0, other_session, one(make_entry(10, LevelLow, 512, 16'd1, '0, '0)));
+    expect_no_credit(other, 400);
   endtask
 
   // Port shaping: one port's grants follow its rate

@@ -209,8 +209,18 @@ module aln_csched_flow
     evaluated = newer ? applied : entry_f2_q;
   end
 
-  assign need_quanta = (quanta_wide_t'(evaluated.need) + quantum_mask) >> quantum_log2;
-  assign in_flight_quanta = evaluated.issued - evaluated.received;
+  // Both candidates are worked out in parallel with the stamp check
+  quanta_wide_t need_quanta_applied;
+  quanta_wide_t need_quanta_kept;
+  aln_quanta_t  in_flight_applied;
+  aln_quanta_t  in_flight_kept;
+
+  assign need_quanta_applied = (quanta_wide_t'(f2_q.op.need) + quantum_mask) >> quantum_log2;
+  assign need_quanta_kept = (quanta_wide_t'(entry_f2_q.need) + quantum_mask) >> quantum_log2;
+  assign in_flight_applied = entry_f2_q.issued - f2_q.op.received;
+  assign in_flight_kept = entry_f2_q.issued - entry_f2_q.received;
+  assign need_quanta = newer ? need_quanta_applied : need_quanta_kept;
+  assign in_flight_quanta = newer ? in_flight_applied : in_flight_kept;
   assign returned_delta = f2_q.op.returned - entry_f2_q.returned;
 
   flow_entry_t entry_f3_q;

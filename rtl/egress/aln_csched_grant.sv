@@ -56,28 +56,33 @@ module aln_csched_grant
   endfunction
 
   // Shapers
+  // The grant is registered before it is charged, which keeps the token add
+  // off the decide stage. The buckets run one cycle late.
+  grant_t grant_q;
   tokens_t [NumPorts-1:0] port_tokens_q;
   tokens_t root_tokens_q;
   logic [NumPorts-1:0] port_ok;
   logic root_ok;
   logic [PortIndexBits-1:0] grant_port;
 
-  assign grant_port = grant_i.flow.row[RowBits-1:ClassBits];
+  assign grant_port = grant_q.flow.row[RowBits-1:ClassBits];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      grant_q <= '0;
       port_tokens_q <= '0;
       root_tokens_q <= '0;
     end else begin
+      grant_q <= grant_i;
       for (int port = 0; port < NumPorts; port++) begin
         port_tokens_q[port] <= refill(
             port_tokens_q[port],
             regs_i.port_rate,
-            grant_i.valid && 32'(grant_port) == port,
-            grant_i.bytes
+            grant_q.valid && 32'(grant_port) == port,
+            grant_q.bytes
         );
       end
-      root_tokens_q <= refill(root_tokens_q, regs_i.root_rate, grant_i.valid, grant_i.bytes);
+      root_tokens_q <= refill(root_tokens_q, regs_i.root_rate, grant_q.valid, grant_q.bytes);
     end
   end
 

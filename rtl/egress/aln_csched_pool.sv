@@ -30,10 +30,11 @@ module aln_csched_pool
   // A register after every second level of the tree
   localparam int unsigned TreeStages = (Levels + 1) / 2;
 
-  // A grant reaches the total one cycle after its event register, plus the
-  // tree and the base register. It stays in the delay line one cycle longer
-  // than that, because counting it twice only makes the room smaller.
-  localparam int unsigned DelayCycles = TreeStages + 2;
+  // A grant reaches the shares two cycles after its event register, then
+  // passes the tree and the base register. It stays in the delay line one
+  // cycle longer than that, because counting it twice only makes the room
+  // smaller.
+  localparam int unsigned DelayCycles = TreeStages + 3;
 
   localparam int unsigned InFlightBits = ShareBits + 4;
 
@@ -80,29 +81,84 @@ module aln_csched_pool
     end
   end
 
+  // Merge of the releases
+  // Releases of one source in the same cycle are added into the first of
+  // them, so each share below takes at most one release a cycle and its
+  // update stays one three-input add.
+  typedef struct packed {
+    logic    valid;
+    source_t source;
+    sum_t    bytes;
+  } merged_t;
+
+  logic release_with_drop;
+  logic release_with_returned;
+  logic drop_with_returned;
+  sum_t release_bytes;
+  sum_t drop_bytes;
+  sum_t returned_event_bytes;
+  merged_t [2:0] merged_q;
+  event_t charge_merged_q;
+  source_event_t clear_merged_q;
+
+  assign release_with_drop = release_q.valid && drop_q.valid && release_q.source == drop_q.source;
+  assign release_with_returned = release_q.valid && returned_q.valid &&
+      release_q.source == returned_q.source;
+  assign drop_with_returned = drop_q.valid && returned_q.valid &&
+      drop_q.source == returned_q.source;
+  assign release_bytes = release_q.valid ? sum_t'(release_q.bytes) : '0;
+  assign drop_bytes = drop_q.valid ? sum_t'(drop_q.bytes) : '0;
+  assign returned_event_bytes = returned_q.valid ? sum_t'(returned_q.bytes) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merged_q <= '0;
+      charge_merged_q <= '0;
+      clear_merged_q <= '0;
+    end else begin
+      merged_q[0].valid <= release_q.valid;
+      merged_q[0].source <= release_q.source;
+      merged_q[0].bytes <= release_bytes + (release_with_drop ? drop_bytes : '0) +
+          (release_with_returned ? returned_event_bytes : '0);
+      merged_q[1].valid <= drop_q.valid && !release_with_drop;
+      merged_q[1].source <= drop_q.source;
+      merged_q[1].bytes <= drop_bytes +
+          ((drop_with_returned && !release_with_returned) ? returned_event_bytes : '0);
+      merged_q[2].valid <= returned_q.valid && !release_with_returned && !drop_with_returned;
+      merged_q[2].source <= returned_q.source;
+      merged_q[2].bytes <= returned_event_bytes;
+      charge_merged_q <= charge_q;
+      clear_merged_q <= clear_q;
+    end
+  end
+
   // Shares
   share_t [Sources-1:0] share_q;
 
-  function automatic sum_t matched(event_t item, int source);
-    return (item.valid && 32'(item.source) == source) ? sum_t'(item.bytes) : '0;
-  endfunction
-
   for (genvar source = 0; source < Sources; source++) begin : g_share
-    sum_t released_packets;
-    sum_t dropped_packets;
-    sum_t returned_bytes;
+    sum_t charged;
     sum_t released;
     sum_t next;
-    assign released_packets = matched(release_q, source);
-    assign dropped_packets = matched(drop_q, source);
-    assign returned_bytes = matched(returned_q, source);
-    assign released = released_packets + dropped_packets + returned_bytes;
-    assign next = sum_t'(share_q[source]) + matched(charge_q, source) - released;
+
+    always_comb begin
+      charged = '0;
+      if (charge_merged_q.valid && charge_merged_q.source == source_t'(source)) begin
+        charged = sum_t'(charge_merged_q.bytes);
+      end
+      released = '0;
+      for (int lane = 0; lane < 3; lane++) begin
+        if (merged_q[lane].valid && merged_q[lane].source == source_t'(source)) begin
+          released = merged_q[lane].bytes;
+        end
+      end
+    end
+
+    assign next = sum_t'(share_q[source]) + charged - released;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         share_q[source] <= '0;
-      end else if (clear_q.valid && 32'(clear_q.source) == source) begin
+      end else if (clear_merged_q.valid && clear_merged_q.source == source_t'(source)) begin
         share_q[source] <= '0;
       end else if (next < 0) begin
         share_q[source] <= '0;
