@@ -12,7 +12,7 @@ module tb_aln_csched;
   localparam int unsigned Candidates = 16;
 
   // Latencies the checks allow. Entry to grant covers the input FIFO, the
-  // unpacking and the flow pipeline with some queueing, and a credit message is
+  // unpacking and the flow pipeline with some queueing, and a credit cell is
   // built within a few cycles once its source is chosen.
   localparam int unsigned EntryToGrantCycles = 40;
   localparam int unsigned BuildCycles = 70;
@@ -251,23 +251,23 @@ module tb_aln_csched;
     flags = aln_ctrl_cell_flags_t'(message[0][127:96]);
     entry_count = flags.num_entries;
     payload = header.payload_bytes;
-    if (header.unit != UnitCredit) fail($sformatf("credit message of unit %0h", header.unit));
-    if (header.src_card != regs.card_id) fail("credit message with a foreign source card");
-    if (32'(header.dst_card) >= NumCards) fail("credit message for a card out of range");
+    if (header.unit != UnitCredit) fail($sformatf("credit cell of unit %0h", header.unit));
+    if (header.src_card != regs.card_id) fail("credit cell with a foreign source card");
+    if (32'(header.dst_card) >= NumCards) fail("credit cell for a card out of range");
     if (entry_count > CreditEntriesPerCell) fail($sformatf("%0d credit entries", entry_count));
     if (payload != 20 + 4 * entry_count)
       fail($sformatf("payload %0d for %0d entries", payload, entry_count));
-    if (header.len_words != cell_words(header.payload_bytes)) fail("credit message length");
+    if (header.len_words != cell_words(header.payload_bytes)) fail("credit cell length");
     if (header.link_seq != '0 || header.sop || header.eop || header.ctx_seq != '0 ||
         header.reserved_b1 != '0 || header.reserved_b5 != '0 || header.reserved_b6 != '0 ||
         header.reserved_b8 != '0 || header.reserved_b10 != '0 || header.dst_port != '0 ||
         header.tclass != '0) begin
-      fail("credit message header field not zero");
+      fail("credit cell header field not zero");
     end
-    if (flags.reserved != '0 || flags.reserved_flags != '0) fail("credit message flag bits");
+    if (flags.reserved != '0 || flags.reserved_flags != '0) fail("credit cell flag bits");
     for (int byte_index = 12 + payload; byte_index < CellBytes; byte_index++) begin
       if (message[byte_index/16][(byte_index%16)*8+:8] != '0) begin
-        fail($sformatf("credit message byte %0d beyond the payload is not zero", byte_index));
+        fail($sformatf("credit cell byte %0d beyond the payload is not zero", byte_index));
       end
     end
     decoded.cycle   = cycle;
@@ -293,7 +293,7 @@ module tb_aln_csched;
       decoded = decode_credit(credit_cell);
       credit_cells++;
       credit_entries += decoded.entries.size();
-      // One message already waiting in the output register may still leave in
+      // One cell already waiting in the output register may still leave in
       // the old session after a session opens or closes
       if (opened_valid[decoded.source] && !lost_closed[decoded.source] &&
           decoded.session == opened_session[decoded.source]) begin
@@ -303,7 +303,7 @@ module tb_aln_csched;
         straggler_ok[decoded.source] = 1'b0;
       end else begin
         fail($sformatf(
-             "credit message for source %0d in session %0d, open %0d, valid %0d, closed %0d",
+             "credit cell for source %0d in session %0d, open %0d, valid %0d, closed %0d",
              decoded.source,
              decoded.session,
              opened_session[decoded.source],
@@ -488,7 +488,7 @@ module tb_aln_csched;
     return (wanted > flow.balance) ? wanted - flow.balance : 0;
   endfunction
 
-  // Entry for a changed flow, queued for the source's next message
+  // Entry for a changed flow, queued for the source's next cell
   function automatic void flow_update(input int source, input FlowModel flow, input bit forced);
     longint unsigned need;
     aln_level_e level;
@@ -540,7 +540,7 @@ module tb_aln_csched;
     if (source_adopted[source] || source_fresh[source]) flow_update(source, flow, 1'b0);
   endfunction
 
-  // A credit message at the source: session rules, then every newer count
+  // A credit cell at the source: session rules, then every newer count
   function automatic void model_credit(input CreditCell message);
     int source;
     aln_session_t ahead;
@@ -738,7 +738,7 @@ module tb_aln_csched;
     start = cycle;
     while (credit_log[source].size() == 0) begin
       @(negedge clk);
-      if (cycle - start > limit) fail($sformatf("no credit message for source %0d", source));
+      if (cycle - start > limit) fail($sformatf("no credit cell for source %0d", source));
     end
     message = credit_log[source].pop_front();
   endtask
@@ -747,7 +747,7 @@ module tb_aln_csched;
     repeat (cycles) begin
       @(negedge clk);
       if (credit_log[source].size() != 0) begin
-        fail($sformatf("unexpected credit message for source %0d", source));
+        fail($sformatf("unexpected credit cell for source %0d", source));
       end
     end
   endtask
@@ -758,7 +758,7 @@ module tb_aln_csched;
       if (((int'(message.entries[index].port) << ClassBits) | int'(message.entries[index].tclass)) == row)
         return message.entries[index].granted;
     end
-    if (found) fail($sformatf("credit message without an entry for row %0d", row));
+    if (found) fail($sformatf("credit cell without an entry for row %0d", row));
     return '0;
   endfunction
 
@@ -1029,14 +1029,14 @@ module tb_aln_csched;
       if (message.cycle < sent + regs.credit_pack_timer ||
           message.cycle > sent + regs.credit_pack_timer + EntryToGrantCycles + BuildCycles) begin
         fail($sformatf(
-             "credit message %0d cycles after the entry, timer %0d",
+             "credit cell %0d cycles after the entry, timer %0d",
              message.cycle - sent,
              regs.credit_pack_timer
              ));
       end
     end
 
-    // A full message goes out at once with 52 entries, the rest after the timer
+    // A full cell goes out at once with 52 entries, the rest after the timer
     regs.credit_pack_timer = 16'd3000;
     for (int row = 0; row < 60; row++) begin
       entries.push_back(make_entry(16 + row, LevelLow, 700, 16'd1, '0, '0));
@@ -1048,12 +1048,12 @@ module tb_aln_csched;
     wait_input_idle();
     sent = cycle;
     next_credit(source, 500, message);
-    if (message.entries.size() != CreditEntriesPerCell) fail("first message not full");
+    if (message.entries.size() != CreditEntriesPerCell) fail("first cell not full");
     next_credit(source, 4000, message);
-    if (message.entries.size() != 60 - CreditEntriesPerCell) fail("second message size");
-    if (message.cycle < sent + 2900) fail("partial message before its timer");
+    if (message.entries.size() != 60 - CreditEntriesPerCell) fail("second cell size");
+    if (message.cycle < sent + 2900) fail("partial cell before its timer");
 
-    // Moving windows bring a message at least every refresh interval
+    // Moving windows bring a cell at least every refresh interval
     regs.credit_pack_timer = 16'd32;
     regs.credit_refresh = 16'd300;
     test_refresh(source);
@@ -1078,7 +1078,7 @@ module tb_aln_csched;
     end
   endtask
 
-  // Windows reports in random classes, checked against every message
+  // Window reports in random classes, checked against every cell
   aln_ctx_seq_t window_sent[NumClasses][$];
   longint unsigned window_cycle[NumClasses][$];
 
@@ -1124,8 +1124,8 @@ module tb_aln_csched;
         first_move = cycle;
       end
 
-      // Windows that moved since the last message bring the next one within
-      // the refresh interval of that message, or at once if it has passed
+      // Windows that moved since the last cell bring the next one within
+      // the refresh interval of that cell, or at once if it has passed
       deadline = last_cell + regs.credit_refresh;
       if (first_move > deadline) deadline = first_move;
       if (moved && cycle > deadline + 8) begin
@@ -1142,7 +1142,7 @@ module tb_aln_csched;
   endtask
 
   // A window entry must be a value we reported, no older than the newest
-  // value reported a few cycles before the message
+  // value reported a few cycles before the cell
   function automatic void check_window_row(input CreditCell message,
                                            input bit reported[NumClasses]);
     for (int tclass = 0; tclass < NumClasses; tclass++) begin
@@ -1217,20 +1217,20 @@ module tb_aln_csched;
     if (open_log.size() != opens + 1 || open_log[$].session != 2) fail("second session open");
     wait_grant(other, 0, 24'd8);
 
-    // A message of the old session is refused and answered with the new one
+    // A cell of the old session is refused and answered with the new one
     send_entries(source, 1'b0, 4'd1, one(make_entry(1, LevelLow, 5000, 16'd2, '0, '0)));
     next_credit(source, 500, message);
     if (message.session != 4'd2 || message.answer || message.entries.size() != 0) begin
-      fail("announcement after a stale message");
+      fail("announcement after a stale cell");
     end
-    if (count_wrong_session != 1) fail("stale message not counted");
+    if (count_wrong_session != 1) fail("stale cell not counted");
 
-    // A fresh message while not yet synced repeats the answer, no new session
+    // A fresh cell while not yet synced repeats the answer, no new session
     cell_queue.push_back(state_cell(
                          source, 1'b1, '0, one(make_entry(0, LevelLow, 1000, 16'd1, '0, '0))));
     next_credit(source, 500, message);
     if (message.session != 4'd2 || !message.answer) fail("repeated answer");
-    if (open_log.size() != opens + 1) fail("repeated fresh message opened a session");
+    if (open_log.size() != opens + 1) fail("repeated fresh cell opened a session");
 
     // Synced in session 2: counts start from zero, fresh entries were ignored
     clear_raw(source);
