@@ -1,6 +1,4 @@
-// aln_rob against a reference of the reorder rules: random arrival over the
-// links, duplicates, out-of-window and wrong-session cells, losses and
-// timeouts, session flushes, ECC errors, buffer pressure and throughput
+// aln_rob against a reference of the reorder rules
 module tb_aln_rob;
   import aln_pkg::*;
 
@@ -1191,9 +1189,14 @@ module tb_aln_rob;
   endtask
 
   // A session opens while the source's contexts hold incomplete packets
-  task automatic flush_phase(int card);
+  // With whole packets held back, they leave before their contexts are flushed
+  task automatic flush_phase(int card, logic hold_whole);
     aln_session_t session = session_of[card] + 4'd1;
     use_contexts(card * NumClasses, NumClasses);
+    if (hold_whole) begin
+      ready_forced = 1'b1;
+      ready_value  = 1'b0;
+    end
     for (int tclass = 0; tclass < NumClasses; tclass++) begin
       int ctx = card * NumClasses + tclass;
       Packet whole;
@@ -1209,7 +1212,8 @@ module tb_aln_rob;
       @(posedge clk);
       foreach (active[index]) begin
         Context model = contexts[active[index]];
-        if (model.in_flight != 0 || model.released.size() != 0 || model.expected_points.size() != 0)
+        if (model.in_flight != 0 ||
+            (!hold_whole && (model.released.size() != 0 || model.expected_points.size() != 0)))
           busy = 1'b1;
       end
       if (!busy) break;
@@ -1224,14 +1228,16 @@ module tb_aln_rob;
       contexts[ctx].next_seq = 0;
       contexts[ctx].sent.delete();
     end
-    wait_idle(5000);
-    // The new session starts at sequence 0
+    // The new session starts at sequence 0 at once, so its first cells wait
+    // at the merge while the old ones are flushed
     for (int tclass = 0; tclass < NumClasses; tclass++) begin
       for (int count = 0; count < 6; count++) begin
         add_packet(card * NumClasses + tclass, 64 + random_below(3000));
       end
     end
     traffic_on = 1'b1;
+    repeat (100) @(posedge clk);
+    ready_forced = 1'b0;
     wait_idle(40000);
     traffic_on = 1'b0;
   endtask
@@ -1311,6 +1317,7 @@ module tb_aln_rob;
     for (int link = 0; link < NumLinks; link++) link_queue[link].delete();
     take_queue.delete();
     take_due.delete();
+    for (int route = 0; route < 3; route++) control_pending[route].delete();
     pool_expected_bytes.delete();
     pool_expected_card.delete();
     pool_pending_bytes.delete();
@@ -1460,7 +1467,8 @@ module tb_aln_rob;
     check_counts("timeout race");
     $display("rob_reorder: %0d timeouts", counted_timeout);
 
-    flush_phase(11 % NumCards);
+    flush_phase(11 % NumCards, 1'b0);
+    flush_phase(13 % NumCards, 1'b1);
     check_counts("session flush");
     pressure_phase();
     check_counts("buffer pressure");

@@ -1,9 +1,8 @@
 // Operation dispatch, sessions and session flushes of the reorder unit.
-// One operation other than an insert enters the context banks per cycle. We
-// pick it two cycles ahead and keep the merge off that bank in the matching
-// cycle. A session open takes effect for new cells at once, holds the source's
-// data cells at the merge, and flushes its contexts one by one through their
-// owners. The hold ends when every flush and its drop job are done.
+// One operation other than an insert enters the context banks per cycle, picked
+// two cycles ahead so that the merge keeps off that bank in the matching cycle.
+// A session open applies to new cells at once and holds the source's data cells
+// at the merge until each of its contexts has been flushed through its owner.
 module aln_rob_control
   import aln_pkg::*;
   import aln_rob_pkg::*;

@@ -1,9 +1,8 @@
-// Release engine: whole packets to reassembly, dropped cells back to the free lists.
-// A job is either a whole packet at E from a bank's ready list or the cells
-// left by a timeout or a session flush. Slot pointers are read two a cycle
-// into a short queue, and cells are read from the buffer two a cycle when
-// they sit in different banks and belong to one packet, one otherwise. The
-// release update that moves E is sent once every pointer of the packet is read.
+// Release engine for whole packets at E and for cells dropped by a timeout
+// or a session flush. Slot pointers are read two a cycle into a short queue,
+// and cells leave the buffer two a cycle when they belong to one packet and
+// sit in different banks. The release update that moves E is sent once every
+// pointer of the packet has been read.
 module aln_rob_release
   import aln_pkg::*;
   import aln_rob_pkg::*;
