@@ -1297,8 +1297,19 @@ When outstanding is positive the flow gets ceil(outstanding / 2^q) quanta in one
 grant, provided the pool has room for all of those bytes. ``issued`` grows by
 the grant and the pool by its bytes. For example a need of 15,360 bytes with 4
 quanta in flight gives 26 quanta (13,312 bytes). Flows are served in a fair
-rotation. The per-port shapers and the WFQ over classes and flows are not built
+rotation. A flow refused for lack of pool room holds a claim on the room, and
+other flows are granted only while the room covers their grant plus that claim,
+so a large need is not starved by small ones.
+
+Each port and the root have a token bucket that gains ``PORT_RATE`` and
+``ROOT_RATE`` bytes per cycle (8.8 fixed point), is capped at 32,768 bytes,
+starts at 0 after reset and is charged with the bytes of each grant. A flow
+takes part in the rotation only while the tokens of its port and of the root
+are zero or more. Strict priority and WFQ over classes and flows are not built
 yet (see `Not built yet`_).
+
+Window reports for a source are ignored for 63 cycles after its session opens
+or closes, because older reports may still be on their way from reorder.
 
 Credit cells toward a source S carry the new ``issued`` counts of its flows and
 the receive points of S's eight contexts. A cell leaves when 52 entries are
@@ -1384,6 +1395,10 @@ without waiting for the refresh sweep.
    * - VOQ-state cell with ``fresh`` = 0, S unknown
      - Learn its session s and open s + 1, announced without
        ``session_answer``
+   * - VOQ-state cell with ``fresh`` = 0 and another session, S known but
+       not synchronized
+     - Dropped (``wrong_session``), and the current session is announced
+       again without ``session_answer``, so a lost announcement is repeated
    * - Any other VOQ-state cell
      - Dropped (``wrong_session``)
 
@@ -1980,8 +1995,8 @@ Not built yet
      - Not built, a failed link trains again at once
    * - Audit
      - Not built, lost bytes stay in the pool until the next session
-   * - Port and root shapers, strict priority and WFQ
-     - Not built, grants go in a fair rotation and ``PORT_RATE``,
-       ``ROOT_RATE`` have no effect
+   * - Strict priority and WFQ
+     - Not built, grants go in a fair rotation under the port and root
+       shapers, and there are no weight or priority registers
    * - Counters, error capture, interrupts
      - Events exist, registers reserved, ``irq_o`` held low
