@@ -118,6 +118,7 @@ struct Options {
   uint64_t require_port_bytes = 0;
   int require_port = -1;
   uint64_t progress = 0;
+  uint64_t peer_refresh = 512;
 };
 
 [[noreturn]] void usage(const char* problem) {
@@ -130,7 +131,7 @@ struct Options {
                "  [--reset-at CYCLE] [--reset-length N] [--reg NAME=VALUE] [--warmup N]\n"
                "  [--drain N] [--stall-limit N] [--watchdog N] [--require-goodput F]\n"
                "  [--require-kill-recovery N] [--require-port-gbps PORT@GBPS] [--progress N]\n"
-               "  [--trace-voq CARD,PORT,CLASS]\n"
+               "  [--trace-voq CARD,PORT,CLASS] [--peer-refresh CYCLES]\n"
                "  [--name NAME]\n");
   std::exit(2);
 }
@@ -205,6 +206,7 @@ Options parse(int argc, char** argv) {
     else if (arg == "--require-kill-recovery") o.require_kill_recovery = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--require-port-gbps") require_port_text = value();
     else if (arg == "--progress") o.progress = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--peer-refresh") o.peer_refresh = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--trace-voq") {
       std::vector<int> parts = parse_list(value(), kNumCards);
       if (parts.size() != 3) usage("--trace-voq wants CARD,PORT,CLASS");
@@ -433,6 +435,9 @@ int Harness::run() {
   PeerParams peer_params;
   peer_params.own_card = o_.own_card;
   peer_params.quiet = o_.loopback_only;
+  peer_params.voq_refresh_step = o_.peer_refresh;
+  peer_params.source_mask = 0;
+  for (int card : o_.src_cards) peer_params.source_mask |= 1ull << card;
   peers_ = std::make_unique<PeerSet>(peer_params, *fabric_, scoreboard_, o_.seed * 31 + 3);
 
   TrafficConfig ingress;

@@ -228,7 +228,7 @@ void PeerSet::tick(uint64_t cycle) {
     if (peer.grants_dirty) dest_grants(peer, cycle);
     dest_emit_credit(peer, cycle, false);
 
-    if (params_.quiet) continue;
+    if (params_.quiet || !((params_.source_mask >> peer.card) & 1)) continue;
     if (cycle >= peer.next_refresh) {
       peer.next_refresh += params_.voq_refresh_step;
       int index = peer.refresh_next;

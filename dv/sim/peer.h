@@ -31,6 +31,8 @@ struct PeerParams {
   uint64_t voq_refresh_step = 512;
   // Peers send nothing of their own (loopback-only runs)
   bool quiet = false;
+  // Peers that act as sources toward us, VOQ-state cells included
+  uint64_t source_mask = ~0ull;
 };
 
 struct PeerCounters {
