@@ -119,6 +119,7 @@ struct Options {
   int require_port = -1;
   uint64_t progress = 0;
   uint64_t peer_refresh = 512;
+  bool src_cards_given = false;
 };
 
 [[noreturn]] void usage(const char* problem) {
@@ -138,6 +139,7 @@ struct Options {
 
 std::vector<int> parse_list(const std::string& text, int limit) {
   std::vector<int> values;
+  if (text == "none") return values;
   std::stringstream stream(text);
   std::string part;
   while (std::getline(stream, part, ',')) {
@@ -178,7 +180,10 @@ Options parse(int argc, char** argv) {
     else if (arg == "--pkt-max") o.packet_max = std::atoi(value().c_str());
     else if (arg == "--loopback-only") o.loopback_only = true;
     else if (arg == "--dst-cards") o.dst_cards = parse_list(value(), kNumCards);
-    else if (arg == "--src-cards") o.src_cards = parse_list(value(), kNumCards);
+    else if (arg == "--src-cards") {
+      o.src_cards = parse_list(value(), kNumCards);
+      o.src_cards_given = true;
+    }
     else if (arg == "--ports") o.ports = parse_list(value(), kNumPorts);
     else if (arg == "--peer-ports") o.peer_ports = parse_list(value(), kNumPorts);
     else if (arg == "--classes") o.classes = parse_list(value(), kNumClasses);
@@ -226,7 +231,7 @@ Options parse(int argc, char** argv) {
     o.peer_load = 0.0;
   } else {
     if (o.dst_cards.empty()) o.dst_cards = parse_list("0-63", kNumCards);
-    if (o.src_cards.empty()) {
+    if (!o.src_cards_given) {
       for (int card = 0; card < kNumCards; ++card) {
         if (card != o.own_card) o.src_cards.push_back(card);
       }
