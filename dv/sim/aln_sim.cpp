@@ -109,9 +109,9 @@ struct Options {
   uint64_t reset_length = 16;
   std::vector<std::pair<std::string, uint32_t>> regs;
   uint64_t warmup = 5000;
-  uint64_t drain = 60000;
+  uint64_t drain = 30000;
   uint64_t settle = 3000;
-  uint64_t stall_limit = 30000;
+  uint64_t stall_limit = 20000;
   uint64_t watchdog = 0;
   double require_goodput = 0.0;
   uint64_t require_kill_recovery = 0;
