@@ -100,6 +100,7 @@ struct PeerSet::Peer {
   int grant_next = 0;
   bool opened = false;
   uint64_t last_open = 0;
+  uint64_t sync_cycle = 0;
   bool open_waiting = false;
 
   // Source toward us
@@ -121,6 +122,7 @@ struct PeerSet::Peer {
 
 void LoopbackMonitor::block_reset() {
   credit_session_ = -1;
+  synced_ = false;
   for (auto& flow : flows_) flow = Flow();
 }
 
@@ -141,6 +143,7 @@ void LoopbackMonitor::observe(const WireCell& cell, uint64_t cycle) {
     int ahead = (session - credit_session_) & 15;
     if (credit_session_ < 0 || (ahead >= 1 && ahead <= 7)) {
       credit_session_ = session;
+      synced_ = false;
       for (auto& flow : flows_) flow = Flow();
       return true;
     }
@@ -169,6 +172,10 @@ void LoopbackMonitor::observe(const WireCell& cell, uint64_t cycle) {
   }
   if (state.fresh || credit_session_ < 0) return;
   if (!follow_session(state.session)) return;
+  if (!synced_) {
+    synced_ = true;
+    sync_cycle_ = cycle;
+  }
   for (const auto& e : state.entries) {
     Flow& flow = flows_[e.port * kNumClasses + e.tclass];
     if (flow.has_entry && !newer_stamp(e.stamp, flow.entry.stamp)) continue;
@@ -342,6 +349,7 @@ void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cyc
     ++counters_.wrong_session;
     return;
   }
+  if (!peer.synced) peer.sync_cycle = cycle;
   peer.synced = true;
   for (const auto& e : state.entries) {
     DestFlow& flow = peer.flows[e.port * kNumClasses + e.tclass];
@@ -802,7 +810,8 @@ bool PeerSet::check_credit_invariant(const IngressTm& tm, std::string& summary) 
     for (int port = 0; port < kNumPorts; ++port) {
       for (int tclass = 0; tclass < kNumClasses; ++tclass) {
         int index = port * kNumClasses + tclass;
-        uint64_t dequeued = tm.dequeued_bytes(voq_number(card, port, tclass));
+        uint64_t synced_at = card == params_.own_card ? loopback_.sync_cycle() : peer.sync_cycle;
+        uint64_t dequeued = tm.dequeued_bytes(voq_number(card, port, tclass), synced_at);
         bool has_entry;
         VoqStateEntry entry;
         uint32_t issued;

@@ -67,6 +67,8 @@ class LoopbackMonitor {
   bool has_entry(int port, int tclass) const { return flows_[port * kNumClasses + tclass].has_entry; }
   const VoqStateEntry& entry(int port, int tclass) const { return flows_[port * kNumClasses + tclass].entry; }
   uint32_t issued(int port, int tclass) const { return flows_[port * kNumClasses + tclass].issued; }
+  // First non-fresh VOQ-state cell of the current session
+  uint64_t sync_cycle() const { return sync_cycle_; }
 
  private:
   struct Flow {
@@ -77,6 +79,8 @@ class LoopbackMonitor {
   int own_card_;
   Scoreboard& scoreboard_;
   int credit_session_ = -1;
+  bool synced_ = false;
+  uint64_t sync_cycle_ = 0;
   Flow flows_[kNumPorts * kNumClasses];
 };
 
@@ -98,7 +102,9 @@ class PeerSet {
   // Exact form checked at the end of a drained run, per VOQ of ours toward
   // a destination D and per session: received x quantum = dequeued + returned
   // in D's last applied VOQ-state entry, that entry is empty, and the
-  // destination's issued count is at least the received count.
+  // destination's issued count is at least the received count. Dequeued bytes
+  // count the commands accepted after D synchronized the current session,
+  // because credit of that session cannot reach us any earlier.
   bool check_credit_invariant(const IngressTm& tm, std::string& summary);
   std::string stats() const;
 

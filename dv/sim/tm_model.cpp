@@ -173,6 +173,7 @@ void IngressTm::accept_command(uint64_t bits, uint64_t cycle) {
   }
 
   entry.command = true;
+  entry.command_cycle = cycle;
   if (++open_commands_ > 64) {
     std::snprintf(text, sizeof text, "cycle %llu: more than 64 dequeue commands outstanding",
                   static_cast<unsigned long long>(cycle));
@@ -212,7 +213,7 @@ void IngressTm::edge(const TmPortsIn& in, uint64_t cycle) {
       Voq& entry = voqs_[static_cast<size_t>(presented_.voq)];
       entry.command = false;
       --open_commands_;
-      entry.dequeued += presented_.done_bytes;
+      entry.closed.emplace_back(entry.command_cycle, presented_.done_bytes);
     }
   }
 
@@ -262,9 +263,17 @@ void IngressTm::block_reset(uint64_t cycle) {
     Voq& entry = voqs_[static_cast<size_t>(voq)];
     entry.command = false;
     entry.dirty = false;
-    entry.dequeued = 0;
+    entry.closed.clear();
     if (entry.depth > 0) mark_dirty(voq);
   }
+}
+
+uint64_t IngressTm::dequeued_bytes(int voq, uint64_t commands_after) const {
+  uint64_t bytes = 0;
+  for (const auto& closed : voqs_[static_cast<size_t>(voq)].closed) {
+    if (closed.first > commands_after) bytes += closed.second;
+  }
+  return bytes;
 }
 
 bool IngressTm::idle() const {

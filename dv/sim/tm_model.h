@@ -95,7 +95,8 @@ class IngressTm {
   uint64_t queued_packets() const { return queued_packets_; }
   uint64_t queued_bytes() const { return queued_bytes_; }
   bool idle() const;
-  uint64_t dequeued_bytes(int voq) const { return voqs_[static_cast<size_t>(voq)].dequeued; }
+  // Bytes of the closing reports whose command was accepted after the given cycle
+  uint64_t dequeued_bytes(int voq, uint64_t commands_after) const;
   uint64_t commands() const { return commands_; }
   uint64_t reports() const { return reports_; }
   uint64_t max_depth() const { return max_depth_; }
@@ -117,7 +118,8 @@ class IngressTm {
     uint64_t command_bytes = 0;
     uint64_t command_packets = 0;
     bool dirty = false;
-    uint64_t dequeued = 0;
+    uint64_t command_cycle = 0;
+    std::vector<std::pair<uint64_t, uint64_t>> closed;
   };
   struct StreamPacket {
     int voq;
