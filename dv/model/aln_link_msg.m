@@ -655,7 +655,7 @@ ruleset e: end_t do
 
   rule "handshake or retrain times out"
     part = PART_FAILURE & (lmgr[e].st = HANDSHAKE | lmgr[e].st = RETRAIN) & !old_in_flight(e)
-  & faults > 0
+    & faults > 0
   ==>
   begin
     faults := faults - 1;
@@ -664,7 +664,7 @@ ruleset e: end_t do
 
   rule "error counter starts a retrain"
     part != PART_SESSION & lmgr[e].st = UP
-  & faults > 0
+    & faults > 0
   ==>
   begin
     faults := faults - 1;
@@ -694,7 +694,7 @@ ruleset e: end_t do
 
   rule "end is reset"
     part = PART_FAILURE & !lmgr[e].in_reset
-  & faults > 0
+    & faults > 0
   ==>
   begin
     faults := faults - 1;

@@ -117,11 +117,6 @@ begin
   return dist(tx.ackd, s) <= sent_count();
 end;
 
-function boundary(): boolean;
-begin
-  return !tx.busy;
-end;
-
 function quiet(): boolean;
 begin
   return !tx.busy & tx.out.kind = W_IDLE & fwd.kind = W_IDLE & rev.kind = C_NONE
