@@ -1,7 +1,8 @@
 # Top-level tests on fixed seeds. Cycle numbers are absolute; the block
 # spends its first cycles in reset, the init sweeps and configuration.
 
-SIM_TESTS := sim_loopback sim_ingress_95 sim_both_50_4src sim_reset_4src sim_both_50 \
+SIM_TESTS := sim_loopback sim_ingress_95 sim_both_50_4src sim_reset_4src \
+  sim_backpressure_4src sim_both_50 \
   sim_both_95 sim_backpressure sim_cell_err sim_241_95 sim_pool_9216 sim_reset sim_kill_link \
   sim_long_latency
 TESTS += $(SIM_TESTS)
@@ -19,6 +20,8 @@ SIM_ARGS_sim_ingress_95 := --seed 1111 --load 0.95 --dst-cards 0-4,6-63 --src-ca
 SIM_ARGS_sim_both_50_4src := --seed 1212 --load 0.5 --src-cards 1-4 --cycles 30000
 SIM_ARGS_sim_reset_4src := --seed 1313 --load 0.3 --src-cards 1-4 --dst-cards 0-4 \
   --reset-at 20000 --cycles 36000
+SIM_ARGS_sim_backpressure_4src := --seed 1414 --load 0.5 --src-cards 1-4 --backpressure 0.3 \
+  --egress-hold 3000@9000 --cycles 40000
 SIM_ARGS_sim_both_50 := --seed 202 --load 0.5 --cycles 30000
 SIM_ARGS_sim_both_95 := --seed 303 --load 0.95 --cycles 30000
 # Long tready holds stop egress release, so the receive points stall and
