@@ -73,11 +73,19 @@ its own test in `make test`:
   `sw/registers.tsv` by `sw/gen_regs.py`). Counters, error capture and
   interrupts are not built; their address space answers with `pslverr`.
 
-End to end, `aln_sim` passes the loopback run (`sim_loopback`): our own TM's
-packets go through segmentation, spraying, 24 links, the fabric model, reorder
-and reassembly, with credit from our own scheduler, and every packet is
-predicted and delivered once. Runs with traffic from the other 63 adapters do
-not pass yet (see the known issues).
+End to end, `aln_sim` passes these runs, each with every packet predicted by
+the reference model and delivered exactly once or declared lost:
+
+- `sim_loopback`: our own TM's packets through segmentation, spraying, 24
+  links, the fabric model, reorder and reassembly, with credit from our own
+  scheduler.
+- `sim_ingress_95`: 95% of 800 Gb/s toward the 63 other cards with 1e-4 cell
+  errors and link 7 killed at cycle 20,000.
+- `sim_both_50_4src`, `sim_backpressure_4src`, `sim_reset_4src`: both
+  directions at 50% (30% for the reset run) with four peers sending to us,
+  egress backpressure, and a block reset in mid-traffic.
+
+Runs in which all 63 peers send to us do not pass yet (see the known issues).
 
 ## Build and test
 
@@ -120,8 +128,13 @@ the unit testbenches, which drive the unit alone.
 | Reassembly output | one beat a cycle | 1.000 beats a cycle | `reasm_stream` |
 | Port shaper grant rate | `PORT_RATE` | within 3% | `csched_shaping` |
 | Loopback, 50% of 800 Gb/s, 30,000 cycles | no loss, no duplicate | 545 of 545 packets, none lost or duplicated | `sim_loopback` |
-| Goodput at 95% load, 1e-4 cell errors, 200,000 cycles | 99.5% of offered load | not measured, the run fails (known issue) | `make sim-target` |
-| Recovery after a link kill | 1,275 cycles | not measured, the run fails (known issue) | `make sim-target-kill` |
+| Ingress only, 95% load, 1e-4 cell errors, link 7 killed, 40,000 cycles | 99.5% goodput, no loss or duplicate | 100.4% of offered (delivery includes the warm-up backlog), 1,497 of 1,497 packets | `sim_ingress_95` |
+| Same run, longest stall of a busy context after the kill | 1,275 cycles | 375 cycles | `sim_ingress_95` |
+| Both directions, 50% load, four peers sending | no loss, no duplicate | 1,121 of 1,121 packets | `sim_both_50_4src` |
+| Goodput at 95% load both ways, 1e-4 cell errors, 200,000 cycles, all peers | 99.5% of offered load | not measured, the run fails (known issue) | `make sim-target` |
+| Recovery after a link kill, both directions, all peers | 1,275 cycles | not measured, the run fails (known issue) | `make sim-target-kill` |
+| Murphi message model (three parts) | finish within 5 minutes, no error | 3,249,125 states, 150 s, no error | `make model` |
+| Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 51 s, no error | `make model` |
 | Weighted shares of 16 sources into one port | within 3% | not measured, WFQ is not built | none |
 
 No synthesis or timing run has been done, so no timing figure is claimed.
@@ -143,12 +156,12 @@ The list of failing tests, with the reason for each, is
 `dv/tests/known_issues.txt`; `make test` runs them and reports them without
 failing. In short:
 
-- **Peer traffic toward us stalls.** With the other 63 adapters sending, the
+- **Peer traffic toward us stalls.** With all 63 other adapters sending, the
   receive buffers toward the egress merge stay full for long stretches, the
   fabric's replays hit overruns, every link retrains repeatedly, and the
-  peers' packets arrive far too slowly. Every top-level run except
-  `sim_loopback` fails, so the goodput, link-kill and reset targets are not
-  measured. The cause is not isolated yet.
+  peers' packets arrive far too slowly. Every top-level run with all peers
+  sending fails, so the full goodput and link-kill targets are measured only
+  in the ingress direction. `dv/sim/FAILURES.md` holds the cases.
 - **Pool register change.** Writing `POOL_BYTES` below its reset value trips an
   assertion in `aln_csched` (`sim_pool_9216`).
 - **Not built:** strict priority and WFQ in `aln_csched` (so the weighted-share
@@ -158,6 +171,9 @@ failing. In short:
 - **VOQ table throughput.** The read-modify-write pipeline of `aln_voq` takes
   one operation a cycle in total (depth report, credit entry, retirement or
   sweep), not one of each, and one VOQ takes an operation every four cycles.
+  With 241-byte packets the block then takes well under one depth report a
+  cycle and delivers about half of the offered load (`sim_241_95`, and the
+  case in `dv/sim/FAILURES.md`).
 - **Open review findings.** `doc/design_review.rst` lists the faults found by
   the review of the changed plan that are still open (R3-2 to R3-8).
 - **Link layer limits** seen in its tests: a very long XOFF leads to repeated
