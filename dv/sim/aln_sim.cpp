@@ -293,7 +293,6 @@ class Harness {
   void start_reset(uint64_t cycle);
   void check_reset_outputs(uint64_t cycle);
   bool quiescent() const;
-  void report(bool ok, const std::string& reason);
 
   Options o_;
   Window measure_;
@@ -309,13 +308,11 @@ class Harness {
   ApbMaster apb_;
   bool configured_ = false;
   uint64_t configured_at_ = 0;
-  uint64_t config_errors_ = 0;
   bool in_reset_ = false;
   bool initializing_ = true;
   uint64_t init_done_cycle_ = 0;
   uint64_t reset_release_ = 0;
   bool did_reset_ = false;
-  std::string stats_after_;
 };
 
 void Harness::configure(bool first) {
@@ -326,7 +323,6 @@ void Harness::configure(bool first) {
         std::snprintf(text, sizeof text, "cycle %" PRIu64 ": register %s read 0x%08x%s, expected 0x%08x",
                       cycle, what, data, slverr ? " with PSLVERR" : "", want & mask);
         scoreboard_.fail(text);
-        ++config_errors_;
       }
     };
   };
@@ -441,6 +437,11 @@ int Harness::run() {
   peer_params.own_card = o_.own_card;
   peer_params.quiet = o_.loopback_only;
   peer_params.voq_refresh_step = o_.peer_refresh;
+  // The credit quantum and the window are the same on every card of the chassis.
+  for (const auto& setting : o_.regs) {
+    if (setting.first == "CREDIT_QUANTUM") peer_params.quantum_log2 = static_cast<int>(setting.second);
+    if (setting.first == "WINDOW_CELLS") peer_params.window_cells = setting.second;
+  }
   peer_params.source_mask = 0;
   for (int card : o_.src_cards) peer_params.source_mask |= 1ull << card;
   peers_ = std::make_unique<PeerSet>(peer_params, *fabric_, scoreboard_, o_.seed * 31 + 3);
