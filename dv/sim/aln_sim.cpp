@@ -609,6 +609,13 @@ int Harness::run() {
                   " packets (%" PRIu64 " bytes), peers hold %" PRIu64 " packets, %" PRIu64 " commands\n",
                   cycle, scoreboard_.delivered_total(), scoreboard_.outstanding(), tm_->queued_packets(),
                   tm_->queued_bytes(), peers_->queued_packets(), tm_->commands());
+      // Credit we granted that is neither returned nor delivered bounds our pool from above.
+      PeerCounters totals = peers_->totals();
+      uint64_t settled = totals.returned_bytes_out + scoreboard_.egress_bytes_total();
+      std::printf("cycle %" PRIu64 ": peers received %" PRIu64 " bytes of credit from us, returned %" PRIu64
+                  ", our pool holds at most %" PRIu64 " bytes\n",
+                  cycle, totals.credit_bytes_in, totals.returned_bytes_out,
+                  totals.credit_bytes_in > settled ? totals.credit_bytes_in - settled : 0);
     }
 
     // Stop conditions
@@ -686,9 +693,10 @@ int Harness::run() {
                                     static_cast<double>(scoreboard_.egress_offered_bytes())
                               : 0.0;
   std::printf("packets: %" PRIu64 " created, %" PRIu64 " delivered, %" PRIu64 " lost (%" PRIu64
-              " not allowed), %" PRIu64 " duplicated\n",
+              " not allowed, %" PRIu64 " of them still on their way when the run ended), %" PRIu64
+              " duplicated\n",
               scoreboard_.packets(), scoreboard_.delivered_total(), scoreboard_.lost_total(),
-              scoreboard_.lost_not_allowed(), scoreboard_.duplicated());
+              scoreboard_.lost_not_allowed(), scoreboard_.undelivered_at_end(), scoreboard_.duplicated());
   std::printf("measured over cycles %" PRIu64 "..%" PRIu64 " (%" PRIu64 " cycles)\n", measure_.from,
               measure_.to, window);
   std::printf("target ingress goodput: offered %.1f Gb/s, delivered %.1f Gb/s, %.3f%%\n",

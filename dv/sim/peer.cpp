@@ -98,6 +98,14 @@ struct PeerSet::Peer {
   bool announce_answer = false;
   bool grants_dirty = false;
   int grant_next = 0;
+  // Token buckets in 1/256 bytes, brought up to date when a grant is tried
+  int64_t port_tokens[kNumPorts] = {};
+  int64_t root_tokens = 0;
+  uint64_t tokens_at = 0;
+  // A flow refused for pool room holds a claim on the room.
+  int claim_flow = -1;
+  uint64_t claim_bytes = 0;
+  bool token_wait = false;
   bool opened = false;
   uint64_t last_open = 0;
   uint64_t sync_cycle = 0;
@@ -232,7 +240,10 @@ void PeerSet::tick(uint64_t cycle) {
     if (peer.open_waiting && cycle - peer.last_open >= params_.reorder_timeout) {
       dest_open_session(peer, peer.session + 1, true, cycle);
     }
-    if (peer.grants_dirty) dest_grants(peer, cycle);
+    if (peer.grants_dirty ||
+        (peer.token_wait && (cycle & 15) == (static_cast<uint64_t>(peer.card) & 15))) {
+      dest_grants(peer, cycle);
+    }
     dest_emit_credit(peer, cycle, false);
 
     if (params_.quiet || !((params_.source_mask >> peer.card) & 1)) continue;
@@ -308,6 +319,7 @@ void PeerSet::dest_open_session(Peer& peer, int session, bool answer, uint64_t c
   peer.known = true;
   peer.synced = false;
   peer.pool_used = 0;
+  peer.claim_flow = -1;
   for (auto& flow : peer.flows) flow = DestFlow();
   peer.credit_pending.clear();
   for (auto& context : peer.contexts) {
@@ -347,6 +359,11 @@ void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cyc
   }
   if (state.session != peer.session) {
     ++counters_.wrong_session;
+    if (!peer.synced) {
+      // A lost announcement is repeated.
+      peer.announce = true;
+      peer.announce_answer = false;
+    }
     return;
   }
   if (!peer.synced) peer.sync_cycle = cycle;
@@ -385,7 +402,26 @@ void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cyc
 
 void PeerSet::dest_grants(Peer& peer, uint64_t cycle) {
   peer.grants_dirty = false;
+  peer.token_wait = false;
   if (!peer.synced) return;
+
+  // Shaper tokens
+  const int64_t cap = params_.bucket_cap << 8;
+  int64_t elapsed = static_cast<int64_t>(cycle - peer.tokens_at);
+  peer.tokens_at = cycle;
+  for (auto& tokens : peer.port_tokens) {
+    tokens = std::min(cap, tokens + elapsed * static_cast<int64_t>(params_.port_rate));
+  }
+  peer.root_tokens = std::min(cap, peer.root_tokens + elapsed * static_cast<int64_t>(params_.root_rate));
+
+  // A claim lapses once its flow needs nothing more.
+  if (peer.claim_flow >= 0) {
+    const DestFlow& claimed = peer.flows[peer.claim_flow];
+    uint64_t claimed_flight = static_cast<uint64_t>((claimed.issued - claimed.received_echo) & kQuantaMask)
+                              << params_.quantum_log2;
+    if (claimed.level == kLevelEmpty || claimed.need <= claimed_flight) peer.claim_flow = -1;
+  }
+
   uint64_t quantum = 1ull << params_.quantum_log2;
   for (int n = 0; n < kFlows; ++n) {
     int index = (peer.grant_next + n) % kFlows;
@@ -394,17 +430,30 @@ void PeerSet::dest_grants(Peer& peer, uint64_t cycle) {
     uint64_t in_flight = static_cast<uint64_t>((flow.issued - flow.received_echo) & kQuantaMask)
                          << params_.quantum_log2;
     if (flow.need <= in_flight) continue;
+    int port = index / kNumClasses;
+    if (peer.port_tokens[port] < 0 || peer.root_tokens < 0) {
+      peer.token_wait = true;
+      continue;
+    }
     uint64_t outstanding = flow.need - in_flight;
     uint64_t quanta = (outstanding + quantum - 1) >> params_.quantum_log2;
     uint64_t bytes = quanta << params_.quantum_log2;
-    if (peer.pool_used + bytes > params_.pool_bytes) {
+    uint64_t claim = peer.claim_flow >= 0 && peer.claim_flow != index ? peer.claim_bytes : 0;
+    if (peer.pool_used + bytes + claim > params_.pool_bytes) {
       ++counters_.pool_full;
+      if (peer.claim_flow < 0) {
+        peer.claim_flow = index;
+        peer.claim_bytes = bytes;
+      }
       continue;
     }
+    if (peer.claim_flow == index) peer.claim_flow = -1;
     flow.issued = (flow.issued + static_cast<uint32_t>(quanta)) & kQuantaMask;
     peer.pool_used += bytes;
+    peer.port_tokens[port] -= static_cast<int64_t>(bytes) << 8;
+    peer.root_tokens -= static_cast<int64_t>(bytes) << 8;
     ++counters_.grants;
-    if (voq_number(peer.card, index / kNumClasses, index % kNumClasses) == g_trace_voq) {
+    if (voq_number(peer.card, port, index % kNumClasses) == g_trace_voq) {
       std::printf("trace %llu: grant %llu quanta, issued %u\n", static_cast<unsigned long long>(cycle),
                   static_cast<unsigned long long>(quanta), flow.issued);
     }
@@ -647,8 +696,10 @@ void PeerSet::src_credit(Peer& peer, const CreditCell& credit, uint64_t cycle) {
     voq.last_seen = e.granted;
     voq.received = (voq.received + delta) & kQuantaMask;
     voq.balance += static_cast<uint64_t>(delta) << params_.quantum_log2;
+    counters_.credit_bytes_in += static_cast<uint64_t>(delta) << params_.quantum_log2;
     if (voq.depth == 0) {
       voq.returned += static_cast<uint32_t>(voq.balance);
+      counters_.returned_bytes_out += voq.balance;
       voq.balance = 0;
     }
     src_update_state(peer, index);
@@ -730,6 +781,7 @@ void PeerSet::src_send(Peer& peer, uint64_t cycle) {
     uint64_t head = voq.packets.empty() ? 0 : static_cast<uint64_t>(voq.packets.front().length);
     if (voq.depth == 0 || voq.balance < head) {
       voq.returned += static_cast<uint32_t>(voq.balance);
+      counters_.returned_bytes_out += voq.balance;
       voq.balance = 0;
     }
     src_update_state(peer, index);

@@ -27,6 +27,10 @@ struct PeerParams {
   uint64_t credit_refresh = 512;
   uint64_t voq_state_pack_timer = 64;
   uint64_t reorder_timeout = 8192;
+  // Shapers, bytes per cycle in 8.8 fixed point, and their bucket cap
+  uint64_t port_rate = 7529;
+  uint64_t root_rate = 60235;
+  int64_t bucket_cap = 32768;
   // The model refreshes one of its VOQs toward us every this many cycles
   uint64_t voq_refresh_step = 512;
   // Peers send nothing of their own (loopback-only runs)
@@ -54,6 +58,8 @@ struct PeerCounters {
   uint64_t credit_cells_out = 0;
   uint64_t credit_entries_out = 0;
   uint64_t voq_state_cells_out = 0;
+  uint64_t credit_bytes_in = 0;
+  uint64_t returned_bytes_out = 0;
   uint64_t pool_full = 0;
 };
 

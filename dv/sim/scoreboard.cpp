@@ -160,6 +160,7 @@ void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
   ++delivered_;
   --outstanding_;
   last_progress_ = cycle;
+  if (at_card == own_card_) egress_total_ += static_cast<uint64_t>(length);
   if (measure_.contains(cycle)) {
     if (src == own_card_) ingress_delivered_ += static_cast<uint64_t>(length);
     if (at_card == own_card_) {
@@ -184,6 +185,7 @@ void Scoreboard::allow_loss(uint64_t id) { records_[id].may_lose = true; }
 uint64_t Scoreboard::finish() {
   for (auto& context : contexts_) {
     while (!context.queue.empty()) {
+      ++undelivered_;
       mark_lost(context.queue.front(), context);
       context.queue.pop_front();
     }

@@ -82,6 +82,8 @@ class Scoreboard {
   uint64_t egress_offered_bytes() const { return egress_offered_; }
   uint64_t egress_delivered_bytes() const { return egress_delivered_; }
   uint64_t port_delivered_bytes(int port) const { return port_delivered_[port]; }
+  uint64_t egress_bytes_total() const { return egress_total_; }
+  uint64_t undelivered_at_end() const { return undelivered_; }
   std::string context_table() const;
 
  private:
@@ -110,6 +112,8 @@ class Scoreboard {
   uint64_t egress_offered_ = 0;
   uint64_t egress_delivered_ = 0;
   uint64_t port_delivered_[kNumPorts] = {};
+  uint64_t egress_total_ = 0;
+  uint64_t undelivered_ = 0;
 };
 
 }  // namespace aln
