@@ -8,21 +8,22 @@ what the design does.
 
 - Stimulus: 241-byte packets toward the 63 other cards, spread evenly over
   every port and class, at 50% and at 95% of 800 Gb/s, default registers,
-  F = 100, peers sending nothing toward us (`--dst-cards 0-4,6-63
-  --peer-load 0 --pkt-min 241 --pkt-max 241`, quiet peers).
+  F = 100, the peers sending nothing toward us (`aln_sim --seed 606
+  --load 0.95 --pkt-min 241 --pkt-max 241 --dst-cards 0-4,6-63 --src-cards
+  none --cycles 30000`).
 - Expected: delivered goodput close to the offer. The design review's DR-12
   case names this load and the spray has two data lanes for its 1.86 cells a
   cycle, so the run should deliver about 760 Gb/s at 95%.
-- Seen: 257 Gb/s delivered of 400 offered at 50%, 366 of 760 at 95%. No loss
-  or duplicate, the credit invariant holds. The ingress stream never waits for
+- Seen: 257 Gb/s delivered of 400 offered at 50%, 366 to 373 of 760 at 95%.
+  No loss or duplicate, the credit invariant holds. The ingress stream never waits for
   `s_axis_tready` and only 1.4 to 1.6 commands are outstanding on average.
-  `tm_report_ready_o` is low in 20,439 (50%) and 28,350 (95%) cycles while a
+  `tm_report_ready_o` is low in 20,439 (50%) and 28,046 (95%) cycles while a
   depth report waits, so the block takes well under one report a cycle, and
   the TM backlog grows. The fabric links toward us carry only credit and
   reachability cells, yet our receivers send 125 to 164 Naks per link with no
-  corrupted word, which looks like receive overruns behind a slow control-cell
-  consumer. A credit cell sent by a peer reaches a dequeue command about 500
-  cycles later instead of about 130.
+  corrupted word (180 on link 0 at 95%), which looks like receive overruns
+  behind a slow control-cell consumer. A credit cell sent by a peer reaches
+  a dequeue command about 500 cycles later instead of about 130.
 
 ## VOQ-state cells from many sources stall the receive path
 
