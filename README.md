@@ -131,8 +131,8 @@ the unit testbenches, which drive the unit alone.
 | Ingress only, 95% load, 1e-4 cell errors, link 7 killed, 40,000 cycles | 99.5% goodput, no loss or duplicate | 100.4% of offered (delivery includes the warm-up backlog), 1,497 of 1,497 packets | `sim_ingress_95` |
 | Same run, longest stall of a busy context after the kill | 1,275 cycles | 375 cycles | `sim_ingress_95` |
 | Both directions, 50% load, four peers sending | no loss, no duplicate | 1,121 of 1,121 packets | `sim_both_50_4src` |
-| Goodput at 95% load both ways, 1e-4 cell errors, 200,000 cycles, all peers | 99.5% of offered load | not measured, the run fails (known issue) | `make sim-target` |
-| Recovery after a link kill, both directions, all peers | 1,275 cycles | not measured, the run fails (known issue) | `make sim-target-kill` |
+| Goodput at 95% load both ways, 1e-4 cell errors, 200,000 cycles, all peers | 99.5% of offered load | ingress 102%, egress 84%; the run fails because traffic does not drain (known issue) | `make sim-target` |
+| Recovery after a link kill, both directions, all peers | 1,275 cycles | longest context stall 13,944 cycles, egress goodput 84%; the run fails (known issue) | `make sim-target-kill` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 3,249,125 states, 150 s, no error | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 51 s, no error | `make model` |
 | Weighted shares of 16 sources into one port | within 3% | not measured, WFQ is not built | none |
@@ -162,6 +162,10 @@ failing. In short:
   peers' packets arrive far too slowly. Every top-level run with all peers
   sending fails, so the full goodput and link-kill targets are measured only
   in the ingress direction. `dv/sim/FAILURES.md` holds the cases.
+- **Shapers charged with granted bytes.** A backlogged source of 9,216-byte
+  packets is granted `NEED_CAP` (16,384 bytes), sends one packet and returns
+  the rest, but the port shaper was charged for the whole grant, so a
+  100 Gb/s port delivered about 61 Gb/s with four peers into one port.
 - **Pool register change.** Writing `POOL_BYTES` below its reset value trips an
   assertion in `aln_csched` (`sim_pool_9216`).
 - **Not built:** strict priority and WFQ in `aln_csched` (so the weighted-share
