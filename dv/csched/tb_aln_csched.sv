@@ -1487,6 +1487,60 @@ module tb_aln_csched;
 
   longint unsigned tb_granted_start[4];
 
+  // Input waits: cycles a VOQ-state cell is offered and not taken
+  longint unsigned input_wait = 0;
+  longint unsigned input_wait_max = 0;
+  longint unsigned input_wait_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && voq_state_valid && !voq_state_ready) begin
+      input_wait <= input_wait + 1;
+      input_wait_total <= input_wait_total + 1;
+      if (input_wait + 1 > input_wait_max) input_wait_max <= input_wait + 1;
+    end else begin
+      input_wait <= 0;
+    end
+  end
+
+  // Every other card opens a session at once while VOQ-state cells keep
+  // arriving. A cell must never wait at the input, because the merge in
+  // front of us can hold no link.
+  task automatic test_open_burst();
+    aln_voq_state_entry_t none[$];
+    aln_voq_state_entry_t entries[$];
+    int sources[$];
+    CreditCell message;
+    for (int source = 0; source < NumCards; source++) begin
+      if (source != int'(regs.card_id)) sources.push_back(source);
+    end
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+
+    // Fresh requests from every peer, one a cycle
+    foreach (sources[index]) cell_queue.push_back(state_cell(sources[index], 1'b1, '0, none));
+    foreach (sources[index]) begin
+      next_credit(sources[index], 20000, message);
+      if (!message.answer) fail("announcement without the answer flag");
+      source_session[sources[index]] = message.session;
+    end
+
+    // Each peer synchronizes with a full cell while the next peer opens
+    foreach (sources[index]) begin
+      entries.delete();
+      for (int row = 0; row < EntriesPerVoqCell; row++) begin
+        entries.push_back(make_entry(row, LevelLow, 512, 16'd1, '0, '0));
+      end
+      cell_queue.push_back(state_cell(sources[index], 1'b0, source_session[sources[index]],
+                                      entries));
+    end
+    wait_input_idle();
+    $display("%s: %0d cells, longest wait at the input %0d cycles, %0d wait cycles in all",
+             test_name, cells_accepted, input_wait_max, input_wait_total);
+    if (input_wait_max > 0) fail($sformatf("a cell waited %0d cycles at the input",
+                                           input_wait_max));
+    foreach (sources[index]) wait_grant(sources[index], EntriesPerVoqCell - 1, 24'd1);
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -1610,8 +1664,17 @@ module tb_aln_csched;
 
   initial begin
     wait (setup_done);
+    if (test_name == "csched_open_burst") begin
+      watchdog_limit = 60000;
+      test_open_burst();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst"}))
       fail("unknown test");
   end
 

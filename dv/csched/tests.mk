@@ -1,5 +1,6 @@
 CSCHED_TESTS := csched_grant csched_quantum csched_pool csched_stamp csched_pack \
-  csched_session csched_session_traffic csched_lost csched_returned csched_shaping
+  csched_session csched_session_traffic csched_lost csched_returned csched_shaping \
+  csched_open_burst
 TESTS += $(CSCHED_TESTS)
 
 CSCHED_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_csched_pkg.sv \
