@@ -158,4 +158,536 @@
 #define ALN_ROOT_RATE_BYTES_PER_CYCLE_8_8_MASK 0x0000ffffu
 #define ALN_ROOT_RATE_RESET 0x0000eb4bu
 
+/* Flap-damping penalty added on each link failure */
+#define ALN_DAMP_PENALTY_OFFSET 0x080u
+#define ALN_DAMP_PENALTY_VALUE_LSB 0u
+#define ALN_DAMP_PENALTY_VALUE_MASK 0x0000ffffu
+#define ALN_DAMP_PENALTY_RESET 0x000003e8u
+
+/* Penalty above which a failed link stays down */
+#define ALN_DAMP_SUPPRESS_OFFSET 0x084u
+#define ALN_DAMP_SUPPRESS_VALUE_LSB 0u
+#define ALN_DAMP_SUPPRESS_VALUE_MASK 0x0000ffffu
+#define ALN_DAMP_SUPPRESS_RESET 0x00000bb8u
+
+/* Penalty below which a suppressed link may train again */
+#define ALN_DAMP_REUSE_OFFSET 0x088u
+#define ALN_DAMP_REUSE_VALUE_LSB 0u
+#define ALN_DAMP_REUSE_VALUE_MASK 0x0000ffffu
+#define ALN_DAMP_REUSE_RESET 0x000002eeu
+
+/* Cycles per decay step of the damping penalty */
+#define ALN_DAMP_DECAY_OFFSET 0x08cu
+#define ALN_DAMP_DECAY_CYCLES_LSB 0u
+#define ALN_DAMP_DECAY_CYCLES_MASK 0x0000ffffu
+#define ALN_DAMP_DECAY_RESET 0x00000400u
+
+/* Largest damping penalty */
+#define ALN_DAMP_CEILING_OFFSET 0x090u
+#define ALN_DAMP_CEILING_VALUE_LSB 0u
+#define ALN_DAMP_CEILING_VALUE_MASK 0x0000ffffu
+#define ALN_DAMP_CEILING_RESET 0x00002ee0u
+
+/* Error-rate window */
+#define ALN_ERR_WINDOW_OFFSET 0x094u
+#define ALN_ERR_WINDOW_CYCLES_LSB 0u
+#define ALN_ERR_WINDOW_CYCLES_MASK 0x00ffffffu
+#define ALN_ERR_WINDOW_RESET 0x00010000u
+
+/* Bad words or Naks per window that start a retrain */
+#define ALN_ERR_THRESHOLD_OFFSET 0x098u
+#define ALN_ERR_THRESHOLD_COUNT_LSB 0u
+#define ALN_ERR_THRESHOLD_COUNT_MASK 0x0000ffffu
+#define ALN_ERR_THRESHOLD_RESET 0x00000040u
+
+/* Time a flow may stay behind before the audit re-sends its count */
+#define ALN_AUDIT_INTERVAL_OFFSET 0x09cu
+#define ALN_AUDIT_INTERVAL_CYCLES_LSB 0u
+#define ALN_AUDIT_INTERVAL_CYCLES_MASK 0x00ffffffu
+#define ALN_AUDIT_INTERVAL_RESET 0x00008000u
+
+/* Strict-priority classes of port 0, bit c for class c */
+#define ALN_CLASS_STRICT_0_OFFSET 0x100u
+#define ALN_CLASS_STRICT_0_MASK_LSB 0u
+#define ALN_CLASS_STRICT_0_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_0_RESET 0x00000000u
+
+/* Strict-priority classes of port 1, bit c for class c */
+#define ALN_CLASS_STRICT_1_OFFSET 0x104u
+#define ALN_CLASS_STRICT_1_MASK_LSB 0u
+#define ALN_CLASS_STRICT_1_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_1_RESET 0x00000000u
+
+/* Strict-priority classes of port 2, bit c for class c */
+#define ALN_CLASS_STRICT_2_OFFSET 0x108u
+#define ALN_CLASS_STRICT_2_MASK_LSB 0u
+#define ALN_CLASS_STRICT_2_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_2_RESET 0x00000000u
+
+/* Strict-priority classes of port 3, bit c for class c */
+#define ALN_CLASS_STRICT_3_OFFSET 0x10cu
+#define ALN_CLASS_STRICT_3_MASK_LSB 0u
+#define ALN_CLASS_STRICT_3_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_3_RESET 0x00000000u
+
+/* Strict-priority classes of port 4, bit c for class c */
+#define ALN_CLASS_STRICT_4_OFFSET 0x110u
+#define ALN_CLASS_STRICT_4_MASK_LSB 0u
+#define ALN_CLASS_STRICT_4_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_4_RESET 0x00000000u
+
+/* Strict-priority classes of port 5, bit c for class c */
+#define ALN_CLASS_STRICT_5_OFFSET 0x114u
+#define ALN_CLASS_STRICT_5_MASK_LSB 0u
+#define ALN_CLASS_STRICT_5_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_5_RESET 0x00000000u
+
+/* Strict-priority classes of port 6, bit c for class c */
+#define ALN_CLASS_STRICT_6_OFFSET 0x118u
+#define ALN_CLASS_STRICT_6_MASK_LSB 0u
+#define ALN_CLASS_STRICT_6_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_6_RESET 0x00000000u
+
+/* Strict-priority classes of port 7, bit c for class c */
+#define ALN_CLASS_STRICT_7_OFFSET 0x11cu
+#define ALN_CLASS_STRICT_7_MASK_LSB 0u
+#define ALN_CLASS_STRICT_7_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_7_RESET 0x00000000u
+
+/* Strict-priority classes of port 8, bit c for class c */
+#define ALN_CLASS_STRICT_8_OFFSET 0x120u
+#define ALN_CLASS_STRICT_8_MASK_LSB 0u
+#define ALN_CLASS_STRICT_8_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_8_RESET 0x00000000u
+
+/* Strict-priority classes of port 9, bit c for class c */
+#define ALN_CLASS_STRICT_9_OFFSET 0x124u
+#define ALN_CLASS_STRICT_9_MASK_LSB 0u
+#define ALN_CLASS_STRICT_9_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_9_RESET 0x00000000u
+
+/* Strict-priority classes of port 10, bit c for class c */
+#define ALN_CLASS_STRICT_10_OFFSET 0x128u
+#define ALN_CLASS_STRICT_10_MASK_LSB 0u
+#define ALN_CLASS_STRICT_10_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_10_RESET 0x00000000u
+
+/* Strict-priority classes of port 11, bit c for class c */
+#define ALN_CLASS_STRICT_11_OFFSET 0x12cu
+#define ALN_CLASS_STRICT_11_MASK_LSB 0u
+#define ALN_CLASS_STRICT_11_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_11_RESET 0x00000000u
+
+/* Strict-priority classes of port 12, bit c for class c */
+#define ALN_CLASS_STRICT_12_OFFSET 0x130u
+#define ALN_CLASS_STRICT_12_MASK_LSB 0u
+#define ALN_CLASS_STRICT_12_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_12_RESET 0x00000000u
+
+/* Strict-priority classes of port 13, bit c for class c */
+#define ALN_CLASS_STRICT_13_OFFSET 0x134u
+#define ALN_CLASS_STRICT_13_MASK_LSB 0u
+#define ALN_CLASS_STRICT_13_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_13_RESET 0x00000000u
+
+/* Strict-priority classes of port 14, bit c for class c */
+#define ALN_CLASS_STRICT_14_OFFSET 0x138u
+#define ALN_CLASS_STRICT_14_MASK_LSB 0u
+#define ALN_CLASS_STRICT_14_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_14_RESET 0x00000000u
+
+/* Strict-priority classes of port 15, bit c for class c */
+#define ALN_CLASS_STRICT_15_OFFSET 0x13cu
+#define ALN_CLASS_STRICT_15_MASK_LSB 0u
+#define ALN_CLASS_STRICT_15_MASK_MASK 0x000000ffu
+#define ALN_CLASS_STRICT_15_RESET 0x00000000u
+
+/* WFQ weights of classes 0 to 3 of port 0, one byte each */
+#define ALN_CLASS_WEIGHT_0_LO_OFFSET 0x140u
+#define ALN_CLASS_WEIGHT_0_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_0_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_0_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 0, one byte each */
+#define ALN_CLASS_WEIGHT_0_HI_OFFSET 0x144u
+#define ALN_CLASS_WEIGHT_0_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_0_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_0_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 1, one byte each */
+#define ALN_CLASS_WEIGHT_1_LO_OFFSET 0x148u
+#define ALN_CLASS_WEIGHT_1_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_1_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_1_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 1, one byte each */
+#define ALN_CLASS_WEIGHT_1_HI_OFFSET 0x14cu
+#define ALN_CLASS_WEIGHT_1_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_1_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_1_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 2, one byte each */
+#define ALN_CLASS_WEIGHT_2_LO_OFFSET 0x150u
+#define ALN_CLASS_WEIGHT_2_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_2_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_2_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 2, one byte each */
+#define ALN_CLASS_WEIGHT_2_HI_OFFSET 0x154u
+#define ALN_CLASS_WEIGHT_2_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_2_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_2_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 3, one byte each */
+#define ALN_CLASS_WEIGHT_3_LO_OFFSET 0x158u
+#define ALN_CLASS_WEIGHT_3_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_3_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_3_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 3, one byte each */
+#define ALN_CLASS_WEIGHT_3_HI_OFFSET 0x15cu
+#define ALN_CLASS_WEIGHT_3_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_3_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_3_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 4, one byte each */
+#define ALN_CLASS_WEIGHT_4_LO_OFFSET 0x160u
+#define ALN_CLASS_WEIGHT_4_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_4_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_4_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 4, one byte each */
+#define ALN_CLASS_WEIGHT_4_HI_OFFSET 0x164u
+#define ALN_CLASS_WEIGHT_4_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_4_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_4_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 5, one byte each */
+#define ALN_CLASS_WEIGHT_5_LO_OFFSET 0x168u
+#define ALN_CLASS_WEIGHT_5_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_5_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_5_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 5, one byte each */
+#define ALN_CLASS_WEIGHT_5_HI_OFFSET 0x16cu
+#define ALN_CLASS_WEIGHT_5_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_5_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_5_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 6, one byte each */
+#define ALN_CLASS_WEIGHT_6_LO_OFFSET 0x170u
+#define ALN_CLASS_WEIGHT_6_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_6_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_6_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 6, one byte each */
+#define ALN_CLASS_WEIGHT_6_HI_OFFSET 0x174u
+#define ALN_CLASS_WEIGHT_6_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_6_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_6_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 7, one byte each */
+#define ALN_CLASS_WEIGHT_7_LO_OFFSET 0x178u
+#define ALN_CLASS_WEIGHT_7_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_7_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_7_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 7, one byte each */
+#define ALN_CLASS_WEIGHT_7_HI_OFFSET 0x17cu
+#define ALN_CLASS_WEIGHT_7_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_7_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_7_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 8, one byte each */
+#define ALN_CLASS_WEIGHT_8_LO_OFFSET 0x180u
+#define ALN_CLASS_WEIGHT_8_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_8_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_8_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 8, one byte each */
+#define ALN_CLASS_WEIGHT_8_HI_OFFSET 0x184u
+#define ALN_CLASS_WEIGHT_8_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_8_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_8_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 9, one byte each */
+#define ALN_CLASS_WEIGHT_9_LO_OFFSET 0x188u
+#define ALN_CLASS_WEIGHT_9_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_9_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_9_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 9, one byte each */
+#define ALN_CLASS_WEIGHT_9_HI_OFFSET 0x18cu
+#define ALN_CLASS_WEIGHT_9_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_9_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_9_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 10, one byte each */
+#define ALN_CLASS_WEIGHT_10_LO_OFFSET 0x190u
+#define ALN_CLASS_WEIGHT_10_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_10_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_10_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 10, one byte each */
+#define ALN_CLASS_WEIGHT_10_HI_OFFSET 0x194u
+#define ALN_CLASS_WEIGHT_10_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_10_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_10_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 11, one byte each */
+#define ALN_CLASS_WEIGHT_11_LO_OFFSET 0x198u
+#define ALN_CLASS_WEIGHT_11_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_11_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_11_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 11, one byte each */
+#define ALN_CLASS_WEIGHT_11_HI_OFFSET 0x19cu
+#define ALN_CLASS_WEIGHT_11_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_11_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_11_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 12, one byte each */
+#define ALN_CLASS_WEIGHT_12_LO_OFFSET 0x1a0u
+#define ALN_CLASS_WEIGHT_12_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_12_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_12_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 12, one byte each */
+#define ALN_CLASS_WEIGHT_12_HI_OFFSET 0x1a4u
+#define ALN_CLASS_WEIGHT_12_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_12_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_12_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 13, one byte each */
+#define ALN_CLASS_WEIGHT_13_LO_OFFSET 0x1a8u
+#define ALN_CLASS_WEIGHT_13_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_13_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_13_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 13, one byte each */
+#define ALN_CLASS_WEIGHT_13_HI_OFFSET 0x1acu
+#define ALN_CLASS_WEIGHT_13_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_13_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_13_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 14, one byte each */
+#define ALN_CLASS_WEIGHT_14_LO_OFFSET 0x1b0u
+#define ALN_CLASS_WEIGHT_14_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_14_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_14_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 14, one byte each */
+#define ALN_CLASS_WEIGHT_14_HI_OFFSET 0x1b4u
+#define ALN_CLASS_WEIGHT_14_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_14_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_14_HI_RESET 0x01010101u
+
+/* WFQ weights of classes 0 to 3 of port 15, one byte each */
+#define ALN_CLASS_WEIGHT_15_LO_OFFSET 0x1b8u
+#define ALN_CLASS_WEIGHT_15_LO_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_15_LO_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_15_LO_RESET 0x01010101u
+
+/* WFQ weights of classes 4 to 7 of port 15, one byte each */
+#define ALN_CLASS_WEIGHT_15_HI_OFFSET 0x1bcu
+#define ALN_CLASS_WEIGHT_15_HI_WEIGHTS_LSB 0u
+#define ALN_CLASS_WEIGHT_15_HI_WEIGHTS_MASK 0xffffffffu
+#define ALN_CLASS_WEIGHT_15_HI_RESET 0x01010101u
+
+/* WFQ weights of source cards 0 to 3, one byte each */
+#define ALN_SOURCE_WEIGHT_0_OFFSET 0x1c0u
+#define ALN_SOURCE_WEIGHT_0_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_0_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_0_RESET 0x01010101u
+
+/* WFQ weights of source cards 4 to 7, one byte each */
+#define ALN_SOURCE_WEIGHT_1_OFFSET 0x1c4u
+#define ALN_SOURCE_WEIGHT_1_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_1_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_1_RESET 0x01010101u
+
+/* WFQ weights of source cards 8 to 11, one byte each */
+#define ALN_SOURCE_WEIGHT_2_OFFSET 0x1c8u
+#define ALN_SOURCE_WEIGHT_2_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_2_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_2_RESET 0x01010101u
+
+/* WFQ weights of source cards 12 to 15, one byte each */
+#define ALN_SOURCE_WEIGHT_3_OFFSET 0x1ccu
+#define ALN_SOURCE_WEIGHT_3_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_3_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_3_RESET 0x01010101u
+
+/* WFQ weights of source cards 16 to 19, one byte each */
+#define ALN_SOURCE_WEIGHT_4_OFFSET 0x1d0u
+#define ALN_SOURCE_WEIGHT_4_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_4_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_4_RESET 0x01010101u
+
+/* WFQ weights of source cards 20 to 23, one byte each */
+#define ALN_SOURCE_WEIGHT_5_OFFSET 0x1d4u
+#define ALN_SOURCE_WEIGHT_5_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_5_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_5_RESET 0x01010101u
+
+/* WFQ weights of source cards 24 to 27, one byte each */
+#define ALN_SOURCE_WEIGHT_6_OFFSET 0x1d8u
+#define ALN_SOURCE_WEIGHT_6_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_6_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_6_RESET 0x01010101u
+
+/* WFQ weights of source cards 28 to 31, one byte each */
+#define ALN_SOURCE_WEIGHT_7_OFFSET 0x1dcu
+#define ALN_SOURCE_WEIGHT_7_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_7_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_7_RESET 0x01010101u
+
+/* WFQ weights of source cards 32 to 35, one byte each */
+#define ALN_SOURCE_WEIGHT_8_OFFSET 0x1e0u
+#define ALN_SOURCE_WEIGHT_8_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_8_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_8_RESET 0x01010101u
+
+/* WFQ weights of source cards 36 to 39, one byte each */
+#define ALN_SOURCE_WEIGHT_9_OFFSET 0x1e4u
+#define ALN_SOURCE_WEIGHT_9_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_9_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_9_RESET 0x01010101u
+
+/* WFQ weights of source cards 40 to 43, one byte each */
+#define ALN_SOURCE_WEIGHT_10_OFFSET 0x1e8u
+#define ALN_SOURCE_WEIGHT_10_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_10_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_10_RESET 0x01010101u
+
+/* WFQ weights of source cards 44 to 47, one byte each */
+#define ALN_SOURCE_WEIGHT_11_OFFSET 0x1ecu
+#define ALN_SOURCE_WEIGHT_11_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_11_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_11_RESET 0x01010101u
+
+/* WFQ weights of source cards 48 to 51, one byte each */
+#define ALN_SOURCE_WEIGHT_12_OFFSET 0x1f0u
+#define ALN_SOURCE_WEIGHT_12_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_12_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_12_RESET 0x01010101u
+
+/* WFQ weights of source cards 52 to 55, one byte each */
+#define ALN_SOURCE_WEIGHT_13_OFFSET 0x1f4u
+#define ALN_SOURCE_WEIGHT_13_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_13_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_13_RESET 0x01010101u
+
+/* WFQ weights of source cards 56 to 59, one byte each */
+#define ALN_SOURCE_WEIGHT_14_OFFSET 0x1f8u
+#define ALN_SOURCE_WEIGHT_14_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_14_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_14_RESET 0x01010101u
+
+/* WFQ weights of source cards 60 to 63, one byte each */
+#define ALN_SOURCE_WEIGHT_15_OFFSET 0x1fcu
+#define ALN_SOURCE_WEIGHT_15_WEIGHTS_LSB 0u
+#define ALN_SOURCE_WEIGHT_15_WEIGHTS_MASK 0xffffffffu
+#define ALN_SOURCE_WEIGHT_15_RESET 0x01010101u
+
+#define ALN_REGISTER_LIST(X) \
+  X(ID, 0x000u, 0xffffffffu, 0x414c4e01u, RO) \
+  X(STATUS, 0x004u, 0x00000001u, 0x00000000u, RO) \
+  X(CARD_ID, 0x010u, 0x0000003fu, 0x00000000u, RW) \
+  X(LINK_ENABLE, 0x014u, 0x00ffffffu, 0x00ffffffu, RW) \
+  X(ACK_LATENCY, 0x020u, 0x0000ffffu, 0x000000d5u, RW) \
+  X(REPLAY_TIMEOUT, 0x024u, 0x0000ffffu, 0x0000027fu, RW) \
+  X(ALIGN_INTERVAL, 0x028u, 0x0000ffffu, 0x00000080u, RW) \
+  X(ALIGN_LOSS, 0x02cu, 0x0000ffffu, 0x00000140u, RW) \
+  X(FLOW_REFRESH, 0x030u, 0x0000ffffu, 0x00000100u, RW) \
+  X(HANDSHAKE_TIMEOUT, 0x034u, 0x0000ffffu, 0x00002000u, RW) \
+  X(CREDIT_QUANTUM, 0x040u, 0x0000000fu, 0x00000009u, RW) \
+  X(ALLOWANCE_CAP, 0x044u, 0x00ffffffu, 0x00004000u, RW) \
+  X(NEED_CAP, 0x048u, 0x00ffffffu, 0x00004000u, RW) \
+  X(LEVEL_HIGH_ON, 0x04cu, 0x00ffffffu, 0x00004000u, RW) \
+  X(LEVEL_HIGH_OFF, 0x050u, 0x00ffffffu, 0x00002000u, RW) \
+  X(VOQ_STATE_PACK, 0x054u, 0x0000ffffu, 0x00000040u, RW) \
+  X(VOQ_REFRESH_STEP, 0x058u, 0x0000ffffu, 0x00000008u, RW) \
+  X(CREDIT_PACK, 0x05cu, 0x0000ffffu, 0x00000020u, RW) \
+  X(CREDIT_REFRESH, 0x060u, 0x0000ffffu, 0x00000200u, RW) \
+  X(WINDOW_CELLS, 0x064u, 0x000001ffu, 0x00000100u, RW) \
+  X(POOL_BYTES, 0x068u, 0x00ffffffu, 0x00040000u, RW) \
+  X(REORDER_TIMEOUT, 0x06cu, 0x00ffffffu, 0x00002000u, RW) \
+  X(REACH_AGE, 0x070u, 0x00ffffffu, 0x00004000u, RW) \
+  X(SOURCE_LOST, 0x074u, 0x00ffffffu, 0x00010000u, RW) \
+  X(PORT_RATE, 0x078u, 0x0000ffffu, 0x00001d69u, RW) \
+  X(ROOT_RATE, 0x07cu, 0x0000ffffu, 0x0000eb4bu, RW) \
+  X(DAMP_PENALTY, 0x080u, 0x0000ffffu, 0x000003e8u, RW) \
+  X(DAMP_SUPPRESS, 0x084u, 0x0000ffffu, 0x00000bb8u, RW) \
+  X(DAMP_REUSE, 0x088u, 0x0000ffffu, 0x000002eeu, RW) \
+  X(DAMP_DECAY, 0x08cu, 0x0000ffffu, 0x00000400u, RW) \
+  X(DAMP_CEILING, 0x090u, 0x0000ffffu, 0x00002ee0u, RW) \
+  X(ERR_WINDOW, 0x094u, 0x00ffffffu, 0x00010000u, RW) \
+  X(ERR_THRESHOLD, 0x098u, 0x0000ffffu, 0x00000040u, RW) \
+  X(AUDIT_INTERVAL, 0x09cu, 0x00ffffffu, 0x00008000u, RW) \
+  X(CLASS_STRICT_0, 0x100u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_1, 0x104u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_2, 0x108u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_3, 0x10cu, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_4, 0x110u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_5, 0x114u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_6, 0x118u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_7, 0x11cu, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_8, 0x120u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_9, 0x124u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_10, 0x128u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_11, 0x12cu, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_12, 0x130u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_13, 0x134u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_14, 0x138u, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_STRICT_15, 0x13cu, 0x000000ffu, 0x00000000u, RW) \
+  X(CLASS_WEIGHT_0_LO, 0x140u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_0_HI, 0x144u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_1_LO, 0x148u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_1_HI, 0x14cu, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_2_LO, 0x150u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_2_HI, 0x154u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_3_LO, 0x158u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_3_HI, 0x15cu, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_4_LO, 0x160u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_4_HI, 0x164u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_5_LO, 0x168u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_5_HI, 0x16cu, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_6_LO, 0x170u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_6_HI, 0x174u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_7_LO, 0x178u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_7_HI, 0x17cu, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_8_LO, 0x180u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_8_HI, 0x184u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_9_LO, 0x188u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_9_HI, 0x18cu, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_10_LO, 0x190u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_10_HI, 0x194u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_11_LO, 0x198u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_11_HI, 0x19cu, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_12_LO, 0x1a0u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_12_HI, 0x1a4u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_13_LO, 0x1a8u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_13_HI, 0x1acu, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_14_LO, 0x1b0u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_14_HI, 0x1b4u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_15_LO, 0x1b8u, 0xffffffffu, 0x01010101u, RW) \
+  X(CLASS_WEIGHT_15_HI, 0x1bcu, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_0, 0x1c0u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_1, 0x1c4u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_2, 0x1c8u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_3, 0x1ccu, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_4, 0x1d0u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_5, 0x1d4u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_6, 0x1d8u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_7, 0x1dcu, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_8, 0x1e0u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_9, 0x1e4u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_10, 0x1e8u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_11, 0x1ecu, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_12, 0x1f0u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_13, 0x1f4u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_14, 0x1f8u, 0xffffffffu, 0x01010101u, RW) \
+  X(SOURCE_WEIGHT_15, 0x1fcu, 0xffffffffu, 0x01010101u, RW) \
+
 #endif /* ALN_REGS_H */

@@ -55,7 +55,13 @@ for row in rows:
         f"  localparam aln_access_e {camel}Access = {access};",
         "",
     ]
-c_lines += ["#endif /* ALN_REGS_H */", ""]
+# Every register as X(NAME, offset, mask, reset, access) for table-driven code
+c_lines.append("#define ALN_REGISTER_LIST(X) \\")
+for row in rows:
+    mask = ((1 << int(row["width"])) - 1) << int(row["lsb"])
+    c_lines.append(f"  X({row['name']}, 0x{int(row['offset'], 16):03x}u, 0x{mask:08x}u, "
+                   f"0x{int(row['reset'], 16):08x}u, {row['access']}) \\")
+c_lines += ["", "#endif /* ALN_REGS_H */", ""]
 
 # Indexed copies of the table for the register file
 def camel_of(row):

@@ -9,45 +9,20 @@
 
 namespace {
 
+enum Access { RW, RO, W1C };
+
 struct Reg {
   const char* name;
   uint32_t offset;
   uint32_t mask;
   uint32_t reset;
-  bool writable;
+  Access access;
 };
 
 const std::vector<Reg> kRegs = {
-#define RW(name, field) {#name, ALN_##name##_OFFSET, ALN_##name##_##field##_MASK, ALN_##name##_RESET, true}
-#define RO(name, field) {#name, ALN_##name##_OFFSET, ALN_##name##_##field##_MASK, ALN_##name##_RESET, false}
-    RO(ID, VALUE),
-    RO(STATUS, INIT_DONE),
-    RW(CARD_ID, CARD_ID),
-    RW(LINK_ENABLE, MASK),
-    RW(ACK_LATENCY, CYCLES),
-    RW(REPLAY_TIMEOUT, CYCLES),
-    RW(ALIGN_INTERVAL, WORDS),
-    RW(ALIGN_LOSS, CYCLES),
-    RW(FLOW_REFRESH, CYCLES),
-    RW(HANDSHAKE_TIMEOUT, CYCLES),
-    RW(CREDIT_QUANTUM, LOG2_BYTES),
-    RW(ALLOWANCE_CAP, BYTES),
-    RW(NEED_CAP, BYTES),
-    RW(LEVEL_HIGH_ON, BYTES),
-    RW(LEVEL_HIGH_OFF, BYTES),
-    RW(VOQ_STATE_PACK, CYCLES),
-    RW(VOQ_REFRESH_STEP, CYCLES),
-    RW(CREDIT_PACK, CYCLES),
-    RW(CREDIT_REFRESH, CYCLES),
-    RW(WINDOW_CELLS, CELLS),
-    RW(POOL_BYTES, BYTES),
-    RW(REORDER_TIMEOUT, CYCLES),
-    RW(REACH_AGE, CYCLES),
-    RW(SOURCE_LOST, CYCLES),
-    RW(PORT_RATE, BYTES_PER_CYCLE_8_8),
-    RW(ROOT_RATE, BYTES_PER_CYCLE_8_8),
-#undef RW
-#undef RO
+#define ALN_REG_ROW(name, offset, mask, reset, access) {#name, offset, mask, reset, access},
+    ALN_REGISTER_LIST(ALN_REG_ROW)
+#undef ALN_REG_ROW
 };
 
 VerilatedContext context;
@@ -156,7 +131,7 @@ int main(int argc, char** argv) {
     check(!error, "write error flag", reg.offset, error, 0);
     uint32_t seen = access(false, reg.offset, 0, 0, &error);
     uint32_t before = reg.offset == ALN_STATUS_OFFSET ? 1u : reg.reset;
-    uint32_t expected = reg.writable ? (pattern & reg.mask) : before;
+    uint32_t expected = reg.access == RW ? (pattern & reg.mask) : before;
     check(seen == expected, reg.name, reg.offset, seen, expected);
   }
 
@@ -167,7 +142,7 @@ int main(int argc, char** argv) {
   check(seen == 0xff, "byte strobe", ALN_POOL_BYTES_OFFSET, seen, 0xff);
 
   // Unmapped offsets answer with an error
-  for (uint32_t addr : {0x008u, 0x0fcu, 0x100u, 0x7f0u, 0xffcu}) {
+  for (uint32_t addr : {0x008u, 0x0fcu, 0x7f0u, 0xffcu}) {
     access(false, addr, 0, 0, &error);
     check(error, "pslverr on unmapped read", addr, error, 1);
     access(true, addr, 0xffffffff, 0xf, &error);

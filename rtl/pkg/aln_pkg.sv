@@ -184,10 +184,11 @@ package aln_pkg;
     aln_unit_e               unit;
   } aln_ctrl_word_t;
 
-  // Ack and Nak body
+  // Ack and Nak body, overrun only set in a Nak
   typedef struct packed {
     logic [CtrlBodyBits-LinkSeqBits-5:0] reserved;
-    logic [3:0]                          reserved_hi;
+    logic [2:0]                          reserved_hi;
+    logic                                overrun;
     aln_link_seq_t                       seq;
   } aln_acknak_body_t;
 
@@ -375,9 +376,11 @@ package aln_pkg;
   typedef struct packed {
     aln_seq_msg_t  peer_ack;
     aln_seq_msg_t  peer_nak;
+    logic          peer_nak_overrun;
     logic          peer_xoff;
     logic          ack_pending;
     logic          nak_pending;
+    logic          nak_overrun;
     aln_link_seq_t ack_nak_seq;
     logic          flow_pending;
     logic          flow_xoff;
@@ -404,6 +407,8 @@ package aln_pkg;
   typedef struct packed {
     logic           lm_sent;
     logic           retrain_request;
+    logic           fail_request;
+    logic           error_nak;
     aln_link_seq_t  acked_seq;
     aln_link_seq_t  next_transmit_seq;
     logic           rescue_valid;
@@ -415,6 +420,7 @@ package aln_pkg;
   typedef struct packed {
     logic          align_seen;
     logic          framing_error;
+    logic          bad_word;
     logic          lm_valid;
     aln_word_t     lm_word;
     aln_link_seq_t next_rcv_seq;
@@ -468,17 +474,24 @@ package aln_pkg;
 
   // Event pulses toward the counters, one bit per counted event
 
+  // Fields are only ever added at the top, so the bit position of an
+  // existing event stays put for the testbenches.
   typedef struct packed {
+    logic word_sent;
+    logic nak_received_overrun;
     logic ack_out_of_range;
     logic nak_received;
     logic replay_started;
-    logic retrain_request;
+    logic replay_rollover;
     logic ecc_corrected;
     logic ecc_uncorrectable;
     logic cell_sent;
   } aln_ltx_events_t;
 
   typedef struct packed {
+    logic nak_sent;
+    logic nak_sent_overrun;
+    logic word_received;
     logic cell_received;
     logic crc32_error;
     logic crc16_error;
@@ -491,6 +504,11 @@ package aln_pkg;
   } aln_lrx_events_t;
 
   typedef struct packed {
+    logic damp_released;
+    logic damp_suppressed;
+    logic retrain_peer;
+    logic retrain_error_rate;
+    logic retrain_rollover;
     logic link_up;
     logic link_failed;
     logic retrain;
@@ -565,6 +583,17 @@ package aln_pkg;
     logic [23:0] source_lost_timeout;
     logic [15:0] port_rate;
     logic [15:0] root_rate;
+    logic [15:0] damp_penalty;
+    logic [15:0] damp_suppress;
+    logic [15:0] damp_reuse;
+    logic [15:0] damp_decay_cycles;
+    logic [15:0] damp_ceiling;
+    logic [23:0] err_window;
+    logic [15:0] err_threshold;
+    logic [23:0] audit_interval;
+    logic [NumPorts-1:0][NumClasses-1:0] class_strict;
+    logic [NumPorts-1:0][NumClasses-1:0][7:0] class_weight;
+    logic [NumCards-1:0][7:0] source_weight;
   } aln_regs_t;
 
   // Header helpers

@@ -124,6 +124,26 @@ module aln_csr
     regs_o.source_lost_timeout  = value_q[SourceLostIndex][23:0];
     regs_o.port_rate            = value_q[PortRateIndex][15:0];
     regs_o.root_rate            = value_q[RootRateIndex][15:0];
+    regs_o.damp_penalty         = value_q[DampPenaltyIndex][15:0];
+    regs_o.damp_suppress        = value_q[DampSuppressIndex][15:0];
+    regs_o.damp_reuse           = value_q[DampReuseIndex][15:0];
+    regs_o.damp_decay_cycles    = value_q[DampDecayIndex][15:0];
+    regs_o.damp_ceiling         = value_q[DampCeilingIndex][15:0];
+    regs_o.err_window           = value_q[ErrWindowIndex][23:0];
+    regs_o.err_threshold        = value_q[ErrThresholdIndex][15:0];
+    regs_o.audit_interval       = value_q[AuditIntervalIndex][23:0];
+
+    // Per-port and per-source tables sit at consecutive indices
+    for (int port = 0; port < NumPorts; port++) begin
+      regs_o.class_strict[port] = value_q[ClassStrict0Index+port][NumClasses-1:0];
+      for (int tclass = 0; tclass < NumClasses; tclass++) begin
+        regs_o.class_weight[port][tclass] =
+            value_q[ClassWeight0LoIndex+2*port+tclass/4][8*(tclass%4)+:8];
+      end
+    end
+    for (int card = 0; card < NumCards; card++) begin
+      regs_o.source_weight[card] = value_q[SourceWeight0Index+card/4][8*(card%4)+:8];
+    end
   end
 
 `ifndef SYNTHESIS
