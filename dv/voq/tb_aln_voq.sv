@@ -33,6 +33,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedRandomMix = 64'h4A4D_0313_0000_0009;
   localparam longint unsigned SeedReset = 64'h4E5E_7000_0000_000A;
   localparam longint unsigned SeedAdoptBacklog = 64'h0AD0_9B10_0000_000B;
+  localparam longint unsigned SeedTableRate = 64'h7AB1_E4A7_0000_000C;
 
   // Clock, reset and test bookkeeping
 
@@ -370,6 +371,8 @@ module tb_aln_voq;
 
   credit_work_t credit_network[$];
   int unsigned credit_cells_sent = 0;
+  int unsigned credit_cells_taken = 0;
+  int unsigned commands_retired = 0;
   int unsigned credit_cells_lost = 0;
 
   function automatic aln_cell_t credit_cell_for(int unsigned card, int unsigned session,
@@ -787,6 +790,7 @@ module tb_aln_voq;
           if (command_seg_left[voq] == 0) begin
             command_open[voq] = 1'b0;
             commands_in_flight--;
+            commands_retired++;
           end
           close_queue.delete(index);
           index--;
@@ -819,6 +823,7 @@ module tb_aln_voq;
           if (command_seg_left[voq] == 0 && command_closed[voq]) begin
             command_open[voq] = 1'b0;
             commands_in_flight--;
+            commands_retired++;
           end
         end
       end
@@ -899,6 +904,7 @@ module tb_aln_voq;
 
       // Credit port
       if (credit_valid && credit_ready) begin
+        credit_cells_taken++;
         account_credit_cell(credit_cell);
         credit_valid <= 1'b0;
       end
@@ -1776,6 +1782,121 @@ module tb_aln_voq;
     drain_and_check(400000);
   endtask
 
+  // Table rate. Reports are offered every cycle, first on distinct VOQs,
+  // then on one VOQ, then together with a stream of full credit cells and
+  // the retirements of a busy card. Each phase states the rate it needs.
+  task automatic offer_credit_cells(input int unsigned card, input int unsigned cells);
+    for (int unsigned index = 0; index < cells; index++) begin
+      automatic int unsigned voqs[$];
+      for (int unsigned entry = 0; entry < CreditEntriesPerCell; entry++) begin
+        automatic int unsigned voq = card * VoqsPerCard + (index * 7 + entry) % VoqsPerCard;
+        issued[voq] = (issued[voq] + 1) & QuantaMask;
+        voqs.push_back(voq);
+      end
+      credit_network.push_back('{due: cycle, cell_data: credit_cell_for(card,
+                                                                  dest_session[card], 1'b0,
+                                                                  voqs)});
+    end
+  endtask
+
+  int unsigned rate_shortfalls = 0;
+
+  function automatic void expect_rate(input string what, input int unsigned done,
+                                      input int unsigned cycles, input real needed);
+    real rate = real'(done) / real'(cycles);
+    $display("%s: %0d in %0d cycles, %0.3f a cycle (needs %0.2f)", what, done, cycles, rate,
+             needed);
+    if (rate < needed) begin
+      $display("%s at %0.3f a cycle, below %0.2f", what, rate, needed);
+      rate_shortfalls++;
+    end
+  endfunction
+
+  task automatic test_table_rate();
+    int unsigned cards[$] = '{1, 2, 3};
+    int unsigned reports;
+    int unsigned entries;
+    int unsigned retired;
+    int unsigned start;
+    int unsigned cells_before;
+    int unsigned commands_before;
+    rng_state = seed_for(SeedTableRate);
+    open_sessions(cards);
+    auto_grant = 1'b0;
+    regs.voq_refresh_step = 16'd0;
+    step(200);
+
+    // Distinct VOQs, one report a cycle
+    for (int unsigned index = 0; index < 2000; index++) begin
+      tm_enqueue(voq_number(1 + index % 2, (index / 2) % NumPorts, (index / 32) % NumClasses),
+                 64 + index % 200);
+    end
+    start = cycle;
+    while (report_queue.size() != 0) step(1);
+    expect_rate("reports on distinct VOQs", 2000, cycle - start, 0.95);
+    step(500);
+
+    // One VOQ, back to back
+    for (int unsigned index = 0; index < 400; index++) begin
+      tm_enqueue(voq_number(2, 5, 5), 64);
+    end
+    start = cycle;
+    while (report_queue.size() != 0) step(1);
+    expect_rate("reports on one VOQ", 400, cycle - start, 0.95);
+    step(500);
+
+    // Reports, credit entries and retirements together. Card 3 holds a
+    // backlog with credit, so commands keep retiring meanwhile.
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned tclass = 0; tclass < NumClasses; tclass++) begin
+        repeat (8) tm_enqueue(voq_number(3, port, tclass), 64);
+        grant(voq_number(3, port, tclass), 1);
+      end
+    end
+    dest_pending[3].delete();
+    for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+      dest_pending_flag[3*VoqsPerCard+offset] = 1'b0;
+    end
+    begin
+      automatic int unsigned voqs[$];
+      for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+        voqs.push_back(3 * VoqsPerCard + offset);
+        if (voqs.size() == CreditEntriesPerCell || offset == VoqsPerCard - 1) begin
+          credit_network.push_back('{due: cycle, cell_data: credit_cell_for(3, dest_session[3],
+                                                                      1'b0, voqs)});
+          voqs.delete();
+        end
+      end
+    end
+    while (report_queue.size() != 0 || credit_network.size() != 0 || credit_valid) step(1);
+    step(20);
+    for (int unsigned index = 0; index < 3000; index++) begin
+      tm_enqueue(voq_number(1 + index % 2, (index / 2) % NumPorts, (index / 32) % NumClasses),
+                 64);
+    end
+    offer_credit_cells(2, 60);
+    start = cycle;
+    cells_before = credit_cells_taken;
+    commands_before = commands_retired;
+    repeat (2000) step(1);
+    reports = 3000 - report_queue.size();
+    entries = (credit_cells_taken - cells_before) * CreditEntriesPerCell;
+    retired = commands_retired - commands_before;
+    $display("together: %0d reports, %0d credit entries, %0d retirements in 2000 cycles",
+             reports, entries, retired);
+    expect_rate("reports beside credit entries", reports, 2000, 0.95);
+    expect_rate("credit entries beside reports", entries, 2000, 0.95);
+    expect_rate("table operations", reports + entries + retired, 2000, 1.9);
+    report_queue.delete();
+    credit_network.delete();
+    step(3000);
+    // The destinations were bypassed, so only the rates are checked here
+    expected_stale = seen_stale;
+    if (rate_shortfalls != 0) begin
+      fail($sformatf("%0d rates below need", rate_shortfalls));
+    end
+  endtask
+
   task automatic test_random();
     int unsigned cards[$] = '{0, 2, 5, 9, 33, 63};
     int unsigned active[$];
@@ -1896,6 +2017,7 @@ module tb_aln_voq;
       else if (test_name == "voq_random") test_random();
       else if (test_name == "voq_reset") test_reset();
       else if (test_name == "voq_adopt_backlog") test_adopt_backlog();
+      else if (test_name == "voq_table_rate") test_table_rate();
       else fail("unknown test");
       check_events();
     end
