@@ -36,6 +36,8 @@ rtl/link/aln_lrx_buf.sv
 rtl/link/aln_lrx.sv
 rtl/link/aln_lmgr_link.sv
 rtl/link/aln_lmgr_rescue.sv
+rtl/link/aln_lmgr_damp.sv
+rtl/link/aln_lmgr_errors.sv
 rtl/link/aln_lmgr.sv
 rtl/egress/aln_rob_pkg.sv
 rtl/egress/aln_rob_queue.sv

@@ -396,7 +396,7 @@ module tb_link_smoke;
         ecc_corrected_a += int'(ltx_events_a.ecc_corrected);
         nak_received_a += int'(ltx_events_a.nak_received);
         replay_started_a += int'(ltx_events_a.replay_started);
-        retrain_requests_a += int'(ltx_events_a.retrain_request);
+        retrain_requests_a += int'(ltx_events_a.replay_rollover);
         crc32_errors_b += int'(lrx_events_b.crc32_error);
         duplicates_b += int'(lrx_events_b.duplicate);
         gaps_b += int'(lrx_events_b.sequence_gap);

@@ -39,37 +39,89 @@ module aln_lmgr
   aln_link_seq_t [NumLinks-1:0] acked_seq;
   aln_link_seq_t [NumLinks-1:0] next_transmit_seq;
   aln_lmgr_to_tx_t [NumLinks-1:0] link_tx;
+  logic [15:0] decay_count_q;
+  logic decay_step;
+
+  // Decay steps, shared by every link
+  assign decay_step = regs_i.damp_decay_cycles != '0 &&
+      decay_count_q >= regs_i.damp_decay_cycles - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decay_count_q <= '0;
+    end else if (decay_step || regs_i.damp_decay_cycles == '0) begin
+      decay_count_q <= '0;
+    end else begin
+      decay_count_q <= decay_count_q + 1'b1;
+    end
+  end
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     logic request;
+    logic suppressed;
+    logic error_retrain;
+    logic counted_failure;
 
     aln_lmgr_link #(
         .LinkIndex(link)
     ) u_link (
-        .clk_i                 (clk_i),
-        .rst_ni                (rst_ni),
-        .card_id_i             (regs_i.card_id),
-        .enable_i              (regs_i.link_enable[link]),
-        .align_loss_cycles_i   (regs_i.align_loss_cycles),
-        .handshake_timeout_i   (regs_i.handshake_timeout),
-        .lm_sent_i             (tx_i[link].lm_sent),
-        .retrain_request_i     (tx_i[link].retrain_request),
-        .acked_seq_i           (tx_i[link].acked_seq),
-        .next_transmit_seq_i   (tx_i[link].next_transmit_seq),
-        .tx_o                  (link_tx[link]),
-        .align_seen_i          (rx_i[link].align_seen),
-        .lm_valid_i            (rx_i[link].lm_valid),
-        .lm_word_i             (rx_i[link].lm_word),
-        .next_rcv_seq_i        (rx_i[link].next_rcv_seq),
-        .rx_o                  (rx_o[link]),
-        .state_o               (link_state_o[link]),
-        .up_o                  (link_up_o[link]),
-        .rescue_request_o      (request),
-        .rescue_done_i         (rescue_done[link]),
-        .link_up_event_o       (events_o[link].link_up),
-        .link_failed_event_o   (events_o[link].link_failed),
-        .retrain_event_o       (events_o[link].retrain),
-        .alignment_lost_event_o(events_o[link].alignment_lost)
+        .clk_i                     (clk_i),
+        .rst_ni                    (rst_ni),
+        .card_id_i                 (regs_i.card_id),
+        .enable_i                  (regs_i.link_enable[link]),
+        .align_loss_cycles_i       (regs_i.align_loss_cycles),
+        .handshake_timeout_i       (regs_i.handshake_timeout),
+        .suppressed_i              (suppressed),
+        .error_retrain_i           (error_retrain),
+        .lm_sent_i                 (tx_i[link].lm_sent),
+        .retrain_request_i         (tx_i[link].retrain_request),
+        .fail_request_i            (tx_i[link].fail_request),
+        .acked_seq_i               (tx_i[link].acked_seq),
+        .next_transmit_seq_i       (tx_i[link].next_transmit_seq),
+        .tx_o                      (link_tx[link]),
+        .align_seen_i              (rx_i[link].align_seen),
+        .lm_valid_i                (rx_i[link].lm_valid),
+        .lm_word_i                 (rx_i[link].lm_word),
+        .next_rcv_seq_i            (rx_i[link].next_rcv_seq),
+        .rx_o                      (rx_o[link]),
+        .state_o                   (link_state_o[link]),
+        .up_o                      (link_up_o[link]),
+        .rescue_request_o          (request),
+        .rescue_done_i             (rescue_done[link]),
+        .link_up_event_o           (events_o[link].link_up),
+        .link_failed_event_o       (events_o[link].link_failed),
+        .counted_failure_o         (counted_failure),
+        .retrain_event_o           (events_o[link].retrain),
+        .retrain_rollover_event_o  (events_o[link].retrain_rollover),
+        .retrain_error_rate_event_o(events_o[link].retrain_error_rate),
+        .retrain_peer_event_o      (events_o[link].retrain_peer),
+        .alignment_lost_event_o    (events_o[link].alignment_lost)
+    );
+
+    aln_lmgr_errors u_errors (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .window_i   (regs_i.err_window),
+        .threshold_i(regs_i.err_threshold),
+        .up_i       (link_up_o[link]),
+        .bad_word_i (rx_i[link].bad_word),
+        .error_nak_i(tx_i[link].error_nak),
+        .retrain_o  (error_retrain)
+    );
+
+    aln_lmgr_damp u_damp (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .enable_i          (regs_i.link_enable[link]),
+        .penalty_i         (regs_i.damp_penalty),
+        .suppress_i        (regs_i.damp_suppress),
+        .reuse_i           (regs_i.damp_reuse),
+        .ceiling_i         (regs_i.damp_ceiling),
+        .decay_step_i      (decay_step),
+        .failure_i         (counted_failure),
+        .suppressed_o      (suppressed),
+        .suppressed_event_o(events_o[link].damp_suppressed),
+        .released_event_o  (events_o[link].damp_released)
     );
 
     // The snapshot waits until no spray write can still reach the ring

@@ -15,9 +15,12 @@ module aln_lmgr_link
     input logic enable_i,
     input logic [15:0] align_loss_cycles_i,
     input logic [15:0] handshake_timeout_i,
+    input logic suppressed_i,
+    input logic error_retrain_i,
 
     input  logic            lm_sent_i,
     input  logic            retrain_request_i,
+    input  logic            fail_request_i,
     input  aln_link_seq_t   acked_seq_i,
     input  aln_link_seq_t   next_transmit_seq_i,
     output aln_lmgr_to_tx_t tx_o,
@@ -39,7 +42,11 @@ module aln_lmgr_link
 
     output logic link_up_event_o,
     output logic link_failed_event_o,
+    output logic counted_failure_o,
     output logic retrain_event_o,
+    output logic retrain_rollover_event_o,
+    output logic retrain_error_rate_event_o,
+    output logic retrain_peer_event_o,
     output logic alignment_lost_event_o
 );
 
@@ -83,6 +90,8 @@ module aln_lmgr_link
   logic alignment_lost;
   logic handshake_expired;
   logic go_up;
+  logic peer_retrain;
+  logic retrain_event;
   logic start_retrain;
   logic fail;
 
@@ -108,8 +117,9 @@ module aln_lmgr_link
   // with fresh set it lost its state and the link fails.
   assign up_training_word = state_q == LinkUp && (heard_train || heard_train_ack) &&
       !(heard_train_ack && from_peer_attempt && answers_us);
-  assign start_retrain = state_q == LinkUp && (retrain_request_i ||
-      (up_training_word && !peer.fresh && nrs_in_range));
+  assign peer_retrain = up_training_word && !peer.fresh && nrs_in_range;
+  assign start_retrain = state_q == LinkUp && (retrain_request_i || error_retrain_i ||
+      peer_retrain);
   assign word_fails = (training && (heard_train || heard_train_ack) && !peer_consistent) ||
       (up_training_word && (peer.fresh || !nrs_in_range));
   assign word_completes = training && ((heard_train_ack && peer_consistent && answers_us) ||
@@ -138,14 +148,15 @@ module aln_lmgr_link
   end
 
   // State machine
-  assign fail  = !enable_i || alignment_lost || handshake_expired || word_fails;
+  assign fail = !enable_i || alignment_lost || handshake_expired || word_fails ||
+      (state_q == LinkUp && fail_request_i);
   assign go_up = word_completes && !fail;
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       LinkDown: begin
-        if (enable_i) begin
+        if (enable_i && !suppressed_i) begin
           state_d = LinkAlign;
         end
       end
@@ -270,7 +281,15 @@ module aln_lmgr_link
 
   assign link_up_event_o = state_d == LinkUp && state_q != LinkUp;
   assign link_failed_event_o = state_d == LinkFailed && state_q != LinkFailed;
-  assign retrain_event_o = state_d == LinkRetrain && state_q != LinkRetrain;
+  assign counted_failure_o = link_failed_event_o && enable_i;
+
+  // Retrain cause, one per retrain
+  assign retrain_event = state_d == LinkRetrain && state_q != LinkRetrain;
+  assign retrain_event_o = retrain_event;
+  assign retrain_rollover_event_o = start_retrain && !fail && retrain_request_i;
+  assign retrain_error_rate_event_o = start_retrain && !fail && !retrain_request_i &&
+      error_retrain_i;
+  assign retrain_peer_event_o = start_retrain && !fail && !retrain_request_i && !error_retrain_i;
   assign alignment_lost_event_o = alignment_lost;
 
 `ifndef SYNTHESIS
@@ -285,6 +304,19 @@ module aln_lmgr_link
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tx_o.reset_sequence |-> state_q == LinkDown && tx_o.mode == TxModeIdle)
   else $error("aln_lmgr_link: sequence reset outside DOWN on link %0d", LinkIndex);
+
+  suppressed_stays_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == LinkDown && suppressed_i |=> state_q == LinkDown)
+  else $error("aln_lmgr_link: suppressed link %0d left DOWN", LinkIndex);
+
+  one_retrain_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retrain_event == (retrain_rollover_event_o || retrain_error_rate_event_o ||
+      retrain_peer_event_o) && $onehot0(
+      {retrain_rollover_event_o, retrain_error_rate_event_o, retrain_peer_event_o}
+  ))
+  else $error("aln_lmgr_link: retrain of link %0d without exactly one cause", LinkIndex);
 
   up_remembers_answering_attempt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go_up && heard_train_ack |=> $past(

@@ -48,65 +48,71 @@ module aln_lrx
   logic peer_xoff_q;
   aln_seq_msg_t peer_ack;
   aln_seq_msg_t peer_nak;
+  logic peer_nak_overrun;
 
   aln_lrx_frame u_frame (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .restart_i       (lmgr_i.reset_sequence),
-      .card_id_i       (regs_i.card_id),
-      .pcs_valid_i     (pcs_rx_valid_i),
-      .pcs_word_i      (pcs_rx_word_i),
-      .word_valid_o    (word_valid),
-      .word_index_o    (word_index),
-      .word_o          (word),
-      .cell_done_o     (cell_done),
-      .cell_crc_ok_o   (cell_crc_ok),
-      .cell_seq_o      (cell_seq),
-      .cell_malformed_o(cell_malformed),
-      .cell_null_o     (cell_null),
-      .peer_ack_o      (peer_ack),
-      .peer_nak_o      (peer_nak),
-      .flow_valid_o    (flow_valid),
-      .flow_xoff_o     (flow_xoff),
-      .lm_valid_o      (lmgr_o.lm_valid),
-      .lm_word_o       (lmgr_o.lm_word),
-      .align_seen_o    (lmgr_o.align_seen),
-      .framing_error_o (framing_error),
-      .crc16_error_o   (crc16_error)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .restart_i         (lmgr_i.reset_sequence),
+      .card_id_i         (regs_i.card_id),
+      .pcs_valid_i       (pcs_rx_valid_i),
+      .pcs_word_i        (pcs_rx_word_i),
+      .word_valid_o      (word_valid),
+      .word_index_o      (word_index),
+      .word_o            (word),
+      .cell_done_o       (cell_done),
+      .cell_crc_ok_o     (cell_crc_ok),
+      .cell_seq_o        (cell_seq),
+      .cell_malformed_o  (cell_malformed),
+      .cell_null_o       (cell_null),
+      .peer_ack_o        (peer_ack),
+      .peer_nak_o        (peer_nak),
+      .peer_nak_overrun_o(peer_nak_overrun),
+      .flow_valid_o      (flow_valid),
+      .flow_xoff_o       (flow_xoff),
+      .lm_valid_o        (lmgr_o.lm_valid),
+      .lm_word_o         (lmgr_o.lm_word),
+      .align_seen_o      (lmgr_o.align_seen),
+      .framing_error_o   (framing_error),
+      .crc16_error_o     (crc16_error),
+      .word_received_o   (events_o.word_received)
   );
 
   aln_lrx_seq u_seq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .enable_i        (lmgr_i.enable),
-      .reset_sequence_i(lmgr_i.reset_sequence),
-      .ack_latency_i   (regs_i.ack_latency),
-      .flow_refresh_i  (regs_i.flow_refresh),
-      .cell_done_i     (cell_done),
-      .cell_crc_ok_i   (cell_crc_ok),
-      .cell_seq_i      (cell_seq),
-      .cell_malformed_i(cell_malformed),
-      .cell_null_i     (cell_null),
-      .buffers_full_i  (buffers_full),
-      .framing_error_i (framing_error),
-      .crc16_error_i   (crc16_error),
-      .accept_o        (accept),
-      .ack_pending_o   (rx_to_tx_o.ack_pending),
-      .nak_pending_o   (rx_to_tx_o.nak_pending),
-      .ack_nak_seq_o   (rx_to_tx_o.ack_nak_seq),
-      .flow_pending_o  (rx_to_tx_o.flow_pending),
-      .flow_xoff_o     (rx_to_tx_o.flow_xoff),
-      .ack_sent_i      (tx_to_rx_i.ack_sent),
-      .nak_sent_i      (tx_to_rx_i.nak_sent),
-      .flow_sent_i     (tx_to_rx_i.flow_sent),
-      .next_rcv_seq_o  (lmgr_o.next_rcv_seq),
-      .cell_received_o (events_o.cell_received),
-      .crc32_error_o   (events_o.crc32_error),
-      .sequence_gap_o  (events_o.sequence_gap),
-      .duplicate_o     (events_o.duplicate),
-      .overrun_o       (events_o.overrun),
-      .malformed_o     (events_o.malformed),
-      .null_cell_o     (events_o.null_cell)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (lmgr_i.enable),
+      .reset_sequence_i  (lmgr_i.reset_sequence),
+      .ack_latency_i     (regs_i.ack_latency),
+      .flow_refresh_i    (regs_i.flow_refresh),
+      .cell_done_i       (cell_done),
+      .cell_crc_ok_i     (cell_crc_ok),
+      .cell_seq_i        (cell_seq),
+      .cell_malformed_i  (cell_malformed),
+      .cell_null_i       (cell_null),
+      .buffers_full_i    (buffers_full),
+      .framing_error_i   (framing_error),
+      .crc16_error_i     (crc16_error),
+      .accept_o          (accept),
+      .ack_pending_o     (rx_to_tx_o.ack_pending),
+      .nak_pending_o     (rx_to_tx_o.nak_pending),
+      .nak_overrun_o     (rx_to_tx_o.nak_overrun),
+      .ack_nak_seq_o     (rx_to_tx_o.ack_nak_seq),
+      .flow_pending_o    (rx_to_tx_o.flow_pending),
+      .flow_xoff_o       (rx_to_tx_o.flow_xoff),
+      .ack_sent_i        (tx_to_rx_i.ack_sent),
+      .nak_sent_i        (tx_to_rx_i.nak_sent),
+      .flow_sent_i       (tx_to_rx_i.flow_sent),
+      .next_rcv_seq_o    (lmgr_o.next_rcv_seq),
+      .cell_received_o   (events_o.cell_received),
+      .crc32_error_o     (events_o.crc32_error),
+      .sequence_gap_o    (events_o.sequence_gap),
+      .duplicate_o       (events_o.duplicate),
+      .overrun_o         (events_o.overrun),
+      .malformed_o       (events_o.malformed),
+      .null_cell_o       (events_o.null_cell),
+      .nak_sent_o        (events_o.nak_sent),
+      .nak_sent_overrun_o(events_o.nak_sent_overrun)
   );
 
   aln_lrx_buf u_buf (
@@ -139,11 +145,13 @@ module aln_lrx
     rx_to_tx_o.peer_nak = peer_nak;
     rx_to_tx_o.peer_ack.valid = peer_ack.valid && lmgr_i.enable;
     rx_to_tx_o.peer_nak.valid = peer_nak.valid && lmgr_i.enable;
+    rx_to_tx_o.peer_nak_overrun = peer_nak_overrun;
   end
 
-  assign rx_to_tx_o.peer_xoff   = peer_xoff_q;
-  assign lmgr_o.framing_error   = framing_error;
-  assign events_o.crc16_error   = crc16_error;
+  assign rx_to_tx_o.peer_xoff = peer_xoff_q;
+  assign lmgr_o.framing_error = framing_error;
+  assign lmgr_o.bad_word = events_o.crc32_error || crc16_error || framing_error;
+  assign events_o.crc16_error = crc16_error;
   assign events_o.framing_error = framing_error;
 
 endmodule

@@ -30,13 +30,15 @@ module aln_lrx_frame
     // Control words, one cycle after their arrival
     output aln_seq_msg_t peer_ack_o,
     output aln_seq_msg_t peer_nak_o,
+    output logic         peer_nak_overrun_o,
     output logic         flow_valid_o,
     output logic         flow_xoff_o,
     output logic         lm_valid_o,
     output aln_word_t    lm_word_o,
     output logic         align_seen_o,
     output logic         framing_error_o,
-    output logic         crc16_error_o
+    output logic         crc16_error_o,
+    output logic         word_received_o
 );
 
   logic in_valid_q;
@@ -200,27 +202,31 @@ module aln_lrx_frame
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      peer_ack_o      <= '0;
-      peer_nak_o      <= '0;
-      flow_valid_o    <= 1'b0;
-      flow_xoff_o     <= 1'b0;
-      lm_valid_o      <= 1'b0;
-      align_seen_o    <= 1'b0;
-      framing_error_o <= 1'b0;
-      crc16_error_o   <= 1'b0;
+      peer_ack_o         <= '0;
+      peer_nak_o         <= '0;
+      peer_nak_overrun_o <= 1'b0;
+      flow_valid_o       <= 1'b0;
+      flow_xoff_o        <= 1'b0;
+      lm_valid_o         <= 1'b0;
+      align_seen_o       <= 1'b0;
+      framing_error_o    <= 1'b0;
+      crc16_error_o      <= 1'b0;
+      word_received_o    <= 1'b0;
     end else begin
       logic control;
       control = word && !hunting_q && !in_cell_q && is_ctrl;
-      peer_ack_o.valid <= control && crc16_ok && unit == UnitAck;
-      peer_ack_o.seq   <= acknak.seq;
-      peer_nak_o.valid <= control && crc16_ok && unit == UnitNak;
-      peer_nak_o.seq   <= acknak.seq;
-      flow_valid_o     <= control && crc16_ok && unit == UnitFlow;
-      flow_xoff_o      <= flow.xoff;
-      lm_valid_o       <= control && crc16_ok && unit == UnitLinkMgmt;
-      align_seen_o     <= word && !in_cell_q && is_align;
-      framing_error_o  <= frame_error;
-      crc16_error_o    <= control && !crc16_ok;
+      peer_ack_o.valid   <= control && crc16_ok && unit == UnitAck;
+      peer_ack_o.seq     <= acknak.seq;
+      peer_nak_o.valid   <= control && crc16_ok && unit == UnitNak;
+      peer_nak_o.seq     <= acknak.seq;
+      peer_nak_overrun_o <= acknak.overrun;
+      flow_valid_o       <= control && crc16_ok && unit == UnitFlow;
+      flow_xoff_o        <= flow.xoff;
+      lm_valid_o         <= control && crc16_ok && unit == UnitLinkMgmt;
+      align_seen_o       <= word && !in_cell_q && is_align;
+      framing_error_o    <= frame_error;
+      crc16_error_o      <= control && !crc16_ok;
+      word_received_o    <= word && !is_idle;
     end
   end
 

@@ -28,6 +28,7 @@ module aln_lrx_seq
     // Requests to this link's transmitter
     output logic          ack_pending_o,
     output logic          nak_pending_o,
+    output logic          nak_overrun_o,
     output aln_link_seq_t ack_nak_seq_o,
     output logic          flow_pending_o,
     output logic          flow_xoff_o,
@@ -43,7 +44,9 @@ module aln_lrx_seq
     output logic duplicate_o,
     output logic overrun_o,
     output logic malformed_o,
-    output logic null_cell_o
+    output logic null_cell_o,
+    output logic nak_sent_o,
+    output logic nak_sent_overrun_o
 );
 
   localparam aln_link_seq_t DuplicateWindow = aln_link_seq_t'(2048);
@@ -52,6 +55,7 @@ module aln_lrx_seq
   logic nak_scheduled_q;
   logic ack_pending_q;
   logic nak_pending_q;
+  logic nak_overrun_q;
   logic ack_timer_run_q;
   logic [15:0] ack_timer_q;
   logic flow_pending_q;
@@ -103,6 +107,7 @@ module aln_lrx_seq
       nak_scheduled_q <= 1'b0;
       ack_pending_q   <= 1'b0;
       nak_pending_q   <= 1'b0;
+      nak_overrun_q   <= 1'b0;
       ack_timer_run_q <= 1'b0;
       ack_timer_q     <= '0;
     end else if (reset_sequence_i || !enable_i) begin
@@ -110,6 +115,7 @@ module aln_lrx_seq
       nak_scheduled_q <= 1'b0;
       ack_pending_q   <= 1'b0;
       nak_pending_q   <= 1'b0;
+      nak_overrun_q   <= 1'b0;
       ack_timer_run_q <= 1'b0;
       ack_timer_q     <= '0;
     end else begin
@@ -123,8 +129,10 @@ module aln_lrx_seq
         nak_scheduled_q <= 1'b1;
       end
 
+      // The Nak reports the cause that scheduled it
       if (nak_cause && !nak_scheduled_q) begin
         nak_pending_q <= 1'b1;
+        nak_overrun_q <= overrun_o;
       end else if (nak_sent_i) begin
         nak_pending_q <= 1'b0;
       end
@@ -175,6 +183,9 @@ module aln_lrx_seq
 
   assign ack_pending_o = ack_pending_q;
   assign nak_pending_o = nak_pending_q;
+  assign nak_overrun_o = nak_overrun_q;
+  assign nak_sent_o = nak_sent_i;
+  assign nak_sent_overrun_o = nak_sent_i && nak_overrun_q;
   assign ack_nak_seq_o = nrs_q - 1'b1;
   assign flow_pending_o = flow_pending_q;
   assign flow_xoff_o = buffers_full_i;

@@ -81,6 +81,7 @@ module aln_ltx
   logic ecc_corrected;
   logic ecc_uncorrectable;
   logic cell_sent;
+  logic word_sent;
 
   // Spray lanes
   // At most one lane selects this link in a cycle, so the lanes are ORed.
@@ -195,6 +196,7 @@ module aln_ltx
       .peer_nak_i         (rx_to_tx_i.peer_nak),
       .replay_request_i   (lmgr_i.replay_request),
       .retrain_request_o  (lmgr_o.retrain_request),
+      .fail_request_o     (lmgr_o.fail_request),
       .acked_seq_o        (ackd),
       .next_transmit_seq_o(nts),
       .rescue_seq_i       (lmgr_i.rescue_seq),
@@ -221,6 +223,7 @@ module aln_ltx
       .nak_pending_i      (rx_to_tx_i.nak_pending),
       .ack_pending_i      (rx_to_tx_i.ack_pending),
       .ack_nak_seq_i      (rx_to_tx_i.ack_nak_seq),
+      .nak_overrun_i      (rx_to_tx_i.nak_overrun),
       .flow_pending_i     (rx_to_tx_i.flow_pending),
       .flow_xoff_i        (rx_to_tx_i.flow_xoff),
       .nak_sent_o         (tx_to_rx_o.nak_sent),
@@ -249,7 +252,8 @@ module aln_ltx
       .rewrite_len_o      (rewrite_request_len),
       .ecc_corrected_o    (ecc_corrected),
       .ecc_uncorrectable_o(ecc_uncorrectable),
-      .cell_sent_o        (cell_sent)
+      .cell_sent_o        (cell_sent),
+      .word_sent_o        (word_sent)
   );
 
   // Link manager view
@@ -257,6 +261,7 @@ module aln_ltx
   assign lmgr_o.next_transmit_seq = nts;
   assign lmgr_o.rescue_valid = rescue_valid_q;
   assign lmgr_o.rescue_ecc_error = rescue_valid_q && rescue_double_err;
+  assign lmgr_o.error_nak = nak_received && !rx_to_tx_i.peer_nak_overrun;
 
   // Spray view
   assign status_o.full = full;
@@ -267,11 +272,13 @@ module aln_ltx
     events_o = '0;
     events_o.ack_out_of_range = ack_out_of_range;
     events_o.nak_received = nak_received;
+    events_o.nak_received_overrun = nak_received && rx_to_tx_i.peer_nak_overrun;
     events_o.replay_started = replay_started;
-    events_o.retrain_request = retrain_event;
+    events_o.replay_rollover = retrain_event;
     events_o.ecc_corrected = ecc_corrected || (rescue_valid_q && rescue_single_err);
     events_o.ecc_uncorrectable = ecc_uncorrectable;
     events_o.cell_sent = cell_sent;
+    events_o.word_sent = word_sent;
   end
 
 `ifndef SYNTHESIS

@@ -27,6 +27,7 @@ module aln_ltx_tx
     input  logic          nak_pending_i,
     input  logic          ack_pending_i,
     input  aln_link_seq_t ack_nak_seq_i,
+    input  logic          nak_overrun_i,
     input  logic          flow_pending_i,
     input  logic          flow_xoff_i,
     output logic          nak_sent_o,
@@ -62,7 +63,8 @@ module aln_ltx_tx
 
     output logic ecc_corrected_o,
     output logic ecc_uncorrectable_o,
-    output logic cell_sent_o
+    output logic cell_sent_o,
+    output logic word_sent_o
 );
 
   localparam int unsigned OutDepth = 4;
@@ -168,6 +170,7 @@ module aln_ltx_tx
     word = '0;
     unique case (choice)
       IssueNak: begin
+        acknak.overrun = nak_overrun_i;
         word.unit = UnitNak;
         word.body = acknak;
       end
@@ -383,6 +386,7 @@ module aln_ltx_tx
   end
 
   assign word_o = insert_align ? AlignWord : fifo_valid ? fifo_entry.word : IdleWord;
+  assign word_sent_o = strobe_i && (insert_align || fifo_valid);
 
 `ifndef SYNTHESIS
   no_fifo_overflow :

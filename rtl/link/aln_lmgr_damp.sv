@@ -1,0 +1,95 @@
+// Flap damping of one link.
+// Every counted failure adds a penalty up to a ceiling, and each shared decay
+// step takes a sixteenth of it away, rounded up. A failure that leaves the
+// penalty at or above the suppress level keeps the link in DOWN until the
+// penalty has decayed below the reuse level.
+module aln_lmgr_damp (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+    input logic [15:0] penalty_i,
+    input logic [15:0] suppress_i,
+    input logic [15:0] reuse_i,
+    input logic [15:0] ceiling_i,
+
+    input logic decay_step_i,
+    input logic failure_i,
+
+    output logic suppressed_o,
+    output logic suppressed_event_o,
+    output logic released_event_o
+);
+
+  logic [15:0] level_q;
+  logic step_pending_q;
+  logic added_q;
+  logic suppressed_q;
+
+  logic step;
+  logic [11:0] sixteenth;
+  logic [15:0] decayed;
+  logic [16:0] raised;
+  logic [15:0] capped;
+  logic suppress;
+  logic release_now;
+
+  // Decay and penalty
+  // A failure and a decay step never update the level in the same cycle, to
+  // keep each update to one add and one compare. The failure goes first and
+  // the step waits a cycle. Failures are at least a rescue apart, so a step
+  // is never held for more than one cycle.
+  assign step = (decay_step_i || step_pending_q) && !failure_i;
+  assign sixteenth = level_q[15:4] + 12'(level_q[3:0] != '0);
+  assign decayed = level_q - 16'(sixteenth);
+  assign raised = {1'b0, level_q} + {1'b0, penalty_i};
+  assign capped = (raised > {1'b0, ceiling_i}) ? ceiling_i : raised[15:0];
+
+  // Suppression
+  assign suppress = added_q && !suppressed_q && level_q >= suppress_i && penalty_i != '0;
+  assign release_now = suppressed_q && level_q < reuse_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q        <= '0;
+      step_pending_q <= 1'b0;
+      added_q        <= 1'b0;
+      suppressed_q   <= 1'b0;
+    end else if (!enable_i) begin
+      level_q        <= '0;
+      step_pending_q <= 1'b0;
+      added_q        <= 1'b0;
+      suppressed_q   <= 1'b0;
+    end else begin
+      step_pending_q <= decay_step_i && failure_i;
+      added_q        <= failure_i;
+      if (failure_i) begin
+        level_q <= capped;
+      end else if (step) begin
+        level_q <= decayed;
+      end
+      if (suppress) begin
+        suppressed_q <= 1'b1;
+      end else if (release_now) begin
+        suppressed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign suppressed_o = suppressed_q;
+  assign suppressed_event_o = suppress && enable_i;
+  assign released_event_o = release_now && enable_i;
+
+`ifndef SYNTHESIS
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  failures_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) failure_i |=> !failure_i)
+  else $error("aln_lmgr_damp: failures in consecutive cycles");
+
+  level_under_ceiling :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) added_q |-> level_q <= $past(ceiling_i))
+  else $error("aln_lmgr_damp: penalty above the ceiling");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,63 @@
+// Error-rate watch of one link: errors counted in fixed windows while UP.
+module aln_lmgr_errors (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [23:0] window_i,
+    input logic [15:0] threshold_i,
+
+    input logic up_i,
+    input logic bad_word_i,
+    input logic error_nak_i,
+
+    output logic retrain_o
+);
+
+  logic [23:0] age_q;
+  logic [15:0] count_q;
+  logic retrain_q;
+
+  logic active;
+  logic window_end;
+  logic [16:0] count_sum;
+  logic [15:0] count_next;
+
+  assign active = up_i && window_i != '0 && threshold_i != '0;
+  assign window_end = age_q >= window_i - 1'b1;
+
+  // Count saturates, it only has to reach the threshold
+  assign count_sum = {1'b0, count_q} + 17'(bad_word_i) + 17'(error_nak_i);
+  assign count_next = count_sum[16] ? '1 : count_sum[15:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q     <= '0;
+      count_q   <= '0;
+      retrain_q <= 1'b0;
+    end else if (!active) begin
+      age_q     <= '0;
+      count_q   <= '0;
+      retrain_q <= 1'b0;
+    end else begin
+      retrain_q <= count_next >= threshold_i && !retrain_q;
+      if (window_end) begin
+        age_q   <= '0;
+        count_q <= '0;
+      end else begin
+        age_q   <= age_q + 1'b1;
+        count_q <= count_next;
+      end
+    end
+  end
+
+  assign retrain_o = retrain_q && up_i;
+
+`ifndef SYNTHESIS
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  quiet_outside_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !active |=> count_q == '0 && !retrain_q)
+  else $error("aln_lmgr_errors: errors kept while the check is off");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
