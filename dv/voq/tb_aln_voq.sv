@@ -34,6 +34,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedReset = 64'h4E5E_7000_0000_000A;
   localparam longint unsigned SeedAdoptBacklog = 64'h0AD0_9B10_0000_000B;
   localparam longint unsigned SeedTableRate = 64'h7AB1_E4A7_0000_000C;
+  localparam longint unsigned SeedContextBurst = 64'h0C7B_0457_0000_000D;
 
   // Clock, reset and test bookkeeping
 
@@ -1897,6 +1898,33 @@ module tb_aln_voq;
     end
   endtask
 
+  // Every port of one context has backlog and credit, so candidates of the
+  // context arrive on consecutive cycles. Each command is checked against the
+  // window bound when the TM takes it, which fails if two decisions shared
+  // one room.
+  task automatic test_context_burst();
+    int unsigned cards[$] = '{6};
+    int unsigned context_index = context_of(voq_number(6, 0, 2));
+    int unsigned most = 0;
+    rng_state = seed_for(SeedContextBurst);
+    regs.window_cells = 9'd40;
+    open_sessions(cards);
+    for (int unsigned round = 0; round < 6; round++) begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        repeat (4) tm_enqueue(voq_number(6, port, 2), between(64, 600));
+      end
+      repeat (400) begin
+        step(1);
+        most = (window_bound(context_index) > most) ? window_bound(context_index) : most;
+      end
+    end
+    drain_and_check(200000);
+    $display("largest window bound of the context: %0d of %0d cells", most, regs.window_cells);
+    if (most < regs.window_cells / 2) begin
+      fail($sformatf("the context never filled half its window (%0d cells)", most));
+    end
+  endtask
+
   task automatic test_random();
     int unsigned cards[$] = '{0, 2, 5, 9, 33, 63};
     int unsigned active[$];
@@ -2018,6 +2046,7 @@ module tb_aln_voq;
       else if (test_name == "voq_reset") test_reset();
       else if (test_name == "voq_adopt_backlog") test_adopt_backlog();
       else if (test_name == "voq_table_rate") test_table_rate();
+      else if (test_name == "voq_context_burst") test_context_burst();
       else fail("unknown test");
       check_events();
     end
