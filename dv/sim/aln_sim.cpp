@@ -16,6 +16,7 @@
 #include "fabric_if.h"
 #include "peer.h"
 #include "rng.h"
+#include "scenario.h"
 #include "scoreboard.h"
 #include "tm_model.h"
 #include "wire.h"
@@ -109,6 +110,8 @@ struct Options {
   uint64_t reset_length = 16;
   std::vector<std::pair<std::string, uint32_t>> regs;
   uint64_t warmup = 5000;
+  uint64_t window = 0;
+  bool end_after_window = false;
   uint64_t drain = 30000;
   uint64_t settle = 3000;
   uint64_t stall_limit = 20000;
@@ -120,6 +123,7 @@ struct Options {
   uint64_t progress = 0;
   uint64_t peer_refresh = 512;
   bool src_cards_given = false;
+  Scenario scenario;
 };
 
 [[noreturn]] void usage(const char* problem) {
@@ -133,7 +137,8 @@ struct Options {
                "  [--drain N] [--stall-limit N] [--watchdog N] [--require-goodput F]\n"
                "  [--require-kill-recovery N] [--require-port-gbps PORT@GBPS] [--progress N]\n"
                "  [--trace-voq CARD,PORT,CLASS] [--peer-refresh CYCLES]\n"
-               "  [--name NAME]\n");
+               "  [--window N] [--end-after-window] [--name NAME]\n%s",
+               Scenario::usage());
   std::exit(2);
 }
 
@@ -204,6 +209,8 @@ Options parse(int argc, char** argv) {
       if (!find_reg(reg) || !find_reg(reg)->writable) usage(("unknown register " + reg).c_str());
       o.regs.push_back({reg, static_cast<uint32_t>(std::strtoul(text.substr(eq + 1).c_str(), nullptr, 0))});
     } else if (arg == "--warmup") o.warmup = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--window") o.window = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--end-after-window") o.end_after_window = true;
     else if (arg == "--drain") o.drain = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--stall-limit") o.stall_limit = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--watchdog") o.watchdog = std::strtoull(value().c_str(), nullptr, 0);
@@ -217,7 +224,11 @@ Options parse(int argc, char** argv) {
       if (parts.size() != 3) usage("--trace-voq wants CARD,PORT,CLASS");
       g_trace_voq = voq_number(parts[0], parts[1], parts[2]);
     }
-    else usage(("unknown option " + arg).c_str());
+    else {
+      int used = o.scenario.parse(argc, argv, i);
+      if (used == 0) usage(("unknown option " + arg).c_str());
+      i += used - 1;
+    }
   }
   if (o.packet_min < kMinPacketBytes || o.packet_max > kMaxPacketBytes || o.packet_min > o.packet_max)
     usage("packet sizes must lie in 64..9216");
@@ -342,7 +353,7 @@ void Harness::configure(bool first) {
       };
     };
     apb_.read(0x008, expect_error("a read of unmapped 0x008"));
-    apb_.read(0x100, expect_error("a read of reserved 0x100"));
+    apb_.read(0xffc, expect_error("a read of unused 0xffc"));
     apb_.write(0x0fc, 0x1234, expect_error("a write to unmapped 0x0fc"));
     apb_.write(ALN_ID_OFFSET, 0);
     apb_.read(ALN_ID_OFFSET, expect("ID after a write", ALN_ID_RESET, ALN_ID_VALUE_MASK));
@@ -421,8 +432,12 @@ int Harness::run() {
   fabric_config.latency = o_.latency;
   fabric_config.cell_error_rate = o_.cell_err;
   fabric_ = make_fabric(fabric_config);
-  for (const auto& kill : o_.kills) fabric_->kill_link(kill.first, kill.second);
-  if (!o_.kills.empty()) scoreboard_.set_kill_cycle(o_.kills.front().second);
+  for (const auto& kill : o_.kills) {
+    fabric_->kill_link(kill.first, kill.second);
+    scoreboard_.add_disruption(kill.second);
+  }
+  o_.scenario.apply(*fabric_);
+  size_t scenario_disruptions = 0;
 
   TmOptions tm_options;
   for (const auto& setting : o_.regs) {
@@ -461,6 +476,8 @@ int Harness::run() {
   peer_traffic_ = std::make_unique<TrafficSource>(egress, o_.seed * 31 + 5);
 
   const uint64_t power_on_reset = 8;
+  uint64_t traffic_start = 0;
+  uint64_t traffic_end = o_.cycles;
   uint64_t watchdog = o_.watchdog ? o_.watchdog : o_.cycles + o_.drain + o_.settle + 20000;
   uint32_t tx_words[kNumLinks * 4];
   uint32_t rx_words[kNumLinks * 4];
@@ -497,17 +514,24 @@ int Harness::run() {
     }
 
     // Traffic
-    if (configured_ && !traffic_on && !draining && cycle < o_.cycles) {
+    if (configured_ && !traffic_on && !draining && cycle < traffic_end) {
       traffic_on = true;
-      uint64_t from = std::max(cycle + o_.warmup, cycle);
-      if (from >= o_.cycles) from = cycle;
-      measure_ = Window{from, o_.cycles};
+      traffic_start = cycle;
+      uint64_t from = cycle + o_.warmup;
+      if (o_.window > 0) {
+        traffic_end = from + o_.window;
+        if (!o_.watchdog) watchdog = traffic_end + o_.drain + o_.settle + 20000;
+      } else if (from >= traffic_end) {
+        from = cycle;
+      }
+      measure_ = Window{from, traffic_end};
       scoreboard_.set_measure(measure_);
       std::printf("cycle %" PRIu64 ": configured, traffic until %" PRIu64 ", measured from %" PRIu64 "\n",
-                  cycle, o_.cycles, from);
+                  cycle, traffic_end, from);
     }
-    if (traffic_on && cycle >= o_.cycles) {
+    if (traffic_on && cycle >= traffic_end) {
       traffic_on = false;
+      if (o_.end_after_window) break;
       draining = true;
       drain_start = cycle;
     }
@@ -550,6 +574,11 @@ int Harness::run() {
     uint32_t rx_valid = 0;
     uint32_t tx_strobe = 0;
     std::memset(rx_bytes, 0, sizeof rx_bytes);
+    o_.scenario.tick(cycle, *fabric_);
+    std::vector<uint64_t> disruptions = o_.scenario.disruption_cycles();
+    for (; scenario_disruptions < disruptions.size(); ++scenario_disruptions) {
+      scoreboard_.add_disruption(disruptions[scenario_disruptions]);
+    }
     fabric_->drive(cycle, &rx_valid, rx_bytes, &tx_strobe);
     link_bytes_to_words(rx_bytes, rx_words);
     top_->pcs_rx_valid_i = rx_valid;
@@ -663,12 +692,13 @@ int Harness::run() {
   if (failure.empty() && !configured_at_) failure = "block never configured";
 
   // End-of-run checks
-  uint64_t never_sent = scoreboard_.finish();
+  bool drained = !o_.end_after_window;
+  uint64_t never_sent = drained ? scoreboard_.finish() : 0;
   std::string credit_summary = "credit invariant not checked";
-  if (failure.empty()) {
-    if (never_sent > 0) failure = std::to_string(never_sent) + " packets never left their source";
+  if (failure.empty() && never_sent > 0) {
+    failure = std::to_string(never_sent) + " packets never left their source";
   }
-  if (failure.empty()) {
+  if (failure.empty() && drained) {
     if (!peers_->check_credit_invariant(*tm_, credit_summary)) failure = "credit invariant: " + scoreboard_.first_error();
   }
   uint64_t fabric_lost = 0;
@@ -680,39 +710,59 @@ int Harness::run() {
   if (failure.empty() && !did_reset_ && peers_->max_adoptions() > 1) {
     failure = "a peer had to adopt a second session although nothing was reset";
   }
+  std::string scenario_failure = o_.scenario.check(*fabric_);
+  if (failure.empty() && !scenario_failure.empty()) failure = scenario_failure;
 
   // Report
   std::printf("%s", scoreboard_.context_table().c_str());
-  uint64_t window = measure_.to > measure_.from ? measure_.to - measure_.from : 0;
-  double ingress_goodput = scoreboard_.ingress_offered_bytes()
-                               ? static_cast<double>(scoreboard_.ingress_delivered_bytes()) /
-                                     static_cast<double>(scoreboard_.ingress_offered_bytes())
-                               : 0.0;
-  double egress_goodput = scoreboard_.egress_offered_bytes()
-                              ? static_cast<double>(scoreboard_.egress_delivered_bytes()) /
-                                    static_cast<double>(scoreboard_.egress_offered_bytes())
-                              : 0.0;
   std::printf("packets: %" PRIu64 " created, %" PRIu64 " delivered, %" PRIu64 " lost (%" PRIu64
               " not allowed, %" PRIu64 " of them still on their way when the run ended), %" PRIu64
               " duplicated\n",
               scoreboard_.packets(), scoreboard_.delivered_total(), scoreboard_.lost_total(),
               scoreboard_.lost_not_allowed(), scoreboard_.undelivered_at_end(), scoreboard_.duplicated());
-  std::printf("measured over cycles %" PRIu64 "..%" PRIu64 " (%" PRIu64 " cycles)\n", measure_.from,
-              measure_.to, window);
-  std::printf("target ingress goodput: offered %.1f Gb/s, delivered %.1f Gb/s, %.3f%%\n",
-              gbps(scoreboard_.ingress_offered_bytes(), window),
-              gbps(scoreboard_.ingress_delivered_bytes(), window), 100.0 * ingress_goodput);
-  std::printf("target egress goodput: offered %.1f Gb/s, delivered %.1f Gb/s, %.3f%%\n",
-              gbps(scoreboard_.egress_offered_bytes(), window),
-              gbps(scoreboard_.egress_delivered_bytes(), window), 100.0 * egress_goodput);
+  if (!drained) {
+    std::printf("packets: %" PRIu64 " outstanding when the run ended after the window, not drained\n",
+                scoreboard_.outstanding());
+  }
+
+  uint64_t window = measure_.to > measure_.from ? measure_.to - measure_.from : 0;
+  auto ratio = [](uint64_t part, uint64_t whole) {
+    return whole ? static_cast<double>(part) / static_cast<double>(whole) : 0.0;
+  };
+  double ingress_goodput = ratio(scoreboard_.ingress_delivered_bytes(), scoreboard_.ingress_offered_bytes());
+  double egress_goodput = ratio(scoreboard_.egress_delivered_bytes(), scoreboard_.egress_offered_bytes());
+  std::printf("measure window: cycles %" PRIu64 "..%" PRIu64 " (%" PRIu64 " cycles) after a warm-up of %" PRIu64
+              " cycles, traffic from cycle %" PRIu64 "\n",
+              measure_.from, measure_.to, window, measure_.from - traffic_start, traffic_start);
+  if (drained) {
+    auto print_goodput = [&](const char* direction, uint64_t delivered, uint64_t offered) {
+      if (offered == 0) {
+        std::printf("target %s goodput: nothing offered in the window\n", direction);
+        return;
+      }
+      std::printf("target %s goodput: %" PRIu64 " of %" PRIu64 " bytes offered in the window delivered, "
+                  "offered %.1f Gb/s, %.3f%%\n",
+                  direction, delivered, offered, gbps(offered, window), 100.0 * ratio(delivered, offered));
+    };
+    print_goodput("ingress", scoreboard_.ingress_delivered_bytes(), scoreboard_.ingress_offered_bytes());
+    print_goodput("egress", scoreboard_.egress_delivered_bytes(), scoreboard_.egress_offered_bytes());
+  } else {
+    std::printf("goodput not measured, the run was not drained\n");
+  }
   for (int port = 0; port < kNumPorts; ++port) {
     if (scoreboard_.port_delivered_bytes(port) == 0) continue;
-    std::printf("egress port %2d: %.1f Gb/s\n", port, gbps(scoreboard_.port_delivered_bytes(port), window));
+    std::printf("egress port %2d: %.1f Gb/s delivered in the window\n", port,
+                gbps(scoreboard_.port_delivered_bytes(port), window));
   }
-  if (!o_.kills.empty()) {
-    std::printf("target kill-link recovery: longest stall of a busy context after the kill %" PRIu64
-                " cycles (target 1275)\n",
-                scoreboard_.max_kill_stall());
+  const std::vector<uint64_t>& disruptions = scoreboard_.disruptions();
+  for (size_t i = 0; i < disruptions.size(); ++i) {
+    std::printf("recovery after the disruption at cycle %" PRIu64 ": longest stall of a busy context %" PRIu64
+                " cycles\n",
+                disruptions[i], scoreboard_.recovery(i));
+  }
+  if (!disruptions.empty()) {
+    std::printf("target kill-link recovery: %" PRIu64 " cycles, worst of %zu disruptions (target 1275)\n",
+                scoreboard_.worst_recovery(), disruptions.size());
   }
   std::printf("%s\n", credit_summary.c_str());
   std::printf("ingress TM: %" PRIu64 " commands, %" PRIu64 " reports, deepest VOQ %" PRIu64
@@ -726,17 +776,24 @@ int Harness::run() {
               sink_->error_packets());
   std::printf("%s", peers_->stats().c_str());
   std::printf("fabric: %s\n", fabric_->stats().c_str());
+  std::string scenario_report = o_.scenario.report(*fabric_);
+  if (!scenario_report.empty()) std::printf("%s\n", scenario_report.c_str());
   std::printf("ran %" PRIu64 " cycles\n", cycle);
 
+  // Targets
   if (failure.empty() && o_.require_goodput > 0.0) {
-    if (scoreboard_.ingress_offered_bytes() > 0 && ingress_goodput < o_.require_goodput)
+    if (!drained)
+      failure = "goodput needs a drained run";
+    else if (scoreboard_.ingress_offered_bytes() > 0 && ingress_goodput < o_.require_goodput)
       failure = "ingress goodput below the target";
-    if (scoreboard_.egress_offered_bytes() > 0 && egress_goodput < o_.require_goodput)
+    else if (scoreboard_.egress_offered_bytes() > 0 && egress_goodput < o_.require_goodput)
       failure = "egress goodput below the target";
   }
-  if (failure.empty() && o_.require_kill_recovery > 0 &&
-      scoreboard_.max_kill_stall() > o_.require_kill_recovery) {
-    failure = "kill-link recovery above the target";
+  if (failure.empty() && o_.require_kill_recovery > 0) {
+    if (disruptions.empty())
+      failure = "kill-link recovery asked for, but no link left service";
+    else if (scoreboard_.worst_recovery() > o_.require_kill_recovery)
+      failure = "kill-link recovery above the target";
   }
   if (failure.empty() && o_.require_port >= 0) {
     double measured = gbps(scoreboard_.port_delivered_bytes(o_.require_port), window);

@@ -12,7 +12,8 @@ Scoreboard::Scoreboard(int own_card, Window measure)
       measure_(measure),
       records_(1),
       contexts_(static_cast<size_t>(kNumCards) * kNumCards * kNumClasses),
-      scratch_(kMaxPacketBytes + 256) {}
+      scratch_(kMaxPacketBytes + 256),
+      source_port_delivered_(static_cast<size_t>(kNumCards) * kNumPorts) {}
 
 void Scoreboard::fail(const std::string& reason) {
   ++errors_;
@@ -148,9 +149,13 @@ void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
   }
   context.queue.pop_front();
 
-  if (cycle >= kill_cycle_ && record.ordered <= kill_cycle_ + 2000) {
-    uint64_t since = std::max({context.last_delivery, kill_cycle_, record.ordered});
-    context.max_kill_stall = std::max(context.max_kill_stall, cycle - since);
+  // Recovery covers the packets ordered up to 2,000 cycles after a link
+  // left service, because cells of those may still have been sprayed onto it.
+  for (size_t i = 0; i < disruptions_.size(); ++i) {
+    uint64_t at = disruptions_[i];
+    if (cycle < at || record.ordered > at + 2000) continue;
+    uint64_t since = std::max({context.last_delivery, at, record.ordered});
+    recovery_[i] = std::max(recovery_[i], cycle - since);
   }
   context.max_latency = std::max(context.max_latency, cycle - record.ordered);
   record.state = kDelivered;
@@ -161,12 +166,14 @@ void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
   --outstanding_;
   last_progress_ = cycle;
   if (at_card == own_card_) egress_total_ += static_cast<uint64_t>(length);
-  if (measure_.contains(cycle)) {
+  if (measure_.contains(record.created)) {
     if (src == own_card_) ingress_delivered_ += static_cast<uint64_t>(length);
-    if (at_card == own_card_) {
-      egress_delivered_ += static_cast<uint64_t>(length);
-      port_delivered_[port] += static_cast<uint64_t>(length);
-    }
+    if (at_card == own_card_) egress_delivered_ += static_cast<uint64_t>(length);
+  }
+  if (at_card == own_card_ && measure_.contains(cycle)) {
+    port_delivered_[port] += static_cast<uint64_t>(length);
+    source_port_delivered_[static_cast<size_t>(src) * kNumPorts + static_cast<size_t>(port)] +=
+        static_cast<uint64_t>(length);
   }
 }
 
@@ -197,9 +204,14 @@ uint64_t Scoreboard::finish() {
   return never_sent;
 }
 
-uint64_t Scoreboard::max_kill_stall() const {
+void Scoreboard::add_disruption(uint64_t cycle) {
+  disruptions_.push_back(cycle);
+  recovery_.push_back(0);
+}
+
+uint64_t Scoreboard::worst_recovery() const {
   uint64_t worst = 0;
-  for (const auto& context : contexts_) worst = std::max(worst, context.max_kill_stall);
+  for (uint64_t value : recovery_) worst = std::max(worst, value);
   return worst;
 }
 

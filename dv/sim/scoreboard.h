@@ -32,7 +32,6 @@ struct ContextStats {
   uint64_t lost = 0;
   uint64_t duplicated = 0;
   uint64_t last_delivery = 0;
-  uint64_t max_kill_stall = 0;
   uint64_t max_latency = 0;
 };
 
@@ -57,7 +56,8 @@ class Scoreboard {
   // Packets of one direction that a reset may legitimately lose
   void allow_loss_ordered_before(uint64_t cycle, int src_filter, int dst_filter);
   void allow_loss(uint64_t id);
-  void set_kill_cycle(uint64_t cycle) { kill_cycle_ = cycle; }
+  // A link left service at this cycle; recovery is measured from it
+  void add_disruption(uint64_t cycle);
 
   // Undelivered ordered packets become lost; returns packets never ordered
   uint64_t finish();
@@ -76,12 +76,19 @@ class Scoreboard {
   uint64_t delivered_total() const { return delivered_; }
   uint64_t last_progress() const { return last_progress_; }
   uint64_t outstanding() const { return outstanding_; }
-  uint64_t max_kill_stall() const;
+  const std::vector<uint64_t>& disruptions() const { return disruptions_; }
+  uint64_t recovery(size_t index) const { return recovery_[index]; }
+  uint64_t worst_recovery() const;
+  // Bytes of the packets created inside the measure window, offered and delivered
   uint64_t ingress_offered_bytes() const { return ingress_offered_; }
   uint64_t ingress_delivered_bytes() const { return ingress_delivered_; }
   uint64_t egress_offered_bytes() const { return egress_offered_; }
   uint64_t egress_delivered_bytes() const { return egress_delivered_; }
+  // Bytes delivered at our egress inside the measure window, whenever created
   uint64_t port_delivered_bytes(int port) const { return port_delivered_[port]; }
+  uint64_t source_port_bytes(int src, int port) const {
+    return source_port_delivered_[static_cast<size_t>(src) * kNumPorts + static_cast<size_t>(port)];
+  }
   uint64_t egress_bytes_total() const { return egress_total_; }
   uint64_t undelivered_at_end() const { return undelivered_; }
   std::string context_table() const;
@@ -106,12 +113,14 @@ class Scoreboard {
   uint64_t delivered_ = 0;
   uint64_t outstanding_ = 0;
   uint64_t last_progress_ = 0;
-  uint64_t kill_cycle_ = UINT64_MAX;
+  std::vector<uint64_t> disruptions_;
+  std::vector<uint64_t> recovery_;
   uint64_t ingress_offered_ = 0;
   uint64_t ingress_delivered_ = 0;
   uint64_t egress_offered_ = 0;
   uint64_t egress_delivered_ = 0;
   uint64_t port_delivered_[kNumPorts] = {};
+  std::vector<uint64_t> source_port_delivered_;
   uint64_t egress_total_ = 0;
   uint64_t undelivered_ = 0;
 };
