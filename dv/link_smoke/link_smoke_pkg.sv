@@ -251,4 +251,54 @@ package link_smoke_pkg;
     endfunction
   endclass
 
+  // Penalty model of one end
+  // The decay counter runs from the end of reset. A failure and a decay step
+  // in one cycle apply the failure first and the step a cycle later.
+  class damp_model;
+    string name;
+    int unsigned level = 0;
+    int unsigned count = 0;
+    logic step_pending = 1'b0;
+    logic added = 1'b0;
+    logic suppressed = 1'b0;
+
+    function new(string label);
+      name = label;
+    endfunction
+
+    function void cycle_edge(aln_regs_t regs, logic failed, logic suppress_seen, logic release_seen,
+                             ref string error);
+      logic step;
+      logic suppress;
+      logic release_now;
+      step = regs.damp_decay_cycles != 0 && count >= int'(regs.damp_decay_cycles) - 1;
+      count = (step || regs.damp_decay_cycles == 0) ? 0 : count + 1;
+      suppress = added && !suppressed && level >= int'(regs.damp_suppress) &&
+          regs.damp_penalty != 0;
+      release_now = suppressed && level < int'(regs.damp_reuse);
+      if ((suppress != suppress_seen || release_now != release_seen) && error == "") begin
+        error = $sformatf(
+            "%s: suppress %0d release %0d seen, %0d and %0d expected at penalty %0d",
+            name,
+            suppress_seen,
+            release_seen,
+            suppress,
+            release_now,
+            level
+        );
+      end
+      if (suppress) suppressed = 1'b1;
+      else if (release_now) suppressed = 1'b0;
+      added = failed;
+      if (failed) begin
+        level = level + int'(regs.damp_penalty);
+        if (level > int'(regs.damp_ceiling)) level = int'(regs.damp_ceiling);
+        step_pending = step;
+      end else if (step || step_pending) begin
+        level = level - (level + 15) / 16;
+        step_pending = 1'b0;
+      end
+    endfunction
+  endclass
+
 endpackage

@@ -61,7 +61,14 @@ module tb_link_smoke;
     regs.align_interval = 16'd128;
     regs.align_loss_cycles = 16'd320;
     regs.flow_refresh = 16'd256;
-    regs.handshake_timeout = 16'd8192;
+    regs.handshake_timeout = 16'd1536;
+    regs.damp_penalty = 16'd1000;
+    regs.damp_suppress = 16'd2000;
+    regs.damp_reuse = 16'd750;
+    regs.damp_decay_cycles = 16'd4096;
+    regs.damp_ceiling = 16'd8000;
+    regs.err_window = 24'd65536;
+    regs.err_threshold = 16'd64;
     return regs;
   endfunction
 
@@ -322,6 +329,16 @@ module tb_link_smoke;
   int unsigned retrains_b = 0;
   int unsigned rescued_a = 0;
   int unsigned rescued_b = 0;
+  int unsigned error_retrains_a = 0;
+  int unsigned peer_retrains_b = 0;
+  int unsigned suppressions_a = 0;
+  int unsigned suppressions_b = 0;
+  int unsigned releases_a = 0;
+  int unsigned releases_b = 0;
+  int unsigned nak_sent_b = 0;
+  int unsigned nak_sent_overrun_b = 0;
+  int unsigned nak_received_overrun_a = 0;
+  int unsigned up_since_a = 0;
 
   // Spray side of one end
   // It writes only to an UP link that is neither full nor under XOFF, like
@@ -409,6 +426,17 @@ module tb_link_smoke;
         retrains_b += int'(lmgr_events_b[0].retrain);
         rescued_a += int'(rescue_valid_a && rescue_ready_a);
         rescued_b += int'(rescue_valid_b && rescue_ready_b);
+        error_retrains_a += int'(lmgr_events_a[0].retrain_error_rate);
+        peer_retrains_b += int'(lmgr_events_b[0].retrain_peer);
+        suppressions_a += int'(lmgr_events_a[0].damp_suppressed);
+        suppressions_b += int'(lmgr_events_b[0].damp_suppressed);
+        releases_a += int'(lmgr_events_a[0].damp_released);
+        releases_b += int'(lmgr_events_b[0].damp_released);
+        nak_sent_b += int'(lrx_events_b.nak_sent);
+        nak_sent_overrun_b += int'(lrx_events_b.nak_sent_overrun);
+        nak_received_overrun_a += int'(ltx_events_a.nak_received_overrun);
+        if (lmgr_events_a[0].link_up) up_since_a = cycle;
+        if (ltx_events_a.cell_sent && rx_to_tx_a.peer_xoff) fail("A started a cell under XOFF");
       end
     end
   end
@@ -680,6 +708,121 @@ module tb_link_smoke;
     if (retrains_a + retrains_b != 0) fail("a retrain was started");
   endtask
 
+  damp_model damp_a = new("A");
+  damp_model damp_b = new("B");
+  string damp_error = "";
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_a_n) begin
+        damp_a.cycle_edge(regs_a, lmgr_events_a[0].link_failed && regs_a.link_enable[0],
+                          lmgr_events_a[0].damp_suppressed, lmgr_events_a[0].damp_released,
+                          damp_error);
+        if (damp_a.suppressed && state_a[0] inside {LinkAlign, LinkHandshake, LinkUp, LinkRetrain})
+          fail("A trains while suppressed");
+      end
+      if (rst_b_n) begin
+        damp_b.cycle_edge(regs_b, lmgr_events_b[0].link_failed && regs_b.link_enable[0],
+                          lmgr_events_b[0].damp_suppressed, lmgr_events_b[0].damp_released,
+                          damp_error);
+        if (damp_b.suppressed && state_b[0] inside {LinkAlign, LinkHandshake, LinkUp, LinkRetrain})
+          fail("B trains while suppressed");
+      end
+    end
+  end
+
+  // The wire from A to B goes dark again and again until the penalty of B
+  // reaches the suppress level. Both ends stay in DOWN until the penalty has
+  // decayed below the reuse level and then come up and deliver everything.
+  task automatic run_damp();
+    int unsigned outages = 0;
+    int unsigned suppressed_at;
+    wait_written(100);
+    while (suppressions_b == 0 && outages < 4 && cycle < WatchdogCycles) begin
+      @(negedge clk);
+      blackout_ab = 1'b1;
+      while (state_b[0] != LinkFailed && cycle < WatchdogCycles) @(posedge clk);
+      repeat (200) @(negedge clk);
+      blackout_ab = 1'b0;
+      outages++;
+      while (!(up_a[0] && up_b[0]) && suppressions_b == 0 && cycle < WatchdogCycles) begin
+        @(posedge clk);
+      end
+    end
+    if (suppressions_b == 0) fail("B was never suppressed");
+    suppressed_at = cycle;
+    while (releases_b == 0 && cycle < WatchdogCycles) @(posedge clk);
+    $display("link_damp: %0d outages, B suppressed for %0d cycles", outages, cycle - suppressed_at);
+    if (cycle - suppressed_at < 4 * int'(regs_b.damp_decay_cycles)) begin
+      fail("B was released too early");
+    end
+    drain();
+    if (suppressions_a != releases_a || suppressions_b != releases_b) begin
+      fail("a suppression was never released");
+    end
+    if (damp_error != "") fail(damp_error);
+  endtask
+
+  // Bad cells from A to B make B send error Naks. Three in one window of A
+  // leave the link alone, four in one window make A retrain, and B joins.
+  task automatic corrupt_cells(int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      @(negedge clk);
+      drive_a.corrupt_arm = 1'b1;
+      repeat (150) @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_window_start();
+    while ((cycle - up_since_a) % int'(regs_a.err_window) != 20 && cycle < WatchdogCycles) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic run_error_rate();
+    wait_written(60);
+    wait_window_start();
+    corrupt_cells(3);
+    repeat (int'(regs_a.err_window)) @(negedge clk);
+    if (error_retrains_a != 0) fail("three errors in a window started a retrain");
+    wait_window_start();
+    corrupt_cells(4);
+    repeat (500) @(negedge clk);
+    if (error_retrains_a != 1) fail("four errors in a window did not start one retrain");
+    if (peer_retrains_b != 1) fail("B did not join the retrain");
+    drain();
+    if (retrain_requests_a != 0) fail("A rolled REPLAY_NUM over");
+    if (failures_a + failures_b != 0) fail("a link failed");
+  endtask
+
+  // The merge behind B stops for far longer than four replay timeouts. A
+  // must hold new and replayed cells alike and neither replay by timer nor
+  // retrain, and the overrun Naks of B must say so.
+  task automatic run_xoff();
+    int unsigned replays_before;
+    int unsigned overrun_naks_before;
+    wait_written(150);
+    stall_b = 1'b1;
+    while (!rx_to_tx_a.peer_xoff && cycle < WatchdogCycles) @(posedge clk);
+    replays_before = replay_started_a;
+    overrun_naks_before = nak_received_overrun_a;
+    repeat (8 * int'(regs_a.replay_timeout)) @(negedge clk);
+    if (!rx_to_tx_a.peer_xoff) fail("XOFF did not last while the merge was stopped");
+    if (replay_started_a - replays_before > nak_received_overrun_a - overrun_naks_before) begin
+      fail("A replayed on its timer while held off");
+    end
+    stall_b = 1'b0;
+    drain();
+    if (nak_sent_overrun_b == 0) fail("no overrun happened, the case was not reached");
+    if (nak_sent_b != nak_sent_overrun_b) fail("B sent a Nak without the overrun flag");
+    if (nak_received_overrun_a != nak_sent_overrun_b) begin
+      fail("A counted a different number of overrun Naks than B sent");
+    end
+    if (retrains_a + retrains_b != 0) fail("a retrain was started");
+    if (failures_a + failures_b != 0) fail("a link failed");
+  endtask
+
   // Wait until every cell is settled and both rings are empty
   task automatic drain();
     while ((dir_ab.written < cells_per_direction || dir_ba.written < cells_per_direction ||
@@ -713,11 +856,25 @@ module tb_link_smoke;
     end
     regs_a = default_regs(CardA);
     regs_b = default_regs(CardB);
+    if (scenario == "damp") begin
+      regs_a.damp_decay_cycles = 16'd128;
+      regs_b.damp_decay_cycles = 16'd128;
+    end
+    if (scenario == "error_rate") begin
+      regs_a.err_window = 24'd4000;
+      regs_a.err_threshold = 16'd4;
+      regs_b.err_threshold = 16'd0;
+      cells_per_direction = 3000;
+    end
+    if (scenario == "xoff") begin
+      cells_per_direction = 600;
+    end
     if (scenario == "rejoin" || scenario == "rejoin_ack") begin
       drop_lm_ab = '1;
     end
 
     repeat (5) @(posedge clk);
+    @(negedge clk);
     rst_a_n = 1'b1;
     rst_b_n = 1'b1;
 
@@ -737,6 +894,9 @@ module tb_link_smoke;
       "kill": run_kill();
       "reset": run_reset();
       "wrap": run_wrap();
+      "damp": run_damp();
+      "error_rate": run_error_rate();
+      "xoff": run_xoff();
       "rejoin", "rejoin_ack": check_rejoin();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase

@@ -38,6 +38,7 @@ module aln_lrx
   logic cell_crc_ok;
   aln_link_seq_t cell_seq;
   logic cell_malformed;
+  aln_malformed_t malformed_reason;
   logic cell_null;
   logic flow_valid;
   logic flow_xoff;
@@ -51,31 +52,32 @@ module aln_lrx
   logic peer_nak_overrun;
 
   aln_lrx_frame u_frame (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .restart_i         (lmgr_i.reset_sequence),
-      .card_id_i         (regs_i.card_id),
-      .pcs_valid_i       (pcs_rx_valid_i),
-      .pcs_word_i        (pcs_rx_word_i),
-      .word_valid_o      (word_valid),
-      .word_index_o      (word_index),
-      .word_o            (word),
-      .cell_done_o       (cell_done),
-      .cell_crc_ok_o     (cell_crc_ok),
-      .cell_seq_o        (cell_seq),
-      .cell_malformed_o  (cell_malformed),
-      .cell_null_o       (cell_null),
-      .peer_ack_o        (peer_ack),
-      .peer_nak_o        (peer_nak),
-      .peer_nak_overrun_o(peer_nak_overrun),
-      .flow_valid_o      (flow_valid),
-      .flow_xoff_o       (flow_xoff),
-      .lm_valid_o        (lmgr_o.lm_valid),
-      .lm_word_o         (lmgr_o.lm_word),
-      .align_seen_o      (lmgr_o.align_seen),
-      .framing_error_o   (framing_error),
-      .crc16_error_o     (crc16_error),
-      .word_received_o   (events_o.word_received)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .restart_i              (lmgr_i.reset_sequence),
+      .card_id_i              (regs_i.card_id),
+      .pcs_valid_i            (pcs_rx_valid_i),
+      .pcs_word_i             (pcs_rx_word_i),
+      .word_valid_o           (word_valid),
+      .word_index_o           (word_index),
+      .word_o                 (word),
+      .cell_done_o            (cell_done),
+      .cell_crc_ok_o          (cell_crc_ok),
+      .cell_seq_o             (cell_seq),
+      .cell_malformed_o       (cell_malformed),
+      .cell_malformed_reason_o(malformed_reason),
+      .cell_null_o            (cell_null),
+      .peer_ack_o             (peer_ack),
+      .peer_nak_o             (peer_nak),
+      .peer_nak_overrun_o     (peer_nak_overrun),
+      .flow_valid_o           (flow_valid),
+      .flow_xoff_o            (flow_xoff),
+      .lm_valid_o             (lmgr_o.lm_valid),
+      .lm_word_o              (lmgr_o.lm_word),
+      .align_seen_o           (lmgr_o.align_seen),
+      .framing_error_o        (framing_error),
+      .crc16_error_o          (crc16_error),
+      .word_received_o        (events_o.word_received)
   );
 
   aln_lrx_seq u_seq (
@@ -150,6 +152,9 @@ module aln_lrx
 
   assign rx_to_tx_o.peer_xoff = peer_xoff_q;
   assign lmgr_o.framing_error = framing_error;
+  assign events_o.malformed_type = events_o.malformed && malformed_reason.unknown_type;
+  assign events_o.malformed_destination = events_o.malformed && malformed_reason.destination;
+  assign events_o.malformed_length = events_o.malformed && malformed_reason.length;
   assign lmgr_o.bad_word = events_o.crc32_error || crc16_error || framing_error;
   assign events_o.crc16_error = crc16_error;
   assign events_o.framing_error = framing_error;

@@ -18,14 +18,15 @@ module aln_lrx_frame
     input aln_word_t pcs_word_i,
 
     // Cell words and the verdict on the last one
-    output logic                              word_valid_o,
-    output logic          [WordIndexBits-1:0] word_index_o,
-    output aln_word_t                         word_o,
-    output logic                              cell_done_o,
-    output logic                              cell_crc_ok_o,
-    output aln_link_seq_t                     cell_seq_o,
-    output logic                              cell_malformed_o,
-    output logic                              cell_null_o,
+    output logic                               word_valid_o,
+    output logic           [WordIndexBits-1:0] word_index_o,
+    output aln_word_t                          word_o,
+    output logic                               cell_done_o,
+    output logic                               cell_crc_ok_o,
+    output aln_link_seq_t                      cell_seq_o,
+    output logic                               cell_malformed_o,
+    output aln_malformed_t                     cell_malformed_reason_o,
+    output logic                               cell_null_o,
 
     // Control words, one cycle after their arrival
     output aln_seq_msg_t peer_ack_o,
@@ -51,6 +52,7 @@ module aln_lrx_frame
   logic [31:0] crc_q;
   aln_link_seq_t seq_q;
   logic malformed_q;
+  aln_malformed_t reason_q;
   logic null_q;
 
   logic word;
@@ -75,6 +77,7 @@ module aln_lrx_frame
   logic [15:0] crc16;
   logic crc16_ok;
   logic header_malformed;
+  aln_malformed_t header_reason;
   logic [31:0] crc_in;
   logic [31:0] crc_out;
 
@@ -138,27 +141,38 @@ module aln_lrx_frame
 
   // Header checks
   // A null cell is only counted and dropped, so it skips the other checks.
+  // A malformed cell gets exactly one reason: an unknown type first, then a
+  // destination out of range, then a bad length.
   always_comb begin
     logic known;
     logic data;
     logic length_ok;
-    logic data_ok;
+    logic destination_ok;
+    logic payload_ok;
     known = unit >= UnitData && unit <= UnitNull;
     data = unit == UnitData;
     length_ok = header.len_words == cell_words(header.payload_bytes);
-    data_ok = 32'(header.dst_port) < NumPorts && 32'(header.tclass) < NumClasses &&
-        header.payload_bytes != '0 && (header.eop || 32'(header.payload_bytes) == MaxPayloadBytes);
-    header_malformed = !known || header.dst_card != card_id_i || !length_ok || (data && !data_ok);
+    destination_ok = header.dst_card == card_id_i && (!data || (32'(header.dst_port) < NumPorts &&
+        32'(header.tclass) < NumClasses));
+    payload_ok = !data || (header.payload_bytes != '0 &&
+        (header.eop || 32'(header.payload_bytes) == MaxPayloadBytes));
+    header_reason = '0;
+    header_reason.unknown_type = !known;
+    header_reason.destination = known && !destination_ok;
+    header_reason.length = known && destination_ok && !(length_ok && payload_ok);
+    header_malformed = |header_reason;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_q       <= '0;
       malformed_q <= 1'b0;
+      reason_q    <= '0;
       null_q      <= 1'b0;
     end else if (cell_start) begin
       seq_q       <= header.link_seq;
       malformed_q <= header_malformed;
+      reason_q    <= header_reason;
       null_q      <= unit == UnitNull;
     end
   end
@@ -188,6 +202,7 @@ module aln_lrx_frame
   assign cell_crc_ok_o = ~crc_out == in_word_q[WordBits-1:WordBits-32];
   assign cell_seq_o = seq_q;
   assign cell_malformed_o = malformed_q;
+  assign cell_malformed_reason_o = reason_q;
   assign cell_null_o = null_q;
 
   // Control words

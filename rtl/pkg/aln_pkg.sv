@@ -474,6 +474,13 @@ package aln_pkg;
 
   // Event pulses toward the counters, one bit per counted event
 
+  // Reason a received cell is malformed, one bit set
+  typedef struct packed {
+    logic unknown_type;
+    logic destination;
+    logic length;
+  } aln_malformed_t;
+
   // Fields are only ever added at the top, so the bit position of an
   // existing event stays put for the testbenches.
   typedef struct packed {
@@ -489,6 +496,9 @@ package aln_pkg;
   } aln_ltx_events_t;
 
   typedef struct packed {
+    logic malformed_type;
+    logic malformed_destination;
+    logic malformed_length;
     logic nak_sent;
     logic nak_sent_overrun;
     logic word_received;
