@@ -353,16 +353,16 @@ Registers and interrupt
    * - ``pready_o``
      - out
      - 1
-     - Low during reset and initialization, high otherwise
+     - Low during reset and initialization, and while a read of the counter
+       window waits for its snapshot
    * - ``pslverr_o``
      - out
      - 1
-     - Error response for unmapped and reserved addresses
+     - Error response for unmapped addresses
    * - ``irq_o``
      - out
      - 1
-     - Interrupt, active high, level. Held low until the interrupt registers
-       exist.
+     - Interrupt, active high, level (see `Error capture and interrupts`_)
 
 Cells
 -----
@@ -1625,113 +1625,142 @@ Where requests meet
 Errors and events
 -----------------
 
-Every error is counted by an event pulse of one of the ``aln_*_events_t``
-structs in ``aln_pkg``. The counters are not readable yet, and their register
-ranges are reserved (see `Registers`_).
+Every unit reports what it counts as one-cycle pulses in its ``aln_*_events_t``
+struct of ``aln_pkg``. The top level turns these into three kinds of counter
+input and one set of error classes. Counters are 48 bits in the per-link and
+per-context tables and 64 bits in the block, so none of them wraps within a day
+at the full rate of one event a cycle (or 255 bytes a cycle for the byte
+counters). Counters are cleared by ``rst_ni`` and only by it, so software works
+with differences between two reads.
 
-.. list-table::
+.. list-table:: Errors
    :header-rows: 1
-   :widths: 32 43 25
+   :widths: 30 30 22 18
 
    * - Error
      - Action
-     - Event
+     - Counter
+     - Class
    * - Bad CRC-32
      - Dropped, Nak
-     - ``lrx.crc32_error``
+     - ``CRC32_ERRORS``
+     - ``LINK_CRC``
    * - Bad CRC-16
      - Dropped, Nak
-     - ``lrx.crc16_error``
+     - ``CRC16_ERRORS``
+     - ``LINK_CRC``
    * - Framing error
      - Words dropped until the next alignment word, Nak
-     - ``lrx.framing_error``
+     - ``FRAMING_ERRORS``
+     - ``LINK_FRAMING``
    * - Sequence gap
      - Dropped, Nak
-     - ``lrx.sequence_gap``
-   * - Duplicate link sequence
-     - Dropped, Ack at once
-     - ``lrx.duplicate``
+     - ``SEQUENCE_GAPS``
+     - ``LINK_FRAMING``
    * - Receive overrun
      - Dropped, Nak
-     - ``lrx.overrun``
-   * - Malformed cell
-     - Acknowledged, dropped
-     - ``lrx.malformed``
-   * - Null cell
-     - Acknowledged, dropped
-     - ``lrx.null_cell``
-   * - Ack or Nak outside the sent range
-     - Ignored
-     - ``ltx.ack_out_of_range``
-   * - Correctable ECC in a ring
-     - Corrected
-     - ``ltx.ecc_corrected``
-   * - Uncorrectable ECC in a cell being sent
-     - CRC inverted, slot rewritten as a null cell
-     - ``ltx.ecc_uncorrectable``
-   * - Uncorrectable ECC at rescue
-     - Cell dropped
-     - ``lmgr.rescue_ecc_drop``
-   * - REPLAY_NUM rollover
-     - Retrain
-     - ``ltx.retrain_request``
+     - ``OVERRUNS``
+     - ``LINK_FRAMING``
    * - Alignment lost
      - Link fails
-     - ``lmgr.alignment_lost``, ``lmgr.link_failed``
-   * - Unreachable destination at the spray
+     - ``ALIGNMENT_LOSSES``
+     - ``LINK_FRAMING``
+   * - Duplicate link sequence
+     - Dropped, Ack at once
+     - ``DUPLICATES`` (link)
+     - ``LINK_PROTOCOL``
+   * - Ack or Nak outside the sent range
+     - Ignored
+     - ``ACKS_OUT_OF_RANGE``
+     - ``LINK_PROTOCOL``
+   * - Malformed cell
+     - Acknowledged, dropped
+     - ``MALFORMED``
+     - ``LINK_MALFORMED``
+   * - Correctable ECC in a ring
+     - Corrected
+     - ``RING_ECC_CORRECTED``
+     - ``RING_ECC_CORRECTED``
+   * - Uncorrectable ECC in a cell being sent
+     - CRC inverted, slot rewritten as a null cell
+     - ``RING_ECC_UNCORRECTABLE``
+     - ``RING_ECC_UNCORRECTABLE``
+   * - Uncorrectable ECC at rescue
      - Cell dropped
-     - ``spray.unreachable_drop``
-   * - Write to a link that left UP
-     - Cell turned back to rescue
-     - ``spray.turned_back``
+     - ``RESCUE_ECC_DROPS``
+     - ``RING_ECC_UNCORRECTABLE``
+   * - REPLAY_NUM rollover, error-rate threshold, peer retrain
+     - Retrain
+     - ``RETRAINS_*``
+     - ``LINK_RETRAIN``
+   * - Link failure, damping suppression
+     - Rescue, link stays down while suppressed
+     - ``FAILURES``, ``DAMP_SUPPRESSED``
+     - ``LINK_FAILED``
+   * - Unreachable destination, write to a link that left UP
+     - Dropped, or turned back to rescue
+     - ``UNREACHABLE_DROPS``, ``TURNED_BACK``
+     - ``SPRAY_DROP``
    * - TM count mismatch, packet without command
      - See `TM errors`_
-     - ``voq.tm_count_mismatch``, ``voq.tm_no_command``
-   * - Stale credit entry
-     - Ignored
-     - ``voq.credit_stale``
-   * - Credit cell of a refused session
+     - ``TM_COUNT_MISMATCHES``, ``TM_NO_COMMANDS``
+     - ``TM_ERROR``
+   * - Stale credit entry, credit cell of a refused session
+     - Ignored, dropped
+     - ``CREDIT_STALE``, ``SESSIONS_REFUSED``
+     - ``CREDIT_ERROR``
+   * - Stale VOQ-state entry, VOQ-state cell of a wrong session
+     - Ignored, dropped
+     - ``STALE_STATE``, ``STATE_WRONG_SESSION``
+     - ``CREDIT_ERROR``
+   * - Grant refused for pool room, source lost
+     - Grant waits, session closed
+     - ``POOL_FULL``, ``SOURCES_LOST``
+     - ``CREDIT_ERROR``
+   * - Duplicate, out-of-window or wrong-session context sequence
      - Dropped
-     - ``voq.session_refused``
-   * - Stale VOQ-state entry
-     - Ignored
-     - ``csched.stale_state``
-   * - VOQ-state cell of a wrong session
-     - Dropped
-     - ``csched.wrong_session``
-   * - Grant refused for pool room
-     - Grant waits
-     - ``csched.pool_full``
-   * - Source lost
-     - Session closed
-     - ``csched.source_lost``
-   * - Duplicate or out-of-window context sequence
-     - Dropped
-     - ``rob.duplicate``, ``rob.out_of_window``
-   * - Data cell of a wrong session
-     - Dropped
-     - ``rob.wrong_session``
+     - ``DUPLICATES``, ``OUT_OF_WINDOW``, ``WRONG_SESSION`` (context)
+     - ``CONTEXT_DROP``
    * - Reorder timeout
      - Packet at E dropped
-     - ``rob.timeout_loss``
-   * - Session flush
-     - Cells freed
-     - ``rob.session_flush``
-   * - Correctable or uncorrectable ECC in the reorder buffer
-     - Corrected, or the packet dropped or ended with the error flag
-     - ``rob.ecc_corrected``, ``rob.ecc_uncorrectable``
+     - ``TIMEOUTS``, ``PACKETS_LOST``, ``DISCARDED``
+     - ``CONTEXT_TIMEOUT``
+   * - Correctable ECC in the reorder buffer
+     - Corrected
+     - ``BUFFER_ECC_CORRECTED``
+     - ``BUFFER_ECC_CORRECTED``
+   * - Uncorrectable ECC in the reorder buffer
+     - Packet dropped, or ended with the error flag
+     - ``BUFFER_ECC_UNCORRECTABLE``, ``REASM_ECC_DROPS``
+     - ``BUFFER_ECC_UNCORRECTABLE``
    * - Broken packet structure at reassembly
      - Dropped, or ended with the error flag
-     - ``reasm.malformed``, ``reasm.error_end``
-   * - Uncorrectable ECC before a packet's first beat
-     - Packet dropped
-     - ``reasm.ecc_drop``
+     - ``REASM_MALFORMED``, ``REASM_ERROR_ENDS``
+     - ``REASM_ERROR``
+   * - Control cell at a full route FIFO
+     - Dropped
+     - ``CONTROL_DROPPED``
+     - ``CONTROL_DROPPED``
 
-The other event bits count normal operation: ``ltx.cell_sent``,
-``ltx.nak_received``, ``ltx.replay_started``, ``lrx.cell_received``,
-``lmgr.link_up``, ``lmgr.retrain``, ``lmgr.rescued_cell``,
-``voq.session_adopted``, ``csched.session_opened``, ``rob.packet_released``
-and ``reasm.packet_out``.
+Counter inputs
+~~~~~~~~~~~~~~
+
+The per-link table takes a vector of pulses per link every cycle, all links and
+all counters at once. The per-context table takes four updates a cycle: one per
+merge lane (a cell's outcome and its context), one from the timeout sweep and
+one from the release stage. The block counters take an increment of up to 24
+bits each per cycle, so a byte count or the number of links that saw an event
+in one cycle is added in one step. Every input is registered once inside
+``aln_csr`` before it is counted.
+
+A per-link event is first added to a small pre-counter in flops. A sweep visits
+one link a cycle, adds that link's pre-counts to its RAM row and writes the row
+back, so every link's row is brought up to date once every 24 cycles and no
+event is lost however many links fire together. A per-context update goes
+through a read-modify-write pipeline of its own, one per update source, which
+forwards its own recent write-backs so that updates of one context in
+consecutive cycles all count. The two merge lanes count into separate tables,
+and a read adds the two.
 
 Reset and initialization
 ------------------------
@@ -1774,12 +1803,13 @@ Registers
 ---------
 
 The registers sit on a 32-bit APB4 port with a 12-bit byte address. Accesses
-are 32 bits wide and complete without wait states once the block is
-initialized. ``pstrb_i`` is honoured on writes, so only the enabled bytes
+are 32 bits wide. ``pstrb_i`` is honoured on writes, so only the enabled bytes
 change, and bits above a field's width read as zero and ignore writes. A write
 to a read-only register is ignored without an error. An address that maps to no
-register, including every reserved range, answers with ``pslverr_o`` and has no
-effect. A written value takes effect in the next cycle.
+register answers with ``pslverr_o`` and has no effect. A written value takes
+effect in the next cycle. Every access completes without wait states once the
+block is initialized, except a read of ``CNT_VALUE_LO`` or ``CNT_VALUE_HI``
+while a counter snapshot is being taken (see `Counter window`_).
 
 ``CARD_ID``, ``CREDIT_QUANTUM`` and ``WINDOW_CELLS`` are written after reset and
 before traffic starts, and must not change without a reset. The other registers
@@ -1788,6 +1818,12 @@ can change at any time. ``WINDOW_CELLS`` must lie between 39 (the cells of a
 ``POOL_BYTES`` must be at least the larger of ``NEED_CAP`` and 9,216, plus one
 quantum, because a grant is never split.
 
+The register table ``sw/registers.tsv`` and the event table ``sw/events.tsv``
+are the source of this map. ``sw/gen_regs.py`` generates from them the C header
+``sw/aln_regs.h`` (offsets, field masks, reset values, counter and class
+numbers, and ``ALN_REGISTER_LIST`` with every register) and the RTL constant
+package.
+
 .. list-table:: Address map
    :header-rows: 1
    :widths: 25 75
@@ -1795,17 +1831,23 @@ quantum, because a grant is never split.
    * - Range
      - Contents
    * - 0x000 to 0x0FF
-     - Identification, status and configuration (below)
-   * - 0x100 to 0x2FF
-     - Reserved for per-link counters
-   * - 0x300 to 0x3FF
-     - Reserved for block and context counters
-   * - 0x400 to 0x4FF
-     - Reserved for error capture
-   * - 0x500 to 0x5FF
-     - Reserved for interrupts
-   * - 0x600 to 0xFFF
-     - Unused
+     - Identification, status and configuration
+   * - 0x100 to 0x1FF
+     - Class and source weights
+   * - 0x300 to 0x30B
+     - Counter window
+   * - 0x400 to 0x487
+     - Error capture
+   * - 0x500 to 0x52B
+     - Interrupts, capture control and link states
+   * - 0x600 to 0x717
+     - Block counters
+
+Configuration
+~~~~~~~~~~~~~
+
+In the reduced build the registers of ports, cards and links that do not exist
+are still mapped, and the units ignore them.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -1875,7 +1917,7 @@ quantum, because a grant is never split.
      - ``HANDSHAKE_TIMEOUT``
      - [15:0]
      - RW
-     - 8192
+     - 1536
      - Handshake and retrain timeout, cycles
    * - 0x040
      - ``CREDIT_QUANTUM``
@@ -1974,11 +2016,582 @@ quantum, because a grant is never split.
      - RW
      - 60235
      - Root shaper rate, bytes per cycle in 8.8 fixed point (800 Gb/s)
+   * - 0x080
+     - ``DAMP_PENALTY``
+     - [15:0]
+     - RW
+     - 1000
+     - Flap-damping penalty added per failure, 0 turns damping off
+   * - 0x084
+     - ``DAMP_SUPPRESS``
+     - [15:0]
+     - RW
+     - 2000
+     - Penalty at or above which a failure suppresses the link
+   * - 0x088
+     - ``DAMP_REUSE``
+     - [15:0]
+     - RW
+     - 750
+     - Penalty below which a suppressed link trains again
+   * - 0x08C
+     - ``DAMP_DECAY``
+     - [15:0]
+     - RW
+     - 4096
+     - Cycles per decay step of the penalty, 0 stops the decay
+   * - 0x090
+     - ``DAMP_CEILING``
+     - [15:0]
+     - RW
+     - 8000
+     - Largest penalty
+   * - 0x094
+     - ``ERR_WINDOW``
+     - [23:0]
+     - RW
+     - 65536
+     - Cycles of one error-count window
+   * - 0x098
+     - ``ERR_THRESHOLD``
+     - [15:0]
+     - RW
+     - 64
+     - Errors per window that start a retrain, 0 turns the check off
+   * - 0x09C
+     - ``AUDIT_INTERVAL``
+     - [23:0]
+     - RW
+     - 32768
+     - Cycles a flow may stay behind before the audit re-sends its count
+   * - 0x100 + 4p
+     - ``CLASS_STRICT_p``
+     - [7:0]
+     - RW
+     - 0
+     - Strict-priority classes of port p (0 to 15), bit c for class c
+   * - 0x140 + 8p
+     - ``CLASS_WEIGHT_p_LO``
+     - [31:0]
+     - RW
+     - 0x01010101
+     - WFQ weights of classes 0 to 3 of port p, byte c for class c
+   * - 0x144 + 8p
+     - ``CLASS_WEIGHT_p_HI``
+     - [31:0]
+     - RW
+     - 0x01010101
+     - WFQ weights of classes 4 to 7 of port p, byte c for class c + 4
+   * - 0x1C0 + 4n
+     - ``SOURCE_WEIGHT_n``
+     - [31:0]
+     - RW
+     - 0x01010101
+     - WFQ weights of source cards 4n to 4n + 3 (n = 0 to 15), byte k for card 4n + k
 
-The offsets 0x008, 0x00C, 0x018 to 0x01C, 0x038 to 0x03C and 0x080 to 0x0FC
-are unmapped. The register table ``sw/registers.tsv`` is the source of this map,
-and ``sw/gen_regs.py`` generates the C header ``sw/aln_regs.h`` and the RTL
-constant package from it.
+Counter window
+~~~~~~~~~~~~~~
+
+The per-link and per-context counters sit in RAM and are read one at a time
+through a window. A write to ``CNT_SELECT`` takes a snapshot of the selected
+counter, and ``CNT_VALUE_LO`` and ``CNT_VALUE_HI`` then return its 48 bits. The
+two halves come from one snapshot, so they always belong together. A read of
+either half that starts before the snapshot is ready waits with ``pready_o``
+low, for at most 28 cycles after the ``CNT_SELECT`` write. A new
+``CNT_SELECT`` write abandons a snapshot that is still on its way. A counter or
+entry beyond its table reads as zero.
+
+For example, to read the Naks sent for a full buffer on link 7, software writes
+``(7 << 8) | 13`` to ``CNT_SELECT`` and reads ``CNT_VALUE_LO`` and
+``CNT_VALUE_HI``. Context c of source card s and class t is entry
+``s * 8 + t``.
+
+.. list-table:: Counter window registers
+   :header-rows: 1
+   :widths: 9 20 10 6 12 43
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x300
+     - ``CNT_SELECT``
+     - [4:0]
+     - RW
+     - 0
+     - ``counter``, the counter within the table
+   * -
+     -
+     - [16:8]
+     - RW
+     - 0
+     - ``entry``, the link or context
+   * -
+     -
+     - [24]
+     - RW
+     - 0
+     - ``table``, 0 for per-link, 1 for per-context
+   * - 0x304
+     - ``CNT_VALUE_LO``
+     - [31:0]
+     - RO
+     - 0
+     - Bits 31 to 0 of the snapshot
+   * - 0x308
+     - ``CNT_VALUE_HI``
+     - [15:0]
+     - RO
+     - 0
+     - Bits 47 to 32 of the snapshot
+
+.. list-table:: Per-link counters (table 0)
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Counter
+     - Name
+     - Counts
+   * - 0
+     - ``CELLS_SENT``
+     - Cells sent, replays included
+   * - 1
+     - ``WORDS_SENT``
+     - Words sent, control and idle words included
+   * - 2
+     - ``CELLS_RECEIVED``
+     - Good cells passed up
+   * - 3
+     - ``WORDS_RECEIVED``
+     - Words received with the valid strobe
+   * - 4
+     - ``CRC32_ERRORS``
+     - Cells with a bad CRC-32
+   * - 5
+     - ``CRC16_ERRORS``
+     - Control words with a bad CRC-16
+   * - 6
+     - ``FRAMING_ERRORS``
+     - Framing errors
+   * - 7
+     - ``SEQUENCE_GAPS``
+     - Cells dropped for a sequence gap
+   * - 8
+     - ``DUPLICATES``
+     - Duplicate cells dropped
+   * - 9
+     - ``OVERRUNS``
+     - Cells dropped because both cell buffers were full
+   * - 10
+     - ``MALFORMED``
+     - Malformed cells dropped
+   * - 11
+     - ``NULL_CELLS``
+     - Null cells dropped
+   * - 12
+     - ``NAKS_SENT_ERROR``
+     - Naks sent for a bad or missing word
+   * - 13
+     - ``NAKS_SENT_OVERRUN``
+     - Naks sent for a full buffer
+   * - 14
+     - ``NAKS_RECEIVED_ERROR``
+     - Naks received for a bad or missing word
+   * - 15
+     - ``NAKS_RECEIVED_OVERRUN``
+     - Naks received for a full buffer
+   * - 16
+     - ``REPLAYS``
+     - Replays started
+   * - 17
+     - ``REPLAY_ROLLOVERS``
+     - REPLAY_NUM rollovers
+   * - 18
+     - ``ACKS_OUT_OF_RANGE``
+     - Acks and Naks outside the sent range
+   * - 19
+     - ``RING_ECC_CORRECTED``
+     - Correctable ECC errors in the ring
+   * - 20
+     - ``RING_ECC_UNCORRECTABLE``
+     - Uncorrectable ECC errors in a cell being sent
+   * - 21
+     - ``LINK_UPS``
+     - Entries into UP
+   * - 22
+     - ``FAILURES``
+     - Entries into FAILED
+   * - 23
+     - ``RETRAINS_ROLLOVER``
+     - Retrains after a REPLAY_NUM rollover
+   * - 24
+     - ``RETRAINS_ERROR_RATE``
+     - Retrains after the error-rate threshold
+   * - 25
+     - ``RETRAINS_PEER``
+     - Retrains asked for by the peer
+   * - 26
+     - ``ALIGNMENT_LOSSES``
+     - Losses of alignment
+   * - 27
+     - ``DAMP_SUPPRESSED``
+     - Failures that suppressed the link
+   * - 28
+     - ``DAMP_RELEASED``
+     - Suppressed links allowed to train again
+   * - 29
+     - ``RESCUED_CELLS``
+     - Cells read out of the ring after a failure
+   * - 30
+     - ``RESCUE_ECC_DROPS``
+     - Cells dropped at rescue for an uncorrectable ECC error
+
+.. list-table:: Per-context counters (table 1)
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Counter
+     - Name
+     - Counts
+   * - 0
+     - ``ACCEPTED``
+     - Cells accepted into the reorder buffer
+   * - 1
+     - ``DUPLICATES``
+     - Cells dropped as duplicates of the context sequence
+   * - 2
+     - ``OUT_OF_WINDOW``
+     - Cells dropped beyond the reorder window
+   * - 3
+     - ``WRONG_SESSION``
+     - Cells dropped for a wrong session
+   * - 4
+     - ``TIMEOUTS``
+     - Reorder timeouts
+   * - 5
+     - ``PACKETS_LOST``
+     - Packets declared lost
+   * - 6
+     - ``DISCARDED``
+     - Skips of late cells of a packet already declared lost
+   * - 7
+     - ``PACKETS_DELIVERED``
+     - Packets released toward reassembly
+
+Block counters
+~~~~~~~~~~~~~~
+
+Each block counter is 64 bits wide and read directly as a pair of registers,
+the low half at the offset below and the high half 4 bytes above it. Both are
+read-only with a reset value of 0. A read of the low half also latches the high
+half of the same counter, and a following read of that counter's high half
+returns the latched bits, so a low-then-high pair always reads one value. A
+high half read without a low half read of the same counter before it returns
+the live value.
+
+.. list-table:: Block counters
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Offset
+     - Registers
+     - Counts
+   * - 0x600
+     - ``BLOCK_MALFORMED_LENGTH_LO``, ``_HI``
+     - Malformed cells with a bad length, all links
+   * - 0x608
+     - ``BLOCK_MALFORMED_DESTINATION_LO``, ``_HI``
+     - Malformed cells with a destination out of range, all links
+   * - 0x610
+     - ``BLOCK_MALFORMED_TYPE_LO``, ``_HI``
+     - Malformed cells of an unknown type, all links
+   * - 0x618
+     - ``BLOCK_RING_ECC_CORRECTED_LO``, ``_HI``
+     - Correctable ECC errors in the rings, all links
+   * - 0x620
+     - ``BLOCK_RING_ECC_UNCORRECTABLE_LO``, ``_HI``
+     - Uncorrectable ECC errors in the rings, all links
+   * - 0x628
+     - ``BLOCK_RESCUE_ECC_DROPS_LO``, ``_HI``
+     - Cells dropped at rescue, all links
+   * - 0x630
+     - ``BLOCK_BUFFER_ECC_CORRECTED_LO``, ``_HI``
+     - Correctable ECC errors in the reorder buffer
+   * - 0x638
+     - ``BLOCK_BUFFER_ECC_UNCORRECTABLE_LO``, ``_HI``
+     - Uncorrectable ECC errors in the reorder buffer
+   * - 0x640
+     - ``BLOCK_CREDIT_ISSUED_LO``, ``_HI``
+     - Grants issued
+   * - 0x648
+     - ``BLOCK_CREDIT_RETURNED_LO``, ``_HI``
+     - Credit entries that returned bytes to the pool
+   * - 0x650
+     - ``BLOCK_AUDIT_REPAIRED_LO``, ``_HI``
+     - Flow counts re-sent by the audit
+   * - 0x658
+     - ``BLOCK_DEQUEUE_COMMANDS_LO``, ``_HI``
+     - Dequeue commands taken by the TM
+   * - 0x660
+     - ``BLOCK_PACKETS_SEGMENTED_LO``, ``_HI``
+     - Packets cut into cells
+   * - 0x668
+     - ``BLOCK_UNREACHABLE_DROPS_LO``, ``_HI``
+     - Cells dropped at the spray for an unreachable destination
+   * - 0x670
+     - ``BLOCK_TURNED_BACK_LO``, ``_HI``
+     - Cells turned back to rescue at the spray
+   * - 0x678
+     - ``BLOCK_TM_COUNT_MISMATCHES_LO``, ``_HI``
+     - Closing reports whose counts disagree with the segmenter
+   * - 0x680
+     - ``BLOCK_TM_NO_COMMANDS_LO``, ``_HI``
+     - Packets from the TM without a command
+   * - 0x688
+     - ``BLOCK_CREDIT_STALE_LO``, ``_HI``
+     - Stale credit entries ignored
+   * - 0x690
+     - ``BLOCK_SESSIONS_ADOPTED_LO``, ``_HI``
+     - Sessions adopted as a source
+   * - 0x698
+     - ``BLOCK_SESSIONS_REFUSED_LO``, ``_HI``
+     - Credit cells of a refused session dropped
+   * - 0x6A0
+     - ``BLOCK_SESSIONS_OPENED_LO``, ``_HI``
+     - Sessions opened as a destination
+   * - 0x6A8
+     - ``BLOCK_STALE_STATE_LO``, ``_HI``
+     - Stale VOQ-state entries ignored
+   * - 0x6B0
+     - ``BLOCK_STATE_WRONG_SESSION_LO``, ``_HI``
+     - VOQ-state cells of a wrong session dropped
+   * - 0x6B8
+     - ``BLOCK_POOL_FULL_LO``, ``_HI``
+     - Grants held back for pool room
+   * - 0x6C0
+     - ``BLOCK_SOURCES_LOST_LO``, ``_HI``
+     - Sources declared lost
+   * - 0x6C8
+     - ``BLOCK_CONTROL_DROPPED_LO``, ``_HI``
+     - Control cells dropped at a full route FIFO
+   * - 0x6D0
+     - ``BLOCK_SESSION_RESETS_LO``, ``_HI``
+     - Session changes applied to the reorder contexts
+   * - 0x6D8
+     - ``BLOCK_REASM_MALFORMED_LO``, ``_HI``
+     - Packets with a broken structure at reassembly
+   * - 0x6E0
+     - ``BLOCK_REASM_ERROR_ENDS_LO``, ``_HI``
+     - Packets ended with the tuser error flag
+   * - 0x6E8
+     - ``BLOCK_REASM_ECC_DROPS_LO``, ``_HI``
+     - Packets dropped for ECC before their first beat
+   * - 0x6F0
+     - ``BLOCK_PACKETS_OUT_LO``, ``_HI``
+     - Packets sent to the egress TM
+   * - 0x6F8
+     - ``BLOCK_PACKETS_DISCARDED_LO``, ``_HI``
+     - Packets dropped at the segmenter after a session adoption
+   * - 0x700
+     - ``BLOCK_CREDIT_RECEIVED_BYTES_LO``, ``_HI``
+     - Credit bytes added to VOQ balances
+   * - 0x708
+     - ``BLOCK_CREDIT_RETURN_BYTES_LO``, ``_HI``
+     - Credit bytes returned by VOQs
+
+Error capture and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every error class has one bit in each of ``INT_STATUS``, ``INT_ENABLE``,
+``INT_PENDING``, ``CAPTURE_VALID`` and ``CAPTURE_OVERFLOW``, at the position
+given in the table below. An error sets its raw status bit, which stays set
+until software writes one to it. ``INT_PENDING`` is ``INT_STATUS`` and
+``INT_ENABLE``, and ``irq_o`` is the OR of ``INT_PENDING``, registered, so it
+rises one cycle after the status bit and falls one cycle after the clear.
+
+The first error of a class is captured. ``CAPTURE_VALID`` rises, and the
+class's ``CAPTURE_<class>_INFO`` holds the link or context it came from and the
+kinds seen, while ``CAPTURE_<class>_TIME`` holds the cycle count since reset. If
+several links report one class in one cycle, the lowest-numbered link is
+captured. Any further error of the class, including one of those other links,
+sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
+``CAPTURE_VALID`` clears that bit and the overflow flag and re-arms the class.
+
+.. list-table:: Capture and interrupt registers
+   :header-rows: 1
+   :widths: 9 20 10 6 12 43
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x400 + 8k
+     - ``CAPTURE_<class>_INFO``
+     - [8:0]
+     - RO
+     - 0
+     - ``index``, link or context of the captured error, 0 for block classes
+   * -
+     -
+     - [23:16]
+     - RO
+     - 0
+     - ``kinds``, one bit per kind seen in the capture cycle
+   * - 0x404 + 8k
+     - ``CAPTURE_<class>_TIME``
+     - [31:0]
+     - RO
+     - 0
+     - ``cycle``, cycles since reset at the capture
+   * - 0x500
+     - ``INT_STATUS``
+     - [16:0]
+     - W1C
+     - 0
+     - Raw status, one bit per class
+   * - 0x504
+     - ``INT_ENABLE``
+     - [16:0]
+     - RW
+     - 0
+     - Interrupt enable
+   * - 0x508
+     - ``INT_PENDING``
+     - [16:0]
+     - RO
+     - 0
+     - ``INT_STATUS`` and ``INT_ENABLE``
+   * - 0x50C
+     - ``CAPTURE_VALID``
+     - [16:0]
+     - W1C
+     - 0
+     - Class holds a capture. Writing one re-arms the class.
+   * - 0x510
+     - ``CAPTURE_OVERFLOW``
+     - [16:0]
+     - RO
+     - 0
+     - More errors of the class came after the captured one
+   * - 0x520 + 4r
+     - ``LINK_STATE_r``
+     - [31:0]
+     - RO
+     - 0
+     - States of links 8r to 8r + 7 (r = 0 to 2), four bits each, in the
+       encoding of ``aln_link_state_e`` (0 DOWN, 1 ALIGN, 2 HANDSHAKE, 3 UP,
+       4 RETRAIN, 5 FAILED)
+
+.. list-table:: Error classes
+   :header-rows: 1
+   :widths: 6 28 12 54
+
+   * - Bit
+     - Class
+     - Index
+     - Kinds
+   * - 0
+     - ``LINK_CRC``
+     - Link
+     - 0 CRC-32, 1 CRC-16
+   * - 1
+     - ``LINK_FRAMING``
+     - Link
+     - 0 framing, 1 sequence gap, 2 overrun, 3 alignment lost
+   * - 2
+     - ``LINK_PROTOCOL``
+     - Link
+     - 0 duplicate, 1 Ack or Nak out of range
+   * - 3
+     - ``LINK_MALFORMED``
+     - Link
+     - 0 malformed
+   * - 4
+     - ``RING_ECC_CORRECTED``
+     - Link
+     - 0 corrected
+   * - 5
+     - ``RING_ECC_UNCORRECTABLE``
+     - Link
+     - 0 cell being sent, 1 rescue
+   * - 6
+     - ``LINK_RETRAIN``
+     - Link
+     - 0 rollover, 1 error rate, 2 peer
+   * - 7
+     - ``LINK_FAILED``
+     - Link
+     - 0 failure, 1 suppressed
+   * - 8
+     - ``SPRAY_DROP``
+     - 0
+     - 0 unreachable, 1 turned back
+   * - 9
+     - ``TM_ERROR``
+     - 0
+     - 0 count mismatch, 1 no command
+   * - 10
+     - ``CREDIT_ERROR``
+     - 0
+     - 0 stale credit, 1 refused session, 2 stale state, 3 state of a wrong session, 4 pool full, 5 source lost
+   * - 11
+     - ``CONTEXT_DROP``
+     - Context
+     - 1 duplicate, 2 out of window, 3 wrong session
+   * - 12
+     - ``CONTEXT_TIMEOUT``
+     - Context
+     - 0 timeout, 1 packet lost, 2 late cells discarded
+   * - 13
+     - ``BUFFER_ECC_CORRECTED``
+     - 0
+     - 0 corrected
+   * - 14
+     - ``BUFFER_ECC_UNCORRECTABLE``
+     - 0
+     - 0 reorder buffer, 1 before the first beat
+   * - 15
+     - ``REASM_ERROR``
+     - 0
+     - 0 malformed, 1 error end
+   * - 16
+     - ``CONTROL_DROPPED``
+     - 0
+     - 0 dropped
+
+Accesses that meet an update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every event input is registered once inside the block, so an event counts from
+the second clock edge after it is seen at the ``aln_csr`` ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - Read of a block counter and an update of it in one cycle
+     - The read returns the value before the update
+   * - Read of a block counter's low half, an update, then its high half
+     - The high half is the one latched with the low half
+   * - ``CNT_SELECT`` write while per-link events arrive
+     - The snapshot holds every event of that link up to a cycle between the
+       write and the moment the value is ready, and none after it
+   * - ``CNT_SELECT`` write while per-context updates arrive
+     - The snapshot holds every update seen at the ports at least two cycles
+       before the access phase of the write. The updates of the two cycles
+       just before it may or may not be included.
+   * - Write of one to an ``INT_STATUS`` bit in the cycle its class fires
+     - The bit stays set
+   * - Re-arm of a class in the cycle it fires
+     - The new error is captured and ``CAPTURE_VALID`` stays set
+   * - APB write and hardware update of a configuration register
+     - Cannot happen, because no configuration register is written by both
 
 Not built yet
 -------------
@@ -1998,5 +2611,11 @@ Not built yet
    * - Strict priority and WFQ
      - Not built, grants go in a fair rotation under the port and root
        shapers, and there are no weight or priority registers
-   * - Counters, error capture, interrupts
-     - Events exist, registers reserved, ``irq_o`` held low
+   * - Counters without their events
+     - The per-context table and the ``CONTEXT_DROP`` and ``CONTEXT_TIMEOUT``
+       classes stay at zero until the reorder unit reports contexts. The
+       block counters ``MALFORMED_LENGTH``, ``MALFORMED_DESTINATION``,
+       ``MALFORMED_TYPE``, ``CREDIT_ISSUED``, ``CREDIT_RETURNED``,
+       ``AUDIT_REPAIRED``, ``CONTROL_DROPPED``, ``PACKETS_DISCARDED``,
+       ``CREDIT_RECEIVED_BYTES`` and ``CREDIT_RETURN_BYTES`` and the
+       ``CONTROL_DROPPED`` class stay at zero until their units report them.

@@ -11,6 +11,9 @@ rtl/lib/aln_ffs_rot.sv
 rtl/lib/aln_rr_arb.sv
 rtl/lib/aln_rst_sync.sv
 rtl/top/aln_csr_pkg.sv
+rtl/top/aln_csr_sweep.sv
+rtl/top/aln_csr_lane.sv
+rtl/top/aln_csr_errors.sv
 rtl/top/aln_csr.sv
 rtl/ingress/aln_seg.sv
 rtl/ingress/aln_voq_pkg.sv

@@ -1,6 +1,7 @@
 TESTS += csr_regs
 
-CSR_SRCS := $(PKG_SRCS) rtl/top/aln_csr_pkg.sv rtl/top/aln_csr.sv
+CSR_SRCS := $(PKG_SRCS) rtl/lib/aln_ram_1r1w.sv rtl/top/aln_csr_pkg.sv rtl/top/aln_csr_sweep.sv \
+  rtl/top/aln_csr_lane.sv rtl/top/aln_csr_errors.sv rtl/top/aln_csr.sv
 
 $(BUILD)/csr_regs/Valn_csr: $(CSR_SRCS) dv/csr/tb_csr.cpp sw/aln_regs.h
 	mkdir -p $(BUILD)

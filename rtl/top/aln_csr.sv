@@ -1,14 +1,13 @@
-// APB4 register file of the configuration registers.
-// Every access completes in the setup-to-access step with no wait state
-// once the block is initialized; until then pready stays low, so an access
-// started during reset or initialization simply waits. Unmapped offsets
-// answer with pslverr, and writes to read-only registers are ignored.
+// APB4 register block: configuration, counters, error capture, interrupts.
+// Configuration registers sit in flops and complete without wait states.
+// Block counters are flops read directly, while the per-link and
+// per-context counters sit in RAM tables and are read through a snapshot
+// window (CNT_SELECT, CNT_VALUE_LO/HI) whose reads wait for the snapshot.
 module aln_csr
   import aln_pkg::*;
   import aln_csr_pkg::*;
 #(
-    // Every unit takes the configuration; the register file has no table
-    // that depends on it.
+    // Sizes come from the package constants of the selected build
     /* verilator lint_off UNUSEDPARAM */
     parameter aln_cfg_t Cfg = AlnCfg
     /* verilator lint_on UNUSEDPARAM */
@@ -30,23 +29,118 @@ module aln_csr
     output logic             pready_o,
     output logic             pslverr_o,
     output aln_regs_t        regs_o,
-    output logic             irq_o
+    output logic             irq_o,
+
+    // Counter events
+    input logic [NumLinks-1:0][NumLinkCounters-1:0] link_events_i,
+    input logic [NumLinks-1:0][NumLinkErrors-1:0][ErrorKindBits-1:0] link_errors_i,
+    input aln_ctx_index_t [1:0] ctx_cell_index_i,
+    input logic [1:0][NumCtxCells-1:0] ctx_cell_events_i,
+    input aln_ctx_index_t ctx_timeout_index_i,
+    input logic [NumCtxTimeouts-1:0] ctx_timeout_events_i,
+    input aln_ctx_index_t ctx_release_index_i,
+    input logic [NumCtxReleases-1:0] ctx_release_events_i,
+    input logic [NumBlockCounters-1:0][BlockIncrementBits-1:0] block_events_i,
+    input logic [NumBlockErrors-1:0][ErrorKindBits-1:0] block_errors_i,
+    input aln_link_state_e [NumLinks-1:0] link_state_i,
+
+    output logic init_done_o
 );
+
+  localparam int unsigned CaptureIndexBits = 9;
+  localparam int unsigned LinkEntryBits = (NumLinks > 1) ? $clog2(NumLinks) : 1;
+  localparam int unsigned LinkCounterBits = (NumLinkCounters > 1) ? $clog2(NumLinkCounters) : 1;
+
+  typedef logic [CountBits-1:0] count_t;
+  typedef logic [NumCtxCells-1:0][CountBits-1:0] cell_row_t;
+  typedef logic [NumCtxTimeouts-1:0][CountBits-1:0] timeout_row_t;
+  typedef logic [NumCtxReleases-1:0][CountBits-1:0] release_row_t;
 
   logic [NumRegs-1:0][31:0] value_q;
   logic [NumRegs-1:0] hit;
   logic mapped;
+  logic ready_q;
+  logic own_init_done;
   logic access;
+  logic access_done;
+  logic write_done;
+  logic read_done;
+  logic value_wait;
   logic [31:0] byte_mask;
   logic [31:0] read_value;
-  logic init_done_q;
+
+  logic block_hit;
+  logic capture_hit;
+  logic [5:0] block_select;
+  logic [4:0] capture_select;
+
+  // Registered event inputs
+  logic [NumLinks-1:0][NumLinkCounters-1:0] link_events_q;
+  logic [NumLinks-1:0][NumLinkErrors-1:0][ErrorKindBits-1:0] link_errors_q;
+  aln_ctx_index_t [1:0] cell_index_q;
+  logic [1:0][NumCtxCells-1:0] cell_events_q;
+  aln_ctx_index_t timeout_index_q;
+  logic [NumCtxTimeouts-1:0] timeout_events_q;
+  aln_ctx_index_t release_index_q;
+  logic [NumCtxReleases-1:0] release_events_q;
+  logic [NumBlockCounters-1:0][BlockIncrementBits-1:0] block_events_q;
+  logic [NumBlockErrors-1:0][ErrorKindBits-1:0] block_errors_q;
+
+  // Block counters and the high-half latch
+  logic [NumBlockCounters-1:0][BlockCountBits-1:0] block_count_q;
+  logic high_valid_q;
+  logic [5:0] high_index_q;
+  logic [BlockCountBits-33:0] high_latch_q;
+
+  // Snapshot window
+  logic select_table;
+  logic [8:0] select_entry;
+  logic [4:0] select_counter;
+  logic select_written_q;
+  logic snapshot_pending_q;
+  logic link_pending_q;
+  count_t snapshot_value_q;
+  logic link_request;
+  logic context_request;
+  logic context_fetch_q;
+  logic [4:0] context_counter_q;
+  logic empty_request;
+  logic link_done;
+  count_t link_value;
+  count_t context_value;
+  cell_row_t [1:0] cell_row;
+  timeout_row_t timeout_row;
+  release_row_t release_row;
+  logic [1:0] cell_init_done;
+  logic timeout_init_done;
+  logic release_init_done;
+  logic sweep_init_done;
+
+  // Errors
+  logic [NumErrors-1:0] error_fire;
+  logic [NumErrors-1:0] error_multiple;
+  logic [NumErrors-1:0][CaptureIndexBits-1:0] error_index;
+  logic [NumErrors-1:0][ErrorKindBits-1:0] error_kinds;
+  logic [NumErrors-1:0] status_clear;
+  logic [NumErrors-1:0] rearm;
+  logic [NumErrors-1:0] error_status;
+  logic [NumErrors-1:0] error_pending;
+  logic [NumErrors-1:0] captured;
+  logic [NumErrors-1:0] overflow;
+  logic [NumErrors-1:0][CaptureIndexBits-1:0] capture_index;
+  logic [NumErrors-1:0][ErrorKindBits-1:0] capture_kinds;
+  logic [NumErrors-1:0][31:0] capture_time;
 
   // Initialization gate, registered so pready never follows a reset edge
+  assign own_init_done = sweep_init_done & (&cell_init_done) & timeout_init_done &
+      release_init_done;
+  assign init_done_o = own_init_done;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_done_q <= 1'b0;
+      ready_q <= 1'b0;
     end else begin
-      init_done_q <= init_done_i;
+      ready_q <= init_done_i & own_init_done;
     end
   end
 
@@ -58,7 +152,18 @@ module aln_csr
   end
 
   assign mapped = |hit;
-  assign access = psel_i && penable_i && init_done_q;
+  assign block_hit = mapped && paddr_i[11:9] == 3'b011;
+  assign capture_hit = mapped && paddr_i[11:8] == 4'h4;
+  assign block_select = paddr_i[8:3];
+  assign capture_select = paddr_i[7:3];
+
+  // A read of the snapshot value waits while the snapshot is being taken
+  assign value_wait = psel_i && !pwrite_i && snapshot_pending_q &&
+      (hit[CntValueLoIndex] || hit[CntValueHiIndex]);
+  assign access = psel_i && penable_i && ready_q;
+  assign access_done = access && !value_wait;
+  assign write_done = access_done && pwrite_i;
+  assign read_done = access_done && !pwrite_i;
 
   always_comb begin
     for (int lane = 0; lane < 4; lane++) begin
@@ -66,36 +171,316 @@ module aln_csr
     end
   end
 
-  // Register storage
+  // Configuration storage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int index = 0; index < NumRegs; index++) begin
-        value_q[index] <= RegReset[index];
+        value_q[index] <= (RegAccess[index] == AccessRw) ? RegReset[index] : '0;
       end
     end else begin
       for (int index = 0; index < NumRegs; index++) begin
-        if (access && pwrite_i && hit[index] && RegAccess[index] == AccessRw) begin
+        if (write_done && hit[index] && RegAccess[index] == AccessRw) begin
           value_q[index] <= (value_q[index] & ~byte_mask) | (pwdata_i & byte_mask & RegMask[index]);
         end
       end
-      value_q[StatusIndex] <= {31'd0, init_done_q};
     end
   end
+
+  // Write-one-to-clear bits
+  assign status_clear = (write_done && hit[IntStatusIndex]) ? NumErrors'(pwdata_i & byte_mask) : '0;
+  assign rearm = (write_done && hit[CaptureValidIndex]) ? NumErrors'(pwdata_i & byte_mask) : '0;
+
+  // Event inputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_events_q    <= '0;
+      link_errors_q    <= '0;
+      cell_index_q     <= '0;
+      cell_events_q    <= '0;
+      timeout_index_q  <= '0;
+      timeout_events_q <= '0;
+      release_index_q  <= '0;
+      release_events_q <= '0;
+      block_events_q   <= '0;
+      block_errors_q   <= '0;
+    end else begin
+      link_events_q    <= link_events_i;
+      link_errors_q    <= link_errors_i;
+      cell_index_q     <= ctx_cell_index_i;
+      cell_events_q    <= ctx_cell_events_i;
+      timeout_index_q  <= ctx_timeout_index_i;
+      timeout_events_q <= ctx_timeout_events_i;
+      release_index_q  <= ctx_release_index_i;
+      release_events_q <= ctx_release_events_i;
+      block_events_q   <= block_events_i;
+      block_errors_q   <= block_errors_i;
+    end
+  end
+
+  // Block counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_count_q <= '0;
+    end else begin
+      for (int counter = 0; counter < NumBlockCounters; counter++) begin
+        block_count_q[counter] <= block_count_q[counter] + BlockCountBits'(block_events_q[counter]);
+      end
+    end
+  end
+
+  // Reading the low half latches the high half of the same counter, so a
+  // low-then-high pair reads one value even if the counter moves between.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_valid_q <= 1'b0;
+      high_index_q <= '0;
+      high_latch_q <= '0;
+    end else if (read_done && block_hit && !paddr_i[2]) begin
+      high_valid_q <= 1'b1;
+      high_index_q <= block_select;
+      for (int counter = 0; counter < NumBlockCounters; counter++) begin
+        if (block_select == 6'(counter)) begin
+          high_latch_q <= block_count_q[counter][BlockCountBits-1:32];
+        end
+      end
+    end
+  end
+
+  // Snapshot window. A link snapshot still on its way when another select
+  // is written is ignored, so the window always shows the latest select.
+  assign select_table = value_q[CntSelectIndex][24];
+  assign select_entry = value_q[CntSelectIndex][16:8];
+  assign select_counter = value_q[CntSelectIndex][4:0];
+  assign link_request = select_written_q && !select_table &&
+      32'(select_entry) < NumLinks && 32'(select_counter) < NumLinkCounters;
+  assign context_request = select_written_q && select_table &&
+      32'(select_entry) < NumContexts && 32'(select_counter) < NumCtxCounters;
+  assign empty_request = select_written_q && !link_request && !context_request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_written_q   <= 1'b0;
+      snapshot_pending_q <= 1'b0;
+      link_pending_q     <= 1'b0;
+      snapshot_value_q   <= '0;
+      context_fetch_q    <= 1'b0;
+      context_counter_q  <= '0;
+    end else begin
+      select_written_q <= write_done && hit[CntSelectIndex];
+      context_fetch_q  <= context_request;
+      if (context_request) begin
+        context_counter_q <= select_counter;
+      end
+      if (select_written_q) begin
+        link_pending_q <= link_request;
+      end else if (link_done) begin
+        link_pending_q <= 1'b0;
+      end
+
+      if (write_done && hit[CntSelectIndex]) begin
+        snapshot_pending_q <= 1'b1;
+      end else if (empty_request) begin
+        snapshot_pending_q <= 1'b0;
+        snapshot_value_q   <= '0;
+      end else if (link_done && link_pending_q && !select_written_q) begin
+        snapshot_pending_q <= 1'b0;
+        snapshot_value_q   <= link_value;
+      end else if (context_fetch_q && !select_written_q) begin
+        snapshot_pending_q <= 1'b0;
+        snapshot_value_q   <= context_value;
+      end
+    end
+  end
+
+  // Per-link counters
+  aln_csr_sweep #(
+      .Entries  (NumLinks),
+      .Counters (NumLinkCounters),
+      .CountBits(CountBits)
+  ) u_link_counters (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .events_i          (link_events_q),
+      .snapshot_valid_i  (link_request),
+      .snapshot_entry_i  (LinkEntryBits'(select_entry)),
+      .snapshot_counter_i(LinkCounterBits'(select_counter)),
+      .snapshot_done_o   (link_done),
+      .snapshot_value_o  (link_value),
+      .init_done_o       (sweep_init_done)
+  );
+
+  // Per-context counters, one table per update source
+  for (genvar lane = 0; lane < 2; lane++) begin : g_cell_lane
+    aln_csr_lane #(
+        .Entries  (NumContexts),
+        .Columns  (NumCtxCells),
+        .CountBits(CountBits)
+    ) u_cells (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .update_entry_i  (cell_index_q[lane]),
+        .update_columns_i(cell_events_q[lane]),
+        .read_valid_i    (context_request),
+        .read_entry_i    (CtxIndexBits'(select_entry)),
+        .read_row_o      (cell_row[lane]),
+        .init_done_o     (cell_init_done[lane])
+    );
+  end
+
+  aln_csr_lane #(
+      .Entries  (NumContexts),
+      .Columns  (NumCtxTimeouts),
+      .CountBits(CountBits)
+  ) u_timeouts (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .update_entry_i  (timeout_index_q),
+      .update_columns_i(timeout_events_q),
+      .read_valid_i    (context_request),
+      .read_entry_i    (CtxIndexBits'(select_entry)),
+      .read_row_o      (timeout_row),
+      .init_done_o     (timeout_init_done)
+  );
+
+  aln_csr_lane #(
+      .Entries  (NumContexts),
+      .Columns  (NumCtxReleases),
+      .CountBits(CountBits)
+  ) u_releases (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .update_entry_i  (release_index_q),
+      .update_columns_i(release_events_q),
+      .read_valid_i    (context_request),
+      .read_entry_i    (CtxIndexBits'(select_entry)),
+      .read_row_o      (release_row),
+      .init_done_o     (release_init_done)
+  );
+
+  // The two cell lanes count into separate tables, so a cell counter is
+  // the sum of both.
+  always_comb begin
+    context_value = '0;
+    for (int counter = 0; counter < NumCtxCounters; counter++) begin
+      if (context_counter_q == 5'(counter)) begin
+        case (CtxCounterGroup[counter])
+          0:
+          context_value = cell_row[0][CtxCounterColumn[counter]] +
+              cell_row[1][CtxCounterColumn[counter]];
+          1: context_value = timeout_row[CtxCounterColumn[counter]];
+          default: context_value = release_row[CtxCounterColumn[counter]];
+        endcase
+      end
+    end
+  end
+
+  // Error sources. Among links the lowest-numbered one is captured.
+  always_comb begin
+    error_fire     = '0;
+    error_multiple = '0;
+    error_index    = '0;
+    error_kinds    = '0;
+
+    for (int error = 0; error < NumLinkErrors; error++) begin
+      for (int link = NumLinks - 1; link >= 0; link--) begin
+        if (|link_errors_q[link][error]) begin
+          error_multiple[LinkErrorBit[error]] = error_fire[LinkErrorBit[error]];
+          error_fire[LinkErrorBit[error]]     = 1'b1;
+          error_index[LinkErrorBit[error]]    = CaptureIndexBits'(link);
+          error_kinds[LinkErrorBit[error]]    = link_errors_q[link][error];
+        end
+      end
+    end
+
+    for (int lane = 1; lane >= 0; lane--) begin
+      if (|(cell_events_q[lane] & ~(NumCtxCells'(1) << CtxCellAccepted))) begin
+        error_multiple[CtxErrorBit[CtxErrorContextDrop]] = error_fire[CtxErrorBit[CtxErrorContextDrop]];
+        error_fire[CtxErrorBit[CtxErrorContextDrop]] = 1'b1;
+        error_index[CtxErrorBit[CtxErrorContextDrop]] = CaptureIndexBits'(cell_index_q[lane]);
+        error_kinds[CtxErrorBit[CtxErrorContextDrop]] = ErrorKindBits'(cell_events_q[lane]);
+      end
+    end
+
+    error_fire[CtxErrorBit[CtxErrorContextTimeout]]  = |timeout_events_q;
+    error_index[CtxErrorBit[CtxErrorContextTimeout]] = CaptureIndexBits'(timeout_index_q);
+    error_kinds[CtxErrorBit[CtxErrorContextTimeout]] = ErrorKindBits'(timeout_events_q);
+
+    for (int error = 0; error < NumBlockErrors; error++) begin
+      error_fire[BlockErrorBit[error]]  = |block_errors_q[error];
+      error_kinds[BlockErrorBit[error]] = block_errors_q[error];
+    end
+  end
+
+  aln_csr_errors #(
+      .Classes  (NumErrors),
+      .IndexBits(CaptureIndexBits),
+      .KindBits (ErrorKindBits)
+  ) u_errors (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fire_i         (error_fire),
+      .multiple_i     (error_multiple),
+      .index_i        (error_index),
+      .kinds_i        (error_kinds),
+      .status_clear_i (status_clear),
+      .rearm_i        (rearm),
+      .enable_i       (value_q[IntEnableIndex][NumErrors-1:0]),
+      .status_o       (error_status),
+      .pending_o      (error_pending),
+      .captured_o     (captured),
+      .overflow_o     (overflow),
+      .capture_index_o(capture_index),
+      .capture_kinds_o(capture_kinds),
+      .capture_time_o (capture_time),
+      .irq_o          (irq_o)
+  );
 
   // Read mux
   always_comb begin
     read_value = '0;
     for (int index = 0; index < NumRegs; index++) begin
-      if (hit[index]) begin
+      if (hit[index] && RegAccess[index] == AccessRw) begin
         read_value = value_q[index] & RegMask[index];
+      end
+    end
+    if (hit[IdIndex]) read_value = IdReset;
+    if (hit[StatusIndex]) read_value = 32'(ready_q);
+    if (hit[CntValueLoIndex]) read_value = snapshot_value_q[31:0];
+    if (hit[CntValueHiIndex]) read_value = 32'(snapshot_value_q[CountBits-1:32]);
+    if (hit[IntStatusIndex]) read_value = 32'(error_status);
+    if (hit[IntPendingIndex]) read_value = 32'(error_pending);
+    if (hit[CaptureValidIndex]) read_value = 32'(captured);
+    if (hit[CaptureOverflowIndex]) read_value = 32'(overflow);
+
+    for (int link = 0; link < NumLinks; link++) begin
+      if (hit[LinkState0Index+link/8]) begin
+        read_value[4*(link%8)+:4] = {1'b0, link_state_i[link]};
+      end
+    end
+
+    for (int counter = 0; counter < NumBlockCounters; counter++) begin
+      if (block_hit && block_select == 6'(counter)) begin
+        if (!paddr_i[2]) begin
+          read_value = block_count_q[counter][31:0];
+        end else if (high_valid_q && high_index_q == 6'(counter)) begin
+          read_value = 32'(high_latch_q);
+        end else begin
+          read_value = 32'(block_count_q[counter][BlockCountBits-1:32]);
+        end
+      end
+    end
+
+    for (int error = 0; error < NumErrors; error++) begin
+      if (capture_hit && capture_select == 5'(error)) begin
+        read_value = paddr_i[2] ? capture_time[error] :
+            {8'd0, capture_kinds[error], 7'd0, capture_index[error]};
       end
     end
   end
 
   assign prdata_o  = (psel_i && !pwrite_i) ? read_value : '0;
-  assign pready_o  = init_done_q;
-  assign pslverr_o = access && !mapped;
-  assign irq_o     = 1'b0;
+  assign pready_o  = ready_q && !value_wait;
+  assign pslverr_o = access_done && !mapped;
 
   // Register values toward the units
   always_comb begin
@@ -161,8 +546,14 @@ module aln_csr
       pwdata_i
   ))
   else $error("APB access changed while waiting");
-  assert property (@(posedge clk_i) pready_o |-> init_done_q)
+  assert property (@(posedge clk_i) pready_o |-> ready_q)
   else $error("pready before initialization finished");
+
+  // Snapshot window and event inputs
+  snapshot_completes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snapshot_pending_q && !select_written_q |-> ##[0:NumLinks+4] !snapshot_pending_q)
+  else $error("counter snapshot did not complete");
 `endif
 
 endmodule

@@ -4,6 +4,7 @@
 // credit flows both ways in control cells. Every unit sits on one clock.
 module aln_top
   import aln_pkg::*;
+  import aln_csr_pkg::*;
 #(
     parameter aln_cfg_t Cfg = AlnCfg
 ) (
@@ -110,19 +111,30 @@ module aln_top
   logic credit_out_ready;
   aln_cell_t credit_out_cell;
 
-  // Event pulses and link states feed the counter and status registers,
-  // which are not built yet, so nothing reads them here.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Events toward the counters
   aln_voq_events_t voq_events;
   aln_spray_events_t spray_events;
   aln_ltx_events_t [NumLinks-1:0] ltx_events;
   aln_lrx_events_t [NumLinks-1:0] lrx_events;
   aln_lmgr_events_t [NumLinks-1:0] lmgr_events;
   aln_link_state_e [NumLinks-1:0] link_state;
+  // The reorder events carry no context yet, so only their block bits are counted
+  /* verilator lint_off UNUSEDSIGNAL */
   aln_rob_events_t rob_events;
+  /* verilator lint_on UNUSEDSIGNAL */
   aln_reasm_events_t reasm_events;
   aln_csched_events_t csched_events;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic csr_init_done;
+  logic [NumLinks-1:0][NumLinkCounters-1:0] link_counts;
+  logic [NumLinks-1:0][NumLinkErrors-1:0][ErrorKindBits-1:0] link_errors;
+  aln_ctx_index_t [1:0] ctx_cell_index;
+  logic [1:0][NumCtxCells-1:0] ctx_cell_counts;
+  aln_ctx_index_t ctx_timeout_index;
+  logic [NumCtxTimeouts-1:0] ctx_timeout_counts;
+  aln_ctx_index_t ctx_release_index;
+  logic [NumCtxReleases-1:0] ctx_release_counts;
+  logic [NumBlockCounters-1:0][BlockIncrementBits-1:0] block_counts;
+  logic [NumBlockErrors-1:0][ErrorKindBits-1:0] block_errors;
 
   // Initialization gate. No port takes a transfer before every sweep is done.
   logic init_done_q;
@@ -131,7 +143,8 @@ module aln_top
   logic voq_report_valid;
   logic voq_report_ready;
 
-  assign init_done = seg_init_done & voq_init_done & rob_init_done & csched_init_done;
+  assign init_done = seg_init_done & voq_init_done & rob_init_done & csched_init_done &
+      csr_init_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,8 +178,152 @@ module aln_top
       .pready_o   (pready_o),
       .pslverr_o  (pslverr_o),
       .regs_o     (regs),
-      .irq_o      (irq_o)
+      .irq_o      (irq_o),
+
+      .link_events_i       (link_counts),
+      .link_errors_i       (link_errors),
+      .ctx_cell_index_i    (ctx_cell_index),
+      .ctx_cell_events_i   (ctx_cell_counts),
+      .ctx_timeout_index_i (ctx_timeout_index),
+      .ctx_timeout_events_i(ctx_timeout_counts),
+      .ctx_release_index_i (ctx_release_index),
+      .ctx_release_events_i(ctx_release_counts),
+      .block_events_i      (block_counts),
+      .block_errors_i      (block_errors),
+      .link_state_i        (link_state),
+      .init_done_o         (csr_init_done)
   );
+
+  // Counter events: link
+  always_comb begin
+    link_counts = '0;
+    link_errors = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      link_counts[link][LinkCountCellsSent] = ltx_events[link].cell_sent;
+      link_counts[link][LinkCountWordsSent] = ltx_events[link].word_sent;
+      link_counts[link][LinkCountCellsReceived] = lrx_events[link].cell_received;
+      link_counts[link][LinkCountWordsReceived] = lrx_events[link].word_received;
+      link_counts[link][LinkCountCrc32Errors] = lrx_events[link].crc32_error;
+      link_counts[link][LinkCountCrc16Errors] = lrx_events[link].crc16_error;
+      link_counts[link][LinkCountFramingErrors] = lrx_events[link].framing_error;
+      link_counts[link][LinkCountSequenceGaps] = lrx_events[link].sequence_gap;
+      link_counts[link][LinkCountDuplicates] = lrx_events[link].duplicate;
+      link_counts[link][LinkCountOverruns] = lrx_events[link].overrun;
+      link_counts[link][LinkCountMalformed] = lrx_events[link].malformed;
+      link_counts[link][LinkCountNullCells] = lrx_events[link].null_cell;
+      link_counts[link][LinkCountNaksSentError]      =
+          lrx_events[link].nak_sent & ~lrx_events[link].nak_sent_overrun;
+      link_counts[link][LinkCountNaksSentOverrun] = lrx_events[link].nak_sent_overrun;
+      link_counts[link][LinkCountNaksReceivedError]  =
+          ltx_events[link].nak_received & ~ltx_events[link].nak_received_overrun;
+      link_counts[link][LinkCountNaksReceivedOverrun] = ltx_events[link].nak_received_overrun;
+      link_counts[link][LinkCountReplays] = ltx_events[link].replay_started;
+      link_counts[link][LinkCountReplayRollovers] = ltx_events[link].replay_rollover;
+      link_counts[link][LinkCountAcksOutOfRange] = ltx_events[link].ack_out_of_range;
+      link_counts[link][LinkCountRingEccCorrected] = ltx_events[link].ecc_corrected;
+      link_counts[link][LinkCountRingEccUncorrectable] = ltx_events[link].ecc_uncorrectable;
+      link_counts[link][LinkCountLinkUps] = lmgr_events[link].link_up;
+      link_counts[link][LinkCountFailures] = lmgr_events[link].link_failed;
+      link_counts[link][LinkCountRetrainsRollover] = lmgr_events[link].retrain_rollover;
+      link_counts[link][LinkCountRetrainsErrorRate] = lmgr_events[link].retrain_error_rate;
+      link_counts[link][LinkCountRetrainsPeer] = lmgr_events[link].retrain_peer;
+      link_counts[link][LinkCountAlignmentLosses] = lmgr_events[link].alignment_lost;
+      link_counts[link][LinkCountDampSuppressed] = lmgr_events[link].damp_suppressed;
+      link_counts[link][LinkCountDampReleased] = lmgr_events[link].damp_released;
+      link_counts[link][LinkCountRescuedCells] = lmgr_events[link].rescued_cell;
+      link_counts[link][LinkCountRescueEccDrops] = lmgr_events[link].rescue_ecc_drop;
+
+      link_errors[link][LinkErrorLinkCrc] = ErrorKindBits'({
+        lrx_events[link].crc16_error, lrx_events[link].crc32_error
+      });
+      link_errors[link][LinkErrorLinkFraming] = ErrorKindBits'({
+        lmgr_events[link].alignment_lost,
+        lrx_events[link].overrun,
+        lrx_events[link].sequence_gap,
+        lrx_events[link].framing_error
+      });
+      link_errors[link][LinkErrorLinkProtocol] = ErrorKindBits'({
+        ltx_events[link].ack_out_of_range, lrx_events[link].duplicate
+      });
+      link_errors[link][LinkErrorLinkMalformed] = ErrorKindBits'(lrx_events[link].malformed);
+      link_errors[link][LinkErrorRingEccCorrected] = ErrorKindBits'(ltx_events[link].ecc_corrected);
+      link_errors[link][LinkErrorRingEccUncorrectable] = ErrorKindBits'({
+        lmgr_events[link].rescue_ecc_drop, ltx_events[link].ecc_uncorrectable
+      });
+      link_errors[link][LinkErrorLinkRetrain] = ErrorKindBits'({
+        lmgr_events[link].retrain_peer,
+        lmgr_events[link].retrain_error_rate,
+        lmgr_events[link].retrain_rollover
+      });
+      link_errors[link][LinkErrorLinkFailed] = ErrorKindBits'({
+        lmgr_events[link].damp_suppressed, lmgr_events[link].link_failed
+      });
+    end
+  end
+
+  // Counter events: rob
+  assign ctx_cell_index     = '0;
+  assign ctx_cell_counts    = '0;
+  assign ctx_timeout_index  = '0;
+  assign ctx_timeout_counts = '0;
+  assign ctx_release_index  = '0;
+  assign ctx_release_counts = '0;
+
+  // Counter events: block
+  always_comb begin
+    block_counts = '0;
+    block_errors = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      block_counts[BlockCountRingEccCorrected] += BlockIncrementBits'(ltx_events[link].ecc_corrected);
+      block_counts[BlockCountRingEccUncorrectable] +=
+          BlockIncrementBits'(ltx_events[link].ecc_uncorrectable);
+      block_counts[BlockCountRescueEccDrops] += BlockIncrementBits'(lmgr_events[link].rescue_ecc_drop);
+    end
+    block_counts[BlockCountBufferEccCorrected] = BlockIncrementBits'(rob_events.ecc_corrected);
+    block_counts[BlockCountBufferEccUncorrectable] = BlockIncrementBits'(rob_events.ecc_uncorrectable);
+    block_counts[BlockCountSessionResets] = BlockIncrementBits'(rob_events.session_flush);
+    block_counts[BlockCountDequeueCommands]      =
+        BlockIncrementBits'(tm_dequeue_valid_o & tm_dequeue_ready_i);
+    block_counts[BlockCountPacketsSegmented] = BlockIncrementBits'(seg_report_valid);
+    block_counts[BlockCountUnreachableDrops] = BlockIncrementBits'(spray_events.unreachable_drop);
+    block_counts[BlockCountTurnedBack] = BlockIncrementBits'(spray_events.turned_back);
+    block_counts[BlockCountTmCountMismatches] = BlockIncrementBits'(voq_events.tm_count_mismatch);
+    block_counts[BlockCountTmNoCommands] = BlockIncrementBits'(voq_events.tm_no_command);
+    block_counts[BlockCountCreditStale] = BlockIncrementBits'(voq_events.credit_stale);
+    block_counts[BlockCountSessionsAdopted] = BlockIncrementBits'(voq_events.session_adopted);
+    block_counts[BlockCountSessionsRefused] = BlockIncrementBits'(voq_events.session_refused);
+    block_counts[BlockCountSessionsOpened] = BlockIncrementBits'(csched_events.session_opened);
+    block_counts[BlockCountStaleState] = BlockIncrementBits'(csched_events.stale_state);
+    block_counts[BlockCountStateWrongSession] = BlockIncrementBits'(csched_events.wrong_session);
+    block_counts[BlockCountPoolFull] = BlockIncrementBits'(csched_events.pool_full);
+    block_counts[BlockCountSourcesLost] = BlockIncrementBits'(csched_events.source_lost);
+    block_counts[BlockCountReasmMalformed] = BlockIncrementBits'(reasm_events.malformed);
+    block_counts[BlockCountReasmErrorEnds] = BlockIncrementBits'(reasm_events.error_end);
+    block_counts[BlockCountReasmEccDrops] = BlockIncrementBits'(reasm_events.ecc_drop);
+    block_counts[BlockCountPacketsOut] = BlockIncrementBits'(reasm_events.packet_out);
+
+    block_errors[BlockErrorSprayDrop] = ErrorKindBits'({
+      spray_events.turned_back, spray_events.unreachable_drop
+    });
+    block_errors[BlockErrorTmError] = ErrorKindBits'({
+      voq_events.tm_no_command, voq_events.tm_count_mismatch
+    });
+    block_errors[BlockErrorCreditError] = ErrorKindBits'({
+      csched_events.source_lost,
+      csched_events.pool_full,
+      csched_events.wrong_session,
+      csched_events.stale_state,
+      voq_events.session_refused,
+      voq_events.credit_stale
+    });
+    block_errors[BlockErrorBufferEccCorrected] = ErrorKindBits'(rob_events.ecc_corrected);
+    block_errors[BlockErrorBufferEccUncorrectable] = ErrorKindBits'({
+      reasm_events.ecc_drop, rob_events.ecc_uncorrectable
+    });
+    block_errors[BlockErrorReasmError] = ErrorKindBits'({
+      reasm_events.error_end, reasm_events.malformed
+    });
+  end
 
   // Ingress path
 
