@@ -32,6 +32,7 @@ rtl/ingress/aln_spray_choose.sv
 rtl/ingress/aln_spray.sv
 rtl/link/aln_ltx_ring.sv
 rtl/link/aln_ltx_retry.sv
+rtl/link/aln_ltx_age.sv
 rtl/link/aln_ltx_tx.sv
 rtl/link/aln_ltx.sv
 rtl/link/aln_lrx_frame.sv

@@ -29,6 +29,7 @@ module tb_link_retry;
   // Stimulus
   logic reset_sequence = 1'b0;
   logic running = 1'b1;
+  logic peer_xoff = 1'b0;
   logic write = 1'b0;
   logic [LenWordsBits-1:0] write_len = 5'd4;
   logic start = 1'b0;
@@ -43,7 +44,6 @@ module tb_link_retry;
   logic new_ready;
   logic replay_align;
   logic retrain_request;
-  logic fail_request;
   aln_link_seq_t acked_seq;
   aln_link_seq_t next_transmit_seq;
   logic [LenWordsBits-1:0] rescue_len;
@@ -62,6 +62,7 @@ module tb_link_retry;
       .replay_timeout_i   (ReplayTimeout),
       .reset_sequence_i   (reset_sequence),
       .running_i          (running),
+      .peer_xoff_i        (peer_xoff),
       .write_i            (write),
       .write_len_i        (write_len),
       .start_i            (start),
@@ -74,7 +75,6 @@ module tb_link_retry;
       .peer_nak_i         (peer_nak),
       .replay_request_i   (replay_request),
       .retrain_request_o  (retrain_request),
-      .fail_request_o     (fail_request),
       .acked_seq_o        (acked_seq),
       .next_transmit_seq_o(next_transmit_seq),
       .rescue_seq_i       ('0),
@@ -95,15 +95,12 @@ module tb_link_retry;
   int unsigned m_ptr;
   int unsigned m_replay_num;
   logic m_hold;
-  logic m_after_retrain;
-  logic m_fail;
   logic m_timer_run;
   int unsigned m_timer;
   int unsigned m_queued;
   int unsigned m_lengths[Slots];
   logic m_replay_started;
   logic m_rollover;
-  logic m_give_up;
   logic m_out_of_range;
 
   function automatic void model_reset();
@@ -113,8 +110,6 @@ module tb_link_retry;
     m_ptr = 4096;
     m_replay_num = 0;
     m_hold = 1'b0;
-    m_after_retrain = 1'b0;
-    m_fail = 1'b0;
     m_timer_run = 1'b0;
     m_timer = 0;
     m_queued = 0;
@@ -132,7 +127,6 @@ module tb_link_retry;
     logic replay;
     m_replay_started = 1'b0;
     m_rollover = 1'b0;
-    m_give_up = 1'b0;
     m_out_of_range = 1'b0;
     if (reset_sequence) begin
       model_reset();
@@ -169,7 +163,6 @@ module tb_link_retry;
           progress = 1'b1;
           m_ackd += ahead;
           m_replay_num = 0;
-          m_after_retrain = 1'b0;
           if (m_ptr <= m_ackd) m_ptr = m_ackd + 1;
         end
         if (peer_nak.valid && sent_before > m_ackd + 1) replay = 1'b1;
@@ -177,21 +170,16 @@ module tb_link_retry;
     end
 
     // Timer expiry loses against an Ack that makes progress
-    expired = running && m_timer_run && m_timer >= int'(ReplayTimeout) && !progress;
+    expired = running && !peer_xoff && m_timer_run && m_timer >= int'(ReplayTimeout) && !progress;
     if (expired) replay = 1'b1;
 
-    // Replay, rollover, or the replay after a retrain. Until the first
-    // progress after a retrain, an expiry or a rollover fails the link.
+    // Replay, rollover, or the replay after a retrain
     if (replay_request) begin
       m_ptr = m_ackd + 1;
       m_hold = 1'b0;
       m_replay_started = 1'b1;
-      m_after_retrain = m_sent > m_ackd + 1;
-    end else if (replay && !m_hold && !m_fail) begin
-      if (m_after_retrain && (expired || m_replay_num == 3)) begin
-        m_fail = 1'b1;
-        m_give_up = 1'b1;
-      end else if (m_replay_num == 3) begin
+    end else if (replay && !m_hold) begin
+      if (m_replay_num == 3) begin
         m_replay_num = 0;
         m_hold = 1'b1;
         m_rollover = 1'b1;
@@ -203,7 +191,7 @@ module tb_link_retry;
     end
 
     // REPLAY_TIMER
-    if (m_hold || m_fail) begin
+    if (m_hold || replay_request) begin
       m_timer_run = 1'b0;
       m_timer = 0;
     end else if (m_replay_started || progress) begin
@@ -212,7 +200,7 @@ module tb_link_retry;
     end else if (start && !m_timer_run) begin
       m_timer_run = 1'b1;
       m_timer = 0;
-    end else if (m_timer_run && running) begin
+    end else if (m_timer_run && running && !peer_xoff) begin
       m_timer++;
     end
   endfunction
@@ -221,7 +209,6 @@ module tb_link_retry;
   string failure = "";
   int unsigned replays = 0;
   int unsigned rollovers = 0;
-  int unsigned give_ups = 0;
   int unsigned out_of_range = 0;
   int unsigned progress_naks_at_three = 0;
 
@@ -242,12 +229,14 @@ module tb_link_retry;
   task automatic drive();
     int unsigned choice;
     int unsigned outstanding;
-    reset_sequence = next_random() % (m_fail ? 200 : 5000) == 0;
+    reset_sequence = next_random() % 5000 == 0;
     running = next_random() % 50 != 0;
+    // XOFF comes in stretches of a few hundred cycles
+    if (next_random() % (peer_xoff ? 300 : 3000) == 0) peer_xoff = !peer_xoff;
     outstanding = m_nts - m_ackd - 1;
     write = outstanding < Slots && next_random() % 3 == 0;
     write_len = 5'(4 + next_random() % 13);
-    start = running && !m_hold && !m_fail && (m_ptr != m_sent || (m_ptr != m_nts)) && next_random() % 4 == 0;
+    start = running && !m_hold && !peer_xoff && (m_ptr != m_sent || (m_ptr != m_nts)) && next_random() % 4 == 0;
     peer_ack = '0;
     peer_nak = '0;
     // Every other stretch of 3000 cycles the peer hardly answers, so the
@@ -292,35 +281,30 @@ module tb_link_retry;
       model_cycle();
       replays += int'(m_replay_started);
       rollovers += int'(m_rollover);
-      give_ups += int'(m_give_up);
       out_of_range += int'(m_out_of_range);
       #1;
       check("send sequence", int'(send_seq), m_ptr % 4096);
       check("ACKD_SEQ", int'(acked_seq), m_ackd % 4096);
       check("NEXT_TRANSMIT_SEQ", int'(next_transmit_seq), m_nts % 4096);
       check("retrain request", int'(retrain_request), int'(m_hold));
-      check("fail request", int'(fail_request), int'(m_fail));
       check("queued bytes", int'(queued_bytes), m_queued);
       check("full", int'(full), int'(Slots - (m_nts - m_ackd - 1) < 4));
-      check("replay ready", int'(replay_ready), int'(!m_hold && !m_fail && m_ptr != m_sent));
-      check("new ready", int'(new_ready),
-            int'(!m_hold && !m_fail && m_ptr == m_sent && m_sent != m_nts));
+      check("replay ready", int'(replay_ready), int'(!m_hold && m_ptr != m_sent));
+      check("new ready", int'(new_ready), int'(!m_hold && m_ptr == m_sent && m_sent != m_nts));
       if (replay_ready || new_ready) check("send length", int'(send_len), m_lengths[m_ptr%Slots]);
     end
 
     if (failure == "" && (replays < 100 || rollovers < 10 || out_of_range < 10 ||
-                          give_ups < 3 || progress_naks_at_three == 0)) begin
+                          progress_naks_at_three == 0)) begin
       failure = $sformatf(
-          "too few corner cases: %0d replays, %0d rollovers, %0d failures, %0d out of range",
+          "too few corner cases: %0d replays, %0d rollovers, %0d out of range",
           replays,
           rollovers,
-          give_ups,
           out_of_range
       );
     end
-    $display(
-        "link_retry: %0d cycles, %0d replays, %0d rollovers, %0d failures after a retrain, %0d answers out of range",
-        cycle, replays, rollovers, give_ups, out_of_range);
+    $display("link_retry: %0d cycles, %0d replays, %0d rollovers, %0d answers out of range", cycle,
+             replays, rollovers, out_of_range);
     if (failure == "") begin
       $display("PASS link_retry");
       $finish;
@@ -338,8 +322,6 @@ module tb_link_retry;
     int unsigned save_ptr = m_ptr;
     int unsigned save_replay_num = m_replay_num;
     logic save_hold = m_hold;
-    logic save_after_retrain = m_after_retrain;
-    logic save_fail = m_fail;
     logic save_timer_run = m_timer_run;
     int unsigned save_timer = m_timer;
     int unsigned save_queued = m_queued;
@@ -353,8 +335,6 @@ module tb_link_retry;
     m_ptr = save_ptr;
     m_replay_num = save_replay_num;
     m_hold = save_hold;
-    m_after_retrain = save_after_retrain;
-    m_fail = save_fail;
     m_timer_run = save_timer_run;
     m_timer = save_timer;
     m_queued = save_queued;

@@ -339,6 +339,7 @@ module tb_link_smoke;
   int unsigned nak_sent_overrun_b = 0;
   int unsigned nak_received_overrun_a = 0;
   int unsigned up_since_a = 0;
+  int unsigned hold_expiries_a = 0;
 
   // Spray side of one end
   // It writes only to an UP link that is neither full nor under XOFF, like
@@ -435,6 +436,7 @@ module tb_link_smoke;
         nak_sent_b += int'(lrx_events_b.nak_sent);
         nak_sent_overrun_b += int'(lrx_events_b.nak_sent_overrun);
         nak_received_overrun_a += int'(ltx_events_a.nak_received_overrun);
+        hold_expiries_a += int'(ltx_events_a.hold_expired);
         if (lmgr_events_a[0].link_up) up_since_a = cycle;
         if (ltx_events_a.cell_sent && rx_to_tx_a.peer_xoff) fail("A started a cell under XOFF");
       end
@@ -796,6 +798,21 @@ module tb_link_smoke;
     if (failures_a + failures_b != 0) fail("a link failed");
   endtask
 
+  // The merge behind B stops for longer than the age limit of a cell in the
+  // ring (8 x REPLAY_TIMEOUT). A fails the link without a retrain, rescues its
+  // ring, and both ends come up fresh.
+  task automatic run_hold();
+    wait_written(150);
+    stall_b = 1'b1;
+    while (!rx_to_tx_a.peer_xoff && cycle < WatchdogCycles) @(posedge clk);
+    while (failures_a == 0 && cycle < WatchdogCycles) @(posedge clk);
+    stall_b = 1'b0;
+    drain();
+    if (hold_expiries_a != 1) fail("A did not fail on the age of its oldest cell");
+    if (rescued_a == 0) fail("A rescued nothing");
+    if (retrains_a + retrains_b != 0) fail("a retrain was started");
+  endtask
+
   // The merge behind B stops for far longer than four replay timeouts. A
   // must hold new and replayed cells alike and neither replay by timer nor
   // retrain, and the overrun Naks of B must say so.
@@ -807,7 +824,7 @@ module tb_link_smoke;
     while (!rx_to_tx_a.peer_xoff && cycle < WatchdogCycles) @(posedge clk);
     replays_before = replay_started_a;
     overrun_naks_before = nak_received_overrun_a;
-    repeat (8 * int'(regs_a.replay_timeout)) @(negedge clk);
+    repeat (6 * int'(regs_a.replay_timeout)) @(negedge clk);
     if (!rx_to_tx_a.peer_xoff) fail("XOFF did not last while the merge was stopped");
     if (replay_started_a - replays_before > nak_received_overrun_a - overrun_naks_before) begin
       fail("A replayed on its timer while held off");
@@ -856,6 +873,11 @@ module tb_link_smoke;
     end
     regs_a = default_regs(CardA);
     regs_b = default_regs(CardB);
+    // Every cell from A is bad in this case, which would reach the error
+    // threshold of B long before the fourth replay of A
+    if (scenario == "retrain") begin
+      regs_b.err_threshold = 16'd0;
+    end
     if (scenario == "damp") begin
       regs_a.damp_decay_cycles = 16'd128;
       regs_b.damp_decay_cycles = 16'd128;
@@ -866,7 +888,7 @@ module tb_link_smoke;
       regs_b.err_threshold = 16'd0;
       cells_per_direction = 3000;
     end
-    if (scenario == "xoff") begin
+    if (scenario == "xoff" || scenario == "hold") begin
       cells_per_direction = 600;
     end
     if (scenario == "rejoin" || scenario == "rejoin_ack") begin
@@ -897,6 +919,7 @@ module tb_link_smoke;
       "damp": run_damp();
       "error_rate": run_error_rate();
       "xoff": run_xoff();
+      "hold": run_hold();
       "rejoin", "rejoin_ack": check_rejoin();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase

@@ -149,7 +149,7 @@ module aln_lmgr_link
 
   // State machine
   assign fail = !enable_i || alignment_lost || handshake_expired || word_fails ||
-      (state_q == LinkUp && fail_request_i);
+      ((training || state_q == LinkUp) && fail_request_i);
   assign go_up = word_completes && !fail;
 
   always_comb begin

@@ -61,6 +61,7 @@ module aln_lrx_seq
   logic flow_pending_q;
   logic flow_sent_xoff_q;
   logic [15:0] flow_timer_q;
+  logic enable_q;
 
   logic verdict;
   logic in_order;
@@ -158,6 +159,8 @@ module aln_lrx_seq
   // Flow control
   // XOFF while both cell buffers are full. The state is sent when it changes
   // and again every flow_refresh cycles, because flow words are not retried.
+  // The peer takes XON on every entry to UP, so the state also goes out
+  // right after we enter UP.
   assign flow_expired = flow_timer_q >= flow_refresh_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,12 +168,15 @@ module aln_lrx_seq
       flow_pending_q   <= 1'b0;
       flow_sent_xoff_q <= 1'b0;
       flow_timer_q     <= '0;
+      enable_q         <= 1'b0;
     end else if (flow_sent_i) begin
+      enable_q         <= enable_i;
       flow_pending_q   <= 1'b0;
       flow_sent_xoff_q <= buffers_full_i;
       flow_timer_q     <= '0;
     end else begin
-      if (flow_expired || buffers_full_i != flow_sent_xoff_q) begin
+      enable_q <= enable_i;
+      if (flow_expired || buffers_full_i != flow_sent_xoff_q || (enable_i && !enable_q)) begin
         flow_pending_q <= 1'b1;
       end
       if (flow_expired) begin

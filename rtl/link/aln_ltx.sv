@@ -82,6 +82,7 @@ module aln_ltx
   logic ecc_uncorrectable;
   logic cell_sent;
   logic word_sent;
+  logic hold_expired;
 
   // Spray lanes
   // At most one lane selects this link in a cycle, so the lanes are ORed.
@@ -184,6 +185,7 @@ module aln_ltx
       .replay_timeout_i   (regs_i.replay_timeout),
       .reset_sequence_i   (lmgr_i.reset_sequence),
       .running_i          (lmgr_i.mode == TxModeUp),
+      .peer_xoff_i        (rx_to_tx_i.peer_xoff),
       .write_i            (spray_write),
       .write_len_i        (stamped_header.len_words),
       .start_i            (start),
@@ -196,7 +198,6 @@ module aln_ltx
       .peer_nak_i         (rx_to_tx_i.peer_nak),
       .replay_request_i   (lmgr_i.replay_request),
       .retrain_request_o  (lmgr_o.retrain_request),
-      .fail_request_o     (lmgr_o.fail_request),
       .acked_seq_o        (ackd),
       .next_transmit_seq_o(nts),
       .rescue_seq_i       (lmgr_i.rescue_seq),
@@ -207,6 +208,22 @@ module aln_ltx
       .nak_received_o     (nak_received),
       .replay_started_o   (replay_started),
       .retrain_event_o    (retrain_event)
+  );
+
+  // Age of the oldest cell
+  aln_ltx_age #(
+      .Slots(Slots)
+  ) u_age (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .replay_timeout_i(regs_i.replay_timeout),
+      .reset_sequence_i(lmgr_i.reset_sequence),
+      .write_i         (spray_write && !lmgr_i.reset_sequence),
+      .write_slot_i    (nts[SlotBits-1:0]),
+      .head_slot_i     (SlotBits'(ackd + 1'b1)),
+      .outstanding_i   (nts != ackd + 1'b1),
+      .expired_o       (lmgr_o.fail_request),
+      .expired_event_o (hold_expired)
   );
 
   // Word sequencer
@@ -279,6 +296,7 @@ module aln_ltx
     events_o.ecc_uncorrectable = ecc_uncorrectable;
     events_o.cell_sent = cell_sent;
     events_o.word_sent = word_sent;
+    events_o.hold_expired = hold_expired;
   end
 
 `ifndef SYNTHESIS

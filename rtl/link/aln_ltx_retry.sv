@@ -15,6 +15,7 @@ module aln_ltx_retry
     input logic [15:0] replay_timeout_i,
     input logic reset_sequence_i,
     input logic running_i,
+    input logic peer_xoff_i,
 
     // Ring writes
     input logic                    write_i,
@@ -35,7 +36,6 @@ module aln_ltx_retry
     // Link manager
     input  logic                             replay_request_i,
     output logic                             retrain_request_o,
-    output logic                             fail_request_o,
     output aln_link_seq_t                    acked_seq_o,
     output aln_link_seq_t                    next_transmit_seq_o,
     // Only the slot bits of the rescue sequence select a length
@@ -63,8 +63,6 @@ module aln_ltx_retry
   aln_link_seq_t send_seq_q;
   logic [1:0] replay_num_q;
   logic retrain_hold_q;
-  logic fail_hold_q;
-  logic after_retrain_q;
   logic timer_run_q;
   logic [15:0] timer_q;
   logic [15:0] queued_bytes_q;
@@ -76,8 +74,6 @@ module aln_ltx_retry
   aln_link_seq_t send_seq_d;
   logic [1:0] replay_num_d;
   logic retrain_hold_d;
-  logic fail_hold_d;
-  logic after_retrain_d;
   logic timer_run_d;
   logic [15:0] timer_d;
 
@@ -90,12 +86,11 @@ module aln_ltx_retry
   logic starts_new;
   aln_link_seq_t send_after_start;
   aln_link_seq_t new_after_start;
+  logic counting;
   logic timer_expired;
-  logic holding;
   logic replay_wanted;
   logic replay_start;
   logic rollover;
-  logic give_up;
   logic outstanding_after;
 
   // Answer from the peer
@@ -118,17 +113,13 @@ module aln_ltx_retry
   // An Ack that makes progress in the cycle the timer expires restarts the
   // timer instead, because the late Ack shows the link is alive. A Nak that
   // makes progress clears REPLAY_NUM before its replay counts, and the
-  // replay that ends a retrain does not count at all. After a retrain and
-  // before the first progress, an expiry or a rollover fails the link
-  // instead, because a link that trains but cannot carry cells would
-  // otherwise hold them through one retrain after another.
-  assign timer_expired = running_i && timer_run_q && timer_q >= replay_timeout_i && !progress;
-  assign holding = retrain_hold_q || fail_hold_q;
-  assign replay_wanted = !holding && !replay_request_i && ((peer_nak_i.valid &&
+  // replay that ends a retrain does not count at all.
+  assign counting = running_i && !peer_xoff_i;
+  assign timer_expired = counting && timer_run_q && timer_q >= replay_timeout_i && !progress;
+  assign replay_wanted = !retrain_hold_q && !replay_request_i && ((peer_nak_i.valid &&
       answer_in_range && new_seq_q != ackd_d + 1'b1) || timer_expired);
   assign rollover = replay_wanted && replay_num_q == 2'd3 && !progress;
-  assign give_up = replay_wanted && after_retrain_q && !progress && (rollover || timer_expired);
-  assign replay_start = (replay_wanted && !rollover && !give_up) || replay_request_i;
+  assign replay_start = (replay_wanted && !rollover) || replay_request_i;
 
   always_comb begin
     nts_d = nts_q;
@@ -137,8 +128,6 @@ module aln_ltx_retry
     send_seq_d = send_after_start;
     replay_num_d = replay_num_q;
     retrain_hold_d = retrain_hold_q;
-    fail_hold_d = fail_hold_q;
-    after_retrain_d = after_retrain_q;
 
     if (write_i) begin
       nts_d = nts_q + 1'b1;
@@ -148,7 +137,6 @@ module aln_ltx_retry
     if (progress) begin
       ackd_d = answer.seq;
       replay_num_d = '0;
-      after_retrain_d = 1'b0;
       if (send_offset < answer_offset) begin
         send_seq_d = answer.seq + 1'b1;
       end
@@ -158,30 +146,26 @@ module aln_ltx_retry
     if (replay_wanted) begin
       replay_num_d = replay_num_d + 1'b1;
     end
-    if (give_up) begin
-      fail_hold_d = 1'b1;
-    end else if (rollover) begin
+    if (rollover) begin
       retrain_hold_d = 1'b1;
     end
     if (replay_start) begin
       send_seq_d = ackd_d + 1'b1;
       retrain_hold_d = 1'b0;
     end
-    if (replay_request_i) begin
-      after_retrain_d = new_seq_q != ackd_d + 1'b1;
-    end
   end
 
   // REPLAY_TIMER
   // It runs while cells are outstanding and restarts on progress and on every
-  // replay. It holds while the link is not up, and after a rollover it stays
-  // stopped until the link manager asks for the replay.
+  // replay. It holds while the link is not up or the peer signals XOFF, so a
+  // long XOFF never turns into replays and a retrain. A retrain stops it, and
+  // the first cell of the replay that follows starts it again.
   assign outstanding_after = new_after_start != ackd_d + 1'b1;
 
   always_comb begin
     timer_run_d = timer_run_q;
     timer_d = timer_q + 1'b1;
-    if (retrain_hold_d || fail_hold_d) begin
+    if (retrain_hold_d || replay_request_i) begin
       timer_run_d = 1'b0;
     end else if (replay_start || progress) begin
       timer_run_d = outstanding_after;
@@ -189,7 +173,7 @@ module aln_ltx_retry
     end else if (start_i && !timer_run_q) begin
       timer_run_d = 1'b1;
       timer_d = '0;
-    end else if (!running_i) begin
+    end else if (!counting) begin
       timer_d = timer_q;
     end
     if (!timer_run_d) begin
@@ -199,38 +183,32 @@ module aln_ltx_retry
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nts_q           <= '0;
-      ackd_q          <= SeqMax;
-      new_seq_q       <= '0;
-      send_seq_q      <= '0;
-      replay_num_q    <= '0;
-      retrain_hold_q  <= 1'b0;
-      fail_hold_q     <= 1'b0;
-      after_retrain_q <= 1'b0;
-      timer_run_q     <= 1'b0;
-      timer_q         <= '0;
+      nts_q          <= '0;
+      ackd_q         <= SeqMax;
+      new_seq_q      <= '0;
+      send_seq_q     <= '0;
+      replay_num_q   <= '0;
+      retrain_hold_q <= 1'b0;
+      timer_run_q    <= 1'b0;
+      timer_q        <= '0;
     end else if (reset_sequence_i) begin
-      nts_q           <= '0;
-      ackd_q          <= SeqMax;
-      new_seq_q       <= '0;
-      send_seq_q      <= '0;
-      replay_num_q    <= '0;
-      retrain_hold_q  <= 1'b0;
-      fail_hold_q     <= 1'b0;
-      after_retrain_q <= 1'b0;
-      timer_run_q     <= 1'b0;
-      timer_q         <= '0;
+      nts_q          <= '0;
+      ackd_q         <= SeqMax;
+      new_seq_q      <= '0;
+      send_seq_q     <= '0;
+      replay_num_q   <= '0;
+      retrain_hold_q <= 1'b0;
+      timer_run_q    <= 1'b0;
+      timer_q        <= '0;
     end else begin
-      nts_q           <= nts_d;
-      ackd_q          <= ackd_d;
-      new_seq_q       <= new_seq_d;
-      send_seq_q      <= send_seq_d;
-      replay_num_q    <= replay_num_d;
-      retrain_hold_q  <= retrain_hold_d;
-      fail_hold_q     <= fail_hold_d;
-      after_retrain_q <= after_retrain_d;
-      timer_run_q     <= timer_run_d;
-      timer_q         <= timer_d;
+      nts_q          <= nts_d;
+      ackd_q         <= ackd_d;
+      new_seq_q      <= new_seq_d;
+      send_seq_q     <= send_seq_d;
+      replay_num_q   <= replay_num_d;
+      retrain_hold_q <= retrain_hold_d;
+      timer_run_q    <= timer_run_d;
+      timer_q        <= timer_d;
     end
   end
 
@@ -255,12 +233,11 @@ module aln_ltx_retry
   assign send_seq_o = send_seq_q;
   assign send_len_o = lengths_q[send_seq_q[SlotBits-1:0]];
   assign rescue_len_o = lengths_q[rescue_seq_i[SlotBits-1:0]];
-  assign replay_ready_o = !holding && send_seq_q != new_seq_q;
-  assign new_ready_o = !holding && send_seq_q == new_seq_q && new_seq_q != nts_q;
+  assign replay_ready_o = !retrain_hold_q && send_seq_q != new_seq_q;
+  assign new_ready_o = !retrain_hold_q && send_seq_q == new_seq_q && new_seq_q != nts_q;
   assign replay_align_o = replay_start && !reset_sequence_i;
 
   assign retrain_request_o = retrain_hold_q;
-  assign fail_request_o = fail_hold_q;
   assign acked_seq_o = ackd_q;
   assign next_transmit_seq_o = nts_q;
   assign full_o = nts_q - ackd_q - 1'b1 > FullLevel;
@@ -269,7 +246,7 @@ module aln_ltx_retry
   assign ack_out_of_range_o = answer.valid && !answer_in_range && !reset_sequence_i;
   assign nak_received_o = peer_nak_i.valid && !reset_sequence_i;
   assign replay_started_o = replay_start && !reset_sequence_i;
-  assign retrain_event_o = rollover && !give_up && !reset_sequence_i;
+  assign retrain_event_o = rollover && !reset_sequence_i;
 
 `ifndef SYNTHESIS
   // Ownership: the ring never holds more than its slots, the send pointer

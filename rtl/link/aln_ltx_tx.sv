@@ -136,13 +136,14 @@ module aln_ltx_tx
   // Every issued word has an output FIFO entry waiting for it, so issue only
   // stops between words when the FIFO and the pipeline hold OutDepth words.
   // A cell that has started is finished in every mode, and a rescue read of
-  // the ring holds issue for its cycle.
+  // the ring holds issue for its cycle. XOFF holds replayed cells as well as
+  // new ones, and the alignment word that leads a replay waits with them.
   assign room = 32'(fifo_count) + 32'(stage_b_q.valid) + 32'(stage_c_q.valid) < OutDepth;
 
   always_comb begin
     choice = IssueNone;
     if (!idle_mode && room && !hold_i && !unit_active_q) begin
-      if (replay_align_q) begin
+      if (replay_align_q && !peer_xoff_i) begin
         choice = IssueAlign;
       end else if (mode_i == TxModeUp && nak_pending_i) begin
         choice = IssueNak;
@@ -150,7 +151,7 @@ module aln_ltx_tx
         choice = IssueAck;
       end else if (mode_i == TxModeUp && flow_pending_i) begin
         choice = IssueFlow;
-      end else if (mode_i == TxModeUp && (replay_ready_i || (new_ready_i && !peer_xoff_i))) begin
+      end else if (mode_i == TxModeUp && (replay_ready_i || new_ready_i) && !peer_xoff_i) begin
         choice = IssueCell;
       end else if (lm_pending_i) begin
         choice = IssueLinkMgmt;

@@ -484,6 +484,7 @@ package aln_pkg;
   // Fields are only ever added at the top, so the bit position of an
   // existing event stays put for the testbenches.
   typedef struct packed {
+    logic hold_expired;
     logic word_sent;
     logic nak_received_overrun;
     logic ack_out_of_range;
