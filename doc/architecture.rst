@@ -269,11 +269,19 @@ destination as a reorder timeout.
 Flow control and framing
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each receiver has two cell buffers toward the egress merge. When both are
-full it asks the far end for XOFF, and a cell that completes while both are
-full is treated as not received and Nak'ed. An overrun therefore costs a
-replay and never a cell. Flow-control words are not retried, so the state is
-repeated every 256 cycles.
+Each receiver has two cell buffers toward the egress merge. While both are
+full it asks the far end for XOFF. Flow-control words are not retried, so the
+state is sent on every change, repeated every 256 cycles and sent again as
+soon as the link enters UP. A sender under XOFF starts no cell at all, new or
+replayed, and its replay timer stands still, so a long XOFF never turns into
+replays and a retrain. Acks, Naks and the other control words keep going, and
+the link leaves the spray while it is held off.
+
+Cells already on the wire when the XOFF word leaves can still complete while
+both buffers are full. Such a cell is treated as not received and Nak'ed, so
+an overrun costs a replay and never a cell. The Nak carries an overrun flag.
+Both ends count overrun Naks apart from error Naks, and only error Naks count
+toward the error-rate retrain below.
 
 Units are parsed back to back by their first byte and the cell length. After a
 framing error the receiver throws words away until the next alignment word.
@@ -288,18 +296,70 @@ Link states and rescue
 RETRAIN and FAILED. Bring-up from DOWN is fresh and clears the link's
 sequence state. The training words of the three-way handshake carry a fresh
 flag and the sender's next expected sequence, which is how the two ends find
-out whether they still agree. A retrain keeps the ring and the sequence
-counters and succeeds only if both ends kept their state and their sequences
-are consistent, and otherwise the link fails at both ends. A peer that was
-reset always shows up fresh, so we fail the link, rescue, and start fresh too.
-A training word that is not fresh means the peer is retraining, and we join
-it.
+out whether they still agree. A peer that was reset always shows up fresh, so
+we fail the link, rescue, and start fresh too.
+
+A retrain keeps the ring and the sequence counters, repeats alignment and
+handshake with the fresh flag clear, and then replays from the first
+unacknowledged cell. It starts on a REPLAY_NUM rollover, on the error-rate
+threshold below, or on a training word from a peer that started a retrain of
+its own, which we join. It succeeds only if both ends kept their state and
+their sequences are consistent, and otherwise the link fails at both ends.
 
 On failure the unacknowledged cells are read out of the ring one a cycle and
 sprayed again on other links. They keep their headers, and so their context
 sequence, and get new link sequences. The destination drops any copy it
-already had as a context duplicate. One link is rescued at a time. Flap
-damping will later keep a link that fails repeatedly in DOWN for a while.
+already had as a context duplicate. One link is rescued at a time.
+
+Cell age limit
+~~~~~~~~~~~~~~
+
+Replays and retrains recover almost everything, but a link that only half
+works can hold a cell for a very long time. Say every second cell is
+corrupted and the ring holds 64 full cells. Each Nak round moves about one
+cell, so REPLAY_NUM never rolls over, and the last cell arrives some 9,600
+cycles after it was written. By then its context, whose other cells took
+healthy links, has timed out at the destination and the packet is counted
+lost.
+
+So we bound the time a cell can spend on one link. Every cell is stamped
+when it is written into the ring, and when the oldest unacknowledged cell is
+older than 8 x ``REPLAY_TIMEOUT`` (5,112 cycles at the default) the link
+fails and the ring is rescued. The stamps come from a coarse clock of one
+step per 64 cycles and sit in a 64 x 14-bit RAM beside the ring. The age
+counts every cycle, XOFF included, because a far end that holds a link off
+that long is as bad for the cells on it as a dead link. The reorder timeout
+is then set above this limit plus the rescue and a round trip of the fabric.
+
+Error-rate retrain and flap damping
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link that keeps corrupting cells recovers each one by replay, but that
+costs bandwidth, and a retrain may fix it because the far end relocks.
+Each link counts its errors: cells with a bad CRC-32, control words with a
+bad CRC-16 and framing errors at our receiver, plus the error Naks our
+transmitter receives. Sequence gaps and overrun Naks do not count, because
+one lost cell causes a run of gaps and an overrun is flow control. The count
+restarts with every window of ``ERR_WINDOW`` cycles, the first one starting
+when the link enters UP, and the link retrains as soon as the count reaches
+``ERR_THRESHOLD``. At the default of 64 errors in 65,536 cycles a link with
+a cell error rate of 1e-4 sees about one error per window, so only a link
+that is really sick retrains.
+
+A link that fails again and again (a loose connector, a PCS that cannot hold
+lock) would otherwise go through rescue, training and spraying in a loop,
+and every pass costs replays and rescue traffic on the other links. We damp
+it the way routers damp a flapping interface. Every failure adds
+``DAMP_PENALTY`` to the link's penalty, up to ``DAMP_CEILING``, and the
+penalty loses a sixteenth of its value every ``DAMP_DECAY`` cycles. When a
+failure takes the penalty to ``DAMP_SUPPRESS`` or more, the link is
+suppressed. After its rescue it stays in DOWN and is not trained until the
+penalty has decayed below ``DAMP_REUSE``. With the defaults (1000, 2000, 750,
+4096 cycles, 8000) a single failure is free. Two failures within one decay
+step, or three with up to seven steps between them, suppress the link for
+about 65,000 cycles, and a link at the ceiling stays down for about 150,000
+cycles. Software can clear a suppression by clearing the link's
+``LINK_ENABLE`` bit, which also clears the penalty.
 
 Egress
 ------
@@ -308,28 +368,64 @@ Merge
 ~~~~~
 
 ``aln_rob`` takes completed cells from the heads of the 24 links' receive
-buffers, two data cells and one control cell a cycle, round-robin. It never takes two cells of one
-context in the same cycle, so a context sees at most one insert a cycle.
-Control cells are routed by type to ``aln_voq``, ``aln_csched`` or ``aln_reach``.
+buffers, up to two data cells and one control cell a cycle. A head only ever
+waits for its turn. Nothing that belongs to a source, a context, a session or
+a control consumer can hold it, because a held head stops every other cell
+behind it on that link, the two-cell receive buffer fills, and the receiver
+then Naks cells on a clean link.
+
+The first data lane works from a turn pointer over the links. The link in turn
+is taken as soon as its head is a data cell whose context bank is free, and
+the pointer moves past a link only when its head has been taken or when it
+has no data head. While the link in turn waits for its bank, the first lane
+serves the next eligible link round-robin, so the lane loses no cycle. The
+second lane takes any other eligible link whose context sits in another bank,
+so two cells of one context are never taken in one cycle. A bank is busy in a
+cycle when a release update, a timeout probe, a timeout or a tail skip uses
+it, and the dispatcher never gives one bank operations in two consecutive
+cycles. The link in turn is therefore taken within two cycles, and any data
+head within two cycles for each link ahead of it, 50 cycles at most with the
+pop. Control heads are taken round-robin by the third lane, which waits for
+nothing.
+
+Each control route (credit cells to ``aln_voq``, VOQ-state cells to
+``aln_csched``, reachability cells to ``aln_reach``) has a queue in
+``aln_rob``, and the consumer takes cells from it at its own pace. A control
+cell that finds its queue full is dropped and counted, because waiting would
+hold the link. Every control cell is repaired by a later one: credit counts
+and receive points are cumulative, VOQ-state entries carry stamps and are
+refreshed, and reachability cells repeat every 2,048 cycles. The credit queue
+holds 64 cells, one from every peer at once. The VOQ-state queue holds 4,
+because the scheduler keeps a queue of 64 behind it, and the reachability
+queue holds 32 (two words of each cell, which is all that ``aln_reach``
+reads).
 
 Reorder
 ~~~~~~~
 
 Each context has a receive point E and a window of 256 sequences. The window
-is a row of a pointer table (512 rows of 256 entries of 12 bits) and two
-256-bit rows marking which cells are present and which are EOPs. A cell that
-lands behind E or on a slot already taken is a duplicate. One beyond the
-window is dropped, which the send windows make impossible in normal
-operation. A context is ready when a whole packet sits at E, found with a
-pipelined find-first over the two rows. Ready contexts wait on a linked ready
-list, and the release stage takes whole packets from its head, up to two cells
-a cycle.
+is a row of a pointer table (512 rows of 256 entries of 12 bits) and three
+256-bit rows marking which cells are present, which are SOPs and which are
+EOPs. The context word also holds a version, the generation of the source it
+was written in, and a discard flag. A cell that lands behind E or on a slot
+already taken is a duplicate. One beyond the window is dropped, which the send
+windows make impossible in normal operation. A context is ready when a whole
+packet sits at E, found with a pipelined find-first over the rows. Ready
+contexts wait on a ready list per bank, and the release stage takes whole
+packets from the lists, up to two cells a cycle.
 
 Readiness is decided in one pipeline stage that sees E and every present-bit
 update still in flight. That stage alone adds contexts to the ready list and
 removes them, and it looks again after every insert and every release, so a
 context is never listed twice and never left off the list with a packet
 waiting.
+
+The contexts sit in eight banks by class xor the low three card bits, so the
+eight classes of a card, and one class of eight neighbouring cards, use
+different banks. A bank takes one insert or one other operation a cycle. At
+241-byte packets (two inserts and one release each) that is a third of a
+packet a cycle, about what one context needs at its window limit (256 cells
+per 2F + 200 cycles). Two such contexts in one bank share it.
 
 Buffer
 ~~~~~~
@@ -338,6 +434,15 @@ The buffer holds 4,096 cells of 256 bytes (1 MB) in 16 banks of 256 cells,
 each entry a whole cell of 16 words of 137 bits. Each bank has its own free
 list. The two writes of a cycle go to two banks with room, and two reads that
 fall in one bank take two cycles.
+
+Each cell also has an owner tag (its context and the source's generation when
+it was written) and an allocated bit. A cell goes back to its free list in one
+of two ways. The release engine reads a cell's slot pointer to release or drop
+it, which claims the cell (clears its allocated bit), and frees it when it
+reads the cell. The sweep described under Session changes frees cells that
+are still allocated but whose generation has ended. A cell is never freed
+twice, because the sweep only takes allocated cells and the release engine
+reads no pointer of an ended generation.
 
 Timeouts
 ~~~~~~~~
@@ -348,6 +453,63 @@ dropped whole, E jumps to the next packet start, and the loss is counted. The
 timer runs whenever the context holds cells and no whole packet sits at E,
 which covers a lost cell at the start, inside or at the end of a packet. A
 cell that arrives in the very cycle of its timeout wins.
+
+When no later packet start is present, the timeout moves E to one past the
+highest present cell, and E can then land inside the lost packet, whose last
+cells are only late. Say E = 100, cells 100 (SOP) and 101 are present, 102 is
+late and 103 (EOP) is lost. The timeout drops 100 and 101, moves E to 102, and
+sets the context's discard flag because 101 was not an EOP. While the flag is
+set, a non-SOP cell at E cannot start a packet, so the owner stage issues a
+tail skip. The skip drops the run of present cells from E up to the first
+hole, the next SOP, or just past the first EOP, and moves E past them. It
+clears the flag when the run ended at an EOP or a SOP, and a SOP arriving at E
+or a release clears it too. Late cell 102 is skipped as soon as it arrives. If
+103 never comes, the next timeout is counted as a timeout without a second
+lost packet. Without the flag, 102 would sit at E without a SOP and cost a
+second timeout and a second loss. A skip is issued only when the owner queue
+has room, and the reorder timer remains the backstop.
+
+Session changes
+~~~~~~~~~~~~~~~
+
+A session open or close for a source takes effect in ``aln_rob`` within two
+cycles, with no walk over the source's contexts. We keep, per source, the
+session number and an open bit for the admission check and an 8-bit
+generation, and per context a renew flag. For an open seen on
+``session_open_i`` in cycle t:
+
+* From t + 1, data cells of the source are admitted only with the new
+  session. Older ones are dropped as wrong session.
+* In t + 2 the generation of the source is incremented and the renew flags of
+  its eight contexts are set. The next operation that reads such a context
+  word treats it as empty (E = 0, rows clear, discard flag clear, current
+  generation), writes it back so, and clears the flag.
+
+An insert that passed the admission check in t reaches its context word in
+t + 1, before the renew flag, so it lands in the old generation and leaves
+with it. What the old words held is left to the background. Every job that
+the release engine takes carries the generation it was made in. A ready-list
+entry or drop job of an ended generation is finished at once without reading a
+pointer. A release already under way reads no further pointer and ends the
+packet with an error cell, so reassembly drops it, or ends it with the error
+flag if beats have left. A release update of an ended generation changes no
+context word, but the owner stage still takes the context off the ready list
+and looks at it again.
+
+The cells of the old generation are freed by a sweep that visits one cell of
+every buffer bank each cycle, so a pass takes 256 cycles. A cell that is
+allocated and whose tag generation is not its source's current one goes onto
+its bank's free list in a cycle when the release engine does not free into
+that bank, and otherwise the sweep tries that cell again. The sweep compares
+against generations two cycles old, so every pointer read issued before a
+change has claimed its cell by then. The pool hears nothing of these cells,
+or of skipped and cut jobs, because the scheduler releases the source's whole
+share when it opens the session. Window reports of the old generation stop at
+t + 2, inside the scheduler's guard after an open.
+
+The generation is 8 bits. It would take 256 opens of one source within one
+pass of the sweep for an old cell to look current, and the scheduler's
+hold-off keeps two opens of a synchronized source ``REORDER_TIMEOUT`` apart.
 
 Reassembly
 ~~~~~~~~~~
@@ -486,9 +648,15 @@ At 425 MHz, 800 Gb/s is 235.3 bytes a cycle.
    * - Control cells on the links
      - at most 5% of link capacity
      - set by the quantum and packing timers
-   * - Egress merge
+   * - Egress merge, data cells
      - up to 1.4 full cells a cycle
      - 2
+   * - Egress merge, control cells
+     - about 0.28 a cycle within the link budget, bursts of 63
+     - 1, behind route queues
+   * - Context bank operations, 241-byte packets at 95% load
+     - 2.8 a cycle (1.86 inserts, 0.93 releases)
+     - 8 banks of 1 a cycle, a third of a packet a cycle per bank
    * - Egress release
      - about 0.96 cells a cycle
      - 2 (1.94 with bank conflicts)

@@ -716,6 +716,11 @@ byte taken most significant bit first). Its check value over the ASCII string
      - ``seq``
      - [19:8]
      - Link sequence acknowledged (NEXT_RCV_SEQ - 1 of the sender)
+   * - Nak
+     - ``overrun``
+     - [20]
+     - 1 when the Nak was scheduled by a receive overrun, 0 when by a bad
+       CRC, a framing error or a sequence gap. Always 0 in an Ack.
    * - Flow
      - ``xoff``
      - [8]
@@ -789,7 +794,8 @@ Timers and defaults
      - Cycles from the first unacknowledged good cell to its coalesced Ack
    * - ``REPLAY_TIMEOUT``
      - 639
-     - Cycles without progress before a replay
+     - Cycles without progress before a replay, not counting cycles under
+       XOFF
    * - ``ALIGN_INTERVAL``
      - 128
      - Words sent between alignment words
@@ -800,8 +806,49 @@ Timers and defaults
      - 256
      - Cycles between repeats of the flow-control state
    * - ``HANDSHAKE_TIMEOUT``
-     - 8192
+     - 1536
      - Longest handshake or retrain
+   * - ``ERR_WINDOW``
+     - 65536
+     - Cycles of one error-count window
+   * - ``ERR_THRESHOLD``
+     - 64
+     - Errors within one window that start a retrain
+   * - ``DAMP_PENALTY``
+     - 1000
+     - Penalty added by a failure
+   * - ``DAMP_SUPPRESS``
+     - 2000
+     - Penalty at or above which a failure suppresses the link
+   * - ``DAMP_REUSE``
+     - 750
+     - Penalty below which a suppressed link trains again
+   * - ``DAMP_DECAY``
+     - 4096
+     - Cycles per decay step of the penalty
+   * - ``DAMP_CEILING``
+     - 8000
+     - Largest penalty
+
+The timers must fit the fabric and each other. With F the one-way latency of
+the fabric in cycles:
+
+* ``REPLAY_TIMEOUT`` must exceed ``ACK_LATENCY`` + 2F + 20, so that the Ack of
+  a cell returns before the timer replays it. At the defaults this holds for F
+  up to 202.
+* ``HANDSHAKE_TIMEOUT`` must exceed 2F, so that a handshake or retrain
+  timeout outlasts every unit that was in flight when it started.
+* ``REORDER_TIMEOUT`` must be at least 8 x ``REPLAY_TIMEOUT`` + 2,176 + 2F,
+  so that the destination never gives up on a cell that a link still holds. A
+  cell stays on one link for at most 8 x ``REPLAY_TIMEOUT`` + 128 cycles (see
+  `Cell age limit`_), its rescue and queueing on the new link take at most
+  2,048 cycles, and the new link delivers it within 2F. The defaults give
+  7,288 + 2F against the default ``REORDER_TIMEOUT`` of 8,192, so they hold
+  for F up to 452.
+
+The test conditions (F = 100) fit the defaults. The run at a 2.6 us round
+trip (F = 553) uses ``ACK_LATENCY`` = 600, ``REPLAY_TIMEOUT`` = 1800 and
+``REORDER_TIMEOUT`` = 18432, which obey all three rules.
 
 Transmit order
 ~~~~~~~~~~~~~~
@@ -820,7 +867,9 @@ boundary the transmitter picks the next unit in this order:
 
 An alignment word is due once ``ALIGN_INTERVAL`` words have been sent since the
 last one, and also just before the first cell of every replay, so a receiver
-that lost framing relocks before the replayed cells. Outside UP only alignment,
+that lost framing relocks before the replayed cells. While the peer signals
+XOFF no cell starts, new or replayed, and the alignment word that leads a
+replay waits with the replay. Outside UP only alignment,
 link-management and idle words are sent (see `Link states`_).
 
 Sender
@@ -849,15 +898,22 @@ The sender keeps NEXT_TRANSMIT_SEQ (NTS, reset 0), ACKD_SEQ (reset 4095), the
   it leaves REPLAY_NUM at 1. A replay asked for while a cell is leaving starts at
   the next cell boundary. A Nak during a replay restarts the replay, from the
   new ACKD_SEQ + 1, at the next cell boundary.
-* REPLAY_TIMER runs while sent cells are unacknowledged and the link is UP. It
-  starts when a cell leaves while it is stopped. An Ack that makes progress in
-  the cycle the timer expires wins, so the timer restarts and nothing is
-  replayed.
+* REPLAY_TIMER runs while sent cells are unacknowledged, the link is UP and
+  the peer does not signal XOFF. Under XOFF it holds its value. It starts when
+  a cell leaves while it is stopped. An Ack that makes progress in the cycle
+  the timer expires wins, so the timer restarts and nothing is replayed.
 * The replay that would take REPLAY_NUM from 3 back to 0 (the fourth without
   progress) is not started. The link retrains instead (see `Retrain`_), and the
   replay from ACKD_SEQ + 1 follows the retrain without counting toward
   REPLAY_NUM.
-* While the peer signals XOFF no new cell starts. Replays still go.
+* While the peer signals XOFF no cell starts, neither a new one nor a
+  replayed one. A Nak received under XOFF frees the ring and rewinds the send
+  pointer at once, and the replay starts at the first unit boundary after
+  XON. Acks, Naks and flow-control words are not held. On every entry to UP
+  the sender takes the peer as XON.
+* A Nak is handled the same whatever its ``overrun`` bit. The bit only
+  decides how the Nak is counted and whether it counts toward the error-rate
+  retrain.
 
 The ring words carry SECDED. A correctable error is corrected and counted. An
 uncorrectable error found in a cell that is leaving cannot be taken back,
@@ -901,7 +957,8 @@ A complete cell gets exactly one verdict:
 A control word with a bad CRC-16 and a framing error are also Nak causes,
 because the damaged word may have been a cell. On a Nak cause one Nak is sent
 if NAK_SCHEDULED is clear, and NAK_SCHEDULED is set. While it is set no further
-Nak is sent.
+Nak is sent. The Nak's ``overrun`` bit is 1 when the cause that set
+NAK_SCHEDULED was an overrun, and 0 otherwise.
 
 Ack and Nak words carry NRS - 1 as it is when the word leaves. When the AckNak
 timer reaches ``ACK_LATENCY`` an Ack is sent, so one Ack covers every cell
@@ -910,8 +967,9 @@ the next accepted cell starts it again.
 
 Each receiver holds two complete cells toward the egress merge. It signals
 XOFF to the far transmitter while both are full and XON otherwise, in a flow
-control word sent when the state changes and again every ``FLOW_REFRESH``
-cycles, because flow-control words are not retried. A cell that completes while
+control word sent when the state changes, again every ``FLOW_REFRESH``
+cycles, and at the first chance after the link enters UP (right after its
+``LmConfirm``), because flow-control words are not retried. A cell that completes while
 both buffers are full is the overrun above, so an overrun costs a replay and
 never a cell.
 
@@ -928,7 +986,8 @@ Each link has a state machine in ``aln_lmgr`` at both ends.
      - Behaviour
    * - DOWN
      - Idle words are sent and received words are discarded. The link moves
-       to ALIGN when its ``LINK_ENABLE`` bit is set.
+       to ALIGN when its ``LINK_ENABLE`` bit is set and it is not suppressed
+       (see `Flap damping`_).
    * - ALIGN
      - Alignment and ``LmTrain`` words are sent. The link moves to HANDSHAKE
        at the first received alignment word.
@@ -992,6 +1051,8 @@ A link fails when any of these happens:
 * no alignment word has been received for ``ALIGN_LOSS`` cycles in HANDSHAKE,
   UP or RETRAIN,
 * the handshake or a retrain takes longer than ``HANDSHAKE_TIMEOUT``,
+* the oldest unacknowledged cell exceeds its age limit in HANDSHAKE, UP or
+  RETRAIN (see `Cell age limit`_),
 * an inconsistent training word arrives in HANDSHAKE or RETRAIN,
 * a training word with ``fresh`` = 1, or with ``next_rcv_seq`` outside our range
   ACKD_SEQ + 1 to NTS, arrives in UP (other than the repeated ``LmTrainAck``
@@ -1000,16 +1061,53 @@ A link fails when any of these happens:
 Retrain
 ~~~~~~~
 
-A retrain starts on a REPLAY_NUM rollover, or when a training word with
-``fresh`` = 0 and a ``next_rcv_seq`` in our range arrives in UP. In the second
-case the peer has started a retrain and we join it, taking that word as the
-first one heard. A retrain keeps the ring and every sequence counter, takes a
-new training id and runs the handshake with ``fresh`` = 0, so it completes only
-if neither end is fresh and each end's NRS lies in the other's range
-ACKD_SEQ + 1 to NTS. When it completes the link returns to UP and replays from
-ACKD_SEQ + 1. An end that finds the peer inconsistent fails, comes up fresh,
-and so fails the other end as well. A retrain that does not complete within
+A retrain starts in UP for one of three causes, each counted apart:
+
+* a REPLAY_NUM rollover,
+* the error count reaching ``ERR_THRESHOLD`` (see `Error-rate retrain`_),
+* a training word with ``fresh`` = 0 and a ``next_rcv_seq`` in our range. The
+  peer has started a retrain and we join it, taking that word as the first
+  one heard.
+
+A unit on its way out is finished first, as at every change of state. A
+retrain keeps the ring and every sequence counter, takes a new training id
+and runs the handshake with ``fresh`` = 0, so it completes only if neither end
+is fresh and each end's NRS lies in the other's range ACKD_SEQ + 1 to NTS.
+Entering RETRAIN stops REPLAY_TIMER and clears the peer's XOFF. When the
+retrain completes the link returns to UP and replays from ACKD_SEQ + 1, and
+REPLAY_TIMER starts again when the first cell of that replay leaves. An end
+that finds the peer inconsistent fails, comes up fresh, and so fails the
+other end as well. A retrain that does not complete within
 ``HANDSHAKE_TIMEOUT`` fails the link.
+
+Error-rate retrain
+~~~~~~~~~~~~~~~~~~
+
+Each link counts errors while it is UP. An error is one of these:
+
+* a cell with a bad CRC-32 at our receiver,
+* a control word with a bad CRC-16 at our receiver,
+* a framing error at our receiver,
+* a Nak with ``overrun`` = 0 received from the peer.
+
+Sequence gaps, duplicates, overruns and Naks with ``overrun`` = 1 are not
+errors. The count is cleared when the link enters UP and every
+``ERR_WINDOW`` cycles after that, and the link retrains as soon as the count
+reaches ``ERR_THRESHOLD``. Either register at 0 turns the check off. For
+example, with ``ERR_WINDOW`` = 4000 and ``ERR_THRESHOLD`` = 4, four bad cells
+within the first 4,000 cycles after the link entered UP retrain it, while
+bad cells 3,500, 3,700, 4,100 and 4,300 cycles after entering UP do not,
+because they fall two into each window.
+
+Cell age limit
+~~~~~~~~~~~~~~
+
+Each cell is stamped when it is written into the ring. When the cell at
+ACKD_SEQ + 1 has been in the ring for more than 8 x ``REPLAY_TIMEOUT`` cycles
+in HANDSHAKE, UP or RETRAIN, the link fails and its ring is rescued. Every
+cycle counts, including cycles under XOFF. The age is kept in steps of 64
+cycles, so the failure comes between 8 x ``REPLAY_TIMEOUT`` - 64 and
+8 x ``REPLAY_TIMEOUT`` + 128 cycles after the cell was written.
 
 Rescue
 ~~~~~~
@@ -1031,11 +1129,34 @@ never delivers a packet twice.
 Flap damping
 ~~~~~~~~~~~~
 
-Each failure adds a penalty to the link that decays with time. While the
-penalty is above a suppress threshold the link stays in DOWN, and it trains
-again once the penalty has decayed below a reuse threshold. Flap damping is
-not built yet and has no registers, so a failed link today trains again at
-once.
+Each link has a 16-bit penalty P, 0 after reset, and a suppressed flag.
+
+* When the link fails for any cause other than a cleared ``LINK_ENABLE`` bit,
+  P becomes the smaller of P + ``DAMP_PENALTY`` and ``DAMP_CEILING``. If P is
+  then ``DAMP_SUPPRESS`` or more and ``DAMP_PENALTY`` is not 0, the link is
+  suppressed.
+* A decay counter shared by all links, started at reset, makes a step every
+  ``DAMP_DECAY`` cycles (never, when it is 0). At each step every link's P
+  loses P / 16 rounded up, so 16 becomes 15 and 1 becomes 0. A failure and a
+  step in the same cycle apply the failure first and the step one cycle later.
+* A suppressed link that has finished its rescue stays in DOWN, sending idle
+  words, until P is below ``DAMP_REUSE``. Then the suppression ends and the
+  link moves to ALIGN as usual.
+* While ``LINK_ENABLE`` is clear, P is 0 and the link is not suppressed.
+  Clearing the bit is how software lifts a suppression early.
+
+Software should keep ``DAMP_REUSE`` <= ``DAMP_SUPPRESS`` <= ``DAMP_CEILING``.
+With ``DAMP_REUSE`` = 0 a suppressed link stays down until software clears
+its ``LINK_ENABLE`` bit. From a penalty P a suppressed link needs the
+smallest n with P x (15/16)^n below ``DAMP_REUSE``, about 11 steps per
+halving.
+
+An example with the defaults: a first failure gives P = 1000. Four steps
+later (16,384 cycles) P has decayed to 771, and a second failure gives 1771,
+below 2000, so the link trains again. Had the second failure come one step
+after the first, P would be 937 + 1000 = 1937, and a third failure within the
+next seven steps would suppress the link. From P = 2000 it takes 16 steps
+(65,536 cycles) to get below 750, from 8000 it takes 37.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -1063,6 +1184,10 @@ Corner cases
      - If the Ack makes progress it wins. The ring is freed, REPLAY_NUM is
        cleared and the timer restarts, or stops when nothing is outstanding.
        An Ack without progress does not stop the replay.
+   * - Nak received while the peer signals XOFF
+     - The ring is freed up to the Nak's sequence and the send pointer
+       rewinds. Nothing is sent until XON, then the alignment word and the
+       replay. REPLAY_TIMER holds meanwhile.
    * - Link leaves the spray while cells are queued for it
      - If it failed, every written and unacknowledged cell is rescued, and a
        cell the spray was still writing to it is turned back into the rescue
@@ -2602,10 +2727,6 @@ Not built yet
 
    * - Feature
      - State today
-   * - Retrain on an error-rate threshold
-     - Not built, no registers
-   * - Flap damping
-     - Not built, a failed link trains again at once
    * - Audit
      - Not built, lost bytes stay in the pool until the next session
    * - Strict priority and WFQ
