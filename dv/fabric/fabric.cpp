@@ -14,8 +14,9 @@ namespace aln {
 
 namespace {
 
-// Cycles the fabric element needs to see a dark link, as our receiver does
-constexpr int kDarkDetectCycles = 320;
+// Naks our receiver sends within this many cycles of a corrupted word or a
+// link event, beyond the round trip, are excused by the clean-link check
+constexpr uint64_t kCleanWindow = 1000;
 
 class Fabric : public FabricIf {
  public:
@@ -30,7 +31,11 @@ class Fabric : public FabricIf {
       endpoint->pull_cell = [this, link](WireCell& cell) { return pull(link, cell); };
       endpoint->deliver = [this, link](const WireCell& cell) { route(link, cell); };
       endpoint->rescue = [this, link](std::vector<WireCell>& cells) { respray(link, cells); };
+      endpoint->on_ack = [this, link](bool nak, bool) {
+        if (nak && now_ > quiet_until(link)) ++clean_naks_[link];
+      };
       endpoints_.push_back(std::move(endpoint));
+      error_rate_[link][0] = error_rate_[link][1] = config_.cell_error_rate;
     }
   }
 
@@ -43,25 +48,28 @@ class Fabric : public FabricIf {
     *tx_strobe_mask = 0;
     for (int link = 0; link < kNumLinks; ++link) {
       std::fill(rx_words[link], rx_words[link] + kWordBytes, 0);
-      if (dead_[link]) {
-        // A dark link still strobes, but nothing it sends goes anywhere
-        *tx_strobe_mask |= 1u << link;
-        continue;
-      }
       if ((cycle + 97ull * link) % static_cast<uint64_t>(config_.reach_interval) == 0) {
         link_queue_[link].push_back(reach_cell(link));
       }
       LinkEndpoint& endpoint = *endpoints_[link];
+      LinkState before = endpoint.state();
       endpoint.tick(cycle);
       Word word;
       if (from_us_[link].pop(cycle, word)) endpoint.receive(word);
       if (rng_.chance(config_.strobe_rate)) {
-        to_us_[link].push(cycle + to_us_delay_, endpoint.transmit(), rng_, config_.cell_error_rate);
+        // A dark direction still strobes, but nothing sent on it arrives
+        Word sent = endpoint.transmit();
+        if (!dark_to_us_[link]) {
+          uint64_t corrupted = to_us_[link].corrupted();
+          to_us_[link].push(cycle + to_us_delay_, sent, rng_, error_rate_[link][1]);
+          if (to_us_[link].corrupted() != corrupted) last_event_[link] = cycle;
+        }
       }
       if (to_us_[link].pop(cycle, word)) {
         *rx_valid_mask |= 1u << link;
         std::copy(word.begin(), word.end(), rx_words[link]);
       }
+      if (endpoint.state() != before) last_event_[link] = cycle;
       if (rng_.chance(config_.strobe_rate)) *tx_strobe_mask |= 1u << link;
     }
     strobe_mask_ = *tx_strobe_mask;
@@ -69,11 +77,12 @@ class Fabric : public FabricIf {
 
   void sample(uint64_t cycle, const LinkWords tx_words) override {
     for (int link = 0; link < kNumLinks; ++link) {
-      if (dead_[link] || !(strobe_mask_ & (1u << link))) continue;
+      if (!(strobe_mask_ & (1u << link))) continue;
       Word word;
       std::copy(tx_words[link], tx_words[link] + kWordBytes, word.begin());
       check_unit_start(link, word);
-      from_us_[link].push(cycle + to_fe_delay_, word, rng_, config_.cell_error_rate);
+      if (dark_to_fabric_[link]) continue;
+      from_us_[link].push(cycle + to_fe_delay_, word, rng_, error_rate_[link][0]);
     }
   }
 
@@ -104,10 +113,70 @@ class Fabric : public FabricIf {
     for (const auto& queue : fe_queue_) count += queue.size();
     for (const auto& queue : to_peer_) count += queue.size();
     for (int link = 0; link < kNumLinks; ++link) {
-      if (!dead_[link]) count += endpoints_[link]->unacked();
+      if (!dark_to_us_[link]) count += endpoints_[link]->unacked();
     }
     return count;
   }
+
+  void set_dark(int link, LinkDirection direction, bool dark) override {
+    if (direction != LinkDirection::kToUs) {
+      if (dark && !dark_to_fabric_[link]) from_us_[link].clear();
+      dark_to_fabric_[link] = dark;
+    }
+    if (direction != LinkDirection::kToFabric) {
+      if (dark && !dark_to_us_[link]) to_us_[link].clear();
+      dark_to_us_[link] = dark;
+    }
+    last_event_[link] = now_;
+  }
+
+  void set_error_rate(int link, LinkDirection direction, double rate) override {
+    if (rate < 0) rate = config_.cell_error_rate;
+    if (direction != LinkDirection::kToUs) error_rate_[link][0] = rate;
+    if (direction != LinkDirection::kToFabric) error_rate_[link][1] = rate;
+    last_event_[link] = now_;
+  }
+
+  void corrupt_next_cell(int link, LinkDirection direction) override {
+    if (direction != LinkDirection::kToUs) from_us_[link].corrupt_next_cell();
+    if (direction != LinkDirection::kToFabric) to_us_[link].corrupt_next_cell();
+    last_event_[link] = now_;
+  }
+
+  void hold_receive(int link, bool hold) override {
+    endpoints_[link]->hold_receive(hold);
+    last_event_[link] = now_;
+  }
+
+  void add_drop_rule(const DropRule& rule) override {
+    drop_rules_.push_back(rule);
+    drop_seen_.push_back(0);
+    drop_done_.push_back(0);
+  }
+
+  uint64_t dropped_cells(int rule) const override { return drop_done_[static_cast<size_t>(rule)]; }
+
+  FabricLinkStatus link_status(int link) const override {
+    const LinkEndpoint& endpoint = *endpoints_[link];
+    const EndpointCounters& c = endpoint.counters();
+    FabricLinkStatus status;
+    status.up = endpoint.up();
+    status.dark_to_us = dark_to_us_[link];
+    status.dark_to_fabric = dark_to_fabric_[link];
+    status.link_ups = c.link_ups;
+    status.failures = c.failures;
+    status.retrains = c.retrains;
+    status.naks_sent = c.naks_sent;
+    status.naks_received = c.naks_received;
+    status.overrun_naks_received = c.overrun_naks_received;
+    status.cells_replayed = c.cells_replayed;
+    status.cells_received = c.cells_received;
+    return status;
+  }
+
+  uint64_t clean_link_naks(int link) const override { return clean_naks_[link]; }
+
+  int own_card() const override { return config_.own_card; }
 
   uint64_t errors() const override { return errors_; }
 
@@ -117,13 +186,15 @@ class Fabric : public FabricIf {
     std::ostringstream out;
     for (int link = 0; link < kNumLinks; ++link) {
       const EndpointCounters& c = endpoints_[link]->counters();
-      out << "\n  link " << link << (dead_[link] ? " dark" : "") << ": ups " << c.link_ups
+      out << "\n  link " << link << (dark_to_us_[link] ? " dark toward us" : "")
+          << (dark_to_fabric_[link] ? " dark toward the fabric" : "") << ": ups " << c.link_ups
           << " failures " << c.failures << " sent " << c.cells_sent << " replayed "
           << c.cells_replayed << " received " << c.cells_received << " crc32 " << c.crc32_errors
           << " crc16 " << c.crc16_errors << " framing " << c.framing_errors << " gaps " << c.gaps
           << " dups " << c.duplicates << " naks " << c.naks_sent << "/" << c.naks_received
           << " replays " << c.replays << " retrains " << c.retrains << " corrupted "
-          << from_us_[link].corrupted() << "/" << to_us_[link].corrupted();
+          << from_us_[link].corrupted() << "/" << to_us_[link].corrupted() << " overrun naks "
+          << c.overrun_naks_received << " clean-link naks " << clean_naks_[link];
       if (!endpoints_[link]->last_failure().empty()) {
         out << " last failure: " << endpoints_[link]->last_failure();
       }
@@ -133,25 +204,35 @@ class Fabric : public FabricIf {
   }
 
  private:
+  // A killed link goes dark both ways. The fabric element sees it by the
+  // loss of alignment, fails its end and re-sprays what it had not delivered.
   void apply_kills() {
     for (const auto& kill : kills_) {
-      int link = kill.first;
-      if (kill.second == now_) {
-        dead_[link] = true;
-        detect_at_[link] = now_ + kDarkDetectCycles;
-        from_us_[link].clear();
-        to_us_[link].clear();
-      }
-      if (dead_[link] && detect_at_[link] == now_) {
-        // The fabric element sees the dark link and re-sprays its cells
-        endpoints_[link]->fail("link dark");
-        std::vector<WireCell> cells(link_queue_[link].begin(), link_queue_[link].end());
-        link_queue_[link].clear();
-        for (const WireCell& cell : cells) {
-          if (cell.bytes[0] != kUnitReach) fe_queue_[link / 2].push_front(cell);
-        }
+      if (kill.second == now_) set_dark(kill.first, LinkDirection::kBoth, true);
+    }
+  }
+
+  uint64_t quiet_until(int link) const {
+    return last_event_[link] + static_cast<uint64_t>(config_.latency) + kCleanWindow;
+  }
+
+  // Control-cell drop rules; true when the cell is to be dropped
+  bool drop(const WireCell& cell) {
+    if (drop_rules_.empty()) return false;
+    CellHeader header = decode_header(cell);
+    bool dropped = false;
+    for (size_t i = 0; i < drop_rules_.size(); ++i) {
+      const DropRule& rule = drop_rules_[i];
+      if (header.unit != rule.unit || now_ < rule.from) continue;
+      if (rule.src_card >= 0 && header.src_card != rule.src_card) continue;
+      if (rule.dst_card >= 0 && header.dst_card != rule.dst_card) continue;
+      uint64_t index = drop_seen_[i]++;
+      if (!dropped && drop_done_[i] < rule.count && index % std::max<uint64_t>(rule.period, 1) == 0) {
+        ++drop_done_[i];
+        dropped = true;
       }
     }
+    return dropped;
   }
 
   // Cells from peers enter the fabric element with the fewest queued cells
@@ -160,11 +241,15 @@ class Fabric : public FabricIf {
       int best = -1;
       for (int fe = 0; fe < kNumFabricElements; ++fe) {
         int element = (fe + next_fe_) % kNumFabricElements;
-        if (dead_[2 * element] && dead_[2 * element + 1]) continue;
+        if (dark_to_us_[2 * element] && dark_to_us_[2 * element + 1]) continue;
         if (best < 0 || fe_queue_[element].size() < fe_queue_[best].size()) best = element;
       }
       next_fe_ = (next_fe_ + 1) % kNumFabricElements;
       const WireCell& cell = from_peers_.front().second;
+      if (drop(cell)) {
+        from_peers_.pop_front();
+        continue;
+      }
       if (best < 0) {
         ++lost_[config_.own_card];
       } else {
@@ -199,6 +284,7 @@ class Fabric : public FabricIf {
                  header.len_words);
       return;
     }
+    if (drop(cell)) return;
     if (header.dst_card == config_.own_card) {
       fe_queue_[link / 2].push_back(cell);
       loopback_copies_.push_back(cell);
@@ -211,10 +297,10 @@ class Fabric : public FabricIf {
   // same fabric element, ahead of newer cells.
   void respray(int link, std::vector<WireCell>& cells) {
     int element = link / 2;
-    bool other_alive = !dead_[link ^ 1];
+    bool other_alive = !dark_to_us_[link ^ 1];
     for (auto cell = cells.rbegin(); cell != cells.rend(); ++cell) {
       if (cell->bytes[0] == kUnitReach) continue;
-      if (other_alive || !dead_[link]) {
+      if (other_alive || !dark_to_us_[link]) {
         fe_queue_[element].push_front(*cell);
       } else {
         ++lost_[config_.own_card];
@@ -282,8 +368,14 @@ class Fabric : public FabricIf {
   WireLine from_us_[kNumLinks];
   WireLine to_us_[kNumLinks];
   int tx_remaining_[kNumLinks] = {};
-  bool dead_[kNumLinks] = {};
-  uint64_t detect_at_[kNumLinks] = {};
+  bool dark_to_us_[kNumLinks] = {};
+  bool dark_to_fabric_[kNumLinks] = {};
+  double error_rate_[kNumLinks][2] = {};  // toward the fabric, toward us
+  uint64_t last_event_[kNumLinks] = {};
+  uint64_t clean_naks_[kNumLinks] = {};
+  std::vector<DropRule> drop_rules_;
+  std::vector<uint64_t> drop_seen_;
+  std::vector<uint64_t> drop_done_;
   std::deque<WireCell> link_queue_[kNumLinks];
   std::deque<WireCell> fe_queue_[kNumFabricElements];
   std::vector<std::deque<std::pair<uint64_t, WireCell>>> to_peer_;

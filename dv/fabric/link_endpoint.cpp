@@ -114,6 +114,11 @@ void LinkEndpoint::fail(const char* reason) {
   if (rescue && !cells.empty()) rescue(cells);
 }
 
+void LinkEndpoint::hold_receive(bool hold) {
+  if (hold != hold_receive_) flow_pending_ = true;
+  hold_receive_ = hold;
+}
+
 bool LinkEndpoint::seq_in_our_range(int seq) const {
   // ACKD_SEQ + 1 to NTS inclusive
   return seq_diff(seq, ackd_ + 1) <= seq_diff(nts_, ackd_ + 1);
@@ -180,8 +185,9 @@ void LinkEndpoint::request_replay() {
   replay_timer_start_ = cycle_;
 }
 
-void LinkEndpoint::handle_ack(int seq, bool nak) {
+void LinkEndpoint::handle_ack(int seq, bool nak, bool overrun) {
   if (state_ != LinkState::kUp) return;
+  if (on_ack) on_ack(nak, overrun);
   int highest_sent = (sent_end_ - 1) & 0xfff;
   int span = seq_diff(highest_sent, ackd_);
   int offset = seq_diff(seq, ackd_);
@@ -200,6 +206,7 @@ void LinkEndpoint::handle_ack(int seq, bool nak) {
   }
   if (nak) {
     ++counters_.naks_received;
+    if (overrun) ++counters_.overrun_naks_received;
     if (seq_diff(sent_end_, ackd_ + 1) != 0) request_replay();
   }
 }
@@ -263,6 +270,8 @@ void LinkEndpoint::tick(uint64_t cycle) {
     return;
   }
   if (state_ != LinkState::kUp) return;
+  // REPLAY_TIMER holds its value while the peer signals XOFF
+  if (replay_timer_on_ && peer_xoff_) ++replay_timer_start_;
   if (replay_timer_on_ && cycle_ - replay_timer_start_ >= static_cast<uint64_t>(timers_.replay_timeout)) {
     replay_timer_start_ = cycle_;
     request_replay();
@@ -296,7 +305,9 @@ Word LinkEndpoint::transmit() {
     return lm_word(step_ == 1 ? kStepTrain : kStepTrainAck);
   }
 
-  bool replay_starting = replay_pending_ && align_before_replay_;
+  // Under XOFF no cell starts, replayed or new, and the alignment word of a
+  // pending replay waits with it
+  bool replay_starting = replay_pending_ && align_before_replay_ && !peer_xoff_;
   if (align_due || replay_starting) {
     words_since_align_ = 0;
     align_before_replay_ = false;
@@ -308,7 +319,15 @@ Word LinkEndpoint::transmit() {
     ack_pending_ = false;
     ack_timer_on_ = false;
     ++counters_.naks_sent;
-    return control_word(kUnitNak, (nrs_ - 1) & 0xfff);
+    Word nak = control_word(kUnitNak, (nrs_ - 1) & 0xfff);
+    if (nak_overrun_) {
+      ++counters_.overrun_naks_sent;
+      nak[2] |= 0x10;
+      uint16_t crc = crc16_ibm3740(nak.data(), 14);
+      nak[14] = static_cast<uint8_t>(crc & 0xff);
+      nak[15] = static_cast<uint8_t>(crc >> 8);
+    }
+    return nak;
   }
   if (ack_pending_) {
     ack_pending_ = false;
@@ -318,7 +337,7 @@ Word LinkEndpoint::transmit() {
   if (flow_pending_) {
     flow_pending_ = false;
     last_flow_ = cycle_;
-    return control_word(kUnitFlow, 0);
+    return control_word(kUnitFlow, hold_receive_ ? 1 : 0);
   }
   if (confirm_pending_) {
     confirm_pending_ = false;
@@ -329,13 +348,14 @@ Word LinkEndpoint::transmit() {
     replay_after_retrain_ = false;
     send_seq_ = (ackd_ + 1) & 0xfff;
   }
+  if (peer_xoff_) return idle;
   if (send_seq_ != sent_end_) {
     ++counters_.cells_replayed;
     begin_cell(ring_[send_seq_ & 63]);
     send_seq_ = (send_seq_ + 1) & 0xfff;
     return unit_words_[unit_index_++];
   }
-  if (!peer_xoff_ && unacked() < 64 && pull_cell) {
+  if (unacked() < 64 && pull_cell) {
     WireCell cell;
     if (pull_cell(cell)) {
       put_bits(cell.bytes.data(), 16, 12, static_cast<uint64_t>(nts_));
@@ -354,11 +374,12 @@ Word LinkEndpoint::transmit() {
 
 // Receiver
 
-void LinkEndpoint::nak_cause() {
+void LinkEndpoint::nak_cause(bool overrun) {
   if (state_ != LinkState::kUp) return;
   if (!nak_scheduled_) {
     nak_scheduled_ = true;
     nak_pending_ = true;
+    nak_overrun_ = overrun;
   }
 }
 
@@ -371,6 +392,12 @@ void LinkEndpoint::handle_cell(const WireCell& cell) {
   }
   int seq = static_cast<int>(get_bits(cell.bytes.data(), 16, 12));
   if (seq == nrs_) {
+    bool dropped_anyway = cell.bytes[0] == kUnitNull;
+    if (hold_receive_ && !dropped_anyway) {
+      ++counters_.overruns;
+      nak_cause(true);
+      return;
+    }
     nrs_ = (nrs_ + 1) & 0xfff;
     nak_scheduled_ = false;
     ++counters_.cells_received;
@@ -418,7 +445,7 @@ void LinkEndpoint::unit_start(const Word& word) {
       return;
     }
     if (unit == kUnitAck || unit == kUnitNak) {
-      handle_ack(word[1] | ((word[2] & 0x0f) << 8), unit == kUnitNak);
+      handle_ack(word[1] | ((word[2] & 0x0f) << 8), unit == kUnitNak, (word[2] & 0x10) != 0);
     } else if (unit == kUnitFlow) {
       peer_xoff_ = (word[1] & 1) != 0;
     } else {
@@ -470,7 +497,10 @@ void WireLine::push(uint64_t arrival, Word word, Rng& rng, double unit_error_rat
     if ((word[0] >> 4) == 1 && (word[1] & 0x1f) >= 4 && (word[1] & 0x1f) <= 16) len = word[1] & 0x1f;
     remaining_ = len;
     index_ = 0;
-    corrupt_at_ = (word[0] != kUnitIdle && rng.chance(unit_error_rate)) ? rng.range(0, len - 1) : -1;
+    bool cell = len > 1;
+    bool hit = word[0] != kUnitIdle && ((force_ && cell) || rng.chance(unit_error_rate));
+    if (cell) force_ = false;
+    corrupt_at_ = hit ? rng.range(0, len - 1) : -1;
   }
   if (index_ == corrupt_at_) {
     int bit = rng.range(0, 127);

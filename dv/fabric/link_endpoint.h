@@ -21,7 +21,7 @@ struct LinkTimers {
   int align_interval = 128;
   int align_loss = 320;
   int flow_refresh = 256;
-  int handshake_timeout = 8192;
+  int handshake_timeout = 1536;
 };
 
 struct EndpointCounters {
@@ -35,6 +35,9 @@ struct EndpointCounters {
   uint64_t duplicates = 0;
   uint64_t naks_sent = 0;
   uint64_t naks_received = 0;
+  uint64_t overrun_naks_sent = 0;
+  uint64_t overrun_naks_received = 0;
+  uint64_t overruns = 0;
   uint64_t acks_out_of_range = 0;
   uint64_t replays = 0;
   uint64_t retrains = 0;
@@ -68,6 +71,15 @@ class LinkEndpoint {
   // Fails the link from outside (a dark link seen by the fabric element)
   void fail(const char* reason);
 
+  // While set, the receive buffers count as full: the far end is held off
+  // with XOFF and a cell that still arrives in sequence is an overrun.
+  void hold_receive(bool hold);
+  bool receive_held() const { return hold_receive_; }
+  bool peer_xoff() const { return peer_xoff_; }
+
+  // Called for every Ack or Nak taken while UP, with the Nak's overrun flag
+  std::function<void(bool nak, bool overrun)> on_ack;
+
   bool up() const { return state_ == LinkState::kUp; }
   LinkState state() const { return state_; }
   size_t unacked() const;
@@ -91,10 +103,10 @@ class LinkEndpoint {
   bool consistent(const LmWord& word) const;
   bool seq_in_our_range(int seq) const;
   void handle_lm(const LmWord& word);
-  void handle_ack(int seq, bool nak);
+  void handle_ack(int seq, bool nak, bool overrun);
   void request_replay();
   void handle_cell(const WireCell& cell);
-  void nak_cause();
+  void nak_cause(bool overrun = false);
   void unit_start(const Word& word);
   Word control_word(uint8_t unit, int seq_or_flag) const;
   Word lm_word(int step) const;
@@ -146,6 +158,8 @@ class LinkEndpoint {
   uint64_t ack_timer_start_ = 0;
   bool flow_pending_ = true;
   uint64_t last_flow_ = 0;
+  bool hold_receive_ = false;
+  bool nak_overrun_ = false;
 };
 
 // A wire with a fixed delay that corrupts one bit of a unit with a given
@@ -153,6 +167,7 @@ class LinkEndpoint {
 class WireLine {
  public:
   void push(uint64_t arrival, Word word, Rng& rng, double unit_error_rate);
+  void corrupt_next_cell() { force_ = true; }
   bool pop(uint64_t cycle, Word& word);
   void clear() {
     words_.clear();
@@ -166,6 +181,7 @@ class WireLine {
   int remaining_ = 0;
   int index_ = 0;
   int corrupt_at_ = -1;
+  bool force_ = false;
   uint64_t corrupted_ = 0;
 };
 

@@ -138,11 +138,13 @@ Bench::Bench(const BenchConfig& bench_config)
   EndConfig a_config;
   a_config.card = 5;
   a_config.timers = config.timers;
+  a_config.damp = config.damp;
   a.reset(new RtlEnd(context.get(), "a", a_config));
   if (config.far_is_rtl) {
     EndConfig b_config;
     b_config.card = 9;
     b_config.timers = config.timers;
+    b_config.damp = config.damp;
     b.reset(new RtlEnd(context.get(), "b", b_config));
   } else {
     endpoint.reset(new aln::LinkEndpoint(9, 3, config.timers));

@@ -42,6 +42,7 @@ struct BenchConfig {
   std::string seed_name;
   bool far_is_rtl = true;
   aln::LinkTimers timers;
+  DampConfig damp;
   int latency = 20;
   double error_rate = 0.0;
   double strobe_rate = 0.92;

@@ -54,6 +54,7 @@ RtlEnd::RtlEnd(VerilatedContext* context, const std::string& name, const EndConf
   top_->align_loss_i = static_cast<uint16_t>(config.timers.align_loss);
   top_->flow_refresh_i = static_cast<uint16_t>(config.timers.flow_refresh);
   top_->handshake_timeout_i = static_cast<uint16_t>(config.timers.handshake_timeout);
+  set_damping(config.damp);
   top_->clk_i = 0;
   top_->rst_ni = 0;
   top_->spray_drained_i = 1;
@@ -147,12 +148,16 @@ void RtlEnd::rising_edge() {
 }
 
 std::string RtlEnd::event_summary() const {
-  static const char* tx_names[] = {"cell_sent",      "ecc_uncorrectable", "ecc_corrected",   "retrain_request",
-                                   "replay_started", "nak_received",      "ack_out_of_range"};
-  static const char* rx_names[] = {"null_cell",    "malformed",      "overrun",     "duplicate",    "sequence_gap",
-                                   "framing_error", "crc16_error", "crc32_error", "cell_received"};
-  static const char* mgr_names[] = {"rescue_ecc_drop", "rescued_cell", "alignment_lost",
-                                    "retrain",         "link_failed",  "link_up"};
+  static const char* tx_names[] = {"cell_sent",        "ecc_uncorrectable", "ecc_corrected",
+                                   "replay_rollover",  "replay_started",    "nak_received",
+                                   "ack_out_of_range", "nak_received_overrun", "word_sent"};
+  static const char* rx_names[] = {"null_cell",    "malformed",     "overrun",          "duplicate",
+                                   "sequence_gap", "framing_error", "crc16_error",      "crc32_error",
+                                   "cell_received", "word_received", "nak_sent_overrun", "nak_sent"};
+  static const char* mgr_names[] = {"rescue_ecc_drop", "rescued_cell",       "alignment_lost",
+                                    "retrain",         "link_failed",        "link_up",
+                                    "retrain_rollover", "retrain_error_rate", "retrain_peer",
+                                    "damp_suppressed",  "damp_released"};
   std::string text = name_ + ":";
   char item[64];
   for (int bit = 0; bit < kTxEventCount; ++bit) {
@@ -172,6 +177,17 @@ std::string RtlEnd::event_summary() const {
 }
 
 void RtlEnd::set_link_enable(bool enable) { top_->link_enable_i = enable; }
+
+void RtlEnd::set_damping(const DampConfig& damp) {
+  config_.damp = damp;
+  top_->damp_penalty_i = static_cast<uint16_t>(damp.penalty);
+  top_->damp_suppress_i = static_cast<uint16_t>(damp.suppress);
+  top_->damp_reuse_i = static_cast<uint16_t>(damp.reuse);
+  top_->damp_decay_i = static_cast<uint16_t>(damp.decay_cycles);
+  top_->damp_ceiling_i = static_cast<uint16_t>(damp.ceiling);
+  top_->err_window_i = static_cast<uint32_t>(damp.err_window);
+  top_->err_threshold_i = static_cast<uint16_t>(damp.err_threshold);
+}
 
 void RtlEnd::ring_flip(int slot, int word, const uint8_t* mask17) {
   svLogicVecVal mask[5];
@@ -316,12 +332,13 @@ void RtlEnd::monitor_unit(TxUnit& unit) {
     if (!recently_up) report(std::string("cell sent in state ") + state_name(state_));
     if (confirm_owed_) report("cell sent before LmConfirm");
 
+    // Under XOFF no cell starts, neither a new one nor a replayed one
+    if (peer_xoff_at && peer_xoff_at(unit.cycle)) report("cell " + std::to_string(unit.seq) + " started under XOFF");
     if (highest_seq < 0) {
       if (unit.seq != 0) report("first cell of a fresh link has link_seq " + std::to_string(unit.seq));
       highest_seq = unit.seq;
     } else if (seq_diff(unit.seq, highest_seq) == 1) {
       highest_seq = unit.seq;
-      if (peer_xoff_at && peer_xoff_at(unit.cycle)) report("new cell " + std::to_string(unit.seq) + " started under XOFF");
     } else if (seq_diff(highest_seq, unit.seq) >= kRingSlots) {
       report("cell link_seq " + std::to_string(unit.seq) + " is neither new nor within the ring (highest " +
              std::to_string(highest_seq) + ")");
@@ -363,9 +380,19 @@ void RtlEnd::monitor_unit(TxUnit& unit) {
   }
   if (!crc16_ok(word)) report("control word with a wrong CRC-16: " + hex_word(word));
   if (type == aln::kUnitAck || type == aln::kUnitNak) {
-    bool zero = (word[2] & 0xf0) == 0;
+    // Bit 20 is the overrun flag of a Nak, and must stay clear in an Ack
+    uint8_t overrun_bit = type == aln::kUnitNak ? 0x10 : 0x00;
+    bool zero = (word[2] & 0xf0 & ~overrun_bit) == 0;
     for (int i = 3; i < 14; ++i) zero = zero && word[i] == 0;
     if (!zero) report("Ack or Nak with reserved bits set: " + hex_word(word));
+    if (type == aln::kUnitNak) {
+      bool overrun = (word[2] & 0x10) != 0;
+      uint64_t overruns = lrx_events_[kRxOverrun];
+      ++naks_sent;
+      if (overrun) ++overrun_naks_sent;
+      if (overrun && overruns == overruns_at_last_nak_) report("Nak with the overrun flag but no overrun since the last Nak: " + hex_word(word));
+      overruns_at_last_nak_ = overruns;
+    }
     unit.seq = word[1] | ((word[2] & 0x0f) << 8);
     if (!recently_up) report(std::string("Ack or Nak sent in state ") + state_name(state_));
     int expected = (next_rcv_seq() - 1) & kSeqMask;

@@ -38,6 +38,8 @@ enum LtxEvent {
   kTxReplayStarted,
   kTxNakReceived,
   kTxAckOutOfRange,
+  kTxNakReceivedOverrun,
+  kTxWordSent,
   kTxEventCount
 };
 enum LrxEvent {
@@ -50,6 +52,9 @@ enum LrxEvent {
   kRxCrc16Error,
   kRxCrc32Error,
   kRxCellReceived,
+  kRxWordReceived,
+  kRxNakSentOverrun,
+  kRxNakSent,
   kRxEventCount
 };
 enum LmgrEvent {
@@ -59,6 +64,11 @@ enum LmgrEvent {
   kMgrRetrain,
   kMgrLinkFailed,
   kMgrLinkUp,
+  kMgrRetrainRollover,
+  kMgrRetrainErrorRate,
+  kMgrRetrainPeer,
+  kMgrDampSuppressed,
+  kMgrDampReleased,
   kMgrEventCount
 };
 
@@ -210,9 +220,21 @@ struct TxUnit {
   bool after_align = false;
 };
 
+// Flap damping and error-rate registers of one RTL end
+struct DampConfig {
+  int penalty = 1000;
+  int suppress = 2000;
+  int reuse = 750;
+  int decay_cycles = 4096;
+  int ceiling = 8000;
+  int err_window = 65536;
+  int err_threshold = 64;
+};
+
 struct EndConfig {
   int card = 5;
   aln::LinkTimers timers;
+  DampConfig damp;
 };
 
 // One RTL link end (tb_link_wrap) with its wire monitor
@@ -256,6 +278,7 @@ class RtlEnd {
   std::string event_summary() const;
 
   void set_link_enable(bool enable);
+  void set_damping(const DampConfig& damp);
   // Flips bits of one stored ring word
   void ring_flip(int slot, int word, const uint8_t* mask17);
 
@@ -277,6 +300,8 @@ class RtlEnd {
   int align_tolerance = 3;
   uint64_t words_sent = 0;
   uint64_t fresh_training_words = 0;
+  uint64_t naks_sent = 0;
+  uint64_t overrun_naks_sent = 0;
   int highest_seq = -1;  // highest link sequence sent in this life
   uint64_t last_up_cycle = 0;
 
@@ -313,6 +338,7 @@ class RtlEnd {
   uint64_t state_since_ = 0;
   bool last_xoff_ = false;
   uint64_t last_flow_cycle_ = 0;
+  uint64_t overruns_at_last_nak_ = 0;
 };
 
 }  // namespace linktb

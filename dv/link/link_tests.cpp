@@ -1,6 +1,7 @@
 // Link-layer test cases
 #include "link_tests.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "link_bench.h"
@@ -36,6 +37,9 @@ BenchConfig base_config(const std::string& test, const std::string& seed, bool f
   config.test = test;
   config.seed_name = seed;
   config.far_is_rtl = far_is_rtl;
+  // Several tests fail a link more often than damping allows, so it is off
+  // except where it is the subject
+  config.damp.penalty = 0;
   return config;
 }
 
@@ -637,7 +641,7 @@ Result corrupted_control(const std::string& seed) {
   bench.run(100);
   expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays, "no replay when a Nak leaves nothing unacknowledged");
 
-  // XOFF stops new cells but not a replay, XON lets them go
+  // XOFF holds new cells and a replay alike, XON lets them go
   last = send_cells(3);
   inject_to_a(bench, flow_word(true));
   bench.run_until([&]() { return bench.a->xoff(); }, 40, "XOFF seen by the transmitter");
@@ -646,22 +650,23 @@ Result corrupted_control(const std::string& seed) {
   log.units.clear();
   queue_cells(bench, bench.a_source, 5, full);
   bench.run(150);
-  replays = bench.a->ltx_event(kTxReplayStarted);
   inject_to_a(bench, nak_word(bench.a->acked_seq()));
   bench.run(250);
-  expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays + 1, "a replay under XOFF");
   for (const TxUnit& unit : log.units) {
-    if (unit_is_cell(unit.first) && seq_diff(unit.seq, highest) >= 1 && seq_diff(unit.seq, highest) < 64 &&
-        unit.cycle > xoff_cycle + 4) {
-      bench.fail("new cell " + std::to_string(unit.seq) + " started under XOFF");
+    if (unit_is_cell(unit.first) && unit.cycle > xoff_cycle + 4) {
+      bench.fail("cell " + std::to_string(unit.seq) + " started under XOFF");
       break;
     }
   }
-  expect(bench, log.count(0x11, (highest + 1 - 3) & kSeqMask) > 0, "the replay to send the unacknowledged cells");
+  log.units.clear();
   inject_to_a(bench, flow_word(false));
   bench.run_until([&]() { return !bench.a->xoff(); }, 40, "XON seen by the transmitter");
   int newest = (highest + 5) & kSeqMask;
   bench.run_until([&]() { return log.count(0x11, newest) > 0; }, 600, "new cells after XON");
+  const TxUnit* resumed = log.first_cell_after(0);
+  int replay_from = (highest + 1 - 3) & kSeqMask;
+  expect(bench, resumed && resumed->seq == replay_from && resumed->after_align,
+         "the replay from " + std::to_string(replay_from) + " after an alignment word to go first after XON");
   free_all(newest);
 
   bench.far_to_a.filter = nullptr;
@@ -1156,6 +1161,562 @@ Result training_words(const std::string& seed) {
   return finish(bench);
 }
 
+
+// A long XOFF with cells unacknowledged and a replay pending. REPLAY_TIMER
+// holds under XOFF, so nothing is replayed, retrained or failed, and the
+// replay goes out after XON.
+
+Result xoff_hold(const std::string& seed) {
+  BenchConfig config = base_config("xoff_hold", seed, false);
+  config.latency = 20;
+  Bench bench(config);
+  follow_xoff(bench);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  CellMix full;
+  full.full_only = true;
+  UnitLog log;
+  log.attach(*bench.a);
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  queue_cells(bench, bench.a_source, 4, full);
+  bench.drain(5000);
+  const int timeout = config.timers.replay_timeout;
+  constexpr uint64_t kSlack = 40;
+
+  // Ten cells out, no Ack or Nak comes back
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  log.units.clear();
+  int first = (bench.a->acked_seq() + 1) & kSeqMask;
+  int last = (first + 9) & kSeqMask;
+  queue_cells(bench, bench.a_source, 10, full);
+  bench.run_until([&]() { return log.count(0x11, first) > 0; }, 200, "the first cell sent");
+  uint64_t first_sent = log.units.back().cycle;
+  bench.run_until([&]() { return log.count(0x11, last) > 0; }, 600, "ten cells sent");
+  bench.endpoint->hold_receive(true);
+  bench.run_until([&]() { return bench.a->xoff(); }, 200, "XOFF at A");
+  uint64_t held_after = bench.cycle - first_sent;
+  expect(bench, held_after + 2 * kSlack < static_cast<uint64_t>(timeout), "XOFF before the replay timer ran out");
+
+  // Ten replay timeouts of XOFF
+  uint64_t replays = bench.a->ltx_event(kTxReplayStarted);
+  uint64_t retrains = bench.a->lmgr_event(kMgrRetrain);
+  log.units.clear();
+  bench.run(10 * static_cast<uint64_t>(timeout));
+  expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays, "no replay under XOFF");
+  expect(bench, bench.a->lmgr_event(kMgrRetrain) == retrains && bench.a->up(), "A to stay UP under XOFF");
+  expect(bench, log.first_cell_after(0) == nullptr, "no cell under XOFF");
+
+  // XON: the timer goes on from where it stopped
+  log.units.clear();
+  bench.endpoint->hold_receive(false);
+  bench.run_until([&]() { return !bench.a->xoff(); }, 200, "XON at A");
+  uint64_t xon = bench.cycle;
+  bench.run_until([&]() { return bench.a->ltx_event(kTxReplayStarted) > replays; }, 2 * timeout, "replay after XON");
+  uint64_t waited = bench.cycle - xon;
+  uint64_t left = static_cast<uint64_t>(timeout) - held_after;
+  expect(bench, waited + kSlack >= left && waited <= left + kSlack,
+         "the replay timer to resume with " + std::to_string(left) + " cycles left, replay came after " +
+             std::to_string(waited));
+
+  // A Nak under XOFF asks for a replay that waits for XON
+  bench.run(100);
+  bench.endpoint->hold_receive(true);
+  bench.run_until([&]() { return bench.a->xoff(); }, 200, "XOFF at A again");
+  log.units.clear();
+  bench.run(100);
+  inject_to_a(bench, nak_word(bench.a->acked_seq()));
+  bench.run(5 * static_cast<uint64_t>(timeout));
+  expect(bench, log.first_cell_after(0) == nullptr, "no cell while the replay waits for XON");
+  expect(bench, bench.a->up() && bench.a->lmgr_event(kMgrRetrain) == retrains, "A still UP with a replay pending");
+  log.units.clear();
+  bench.endpoint->hold_receive(false);
+  bench.run_until([&]() { return !bench.a->xoff(); }, 200, "XON at A again");
+  xon = bench.cycle;
+  bench.run_until([&]() { return log.first_cell_after(0) != nullptr; }, 200, "the pending replay after XON");
+  const TxUnit* replay = log.first_cell_after(0);
+  if (replay) {
+    expect(bench, replay->seq == first && replay->after_align,
+           "the pending replay to start at ACKD_SEQ + 1 after an alignment word");
+  }
+  bench.far_to_a.filter = nullptr;
+  bench.drain(10000);
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0 && bench.a->lmgr_event(kMgrRetrain) == retrains,
+         "no failure and no retrain");
+  return finish(bench);
+}
+
+// Flap damping, written from the specification: each failure adds
+// DAMP_PENALTY up to DAMP_CEILING, a shared counter started at reset takes
+// ceil(P / 16) off every DAMP_DECAY cycles, and a failure that takes P to
+// DAMP_SUPPRESS keeps the link in DOWN until P is below DAMP_REUSE.
+
+struct DampModel {
+  DampConfig config;
+  uint64_t phase = 0;
+  int penalty = 0;
+  uint64_t step_done = 0;  // decay steps applied so far
+  bool suppressed = false;
+  uint64_t release_at = 0;
+  int suppress_count = 0;
+  int release_count = 0;
+
+  uint64_t steps_until(uint64_t cycle) const {
+    if (config.decay_cycles == 0 || cycle < phase) return step_done;
+    return (cycle - phase) / static_cast<uint64_t>(config.decay_cycles);
+  }
+  void advance(uint64_t cycle) {
+    uint64_t steps = steps_until(cycle);
+    for (; step_done < steps; ++step_done) {
+      penalty -= (penalty + 15) / 16;
+      if (suppressed && penalty < config.reuse) {
+        suppressed = false;
+        release_at = phase + (step_done + 1) * static_cast<uint64_t>(config.decay_cycles);
+        ++release_count;
+      }
+    }
+  }
+  void failure(uint64_t cycle) {
+    advance(cycle);
+    if (config.penalty == 0) return;
+    penalty = std::min(penalty + config.penalty, config.ceiling);
+    if (penalty >= config.suppress && !suppressed) {
+      suppressed = true;
+      ++suppress_count;
+    }
+  }
+  // Cycle of the decay step that ends the current suppression
+  uint64_t predicted_release() const {
+    int p = penalty;
+    uint64_t step = step_done;
+    while (p >= config.reuse) {
+      p -= (p + 15) / 16;
+      ++step;
+    }
+    return phase + step * static_cast<uint64_t>(config.decay_cycles);
+  }
+  bool near_step(uint64_t cycle, uint64_t margin) const {
+    if (config.decay_cycles == 0 || cycle < phase) return false;
+    uint64_t offset = (cycle - phase) % static_cast<uint64_t>(config.decay_cycles);
+    return offset < margin || offset + margin > static_cast<uint64_t>(config.decay_cycles);
+  }
+};
+
+Result flap_damping(const std::string& seed) {
+  BenchConfig config = base_config("damping", seed, false);
+  config.latency = 20;
+  Bench bench(config);
+  follow_xoff(bench);
+  DampConfig damp;
+  damp.penalty = 1000;
+  damp.suppress = 2000;
+  damp.reuse = 750;
+  damp.decay_cycles = 512;
+  damp.ceiling = 2500;
+  bench.a->set_damping(damp);
+  DampModel model;
+  model.config = damp;
+  // The bench releases reset after five cycles
+  model.phase = 5;
+  constexpr uint64_t kEdge = 24;
+
+  uint64_t failures_seen = 0;
+  auto wait_mid_step = [&]() {
+    while (model.near_step(bench.cycle, 200) && !bench.failed()) bench.step();
+  };
+  // Fails A now, through a fresh LmTrain in UP or an inconsistent one in HANDSHAKE
+  auto fail_a = [&](bool in_handshake) {
+    wait_mid_step();
+    inject_to_a(bench, lm_word(0, !in_handshake, 9, 3, 0, 77, 0));
+    bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > failures_seen; }, 100, "A to fail");
+    failures_seen = bench.a->lmgr_event(kMgrLinkFailed);
+    if (model.near_step(bench.cycle, 4)) bench.fail("failure too close to a decay step to predict");
+    model.failure(bench.cycle);
+    printf("failure at %llu: penalty %d%s\n", static_cast<unsigned long long>(bench.cycle), model.penalty,
+           model.suppressed ? ", suppressed" : "");
+  };
+  // Runs until A has left DOWN, checking that it stays there while suppressed
+  auto expect_release = [&]() {
+    uint64_t release = model.suppressed ? model.predicted_release() : bench.cycle;
+    bench.run_until([&]() { return bench.a->state() == kDown; }, 2000, "A in DOWN after the failure");
+    while (!bench.failed() && bench.a->state() == kDown) {
+      if (bench.cycle > release + 200) {
+        bench.fail("A still in DOWN " + std::to_string(bench.cycle - release) + " cycles after the predicted release");
+        break;
+      }
+      bench.step();
+    }
+    model.advance(bench.cycle);
+    if (release > kEdge && bench.cycle + kEdge < release) {
+      bench.fail("A left DOWN at " + std::to_string(bench.cycle) + ", suppressed until " + std::to_string(release));
+    }
+    printf("A leaves DOWN at %llu, predicted %llu\n", static_cast<unsigned long long>(bench.cycle),
+           static_cast<unsigned long long>(release));
+  };
+  // A failure in UP, then one in the following HANDSHAKE, held there by
+  // keeping the far end's training words away
+  auto fail_twice = [&]() {
+    fail_a(false);
+    if (model.suppressed) return;
+    bench.far_to_a.filter = drop_types({aln::kUnitLinkMgmt});
+    bench.run_until([&]() { return bench.a->state() == kHandshake; }, 2000, "A in HANDSHAKE");
+    fail_a(true);
+    bench.far_to_a.filter = nullptr;
+  };
+  auto check_events = [&](const std::string& when) {
+    expect(bench, bench.a->lmgr_event(kMgrDampSuppressed) == static_cast<uint64_t>(model.suppress_count) &&
+                      bench.a->lmgr_event(kMgrDampReleased) == static_cast<uint64_t>(model.release_count),
+           std::to_string(model.suppress_count) + " suppressions and " + std::to_string(model.release_count) +
+               " releases " + when + ", counted " + std::to_string(bench.a->lmgr_event(kMgrDampSuppressed)) +
+               " and " + std::to_string(bench.a->lmgr_event(kMgrDampReleased)));
+  };
+
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(1000);
+
+  // One failure is free
+  fail_a(false);
+  expect(bench, !model.suppressed, "the model not to suppress on one failure");
+  expect_release();
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "UP after the first failure");
+  check_events("after one failure");
+
+  // A second failure during the next bring-up suppresses the link
+  bench.run_until([&]() { return bench.a->state() == kUp; }, 100, "A in UP");
+  fail_twice();
+  expect(bench, model.suppressed, "the model to suppress after failures in quick succession");
+  expect_release();
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "UP after the suppression");
+  check_events("after the first suppression");
+
+  // Two more failures in a row: the ceiling caps the penalty, which sets the release
+  bench.run(300);
+  fail_twice();
+  expect(bench, model.penalty == damp.ceiling, "the ceiling to be reached");
+  expect_release();
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "UP after the ceiling");
+  check_events("after the ceiling");
+
+  // LINK_ENABLE cleared while suppressed clears the penalty
+  bench.run(300);
+  fail_twice();
+  expect(bench, model.suppressed, "the model to suppress again");
+  bench.run_until([&]() { return bench.a->state() == kDown; }, 2000, "A in DOWN");
+  bench.run(200);
+  bench.a->set_link_enable(false);
+  bench.run(50);
+  model.advance(bench.cycle);
+  model.penalty = 0;
+  model.suppressed = false;
+  bench.a->set_link_enable(true);
+  uint64_t enabled = bench.cycle;
+  bench.run_until([&]() { return bench.a->state() != kDown; }, 200, "A to train at once after LINK_ENABLE");
+  printf("A trains %llu cycles after LINK_ENABLE is set again\n",
+         static_cast<unsigned long long>(bench.cycle - enabled));
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "UP after LINK_ENABLE");
+  expect(bench, bench.a->lmgr_event(kMgrDampSuppressed) == static_cast<uint64_t>(model.suppress_count),
+         "no new suppression after LINK_ENABLE");
+  fail_a(false);
+  expect(bench, !model.suppressed, "one failure after LINK_ENABLE to be free again");
+  expect_release();
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "UP after the free failure");
+
+  // DAMP_PENALTY 0 turns damping off
+  damp.penalty = 0;
+  bench.a->set_damping(damp);
+  model.config = damp;
+  for (int i = 0; i < 3 && !bench.failed(); ++i) {
+    bench.run_until([&]() { return bench.a->state() == kUp; }, 4000, "A in UP");
+    fail_a(false);
+    expect_release();
+  }
+  expect(bench, !model.suppressed, "no suppression with DAMP_PENALTY 0");
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "UP with damping off");
+  check_events("at the end");
+  bench.run(1000);
+  bench.drain(20000);
+  return finish(bench);
+}
+
+// Retrain on the error rate: errors are bad cells, bad control words and
+// framing errors at our receiver, and Naks without the overrun flag
+
+Result error_rate(const std::string& seed) {
+  BenchConfig config = base_config("error_rate", seed, false);
+  config.latency = 20;
+  Bench bench(config);
+  follow_xoff(bench);
+  DampConfig damp;
+  damp.err_window = 1000;
+  damp.err_threshold = 3;
+  bench.a->set_damping(damp);
+  uint64_t up_at = 0;
+  auto wait_up = [&](const std::string& what) {
+    bench.run_until([&]() { return bench.a->up(); }, 9000, what);
+    up_at = bench.cycle;
+    bench.run_until([&]() { return bench.both_up(); }, 9000, what);
+  };
+  auto at = [&](uint64_t offset) {
+    if (up_at + offset > bench.cycle) bench.run(up_at + offset - bench.cycle);
+  };
+  auto bad_ack = [&]() { inject_to_a(bench, flip_bit(ack_word(bench.a->next_rcv_seq()), 40)); };
+  auto error_retrains = [&]() { return bench.a->lmgr_event(kMgrRetrainErrorRate); };
+
+  wait_up("bring-up");
+  // One error in the first window and two in the second
+  for (uint64_t offset : {900, 1100, 1900}) {
+    at(offset);
+    bad_ack();
+  }
+  at(2500);
+  expect(bench, error_retrains() == 0 && bench.a->up(), "no retrain for errors spread over two windows");
+
+  // Three errors in one window
+  at(3100);
+  bad_ack();
+  at(3300);
+  bad_ack();
+  at(3500);
+  uint64_t retrains = bench.a->lmgr_event(kMgrRetrain);
+  expect(bench, error_retrains() == 0, "no retrain after two errors");
+  bad_ack();
+  bench.run_until([&]() { return bench.a->state() == kRetrain; }, 60, "RETRAIN on the third error of the window");
+  expect(bench, error_retrains() == 1 && bench.a->lmgr_event(kMgrRetrain) == retrains + 1,
+         "one retrain counted with the error-rate cause");
+  wait_up("UP after the error-rate retrain");
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0, "no failure");
+
+  // Naks with the overrun flag are not errors, other Naks are
+  bench.run(200);
+  up_at = bench.cycle;
+  for (int i = 0; i < 5; ++i) {
+    Word nak = nak_word(bench.a->acked_seq());
+    nak[2] |= 0x10;
+    uint16_t crc = aln::crc16_ibm3740(nak.data(), 14);
+    nak[14] = static_cast<uint8_t>(crc & 0xff);
+    nak[15] = static_cast<uint8_t>(crc >> 8);
+    inject_to_a(bench, nak);
+    bench.run(60);
+  }
+  bench.run(100);
+  expect(bench, error_retrains() == 1, "no retrain for Naks with the overrun flag");
+  expect(bench, bench.a->ltx_event(kTxNakReceivedOverrun) >= 5, "overrun Naks counted apart");
+  for (int i = 0; i < 3; ++i) {
+    inject_to_a(bench, nak_word(bench.a->acked_seq()));
+    bench.run(60);
+  }
+  bench.run_until([&]() { return error_retrains() == 2; }, 200, "a retrain on three error Naks");
+  wait_up("UP after the retrain on Naks");
+
+  // ERR_THRESHOLD 0 turns the check off
+  damp.err_threshold = 0;
+  bench.a->set_damping(damp);
+  for (int i = 0; i < 6; ++i) {
+    bad_ack();
+    bench.run(80);
+  }
+  bench.run(500);
+  expect(bench, error_retrains() == 2 && bench.a->up(), "no retrain with ERR_THRESHOLD 0");
+
+  // After a retrain and before any progress, a replay-timer expiry fails the link
+  damp.err_threshold = 3;
+  bench.a->set_damping(damp);
+  bench.run(200);
+  bench.a_source.generate = false;
+  bench.drain(10000);
+  bench.a_source.generate = true;
+  // A's cells vanish, so the far end neither acknowledges them nor learns
+  // of them through its training words
+  bench.a_to_far.filter = [](const Word& first, int) {
+    UnitFault fault;
+    if (unit_is_cell(first)) fault.fault = Fault::kDropUnit;
+    return fault;
+  };
+  bench.run(100);
+  for (int i = 0; i < 3; ++i) {
+    bad_ack();
+    bench.run(40);
+  }
+  bench.run_until([&]() { return bench.a->state() == kRetrain; }, 200, "a retrain with cells unacknowledged");
+  bench.run_until([&]() { return bench.a->up(); }, 9000, "UP after that retrain");
+  uint64_t failures = bench.a->lmgr_event(kMgrLinkFailed);
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > failures; },
+                  2 * static_cast<uint64_t>(config.timers.replay_timeout) + 200,
+                  "a failure on the first replay timeout without progress after the retrain");
+  expect(bench, error_retrains() == 3, "no second retrain");
+  bench.a_to_far.filter = nullptr;
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "UP after the failure");
+  bench.run(1000);
+  bench.drain(20000);
+  return finish(bench);
+}
+
+
+// Counterexamples of the link protocol models (link_model_*.txt), replayed
+// against one RTL end. The far end B is played by hand: the endpoint and A
+// hear nothing of each other until the script hands over to the endpoint.
+
+struct ScriptedPeer {
+  Bench& bench;
+  UnitLog log;
+  uint64_t next_align = 0;
+
+  explicit ScriptedPeer(Bench& b) : bench(b) {
+    bench.far_to_a.blackout = true;
+    bench.a_to_far.blackout = true;
+    bench.far_to_a.clear();
+    bench.a_to_far.clear();
+    log.attach(*bench.a);
+  }
+  // B keeps A aligned while the script runs
+  void step() {
+    if (bench.cycle >= next_align) {
+      inject_to_a(bench, aln::make_align_word());
+      next_align = bench.cycle + 100;
+    }
+    bench.step();
+  }
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && !bench.failed(); ++i) step();
+  }
+  bool until(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+    uint64_t end = bench.cycle + limit;
+    while (!done()) {
+      if (bench.cycle >= end) {
+        bench.fail("watchdog: " + what + " did not happen within " + std::to_string(limit) + " cycles");
+        return false;
+      }
+      if (bench.failed()) return false;
+      step();
+    }
+    return true;
+  }
+  const TxUnit* last_training(int step) const {
+    for (auto unit = log.units.rbegin(); unit != log.units.rend(); ++unit) {
+      if (unit->type == aln::kUnitLinkMgmt && (unit->first[1] & 3) == step) return &*unit;
+    }
+    return nullptr;
+  }
+  void hand_over() {
+    bench.far_to_a.blackout = false;
+    bench.a_to_far.blackout = false;
+  }
+};
+
+Word train_ack(bool fresh, int id, int echo) { return lm_word(1, fresh, 9, 3, 0, id, echo); }
+
+Result model_stale_train_ack(const std::string& seed) {
+  BenchConfig config = base_config("model_stale_ack", seed, false);
+  config.latency = 20;
+  Bench bench(config);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  DampConfig damp;
+  damp.err_window = 1000000;
+  damp.err_threshold = 1;
+  bench.a->set_damping(damp);
+  ScriptedPeer b(bench);
+  constexpr int kPeerId = 40;
+
+  // Steps 1 to 4: A's first attempt, answered by B
+  b.until([&]() { return b.last_training(0) != nullptr; }, 500, "A's first LmTrain");
+  if (bench.failed()) return finish(bench);
+  int first_id = b.last_training(0)->first[6];
+  inject_to_a(bench, aln::make_align_word());
+  inject_to_a(bench, train_ack(true, kPeerId, first_id));
+  b.until([&]() { return bench.a->up(); }, 200, "A in UP on B's LmTrainAck");
+  b.until([&]() { return b.last_training(2) != nullptr; }, 100, "A's LmConfirm");
+
+  // Step 5: cell 0
+  CellMix small;
+  small.small_only = true;
+  queue_cells(bench, bench.a_source, 1, small);
+  b.until([&]() { return b.log.count(aln::kUnitData, 0) > 0; }, 200, "cell 0 sent");
+
+  // Step 6: a retrain started by the error count (threshold 1)
+  inject_to_a(bench, flip_bit(ack_word(0), 40));
+  b.until([&]() { return bench.a->state() == kRetrain; }, 80, "A to retrain on its error count");
+  b.run(40);
+
+  // Step 7: B's second LmTrainAck of the first answer fails the retraining A
+  inject_to_a(bench, train_ack(true, kPeerId, first_id));
+  b.until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) == 1; }, 80,
+          "A to fail on a fresh LmTrainAck in RETRAIN");
+
+  // Step 8: rescue and a fresh attempt
+  b.until([&]() { return bench.a->state() == kAlign; }, 2000, "A's fresh bring-up");
+  b.log.units.clear();
+  b.until([&]() { return b.last_training(0) != nullptr; }, 300, "A's fresh LmTrain");
+  if (bench.failed()) return finish(bench);
+  int fresh_id = b.last_training(0)->first[6];
+  expect(bench, fresh_id != first_id, "a new training id for the fresh attempt");
+  b.until([&]() { return bench.a->state() == kHandshake; }, 200, "A in HANDSHAKE");
+
+  // Steps 10 and 11: the stale LmTrainAck, which echoes the first attempt
+  inject_to_a(bench, train_ack(true, kPeerId, first_id));
+  b.run(300);
+  expect(bench, bench.a->state() == kHandshake,
+         std::string("A to stay in HANDSHAKE after an LmTrainAck that echoes an old attempt, it is in ") +
+             state_name(bench.a->state()));
+  expect(bench, bench.a->lmgr_event(kMgrLinkUp) == 1, "no second link_up on the stale word");
+
+  // B fails on A's fresh training words and comes up fresh: the endpoint takes over
+  b.hand_over();
+  bench.run_until([&]() { return bench.both_up(); }, 6000, "both ends UP and fresh");
+  bench.drain(10000);
+  expect(bench, bench.a_sent.delivered() == 1 && bench.a_sent.rescued() == 1,
+         "cell 0 rescued and passed up once on this link");
+  return finish(bench);
+}
+
+Result model_id_after_reset(const std::string& seed) {
+  BenchConfig config = base_config("model_id_reset", seed, false);
+  config.latency = 20;
+  Bench bench(config);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  ScriptedPeer b(bench);
+  constexpr int kPeerId = 1;
+
+  // Steps 1 to 3
+  b.until([&]() { return b.last_training(0) != nullptr; }, 500, "A's first LmTrain");
+  if (bench.failed()) return finish(bench);
+  int first_id = b.last_training(0)->first[6];
+  inject_to_a(bench, aln::make_align_word());
+  inject_to_a(bench, train_ack(true, kPeerId, first_id));
+  b.until([&]() { return bench.a->up(); }, 200, "A in UP on B's LmTrainAck");
+  CellMix small;
+  small.small_only = true;
+  queue_cells(bench, bench.a_source, 1, small);
+  b.until([&]() { return b.log.count(aln::kUnitData, 0) > 0; }, 200, "cell 0 sent");
+
+  // Steps 4 and 5: A reset for longer than two flight times, B's extra
+  // LmTrainAck on its way meanwhile
+  bench.reset_a = true;
+  inject_to_a(bench, train_ack(true, kPeerId, first_id));
+  b.run(2 * static_cast<uint64_t>(config.latency) + 20);
+  bench.reset_a = false;
+
+  // Steps 6 and 7: A comes up fresh and must wait for an answer to its own attempt
+  b.log.units.clear();
+  b.until([&]() { return b.last_training(0) != nullptr; }, 500, "A's LmTrain after the reset");
+  if (bench.failed()) return finish(bench);
+  int reset_id = b.last_training(0)->first[6];
+  printf("training id %d before the reset, %d after it\n", first_id, reset_id);
+  b.run(300);
+  expect(bench, !bench.a->up(), "A not to enter UP on the LmTrainAck sent before its reset");
+  // An answer to an attempt A never made does not bring it up either
+  inject_to_a(bench, train_ack(true, kPeerId, (reset_id + 3) & 0xff));
+  b.run(300);
+  expect(bench, !bench.a->up(), "A not to enter UP on an LmTrainAck that echoes another attempt");
+
+  // B fails on A's fresh LmTrain and both come up fresh
+  b.hand_over();
+  bench.run_until([&]() { return bench.both_up(); }, 6000, "both ends UP and fresh");
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0, "no failure at A, whose reset was its fresh start");
+  bench.drain(10000);
+  return finish(bench);
+}
+
 }  // namespace
 
 const std::map<std::string, TestCase>& all_tests() {
@@ -1184,6 +1745,11 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_fail_mid_cell", {"guillotine", fail_mid_cell}},
       {"link_tb_enable", {"switch", link_enable}},
       {"link_tb_training", {"dance-card", training_words}},
+      {"link_tb_xoff_hold", {"red-light", xoff_hold}},
+      {"link_tb_damping", {"shock-absorber", flap_damping}},
+      {"link_tb_error_rate", {"static-burst", error_rate}},
+      {"link_tb_model_stale_ack", {"echo-chamber", model_stale_train_ack}},
+      {"link_tb_model_id_reset", {"short-memory", model_id_after_reset}},
   };
   return tests;
 }

@@ -16,6 +16,13 @@ module tb_link_wrap
     input logic [15:0] align_loss_i,
     input logic [15:0] flow_refresh_i,
     input logic [15:0] handshake_timeout_i,
+    input logic [15:0] damp_penalty_i,
+    input logic [15:0] damp_suppress_i,
+    input logic [15:0] damp_reuse_i,
+    input logic [15:0] damp_decay_i,
+    input logic [15:0] damp_ceiling_i,
+    input logic [23:0] err_window_i,
+    input logic [15:0] err_threshold_i,
 
     // Spray lanes
     input logic [SprayLanes-1:0] lane_valid_i,
@@ -66,6 +73,13 @@ module tb_link_wrap
     regs.align_loss_cycles = align_loss_i;
     regs.flow_refresh = flow_refresh_i;
     regs.handshake_timeout = handshake_timeout_i;
+    regs.damp_penalty = damp_penalty_i;
+    regs.damp_suppress = damp_suppress_i;
+    regs.damp_reuse = damp_reuse_i;
+    regs.damp_decay_cycles = damp_decay_i;
+    regs.damp_ceiling = damp_ceiling_i;
+    regs.err_window = err_window_i;
+    regs.err_threshold = err_threshold_i;
     regs.credit_quantum_log2 = 4'd9;
     regs.allowance_cap = 24'd16384;
     regs.need_cap = 24'd16384;

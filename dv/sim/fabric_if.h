@@ -32,6 +32,34 @@ struct FabricConfig {
   int reach_interval = 2048;      // cycles between reachability cells per link
 };
 
+enum class LinkDirection { kBoth, kToFabric, kToUs };
+
+// Cells of a type, source and destination (-1 for any), from a cycle on.
+// Of the matching cells every period-th one is dropped, at most count of them.
+struct DropRule {
+  int unit = 0;
+  int src_card = -1;
+  int dst_card = -1;
+  uint64_t from = 0;
+  uint64_t count = ~0ull;
+  uint64_t period = 1;
+};
+
+// The fabric element's end of one of our links
+struct FabricLinkStatus {
+  bool up = false;
+  bool dark_to_us = false;
+  bool dark_to_fabric = false;
+  uint64_t link_ups = 0;
+  uint64_t failures = 0;
+  uint64_t retrains = 0;
+  uint64_t naks_sent = 0;
+  uint64_t naks_received = 0;
+  uint64_t overrun_naks_received = 0;
+  uint64_t cells_replayed = 0;
+  uint64_t cells_received = 0;
+};
+
 class FabricIf {
  public:
   virtual ~FabricIf() = default;
@@ -71,6 +99,29 @@ class FabricIf {
   virtual uint64_t lost_cells(int card) const = 0;
 
   virtual std::string stats() const = 0;  // per-link counters for the report
+
+  // Scenario controls. They act from the next drive() on.
+
+  // A dark direction carries nothing, and the words on its way are lost
+  virtual void set_dark(int link, LinkDirection direction, bool dark) = 0;
+  // Cell error probability of one link, overriding the configured one; a
+  // negative rate restores it
+  virtual void set_error_rate(int link, LinkDirection direction, double rate) = 0;
+  // The next cell on the link is corrupted
+  virtual void corrupt_next_cell(int link, LinkDirection direction) = 0;
+  // The fabric element holds the link off with XOFF, its receive buffers full
+  virtual void hold_receive(int link, bool hold) = 0;
+  // Control cells dropped inside the fabric, in both directions
+  virtual void add_drop_rule(const DropRule& rule) = 0;
+  virtual uint64_t dropped_cells(int rule) const = 0;
+
+  virtual FabricLinkStatus link_status(int link) const = 0;
+  virtual int own_card() const = 0;
+
+  // Naks our receiver sent on link l (received by the fabric element) while
+  // the fabric had corrupted nothing toward us on that link, and the link had
+  // no dark, hold or retrain event, within the preceding clean window
+  virtual uint64_t clean_link_naks(int link) const = 0;
 };
 
 // Implemented by the fabric model (dv/fabric)

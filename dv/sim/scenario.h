@@ -33,7 +33,60 @@ class Scenario {
   std::string report(const FabricIf& fabric) const;
 
  private:
+  enum class Action { kDark, kLight, kErrorRate, kHold, kRelease, kCorrupt, kMalformed };
+
+  struct Event {
+    uint64_t cycle = 0;
+    Action action = Action::kDark;
+    int link = 0;
+    LinkDirection direction = LinkDirection::kBoth;
+    double rate = 0.0;
+    int kind = 0;  // malformed variant
+    int card = 0;
+    bool disruption = false;
+  };
+
+  // A kill timed into the replay that a corrupted cell causes
+  struct ReplayKill {
+    int link = 0;
+    uint64_t start = 0;
+    uint64_t delay = 74;
+    uint64_t naks_before = 0;
+    uint64_t kill_at = 0;
+    bool armed = false;
+    bool done = false;
+  };
+
+  struct Expectation {
+    enum Kind { kDamped, kRetrain, kUp } kind = kUp;
+    int link = 0;
+    uint64_t from = 0;
+    uint64_t until = 0;
+  };
+
+  void add(const Event& event) { events_.push_back(event); }
+  void fail_parse(const std::string& option, const std::string& value) const;
+
+  std::vector<Event> events_;
+  std::vector<ReplayKill> replay_kills_;
+  std::vector<Expectation> expectations_;
+  std::vector<DropRule> drops_;
   std::vector<uint64_t> disruptions_;
+  int own_card_ = 5;
+  uint64_t malformed_sent_[3] = {};
+
+  // Live observations behind the expectations
+  struct Watch {
+    uint64_t retrains_at_start = 0;
+    uint64_t ups_at_from = 0;
+    uint64_t received_at_from = 0;
+    bool started = false;
+    bool up_seen_inside = false;
+    bool up_at_until = false;
+    uint64_t received_at_until = 0;
+    bool checked = false;
+  };
+  std::vector<Watch> watches_;
 };
 
 }  // namespace aln
