@@ -1,7 +1,9 @@
 // Top-level harness: aln_top with the TM models, the fabric and the peer adapters
 #include <verilated.h>
 
+#include <algorithm>
 #include <cinttypes>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -28,54 +30,16 @@ namespace {
 struct RegInfo {
   const char* name;
   uint32_t offset;
-  uint32_t reset;
   uint32_t mask;
-  bool writable;
+  uint32_t reset;
+  const char* access;
+  bool writable() const { return std::strcmp(access, "RW") == 0; }
 };
 
 const RegInfo kRegs[] = {
-    {"ID", ALN_ID_OFFSET, ALN_ID_RESET, ALN_ID_VALUE_MASK, false},
-    {"CARD_ID", ALN_CARD_ID_OFFSET, ALN_CARD_ID_RESET, ALN_CARD_ID_CARD_ID_MASK, true},
-    {"LINK_ENABLE", ALN_LINK_ENABLE_OFFSET, ALN_LINK_ENABLE_RESET, ALN_LINK_ENABLE_MASK_MASK, true},
-    {"ACK_LATENCY", ALN_ACK_LATENCY_OFFSET, ALN_ACK_LATENCY_RESET, ALN_ACK_LATENCY_CYCLES_MASK, true},
-    {"REPLAY_TIMEOUT", ALN_REPLAY_TIMEOUT_OFFSET, ALN_REPLAY_TIMEOUT_RESET,
-     ALN_REPLAY_TIMEOUT_CYCLES_MASK, true},
-    {"ALIGN_INTERVAL", ALN_ALIGN_INTERVAL_OFFSET, ALN_ALIGN_INTERVAL_RESET,
-     ALN_ALIGN_INTERVAL_WORDS_MASK, true},
-    {"ALIGN_LOSS", ALN_ALIGN_LOSS_OFFSET, ALN_ALIGN_LOSS_RESET, ALN_ALIGN_LOSS_CYCLES_MASK, true},
-    {"FLOW_REFRESH", ALN_FLOW_REFRESH_OFFSET, ALN_FLOW_REFRESH_RESET, ALN_FLOW_REFRESH_CYCLES_MASK,
-     true},
-    {"HANDSHAKE_TIMEOUT", ALN_HANDSHAKE_TIMEOUT_OFFSET, ALN_HANDSHAKE_TIMEOUT_RESET,
-     ALN_HANDSHAKE_TIMEOUT_CYCLES_MASK, true},
-    {"CREDIT_QUANTUM", ALN_CREDIT_QUANTUM_OFFSET, ALN_CREDIT_QUANTUM_RESET,
-     ALN_CREDIT_QUANTUM_LOG2_BYTES_MASK, true},
-    {"ALLOWANCE_CAP", ALN_ALLOWANCE_CAP_OFFSET, ALN_ALLOWANCE_CAP_RESET,
-     ALN_ALLOWANCE_CAP_BYTES_MASK, true},
-    {"NEED_CAP", ALN_NEED_CAP_OFFSET, ALN_NEED_CAP_RESET, ALN_NEED_CAP_BYTES_MASK, true},
-    {"LEVEL_HIGH_ON", ALN_LEVEL_HIGH_ON_OFFSET, ALN_LEVEL_HIGH_ON_RESET,
-     ALN_LEVEL_HIGH_ON_BYTES_MASK, true},
-    {"LEVEL_HIGH_OFF", ALN_LEVEL_HIGH_OFF_OFFSET, ALN_LEVEL_HIGH_OFF_RESET,
-     ALN_LEVEL_HIGH_OFF_BYTES_MASK, true},
-    {"VOQ_STATE_PACK", ALN_VOQ_STATE_PACK_OFFSET, ALN_VOQ_STATE_PACK_RESET,
-     ALN_VOQ_STATE_PACK_CYCLES_MASK, true},
-    {"VOQ_REFRESH_STEP", ALN_VOQ_REFRESH_STEP_OFFSET, ALN_VOQ_REFRESH_STEP_RESET,
-     ALN_VOQ_REFRESH_STEP_CYCLES_MASK, true},
-    {"CREDIT_PACK", ALN_CREDIT_PACK_OFFSET, ALN_CREDIT_PACK_RESET, ALN_CREDIT_PACK_CYCLES_MASK,
-     true},
-    {"CREDIT_REFRESH", ALN_CREDIT_REFRESH_OFFSET, ALN_CREDIT_REFRESH_RESET,
-     ALN_CREDIT_REFRESH_CYCLES_MASK, true},
-    {"WINDOW_CELLS", ALN_WINDOW_CELLS_OFFSET, ALN_WINDOW_CELLS_RESET, ALN_WINDOW_CELLS_CELLS_MASK,
-     true},
-    {"POOL_BYTES", ALN_POOL_BYTES_OFFSET, ALN_POOL_BYTES_RESET, ALN_POOL_BYTES_BYTES_MASK, true},
-    {"REORDER_TIMEOUT", ALN_REORDER_TIMEOUT_OFFSET, ALN_REORDER_TIMEOUT_RESET,
-     ALN_REORDER_TIMEOUT_CYCLES_MASK, true},
-    {"REACH_AGE", ALN_REACH_AGE_OFFSET, ALN_REACH_AGE_RESET, ALN_REACH_AGE_CYCLES_MASK, true},
-    {"SOURCE_LOST", ALN_SOURCE_LOST_OFFSET, ALN_SOURCE_LOST_RESET, ALN_SOURCE_LOST_CYCLES_MASK,
-     true},
-    {"PORT_RATE", ALN_PORT_RATE_OFFSET, ALN_PORT_RATE_RESET,
-     ALN_PORT_RATE_BYTES_PER_CYCLE_8_8_MASK, true},
-    {"ROOT_RATE", ALN_ROOT_RATE_OFFSET, ALN_ROOT_RATE_RESET,
-     ALN_ROOT_RATE_BYTES_PER_CYCLE_8_8_MASK, true},
+#define ALN_REG_INFO(name, offset, mask, reset, access) {#name, offset, mask, reset, #access},
+    ALN_REGISTER_LIST(ALN_REG_INFO)
+#undef ALN_REG_INFO
 };
 
 const RegInfo* find_reg(const std::string& name) {
@@ -83,6 +47,25 @@ const RegInfo* find_reg(const std::string& name) {
     if (name == reg.name) return &reg;
   }
   return nullptr;
+}
+
+// WFQ weight of a source card: byte card % 4 of SOURCE_WEIGHT_(card / 4),
+// as last written during configuration, else its reset value
+int source_weight(const std::vector<std::pair<std::string, uint32_t>>& writes, int card) {
+  std::string name = "SOURCE_WEIGHT_" + std::to_string(card / 4);
+  uint32_t value = find_reg(name)->reset;
+  for (const auto& write : writes) {
+    if (write.first == name) value = write.second;
+  }
+  return static_cast<int>((value >> (8 * (card % 4))) & 0xff);
+}
+
+uint32_t unused_offset() {
+  for (uint32_t offset = 0xffc;; offset -= 4) {
+    bool mapped = false;
+    for (const auto& reg : kRegs) mapped = mapped || reg.offset == offset;
+    if (!mapped) return offset;
+  }
 }
 
 struct Options {
@@ -112,6 +95,8 @@ struct Options {
   uint64_t warmup = 5000;
   uint64_t window = 0;
   bool end_after_window = false;
+  int share_port = -1;
+  double require_share_error = 0.0;
   uint64_t drain = 30000;
   uint64_t settle = 3000;
   uint64_t stall_limit = 20000;
@@ -137,7 +122,8 @@ struct Options {
                "  [--drain N] [--stall-limit N] [--watchdog N] [--require-goodput F]\n"
                "  [--require-kill-recovery N] [--require-port-gbps PORT@GBPS] [--progress N]\n"
                "  [--trace-voq CARD,PORT,CLASS] [--peer-refresh CYCLES]\n"
-               "  [--window N] [--end-after-window] [--name NAME]\n%s",
+               "  [--window N] [--end-after-window] [--share-port P] [--require-share-error F]\n"
+               "  [--name NAME]\n%s",
                Scenario::usage());
   std::exit(2);
 }
@@ -206,11 +192,13 @@ Options parse(int argc, char** argv) {
       size_t eq = text.find('=');
       if (eq == std::string::npos) usage("--reg wants NAME=VALUE");
       std::string reg = text.substr(0, eq);
-      if (!find_reg(reg) || !find_reg(reg)->writable) usage(("unknown register " + reg).c_str());
+      if (!find_reg(reg) || !find_reg(reg)->writable()) usage(("unknown register " + reg).c_str());
       o.regs.push_back({reg, static_cast<uint32_t>(std::strtoul(text.substr(eq + 1).c_str(), nullptr, 0))});
     } else if (arg == "--warmup") o.warmup = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--window") o.window = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--end-after-window") o.end_after_window = true;
+    else if (arg == "--share-port") o.share_port = std::atoi(value().c_str());
+    else if (arg == "--require-share-error") o.require_share_error = std::atof(value().c_str());
     else if (arg == "--drain") o.drain = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--stall-limit") o.stall_limit = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--watchdog") o.watchdog = std::strtoull(value().c_str(), nullptr, 0);
@@ -233,6 +221,8 @@ Options parse(int argc, char** argv) {
   if (o.packet_min < kMinPacketBytes || o.packet_max > kMaxPacketBytes || o.packet_min > o.packet_max)
     usage("packet sizes must lie in 64..9216");
   if (o.own_card < 0 || o.own_card >= kNumCards) usage("own card out of range");
+  if (o.share_port >= kNumPorts) usage("share port out of range");
+  if (o.require_share_error > 0.0 && o.share_port < 0) usage("--require-share-error needs --share-port");
   if (o.ports.empty()) o.ports = parse_list("0-15", kNumPorts);
   if (o.peer_ports.empty()) o.peer_ports = o.ports;
   if (o.classes.empty()) o.classes = parse_list("0-7", kNumClasses);
@@ -341,7 +331,11 @@ void Harness::configure(bool first) {
   apb_.read(ALN_CARD_ID_OFFSET, expect("CARD_ID after reset", ALN_CARD_ID_RESET, ALN_CARD_ID_CARD_ID_MASK));
   apb_.read(ALN_STATUS_OFFSET, expect("STATUS", 1, ALN_STATUS_INIT_DONE_MASK));
   if (first) {
-    for (const auto& reg : kRegs) apb_.read(reg.offset, expect(reg.name, reg.reset, reg.mask));
+    // Counters, status and link states may have moved by now, so only the
+    // identifier and the writable registers are held to their reset values.
+    for (const auto& reg : kRegs) {
+      if (reg.writable() || reg.offset == ALN_ID_OFFSET) apb_.read(reg.offset, expect(reg.name, reg.reset, reg.mask));
+    }
 
     // Unmapped and reserved addresses answer PSLVERR, a write to a read-only
     // register is ignored, bits above a field read as zero, pstrb is honoured.
@@ -353,7 +347,7 @@ void Harness::configure(bool first) {
       };
     };
     apb_.read(0x008, expect_error("a read of unmapped 0x008"));
-    apb_.read(0xffc, expect_error("a read of unused 0xffc"));
+    apb_.read(unused_offset(), expect_error("a read of an unused address"));
     apb_.write(0x0fc, 0x1234, expect_error("a write to unmapped 0x0fc"));
     apb_.write(ALN_ID_OFFSET, 0);
     apb_.read(ALN_ID_OFFSET, expect("ID after a write", ALN_ID_RESET, ALN_ID_VALUE_MASK));
@@ -452,10 +446,14 @@ int Harness::run() {
   peer_params.own_card = o_.own_card;
   peer_params.quiet = o_.loopback_only;
   peer_params.voq_refresh_step = o_.peer_refresh;
-  // The credit quantum and the window are the same on every card of the chassis.
+  // The credit quantum, the window and the VOQ thresholds are the same on
+  // every card of the chassis.
   for (const auto& setting : o_.regs) {
     if (setting.first == "CREDIT_QUANTUM") peer_params.quantum_log2 = static_cast<int>(setting.second);
     if (setting.first == "WINDOW_CELLS") peer_params.window_cells = setting.second;
+    if (setting.first == "NEED_CAP") peer_params.need_cap = setting.second;
+    if (setting.first == "LEVEL_HIGH_ON") peer_params.level_high_on = setting.second;
+    if (setting.first == "LEVEL_HIGH_OFF") peer_params.level_high_off = setting.second;
   }
   peer_params.source_mask = 0;
   for (int card : o_.src_cards) peer_params.source_mask |= 1ull << card;
@@ -754,6 +752,28 @@ int Harness::run() {
     std::printf("egress port %2d: %.1f Gb/s delivered in the window\n", port,
                 gbps(scoreboard_.port_delivered_bytes(port), window));
   }
+  double worst_share_error = 0.0;
+  if (o_.share_port >= 0) {
+    int port = o_.share_port;
+    uint64_t total = scoreboard_.port_delivered_bytes(port);
+    int weight_sum = 0;
+    for (int card : o_.src_cards) weight_sum += source_weight(o_.regs, card);
+    std::printf("source shares at egress port %d over the window, %.1f Gb/s in all\n", port, gbps(total, window));
+    std::printf("source  weight       bytes    Gb/s   share  weighted   error\n");
+    for (int card : o_.src_cards) {
+      int weight = source_weight(o_.regs, card);
+      uint64_t bytes = scoreboard_.source_port_bytes(card, port);
+      double share = ratio(bytes, total);
+      double weighted = weight_sum ? static_cast<double>(weight) / weight_sum : 0.0;
+      // The error is relative to the weighted share, so 3% of a 2.5% share is 0.075 points.
+      double error = weighted > 0.0 ? (share - weighted) / weighted : 0.0;
+      worst_share_error = std::max(worst_share_error, std::fabs(error));
+      std::printf("%6d  %6d  %10" PRIu64 "  %6.2f  %5.2f%%    %5.2f%%  %+6.2f%%\n", card, weight, bytes,
+                  gbps(bytes, window), 100.0 * share, 100.0 * weighted, 100.0 * error);
+    }
+    std::printf("target source shares: worst error %.2f%% of the weighted share (target 3%%)\n",
+                100.0 * worst_share_error);
+  }
   const std::vector<uint64_t>& disruptions = scoreboard_.disruptions();
   for (size_t i = 0; i < disruptions.size(); ++i) {
     std::printf("recovery after the disruption at cycle %" PRIu64 ": longest stall of a busy context %" PRIu64
@@ -794,6 +814,12 @@ int Harness::run() {
       failure = "kill-link recovery asked for, but no link left service";
     else if (scoreboard_.worst_recovery() > o_.require_kill_recovery)
       failure = "kill-link recovery above the target";
+  }
+  if (failure.empty() && o_.require_share_error > 0.0) {
+    if (scoreboard_.port_delivered_bytes(o_.share_port) == 0)
+      failure = "nothing delivered at the share port";
+    else if (worst_share_error > o_.require_share_error)
+      failure = "a source share is further from its weighted share than the target";
   }
   if (failure.empty() && o_.require_port >= 0) {
     double measured = gbps(scoreboard_.port_delivered_bytes(o_.require_port), window);

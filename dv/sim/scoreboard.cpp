@@ -13,7 +13,8 @@ Scoreboard::Scoreboard(int own_card, Window measure)
       records_(1),
       contexts_(static_cast<size_t>(kNumCards) * kNumCards * kNumClasses),
       scratch_(kMaxPacketBytes + 256),
-      source_port_delivered_(static_cast<size_t>(kNumCards) * kNumPorts) {}
+      source_port_delivered_(static_cast<size_t>(kNumCards) * kNumPorts),
+      epoch_(static_cast<size_t>(kNumCards) * kNumClasses) {}
 
 void Scoreboard::fail(const std::string& reason) {
   ++errors_;
@@ -49,6 +50,7 @@ void Scoreboard::order(uint64_t id, uint64_t cycle) {
   }
   record.state = kOrdered;
   record.ordered = cycle;
+  if (record.src == own_card_) ++own_ordered_;
   contexts_[context_key(record.src, record.dst, record.tclass)].queue.push_back(id);
 }
 
@@ -58,7 +60,10 @@ void Scoreboard::mark_lost(uint64_t id, ContextStats& context) {
   ++context.lost;
   ++lost_;
   --outstanding_;
-  if (!record.may_lose) ++lost_not_allowed_;
+  if (!record.may_lose) {
+    ++lost_not_allowed_;
+    ++context.lost_not_allowed;
+  }
 }
 
 void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
@@ -76,6 +81,7 @@ void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
     if (id > 0 && id < records_.size() && !context.queue.empty() && context.queue.front() == id) {
       context.queue.pop_front();
       records_[id].error_ended = true;
+      ++context.error_ended;
       mark_lost(id, context);
       std::snprintf(text, sizeof text, "packet %llu ended with the tuser error flag",
                     static_cast<unsigned long long>(id));
@@ -185,6 +191,29 @@ void Scoreboard::allow_loss_ordered_before(uint64_t cycle, int src_filter, int d
     if (dst_filter >= 0 && record.dst != dst_filter) continue;
     record.may_lose = true;
   }
+}
+
+void Scoreboard::start_epoch() {
+  epoch_own_ordered_ = own_ordered_;
+  for (int src = 0; src < kNumCards; ++src) {
+    for (int tclass = 0; tclass < kNumClasses; ++tclass) {
+      const ContextStats& context = contexts_[context_key(src, own_card_, tclass)];
+      ContextCounts& base = epoch_[static_cast<size_t>(src * kNumClasses + tclass)];
+      base.delivered = context.delivered;
+      base.lost = context.lost_not_allowed;
+      base.error_ended = context.error_ended;
+    }
+  }
+}
+
+ContextCounts Scoreboard::own_context_counts(int src, int tclass) const {
+  const ContextStats& context = contexts_[context_key(src, own_card_, tclass)];
+  const ContextCounts& base = epoch_[static_cast<size_t>(src * kNumClasses + tclass)];
+  ContextCounts counts;
+  counts.delivered = context.delivered - base.delivered;
+  counts.lost = context.lost_not_allowed - base.lost;
+  counts.error_ended = context.error_ended - base.error_ended;
+  return counts;
 }
 
 void Scoreboard::allow_loss(uint64_t id) { records_[id].may_lose = true; }

@@ -30,9 +30,18 @@ struct ContextStats {
   uint64_t delivered = 0;
   uint64_t delivered_bytes = 0;
   uint64_t lost = 0;
+  uint64_t lost_not_allowed = 0;
+  uint64_t error_ended = 0;
   uint64_t duplicated = 0;
   uint64_t last_delivery = 0;
   uint64_t max_latency = 0;
+};
+
+// Counts of one context at our card, for comparison with the block's counters
+struct ContextCounts {
+  uint64_t delivered = 0;
+  uint64_t lost = 0;
+  uint64_t error_ended = 0;
 };
 
 struct Window {
@@ -58,6 +67,11 @@ class Scoreboard {
   void allow_loss(uint64_t id);
   // A link left service at this cycle; recovery is measured from it
   void add_disruption(uint64_t cycle);
+
+  // The block was reset, so its counters restart here
+  void start_epoch();
+  ContextCounts own_context_counts(int src, int tclass) const;
+  uint64_t own_packets_ordered() const { return own_ordered_ - epoch_own_ordered_; }
 
   // Undelivered ordered packets become lost; returns packets never ordered
   uint64_t finish();
@@ -121,6 +135,9 @@ class Scoreboard {
   uint64_t egress_delivered_ = 0;
   uint64_t port_delivered_[kNumPorts] = {};
   std::vector<uint64_t> source_port_delivered_;
+  uint64_t own_ordered_ = 0;
+  uint64_t epoch_own_ordered_ = 0;
+  std::vector<ContextCounts> epoch_;
   uint64_t egress_total_ = 0;
   uint64_t undelivered_ = 0;
 };

@@ -4,7 +4,7 @@
 SIM_TESTS := sim_loopback sim_ingress_95 sim_both_50_4src sim_reset_4src \
   sim_backpressure_4src sim_both_50 \
   sim_both_95 sim_backpressure sim_cell_err sim_241_95 sim_pool_9216 sim_reset sim_kill_link \
-  sim_long_latency
+  sim_long_latency sim_wfq_share
 TESTS += $(SIM_TESTS)
 
 SIM_DIR ?= $(ROOT)/obj_dir
@@ -40,6 +40,19 @@ SIM_ARGS_sim_reset := --seed 808 --load 0.5 --reset-at 22000 --cycles 50000
 SIM_ARGS_sim_kill_link := --seed 909 --load 0.5 --kill-link 7@20000 --cycles 35000
 # 2.6 us round trip
 SIM_ARGS_sim_long_latency := --seed 1010 --load 0.95 --latency 552 --cycles 30000
+
+# Sixteen peers send 256-byte packets into port 0 at four times its 100 Gb/s.
+# Their weights run 1, 2, 3, 4 in the order of the source list (cards 0, 4,
+# 9 and 13 weigh 1, cards 3, 8, 12 and 16 weigh 4). Every card caps its need
+# at 2,048 bytes, because a grant is a whole need and a weight-1 source only
+# gets about 29 KB in the window. The run stops when the 40,000-cycle window
+# closes, since the backlog would take three windows to drain.
+SIM_ARGS_sim_wfq_share := --seed 1616 --load 0 --src-cards 0-4,6-16 --peer-load 0.5 \
+  --peer-ports 0 --classes 0 --pkt-min 256 --pkt-max 256 --reg NEED_CAP=2048 \
+  --reg SOURCE_WEIGHT_0=0x04030201 --reg SOURCE_WEIGHT_1=0x03020101 \
+  --reg SOURCE_WEIGHT_2=0x03020104 --reg SOURCE_WEIGHT_3=0x03020104 \
+  --reg SOURCE_WEIGHT_4=0x01010104 --warmup 5000 --window 40000 --end-after-window \
+  --share-port 0 --require-share-error 0.03
 
 define sim_test
 .PHONY: test-$(1)
