@@ -57,6 +57,10 @@ rtl/egress/aln_rob.sv
 rtl/egress/aln_reasm.sv
 rtl/egress/aln_csched_pkg.sv
 rtl/egress/aln_csched_flow.sv
+rtl/egress/aln_csched_wfq_min.sv
+rtl/egress/aln_csched_shaper.sv
+rtl/egress/aln_csched_class.sv
+rtl/egress/aln_csched_wfq_tags.sv
 rtl/egress/aln_csched_grant.sv
 rtl/egress/aln_csched_pack.sv
 rtl/egress/aln_csched_pool.sv

@@ -106,9 +106,12 @@ module aln_csched
       .rst_ni        (rst_ni),
       .regs_i        (regs_i),
       .enable_i      (enable),
+      .queue_room_i  (queue_room),
       .bit_update_i  (bit_update),
+      .entry_update_i('0),
       .column_clear_i(column_clear),
       .grant_i       (grant),
+      .refund_i      ('0),
       .pick_valid_o  (pick_valid),
       .pick_ready_i  (pick_ready),
       .pick_flow_o   (pick_flow)

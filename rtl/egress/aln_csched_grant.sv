@@ -1,100 +1,107 @@
-// Grant selection. One bit per flow says that the flow may want a grant and
-// has none in flight. Flows are served in rotation by a two-level round
-// robin: a row of 64 sources for one (port, class) is chosen first, then a
-// source within that row from the row's own pointer. A row takes part only
-// while its port and the root have tokens, so the shapers gate the picks and
-// each grant is charged to them.
+// Grant selection of the credit scheduler. A port is chosen in rotation
+// among those whose bucket and the root bucket are not negative, the port's
+// class by strict priority or class WFQ, and the source within that (port,
+// class) row by WFQ over the row's tags, read together and reduced by a
+// pipelined minimum. A port holds at most one pick in flight, so every
+// choice sees the tokens and tags of the grants before it.
 module aln_csched_grant
   import aln_pkg::*;
   import aln_csched_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    // Only the rates are used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input aln_regs_t regs_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [Sources-1:0] enable_i,
-    input bit_update_t bit_update_i,
-    input source_event_t column_clear_i,
-    input grant_t grant_i,
-    output logic pick_valid_o,
-    input logic pick_ready_i,
-    output flow_t pick_flow_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  aln_regs_t                   regs_i,
+    input  logic          [Sources-1:0] enable_i,
+    input  logic          [Sources-1:0] queue_room_i,
+    input  bit_update_t                 bit_update_i,
+    input  bit_update_t                 entry_update_i,
+    input  source_event_t               column_clear_i,
+    input  grant_t                      grant_i,
+    input  grant_t                      refund_i,
+    output logic                        pick_valid_o,
+    input  logic                        pick_ready_i,
+    output flow_t                       pick_flow_o
 );
 
   localparam int unsigned Rows = RowsPerSource;
   localparam int unsigned Columns = Sources;
   localparam int unsigned ColumnBits = SourceBits;
+  localparam int unsigned TagBits = 32;
+  localparam int unsigned LockLimit = 64;
 
-  // Token buckets in bytes with eight fraction bits, like the rate registers
-  localparam int unsigned TokenBits = 32;
-  localparam int unsigned FractionBits = 8;
-  localparam int unsigned ChargeLimitBytes = 1 << 20;
-  localparam int unsigned BurstBytes = 32768;
-
-  typedef logic signed [TokenBits-1:0] tokens_t;
-  typedef logic signed [TokenBits+1:0] token_sum_t;
+  typedef logic [TagBits-1:0] tag_t;
   typedef logic [Columns-1:0] row_bits_t;
+  typedef logic [PortIndexBits-1:0] port_t;
+  typedef logic [ClassBits-1:0] class_t;
 
-  localparam token_sum_t TokenCap = token_sum_t'(BurstBytes) <<< FractionBits;
-  localparam token_sum_t TokenFloor = -(token_sum_t'(1) <<< (TokenBits - 2));
-
-  function automatic tokens_t refill(tokens_t tokens, logic [15:0] rate, logic charged,
-                                     grant_bytes_t bytes);
-    token_sum_t charge;
-    token_sum_t next;
-    charge = '0;
-    if (charged) begin
-      charge = (bytes > grant_bytes_t'(ChargeLimitBytes)) ?
-          token_sum_t'(ChargeLimitBytes) : token_sum_t'(bytes);
-    end
-    next = token_sum_t'(tokens) + token_sum_t'(rate) - (charge <<< FractionBits);
-    if (next > TokenCap) next = TokenCap;
-    if (next < TokenFloor) next = TokenFloor;
-    return tokens_t'(next);
+  // A tag behind the virtual time counts as level with it
+  function automatic tag_t key_of(tag_t tag, tag_t time_value);
+    tag_t difference;
+    difference = tag - time_value;
+    return difference[TagBits-1] ? '0 : difference;
   endfunction
 
   // Shapers
-  // The grant is registered before it is charged, which keeps the token add
-  // off the decide stage. The buckets run one cycle late.
-  grant_t grant_q;
-  tokens_t [NumPorts-1:0] port_tokens_q;
-  tokens_t root_tokens_q;
   logic [NumPorts-1:0] port_ok;
   logic root_ok;
-  logic [PortIndexBits-1:0] grant_port;
 
-  assign grant_port = grant_q.flow.row[RowBits-1:ClassBits];
+  aln_csched_shaper u_shaper (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .regs_i   (regs_i),
+      .grant_i  (grant_i),
+      .refund_i (refund_i),
+      .port_ok_o(port_ok),
+      .root_ok_o(root_ok)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_q <= '0;
-      port_tokens_q <= '0;
-      root_tokens_q <= '0;
-    end else begin
-      grant_q <= grant_i;
-      for (int port = 0; port < NumPorts; port++) begin
-        port_tokens_q[port] <= refill(
-            port_tokens_q[port],
-            regs_i.port_rate,
-            grant_q.valid && 32'(grant_port) == port,
-            grant_q.bytes
-        );
-      end
-      root_tokens_q <= refill(root_tokens_q, regs_i.root_rate, grant_q.valid, grant_q.bytes);
-    end
-  end
+  // Source tags
+  logic tags_ready;
+  logic read_valid_q;
+  row_t read_row_q;
+  tag_t [Columns-1:0] read_tags;
+  tag_t read_time;
+  row_bits_t read_taken;
+  flow_t winner_flow;
+  logic winner_busy;
+  logic class_grant;
+  row_t class_grant_row;
+  tag_t class_grant_advance;
+  logic class_refund;
+  row_t class_refund_row;
+  tag_t class_refund_advance;
 
-  for (genvar port = 0; port < NumPorts; port++) begin : g_port_ok
-    assign port_ok[port] = !port_tokens_q[port][TokenBits-1];
-  end
-  assign root_ok = !root_tokens_q[TokenBits-1];
+  aln_csched_wfq_tags #(
+      .TagBits(TagBits)
+  ) u_tags (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .regs_i                (regs_i),
+      .init_done_o           (tags_ready),
+      .grant_i               (grant_i),
+      .refund_i              (refund_i),
+      .read_valid_i          (read_valid_q),
+      .read_row_i            (read_row_q),
+      .read_tags_o           (read_tags),
+      .read_time_o           (read_time),
+      .read_taken_o          (read_taken),
+      .check_flow_i          (winner_flow),
+      .check_busy_o          (winner_busy),
+      .class_grant_o         (class_grant),
+      .class_grant_row_o     (class_grant_row),
+      .class_grant_advance_o (class_grant_advance),
+      .class_refund_o        (class_refund),
+      .class_refund_row_o    (class_refund_row),
+      .class_refund_advance_o(class_refund_advance)
+  );
 
   // Eligibility bits, one row per (port, class)
+  // A source whose credit queue is full is left out of every row, so its
+  // refusals do not hold the rows where it leads.
   row_bits_t [Rows-1:0] eligible_q;
+  row_bits_t open_sources;
 
-  // Row requests
+  assign open_sources = enable_i & queue_room_i;
   logic [Rows-1:0] row_request_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,124 +109,175 @@ module aln_csched_grant
       row_request_q <= '0;
     end else begin
       for (int row = 0; row < Rows; row++) begin
-        row_request_q[row] <= |(eligible_q[row] & enable_i) && port_ok[row>>ClassBits] && root_ok;
+        row_request_q[row] <= tags_ready && |(eligible_q[row] & open_sources);
       end
     end
   end
 
-  // Row choice
-  logic row_found;
-  // The index is enough, the one-hot forms are left unread
+  // Class choice
+  logic   [NumPorts-1:0] choice_valid;
+  class_t [NumPorts-1:0] choice_class;
+
+  aln_csched_class #(
+      .TagBits(TagBits)
+  ) u_class (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .regs_i          (regs_i),
+      .request_i       (row_request_q),
+      .grant_i         (class_grant),
+      .grant_row_i     (class_grant_row),
+      .grant_advance_i (class_grant_advance),
+      .refund_i        (class_refund),
+      .refund_row_i    (class_refund_row),
+      .refund_advance_i(class_refund_advance),
+      .choice_valid_o  (choice_valid),
+      .choice_class_o  (choice_class)
+  );
+
+  // Port choice
+  logic [NumPorts-1:0] locked_q;
+  logic [NumPorts-1:0] port_request;
+  logic port_found;
+  // The index is enough, the one-hot form is left unread
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Rows-1:0] row_onehot;
-  row_bits_t from_onehot;
-  row_bits_t any_onehot;
+  logic [NumPorts-1:0] port_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
-  row_t row_index;
-  logic row_valid_q;
-  row_t row_q;
+  port_t port_index;
+
+  assign port_request = choice_valid & port_ok & ~locked_q & {NumPorts{root_ok}};
 
   aln_rr_arb #(
-      .NumReq(Rows)
-  ) u_row_arb (
+      .NumReq(NumPorts)
+  ) u_port_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (row_request_q),
+      .req_i        (port_request),
       .advance_i    (1'b1),
-      .grant_valid_o(row_found),
-      .grant_o      (row_onehot),
-      .grant_index_o(row_index)
+      .grant_valid_o(port_found),
+      .grant_o      (port_onehot),
+      .grant_index_o(port_index)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_row_q   <= '0;
+    end else begin
+      read_valid_q <= port_found;
+      read_row_q   <= {port_index, choice_class[port_index]};
+    end
+  end
+
+  // Row read and keys
+  logic row_valid_q;
+  row_t row_q;
+  logic key_valid_q;
+  row_t key_row_q;
+  row_bits_t key_candidate_q;
+  tag_t [Columns-1:0] key_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= 1'b0;
       row_q <= '0;
+      key_valid_q <= 1'b0;
+      key_row_q <= '0;
+      key_candidate_q <= '0;
+      key_q <= '0;
     end else begin
-      row_valid_q <= row_found;
-      row_q <= row_index;
-    end
-  end
-
-  // Row read
-  logic [Rows-1:0][ColumnBits-1:0] column_pointer_q;
-  logic column_valid_q;
-  row_t column_row_q;
-  row_bits_t column_bits_q;
-  row_bits_t column_from_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      column_valid_q <= 1'b0;
-      column_row_q   <= '0;
-      column_bits_q  <= '0;
-      column_from_q  <= '0;
-    end else begin
-      column_valid_q <= row_valid_q;
-      column_row_q   <= row_q;
-      column_bits_q  <= eligible_q[row_q] & enable_i;
-      column_from_q  <= ~((row_bits_t'(1) << column_pointer_q[row_q]) - 1'b1);
+      row_valid_q <= read_valid_q;
+      row_q <= read_row_q;
+      key_valid_q <= row_valid_q;
+      key_row_q <= row_q;
+      key_candidate_q <= eligible_q[row_q] & open_sources & ~read_taken;
+      for (int column = 0; column < Columns; column++) begin
+        key_q[column] <= key_of(read_tags[column], read_time);
+      end
     end
   end
 
   // Source choice
-  // The row was read a cycle ago, so the flow picked in the previous cycle
-  // may still show and is masked out.
-  logic last_valid_q;
-  row_t last_row_q;
-  row_bits_t last_column_q;
-  row_bits_t candidates;
-  logic from_found;
-  logic [ColumnBits-1:0] from_index;
-  logic any_found;
-  logic [ColumnBits-1:0] any_index;
-  logic [ColumnBits-1:0] column;
+  logic winner_valid;
+  row_t winner_row;
+  logic winner_found;
+  logic [ColumnBits-1:0] winner_column;
+
+  aln_csched_wfq_min #(
+      .Width    (Columns),
+      .KeyBits  (TagBits),
+      .payload_t(row_t)
+  ) u_min (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (key_valid_q),
+      .payload_i  (key_row_q),
+      .candidate_i(key_candidate_q),
+      .key_i      (key_q),
+      .valid_o    (winner_valid),
+      .payload_o  (winner_row),
+      .found_o    (winner_found),
+      .index_o    (winner_column)
+  );
+
+  assign winner_flow = '{source: source_t'(winner_column), row: winner_row};
+
+  // Take
+  // The keys are a few cycles old, so the winner is checked again here
+  // against the lock and tokens of its port and any tag update in flight.
+  port_t winner_port;
   logic take;
   logic pick_valid_q;
   flow_t pick_flow_q;
+  logic [NumPorts-1:0] accepted_q;
+  flow_t [NumPorts-1:0] lock_flow_q;
+  logic [NumPorts-1:0][$clog2(LockLimit)-1:0] lock_age_q;
+  port_t release_port;
+  logic release_lock;
+  logic pick_accepted;
+  port_t pick_port;
 
-  assign candidates = column_bits_q &
-      ~((last_valid_q && last_row_q == column_row_q) ? last_column_q : '0);
-
-  aln_ffs #(
-      .Width(Columns)
-  ) u_from_ffs (
-      .vec_i   (candidates & column_from_q),
-      .valid_o (from_found),
-      .index_o (from_index),
-      .onehot_o(from_onehot)
-  );
-
-  aln_ffs #(
-      .Width(Columns)
-  ) u_any_ffs (
-      .vec_i   (candidates),
-      .valid_o (any_found),
-      .index_o (any_index),
-      .onehot_o(any_onehot)
-  );
-
-  assign column = from_found ? from_index : any_index;
-  assign take   = column_valid_q && any_found && (!pick_valid_q || pick_ready_i);
+  assign winner_port = winner_row[RowBits-1:ClassBits];
+  assign take = winner_valid && winner_found && (!pick_valid_q || pick_ready_i) &&
+      !locked_q[winner_port] && port_ok[winner_port] && root_ok && open_sources[winner_column] &&
+      !winner_busy;
+  assign pick_accepted = pick_valid_q && pick_ready_i;
+  assign pick_port = pick_flow_q.row[RowBits-1:ClassBits];
+  assign release_port = bit_update_i.flow.row[RowBits-1:ClassBits];
+  assign release_lock = bit_update_i.valid && locked_q[release_port] &&
+      lock_flow_q[release_port] == bit_update_i.flow;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_flow_q <= '0;
-      last_valid_q <= 1'b0;
-      last_row_q <= '0;
-      last_column_q <= '0;
-      column_pointer_q <= '0;
+      locked_q <= '0;
+      accepted_q <= '0;
+      lock_flow_q <= '0;
+      lock_age_q <= '0;
     end else begin
-      last_valid_q  <= take;
-      last_row_q    <= column_row_q;
-      last_column_q <= row_bits_t'(1) << column;
       if (take) begin
         pick_valid_q <= 1'b1;
-        pick_flow_q <= '{source: source_t'(column), row: column_row_q};
-        column_pointer_q[column_row_q] <= column + 1'b1;
+        pick_flow_q  <= winner_flow;
       end else if (pick_ready_i) begin
         pick_valid_q <= 1'b0;
+      end
+
+      // A lock left by a lost decision is freed after a while, which the
+      // assertion below reports
+      for (int port = 0; port < NumPorts; port++) begin
+        if (locked_q[port] && accepted_q[port]) lock_age_q[port] <= lock_age_q[port] + 1'b1;
+        if (locked_q[port] && accepted_q[port] && lock_age_q[port] == '1) begin
+          locked_q[port] <= 1'b0;
+        end
+      end
+      if (pick_accepted) accepted_q[pick_port] <= 1'b1;
+      if (release_lock) locked_q[release_port] <= 1'b0;
+      if (take) begin
+        locked_q[winner_port] <= 1'b1;
+        accepted_q[winner_port] <= 1'b0;
+        lock_flow_q[winner_port] <= winner_flow;
+        lock_age_q[winner_port] <= '0;
       end
     end
   end
@@ -228,8 +286,8 @@ module aln_csched_grant
   assign pick_flow_o  = pick_flow_q;
 
   // Eligibility updates
-  // A pick clears its bit in the same cycle as any other update, and wins,
-  // because the grant in flight sets the bit again if the flow still wants.
+  // A pick clears its bit and wins over any other update of that cycle,
+  // because its own decision sets the bit again if the flow still wants.
   row_bits_t [Rows-1:0] eligible_next;
 
   always_comb begin
@@ -237,13 +295,16 @@ module aln_csched_grant
     if (bit_update_i.valid) begin
       eligible_next[bit_update_i.flow.row][bit_update_i.flow.source] = bit_update_i.eligible;
     end
+    if (entry_update_i.valid) begin
+      eligible_next[entry_update_i.flow.row][entry_update_i.flow.source] = entry_update_i.eligible;
+    end
     if (column_clear_i.valid) begin
       for (int row = 0; row < Rows; row++) begin
         eligible_next[row][column_clear_i.source] = 1'b0;
       end
     end
     if (take) begin
-      eligible_next[column_row_q][column] = 1'b0;
+      eligible_next[winner_row][winner_column] = 1'b0;
     end
   end
 
@@ -265,10 +326,22 @@ module aln_csched_grant
   ))
   else $error("aln_csched_grant: pick changed before it was taken");
 
-  no_pick_twice :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take && last_valid_q && last_row_q == column_row_q |-> !last_column_q[column])
-  else $error("aln_csched_grant: flow picked in two cycles in a row");
+  one_pick_per_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !locked_q[winner_port])
+  else $error("aln_csched_grant: second pick of a port in flight");
+
+  logic [NumPorts-1:0] lock_expiring;
+  for (genvar port = 0; port < NumPorts; port++) begin : g_lock_expiring
+    assign lock_expiring[port] = locked_q[port] && accepted_q[port] && lock_age_q[port] == '1;
+  end
+
+  lock_released_by_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_expiring == '0)
+  else $error("aln_csched_grant: a pick got no decision");
+
+  pick_of_enabled_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> enable_i[winner_flow.source])
+  else $error("aln_csched_grant: pick of a source without a session");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,0 +1,171 @@
+// Class choice of every port. A strict class with a request wins, the highest
+// class first, and otherwise the non-strict classes share the port by
+// start-time fair queueing on class tags against the port's virtual time.
+// A grant and a refund of two different rows can arrive in one cycle, and a
+// sweep pulls tags left far behind up to the virtual time so they never wrap.
+module aln_csched_class
+  import aln_pkg::*;
+  import aln_csched_pkg::*;
+#(
+    parameter int unsigned TagBits = 32
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    // Only the strict masks are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  aln_regs_t                                    regs_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [RowsPerSource-1:0]                request_i,
+    input  logic                                         grant_i,
+    input  row_t                                         grant_row_i,
+    input  logic      [      TagBits-1:0]                grant_advance_i,
+    input  logic                                         refund_i,
+    input  row_t                                         refund_row_i,
+    input  logic      [      TagBits-1:0]                refund_advance_i,
+    output logic      [     NumPorts-1:0]                choice_valid_o,
+    output logic      [     NumPorts-1:0][ClassBits-1:0] choice_class_o
+);
+
+  localparam int unsigned Rows = RowsPerSource;
+
+  typedef logic [TagBits-1:0] tag_t;
+  typedef logic [NumClasses-1:0] class_bits_t;
+  typedef logic [PortIndexBits-1:0] port_t;
+  typedef logic [ClassBits-1:0] class_t;
+
+  function automatic logic ahead(tag_t tag, tag_t time_value);
+    tag_t difference;
+    difference = tag - time_value;
+    return !difference[TagBits-1];
+  endfunction
+
+  function automatic tag_t key_of(tag_t tag, tag_t time_value);
+    return ahead(tag, time_value) ? tag - time_value : '0;
+  endfunction
+
+  tag_t [Rows-1:0] tag_q;
+  tag_t [NumPorts-1:0] time_q;
+  logic [Rows-1:0] strict;
+
+  for (genvar row = 0; row < Rows; row++) begin : g_strict
+    assign strict[row] = regs_i.class_strict[row/NumClasses][row%NumClasses];
+  end
+
+  // Tag updates and sweep
+  port_t grant_port;
+  tag_t  grant_tag;
+  tag_t  grant_time;
+  tag_t  grant_start;
+  port_t refund_port;
+  tag_t  refund_rest;
+  tag_t  refund_time;
+  row_t  sweep_row_q;
+  port_t sweep_port;
+  logic  sweep_hit;
+
+  assign grant_port = grant_row_i[RowBits-1:ClassBits];
+  assign grant_tag = tag_q[grant_row_i];
+  assign grant_time = time_q[grant_port];
+  assign grant_start = ahead(grant_tag, grant_time) ? grant_tag : grant_time;
+  assign refund_port = refund_row_i[RowBits-1:ClassBits];
+  assign refund_rest = tag_q[refund_row_i] - refund_advance_i;
+  assign refund_time = time_q[refund_port];
+  assign sweep_port = sweep_row_q[RowBits-1:ClassBits];
+  assign sweep_hit = (grant_i && grant_row_i == sweep_row_q) ||
+      (refund_i && refund_row_i == sweep_row_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+      time_q <= '0;
+      sweep_row_q <= '0;
+    end else begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (!sweep_hit && !ahead(tag_q[sweep_row_q], time_q[sweep_port])) begin
+        tag_q[sweep_row_q] <= time_q[sweep_port];
+      end
+      if (refund_i && !strict[refund_row_i]) begin
+        tag_q[refund_row_i] <= ahead(refund_rest, refund_time) ? refund_rest : refund_time;
+      end
+      if (grant_i && !strict[grant_row_i]) begin
+        tag_q[grant_row_i] <= grant_start + grant_advance_i;
+        time_q[grant_port] <= grant_start;
+      end
+    end
+  end
+
+  // Keys
+  logic [NumPorts-1:0][NumClasses-1:0][TagBits-1:0] key_q;
+  class_bits_t [NumPorts-1:0] candidate_q;
+  class_bits_t [NumPorts-1:0] strict_request_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_q <= '0;
+      candidate_q <= '0;
+      strict_request_q <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int tclass = 0; tclass < NumClasses; tclass++) begin
+          key_q[port][tclass] <= key_of(tag_q[port*NumClasses+tclass], time_q[port]);
+          candidate_q[port][tclass] <= request_i[port*NumClasses+tclass] &&
+              !strict[port*NumClasses+tclass];
+          strict_request_q[port][tclass] <= request_i[port*NumClasses+tclass] &&
+              strict[port*NumClasses+tclass];
+        end
+      end
+    end
+  end
+
+  // Choice per port
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    logic wfq_found;
+    class_t wfq_class;
+    class_bits_t strict_request;
+    class_t strict_class;
+    // The valid of the minimum pipeline is not needed, the choice is made
+    // every cycle
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic wfq_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    aln_csched_wfq_min #(
+        .Width    (NumClasses),
+        .KeyBits  (TagBits),
+        .payload_t(class_bits_t)
+    ) u_min (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .valid_i    (1'b1),
+        .payload_i  (strict_request_q[port]),
+        .candidate_i(candidate_q[port]),
+        .key_i      (key_q[port]),
+        .valid_o    (wfq_valid),
+        .payload_o  (strict_request),
+        .found_o    (wfq_found),
+        .index_o    (wfq_class)
+    );
+
+    always_comb begin
+      strict_class = '0;
+      for (int tclass = 0; tclass < NumClasses; tclass++) begin
+        if (strict_request[tclass]) strict_class = class_t'(tclass);
+      end
+    end
+
+    assign choice_valid_o[port] = |strict_request || wfq_found;
+    assign choice_class_o[port] = (|strict_request) ? strict_class : wfq_class;
+  end
+
+`ifndef SYNTHESIS
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  updates_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_i && refund_i |-> grant_row_i != refund_row_i)
+  else $error("aln_csched_class: grant and refund of one class in one cycle");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
+
