@@ -1421,17 +1421,11 @@ A flow whose level is not empty has
 When outstanding is positive the flow gets ceil(outstanding / 2^q) quanta in one
 grant, provided the pool has room for all of those bytes. ``issued`` grows by
 the grant and the pool by its bytes. For example a need of 15,360 bytes with 4
-quanta in flight gives 26 quanta (13,312 bytes). Flows are served in a fair
-rotation. A flow refused for lack of pool room holds a claim on the room, and
-other flows are granted only while the room covers their grant plus that claim,
-so a large need is not starved by small ones.
-
-Each port and the root have a token bucket that gains ``PORT_RATE`` and
-``ROOT_RATE`` bytes per cycle (8.8 fixed point), is capped at 32,768 bytes,
-starts at 0 after reset and is charged with the bytes of each grant. A flow
-takes part in the rotation only while the tokens of its port and of the root
-are zero or more. Strict priority and WFQ over classes and flows are not built
-yet (see `Not built yet`_).
+quanta in flight gives 26 quanta (13,312 bytes). The flow offered for a
+grant is chosen as `Grant selection`_ describes. A flow refused for lack of
+pool room holds a claim on the room, and other flows are granted only while
+the room covers their grant plus that claim, so a large need is not starved by
+small ones.
 
 Window reports for a source are ignored for 63 cycles after its session opens
 or closes, because older reports may still be on their way from reorder.
@@ -1442,6 +1436,96 @@ waiting, when the oldest entry has waited ``CREDIT_PACK`` cycles, as soon as a
 session has to be announced, and at least every ``CREDIT_REFRESH`` cycles while
 S's receive points have moved since the last cell. A window entry is valid when
 the context's E has been reported since the session opened.
+
+Grant selection
+~~~~~~~~~~~~~~~
+
+The selection offers the flow pipeline one flow at a time. It chooses a port,
+then a class of that port, then a source in that (port, class) row. Only flows
+that are eligible (level not empty, outstanding positive, source synchronized)
+and whose source has room in its credit queue take part. The pipeline still
+decides every grant by the rules above, so the choice alone never makes or
+loses a grant.
+
+**Shaping.** Each port and the root have a token bucket that gains
+``PORT_RATE`` and ``ROOT_RATE`` bytes a cycle (8.8 fixed point), is capped at
+32,768 bytes and starts at 0 after reset. A grant is charged in full to its
+port and to the root. When an applied entry raises a flow's
+``returned_bytes``, the increase (the bytes that leave the pool) is added back
+to the flow's port and to the root, still under the cap. A grant may take a
+bucket below zero. For example four sources with 9,216-byte packets into one
+100 Gb/s port are granted 16,384 bytes at a time, send one packet and return
+7,168 bytes, so the port is charged 9,216 bytes a packet and runs at its rate.
+It must reach at least 97% of ``PORT_RATE`` in that case.
+
+**Ports.** A port takes part while its bucket and the root bucket are zero or
+more and it has no pick in flight. Ports are served in rotation. A pick is in
+flight from the cycle it is offered until the pipeline's decision on it
+(``bit_update``), so every choice for a port sees the charges of all its
+earlier grants.
+
+**Classes.** Class c of port p is strict when bit c of ``CLASS_STRICT_p`` is
+set. The strict class with the highest number that has an eligible flow is
+chosen. If no strict class has one, the other classes with eligible flows share
+the port by WFQ with the weights of ``CLASS_WEIGHT_p_LO`` and
+``CLASS_WEIGHT_p_HI``. A strict class with enough demand takes the whole port.
+
+**Sources.** In the chosen row the eligible flows share by WFQ with the weight
+of their source card in ``SOURCE_WEIGHT_n``. Both WFQ levels are start-time fair
+queueing with the same rules, written here for flows:
+
+* every flow has a 32-bit tag T and every row a virtual time V, all 0 after
+  reset,
+* a flow's key is T - V when that difference, read as a signed 32-bit number,
+  is not negative, and 0 otherwise,
+* the eligible flow with the smallest key is chosen, the lowest source number
+  on a tie,
+* a grant of B bytes sets S = max(T, V), then T = S + A(B, w) and V = S,
+* a refund of R bytes sets T = max(T - A(R, w), V),
+* A(B, w) = (B x round(2^20 / w)) >> 16, where a weight of 0 counts as 1.
+
+At weight 1 a tag counts 16 units a byte, and at weight 255 a 512-byte grant
+moves it by 32 units. The class level uses the port's virtual time and the
+class weight, and strict classes keep their tags.
+
+**Share bound.** Take two flows i and j of one row that stay eligible through
+an interval, with weights w_i and w_j, and let L be the largest grant
+(``NEED_CAP`` rounded up to a quantum). The bytes each one is charged in the
+interval (granted less refunded), divided by its weight, differ by at most
+2L/w_i + 2L/w_j. One L/w of each is the bound of start-time fair queueing, and
+the other covers refunds still on their way and picks made before a tag update
+was written. The same holds for two non-strict classes of a port with class
+weights. For example, with weights 255 and 1 and 2,048-byte grants, the
+second flow gets one grant for every 255 of the first, give or take two. The
+bound scales with L, so a share measured over a short window needs small
+grants. With 16 sources weighted 1 to 4 (four at each weight) into one
+100 Gb/s port, a weight-1 source gets about 29 KB in 40,000 cycles, which is
+less than two grants at the default ``NEED_CAP``. The weighted-share target is
+therefore measured with ``NEED_CAP`` at 2,048 bytes.
+
+**Refusals.** A pick refused by the pipeline leaves the flow's tags as they
+were, so a flow refused for pool room stays first in its row and is offered
+again until it fits, while the claim rule above keeps others from taking the
+room it waits for. A source whose credit queue is full is left out of every row
+until the queue has room, so it does not hold the rows it leads.
+
+**Registers.** ``CLASS_STRICT_p``, ``CLASS_WEIGHT_p_LO/HI`` and
+``SOURCE_WEIGHT_n`` can be written at any time. A new strict mask is used by
+the choices from a few cycles after the write. A new weight is used from the
+next grant or refund of that flow or class, and tags already built up are
+kept, so the first share after a change can be off by up to one grant.
+Nothing stalls and no grant is lost or repeated.
+
+**Tag wrap.** A tag left more than 2^31 units behind V would read as ahead. A
+sweep therefore pulls one flow tag up to V every 16 cycles, delayed by at most
+one cycle by a grant, and one class tag every cycle. A round over the 8,192
+flows takes 131,072 cycles, while V moves at most 4,096 units a cycle (weight
+1 at the largest ``PORT_RATE``) and needs 524,288 cycles for 2^31.
+
+**Update rate.** Grants and refunds update tags in two lanes, one each a cycle.
+A refund waits in a queue of 8 while the grant lane holds a tag of the same
+source or, for a grant, of the same row. A refund that finds the queue full
+still refunds the buckets, but not the tags.
 
 Reservation pool
 ~~~~~~~~~~~~~~~~
@@ -1606,25 +1690,25 @@ sequences from E on. A data cell with sequence s is judged as follows:
    * - Source not synchronized, or the cell's session differs from the
        context's
      - Dropped
-     - ``wrong_session``
+     - ``WRONG_SESSION``
    * - ``(s - E) mod 2^14`` below ``WINDOW_CELLS``, slot free
      - Stored
-     -
+     - ``ACCEPTED``
    * - ``(s - E) mod 2^14`` below ``WINDOW_CELLS``, slot already holds a cell
      - Dropped as a duplicate
-     - ``duplicate``
+     - ``DUPLICATES``
    * - ``(s - E) mod 2^14`` at least 8,192 (behind E)
      - Dropped as a duplicate
-     - ``duplicate``
+     - ``DUPLICATES``
    * - Otherwise (at or beyond E + ``WINDOW_CELLS``)
      - Dropped
-     - ``out_of_window``
+     - ``OUT_OF_WINDOW``
 
 A context is ready when a whole packet sits at E, that is the cell at E has
 SOP and every cell from it to the next EOP is present. Ready packets are
 released whole to reassembly, up to two cells a cycle. E then moves past the
 EOP, the new E is reported to the credit scheduler, and the packet's payload
-bytes are released from the pool (``packet_released``).
+bytes are released from the pool (``PACKETS_DELIVERED``).
 
 A context's reorder timer runs while the context holds any cell and no whole
 packet sits at E, and it restarts whenever a cell is accepted into the context.
@@ -1634,17 +1718,90 @@ within 512 cycles after that, and contexts that expire together are handled
 one after another. On a timeout E moves to the first present SOP cell after
 E, or to one past the highest present sequence if there is none. The present
 cells between the old and the new E are dropped, their bytes are released from
-the pool and one ``timeout_loss`` is counted. A cell of that context arriving
-in the same cycle as the timeout is accepted and the timeout is cancelled.
+the pool, and ``TIMEOUTS`` and ``PACKETS_LOST`` are counted. A cell of that
+context arriving in the same cycle as the timeout is accepted and the timeout
+is cancelled.
 
 For example, with E = 100, cells 100 (SOP), 102 (EOP), 103 (SOP) and 104 (EOP)
 present and 101 lost, the timeout drops 100 and 102, sets E = 103 and releases
 the packet 103 to 104.
 
-A session opening or closing for a source flushes its eight contexts. Their
-cells are freed, the flush is counted (``session_flush``), E becomes 0 and the
-context takes the new session. These bytes leave the pool with the
-source's share.
+A timeout that moves E to one past the highest present cell, when that cell is
+not an EOP, leaves E inside the lost packet and sets the context's discard
+flag. While the flag is set, present cells at E without SOP are dropped and E
+moves past them, up to the first missing cell, the next SOP, or just past the
+first EOP. Each such skip counts ``DISCARDED`` once and releases the bytes of
+its cells from the pool. The flag clears when a skip ends at an EOP or a SOP,
+when a SOP cell arrives at E, and at a release. A timeout while the flag is set
+counts ``TIMEOUTS`` but not ``PACKETS_LOST``, because its packet was already
+counted. For example, with E = 100, cells 100 (SOP) and 101 present, 102 late
+and 103 (EOP) never arriving, then 104 (SOP) and 105 (EOP), the first timeout
+drops 100 and 101, sets E = 102 and the flag. Cell 102 is skipped when it
+arrives (E = 103). The second timeout moves E to 104 and the packet 104 to 105
+is released.
+
+**Session changes.** An open or close of source S on ``session_open_i`` in
+cycle t changes the session check for S's data cells from t + 1. From t + 2,
+S's eight contexts read as empty with E = 0, and the cells they held go back
+to the free lists within one pass of the buffer sweep, which is 256 cycles
+plus one cycle for each release into the same buffer bank that meets it. A
+data cell of S judged in cycle t against the old session lands in the old
+contexts and is discarded with them. Packets of S that were whole before t + 2
+but not yet released are not released. A packet of S whose release is under
+way in t + 2 ends with an error cell (``ecc_error`` set, EOP set, no payload),
+so reassembly drops it, or ends it with the error flag if beats have left.
+Neither kind is reported to the pool, because these bytes leave the pool with
+the source's share. No E report of S's old session is made after t + 2, and
+no E = 0 report follows the change. Each change counts ``SESSION_RESETS``.
+
+**Link heads.** A cell at the head of a link's receive buffer is popped within
+50 cycles of reaching the head, whatever the state of any source, context,
+session or control consumer. The only exception is a reorder buffer without a
+free cell, which credit prevents. Data heads then wait and hold the link with
+XOFF, while control heads are still taken. The bound covers every link busy at
+once. At loads within the merge capacity a head waits a few cycles.
+
+**Control cells.** The merge takes at most one control cell a cycle and puts
+it in the queue of its route, in the order in which it took them. The queues
+hold 64 credit cells, 4 VOQ-state cells (the scheduler holds 64 more behind
+them) and 32 reachability cells, of which only words 0 and 1 are passed on.
+A control cell that arrives while its queue is full is dropped and counted in
+``CONTROL_DROPPED``, and its link head is taken all the same. A cell of an
+unknown type is dropped without a count, because the link already counted it
+as malformed. Each consumer sees a valid/ready port that keeps the usual rules.
+
+The routes carry what 63 peers and 12 fabric elements send. The rows below
+give the worst case at the default registers and the queue that covers a burst
+of one cell from every sender at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 20 20
+
+   * - Route
+     - Worst case
+     - Sustained
+     - Queue
+   * - Credit
+     - Grants to us follow our own need, at most 235 bytes a cycle in 512-byte
+       quanta, so 0.46 grant entries a cycle, each in at most one cell.
+       Refresh cells add 63 per ``CREDIT_REFRESH`` cycles.
+     - 0.58 cells a cycle
+     - 64
+   * - VOQ-state
+     - One cell from each peer per ``VOQ_STATE_PACK`` cycles
+     - 63 / ``VOQ_STATE_PACK`` cells a cycle, bounded in entries by the
+       VOQ-state rules
+     - 4, plus 64 in the scheduler
+   * - Reachability
+     - One cell on each of our 24 links per 2,048 cycles
+     - 0.012 cells a cycle
+     - 32
+
+The control lane of one cell a cycle is above all three together at their
+sustained rates. Whether a queue ever fills depends on the consumer, which
+must keep the sustained rate of its route. A longer excess costs dropped
+cells, which later cells repair.
 
 The reorder buffer holds 4,096 cells. Credit normally keeps it from filling. If
 it does fill, the merge stops taking data cells, which then wait in the link
@@ -1719,8 +1876,16 @@ Where requests meet
      - Both take effect, and readiness is decided on the updated context
    * - Cell arrival and reorder timeout on one context in one cycle
      - The cell is accepted and the timeout cancelled
-   * - Session flush and a data cell of that source in one cycle
-     - The flush goes first, and the cell is judged against the new session
+   * - Session open and a data cell of that source in one cycle
+     - The cell is judged against the old session and discarded with the old
+       contexts
+   * - Session open while a packet of that source is being released
+     - The packet ends with an error cell and is not reported to the pool
+   * - Control cell and a full queue of its route
+     - The cell is dropped and counted, and the link head is taken
+   * - Timeout and tail skip on one context
+     - Dispatched one at a time. The later one is ignored if the context
+       changed in between.
    * - Two buffer writes or reads in one bank
      - Writes go to different banks. Two reads in one bank take two cycles.
    * - Ack and REPLAY_TIMER expiry in one cycle
@@ -1742,6 +1907,15 @@ Where requests meet
      - Each sees the result of the other in pipeline order
    * - Pool release and grant in one cycle
      - Both applied. A grant may see the release one cycle late.
+   * - Grant and refund in one cycle, also of one flow
+     - The buckets take both. The tag refund waits while the grant lane holds
+       the same source or row.
+   * - Decision on a port's pick and a new choice for that port
+     - The port is chosen again only after the decision
+   * - Tag update of a flow and a choice that read its row before the write
+     - The flow is not picked in that choice
+   * - Weight or strict-mask write and a grant
+     - The grant's tag update uses either the old or the new value
    * - Reachability update and spray lookup in one cycle
      - The lookup sees either the old or the new table, whole
    * - APB write and hardware update of one register
@@ -1817,10 +1991,9 @@ with differences between two reads.
    * - REPLAY_NUM rollover, error-rate threshold, peer retrain
      - Retrain
      - ``RETRAINS_*``
-     - ``LINK_RETRAIN``
-   * - Link failure, damping suppression
+     - ``LINK_RETRAIN``   * - Link failure, damping suppression, oldest cell outlived its replays
      - Rescue, link stays down while suppressed
-     - ``FAILURES``, ``DAMP_SUPPRESSED``
+     - ``FAILURES``, ``DAMP_SUPPRESSED``, ``HOLD_EXPIRED``
      - ``LINK_FAILED``
    * - Unreachable destination, write to a link that left UP
      - Dropped, or turned back to rescue
@@ -1960,8 +2133,7 @@ package.
    * - 0x100 to 0x1FF
      - Class and source weights
    * - 0x300 to 0x30B
-     - Counter window
-   * - 0x400 to 0x487
+     - Counter window   * - 0x400 to 0x4E3
      - Error capture
    * - 0x500 to 0x52B
      - Interrupts, capture control and link states
@@ -2241,9 +2413,8 @@ For example, to read the Naks sent for a full buffer on link 7, software writes
      - Access
      - Reset
      - Meaning
-   * - 0x300
-     - ``CNT_SELECT``
-     - [4:0]
+   * - 0x300     - ``CNT_SELECT``
+     - [5:0]
      - RW
      - 0
      - ``counter``, the counter within the table
@@ -2349,27 +2520,30 @@ For example, to read the Naks sent for a full buffer on link 7, software writes
      - ``FAILURES``
      - Entries into FAILED
    * - 23
+     - ``HOLD_EXPIRED``
+     - Failures because the oldest unacknowledged cell outlived its replays
+   * - 24
      - ``RETRAINS_ROLLOVER``
      - Retrains after a REPLAY_NUM rollover
-   * - 24
+   * - 25
      - ``RETRAINS_ERROR_RATE``
      - Retrains after the error-rate threshold
-   * - 25
+   * - 26
      - ``RETRAINS_PEER``
      - Retrains asked for by the peer
-   * - 26
+   * - 27
      - ``ALIGNMENT_LOSSES``
      - Losses of alignment
-   * - 27
+   * - 28
      - ``DAMP_SUPPRESSED``
      - Failures that suppressed the link
-   * - 28
+   * - 29
      - ``DAMP_RELEASED``
      - Suppressed links allowed to train again
-   * - 29
+   * - 30
      - ``RESCUED_CELLS``
      - Cells read out of the ring after a failure
-   * - 30
+   * - 31
      - ``RESCUE_ECC_DROPS``
      - Cells dropped at rescue for an uncorrectable ECC error
 
@@ -2538,7 +2712,11 @@ rises one cycle after the status bit and falls one cycle after the clear.
 
 The first error of a class is captured. ``CAPTURE_VALID`` rises, and the
 class's ``CAPTURE_<class>_INFO`` holds the link or context it came from and the
-kinds seen, while ``CAPTURE_<class>_TIME`` holds the cycle count since reset. If
+kinds seen, ``CAPTURE_<class>_TIME`` holds the cycle count since reset, and
+``CAPTURE_<class>_DETAIL`` holds the detail word that the reporting unit gave
+with the error (the first header word of a bad cell, for example, or an ECC
+syndrome). A unit that gives no detail word leaves it at zero, which is the
+case for every unit today. If
 several links report one class in one cycle, the lowest-numbered link is
 captured. Any further error of the class, including one of those other links,
 sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
@@ -2571,7 +2749,12 @@ sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
      - [31:0]
      - RO
      - 0
-     - ``cycle``, cycles since reset at the capture
+     - ``cycle``, cycles since reset at the capture   * - 0x4A0 + 4k
+     - ``CAPTURE_<class>_DETAIL``
+     - [31:0]
+     - RO
+     - 0
+     - ``detail``, the unit's detail word for the captured error
    * - 0x500
      - ``INT_STATUS``
      - [16:0]
@@ -2634,7 +2817,7 @@ sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
    * - 3
      - ``LINK_MALFORMED``
      - Link
-     - 0 malformed
+     - 0 bad length, 1 destination out of range, 2 unknown type
    * - 4
      - ``RING_ECC_CORRECTED``
      - Link
@@ -2647,10 +2830,9 @@ sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
      - ``LINK_RETRAIN``
      - Link
      - 0 rollover, 1 error rate, 2 peer
-   * - 7
-     - ``LINK_FAILED``
+   * - 7     - ``LINK_FAILED``
      - Link
-     - 0 failure, 1 suppressed
+     - 0 failure, 1 suppressed, 2 oldest cell outlived its replays
    * - 8
      - ``SPRAY_DROP``
      - 0
@@ -2729,14 +2911,9 @@ Not built yet
      - State today
    * - Audit
      - Not built, lost bytes stay in the pool until the next session
-   * - Strict priority and WFQ
-     - Not built, grants go in a fair rotation under the port and root
-       shapers, and there are no weight or priority registers
    * - Counters without their events
      - The per-context table and the ``CONTEXT_DROP`` and ``CONTEXT_TIMEOUT``
        classes stay at zero until the reorder unit reports contexts. The
-       block counters ``MALFORMED_LENGTH``, ``MALFORMED_DESTINATION``,
-       ``MALFORMED_TYPE``, ``CREDIT_ISSUED``, ``CREDIT_RETURNED``,
-       ``AUDIT_REPAIRED``, ``CONTROL_DROPPED``, ``PACKETS_DISCARDED``,
+       block counters ``CONTROL_DROPPED``, ``PACKETS_DISCARDED``,
        ``CREDIT_RECEIVED_BYTES`` and ``CREDIT_RETURN_BYTES`` and the
        ``CONTROL_DROPPED`` class stay at zero until their units report them.

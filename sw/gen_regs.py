@@ -12,6 +12,7 @@ package = root / "rtl" / "top" / "aln_csr_pkg.sv"
 
 BLOCK_COUNTER_BASE = 0x600
 CAPTURE_BASE = 0x400
+CAPTURE_DETAIL_BASE = 0x4a0
 
 
 def read_tsv(path):
@@ -47,6 +48,10 @@ for index, event in enumerate(errors):
     field_rows.append({"offset": f"{offset + 4:x}", "name": f"CAPTURE_{event['name']}_TIME", "field": "cycle",
                        "lsb": "0", "width": "32", "access": "RO", "reset": "0", "regs_field": "-",
                        "description": "Cycle counter at the captured error"})
+for index, event in enumerate(errors):
+    field_rows.append({"offset": f"{CAPTURE_DETAIL_BASE + 4 * index:x}", "name": f"CAPTURE_{event['name']}_DETAIL",
+                       "field": "detail", "lsb": "0", "width": "32", "access": "RO", "reset": "0",
+                       "regs_field": "-", "description": "Detail word of the captured error"})
 
 # Registers in table order, each with its fields
 registers = []
@@ -111,7 +116,7 @@ c_lines.append("")
 
 # Widths of the event inputs
 sv_lines += ["  localparam int unsigned CountBits = 48;", "  localparam int unsigned BlockCountBits = 64;",
-             "  localparam int unsigned ErrorKindBits = 8;", "  localparam int unsigned BlockIncrementBits = 24;", ""]
+             "  localparam int unsigned ErrorKindBits = 8;", "  localparam int unsigned ErrorDetailBits = 32;", "  localparam int unsigned BlockIncrementBits = 24;", ""]
 
 # Counter and error numbering
 prefixes = {"link": ("LINK_CNT", "LinkCount"), "context": ("CTX_CNT", "CtxCount"),

@@ -93,8 +93,11 @@ void clear_events() {
   clear_port(dut->ctx_timeout_events_i);
   clear_port(dut->ctx_release_index_i);
   clear_port(dut->ctx_release_events_i);
-  clear_port(dut->block_events_i);
-  clear_port(dut->block_errors_i);
+  clear_port(dut->block_events_i);  clear_port(dut->block_errors_i);
+  clear_port(dut->link_details_i);
+  clear_port(dut->ctx_cell_details_i);
+  clear_port(dut->ctx_timeout_detail_i);
+  clear_port(dut->block_details_i);
 }
 
 // Cycle model of what the RTL counts
@@ -300,7 +303,7 @@ void test_block_counters() {
     put_bits(dut->block_events_i, counter * kIncrementBits, kIncrementBits, 0xfff000);
   };
   idle(300);
-  for (int round = 0; round < 60; ++round) {
+  for (int round = 0; round < 400; ++round) {
     Result low = access(false, block_offset(counter));
     uint64_t at_read = low.block_at_sample[counter];
     idle(int(rng() % 5));
@@ -421,9 +424,9 @@ void test_context_counters() {
 
 void pulse_link_error(std::initializer_list<int> links, int error, uint32_t kinds) {
   driver = [links, error, kinds] {
-    for (int link : links) {
-      put_bits(dut->link_errors_i, (link * ALN_NUM_LINK_ERR + error) * kKindBits, kKindBits, kinds);
-    }
+    for (int link : links) {      put_bits(dut->link_errors_i, (link * ALN_NUM_LINK_ERR + error) * kKindBits, kKindBits, kinds);
+      put_bits(dut->link_details_i, link * 32, 32, 0xd0000000u | (error << 8) | link);
+}
   };
   tick();
   driver = nullptr;
@@ -446,7 +449,8 @@ void test_capture_and_interrupts() {
   check(info == ((0x2u << ALN_CAPTURE_LINK_CRC_INFO_KINDS_LSB) | 5u), "capture of the lowest link",
         capture_offset(ALN_ERR_LINK_CRC), info, (0x2u << 16) | 5u);
   check(time >= uint32_t(fired) && time <= uint32_t(fired) + 4, "capture time",
-        capture_offset(ALN_ERR_LINK_CRC) + 4, time, fired);
+        capture_offset(ALN_ERR_LINK_CRC) + 4, time, fired);  check(read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET) == 0xd0000005u, "capture detail",
+        ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET, read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET), 0xd0000005u);
   check(read(ALN_CAPTURE_VALID_OFFSET) == crc, "capture valid", ALN_CAPTURE_VALID_OFFSET,
         read(ALN_CAPTURE_VALID_OFFSET), crc);
   check(read(ALN_CAPTURE_OVERFLOW_OFFSET) == crc, "overflow for the second link",
@@ -508,13 +512,14 @@ void test_capture_and_interrupts() {
     pulse_link_error({11}, error, 0x1);
   }
   driver = [] {
-    put_bits(dut->ctx_cell_index_i, 1 * kContextBits, kContextBits, 300);
-    put_bits(dut->ctx_cell_events_i, 1 * ALN_NUM_CTX_CELL + ALN_CTX_CELL_DUPLICATES, 1, 1);
-    dut->ctx_timeout_index_i = 301;
+    put_bits(dut->ctx_cell_index_i, 1 * kContextBits, kContextBits, 300);    put_bits(dut->ctx_cell_events_i, 1 * ALN_NUM_CTX_CELL + ALN_CTX_CELL_DUPLICATES, 1, 1);
+    put_bits(dut->ctx_cell_details_i, 32, 32, 0xc1000000u);
+    dut->ctx_timeout_detail_i = 0xc2000000u;
+dut->ctx_timeout_index_i = 301;
     dut->ctx_timeout_events_i = 1u << ALN_CTX_TIMEOUT_TIMEOUTS;
-    for (int error = 0; error < int(ALN_NUM_BLOCK_ERR); ++error) {
-      put_bits(dut->block_errors_i, error * kKindBits, kKindBits, 0x4);
-    }
+    for (int error = 0; error < int(ALN_NUM_BLOCK_ERR); ++error) {      put_bits(dut->block_errors_i, error * kKindBits, kKindBits, 0x4);
+      put_bits(dut->block_details_i, error * 32, 32, 0xb0000000u | error);
+}
   };
   tick();
   driver = nullptr;
@@ -529,7 +534,22 @@ void test_capture_and_interrupts() {
   check((read(capture_offset(ALN_ERR_CONTEXT_TIMEOUT)) & 0x1ff) == 301, "context of a timeout",
         capture_offset(ALN_ERR_CONTEXT_TIMEOUT), read(capture_offset(ALN_ERR_CONTEXT_TIMEOUT)), 301);
   check(read(capture_offset(ALN_ERR_TM_ERROR)) == (0x4u << 16), "block capture kinds",
-        capture_offset(ALN_ERR_TM_ERROR), read(capture_offset(ALN_ERR_TM_ERROR)), 0x4u << 16);
+        capture_offset(ALN_ERR_TM_ERROR), read(capture_offset(ALN_ERR_TM_ERROR)), 0x4u << 16);  for (int error = 0; error < int(ALN_NUM_ERR); ++error) {
+    uint32_t detail = read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET + 4 * error);
+    uint32_t expected = 0;
+    if (error < int(ALN_NUM_LINK_ERR)) expected = 0xd0000000u | (error << 8) | 11u;
+    if (error == int(ALN_ERR_CONTEXT_DROP)) expected = 0xc1000000u;
+    if (error == int(ALN_ERR_CONTEXT_TIMEOUT)) expected = 0xc2000000u;
+    static const int kBlockErrors[] = {ALN_ERR_SPRAY_DROP, ALN_ERR_TM_ERROR, ALN_ERR_CREDIT_ERROR,
+                                       ALN_ERR_BUFFER_ECC_CORRECTED,
+                                       ALN_ERR_BUFFER_ECC_UNCORRECTABLE, ALN_ERR_REASM_ERROR,
+                                       ALN_ERR_CONTROL_DROPPED};
+    for (int block = 0; block < int(ALN_NUM_BLOCK_ERR); ++block) {
+      if (kBlockErrors[block] == error) expected = 0xb0000000u | uint32_t(block);
+    }
+    check(detail == expected, "detail of every class", ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET + 4 * error,
+          detail, expected);
+  }
   write(ALN_INT_ENABLE_OFFSET, all);
   tick();
   check(dut->irq_o, "irq_o for every class", 0, dut->irq_o, 1);

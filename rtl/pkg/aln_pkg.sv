@@ -565,6 +565,9 @@ package aln_pkg;
     logic wrong_session;
     logic pool_full;
     logic source_lost;
+    logic credit_issued;
+    logic credit_returned;
+    logic audit_repaired;
   } aln_csched_events_t;
 
   // Configuration registers as the units see them

@@ -42,6 +42,10 @@ module aln_csr
     input logic [NumCtxReleases-1:0] ctx_release_events_i,
     input logic [NumBlockCounters-1:0][BlockIncrementBits-1:0] block_events_i,
     input logic [NumBlockErrors-1:0][ErrorKindBits-1:0] block_errors_i,
+    input logic [NumLinks-1:0][ErrorDetailBits-1:0] link_details_i,
+    input logic [1:0][ErrorDetailBits-1:0] ctx_cell_details_i,
+    input logic [ErrorDetailBits-1:0] ctx_timeout_detail_i,
+    input logic [NumBlockErrors-1:0][ErrorDetailBits-1:0] block_details_i,
     input aln_link_state_e [NumLinks-1:0] link_state_i,
 
     output logic init_done_o
@@ -85,7 +89,10 @@ module aln_csr
   logic [NumCtxReleases-1:0] release_events_q;
   logic [NumBlockCounters-1:0][BlockIncrementBits-1:0] block_events_q;
   logic [NumBlockErrors-1:0][ErrorKindBits-1:0] block_errors_q;
-
+  logic [NumLinks-1:0][ErrorDetailBits-1:0] link_details_q;
+  logic [1:0][ErrorDetailBits-1:0] cell_details_q;
+  logic [ErrorDetailBits-1:0] timeout_detail_q;
+  logic [NumBlockErrors-1:0][ErrorDetailBits-1:0] block_details_q;
   // Block counters and the high-half latch
   logic [NumBlockCounters-1:0][BlockCountBits-1:0] block_count_q;
   logic high_valid_q;
@@ -95,7 +102,7 @@ module aln_csr
   // Snapshot window
   logic select_table;
   logic [8:0] select_entry;
-  logic [4:0] select_counter;
+  logic [5:0] select_counter;
   logic select_written_q;
   logic snapshot_pending_q;
   logic link_pending_q;
@@ -103,7 +110,7 @@ module aln_csr
   logic link_request;
   logic context_request;
   logic context_fetch_q;
-  logic [4:0] context_counter_q;
+  logic [5:0] context_counter_q;
   logic empty_request;
   logic link_done;
   count_t link_value;
@@ -121,6 +128,7 @@ module aln_csr
   logic [NumErrors-1:0] error_multiple;
   logic [NumErrors-1:0][CaptureIndexBits-1:0] error_index;
   logic [NumErrors-1:0][ErrorKindBits-1:0] error_kinds;
+  logic [NumErrors-1:0][ErrorDetailBits-1:0] error_detail;
   logic [NumErrors-1:0] status_clear;
   logic [NumErrors-1:0] rearm;
   logic [NumErrors-1:0] error_status;
@@ -130,7 +138,7 @@ module aln_csr
   logic [NumErrors-1:0][CaptureIndexBits-1:0] capture_index;
   logic [NumErrors-1:0][ErrorKindBits-1:0] capture_kinds;
   logic [NumErrors-1:0][31:0] capture_time;
-
+  logic [NumErrors-1:0][ErrorDetailBits-1:0] capture_detail;
   // Initialization gate, registered so pready never follows a reset edge
   assign own_init_done = sweep_init_done & (&cell_init_done) & timeout_init_done &
       release_init_done;
@@ -153,7 +161,7 @@ module aln_csr
 
   assign mapped = |hit;
   assign block_hit = mapped && paddr_i[11:9] == 3'b011;
-  assign capture_hit = mapped && paddr_i[11:8] == 4'h4;
+  assign capture_hit = mapped && paddr_i[11:7] == 5'b01000;
   assign block_select = paddr_i[8:3];
   assign capture_select = paddr_i[7:3];
 
@@ -203,6 +211,10 @@ module aln_csr
       release_events_q <= '0;
       block_events_q   <= '0;
       block_errors_q   <= '0;
+      link_details_q   <= '0;
+      cell_details_q   <= '0;
+      timeout_detail_q <= '0;
+      block_details_q  <= '0;
     end else begin
       link_events_q    <= link_events_i;
       link_errors_q    <= link_errors_i;
@@ -214,6 +226,10 @@ module aln_csr
       release_events_q <= ctx_release_events_i;
       block_events_q   <= block_events_i;
       block_errors_q   <= block_errors_i;
+      link_details_q   <= link_details_i;
+      cell_details_q   <= ctx_cell_details_i;
+      timeout_detail_q <= ctx_timeout_detail_i;
+      block_details_q  <= block_details_i;
     end
   end
 
@@ -250,7 +266,7 @@ module aln_csr
   // is written is ignored, so the window always shows the latest select.
   assign select_table = value_q[CntSelectIndex][24];
   assign select_entry = value_q[CntSelectIndex][16:8];
-  assign select_counter = value_q[CntSelectIndex][4:0];
+  assign select_counter = value_q[CntSelectIndex][5:0];
   assign link_request = select_written_q && !select_table &&
       32'(select_entry) < NumLinks && 32'(select_counter) < NumLinkCounters;
   assign context_request = select_written_q && select_table &&
@@ -362,7 +378,7 @@ module aln_csr
   always_comb begin
     context_value = '0;
     for (int counter = 0; counter < NumCtxCounters; counter++) begin
-      if (context_counter_q == 5'(counter)) begin
+      if (context_counter_q == 6'(counter)) begin
         case (CtxCounterGroup[counter])
           0:
           context_value = cell_row[0][CtxCounterColumn[counter]] +
@@ -380,7 +396,7 @@ module aln_csr
     error_multiple = '0;
     error_index    = '0;
     error_kinds    = '0;
-
+    error_detail   = '0;
     for (int error = 0; error < NumLinkErrors; error++) begin
       for (int link = NumLinks - 1; link >= 0; link--) begin
         if (|link_errors_q[link][error]) begin
@@ -388,6 +404,7 @@ module aln_csr
           error_fire[LinkErrorBit[error]]     = 1'b1;
           error_index[LinkErrorBit[error]]    = CaptureIndexBits'(link);
           error_kinds[LinkErrorBit[error]]    = link_errors_q[link][error];
+          error_detail[LinkErrorBit[error]]   = link_details_q[link];
         end
       end
     end
@@ -398,41 +415,46 @@ module aln_csr
         error_fire[CtxErrorBit[CtxErrorContextDrop]] = 1'b1;
         error_index[CtxErrorBit[CtxErrorContextDrop]] = CaptureIndexBits'(cell_index_q[lane]);
         error_kinds[CtxErrorBit[CtxErrorContextDrop]] = ErrorKindBits'(cell_events_q[lane]);
+        error_detail[CtxErrorBit[CtxErrorContextDrop]] = cell_details_q[lane];
       end
     end
 
-    error_fire[CtxErrorBit[CtxErrorContextTimeout]]  = |timeout_events_q;
-    error_index[CtxErrorBit[CtxErrorContextTimeout]] = CaptureIndexBits'(timeout_index_q);
-    error_kinds[CtxErrorBit[CtxErrorContextTimeout]] = ErrorKindBits'(timeout_events_q);
-
+    error_fire[CtxErrorBit[CtxErrorContextTimeout]]   = |timeout_events_q;
+    error_index[CtxErrorBit[CtxErrorContextTimeout]]  = CaptureIndexBits'(timeout_index_q);
+    error_kinds[CtxErrorBit[CtxErrorContextTimeout]]  = ErrorKindBits'(timeout_events_q);
+    error_detail[CtxErrorBit[CtxErrorContextTimeout]] = timeout_detail_q;
     for (int error = 0; error < NumBlockErrors; error++) begin
-      error_fire[BlockErrorBit[error]]  = |block_errors_q[error];
-      error_kinds[BlockErrorBit[error]] = block_errors_q[error];
+      error_fire[BlockErrorBit[error]]   = |block_errors_q[error];
+      error_kinds[BlockErrorBit[error]]  = block_errors_q[error];
+      error_detail[BlockErrorBit[error]] = block_details_q[error];
     end
   end
 
   aln_csr_errors #(
-      .Classes  (NumErrors),
+      .Classes(NumErrors),
       .IndexBits(CaptureIndexBits),
-      .KindBits (ErrorKindBits)
+      .KindBits(ErrorKindBits),
+      .DetailBits(ErrorDetailBits)
   ) u_errors (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .fire_i         (error_fire),
-      .multiple_i     (error_multiple),
-      .index_i        (error_index),
-      .kinds_i        (error_kinds),
-      .status_clear_i (status_clear),
-      .rearm_i        (rearm),
-      .enable_i       (value_q[IntEnableIndex][NumErrors-1:0]),
-      .status_o       (error_status),
-      .pending_o      (error_pending),
-      .captured_o     (captured),
-      .overflow_o     (overflow),
-      .capture_index_o(capture_index),
-      .capture_kinds_o(capture_kinds),
-      .capture_time_o (capture_time),
-      .irq_o          (irq_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fire_i          (error_fire),
+      .multiple_i      (error_multiple),
+      .index_i         (error_index),
+      .kinds_i         (error_kinds),
+      .detail_i        (error_detail),
+      .status_clear_i  (status_clear),
+      .rearm_i         (rearm),
+      .enable_i        (value_q[IntEnableIndex][NumErrors-1:0]),
+      .status_o        (error_status),
+      .pending_o       (error_pending),
+      .captured_o      (captured),
+      .overflow_o      (overflow),
+      .capture_index_o (capture_index),
+      .capture_kinds_o (capture_kinds),
+      .capture_time_o  (capture_time),
+      .capture_detail_o(capture_detail),
+      .irq_o           (irq_o)
   );
 
   // Read mux
@@ -451,6 +473,11 @@ module aln_csr
     if (hit[IntPendingIndex]) read_value = 32'(error_pending);
     if (hit[CaptureValidIndex]) read_value = 32'(captured);
     if (hit[CaptureOverflowIndex]) read_value = 32'(overflow);
+    for (int error = 0; error < NumErrors; error++) begin
+      if (hit[CaptureLinkCrcDetailIndex+error]) begin
+        read_value = capture_detail[error];
+      end
+    end
 
     for (int link = 0; link < NumLinks; link++) begin
       if (hit[LinkState0Index+link/8]) begin

@@ -1,32 +1,34 @@
 // Error capture and interrupt status, one class per bit.
-// The first error of a class is held with its source, kinds and the cycle
-// count until software re-arms the class, and later ones only set the
+// The first error of a class is held with its source, kinds, detail word
+// and the cycle count until software re-arms the class, and later ones only set the
 // overflow flag. Raw status bits are sticky until written with one.
 module aln_csr_errors #(
-    parameter int unsigned Classes   = 17,
+    parameter int unsigned Classes = 17,
     parameter int unsigned IndexBits = 9,
-    parameter int unsigned KindBits  = 8
+    parameter int unsigned KindBits = 8,
+    parameter int unsigned DetailBits = 32
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [Classes-1:0]                fire_i,
-    input logic [Classes-1:0]                multiple_i,
-    input logic [Classes-1:0][IndexBits-1:0] index_i,
-    input logic [Classes-1:0][ KindBits-1:0] kinds_i,
+    input logic [Classes-1:0]                 fire_i,
+    input logic [Classes-1:0]                 multiple_i,
+    input logic [Classes-1:0][ IndexBits-1:0] index_i,
+    input logic [Classes-1:0][  KindBits-1:0] kinds_i,
+    input logic [Classes-1:0][DetailBits-1:0] detail_i,
+    input logic [Classes-1:0]                 status_clear_i,
+    input logic [Classes-1:0]                 rearm_i,
+    input logic [Classes-1:0]                 enable_i,
 
-    input logic [Classes-1:0] status_clear_i,
-    input logic [Classes-1:0] rearm_i,
-    input logic [Classes-1:0] enable_i,
-
-    output logic [Classes-1:0]                status_o,
-    output logic [Classes-1:0]                pending_o,
-    output logic [Classes-1:0]                captured_o,
-    output logic [Classes-1:0]                overflow_o,
-    output logic [Classes-1:0][IndexBits-1:0] capture_index_o,
-    output logic [Classes-1:0][ KindBits-1:0] capture_kinds_o,
-    output logic [Classes-1:0][         31:0] capture_time_o,
-    output logic                              irq_o
+    output logic [Classes-1:0]                 status_o,
+    output logic [Classes-1:0]                 pending_o,
+    output logic [Classes-1:0]                 captured_o,
+    output logic [Classes-1:0]                 overflow_o,
+    output logic [Classes-1:0][ IndexBits-1:0] capture_index_o,
+    output logic [Classes-1:0][  KindBits-1:0] capture_kinds_o,
+    output logic [Classes-1:0][          31:0] capture_time_o,
+    output logic [Classes-1:0][DetailBits-1:0] capture_detail_o,
+    output logic                               irq_o
 );
 
   logic [31:0] cycle_q;
@@ -46,19 +48,21 @@ module aln_csr_errors #(
   // Capture
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      captured_o      <= '0;
-      overflow_o      <= '0;
-      capture_index_o <= '0;
-      capture_kinds_o <= '0;
-      capture_time_o  <= '0;
+      captured_o       <= '0;
+      overflow_o       <= '0;
+      capture_index_o  <= '0;
+      capture_kinds_o  <= '0;
+      capture_time_o   <= '0;
+      capture_detail_o <= '0;
     end else begin
       for (int error = 0; error < Classes; error++) begin
         if (fire_i[error] && armed[error]) begin
-          captured_o[error]      <= 1'b1;
-          overflow_o[error]      <= multiple_i[error];
-          capture_index_o[error] <= index_i[error];
-          capture_kinds_o[error] <= kinds_i[error];
-          capture_time_o[error]  <= cycle_q;
+          captured_o[error]       <= 1'b1;
+          overflow_o[error]       <= multiple_i[error];
+          capture_index_o[error]  <= index_i[error];
+          capture_kinds_o[error]  <= kinds_i[error];
+          capture_time_o[error]   <= cycle_q;
+          capture_detail_o[error] <= detail_i[error];
         end else if (fire_i[error]) begin
           overflow_o[error] <= 1'b1;
         end else if (rearm_i[error]) begin

@@ -134,6 +134,10 @@ module aln_top
   aln_ctx_index_t ctx_release_index;
   logic [NumCtxReleases-1:0] ctx_release_counts;
   logic [NumBlockCounters-1:0][BlockIncrementBits-1:0] block_counts;
+  logic [NumLinks-1:0][ErrorDetailBits-1:0] link_details;
+  logic [1:0][ErrorDetailBits-1:0] ctx_cell_details;
+  logic [ErrorDetailBits-1:0] ctx_timeout_detail;
+  logic [NumBlockErrors-1:0][ErrorDetailBits-1:0] block_details;
   logic [NumBlockErrors-1:0][ErrorKindBits-1:0] block_errors;
 
   // Initialization gate. No port takes a transfer before every sweep is done.
@@ -190,6 +194,10 @@ module aln_top
       .ctx_release_events_i(ctx_release_counts),
       .block_events_i      (block_counts),
       .block_errors_i      (block_errors),
+      .link_details_i      (link_details),
+      .ctx_cell_details_i  (ctx_cell_details),
+      .ctx_timeout_detail_i(ctx_timeout_detail),
+      .block_details_i     (block_details),
       .link_state_i        (link_state),
       .init_done_o         (csr_init_done)
   );
@@ -224,6 +232,7 @@ module aln_top
       link_counts[link][LinkCountRingEccUncorrectable] = ltx_events[link].ecc_uncorrectable;
       link_counts[link][LinkCountLinkUps] = lmgr_events[link].link_up;
       link_counts[link][LinkCountFailures] = lmgr_events[link].link_failed;
+      link_counts[link][LinkCountHoldExpired] = ltx_events[link].hold_expired;
       link_counts[link][LinkCountRetrainsRollover] = lmgr_events[link].retrain_rollover;
       link_counts[link][LinkCountRetrainsErrorRate] = lmgr_events[link].retrain_error_rate;
       link_counts[link][LinkCountRetrainsPeer] = lmgr_events[link].retrain_peer;
@@ -245,7 +254,11 @@ module aln_top
       link_errors[link][LinkErrorLinkProtocol] = ErrorKindBits'({
         ltx_events[link].ack_out_of_range, lrx_events[link].duplicate
       });
-      link_errors[link][LinkErrorLinkMalformed] = ErrorKindBits'(lrx_events[link].malformed);
+      link_errors[link][LinkErrorLinkMalformed] = ErrorKindBits'({
+        lrx_events[link].malformed_type,
+        lrx_events[link].malformed_destination,
+        lrx_events[link].malformed_length
+      });
       link_errors[link][LinkErrorRingEccCorrected] = ErrorKindBits'(ltx_events[link].ecc_corrected);
       link_errors[link][LinkErrorRingEccUncorrectable] = ErrorKindBits'({
         lmgr_events[link].rescue_ecc_drop, ltx_events[link].ecc_uncorrectable
@@ -256,10 +269,18 @@ module aln_top
         lmgr_events[link].retrain_rollover
       });
       link_errors[link][LinkErrorLinkFailed] = ErrorKindBits'({
-        lmgr_events[link].damp_suppressed, lmgr_events[link].link_failed
+        ltx_events[link].hold_expired,
+        lmgr_events[link].damp_suppressed,
+        lmgr_events[link].link_failed
       });
     end
   end
+
+  // No unit reports a detail word for its captured errors yet
+  assign link_details       = '0;
+  assign ctx_cell_details   = '0;
+  assign ctx_timeout_detail = '0;
+  assign block_details      = '0;
 
   // Counter events: rob
   assign ctx_cell_index     = '0;
@@ -278,9 +299,15 @@ module aln_top
       block_counts[BlockCountRingEccUncorrectable] +=
           BlockIncrementBits'(ltx_events[link].ecc_uncorrectable);
       block_counts[BlockCountRescueEccDrops] += BlockIncrementBits'(lmgr_events[link].rescue_ecc_drop);
+      block_counts[BlockCountMalformedLength] += BlockIncrementBits'(lrx_events[link].malformed_length);
+      block_counts[BlockCountMalformedDestination] +=
+          BlockIncrementBits'(lrx_events[link].malformed_destination);
+      block_counts[BlockCountMalformedType] += BlockIncrementBits'(lrx_events[link].malformed_type);
     end
-    block_counts[BlockCountBufferEccCorrected] = BlockIncrementBits'(rob_events.ecc_corrected);
-    block_counts[BlockCountBufferEccUncorrectable] = BlockIncrementBits'(rob_events.ecc_uncorrectable);
+    block_counts[BlockCountBufferEccCorrected] =
+        BlockIncrementBits'($countones(rob_events.ecc_corrected));
+    block_counts[BlockCountBufferEccUncorrectable] =
+        BlockIncrementBits'($countones(rob_events.ecc_uncorrectable));
     block_counts[BlockCountSessionResets] = BlockIncrementBits'(rob_events.session_flush);
     block_counts[BlockCountDequeueCommands]      =
         BlockIncrementBits'(tm_dequeue_valid_o & tm_dequeue_ready_i);
@@ -297,6 +324,9 @@ module aln_top
     block_counts[BlockCountStateWrongSession] = BlockIncrementBits'(csched_events.wrong_session);
     block_counts[BlockCountPoolFull] = BlockIncrementBits'(csched_events.pool_full);
     block_counts[BlockCountSourcesLost] = BlockIncrementBits'(csched_events.source_lost);
+    block_counts[BlockCountCreditIssued] = BlockIncrementBits'(csched_events.credit_issued);
+    block_counts[BlockCountCreditReturned] = BlockIncrementBits'(csched_events.credit_returned);
+    block_counts[BlockCountAuditRepaired] = BlockIncrementBits'(csched_events.audit_repaired);
     block_counts[BlockCountReasmMalformed] = BlockIncrementBits'(reasm_events.malformed);
     block_counts[BlockCountReasmErrorEnds] = BlockIncrementBits'(reasm_events.error_end);
     block_counts[BlockCountReasmEccDrops] = BlockIncrementBits'(reasm_events.ecc_drop);
@@ -316,9 +346,9 @@ module aln_top
       voq_events.session_refused,
       voq_events.credit_stale
     });
-    block_errors[BlockErrorBufferEccCorrected] = ErrorKindBits'(rob_events.ecc_corrected);
+    block_errors[BlockErrorBufferEccCorrected] = ErrorKindBits'(|rob_events.ecc_corrected);
     block_errors[BlockErrorBufferEccUncorrectable] = ErrorKindBits'({
-      reasm_events.ecc_drop, rob_events.ecc_uncorrectable
+      reasm_events.ecc_drop, |rob_events.ecc_uncorrectable
     });
     block_errors[BlockErrorReasmError] = ErrorKindBits'({
       reasm_events.error_end, reasm_events.malformed
