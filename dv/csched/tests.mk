@@ -7,8 +7,6 @@ CSCHED_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_csched_pkg.sv \
   rtl/egress/aln_csched_session.sv rtl/egress/aln_csched_flow.sv \
   rtl/egress/aln_csched_wfq_min.sv rtl/egress/aln_csched_shaper.sv \
   rtl/egress/aln_csched_class.sv rtl/egress/aln_csched_wfq_tags.sv \
-  rtl/egress/aln_csched_wfq_min.sv rtl/egress/aln_csched_shaper.sv \
-  rtl/egress/aln_csched_class.sv rtl/egress/aln_csched_wfq_tags.sv \
   rtl/egress/aln_csched_grant.sv rtl/egress/aln_csched_pool.sv \
   rtl/egress/aln_csched_pack.sv rtl/egress/aln_csched.sv
 
