@@ -13,10 +13,18 @@
 
 namespace {
 
-// Full build sizes
+// Sizes of the build under test
+#ifdef ALN_REDUCED
+constexpr int kLinks = 4;
+constexpr int kContexts = 32;
+constexpr int kContextBits = 5;
+#else
 constexpr int kLinks = 24;
 constexpr int kContexts = 512;
 constexpr int kContextBits = 9;
+#endif
+constexpr int kDropContext = kContexts - 12;
+constexpr int kTimeoutContext = kContexts - 11;
 constexpr int kKindBits = 8;
 constexpr int kIncrementBits = 24;
 constexpr int kLinkStateBits = 3;
@@ -443,14 +451,14 @@ void test_capture_and_interrupts() {
 
   // First error of the class, two links in one cycle
   uint64_t fired = cycle - reset_end_cycle;
-  pulse_link_error({9, 5}, ALN_LINK_ERR_LINK_CRC, 0x2);
+  pulse_link_error({kLinks - 1, 1}, ALN_LINK_ERR_LINK_CRC, 0x2);
   uint32_t info = read(capture_offset(ALN_ERR_LINK_CRC));
   uint32_t time = read(capture_offset(ALN_ERR_LINK_CRC) + 4);
-  check(info == ((0x2u << ALN_CAPTURE_LINK_CRC_INFO_KINDS_LSB) | 5u), "capture of the lowest link",
-        capture_offset(ALN_ERR_LINK_CRC), info, (0x2u << 16) | 5u);
+  check(info == ((0x2u << ALN_CAPTURE_LINK_CRC_INFO_KINDS_LSB) | 1u), "capture of the lowest link",
+        capture_offset(ALN_ERR_LINK_CRC), info, (0x2u << 16) | 1u);
   check(time >= uint32_t(fired) && time <= uint32_t(fired) + 4, "capture time",
-        capture_offset(ALN_ERR_LINK_CRC) + 4, time, fired);  check(read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET) == 0xd0000005u, "capture detail",
-        ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET, read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET), 0xd0000005u);
+        capture_offset(ALN_ERR_LINK_CRC) + 4, time, fired);  check(read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET) == 0xd0000001u, "capture detail",
+        ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET, read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET), 0xd0000001u);
   check(read(ALN_CAPTURE_VALID_OFFSET) == crc, "capture valid", ALN_CAPTURE_VALID_OFFSET,
         read(ALN_CAPTURE_VALID_OFFSET), crc);
   check(read(ALN_CAPTURE_OVERFLOW_OFFSET) == crc, "overflow for the second link",
@@ -461,17 +469,18 @@ void test_capture_and_interrupts() {
         ALN_INT_PENDING_OFFSET, dut->irq_o, 0);
 
   // A later error keeps the capture
-  pulse_link_error({3}, ALN_LINK_ERR_LINK_CRC, 0x1);
-  check((read(capture_offset(ALN_ERR_LINK_CRC)) & 0x1ff) == 5, "capture kept",
-        capture_offset(ALN_ERR_LINK_CRC), read(capture_offset(ALN_ERR_LINK_CRC)), 5);
+  pulse_link_error({2}, ALN_LINK_ERR_LINK_CRC, 0x1);
+  check((read(capture_offset(ALN_ERR_LINK_CRC)) & 0x1ff) == 1, "capture kept",
+        capture_offset(ALN_ERR_LINK_CRC), read(capture_offset(ALN_ERR_LINK_CRC)), 1);
 
   // Re-arm, then a single error
   write(ALN_CAPTURE_VALID_OFFSET, crc);
   check(read(ALN_CAPTURE_VALID_OFFSET) == 0 && read(ALN_CAPTURE_OVERFLOW_OFFSET) == 0, "re-arm",
         ALN_CAPTURE_VALID_OFFSET, read(ALN_CAPTURE_VALID_OFFSET), 0);
-  pulse_link_error({7}, ALN_LINK_ERR_LINK_CRC, 0x1);
-  check(read(capture_offset(ALN_ERR_LINK_CRC)) == ((0x1u << 16) | 7u), "capture after re-arm",
-        capture_offset(ALN_ERR_LINK_CRC), read(capture_offset(ALN_ERR_LINK_CRC)), (1u << 16) | 7u);
+  pulse_link_error({kLinks - 1}, ALN_LINK_ERR_LINK_CRC, 0x1);
+  uint32_t rearmed = (0x1u << 16) | uint32_t(kLinks - 1);
+  check(read(capture_offset(ALN_ERR_LINK_CRC)) == rearmed, "capture after re-arm",
+        capture_offset(ALN_ERR_LINK_CRC), read(capture_offset(ALN_ERR_LINK_CRC)), rearmed);
   check(read(ALN_CAPTURE_OVERFLOW_OFFSET) == 0, "no overflow after re-arm",
         ALN_CAPTURE_OVERFLOW_OFFSET, read(ALN_CAPTURE_OVERFLOW_OFFSET), 0);
 
@@ -509,17 +518,19 @@ void test_capture_and_interrupts() {
   // Every error class raises its own status bit and capture
   write(ALN_CAPTURE_VALID_OFFSET, 0xffffffffu);
   for (int error = 0; error < int(ALN_NUM_LINK_ERR); ++error) {
-    pulse_link_error({11}, error, 0x1);
+    pulse_link_error({kLinks - 1}, error, 0x1);
   }
   driver = [] {
-    put_bits(dut->ctx_cell_index_i, 1 * kContextBits, kContextBits, 300);    put_bits(dut->ctx_cell_events_i, 1 * ALN_NUM_CTX_CELL + ALN_CTX_CELL_DUPLICATES, 1, 1);
+    put_bits(dut->ctx_cell_index_i, 1 * kContextBits, kContextBits, kDropContext);
+    put_bits(dut->ctx_cell_events_i, 1 * ALN_NUM_CTX_CELL + ALN_CTX_CELL_DUPLICATES, 1, 1);
     put_bits(dut->ctx_cell_details_i, 32, 32, 0xc1000000u);
-    dut->ctx_timeout_detail_i = 0xc2000000u;
-dut->ctx_timeout_index_i = 301;
+    dut->ctx_timeout_index_i = kTimeoutContext;
     dut->ctx_timeout_events_i = 1u << ALN_CTX_TIMEOUT_TIMEOUTS;
-    for (int error = 0; error < int(ALN_NUM_BLOCK_ERR); ++error) {      put_bits(dut->block_errors_i, error * kKindBits, kKindBits, 0x4);
+    dut->ctx_timeout_detail_i = 0xc2000000u;
+    for (int error = 0; error < int(ALN_NUM_BLOCK_ERR); ++error) {
+      put_bits(dut->block_errors_i, error * kKindBits, kKindBits, 0x4);
       put_bits(dut->block_details_i, error * 32, 32, 0xb0000000u | error);
-}
+    }
   };
   tick();
   driver = nullptr;
@@ -529,15 +540,17 @@ dut->ctx_timeout_index_i = 301;
         read(ALN_INT_STATUS_OFFSET), all);
   check(read(ALN_CAPTURE_VALID_OFFSET) == all, "every class captures", ALN_CAPTURE_VALID_OFFSET,
         read(ALN_CAPTURE_VALID_OFFSET), all);
-  check((read(capture_offset(ALN_ERR_CONTEXT_DROP)) & 0x1ff) == 300, "context of a dropped cell",
-        capture_offset(ALN_ERR_CONTEXT_DROP), read(capture_offset(ALN_ERR_CONTEXT_DROP)), 300);
-  check((read(capture_offset(ALN_ERR_CONTEXT_TIMEOUT)) & 0x1ff) == 301, "context of a timeout",
-        capture_offset(ALN_ERR_CONTEXT_TIMEOUT), read(capture_offset(ALN_ERR_CONTEXT_TIMEOUT)), 301);
+  check((read(capture_offset(ALN_ERR_CONTEXT_DROP)) & 0x1ff) == kDropContext,
+        "context of a dropped cell", capture_offset(ALN_ERR_CONTEXT_DROP),
+        read(capture_offset(ALN_ERR_CONTEXT_DROP)), kDropContext);
+  check((read(capture_offset(ALN_ERR_CONTEXT_TIMEOUT)) & 0x1ff) == kTimeoutContext,
+        "context of a timeout", capture_offset(ALN_ERR_CONTEXT_TIMEOUT),
+        read(capture_offset(ALN_ERR_CONTEXT_TIMEOUT)), kTimeoutContext);
   check(read(capture_offset(ALN_ERR_TM_ERROR)) == (0x4u << 16), "block capture kinds",
         capture_offset(ALN_ERR_TM_ERROR), read(capture_offset(ALN_ERR_TM_ERROR)), 0x4u << 16);  for (int error = 0; error < int(ALN_NUM_ERR); ++error) {
     uint32_t detail = read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET + 4 * error);
     uint32_t expected = 0;
-    if (error < int(ALN_NUM_LINK_ERR)) expected = 0xd0000000u | (error << 8) | 11u;
+    if (error < int(ALN_NUM_LINK_ERR)) expected = 0xd0000000u | (error << 8) | uint32_t(kLinks - 1);
     if (error == int(ALN_ERR_CONTEXT_DROP)) expected = 0xc1000000u;
     if (error == int(ALN_ERR_CONTEXT_TIMEOUT)) expected = 0xc2000000u;
     static const int kBlockErrors[] = {ALN_ERR_SPRAY_DROP, ALN_ERR_TM_ERROR, ALN_ERR_CREDIT_ERROR,
@@ -565,7 +578,9 @@ void test_link_state() {
   }
   for (int reg = 0; reg < 3; ++reg) {
     uint32_t expected = 0;
-    for (int slot = 0; slot < 8; ++slot) expected |= uint32_t(((reg * 8 + slot) * 5) % 6) << (4 * slot);
+    for (int slot = 0; slot < 8 && reg * 8 + slot < kLinks; ++slot) {
+      expected |= uint32_t(((reg * 8 + slot) * 5) % 6) << (4 * slot);
+    }
     uint32_t offset = ALN_LINK_STATE_0_OFFSET + 4 * reg;
     check(read(offset) == expected, "link states", offset, read(offset), expected);
   }
