@@ -92,8 +92,8 @@ Units
        the destination side
    * - ``aln_csr``
      - 1
-     - APB4 register file, and later the counters, error capture and
-       interrupts
+     - APB4 registers, per-link, per-context and block counters, error
+       capture and interrupts
 
 The library in ``rtl/lib`` holds what several units share: the 1R1W RAM
 wrapper, SECDED encoder and decoder, the 128-bit CRC-32 step, CRC-16, a FIFO,
@@ -586,6 +586,38 @@ is what makes a single link failure lossless in both directions, because the
 cells an FE had in flight toward us on a dead link would otherwise be gone.
 The testbench fabric is built the same way.
 
+Registers and counters
+----------------------
+
+``aln_csr`` holds the configuration registers in flops and answers APB reads
+without wait states. Every unit reports what it counts as one-cycle pulses,
+and the top level sorts them into per-link, per-context and block inputs. We
+register every input once inside ``aln_csr`` so that the event wires from the
+whole die get a full cycle.
+
+The per-link counters see up to 32 events on each of 24 links in one cycle,
+far more than one RAM port can take. We add each pulse to a 6-bit pre-counter
+in flops and sweep the links one a cycle, adding a link's pre-counts to its RAM
+row (32 counters of 48 bits) and writing it back. A link comes round every 24
+cycles, so the pre-counters never hold more than 48 events. A software read is
+a snapshot taken from the write-back of the selected row, so it needs no read
+port of its own and waits at most one sweep.
+
+The per-context counters see four updates a cycle (two merge lanes, the
+timeout sweep and the release stage), each on one context. Each update source
+has its own table with a read-modify-write pipeline that forwards its two
+latest write-backs, and a mirror RAM that takes the same writes and serves
+software reads. The mirror doubles the RAM, but it means a read never steals
+a cycle from an update, which matters because a merge lane can be busy every
+cycle for as long as the egress runs at full rate with small packets. A cell
+counter is the sum of the two lane tables.
+
+The block counters are 64-bit flops with increments of up to 24 bits a cycle,
+so byte counts and per-link sums are added in one step. Reading the low half
+latches the high half for the next read. Error classes capture their first
+event with its source, kinds, detail word and cycle count, and raise sticky
+status bits that drive ``irq_o`` through an enable mask.
+
 RAMs
 ----
 
@@ -620,6 +652,13 @@ is registered before it is used.
    * - Context sequences
      - 512 x 14 bits
      - Read at a packet's first beat, written at its last
+   * - Per-link counters
+     - 24 rows of 32 x 48 bits
+     - One row read and written back a cycle by the sweep
+   * - Per-context counters
+     - 4 tables of 512 rows (4, 4, 3 and 1 counters of 48 bits), each with a
+       mirror
+     - Read-modify-write pipeline with forwarding, mirror read by software
 
 Budgets
 -------
