@@ -152,9 +152,12 @@ class Fabric : public FabricIf {
     drop_rules_.push_back(rule);
     drop_seen_.push_back(0);
     drop_done_.push_back(0);
+    drop_last_.push_back(0);
   }
 
   uint64_t dropped_cells(int rule) const override { return drop_done_[static_cast<size_t>(rule)]; }
+
+  uint64_t last_drop_cycle(int rule) const override { return drop_last_[static_cast<size_t>(rule)]; }
 
   FabricLinkStatus link_status(int link) const override {
     const LinkEndpoint& endpoint = *endpoints_[link];
@@ -229,6 +232,7 @@ class Fabric : public FabricIf {
       uint64_t index = drop_seen_[i]++;
       if (!dropped && drop_done_[i] < rule.count && index % std::max<uint64_t>(rule.period, 1) == 0) {
         ++drop_done_[i];
+        drop_last_[i] = now_;
         dropped = true;
       }
     }
@@ -376,6 +380,7 @@ class Fabric : public FabricIf {
   std::vector<DropRule> drop_rules_;
   std::vector<uint64_t> drop_seen_;
   std::vector<uint64_t> drop_done_;
+  std::vector<uint64_t> drop_last_;
   std::deque<WireCell> link_queue_[kNumLinks];
   std::deque<WireCell> fe_queue_[kNumFabricElements];
   std::vector<std::deque<std::pair<uint64_t, WireCell>>> to_peer_;

@@ -309,6 +309,11 @@ void Bench::step_end(int index) {
     turnback_check_[index] = -1;
   }
   if (state != kUp && prev_state_[index] == kUp && !reset) turnback_check_[index] = static_cast<int64_t>(cycle) + 4;
+  // Every entry to UP takes the peer as XON
+  if (state == kUp && prev_state_[index] != kUp && flow_[index].xoff) {
+    flow_[index].xoff_spans.emplace_back(flow_[index].xoff_since, cycle);
+    flow_[index].xoff = false;
+  }
   prev_state_[index] = state;
 
   end->rising_edge();

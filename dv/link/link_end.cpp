@@ -150,7 +150,8 @@ void RtlEnd::rising_edge() {
 std::string RtlEnd::event_summary() const {
   static const char* tx_names[] = {"cell_sent",        "ecc_uncorrectable", "ecc_corrected",
                                    "replay_rollover",  "replay_started",    "nak_received",
-                                   "ack_out_of_range", "nak_received_overrun", "word_sent"};
+                                   "ack_out_of_range", "nak_received_overrun", "word_sent",
+                                   "hold_expired"};
   static const char* rx_names[] = {"null_cell",    "malformed",     "overrun",          "duplicate",
                                    "sequence_gap", "framing_error", "crc16_error",      "crc32_error",
                                    "cell_received", "word_received", "nak_sent_overrun", "nak_sent"};

@@ -40,6 +40,7 @@ enum LtxEvent {
   kTxAckOutOfRange,
   kTxNakReceivedOverrun,
   kTxWordSent,
+  kTxHoldExpired,
   kTxEventCount
 };
 enum LrxEvent {

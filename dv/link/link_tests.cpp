@@ -1163,8 +1163,9 @@ Result training_words(const std::string& seed) {
 
 
 // A long XOFF with cells unacknowledged and a replay pending. REPLAY_TIMER
-// holds under XOFF, so nothing is replayed, retrained or failed, and the
-// replay goes out after XON.
+// holds under XOFF, so nothing is replayed or retrained, and the replay goes
+// out after XON. Only the age limit of the oldest cell (8 x REPLAY_TIMEOUT
+// from its write, XOFF included) ends the wait, by failing the link.
 
 Result xoff_hold(const std::string& seed) {
   BenchConfig config = base_config("xoff_hold", seed, false);
@@ -1180,31 +1181,37 @@ Result xoff_hold(const std::string& seed) {
   bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
   queue_cells(bench, bench.a_source, 4, full);
   bench.drain(5000);
-  const int timeout = config.timers.replay_timeout;
+  const uint64_t timeout = static_cast<uint64_t>(config.timers.replay_timeout);
   constexpr uint64_t kSlack = 40;
 
-  // Ten cells out, no Ack or Nak comes back
-  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
-  log.units.clear();
-  int first = (bench.a->acked_seq() + 1) & kSeqMask;
-  int last = (first + 9) & kSeqMask;
-  queue_cells(bench, bench.a_source, 10, full);
-  bench.run_until([&]() { return log.count(0x11, first) > 0; }, 200, "the first cell sent");
-  uint64_t first_sent = log.units.back().cycle;
-  bench.run_until([&]() { return log.count(0x11, last) > 0; }, 600, "ten cells sent");
-  bench.endpoint->hold_receive(true);
-  bench.run_until([&]() { return bench.a->xoff(); }, 200, "XOFF at A");
+  // Ten cells out, no Ack or Nak comes back, then XOFF
+  auto send_ten_and_hold = [&](uint64_t& first_sent) {
+    bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+    log.units.clear();
+    int first = (bench.a->acked_seq() + 1) & kSeqMask;
+    int last = (first + 9) & kSeqMask;
+    queue_cells(bench, bench.a_source, 10, full);
+    bench.run_until([&]() { return log.count(aln::kUnitData, first) > 0; }, 200, "the first cell sent");
+    first_sent = log.units.empty() ? bench.cycle : log.units.back().cycle;
+    bench.run_until([&]() { return log.count(aln::kUnitData, last) > 0; }, 600, "ten cells sent");
+    bench.endpoint->hold_receive(true);
+    bench.run_until([&]() { return bench.a->xoff(); }, 200, "XOFF at A");
+    return first;
+  };
+  uint64_t first_sent = 0;
+  int first = send_ten_and_hold(first_sent);
   uint64_t held_after = bench.cycle - first_sent;
-  expect(bench, held_after + 2 * kSlack < static_cast<uint64_t>(timeout), "XOFF before the replay timer ran out");
+  expect(bench, held_after + 2 * kSlack < timeout, "XOFF before the replay timer ran out");
 
-  // Ten replay timeouts of XOFF
+  // Three replay timeouts of XOFF
   uint64_t replays = bench.a->ltx_event(kTxReplayStarted);
   uint64_t retrains = bench.a->lmgr_event(kMgrRetrain);
+  uint64_t held = bench.cycle;
   log.units.clear();
-  bench.run(10 * static_cast<uint64_t>(timeout));
+  bench.run(3 * timeout);
   expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays, "no replay under XOFF");
   expect(bench, bench.a->lmgr_event(kMgrRetrain) == retrains && bench.a->up(), "A to stay UP under XOFF");
-  expect(bench, log.first_cell_after(0) == nullptr, "no cell under XOFF");
+  expect(bench, log.first_cell_after(held) == nullptr, "no cell under XOFF");
 
   // XON: the timer goes on from where it stopped
   log.units.clear();
@@ -1213,7 +1220,7 @@ Result xoff_hold(const std::string& seed) {
   uint64_t xon = bench.cycle;
   bench.run_until([&]() { return bench.a->ltx_event(kTxReplayStarted) > replays; }, 2 * timeout, "replay after XON");
   uint64_t waited = bench.cycle - xon;
-  uint64_t left = static_cast<uint64_t>(timeout) - held_after;
+  uint64_t left = timeout - held_after;
   expect(bench, waited + kSlack >= left && waited <= left + kSlack,
          "the replay timer to resume with " + std::to_string(left) + " cycles left, replay came after " +
              std::to_string(waited));
@@ -1222,26 +1229,43 @@ Result xoff_hold(const std::string& seed) {
   bench.run(100);
   bench.endpoint->hold_receive(true);
   bench.run_until([&]() { return bench.a->xoff(); }, 200, "XOFF at A again");
+  held = bench.cycle;
   log.units.clear();
   bench.run(100);
   inject_to_a(bench, nak_word(bench.a->acked_seq()));
-  bench.run(5 * static_cast<uint64_t>(timeout));
-  expect(bench, log.first_cell_after(0) == nullptr, "no cell while the replay waits for XON");
+  bench.run(1000);
+  // A cell that started just before XOFF is logged when its last word leaves
+  expect(bench, log.first_cell_after(held) == nullptr, "no cell while the replay waits for XON");
   expect(bench, bench.a->up() && bench.a->lmgr_event(kMgrRetrain) == retrains, "A still UP with a replay pending");
   log.units.clear();
+  bench.far_to_a.filter = nullptr;
   bench.endpoint->hold_receive(false);
   bench.run_until([&]() { return !bench.a->xoff(); }, 200, "XON at A again");
-  xon = bench.cycle;
   bench.run_until([&]() { return log.first_cell_after(0) != nullptr; }, 200, "the pending replay after XON");
   const TxUnit* replay = log.first_cell_after(0);
   if (replay) {
     expect(bench, replay->seq == first && replay->after_align,
            "the pending replay to start at ACKD_SEQ + 1 after an alignment word");
   }
-  bench.far_to_a.filter = nullptr;
   bench.drain(10000);
   expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0 && bench.a->lmgr_event(kMgrRetrain) == retrains,
-         "no failure and no retrain");
+         "no failure and no retrain so far");
+
+  // XOFF that outlasts the age limit of the oldest cell fails the link
+  send_ten_and_hold(first_sent);
+  uint64_t failures = bench.a->lmgr_event(kMgrLinkFailed);
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > failures; }, 9 * timeout,
+                  "a failure at the age limit under XOFF");
+  uint64_t age = bench.cycle - first_sent;
+  expect(bench, age + 64 + kSlack >= 8 * timeout && age <= 8 * timeout + 128 + kSlack,
+         "the failure between 8 x REPLAY_TIMEOUT - 64 and + 128 cycles after the write, came after " +
+             std::to_string(age));
+  expect(bench, bench.a->ltx_event(kTxHoldExpired) == 1, "one hold_expired event");
+  expect(bench, bench.a->lmgr_event(kMgrRetrain) == retrains, "no retrain on the way");
+  bench.endpoint->hold_receive(false);
+  bench.far_to_a.filter = nullptr;
+  bench.run_until([&]() { return bench.both_up(); }, 6000, "UP after the failure");
+  bench.drain(10000);
   return finish(bench);
 }
 
@@ -1517,13 +1541,16 @@ Result error_rate(const std::string& seed) {
   bench.run(500);
   expect(bench, error_retrains() == 2 && bench.a->up(), "no retrain with ERR_THRESHOLD 0");
 
-  // After a retrain and before any progress, a replay-timer expiry fails the link
+  // A retrain stops REPLAY_TIMER, and the first cell of the replay after it
+  // starts it again
   damp.err_threshold = 3;
   bench.a->set_damping(damp);
   bench.run(200);
   bench.a_source.generate = false;
   bench.drain(10000);
-  bench.a_source.generate = true;
+  CellMix full;
+  full.full_only = true;
+  queue_cells(bench, bench.a_source, 6, full);
   // A's cells vanish, so the far end neither acknowledges them nor learns
   // of them through its training words
   bench.a_to_far.filter = [](const Word& first, int) {
@@ -1531,25 +1558,31 @@ Result error_rate(const std::string& seed) {
     if (unit_is_cell(first)) fault.fault = Fault::kDropUnit;
     return fault;
   };
-  bench.run(100);
+  UnitLog log;
+  log.attach(*bench.a);
+  bench.run(400);
   for (int i = 0; i < 3; ++i) {
     bad_ack();
     bench.run(40);
   }
   bench.run_until([&]() { return bench.a->state() == kRetrain; }, 200, "a retrain with cells unacknowledged");
   bench.run_until([&]() { return bench.a->up(); }, 9000, "UP after that retrain");
-  uint64_t failures = bench.a->lmgr_event(kMgrLinkFailed);
-  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > failures; },
-                  2 * static_cast<uint64_t>(config.timers.replay_timeout) + 200,
-                  "a failure on the first replay timeout without progress after the retrain");
-  expect(bench, error_retrains() == 3, "no second retrain");
+  log.units.clear();
+  bench.run_until([&]() { return log.first_cell_after(0) != nullptr; }, 200, "the replay after the retrain");
+  uint64_t restarted = log.first_cell_after(0) ? log.first_cell_after(0)->cycle : bench.cycle;
+  uint64_t replays = bench.a->ltx_event(kTxReplayStarted);
+  const uint64_t timeout = static_cast<uint64_t>(config.timers.replay_timeout);
+  bench.run_until([&]() { return bench.a->ltx_event(kTxReplayStarted) > replays; }, 2 * timeout,
+                  "a replay-timer expiry after the retrain");
+  uint64_t waited = bench.cycle - restarted;
+  expect(bench, waited + 40 >= timeout && waited <= timeout + 40,
+         "the first expiry a full REPLAY_TIMEOUT after the replay's first cell, came after " + std::to_string(waited));
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0, "a replay, not a failure");
   bench.a_to_far.filter = nullptr;
-  bench.run_until([&]() { return bench.both_up(); }, 9000, "UP after the failure");
   bench.run(1000);
   bench.drain(20000);
   return finish(bench);
 }
-
 
 // Counterexamples of the link protocol models (link_model_*.txt), replayed
 // against one RTL end. The far end B is played by hand: the endpoint and A

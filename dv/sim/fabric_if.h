@@ -114,6 +114,7 @@ class FabricIf {
   // Control cells dropped inside the fabric, in both directions
   virtual void add_drop_rule(const DropRule& rule) = 0;
   virtual uint64_t dropped_cells(int rule) const = 0;
+  virtual uint64_t last_drop_cycle(int rule) const = 0;
 
   virtual FabricLinkStatus link_status(int link) const = 0;
   virtual int own_card() const = 0;

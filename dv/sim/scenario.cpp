@@ -315,7 +315,8 @@ std::string Scenario::report(const FabricIf& fabric) const {
   bool any = false;
   for (size_t n = 0; n < drops_.size(); ++n) {
     out << (any ? "\n" : "") << "scenario: dropped " << fabric.dropped_cells(static_cast<int>(n)) << " "
-        << (drops_[n].unit == kUnitCredit ? "credit" : "VOQ-state") << " cells";
+        << (drops_[n].unit == kUnitCredit ? "credit" : "VOQ-state") << " cells, the last at cycle "
+        << fabric.last_drop_cycle(static_cast<int>(n));
     any = true;
   }
   for (const ReplayKill& kill : replay_kills_) {

@@ -56,10 +56,6 @@ module aln_csched_class
   tag_t  grant_tag;
   tag_t  grant_time;
   tag_t  grant_start;
-  logic  grant_ahead;
-  tag_t  grant_from_tag;
-  tag_t  grant_from_time;
-  logic  refund_ahead;
   port_t refund_port;
   tag_t  refund_rest;
   tag_t  refund_time;
@@ -70,14 +66,10 @@ module aln_csched_class
   assign grant_port = grant_row_i[RowBits-1:ClassBits];
   assign grant_tag = tag_q[grant_row_i];
   assign grant_time = time_q[grant_port];
-  assign grant_ahead = ahead(grant_tag, grant_time);
-  assign grant_start = grant_ahead ? grant_tag : grant_time;
-  assign grant_from_tag = grant_tag + grant_advance_i;
-  assign grant_from_time = grant_time + grant_advance_i;
+  assign grant_start = ahead(grant_tag, grant_time) ? grant_tag : grant_time;
   assign refund_port = refund_row_i[RowBits-1:ClassBits];
   assign refund_rest = tag_q[refund_row_i] - refund_advance_i;
   assign refund_time = time_q[refund_port];
-  assign refund_ahead = ahead(tag_q[refund_row_i] - refund_advance_i, refund_time);
   assign sweep_port = sweep_row_q[RowBits-1:ClassBits];
   assign sweep_hit = (grant_i && grant_row_i == sweep_row_q) ||
       (refund_i && refund_row_i == sweep_row_q);
@@ -93,10 +85,10 @@ module aln_csched_class
         tag_q[sweep_row_q] <= time_q[sweep_port];
       end
       if (refund_i && !strict[refund_row_i]) begin
-        tag_q[refund_row_i] <= refund_ahead ? refund_rest : refund_time;
+        tag_q[refund_row_i] <= ahead(refund_rest, refund_time) ? refund_rest : refund_time;
       end
       if (grant_i && !strict[grant_row_i]) begin
-        tag_q[grant_row_i] <= grant_ahead ? grant_from_tag : grant_from_time;
+        tag_q[grant_row_i] <= grant_start + grant_advance_i;
         time_q[grant_port] <= grant_start;
       end
     end
