@@ -10,6 +10,7 @@ module tb_aln_rob;
   localparam int unsigned LinkQueueDepth = 3;
   localparam int unsigned SeqSpace = 1 << CtxSeqBits;
   localparam logic [31:0] SeedRandomTraffic = 32'h524f_4231;  // "ROB1"
+  localparam int unsigned HeadBound = 50;
 
   // Cells and packets as sent
   class Cell;
@@ -33,6 +34,7 @@ module tb_aln_rob;
     int unsigned bytes;
     Cell cells[$];
     aln_session_t session;
+    logic uncertain;
   endclass
 
   // Reference state of one context
@@ -53,6 +55,7 @@ module tb_aln_rob;
     Packet released[$];
     int unsigned expected_points[$];
     logic awaiting_timeout;
+    logic discarding;
     int unsigned predicted_point;
     int unsigned last_event;
   endclass
@@ -107,6 +110,8 @@ module tb_aln_rob;
 
   initial forever #5 clk = ~clk;
 
+  string test_name = "rob_reorder";
+
   task automatic fail(input string reason);
     if (trace_ctx >= 0) begin
       for (int link = 0; link < NumLinks; link++)
@@ -120,9 +125,9 @@ module tb_aln_rob;
             rx_cells[link].valid,
             rx_pop[link]
         );
-      $display("hold %b lane_open %b bank_block %b", u_dut.hold, u_dut.lane_open, u_dut.bank_block);
+      $display("lane_open %b bank_block %b", u_dut.lane_open, u_dut.bank_block);
     end
-    $display("FAIL rob_reorder: %s (cycle %0d)", reason, cycle);
+    $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle);
     exit(1);
   endtask
 
@@ -163,6 +168,8 @@ module tb_aln_rob;
   int expected_out_of_window = 0;
   int expected_wrong_session = 0;
   int expected_timeout = 0;
+  int expected_lost = 0;
+  int expected_discard = 0;
   int expected_flush = 0;
   int expected_uncorrectable = 0;
   int expected_corrected = 0;
@@ -170,10 +177,14 @@ module tb_aln_rob;
   int counted_out_of_window = 0;
   int counted_wrong_session = 0;
   int counted_timeout = 0;
+  int counted_lost = 0;
+  int counted_discard = 0;
   int counted_flush = 0;
   int counted_uncorrectable = 0;
   int counted_corrected = 0;
   int counted_released = 0;
+  int counted_control_drop = 0;
+  int cut_packets = 0;
   int packets_released = 0;
   int cells_released = 0;
   int cells_accepted = 0;
@@ -308,6 +319,7 @@ module tb_aln_rob;
       model.present[item.seq] = item;
       model.last_event = cycle;
       cells_accepted++;
+      reference_skip(model);
       reference_release(model);
     end
   endtask
@@ -365,10 +377,42 @@ module tb_aln_rob;
   int unsigned expected_drop_bytes[$];
   int expected_drop_card[$];
 
+  // Reference: late cells of a packet already declared lost leave from E
+  task automatic reference_skip(Context model);
+    int unsigned bytes = 0;
+    logic any = 1'b0;
+    while (model.discarding && model.present.exists(
+        model.point
+    ) && !model.present[model.point].sop) begin
+      Cell item = model.present[model.point];
+      bytes += item.damaged ? 0 : item.bytes;
+      any = 1'b1;
+      model.present.delete(model.point);
+      model.point = seq_add(model.point, 1);
+      if (item.eop) model.discarding = 1'b0;
+    end
+    if (model.present.exists(model.point) && model.present[model.point].sop) begin
+      model.discarding = 1'b0;
+    end
+    if (any) begin
+      expected_drop_bytes.push_back(bytes);
+      expected_drop_card.push_back(ctx_card(model.ctx));
+      expected_discard++;
+      model.expected_points.push_back(model.point);
+    end
+  endtask
+
   task automatic reference_timeout(Context model, int unsigned new_point);
     int unsigned bytes = 0;
     int unsigned span = seq_diff(new_point, model.point);
     logic any = 1'b0;
+    logic next_start = model.present.exists(new_point) && model.present[new_point].sop;
+    logic open_tail = 1'b0;
+    // A timeout that finds no later packet start may leave E inside the packet
+    for (int unsigned offset = 0; offset < span; offset++) begin
+      int unsigned seq = seq_add(model.point, offset);
+      if (model.present.exists(seq)) open_tail = !model.present[seq].eop;
+    end
     for (int unsigned offset = 0; offset < span; offset++) begin
       int unsigned seq = seq_add(model.point, offset);
       if (model.present.exists(seq)) begin
@@ -382,18 +426,29 @@ module tb_aln_rob;
       expected_drop_card.push_back(ctx_card(model.ctx));
     end
     expected_timeout++;
+    if (!model.discarding) expected_lost++;
+    model.discarding = !next_start && open_tail;
     model.point = new_point;
     model.awaiting_timeout = 1'b0;
     reference_release(model);
   endtask
 
   // Window reports
+  int unsigned old_points[NumContexts][$];
+  int unsigned opened_cycle[NumCards];
+
   task automatic check_window();
     int ctx = ctx_index(window.ctx);
     Context model = contexts[ctx];
     int unsigned reported = window.receive_point;
     int unsigned waited = cycle - model.last_event;
     if (trace_ctx == ctx) $display("%0d: window ctx %0d E %0d", cycle, ctx, window.receive_point);
+    // Reports of the session before the last open may still come for a
+    // few cycles, or never
+    while (old_points[ctx].size() != 0) begin
+      int unsigned old = old_points[ctx].pop_front();
+      if (old == reported && cycle <= opened_cycle[ctx_card(ctx)] + 4) return;
+    end
     model.known_point = reported;
     model.last_event = cycle;
     point_cycle[longint'(ctx)*SeqSpace+reported] = cycle;
@@ -418,18 +473,35 @@ module tb_aln_rob;
   int unsigned pool_expected_bytes[$];
   int pool_expected_card[$];
 
+  // Packets that were whole when their source opened a new session may still
+  // leave, whole or cut short by an error cell, or not at all.
+  Packet uncertain_of[NumContexts][$];
+
   task automatic check_released_cell(aln_release_cell_t released);
     aln_cell_hdr_t header = aln_cell_hdr_t'(released.data[0][HeaderBits-1:0]);
     Cell item;
     if (current_packet == null) begin
       int ctx = ctx_index('{card: header.src_card, tclass: header.tclass});
       Context model = contexts[ctx];
-      if (model.released.size() == 0)
-        fail($sformatf("context %0d: item %0d released, no packet expected", ctx, header.ctx_seq));
-      current_packet = model.released.pop_front();
-      current_index  = 0;
+      while (uncertain_of[ctx].size() != 0 && current_packet == null) begin
+        Packet candidate = uncertain_of[ctx].pop_front();
+        if (candidate.cells[0].data == released.data || candidate.cells[0].damaged)
+          current_packet = candidate;
+      end
+      if (current_packet == null) begin
+        if (model.released.size() == 0)
+          fail($sformatf("context %0d: item %0d released, no packet expected", ctx, header.ctx_seq));
+        current_packet = model.released.pop_front();
+      end
+      current_index = 0;
     end
     item = current_packet.cells[current_index];
+    if (current_packet.uncertain && released.ecc_error && header.eop && !item.damaged) begin
+      // Cut short by the session change, so nothing goes to the pool
+      cut_packets++;
+      current_packet = null;
+      return;
+    end
     if (item.damaged) begin
       if (!released.ecc_error) fail($sformatf("item %0d: damaged but no ecc_error", item.id));
       if (header.sop != item.sop || header.eop != item.eop)
@@ -674,12 +746,16 @@ module tb_aln_rob;
 
   // Only heads that changed are driven again
   int shown_id[NumLinks];
+  int unsigned shown_cycle[NumLinks];
+  int unsigned longest_wait = 0;
+  int longest_wait_link = -1;
 
   task automatic drive_links();
     for (int link = 0; link < NumLinks; link++) begin
       int head = link_queue[link].size() != 0 ? link_queue[link][0].id : -1;
       if (head != shown_id[link]) begin
         shown_id[link] = head;
+        shown_cycle[link] = cycle + 1;
         rx_cells[link].valid <= head >= 0;
         if (head >= 0) rx_cells[link].data <= link_queue[link][0].data;
       end
@@ -721,7 +797,9 @@ module tb_aln_rob;
 
   task automatic check_control(int route, aln_cell_t data, int link);
     foreach (control_pending[route][index]) begin
-      if (control_pending[route][index].data == data) begin
+      // Reachability cells keep only their header and mask words
+      if (control_pending[route][index].data == data ||
+          (route == 2 && control_pending[route][index].data[1:0] == data[1:0])) begin
         if (route == 2 && control_link[control_pending[route][index].id] != link)
           fail($sformatf(
                "reachability cell reported on link %0d, came on link %0d",
@@ -770,6 +848,10 @@ module tb_aln_rob;
           Cell item;
           if (link_queue[link].size() == 0) fail($sformatf("pop of empty link %0d", link));
           item = link_queue[link].pop_front();
+          if (cycle - shown_cycle[link] > longest_wait) begin
+            longest_wait = cycle - shown_cycle[link];
+            longest_wait_link = link;
+          end
           take_queue.push_back(item);
           take_due.push_back(cycle + TakeDelay);
           if (measuring && item.ctx >= 0) measure_pops++;
@@ -791,18 +873,26 @@ module tb_aln_rob;
       if (credit_valid && credit_ready) check_control(0, credit_cell, -1);
       if (voq_state_valid && voq_state_ready) check_control(1, voq_state_cell, -1);
       if (reach_cell.valid && reach_ready) check_control(2, reach_cell.data, int'(reach_cell.link));
-      credit_ready <= random_below(100) < 60;
-      voq_state_ready <= random_below(100) < 60;
-      reach_ready <= random_below(100) < 60;
+      credit_ready <= !consumers_stalled && random_below(100) < 60;
+      voq_state_ready <= !consumers_stalled && random_below(100) < 60;
+      reach_ready <= !consumers_stalled && random_below(100) < 60;
       check_pool();
-      if (events.duplicate) counted_duplicate++;
-      if (events.out_of_window) counted_out_of_window++;
-      if (events.wrong_session) counted_wrong_session++;
-      if (events.timeout_loss) counted_timeout++;
-      if (events.session_flush) counted_flush++;
-      if (events.ecc_uncorrectable) counted_uncorrectable++;
-      if (events.ecc_corrected) counted_corrected++;
+      for (int lane = 0; lane < 2; lane++) begin
+        unique case (events.lane_event[lane])
+          RobCellDuplicate: counted_duplicate++;
+          RobCellOutOfWindow: counted_out_of_window++;
+          RobCellWrongSession: counted_wrong_session++;
+          default: ;
+        endcase
+        counted_uncorrectable += int'(events.ecc_uncorrectable[lane]);
+        counted_corrected += int'(events.ecc_corrected[lane]);
+      end
+      if (events.timeout) counted_timeout++;
+      if (events.packet_lost) counted_lost++;
+      if (events.tail_discard) counted_discard++;
+      if (events.session_reset) counted_flush++;
       if (events.packet_released) counted_released++;
+      if (events.control_dropped) counted_control_drop++;
       check_pauses();
       if (traffic_on) inject();
       drive_links();
@@ -835,13 +925,24 @@ module tb_aln_rob;
     @(posedge clk);
     session_of[card] = session;
     opened_of[card]  = 1'b1;
+    opened_cycle[card] = cycle;
+    expected_flush++;
+    if (current_packet != null && ctx_card(current_packet.ctx) == card) begin
+      current_packet.uncertain = 1'b1;
+    end
     for (int tclass = 0; tclass < NumClasses; tclass++) begin
       Context model = contexts[card*NumClasses+tclass];
       model.present.delete();
       model.point = 0;
       model.known_point = 0;
-      model.expected_points.push_back(0);
-      expected_flush++;
+      model.discarding = 1'b0;
+      old_points[model.ctx] = model.expected_points;
+      model.expected_points.delete();
+      while (model.released.size() != 0) begin
+        Packet packet = model.released.pop_front();
+        packet.uncertain = 1'b1;
+        uncertain_of[model.ctx].push_back(packet);
+      end
     end
   endtask
 
@@ -855,8 +956,7 @@ module tb_aln_rob;
         counted_duplicate, expected_duplicate, counted_out_of_window, expected_out_of_window,
         counted_wrong_session, expected_wrong_session, counted_timeout, expected_timeout,
         counted_flush, expected_flush, cells_accepted);
-    $display("dut: opened %b hold %b active %0d card %0d", u_dut.u_control.opened_q,
-             u_dut.u_control.hold_q, u_dut.u_control.active_q, u_dut.u_control.active_card_q);
+    $display("dut: opened %b", u_dut.u_control.opened_q);
     foreach (active[index]) begin
       Context model = contexts[active[index]];
       if (model.released.size() != 0 || model.expected_points.size() != 0 || model.paused ||
@@ -893,6 +993,10 @@ module tb_aln_rob;
     end
   endtask
 
+  function automatic int controls_pending();
+    return control_pending[0].size() + control_pending[1].size() + control_pending[2].size();
+  endfunction
+
   task automatic wait_idle(int unsigned limit);
     int unsigned waited = 0;
     logic busy = 1'b1;
@@ -912,7 +1016,12 @@ module tb_aln_rob;
           busy = 1'b1;
       end
       if (current_packet != null) busy = 1'b1;
-      for (int route = 0; route < 3; route++) if (control_pending[route].size() != 0) busy = 1'b1;
+      // Control cells that found their queue full are gone, and were counted
+      if (controls_pending() > counted_control_drop) busy = 1'b1;
+    end
+    if (controls_pending() == counted_control_drop) begin
+      for (int route = 0; route < 3; route++) control_pending[route].delete();
+      counted_control_drop = 0;
     end
     repeat (20) @(posedge clk);
   endtask
@@ -944,6 +1053,10 @@ module tb_aln_rob;
            ));
     if (counted_timeout != expected_timeout)
       fail($sformatf("%s: timeouts %0d, expected %0d", phase, counted_timeout, expected_timeout));
+    if (counted_lost != expected_lost)
+      fail($sformatf("%s: packets lost %0d, expected %0d", phase, counted_lost, expected_lost));
+    if (counted_discard != expected_discard)
+      fail($sformatf("%s: tail skips %0d, expected %0d", phase, counted_discard, expected_discard));
     if (counted_flush != expected_flush)
       fail($sformatf("%s: flushes %0d, expected %0d", phase, counted_flush, expected_flush));
     if (counted_released != packets_released)
@@ -1000,6 +1113,12 @@ module tb_aln_rob;
         u_dut.g_bank[bank].u_window.u_state_ram.memory[
             aln_rob_pkg::entry_of(aln_ctx_index_t'(preload_ctx))].receive_point =
             aln_ctx_seq_t'(preload_value);
+        u_dut.g_bank[bank].u_window.u_state_ram.memory[
+            aln_rob_pkg::entry_of(aln_ctx_index_t'(preload_ctx))].generation =
+            u_dut.generation[ctx_card(preload_ctx)];
+        // The session opens before the preload left the word to be renewed
+        u_dut.g_bank[bank].u_window.renew_q[aln_rob_pkg::entry_of(aln_ctx_index_t'(preload_ctx))] =
+            1'b0;
       end
     end
   end
@@ -1058,8 +1177,8 @@ module tb_aln_rob;
   // Cells of one context on every link in the same cycle, again and again
   task automatic same_context_phase();
     int first = (3 * NumClasses + 1) % NumContexts;
-    // Flipping class bit 2 keeps the context in the same bank
-    int other = first ^ 4;
+    // Flipping the low bit of both card and class keeps the context in the same bank
+    int other = first ^ (NumClasses | 1);
     use_contexts(first, 1);
     active.push_back(other);
     // Even rounds put one context on every link, odd rounds put a second
@@ -1188,6 +1307,43 @@ module tb_aln_rob;
     regs.reorder_timeout = 24'(timeout_cycles);
   endtask
 
+  // A timeout leaves E inside a packet whose tail is only late. In the first
+  // round the tail arrives, in the second its last cell never does.
+  task automatic late_tail_phase();
+    int ctx = (7 * NumClasses + 5) % NumContexts;
+    timeout_cycles = 700;
+    regs.reorder_timeout = 24'(timeout_cycles);
+    use_contexts(ctx, 1);
+    for (int round = 0; round < 2; round++) begin
+      Packet lost;
+      Packet next;
+      int discards_before = expected_discard;
+      take_packet(ctx, 4 * MaxPayloadBytes, lost);
+      take_packet(ctx, 2 * MaxPayloadBytes, next);
+      contexts[ctx].paused = 1'b1;
+      push_cell(lost.cells[0], 3);
+      push_cell(lost.cells[1], 9);
+      wait_idle(20000);
+      if (!contexts[ctx].discarding) fail("late tail: the timeout did not leave E inside the packet");
+      push_cell(lost.cells[2], 5);
+      wait_idle(4000);
+      if (round == 0) begin
+        push_cell(lost.cells[3], 6);
+        wait_idle(4000);
+        foreach (next.cells[index]) push_cell(next.cells[index], index);
+        wait_idle(4000);
+      end else begin
+        contexts[ctx].paused = 1'b1;
+        foreach (next.cells[index]) push_cell(next.cells[index], index);
+        wait_idle(20000);
+      end
+      if (expected_discard - discards_before != 2 - round)
+        fail($sformatf("late tail: %0d skips in round %0d", expected_discard - discards_before, round));
+    end
+    timeout_cycles = 3000;
+    regs.reorder_timeout = 24'(timeout_cycles);
+  endtask
+
   // A session opens while the source's contexts hold incomplete packets
   // With whole packets held back, they leave before their contexts are flushed
   task automatic flush_phase(int card, logic hold_whole);
@@ -1228,8 +1384,7 @@ module tb_aln_rob;
       contexts[ctx].next_seq = 0;
       contexts[ctx].sent.delete();
     end
-    // The new session starts at sequence 0 at once, so its first cells wait
-    // at the merge while the old ones are flushed
+    // The new session starts at sequence 0 at once
     for (int tclass = 0; tclass < NumClasses; tclass++) begin
       for (int count = 0; count < 6; count++) begin
         add_packet(card * NumClasses + tclass, 64 + random_below(3000));
@@ -1318,6 +1473,8 @@ module tb_aln_rob;
     take_queue.delete();
     take_due.delete();
     for (int route = 0; route < 3; route++) control_pending[route].delete();
+    counted_control_drop = 0;
+    for (int ctx = 0; ctx < NumContexts; ctx++) uncertain_of[ctx].delete();
     pool_expected_bytes.delete();
     pool_expected_card.delete();
     pool_pending_bytes.delete();
@@ -1339,17 +1496,22 @@ module tb_aln_rob;
       model.paused = 1'b0;
       model.stopping = 1'b0;
       model.awaiting_timeout = 1'b0;
+      model.discarding = 1'b0;
     end
     for (int card = 0; card < NumCards; card++) opened_of[card] = 1'b0;
     expected_duplicate = 0;
     expected_out_of_window = 0;
     expected_wrong_session = 0;
     expected_timeout = 0;
+    expected_lost = 0;
+    expected_discard = 0;
     expected_flush = 0;
     counted_duplicate = 0;
     counted_out_of_window = 0;
     counted_wrong_session = 0;
     counted_timeout = 0;
+    counted_lost = 0;
+    counted_discard = 0;
     counted_flush = 0;
     counted_released = 0;
     packets_released = 0;
@@ -1379,6 +1541,100 @@ module tb_aln_rob;
     random_phase(8, 32);
   endtask
 
+  // Link heads under session opens and stalled consumers
+  logic consumers_stalled = 1'b0;
+
+  task automatic check_head_wait(string phase);
+    $display("rob_link_hold: %s, longest head wait %0d cycles on link %0d", phase, longest_wait,
+             longest_wait_link);
+    if (longest_wait > HeadBound)
+      fail($sformatf(
+           "%s: a link head waited %0d cycles on link %0d, bound %0d",
+           phase,
+           longest_wait,
+           longest_wait_link,
+           HeadBound
+           ));
+    longest_wait = 0;
+    longest_wait_link = -1;
+  endtask
+
+  // Half the sources open new sessions, one a cycle, while the other half
+  // send on every link. The opened sources hold broken packets at the open
+  // and send cells of the new session at once.
+  task automatic session_storm_phase();
+    int first_card = NumCards / 2;
+    active.delete();
+    while (active.size() < 48) begin
+      int   ctx = random_below(first_card * NumClasses);
+      logic seen = 1'b0;
+      foreach (active[index]) if (active[index] == ctx) seen = 1'b1;
+      if (!seen) active.push_back(ctx);
+    end
+    foreach (active[index]) begin
+      for (int count = 0; count < 12; count++) add_packet(active[index], 64 + random_below(4000));
+    end
+    for (int card = first_card; card < NumCards; card++) begin
+      for (int tclass = 0; tclass < NumClasses; tclass += 3) begin
+        Packet broken;
+        take_packet(card * NumClasses + tclass, 3 * MaxPayloadBytes, broken);
+        push_cell(broken.cells[0], random_below(NumLinks));
+        push_cell(broken.cells[2], random_below(NumLinks));
+      end
+    end
+    traffic_on = 1'b1;
+    repeat (300) @(posedge clk);
+    longest_wait = 0;
+    for (int card = first_card; card < NumCards; card++) begin
+      open_session(card, session_of[card] + 4'd1);
+      for (int tclass = 0; tclass < NumClasses; tclass += 3) begin
+        int ctx = card * NumClasses + tclass;
+        contexts[ctx].next_seq = 0;
+        contexts[ctx].sent.delete();
+        for (int count = 0; count < 3; count++) add_packet(ctx, 64 + random_below(2000));
+        active.push_back(ctx);
+      end
+    end
+    session_open <= '0;
+    wait_idle(60000);
+    traffic_on = 1'b0;
+    check_head_wait("session opens under traffic");
+  endtask
+
+  // Control consumers stop taking cells while control and data cells arrive
+  task automatic consumer_stall_phase(int unsigned stall_cycles);
+    random_phase_setup(6, 24, 1'b1);
+    control_percent = 12;
+    traffic_on = 1'b1;
+    repeat (100) @(posedge clk);
+    longest_wait = 0;
+    consumers_stalled = 1'b1;
+    repeat (stall_cycles) @(posedge clk);
+    consumers_stalled = 1'b0;
+    control_percent = 0;
+    wait_idle(60000);
+    traffic_on = 1'b0;
+    check_head_wait($sformatf("control consumers stalled for %0d cycles", stall_cycles));
+  endtask
+
+  task automatic link_hold_test();
+    for (int card = 0; card < NumCards; card++) begin
+      open_session(card, aln_session_t'(1 + random_below(15)));
+    end
+    session_open <= '0;
+    wait_flushes(6000);
+    if (!$test$plusargs("skip_stall")) begin
+      consumer_stall_phase(300);
+      check_counts("consumer stall");
+      consumer_stall_phase(3000);
+      check_counts("consumer stall past the queue depth");
+    end
+    session_storm_phase();
+    check_counts("session storm");
+    $display("PASS rob_link_hold");
+    exit(0);
+  endtask
+
   int unsigned init_cycle_count = 0;
 
   initial begin
@@ -1401,6 +1657,7 @@ module tb_aln_rob;
       contexts[ctx].paused = 1'b0;
       contexts[ctx].stopping = 1'b0;
       contexts[ctx].awaiting_timeout = 1'b0;
+      contexts[ctx].discarding = 1'b0;
       contexts[ctx].in_flight = 0;
     end
     for (int card = 0; card < NumCards; card++) begin
@@ -1413,6 +1670,11 @@ module tb_aln_rob;
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
     if (cycle > 400) fail("initialization took too long");
+
+    if ($test$plusargs("link_hold")) begin
+      test_name = "rob_link_hold";
+      link_hold_test();
+    end
 
     // Sources without a session
     before_open_phase();
@@ -1465,6 +1727,8 @@ module tb_aln_rob;
     check_counts("losses");
     timeout_race_phase();
     check_counts("timeout race");
+    late_tail_phase();
+    check_counts("late tail after a timeout");
     $display("rob_reorder: %0d timeouts", counted_timeout);
 
     flush_phase(11 % NumCards, 1'b0);

@@ -1,4 +1,4 @@
-TESTS += rob_reorder
+TESTS += rob_reorder rob_link_hold
 
 ROB_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_rob_pkg.sv rtl/egress/aln_rob_queue.sv \
   rtl/egress/aln_rob_merge.sv rtl/egress/aln_rob_ready.sv rtl/egress/aln_rob_window.sv \
@@ -18,6 +18,11 @@ $(BUILD)/rob_reorder/Vtb_aln_rob: $(ROB_SRCS) dv/rob/tb_aln_rob.sv
 .PHONY: test-rob_reorder
 test-rob_reorder: $(BUILD)/rob_reorder/Vtb_aln_rob
 	$(BUILD)/rob_reorder/Vtb_aln_rob
+
+# Link heads while sources open sessions and control consumers stall
+.PHONY: test-rob_link_hold
+test-rob_link_hold: $(BUILD)/rob_reorder/Vtb_aln_rob
+	$(BUILD)/rob_reorder/Vtb_aln_rob +link_hold
 
 # The same test on the reduced build, run by hand rather than in every test pass
 $(BUILD)/rob_reorder_reduced/Vtb_aln_rob: $(ROB_SRCS) dv/rob/tb_aln_rob.sv

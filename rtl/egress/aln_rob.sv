@@ -1,8 +1,9 @@
 // Reorder unit: merge, per-context reorder windows, cell buffer and release.
 // The merge takes up to two data cells a cycle for two different context
-// banks, plus one control cell for its consumer. A data cell is checked
+// banks, plus one control cell for its route queue. A data cell is checked
 // against its context's E, window and session in its bank, stored in the
 // buffer, and whole packets at E leave for reassembly up to two cells a cycle.
+// A session open empties the source's contexts at once by generation.
 module aln_rob
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -50,8 +51,8 @@ module aln_rob
   // Merge
   logic [RowBanks-1:0] bank_block;
   logic [1:0] lane_open;
-  logic [NumCards-1:0] hold;
   rob_lane_t [1:0] lanes;
+  logic control_dropped;
 
   aln_rob_merge u_merge (
       .clk_i              (clk_i),
@@ -61,7 +62,6 @@ module aln_rob
       .rx_pop_o           (rx_pop_o),
       .bank_block_i       (bank_block),
       .lane_open_i        (lane_open),
-      .hold_i             (hold),
       .lanes_o            (lanes),
       .credit_cell_valid_o(credit_cell_valid_o),
       .credit_cell_ready_i(credit_cell_ready_i),
@@ -70,13 +70,18 @@ module aln_rob
       .voq_state_ready_i  (voq_state_ready_i),
       .voq_state_cell_o   (voq_state_cell_o),
       .reach_cell_o       (reach_cell_o),
-      .reach_ready_i      (reach_ready_i)
+      .reach_ready_i      (reach_ready_i),
+      .control_dropped_o  (control_dropped)
   );
 
   // Inserts at B0
   aln_session_t [NumCards-1:0] session;
   logic [NumCards-1:0] opened;
+  rob_generation_t [NumCards-1:0] generation;
+  logic renew_valid;
+  logic [CardIndexBits-1:0] renew_card;
   rob_insert_t [1:0] lane_insert;
+  aln_ctx_index_t [1:0] lane_ctx;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
@@ -89,6 +94,7 @@ module aln_rob
       header = aln_cell_hdr_t'(lanes[lane].data[0][HeaderBits-1:0]);
       card = header.src_card[CardIndexBits-1:0];
       ctx = ctx_index('{card: header.src_card, tclass: header.tclass});
+      lane_ctx[lane] = ctx;
       lane_insert[lane] = '{
           valid: lanes[lane].valid,
           lane: lane[0],
@@ -117,9 +123,8 @@ module aln_rob
   logic [1:0] alloc_valid;
   logic [RowBanks-1:0] accept;
   logic [RowBanks-1:0] accept_lane;
-  logic [RowBanks-1:0] duplicate;
-  logic [RowBanks-1:0] out_of_window;
-  logic [RowBanks-1:0] wrong_session;
+  aln_rob_cell_e [RowBanks-1:0] cell_event;
+  rob_entry_t [RowBanks-1:0] cell_entry;
   logic [RowBanks-1:0] window_valid;
   rob_entry_t [RowBanks-1:0] window_entry;
   aln_ctx_seq_t [RowBanks-1:0] window_point;
@@ -133,15 +138,14 @@ module aln_rob
   logic [RowBanks-1:0] ready_pop;
   logic [RowBanks-1:0] owner_op_valid;
   rob_owner_op_t [RowBanks-1:0] owner_op;
+  logic [RowBanks-1:0] owner_room;
   logic [RowBanks-1:0] restart;
   rob_entry_t [RowBanks-1:0] restart_entry;
-  logic [RowBanks-1:0] timeout_loss;
+  logic [RowBanks-1:0] timeout;
+  logic [RowBanks-1:0] packet_lost;
+  logic [RowBanks-1:0] tail_discard;
   logic [RowBanks-1:0] timeout_done;
   logic armed;
-  logic [RowBanks-1:0] flush_request;
-  rob_entry_t [RowBanks-1:0] flush_entry;
-  logic [RowBanks-1:0] flush_ready;
-  logic [RowBanks-1:0] flush_done;
   logic [RowBanks-1:0][BankContexts-1:0] listed;
   logic [RowBanks-1:0][BankContexts-1:0] nonempty;
 
@@ -166,6 +170,9 @@ module aln_rob
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .window_cells_i   (regs_i.window_cells),
+        .generation_i     (generation),
+        .renew_valid_i    (renew_valid),
+        .renew_card_i     (renew_card),
         .init_done_o      (window_init_done[bank]),
         .insert_i         (insert),
         .op_i             (bank_op),
@@ -173,9 +180,8 @@ module aln_rob
         .alloc_valid_i    (alloc_valid),
         .accept_o         (accept[bank]),
         .accept_lane_o    (accept_lane[bank]),
-        .duplicate_o      (duplicate[bank]),
-        .out_of_window_o  (out_of_window[bank]),
-        .wrong_session_o  (wrong_session[bank]),
+        .cell_event_o     (cell_event[bank]),
+        .cell_entry_o     (cell_entry[bank]),
         .window_valid_o   (window_valid[bank]),
         .window_entry_o   (window_entry[bank]),
         .window_point_o   (window_point[bank]),
@@ -189,15 +195,14 @@ module aln_rob
         .ready_pop_i      (ready_pop[bank]),
         .owner_op_valid_o (owner_op_valid[bank]),
         .owner_op_o       (owner_op[bank]),
+        .owner_room_i     (owner_room[bank]),
         .restart_o        (restart[bank]),
         .restart_entry_o  (restart_entry[bank]),
-        .timeout_loss_o   (timeout_loss[bank]),
+        .timeout_o        (timeout[bank]),
+        .packet_lost_o    (packet_lost[bank]),
+        .tail_discard_o   (tail_discard[bank]),
         .timeout_done_o   (timeout_done[bank]),
         .armed_i          (armed),
-        .flush_request_i  (flush_request[bank]),
-        .flush_entry_i    (flush_entry[bank]),
-        .flush_ready_o    (flush_ready[bank]),
-        .flush_done_o     (flush_done[bank]),
         .listed_o         (listed[bank]),
         .nonempty_o       (nonempty[bank])
     );
@@ -212,12 +217,27 @@ module aln_rob
   logic [1:0] buffer_uncorrectable;
   logic [1:0] buffer_free;
   rob_pointer_t [1:0] buffer_free_pointer;
+  logic [1:0] buffer_claim;
+  rob_pointer_t [1:0] buffer_claim_pointer;
   logic [FreeCountBits-1:0] free_count;
+  rob_tag_t [1:0] accept_tag;
+  aln_ctx_index_t [1:0] b1_ctx_q;
+
+  // The tag takes the generation that the context word is stamped with
+  always_ff @(posedge clk_i) begin
+    b1_ctx_q <= lane_ctx;
+  end
 
   always_comb begin
     lane_accept = '0;
     for (int bank = 0; bank < RowBanks; bank++) begin
       lane_accept[accept_lane[bank]] |= accept[bank];
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      accept_tag[lane] = '{
+          ctx: b1_ctx_q[lane],
+          generation: generation[b1_ctx_q[lane][CtxIndexBits-1:ClassBits]]
+      };
     end
   end
 
@@ -225,16 +245,20 @@ module aln_rob
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .init_done_o         (buffer_init_done),
+      .generation_i        (generation),
       .lanes_i             (lanes),
       .lane_open_o         (lane_open),
       .alloc_valid_o       (alloc_valid),
       .alloc_pointer_o     (alloc_pointer),
       .accept_i            (lane_accept),
+      .accept_tag_i        (accept_tag),
       .read_i              (buffer_read),
       .read_pointer_i      (buffer_read_pointer),
       .read_data_o         (buffer_read_data),
       .read_corrected_o    (buffer_corrected),
       .read_uncorrectable_o(buffer_uncorrectable),
+      .claim_i             (buffer_claim),
+      .claim_pointer_i     (buffer_claim_pointer),
       .free_i              (buffer_free),
       .free_pointer_i      (buffer_free_pointer),
       .free_count_o        (free_count)
@@ -250,10 +274,12 @@ module aln_rob
   rob_release_update_t update;
   logic [1:0] ecc_corrected;
   logic [1:0] ecc_uncorrectable;
+  aln_ctx_index_t released_ctx;
 
   aln_rob_release u_release (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .generation_i        (generation),
       .ready_valid_i       (ready_valid),
       .ready_i             (ready),
       .ready_pop_o         (ready_pop),
@@ -264,6 +290,8 @@ module aln_rob
       .pointer_read_o      (pointer_read),
       .pointer_address_o   (pointer_address),
       .pointer_data_i      (pointer_data),
+      .claim_o             (buffer_claim),
+      .claim_pointer_o     (buffer_claim_pointer),
       .read_o              (buffer_read),
       .read_pointer_o      (buffer_read_pointer),
       .read_data_i         (buffer_read_data),
@@ -278,6 +306,7 @@ module aln_rob
       .release_ready_i     (release_ready_i),
       .pool_release_o      (pool_release_o),
       .pool_drop_o         (pool_drop_o),
+      .released_ctx_o      (released_ctx),
       .ecc_corrected_o     (ecc_corrected),
       .ecc_uncorrectable_o (ecc_uncorrectable)
   );
@@ -289,35 +318,33 @@ module aln_rob
   rob_entry_t probe_entry;
 
   aln_rob_control u_control (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .enable_i          (enable_q),
-      .owner_op_valid_i  (owner_op_valid),
-      .owner_op_i        (owner_op),
-      .update_valid_i    (update_valid),
-      .update_ready_o    (update_ready),
-      .update_i          (update),
-      .probe_valid_i     (probe_valid),
-      .probe_ready_o     (probe_ready),
-      .probe_bank_i      (probe_bank),
-      .probe_entry_i     (probe_entry),
-      .bank_block_o      (bank_block),
-      .op_o              (op),
-      .drop_valid_i      (drop_valid),
-      .drop_i            (drop),
-      .drop_valid_o      (drop_job_valid),
-      .drop_o            (drop_job),
-      .drop_pop_i        (drop_job_pop),
-      .drop_done_i       (drop_done),
-      .session_open_i    (session_open_i),
-      .session_o         (session),
-      .opened_o          (opened),
-      .hold_o            (hold),
-      .flush_request_o   (flush_request),
-      .flush_entry_o     (flush_entry),
-      .flush_ready_i     (flush_ready),
-      .flush_done_i      (flush_done),
-      .flush_done_entry_i(restart_entry)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (enable_q),
+      .owner_op_valid_i(owner_op_valid),
+      .owner_op_i      (owner_op),
+      .owner_room_o    (owner_room),
+      .update_valid_i  (update_valid),
+      .update_ready_o  (update_ready),
+      .update_i        (update),
+      .probe_valid_i   (probe_valid),
+      .probe_ready_o   (probe_ready),
+      .probe_bank_i    (probe_bank),
+      .probe_entry_i   (probe_entry),
+      .bank_block_o    (bank_block),
+      .op_o            (op),
+      .drop_valid_i    (drop_valid),
+      .drop_i          (drop),
+      .drop_valid_o    (drop_job_valid),
+      .drop_o          (drop_job),
+      .drop_pop_i      (drop_job_pop),
+      .drop_done_i     (drop_done),
+      .session_open_i  (session_open_i),
+      .session_o       (session),
+      .opened_o        (opened),
+      .generation_o    (generation),
+      .renew_valid_o   (renew_valid),
+      .renew_card_o    (renew_card)
   );
 
   // Timeouts
@@ -365,47 +392,37 @@ module aln_rob
   end
 
   // Events
-  // Two cells can be counted in one cycle. A small backlog per event keeps
-  // every count while the single-bit event port sends one pulse a cycle.
-  localparam int unsigned BacklogBits = 16;
-  localparam int unsigned BacklogEvents = 5;
-
-  logic [BacklogEvents-1:0][1:0] event_count;
-  logic [BacklogEvents-1:0][BacklogBits-1:0] backlog_q;
-  logic [BacklogEvents-1:0][BacklogBits-1:0] backlog_d;
-  logic [BacklogEvents-1:0] event_pulse;
+  // The bank of an insert is known only at B1, so its outcome is matched
+  // back to its lane there.
+  aln_rob_events_t events_d;
 
   always_comb begin
-    event_count[0] = 2'($countones(duplicate));
-    event_count[1] = 2'($countones(out_of_window));
-    event_count[2] = 2'($countones(wrong_session));
-    event_count[3] = 2'($countones(ecc_corrected));
-    event_count[4] = 2'($countones(ecc_uncorrectable));
-    for (int kind = 0; kind < BacklogEvents; kind++) begin
-      logic [BacklogBits:0] next;
-      event_pulse[kind] = backlog_q[kind] != '0 || event_count[kind] != '0;
-      next = {1'b0, backlog_q[kind]} + (BacklogBits + 1)'(event_count[kind]) -
-          (BacklogBits + 1)'(event_pulse[kind]);
-      backlog_d[kind] = next[BacklogBits] ? '1 : next[BacklogBits-1:0];
+    events_d = '0;
+    for (int bank = 0; bank < RowBanks; bank++) begin
+      if (cell_event[bank] != RobCellNone) begin
+        events_d.lane_event[accept_lane[bank]] = cell_event[bank];
+        events_d.lane_ctx[accept_lane[bank]]   = ctx_of(rob_bank_t'(bank), cell_entry[bank]);
+      end
+      if (timeout[bank] || tail_discard[bank]) begin
+        events_d.timeout_ctx = ctx_of(rob_bank_t'(bank), restart_entry[bank]);
+      end
     end
+    events_d.timeout = timeout != '0;
+    events_d.packet_lost = packet_lost != '0;
+    events_d.tail_discard = tail_discard != '0;
+    events_d.packet_released = pool_release_o.valid;
+    events_d.released_ctx = released_ctx;
+    events_d.ecc_corrected = ecc_corrected;
+    events_d.ecc_uncorrectable = ecc_uncorrectable;
+    events_d.control_dropped = control_dropped;
+    events_d.session_reset = renew_valid;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      backlog_q <= '0;
-      events_o  <= '0;
+      events_o <= '0;
     end else begin
-      backlog_q <= backlog_d;
-      events_o <= '{
-          duplicate: event_pulse[0],
-          out_of_window: event_pulse[1],
-          wrong_session: event_pulse[2],
-          timeout_loss: timeout_loss != '0,
-          session_flush: flush_done != '0,
-          ecc_corrected: event_pulse[3],
-          ecc_uncorrectable: event_pulse[4],
-          packet_released: pool_release_o.valid
-      };
+      events_o <= events_d;
     end
   end
 
@@ -423,6 +440,10 @@ module aln_rob
 
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
+  one_owner_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(timeout | tail_discard))
+  else $error("aln_rob: two timeouts or skips in one cycle");
+
   one_window_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(window_valid))
   else $error("aln_rob: two window reports in one cycle");

@@ -3,14 +3,17 @@
 // sequence when that half has a free cell, so neighbouring cells of a packet
 // sit in different banks and are read back as a pair. The two writes of a
 // cycle always use two different banks. Reads come back one cycle after the
-// request and stay there until the next read of that lane, decoded.
+// request and stay there until the next read of that lane, decoded. Every cell
+// carries its context and generation, and a sweep returns the cells of
+// generations that have ended.
 module aln_rob_buffer
   import aln_pkg::*;
   import aln_rob_pkg::*;
 (
-    input  logic clk_i,
-    input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     output logic init_done_o,
+    input rob_generation_t [NumCards-1:0] generation_i,
 
     // Writes: lane data at B0, allocation and accept at B1
     input rob_lane_t [1:0] lanes_i,
@@ -18,6 +21,7 @@ module aln_rob_buffer
     output logic [1:0] alloc_valid_o,
     output rob_pointer_t [1:0] alloc_pointer_o,
     input logic [1:0] accept_i,
+    input rob_tag_t [1:0] accept_tag_i,
 
     // Reads, never two in one bank
     input logic [1:0] read_i,
@@ -26,7 +30,9 @@ module aln_rob_buffer
     output logic [1:0] read_corrected_o,
     output logic [1:0] read_uncorrectable_o,
 
-    // Frees
+    // Claims by the release engine, and frees
+    input logic [1:0] claim_i,
+    input rob_pointer_t [1:0] claim_pointer_i,
     input logic [1:0] free_i,
     input rob_pointer_t [1:0] free_pointer_i,
     output logic [FreeCountBits-1:0] free_count_o
@@ -64,17 +70,26 @@ module aln_rob_buffer
   logic [BufBanks-1:0] free_valid;
   bank_index_t [BufBanks-1:0] free_head;
   logic [BufBanks-1:0] free_pop;
+  logic [BufBanks-1:0] release_free;
+  logic [BufBanks-1:0] sweep_free;
+  bank_index_t [BufBanks-1:0] sweep_index;
 
   always_comb begin
     for (int bank = 0; bank < BufBanks; bank++) begin
+      release_free[bank] = 1'b0;
       free_push[bank] = init_q;
       free_push_index[bank] = init_index_q;
       for (int lane = 0; lane < 2; lane++) begin
         if (free_i[lane] && free_pointer_i[lane][BufPointerBits-1-:BufBankBits] ==
             rob_buf_bank_t'(bank)) begin
+          release_free[bank] = 1'b1;
           free_push[bank] = 1'b1;
           free_push_index[bank] = free_pointer_i[lane][BankCellBits-1:0];
         end
+      end
+      if (sweep_free[bank]) begin
+        free_push[bank] = 1'b1;
+        free_push_index[bank] = sweep_index[bank];
       end
     end
   end
@@ -212,6 +227,114 @@ module aln_rob_buffer
     end
   end
 
+  // Owner tags and allocation
+  // A pointer read by the release engine claims its cell before any free, so
+  // a cell leaves through exactly one of the release and the sweep.
+  logic [BufBanks-1:0][BankCells-1:0] allocated_q;
+  logic [BufBanks-1:0] tag_write;
+  bank_index_t [BufBanks-1:0] tag_write_index;
+  rob_tag_t [BufBanks-1:0] tag_write_data;
+
+  always_comb begin
+    for (int bank = 0; bank < BufBanks; bank++) begin
+      tag_write[bank] = 1'b0;
+      tag_write_index[bank] = '0;
+      tag_write_data[bank] = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (accept_i[lane] && alloc_pointer_o[lane][BufPointerBits-1-:BufBankBits] ==
+            rob_buf_bank_t'(bank)) begin
+          tag_write[bank] = 1'b1;
+          tag_write_index[bank] = alloc_pointer_o[lane][BankCellBits-1:0];
+          tag_write_data[bank] = accept_tag_i[lane];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocated_q <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (claim_i[lane]) begin
+          allocated_q[claim_pointer_i[lane][BufPointerBits-1-:BufBankBits]]
+              [claim_pointer_i[lane][BankCellBits-1:0]] <= 1'b0;
+        end
+      end
+      for (int bank = 0; bank < BufBanks; bank++) begin
+        if (sweep_free[bank]) begin
+          allocated_q[bank][sweep_index[bank]] <= 1'b0;
+        end
+        if (tag_write[bank]) begin
+          allocated_q[bank][tag_write_index[bank]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Sweep, one cell of every bank a cycle
+  // The generations it compares against lag two cycles, so every pointer read
+  // issued in the old generation has claimed its cell by then.
+  rob_generation_t [NumCards-1:0] sweep_generation_q;
+  rob_generation_t [NumCards-1:0] sweep_generation_d1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_generation_d1_q <= '0;
+      sweep_generation_q    <= '0;
+    end else begin
+      sweep_generation_d1_q <= generation_i;
+      sweep_generation_q    <= sweep_generation_d1_q;
+    end
+  end
+
+  for (genvar bank = 0; bank < BufBanks; bank++) begin : g_sweep
+    bank_index_t read_index_q;
+    bank_index_t check_index_q;
+    logic check_q;
+    logic fresh_q;
+    rob_tag_t tag;
+    logic stale;
+
+    aln_ram_1r1w #(
+        .Depth (BankCells),
+        .data_t(rob_tag_t)
+    ) u_tags (
+        .clk_i    (clk_i),
+        .wr_en_i  (tag_write[bank]),
+        .wr_addr_i(tag_write_index[bank]),
+        .wr_data_i(tag_write_data[bank]),
+        .rd_en_i  (!init_q),
+        .rd_addr_i(read_index_q),
+        .rd_data_o(tag)
+    );
+
+    // A tag written in the cycle of its read is not in the read data
+    assign stale = check_q && !fresh_q && allocated_q[bank][check_index_q] &&
+        tag.generation != sweep_generation_q[tag.ctx[CtxIndexBits-1:ClassBits]];
+    assign sweep_free[bank] = stale && !release_free[bank];
+    assign sweep_index[bank] = check_index_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_index_q  <= '0;
+        check_index_q <= '0;
+        check_q       <= 1'b0;
+        fresh_q       <= 1'b0;
+      end else if (!init_q) begin
+        check_q       <= 1'b1;
+        check_index_q <= read_index_q;
+        fresh_q       <= tag_write[bank] && tag_write_index[bank] == read_index_q;
+        // A stale cell that meets a release free is read again
+        if (stale && release_free[bank]) begin
+          read_index_q <= check_index_q;
+        end else begin
+          read_index_q <= read_index_q + 1'b1;
+        end
+      end
+    end
+  end
+
   // Banks
   rob_ecc_cell_t [BufBanks-1:0] bank_data;
   rob_buf_bank_t [1:0] read_bank_q;
@@ -326,6 +449,26 @@ module aln_rob_buffer
       free_i == 2'b11 |-> free_pointer_i[0][BufPointerBits-1-:BufBankBits] !=
       free_pointer_i[1][BufPointerBits-1-:BufBankBits])
   else $error("aln_rob_buffer: two frees to one bank");
+
+  claims_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (claim_i[0] && claim_i[1]) |-> claim_pointer_i[0] != claim_pointer_i[1])
+  else $error("aln_rob_buffer: one cell claimed twice in a cycle");
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_claim_check
+    claimed_cell_allocated :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        claim_i[lane] |-> allocated_q[claim_pointer_i[lane][BufPointerBits-1-:BufBankBits]]
+        [claim_pointer_i[lane][BankCellBits-1:0]])
+    else $error("aln_rob_buffer: release claimed a cell that is not allocated");
+
+    claim_not_swept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        claim_i[lane] |-> !sweep_free[claim_pointer_i[lane][BufPointerBits-1-:BufBankBits]] ||
+        sweep_index[claim_pointer_i[lane][BufPointerBits-1-:BufBankBits]] !=
+        claim_pointer_i[lane][BankCellBits-1:0])
+    else $error("aln_rob_buffer: cell claimed and swept in one cycle");
+  end
 
   no_free_during_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> free_i == '0 && accept_i == '0)

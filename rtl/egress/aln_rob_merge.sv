@@ -1,9 +1,10 @@
 // Egress merge from the link cell buffers.
 // Each cycle we pick up to two data cells for the context banks and one
-// control cell, round-robin over the links, from registered heads. The picks
-// are registered, the heads popped and muxed out one cycle later, and a link
-// popped in this cycle is not picked again until its next head shows. The two
-// data picks always go to different context banks, so never to one context.
+// control cell, from registered heads, and pop the picked heads one cycle
+// later. The first data lane serves the link in turn whenever its bank is
+// free, so every data head is taken within two cycles per link ahead of it.
+// Control cells go into one queue per route and are dropped when it is full,
+// so no head ever waits for a consumer.
 module aln_rob_merge
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -17,7 +18,6 @@ module aln_rob_merge
     // Admission of data cells
     input logic [RowBanks-1:0] bank_block_i,
     input logic [1:0] lane_open_i,
-    input logic [NumCards-1:0] hold_i,
     output rob_lane_t [1:0] lanes_o,
 
     // Control cells
@@ -28,8 +28,19 @@ module aln_rob_merge
     input logic voq_state_ready_i,
     output aln_cell_t voq_state_cell_o,
     output aln_reach_cell_t reach_cell_o,
-    input logic reach_ready_i
+    input logic reach_ready_i,
+    output logic control_dropped_o
 );
+
+  // Route queues. The credit queue holds a burst of one cell from every peer.
+  // The scheduler keeps such a queue behind the VOQ-state route, and
+  // reachability cells come at most one per link.
+  localparam int unsigned CreditQueueDepth = 64;
+  localparam int unsigned VoqStateQueueDepth = 4;
+  localparam int unsigned ReachQueueDepth = 32;
+
+  // A reachability cell is four words, of which the consumer reads two
+  localparam int unsigned ReachWords = 2;
 
   typedef enum logic [1:0] {
     RouteCredit   = 2'd0,
@@ -40,10 +51,14 @@ module aln_rob_merge
 
   typedef logic [LinkIndexBits-1:0] link_index_t;
 
+  typedef struct packed {
+    logic [LinkIdBits-1:0] link;
+    aln_word_t [ReachWords-1:0] words;
+  } reach_entry_t;
+
   // Head classification
   aln_link_mask_t data_head;
   aln_link_mask_t control_head;
-  aln_link_mask_t held;
   route_e [NumLinks-1:0] route;
   rob_bank_t [NumLinks-1:0] head_bank;
   aln_link_mask_t popping_q;
@@ -58,7 +73,6 @@ module aln_rob_merge
       header = aln_cell_hdr_t'(rx_cells_i[link].data[0][HeaderBits-1:0]);
       ctx = '{card: header.src_card, tclass: header.tclass};
       head_bank[link] = bank_of(ctx_index(ctx));
-      held[link] = hold_i[header.src_card[CardIndexBits-1:0]] && (32'(header.src_card) < NumCards);
       unique case (header.unit)
         UnitCredit: route[link] = RouteCredit;
         UnitVoqState: route[link] = RouteVoqState;
@@ -74,10 +88,17 @@ module aln_rob_merge
 
   // Data picks
   aln_link_mask_t data_request;
+  aln_link_mask_t first_request;
   aln_link_mask_t second_request;
+  logic turn_valid;
+  aln_link_mask_t turn_grant;
+  link_index_t turn_index;
+  logic use_turn;
+  logic rotate_valid;
+  aln_link_mask_t rotate_grant;
+  link_index_t rotate_index;
   logic first_valid;
   aln_link_mask_t first_grant;
-  link_index_t first_index;
   logic second_valid;
   aln_link_mask_t second_grant;
   link_index_t second_index;
@@ -86,21 +107,41 @@ module aln_rob_merge
 
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
-      data_request[link] = data_head[link] && !held[link] && !bank_block_i[head_bank[link]];
+      data_request[link] = data_head[link] && !bank_block_i[head_bank[link]];
     end
   end
+
+  assign first_request = data_request & {NumLinks{lane_open_i[0]}};
+
+  // The turn moves past a link only once its head has been taken
+  aln_rr_arb #(
+      .NumReq(NumLinks)
+  ) u_turn (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (data_head),
+      .advance_i    (use_turn),
+      .grant_valid_o(turn_valid),
+      .grant_o      (turn_grant),
+      .grant_index_o(turn_index)
+  );
+
+  assign use_turn = turn_valid && first_request[turn_index];
 
   aln_rr_arb #(
       .NumReq(NumLinks)
   ) u_first_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (data_request & {NumLinks{lane_open_i[0]}}),
-      .advance_i    (1'b1),
-      .grant_valid_o(first_valid),
-      .grant_o      (first_grant),
-      .grant_index_o(first_index)
+      .req_i        (first_request),
+      .advance_i    (!use_turn),
+      .grant_valid_o(rotate_valid),
+      .grant_o      (rotate_grant),
+      .grant_index_o(rotate_index)
   );
+
+  assign first_valid = use_turn || rotate_valid;
+  assign first_grant = use_turn ? turn_grant : rotate_grant;
 
   always_comb begin
     first_bank = '0;
@@ -125,47 +166,6 @@ module aln_rob_merge
       .grant_index_o(second_index)
   );
 
-  // Control pick
-  // A route takes a new cell only when its output register is empty and no
-  // cell for it is on the way, which allows one cell per route every two cycles.
-  logic credit_busy;
-  logic voq_state_busy;
-  logic reach_busy;
-  logic control_pick_q;
-  route_e control_route_q;
-  aln_link_mask_t control_request;
-  logic control_valid;
-  aln_link_mask_t control_grant;
-  link_index_t control_index;
-  route_e control_route;
-
-  assign credit_busy = credit_cell_valid_o || (control_pick_q && control_route_q == RouteCredit);
-  assign voq_state_busy = voq_state_valid_o || (control_pick_q && control_route_q == RouteVoqState);
-  assign reach_busy = reach_cell_o.valid || (control_pick_q && control_route_q == RouteReach);
-
-  always_comb begin
-    for (int link = 0; link < NumLinks; link++) begin
-      unique case (route[link])
-        RouteCredit: control_request[link] = control_head[link] && !credit_busy;
-        RouteVoqState: control_request[link] = control_head[link] && !voq_state_busy;
-        RouteReach: control_request[link] = control_head[link] && !reach_busy;
-        default: control_request[link] = control_head[link];
-      endcase
-    end
-  end
-
-  aln_rr_arb #(
-      .NumReq(NumLinks)
-  ) u_control_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (control_request),
-      .advance_i    (1'b1),
-      .grant_valid_o(control_valid),
-      .grant_o      (control_grant),
-      .grant_index_o(control_index)
-  );
-
   always_comb begin
     second_bank = '0;
     for (int link = 0; link < NumLinks; link++) begin
@@ -173,8 +173,26 @@ module aln_rob_merge
     end
   end
 
+  // Control pick
+  logic control_valid;
+  aln_link_mask_t control_grant;
+  link_index_t control_index;
+  route_e control_route;
+
+  aln_rr_arb #(
+      .NumReq(NumLinks)
+  ) u_control_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (control_head),
+      .advance_i    (1'b1),
+      .grant_valid_o(control_valid),
+      .grant_o      (control_grant),
+      .grant_index_o(control_index)
+  );
+
   always_comb begin
-    control_route = RouteCredit;
+    control_route = RouteDiscard;
     for (int link = 0; link < NumLinks; link++) begin
       if (control_grant[link]) begin
         control_route = route[link];
@@ -186,8 +204,10 @@ module aln_rob_merge
   logic [1:0] lane_pick_q;
   aln_link_mask_t [1:0] lane_select_q;
   rob_bank_t [1:0] lane_bank_q;
+  logic control_pick_q;
   aln_link_mask_t control_select_q;
   link_index_t control_index_q;
+  route_e control_route_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,7 +217,7 @@ module aln_rob_merge
       control_pick_q   <= 1'b0;
       control_select_q <= '0;
       control_index_q  <= '0;
-      control_route_q  <= RouteCredit;
+      control_route_q  <= RouteDiscard;
       popping_q        <= '0;
     end else begin
       lane_pick_q      <= {second_valid, first_valid};
@@ -212,7 +232,7 @@ module aln_rob_merge
   end
 
   logic unused_indices;
-  assign unused_indices = ^{second_index, first_index};
+  assign unused_indices = ^{second_index, rotate_index};
 
   assign rx_pop_o = popping_q;
 
@@ -244,42 +264,88 @@ module aln_rob_merge
     end
   end
 
-  // Control outputs
+  // Route queues
+  localparam int unsigned CreditCountBits = $clog2(CreditQueueDepth + 1);
+  localparam int unsigned VoqStateCountBits = $clog2(VoqStateQueueDepth + 1);
+  localparam int unsigned ReachCountBits = $clog2(ReachQueueDepth + 1);
+
+  logic [CreditCountBits-1:0] credit_count;
+  logic [VoqStateCountBits-1:0] voq_state_count;
+  logic [ReachCountBits-1:0] reach_count;
+  logic credit_room;
+  logic voq_state_room;
+  logic reach_room;
+  logic credit_push;
+  logic voq_state_push;
+  logic reach_push;
+  reach_entry_t reach_in;
+  reach_entry_t reach_out;
+
+  assign credit_room = credit_count < CreditCountBits'(CreditQueueDepth);
+  assign voq_state_room = voq_state_count < VoqStateCountBits'(VoqStateQueueDepth);
+  assign reach_room = reach_count < ReachCountBits'(ReachQueueDepth);
+
+  assign credit_push = control_pick_q && control_route_q == RouteCredit && credit_room;
+  assign voq_state_push = control_pick_q && control_route_q == RouteVoqState && voq_state_room;
+  assign reach_push = control_pick_q && control_route_q == RouteReach && reach_room;
+
+  assign reach_in = '{link: LinkIdBits'(control_index_q), words: control_data[ReachWords-1:0]};
+
+  aln_rob_queue #(
+      .data_t(aln_cell_t),
+      .Depth (CreditQueueDepth)
+  ) u_credit_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (credit_push),
+      .push_data_i(control_data),
+      .out_valid_o(credit_cell_valid_o),
+      .out_data_o (credit_cell_o),
+      .pop_i      (credit_cell_ready_i),
+      .count_o    (credit_count)
+  );
+
+  aln_rob_queue #(
+      .data_t(aln_cell_t),
+      .Depth (VoqStateQueueDepth)
+  ) u_voq_state_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (voq_state_push),
+      .push_data_i(control_data),
+      .out_valid_o(voq_state_valid_o),
+      .out_data_o (voq_state_cell_o),
+      .pop_i      (voq_state_ready_i),
+      .count_o    (voq_state_count)
+  );
+
+  aln_rob_queue #(
+      .data_t(reach_entry_t),
+      .Depth (ReachQueueDepth)
+  ) u_reach_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (reach_push),
+      .push_data_i(reach_in),
+      .out_valid_o(reach_cell_o.valid),
+      .out_data_o (reach_out),
+      .pop_i      (reach_ready_i),
+      .count_o    (reach_count)
+  );
+
+  always_comb begin
+    reach_cell_o.link = reach_out.link;
+    reach_cell_o.data = '0;
+    reach_cell_o.data[ReachWords-1:0] = reach_out.words;
+  end
+
+  // Unknown types were already counted by the link as malformed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_cell_valid_o <= 1'b0;
-      credit_cell_o       <= '0;
-      voq_state_valid_o   <= 1'b0;
-      voq_state_cell_o    <= '0;
-      reach_cell_o        <= '0;
+      control_dropped_o <= 1'b0;
     end else begin
-      if (credit_cell_valid_o && credit_cell_ready_i) begin
-        credit_cell_valid_o <= 1'b0;
-      end
-      if (voq_state_valid_o && voq_state_ready_i) begin
-        voq_state_valid_o <= 1'b0;
-      end
-      if (reach_cell_o.valid && reach_ready_i) begin
-        reach_cell_o.valid <= 1'b0;
-      end
-      if (control_pick_q) begin
-        unique case (control_route_q)
-          RouteCredit: begin
-            credit_cell_valid_o <= 1'b1;
-            credit_cell_o <= control_data;
-          end
-          RouteVoqState: begin
-            voq_state_valid_o <= 1'b1;
-            voq_state_cell_o  <= control_data;
-          end
-          RouteReach: begin
-            reach_cell_o.valid <= 1'b1;
-            reach_cell_o.link  <= LinkIdBits'(control_index_q);
-            reach_cell_o.data  <= control_data;
-          end
-          default: ;
-        endcase
-      end
+      control_dropped_o <= control_pick_q && control_route_q != RouteDiscard &&
+          !(credit_push || voq_state_push || reach_push);
     end
   end
 
@@ -295,6 +361,11 @@ module aln_rob_merge
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (first_grant & second_grant) == '0 && ((first_grant | second_grant) & control_grant) == '0)
   else $error("aln_rob_merge: one head picked twice");
+
+  turn_taken_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_valid && first_request[turn_index] |-> first_grant == turn_grant)
+  else $error("aln_rob_merge: link in turn passed over while its bank was free");
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_pop_check
     popped_head_present :

@@ -3,10 +3,12 @@ package aln_rob_pkg;
   import aln_pkg::*;
 
   // Context banks
-  // Contexts are spread over four banks by class[1:0] ^ card[1:0], so the
-  // classes of one card and the same class of neighbouring cards land apart.
-  localparam int unsigned RowBanks = 4;
-  localparam int unsigned RowBankBits = 2;
+  // Contexts are spread over eight banks by class ^ card[2:0], so the classes
+  // of one card, and one class of eight neighbouring cards, land apart. A bank
+  // takes one insert or one other operation a cycle, which is about one busy
+  // context's worth at 241-byte packets.
+  localparam int unsigned RowBanks = 8;
+  localparam int unsigned RowBankBits = 3;
   localparam int unsigned BankContexts = NumContexts / RowBanks;
   localparam int unsigned EntryBits = CtxIndexBits - RowBankBits;
 
@@ -17,6 +19,10 @@ package aln_rob_pkg;
   localparam int unsigned PointerDepth = BankContexts * SlotPairs;
   localparam int unsigned SpanBits = SlotBits + 1;
   localparam int unsigned VersionBits = 6;
+
+  // A source's generation counts its session opens and closes. It only has to
+  // outlast one pass of the buffer sweep.
+  localparam int unsigned GenerationBits = 8;
 
   // Cell buffer
   localparam int unsigned BankCells = BufCells / BufBanks;
@@ -36,6 +42,7 @@ package aln_rob_pkg;
   typedef logic [WindowSlots-1:0] rob_row_t;
   typedef logic [SpanBits-1:0] rob_span_t;
   typedef logic [VersionBits-1:0] rob_version_t;
+  typedef logic [GenerationBits-1:0] rob_generation_t;
   typedef logic [BufPointerBits-1:0] rob_pointer_t;
   typedef logic [BufBankBits-1:0] rob_buf_bank_t;
   typedef logic [EccCellBits-1:0] rob_ecc_cell_t;
@@ -43,11 +50,13 @@ package aln_rob_pkg;
 
   // State of one context as kept in its bank
   typedef struct packed {
-    rob_version_t version;
-    aln_ctx_seq_t receive_point;
-    rob_row_t     sop;
-    rob_row_t     eop;
-    rob_row_t     present;
+    rob_generation_t generation;
+    logic            discard;
+    rob_version_t    version;
+    aln_ctx_seq_t    receive_point;
+    rob_row_t        sop;
+    rob_row_t        eop;
+    rob_row_t        present;
   } rob_ctx_state_t;
 
   typedef enum logic [2:0] {
@@ -56,11 +65,13 @@ package aln_rob_pkg;
     OpRelease = 3'd2,
     OpProbe   = 3'd3,
     OpTimeout = 3'd4,
-    OpFlush   = 3'd5
+    OpSkip    = 3'd5
   } rob_op_e;
 
-  // Operation from the dispatcher. Release and timeout clear the slots from
-  // one receive point up to the next and move E there.
+  // Operation from the dispatcher. Release, timeout and skip clear the slots
+  // from one receive point up to the next and move E there. A release names
+  // the generation it was made in, a timeout or skip the version of the word.
+  // The flag is the discard flag that a timeout or skip leaves behind.
   typedef struct packed {
     logic               valid;
     rob_op_e            kind;
@@ -69,6 +80,8 @@ package aln_rob_pkg;
     aln_ctx_seq_t from;
     aln_ctx_seq_t       to;
     rob_version_t       version;
+    rob_generation_t    generation;
+    logic               flag;
   } rob_op_t;
 
   // Data cell on a merge lane
@@ -91,17 +104,18 @@ package aln_rob_pkg;
 
   // Whole packet at E
   typedef struct packed {
-    rob_entry_t   entry;
-    aln_ctx_seq_t receive_point;
-    rob_span_t    cells;
+    rob_entry_t      entry;
+    aln_ctx_seq_t    receive_point;
+    rob_span_t       cells;
+    rob_generation_t generation;
   } rob_ready_t;
 
-  // Cells to free after a timeout or a session flush
+  // Cells to free after a timeout or a skip
   typedef struct packed {
-    logic       flush;
-    rob_bank_t  bank;
-    rob_entry_t entry;
-    rob_row_t   slots;
+    rob_bank_t       bank;
+    rob_entry_t      entry;
+    rob_row_t        slots;
+    rob_generation_t generation;
   } rob_drop_t;
 
   // Owner requests toward the dispatcher
@@ -111,19 +125,27 @@ package aln_rob_pkg;
     aln_ctx_seq_t from;
     aln_ctx_seq_t       to;
     rob_version_t       version;
+    logic               flag;
   } rob_owner_op_t;
 
   typedef struct packed {
-    rob_bank_t    bank;
-    rob_entry_t   entry;
+    rob_bank_t          bank;
+    rob_entry_t         entry;
     aln_ctx_seq_t from;
-    aln_ctx_seq_t to;
+    aln_ctx_seq_t       to;
+    rob_generation_t    generation;
   } rob_release_update_t;
+
+  // Owner tag of a buffer cell
+  typedef struct packed {
+    aln_ctx_index_t  ctx;
+    rob_generation_t generation;
+  } rob_tag_t;
 
   // The bank hash reads only the low card and class bits
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic rob_bank_t bank_of(aln_ctx_index_t ctx);
-    return ctx[RowBankBits-1:0] ^ ctx[ClassBits+:RowBankBits];
+    return ctx[RowBankBits-1:0] ^ rob_bank_t'(ctx >> ClassBits);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -134,8 +156,14 @@ package aln_rob_pkg;
   function automatic aln_ctx_index_t ctx_of(rob_bank_t bank, rob_entry_t entry);
     aln_ctx_index_t ctx;
     ctx = aln_ctx_index_t'({entry, RowBankBits'(0)});
-    ctx[RowBankBits-1:0] = bank ^ ctx[ClassBits+:RowBankBits];
+    ctx[RowBankBits-1:0] = bank ^ rob_bank_t'(ctx >> ClassBits);
     return ctx;
+  endfunction
+
+  // The card does not depend on the bank, because the bank hash only mixes
+  // the low card bits into the low class bits.
+  function automatic logic [CardIndexBits-1:0] card_of(rob_entry_t entry);
+    return CardIndexBits'(entry >> (ClassBits - RowBankBits));
   endfunction
 
 endpackage

@@ -11,7 +11,11 @@ module aln_rob_ready
     output logic      ready_o,
     output rob_span_t cells_o,
     output rob_span_t skip_o,
-    output logic      nonempty_o
+    output logic      nonempty_o,
+    output logic      tail_open_o,
+    output logic      head_tail_o,
+    output rob_span_t run_o,
+    output logic      run_closes_o
 );
 
   // Rotate so that E sits at bit 0
@@ -52,7 +56,8 @@ module aln_rob_ready
   rob_slot_t sop_index;
   logic last_valid;
   rob_slot_t last_index;
-  rob_row_t unused_onehot[4];
+  rob_row_t unused_onehot[3];
+  rob_row_t last_onehot;
 
   aln_ffs #(
       .Width(WindowSlots)
@@ -88,13 +93,44 @@ module aln_rob_ready
       .vec_i   (reverse(present_q)),
       .valid_o (last_valid),
       .index_o (last_index),
-      .onehot_o(unused_onehot[3])
+      .onehot_o(last_onehot)
   );
+
+  // Run of cells at E that a skip removes: up to the first hole, the next
+  // packet start, or just past the first EOP
+  rob_span_t end_missing;
+  rob_span_t end_start;
+  rob_span_t end_eop;
+  rob_span_t run;
+
+  always_comb begin
+    end_missing = missing_valid ? rob_span_t'(missing_index) : rob_span_t'(WindowSlots);
+    end_start = sop_valid ? rob_span_t'(sop_index) : rob_span_t'(WindowSlots);
+    end_eop = eop_valid ? rob_span_t'(eop_index) + 1'b1 : rob_span_t'(WindowSlots);
+    run = end_missing;
+    if (end_start < run) begin
+      run = end_start;
+    end
+    if (end_eop < run) begin
+      run = end_eop;
+    end
+  end
 
   logic ready_q;
   rob_span_t cells_q;
   rob_span_t skip_q;
   logic nonempty_q;
+  logic tail_open_q;
+  logic head_tail_q;
+  rob_span_t run_q;
+  logic run_closes_q;
+
+  always_ff @(posedge clk_i) begin
+    tail_open_q <= !sop_valid && last_valid && (last_onehot & reverse(eop_q)) == '0;
+    head_tail_q <= present_q[0] && !sop_q[0];
+    run_q <= run;
+    run_closes_q <= (sop_valid && run == end_start) || (eop_valid && run == end_eop);
+  end
 
   always_ff @(posedge clk_i) begin
     ready_q <= present_q[0] && sop_q[0] && eop_valid &&
@@ -105,12 +141,16 @@ module aln_rob_ready
     nonempty_q <= last_valid;
   end
 
-  assign ready_o    = ready_q;
-  assign cells_o    = cells_q;
-  assign skip_o     = skip_q;
-  assign nonempty_o = nonempty_q;
+  assign ready_o      = ready_q;
+  assign cells_o      = cells_q;
+  assign skip_o       = skip_q;
+  assign nonempty_o   = nonempty_q;
+  assign tail_open_o  = tail_open_q;
+  assign head_tail_o  = head_tail_q;
+  assign run_o        = run_q;
+  assign run_closes_o = run_closes_q;
 
   logic unused_search;
-  assign unused_search = ^{unused_onehot[0], unused_onehot[1], unused_onehot[2], unused_onehot[3]};
+  assign unused_search = ^{unused_onehot[0], unused_onehot[1], unused_onehot[2]};
 
 endmodule

@@ -1,14 +1,16 @@
 // Release engine for whole packets at E and for cells dropped by a timeout
-// or a session flush. Slot pointers are read two a cycle into a short queue,
-// and cells leave the buffer two a cycle when they belong to one packet and
-// sit in different banks. The release update that moves E is sent once every
-// pointer of the packet has been read.
+// or a skip. Slot pointers are read two a cycle into a short queue, and cells
+// leave the buffer two a cycle when they belong to one packet and sit in
+// different banks. The release update that moves E is sent once every pointer
+// of the packet has been read. A job whose source changed generation reads no
+// further pointer, and a packet already started is ended with an error cell.
 module aln_rob_release
   import aln_pkg::*;
   import aln_rob_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
+    input rob_generation_t [NumCards-1:0] generation_i,
 
     // Jobs
     input logic [RowBanks-1:0] ready_valid_i,
@@ -23,6 +25,8 @@ module aln_rob_release
     output logic [RowBanks-1:0][1:0] pointer_read_o,
     output logic [1:0][EntryBits+SlotBits-2:0] pointer_address_o,
     input rob_pointer_t [RowBanks-1:0][1:0] pointer_data_i,
+    output logic [1:0] claim_o,
+    output rob_pointer_t [1:0] claim_pointer_o,
 
     // Cell buffer
     output logic [1:0] read_o,
@@ -43,6 +47,7 @@ module aln_rob_release
     input logic release_ready_i,
     output aln_pool_release_t pool_release_o,
     output aln_pool_release_t pool_drop_o,
+    output aln_ctx_index_t released_ctx_o,
     output logic [1:0] ecc_corrected_o,
     output logic [1:0] ecc_uncorrectable_o
 );
@@ -53,12 +58,12 @@ module aln_rob_release
   localparam logic [7:0] FullPayload = 8'(MaxPayloadBytes);
 
   typedef struct packed {
-    logic         drop;
-    logic         flush;
-    logic         first;
-    logic         last;
-    aln_card_t    card;
-    rob_pointer_t pointer;
+    logic           drop;
+    logic           cut;
+    logic           first;
+    logic           last;
+    aln_ctx_index_t ctx;
+    rob_pointer_t   pointer;
   } pending_t;
 
   logic stall;
@@ -67,22 +72,18 @@ module aln_rob_release
   // Current job
   logic job_valid_q;
   logic job_drop_q;
-  logic job_flush_q;
+  rob_generation_t job_generation_q;
   rob_bank_t job_bank_q;
   rob_entry_t job_entry_q;
   aln_ctx_seq_t job_point_q;
   rob_span_t job_cells_q;
   rob_span_t job_done_q;
   rob_row_t job_slots_q;
-  aln_card_t job_card;
-
   aln_ctx_index_t job_ctx;
+  logic job_stale;
 
-  assign job_ctx  = ctx_of(job_bank_q, job_entry_q);
-  assign job_card = aln_card_t'(job_ctx[CtxIndexBits-1:ClassBits]);
-
-  logic unused_job_class;
-  assign unused_job_class = ^job_ctx[ClassBits-1:0];
+  assign job_ctx   = ctx_of(job_bank_q, job_entry_q);
+  assign job_stale = job_generation_q != generation_i[card_of(job_entry_q)];
 
   // Pointer queue occupancy, with the reads still on their way
   logic [QueueBits:0] queue_count_q;
@@ -97,7 +98,9 @@ module aln_rob_release
   rob_slot_t slot_b;
   logic want_b;
   logic finishing;
+  logic ending;
   logic issue;
+  logic cut;
   logic drop_any;
   rob_slot_t drop_slot;
   rob_row_t drop_onehot;
@@ -123,15 +126,17 @@ module aln_rob_release
     end else begin
       finishing = job_done_q + (want_b ? rob_span_t'(2) : rob_span_t'(1)) >= job_cells_q;
     end
-    issue = job_valid_q && !stall && queue_room && (job_drop_q || !finishing || update_ready_i);
+    ending = finishing || job_stale;
+    issue = job_valid_q && !stall && queue_room && (job_drop_q || !ending || update_ready_i);
+    cut = issue && job_stale && job_done_q != '0;
   end
 
   // Pointer reads
   logic read_a;
   logic read_b;
 
-  assign read_a = issue && (!job_drop_q || drop_any);
-  assign read_b = issue && want_b;
+  assign read_a = issue && !job_stale && (!job_drop_q || drop_any);
+  assign read_b = issue && !job_stale && want_b;
 
   always_comb begin
     pointer_read_o = '0;
@@ -147,14 +152,15 @@ module aln_rob_release
   end
 
   // Release update once the last pointer is read
-  assign update_valid_o = issue && !job_drop_q && finishing;
+  assign update_valid_o = issue && !job_drop_q && ending;
   assign update_o = '{
           bank: job_bank_q,
           entry: job_entry_q,
           from : job_point_q,
-          to: job_point_q + aln_ctx_seq_t'(job_cells_q)
+          to: job_point_q + aln_ctx_seq_t'(job_cells_q),
+          generation: job_generation_q
       };
-  assign drop_done_o = issue && job_drop_q && finishing;
+  assign drop_done_o = issue && job_drop_q && ending;
 
   // Next job, drops first
   logic take_next;
@@ -162,7 +168,7 @@ module aln_rob_release
   logic [RowBanks-1:0] ready_grant;
   logic [RowBankBits-1:0] ready_index;
 
-  assign take_next = !job_valid_q || (issue && finishing);
+  assign take_next = !job_valid_q || (issue && ending);
 
   aln_rr_arb #(
       .NumReq(RowBanks)
@@ -182,28 +188,29 @@ module aln_rob_release
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_valid_q <= 1'b0;
-      job_drop_q  <= 1'b0;
-      job_flush_q <= 1'b0;
-      job_bank_q  <= '0;
+      job_drop_q <= 1'b0;
+      job_generation_q <= '0;
+      job_bank_q <= '0;
       job_entry_q <= '0;
       job_point_q <= '0;
       job_cells_q <= '0;
-      job_done_q  <= '0;
+      job_done_q <= '0;
       job_slots_q <= '0;
     end else if (take_next) begin
       job_valid_q <= drop_valid_i || ready_any;
       job_drop_q  <= drop_valid_i;
-      job_flush_q <= drop_i.flush;
       job_done_q  <= '0;
       job_slots_q <= drop_i.slots;
       if (drop_valid_i) begin
-        job_bank_q  <= drop_i.bank;
+        job_bank_q <= drop_i.bank;
         job_entry_q <= drop_i.entry;
+        job_generation_q <= drop_i.generation;
       end else begin
-        job_bank_q  <= ready_index;
+        job_bank_q <= ready_index;
         job_entry_q <= ready_i[ready_index].entry;
         job_point_q <= ready_i[ready_index].receive_point;
         job_cells_q <= ready_i[ready_index].cells;
+        job_generation_q <= ready_i[ready_index].generation;
       end
     end else if (issue) begin
       job_done_q  <= job_done_q + (want_b ? rob_span_t'(2) : rob_span_t'(1));
@@ -223,23 +230,23 @@ module aln_rob_release
       arriving_parity_q <= 1'b0;
       arriving_bank_q   <= '0;
     end else begin
-      arriving_q <= {read_b, read_a};
+      arriving_q <= {read_b, read_a || cut};
       arriving_parity_q <= slot_a[0];
       arriving_bank_q <= job_bank_q;
       arriving_info_q[0] <= '{
           drop: job_drop_q,
-          flush: job_flush_q,
+          cut: cut,
           first: !job_drop_q && job_done_q == '0,
-          last: finishing && !want_b,
-          card: job_card,
+          last: cut || (finishing && !want_b),
+          ctx: job_ctx,
           pointer: '0
       };
       arriving_info_q[1] <= '{
           drop: job_drop_q,
-          flush: job_flush_q,
+          cut: 1'b0,
           first: 1'b0,
           last: finishing,
-          card: job_card,
+          ctx: job_ctx,
           pointer: '0
       };
     end
@@ -252,6 +259,10 @@ module aln_rob_release
     arriving[0].pointer = pointer_data_i[arriving_bank_q][arriving_parity_q];
     arriving[1].pointer = pointer_data_i[arriving_bank_q][!arriving_parity_q];
   end
+
+  // A pointer read claims its cell, so the buffer sweep leaves it alone
+  assign claim_o = arriving_q & {1'b1, !arriving_info_q[0].cut};
+  assign claim_pointer_o = {arriving[1].pointer, arriving[0].pointer};
 
   // Pointer queue
   pending_t [QueueDepth-1:0] queue_q;
@@ -290,8 +301,8 @@ module aln_rob_release
     end
   end
 
-  // Buffer reads, freed in the same cycle
-  assign read_o = {take1, take0};
+  // Buffer reads, freed in the same cycle. A cut entry reads nothing.
+  assign read_o = {take1 && !head1.cut, take0 && !head0.cut};
   assign read_pointer_o = {head1.pointer, head0.pointer};
   assign free_o = read_o;
   assign free_pointer_o = read_pointer_o;
@@ -312,13 +323,30 @@ module aln_rob_release
   // Decoded cells to the output register
   aln_cell_t [1:0] out_data;
   logic [1:0][8:0] out_bytes;
+  logic [1:0] out_error;
+  logic [1:0] out_corrected;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       aln_cell_hdr_t header;
       out_data[lane] = read_data_i[lane];
+      out_error[lane] = read_uncorrectable_i[lane];
+      out_corrected[lane] = read_corrected_i[lane];
       header = aln_cell_hdr_t'(read_data_i[lane][0][HeaderBits-1:0]);
-      if (read_uncorrectable_i[lane]) begin
+      if (reading_q[lane].cut) begin
+        // End of a packet cut short by a session change
+        header = '0;
+        header.unit = UnitData;
+        header.len_words = LenWordsBits'(MinCellWords);
+        header.src_card = aln_card_t'(reading_q[lane].ctx[CtxIndexBits-1:ClassBits]);
+        header.tclass = reading_q[lane].ctx[ClassBits-1:0];
+        header.eop = 1'b1;
+        out_data[lane] = '0;
+        out_data[lane][0][HeaderBits-1:0] = header;
+        out_bytes[lane] = '0;
+        out_error[lane] = 1'b1;
+        out_corrected[lane] = 1'b0;
+      end else if (read_uncorrectable_i[lane]) begin
         // The header may be damaged, so SOP and EOP come from the packet position
         header.sop = reading_q[lane].first;
         header.eop = reading_q[lane].last;
@@ -337,8 +365,10 @@ module aln_rob_release
   logic [ByteCountBits-1:0] bytes_q;
   logic [ByteCountBits-1:0] bytes_sum;
   logic [1:0] lane_last;
+  logic last_cut;
 
   assign lane_last = reading_valid_q & {reading_q[1].last, reading_q[0].last};
+  assign last_cut = (lane_last[0] && reading_q[0].cut) || (lane_last[1] && reading_q[1].cut);
   assign bytes_sum = bytes_q + ByteCountBits'(reading_valid_q[0] ? out_bytes[0] : '0) +
       ByteCountBits'(reading_valid_q[1] ? out_bytes[1] : '0);
 
@@ -348,6 +378,7 @@ module aln_rob_release
       bytes_q <= '0;
       pool_release_o <= '0;
       pool_drop_o <= '0;
+      released_ctx_o <= '0;
       ecc_corrected_o <= '0;
       ecc_uncorrectable_o <= '0;
     end else begin
@@ -358,21 +389,31 @@ module aln_rob_release
       if (!stall) begin
         for (int lane = 0; lane < 2; lane++) begin
           release_o[lane].valid <= reading_valid_q[lane] && !reading_q[lane].drop;
-          release_o[lane].ecc_error <= read_uncorrectable_i[lane];
+          release_o[lane].ecc_error <= out_error[lane];
           if (reading_valid_q[lane] && !reading_q[lane].drop) begin
             release_o[lane].data <= out_data[lane];
           end
         end
-        ecc_corrected_o <= reading_valid_q & read_corrected_i;
-        ecc_uncorrectable_o <= reading_valid_q & read_uncorrectable_i;
+        ecc_corrected_o <= reading_valid_q & out_corrected & ~{reading_q[1].cut, reading_q[0].cut};
+        ecc_uncorrectable_o <= reading_valid_q & read_uncorrectable_i &
+            ~{reading_q[1].cut, reading_q[0].cut};
         if (reading_valid_q != '0) begin
           bytes_q <= (lane_last != '0) ? '0 : bytes_sum;
         end
-        if (lane_last != '0) begin
+        if (lane_last != '0 && !last_cut) begin
           if (!reading_q[0].drop) begin
-            pool_release_o <= '{valid: 1'b1, src_card: reading_q[0].card, bytes: bytes_sum};
-          end else if (!reading_q[0].flush) begin
-            pool_drop_o <= '{valid: 1'b1, src_card: reading_q[0].card, bytes: bytes_sum};
+            pool_release_o <= '{
+                valid: 1'b1,
+                src_card: aln_card_t'(reading_q[0].ctx[CtxIndexBits-1:ClassBits]),
+                bytes: bytes_sum
+            };
+            released_ctx_o <= reading_q[0].ctx;
+          end else begin
+            pool_drop_o <= '{
+                valid: 1'b1,
+                src_card: aln_card_t'(reading_q[0].ctx[CtxIndexBits-1:ClassBits]),
+                bytes: bytes_sum
+            };
           end
         end
       end

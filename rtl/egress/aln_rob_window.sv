@@ -1,10 +1,11 @@
 // Reorder state of one context bank.
-// Every insert, release, timeout and flush of the bank's contexts goes
+// Every insert, release, timeout and skip of the bank's contexts goes
 // through one read-modify-write stage (B1) on the context word (E and the
 // present, EOP and SOP rows), then through the readiness search, and ends in
 // the owner stage (B4), which alone decides ready-list membership. Operations
 // reach the owner in the order they changed the word, so a release and an
-// insert on one context in consecutive cycles are both seen.
+// insert on one context in consecutive cycles are both seen. A word whose
+// source opened a new session reads as empty at B1 and is written back so.
 module aln_rob_window
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -14,6 +15,9 @@ module aln_rob_window
     input logic clk_i,
     input logic rst_ni,
     input logic [8:0] window_cells_i,
+    input rob_generation_t [NumCards-1:0] generation_i,
+    input logic renew_valid_i,
+    input logic [CardIndexBits-1:0] renew_card_i,
     output logic init_done_o,
 
     // B0
@@ -25,9 +29,8 @@ module aln_rob_window
     input logic [1:0] alloc_valid_i,
     output logic accept_o,
     output logic accept_lane_o,
-    output logic duplicate_o,
-    output logic out_of_window_o,
-    output logic wrong_session_o,
+    output aln_rob_cell_e cell_event_o,
+    output rob_entry_t cell_entry_o,
     output logic window_valid_o,
     output rob_entry_t window_entry_o,
     output aln_ctx_seq_t window_point_o,
@@ -49,15 +52,14 @@ module aln_rob_window
     // Owner stage
     output logic owner_op_valid_o,
     output rob_owner_op_t owner_op_o,
+    input logic owner_room_i,
     output logic restart_o,
     output rob_entry_t restart_entry_o,
-    output logic timeout_loss_o,
+    output logic timeout_o,
+    output logic packet_lost_o,
+    output logic tail_discard_o,
     output logic timeout_done_o,
     input logic armed_i,
-    input logic flush_request_i,
-    input rob_entry_t flush_entry_i,
-    output logic flush_ready_o,
-    output logic flush_done_o,
     output logic [BankContexts-1:0] listed_o,
     output logic [BankContexts-1:0] nonempty_o
 );
@@ -150,7 +152,21 @@ module aln_rob_window
   );
 
   // The word written last cycle is not yet in the read data
-  assign state = (write_q && write_entry_q == b1_entry_q) ? write_state_q : ram_state;
+  rob_ctx_state_t stored;
+  logic renewed;
+  logic [BankContexts-1:0] renew_q;
+
+  assign stored  = (write_q && write_entry_q == b1_entry_q) ? write_state_q : ram_state;
+  assign renewed = b1_valid_q && renew_q[b1_entry_q];
+
+  always_comb begin
+    state = stored;
+    if (renewed) begin
+      state = '0;
+      state.generation = generation_i[card_of(b1_entry_q)];
+      state.version = stored.version + 1'b1;
+    end
+  end
 
   // B1: classify and update
   rob_slot_t slot;
@@ -174,24 +190,23 @@ module aln_rob_window
 
   always_comb begin
     next_state = state;
-    write = 1'b0;
+    write = renewed;
     accept = 1'b0;
     applied = 1'b0;
     dropped = '0;
-    duplicate_o = 1'b0;
-    out_of_window_o = 1'b0;
-    wrong_session_o = 1'b0;
+    cell_event_o = RobCellNone;
     window_valid_o = 1'b0;
     unique case (b1_kind_q)
       OpInsert: begin
         if (!b1_insert_q.session_ok) begin
-          wrong_session_o = 1'b1;
+          cell_event_o = RobCellWrongSession;
         end else if (below || (in_window && hit)) begin
-          duplicate_o = 1'b1;
+          cell_event_o = RobCellDuplicate;
         end else if (!in_window) begin
-          out_of_window_o = 1'b1;
+          cell_event_o = RobCellOutOfWindow;
         end else begin
           accept = alloc_valid_i[b1_insert_q.lane];
+          cell_event_o = RobCellAccepted;
         end
         if (accept) begin
           write = 1'b1;
@@ -199,10 +214,18 @@ module aln_rob_window
           next_state.eop = state.eop | (b1_insert_q.eop ? slot_bit : '0);
           next_state.sop = state.sop | (b1_insert_q.sop ? slot_bit : '0);
           next_state.version = state.version + 1'b1;
+          // A packet start at E ends the skipping of a lost packet's tail
+          if (b1_insert_q.sop && distance == '0) begin
+            next_state.discard = 1'b0;
+          end
         end
       end
-      OpRelease, OpTimeout: begin
-        applied = b1_kind_q == OpRelease || b1_op_q.version == state.version;
+      OpRelease, OpTimeout, OpSkip: begin
+        if (b1_kind_q == OpRelease) begin
+          applied = b1_op_q.generation == state.generation;
+        end else begin
+          applied = b1_op_q.version == state.version;
+        end
         if (applied) begin
           write = 1'b1;
           window_valid_o = 1'b1;
@@ -212,14 +235,8 @@ module aln_rob_window
           next_state.sop = state.sop & ~b1_mask_q;
           next_state.receive_point = b1_op_q.to;
           next_state.version = state.version + 1'b1;
+          next_state.discard = b1_op_q.flag;
         end
-      end
-      OpFlush: begin
-        write = 1'b1;
-        applied = 1'b1;
-        window_valid_o = 1'b1;
-        dropped = state.present;
-        next_state = '{version: state.version + 1'b1, receive_point: '0, default: '0};
       end
       default: ;
     endcase
@@ -227,6 +244,7 @@ module aln_rob_window
 
   assign accept_o = accept;
   assign accept_lane_o = b1_insert_q.lane;
+  assign cell_entry_o = b1_entry_q;
   assign window_entry_o = b1_entry_q;
   assign window_point_o = next_state.receive_point;
 
@@ -243,6 +261,24 @@ module aln_rob_window
   always_ff @(posedge clk_i) begin
     if (write) begin
       write_state_q <= next_state;
+    end
+  end
+
+  // Renew flags, set for the source's contexts in this bank
+  localparam int unsigned CardEntries = 1 << (ClassBits - RowBankBits);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      renew_q <= '0;
+    end else begin
+      if (renewed) begin
+        renew_q[b1_entry_q] <= 1'b0;
+      end
+      if (renew_valid_i) begin
+        for (int index = 0; index < CardEntries; index++) begin
+          renew_q[rob_entry_t'(32'(renew_card_i)*CardEntries+index)] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -265,34 +301,52 @@ module aln_rob_window
     );
   end
 
-  // B2 registers
-  logic b2_valid_q;
-  rob_op_e b2_kind_q;
-  rob_entry_t b2_entry_q;
-  logic b2_done_q;
-  rob_version_t b2_version_q;
-  aln_ctx_seq_t b2_point_q;
+  // B2 to B4 carry what the owner needs besides the readiness search
+  typedef struct packed {
+    logic            valid;
+    rob_op_e         kind;
+    rob_entry_t      entry;
+    logic            done;
+    logic            renewed;
+    logic            was_discarding;
+    rob_version_t    version;
+    aln_ctx_seq_t    point;
+    logic            discard;
+    rob_generation_t generation;
+  } owner_info_t;
+
+  owner_info_t b1_info;
+  owner_info_t b2_info_q;
+  owner_info_t b3_info_q;
+  owner_info_t b4_info_q;
   rob_ctx_state_t b2_state_q;
+
+  assign b1_info = '{
+          valid: b1_valid_q,
+          kind: b1_kind_q,
+          entry: b1_entry_q,
+          done: accept || applied,
+          renewed: renewed,
+          was_discarding: state.discard,
+          version: next_state.version,
+          point: next_state.receive_point,
+          discard: next_state.discard,
+          generation: next_state.generation
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b2_valid_q   <= 1'b0;
-      b2_kind_q    <= OpNone;
-      b2_entry_q   <= '0;
-      b2_done_q    <= 1'b0;
-      b2_version_q <= '0;
-      b2_point_q   <= '0;
+      b2_info_q    <= '0;
+      b3_info_q    <= '0;
+      b4_info_q    <= '0;
       drop_valid_o <= 1'b0;
       drop_o       <= '0;
     end else begin
-      b2_valid_q   <= b1_valid_q;
-      b2_kind_q    <= b1_kind_q;
-      b2_entry_q   <= b1_entry_q;
-      b2_done_q    <= accept || applied;
-      b2_version_q <= next_state.version;
-      b2_point_q   <= next_state.receive_point;
-      drop_valid_o <= b1_kind_q == OpTimeout || b1_kind_q == OpFlush;
-      drop_o       <= '{flush: b1_kind_q == OpFlush, bank: Bank, entry: b1_entry_q, slots: dropped};
+      b2_info_q <= b1_info;
+      b3_info_q <= b2_info_q;
+      b4_info_q <= b3_info_q;
+      drop_valid_o <= b1_kind_q == OpTimeout || b1_kind_q == OpSkip;
+      drop_o <= '{bank: Bank, entry: b1_entry_q, slots: dropped, generation: state.generation};
     end
   end
 
@@ -305,6 +359,10 @@ module aln_rob_window
   rob_span_t eval_cells;
   rob_span_t eval_skip;
   logic eval_nonempty;
+  logic eval_tail_open;
+  logic eval_head_tail;
+  rob_span_t eval_run;
+  logic eval_run_closes;
 
   aln_rob_ready u_ready (
       .clk_i         (clk_i),
@@ -315,160 +373,137 @@ module aln_rob_window
       .ready_o       (eval_ready),
       .cells_o       (eval_cells),
       .skip_o        (eval_skip),
-      .nonempty_o    (eval_nonempty)
+      .nonempty_o    (eval_nonempty),
+      .tail_open_o   (eval_tail_open),
+      .head_tail_o   (eval_head_tail),
+      .run_o         (eval_run),
+      .run_closes_o  (eval_run_closes)
   );
-
-  logic b3_valid_q;
-  rob_op_e b3_kind_q;
-  rob_entry_t b3_entry_q;
-  logic b3_done_q;
-  rob_version_t b3_version_q;
-  aln_ctx_seq_t b3_point_q;
-  logic b4_valid_q;
-  rob_op_e b4_kind_q;
-  rob_entry_t b4_entry_q;
-  logic b4_done_q;
-  rob_version_t b4_version_q;
-  aln_ctx_seq_t b4_point_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b3_valid_q   <= 1'b0;
-      b3_kind_q    <= OpNone;
-      b3_entry_q   <= '0;
-      b3_done_q    <= 1'b0;
-      b3_version_q <= '0;
-      b3_point_q   <= '0;
-      b4_valid_q   <= 1'b0;
-      b4_kind_q    <= OpNone;
-      b4_entry_q   <= '0;
-      b4_done_q    <= 1'b0;
-      b4_version_q <= '0;
-      b4_point_q   <= '0;
-    end else begin
-      b3_valid_q   <= b2_valid_q;
-      b3_kind_q    <= b2_kind_q;
-      b3_entry_q   <= b2_entry_q;
-      b3_done_q    <= b2_done_q;
-      b3_version_q <= b2_version_q;
-      b3_point_q   <= b2_point_q;
-      b4_valid_q   <= b3_valid_q;
-      b4_kind_q    <= b3_kind_q;
-      b4_entry_q   <= b3_entry_q;
-      b4_done_q    <= b3_done_q;
-      b4_version_q <= b3_version_q;
-      b4_point_q   <= b3_point_q;
-    end
-  end
 
   // B4: owner of ready-list membership
   logic [BankContexts-1:0] listed_q;
   logic [BankContexts-1:0] nonempty_q;
-  logic [BankContexts-1:0] pending_q;
+  logic [BankContexts-1:0] skipping_q;
+  logic [BankContexts-1:0] stale_listed_q;
   logic [BankContexts-1:0] listed_d;
   logic [BankContexts-1:0] nonempty_d;
-  logic [BankContexts-1:0] pending_d;
+  logic [BankContexts-1:0] skipping_d;
+  logic [BankContexts-1:0] stale_listed_d;
   logic push;
-  logic owner_busy;
+  rob_entry_t b4_entry;
+
+  assign b4_entry = b4_info_q.entry;
 
   always_comb begin
     logic listed;
+    logic want_skip;
     listed_d = listed_q;
     nonempty_d = nonempty_q;
-    pending_d = pending_q;
+    skipping_d = skipping_q;
+    stale_listed_d = stale_listed_q;
     push = 1'b0;
     owner_op_valid_o = 1'b0;
     owner_op_o = '{
-        kind: OpFlush,
-        entry: b4_entry_q,
-        from : b4_point_q,
-        to: '0,
-        version: b4_version_q
+        kind: OpSkip,
+        entry: b4_entry,
+        from : b4_info_q.point,
+        to: b4_info_q.point + aln_ctx_seq_t'(eval_run),
+        version: b4_info_q.version,
+        flag: !eval_run_closes
     };
     restart_o = 1'b0;
-    timeout_loss_o = 1'b0;
+    timeout_o = 1'b0;
+    packet_lost_o = 1'b0;
+    tail_discard_o = 1'b0;
     timeout_done_o = 1'b0;
-    flush_done_o = 1'b0;
-    listed = listed_q[b4_entry_q];
+    listed = listed_q[b4_entry];
 
-    unique case (b4_kind_q)
+    // The entry on the ready list was made before the session changed
+    if (b4_info_q.renewed && listed) begin
+      stale_listed_d[b4_entry] = 1'b1;
+    end
+
+    // A non-SOP cell at E while a lost packet's tail is skipped
+    want_skip = b4_info_q.valid && b4_info_q.kind != OpNone && b4_info_q.discard &&
+        eval_head_tail && !(skipping_q[b4_entry] && b4_info_q.kind != OpSkip) && owner_room_i;
+
+    unique case (b4_info_q.kind)
       OpInsert: begin
-        if (b4_done_q) begin
+        if (b4_info_q.done) begin
           restart_o = 1'b1;
-          nonempty_d[b4_entry_q] = 1'b1;
+          nonempty_d[b4_entry] = 1'b1;
           if (!listed && eval_ready) begin
             push = 1'b1;
-            listed_d[b4_entry_q] = 1'b1;
+            listed_d[b4_entry] = 1'b1;
           end
         end
       end
       OpRelease: begin
         restart_o = 1'b1;
-        nonempty_d[b4_entry_q] = eval_nonempty;
-        if (pending_q[b4_entry_q]) begin
-          listed_d[b4_entry_q] = 1'b0;
-          pending_d[b4_entry_q] = 1'b0;
-          owner_op_valid_o = 1'b1;
-        end else if (eval_ready) begin
+        nonempty_d[b4_entry] = eval_nonempty;
+        stale_listed_d[b4_entry] = 1'b0;
+        if (eval_ready) begin
           push = 1'b1;
         end else begin
-          listed_d[b4_entry_q] = 1'b0;
+          listed_d[b4_entry] = 1'b0;
         end
       end
       OpProbe: begin
-        if (armed_i && !listed && eval_nonempty) begin
+        nonempty_d[b4_entry] = eval_nonempty;
+        if (!want_skip && armed_i && !listed && eval_nonempty && owner_room_i) begin
           owner_op_valid_o = 1'b1;
-          owner_op_o.kind = OpTimeout;
-          owner_op_o.to = b4_point_q + aln_ctx_seq_t'(eval_skip);
+          owner_op_o = '{
+              kind: OpTimeout,
+              entry: b4_entry,
+              from : b4_info_q.point,
+              to: b4_info_q.point + aln_ctx_seq_t'(eval_skip),
+              version: b4_info_q.version,
+              flag: eval_tail_open
+          };
         end else begin
           timeout_done_o = 1'b1;
         end
       end
-      OpTimeout: begin
-        timeout_done_o = 1'b1;
-        if (b4_done_q) begin
+      OpTimeout, OpSkip: begin
+        if (b4_info_q.kind == OpTimeout) begin
+          timeout_done_o = 1'b1;
+        end else begin
+          skipping_d[b4_entry] = 1'b0;
+        end
+        if (b4_info_q.done) begin
           restart_o = 1'b1;
-          timeout_loss_o = 1'b1;
-          nonempty_d[b4_entry_q] = eval_nonempty;
+          timeout_o = b4_info_q.kind == OpTimeout;
+          packet_lost_o = b4_info_q.kind == OpTimeout && !b4_info_q.was_discarding;
+          tail_discard_o = b4_info_q.kind == OpSkip;
+          nonempty_d[b4_entry] = eval_nonempty;
           if (!listed && eval_ready) begin
             push = 1'b1;
-            listed_d[b4_entry_q] = 1'b1;
+            listed_d[b4_entry] = 1'b1;
           end
         end
-      end
-      OpFlush: begin
-        flush_done_o = 1'b1;
-        listed_d[b4_entry_q] = 1'b0;
-        nonempty_d[b4_entry_q] = 1'b0;
-        pending_d[b4_entry_q] = 1'b0;
       end
       default: ;
     endcase
 
-    // A flush request waits for a cycle in which the owner issues nothing
-    if (flush_request_i && !owner_busy) begin
-      if (listed_d[flush_entry_i]) begin
-        pending_d[flush_entry_i] = 1'b1;
-      end else begin
-        owner_op_valid_o = 1'b1;
-        owner_op_o = '{kind: OpFlush, entry: flush_entry_i, from : '0, to: '0, version: '0};
-      end
+    if (want_skip) begin
+      owner_op_valid_o = 1'b1;
+      skipping_d[b4_entry] = 1'b1;
     end
   end
 
-  assign owner_busy = b4_kind_q == OpRelease || b4_kind_q == OpProbe;
-  assign flush_ready_o = !owner_busy;
-  assign restart_entry_o = b4_entry_q;
+  assign restart_entry_o = b4_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      listed_q   <= '0;
-      nonempty_q <= '0;
-      pending_q  <= '0;
+      listed_q       <= '0;
+      nonempty_q     <= '0;
+      skipping_q     <= '0;
+      stale_listed_q <= '0;
     end else begin
-      listed_q   <= listed_d;
-      nonempty_q <= nonempty_d;
-      pending_q  <= pending_d;
+      listed_q       <= listed_d;
+      nonempty_q     <= nonempty_d;
+      skipping_q     <= skipping_d;
+      stale_listed_q <= stale_listed_d;
     end
   end
 
@@ -482,19 +517,25 @@ module aln_rob_window
       .data_t(rob_ready_t),
       .Depth (BankContexts)
   ) u_ready_list (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (push),
-      .push_data_i('{entry: b4_entry_q, receive_point: b4_point_q, cells: eval_cells}),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(push),
+      .push_data_i(
+      '{
+          entry: b4_entry,
+          receive_point: b4_info_q.point,
+          cells: eval_cells,
+          generation: b4_info_q.generation
+      }
+      ),
       .out_valid_o(ready_valid_o),
-      .out_data_o (ready_o),
-      .pop_i      (ready_pop_i),
-      .count_o    (unused_ready_count)
+      .out_data_o(ready_o),
+      .pop_i(ready_pop_i),
+      .count_o(unused_ready_count)
   );
 
   logic unused_fields;
   assign unused_fields = ^{
-    b4_valid_q,
     b1_insert_q.valid,
     b1_insert_q.entry,
     b1_op_q.valid,
@@ -502,6 +543,8 @@ module aln_rob_window
     b1_op_q.bank,
     b1_op_q.entry,
     b2_state_q.version,
+    b2_state_q.generation,
+    b2_state_q.discard,
     b2_state_q.receive_point[CtxSeqBits-1:SlotBits]
   };
 
@@ -514,7 +557,7 @@ module aln_rob_window
 
   release_from_receive_point :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b1_kind_q == OpRelease |-> b1_op_q.from == state.receive_point)
+      b1_kind_q == OpRelease && applied |-> b1_op_q.from == state.receive_point)
   else $error("aln_rob_window: release does not start at E");
 
   accepted_insert_has_buffer :
@@ -523,15 +566,16 @@ module aln_rob_window
       alloc_valid_i[b1_insert_q.lane])
   else $error("aln_rob_window: in-window cell without a free buffer cell");
 
-  flush_only_unlisted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b4_kind_q == OpFlush |-> !listed_q[b4_entry_q])
-  else $error("aln_rob_window: flush of a listed context");
-
   listed_has_packet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b4_kind_q == OpInsert && b4_done_q && listed_q[b4_entry_q] |-> eval_ready)
+      b4_info_q.kind == OpInsert && b4_info_q.done && listed_q[b4_entry] &&
+      !stale_listed_q[b4_entry] && !b4_info_q.renewed |-> eval_ready)
   else $error("aln_rob_window: listed context lost its packet at E");
+
+  skip_only_while_discarding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owner_op_valid_o && owner_op_o.kind == OpSkip |-> b4_info_q.discard && eval_head_tail)
+  else $error("aln_rob_window: skip without a lost packet's tail at E");
 
   no_drop_while_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> !b0_valid)
