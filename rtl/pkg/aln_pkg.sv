@@ -542,17 +542,6 @@ package aln_pkg;
   } aln_voq_events_t;
 
   typedef struct packed {
-    logic duplicate;
-    logic out_of_window;
-    logic wrong_session;
-    logic timeout_loss;
-    logic session_flush;
-    logic ecc_corrected;
-    logic ecc_uncorrectable;
-    logic packet_released;
-  } aln_rob_events_t;
-
-  typedef struct packed {
     logic malformed;
     logic error_end;
     logic ecc_drop;
@@ -642,6 +631,32 @@ package aln_pkg;
 
   typedef logic [VoqIndexBits-1:0] aln_voq_index_t;
   typedef logic [CtxIndexBits-1:0] aln_ctx_index_t;
+
+  // Reorder unit events. Cell outcomes come per merge lane, never two for one
+  // context in a cycle, and timeouts and skips share the context field.
+  typedef enum logic [2:0] {
+    RobCellNone         = 3'd0,
+    RobCellAccepted     = 3'd1,
+    RobCellDuplicate    = 3'd2,
+    RobCellOutOfWindow  = 3'd3,
+    RobCellWrongSession = 3'd4,
+    RobCellDiscarded    = 3'd5
+  } aln_rob_cell_e;
+
+  typedef struct packed {
+    aln_rob_cell_e [1:0]  lane_event;
+    aln_ctx_index_t [1:0] lane_ctx;
+    logic                 timeout;
+    logic                 packet_lost;
+    logic                 tail_discard;
+    aln_ctx_index_t       timeout_ctx;
+    logic                 packet_released;
+    aln_ctx_index_t       released_ctx;
+    logic [1:0]           ecc_corrected;
+    logic [1:0]           ecc_uncorrectable;
+    logic                 control_dropped;
+    logic                 session_reset;
+  } aln_rob_events_t;
 
   function automatic aln_voq_index_t voq_index(aln_voq_id_t voq);
     return {voq.card[CardIndexBits-1:0], voq.port[PortIndexBits-1:0], voq.tclass};
