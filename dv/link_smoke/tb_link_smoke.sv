@@ -323,6 +323,8 @@ module tb_link_smoke;
   int unsigned overruns_b = 0;
   int unsigned null_cells_b = 0;
   int unsigned malformed_b = 0;
+  int unsigned malformed_destination_b = 0;
+  int unsigned malformed_other_b = 0;
   int unsigned failures_a = 0;
   int unsigned failures_b = 0;
   int unsigned retrains_a = 0;
@@ -421,6 +423,8 @@ module tb_link_smoke;
         overruns_b += int'(lrx_events_b.overrun);
         null_cells_b += int'(lrx_events_b.null_cell);
         malformed_b += int'(lrx_events_b.malformed);
+        malformed_destination_b += int'(lrx_events_b.malformed_destination);
+        malformed_other_b += int'(lrx_events_b.malformed_type || lrx_events_b.malformed_length);
         failures_a += int'(lmgr_events_a[0].link_failed);
         failures_b += int'(lmgr_events_b[0].link_failed);
         retrains_a += int'(lmgr_events_a[0].retrain);
@@ -522,6 +526,9 @@ module tb_link_smoke;
     end
     if (malformed_b != dir_ab.malformed) begin
       fail($sformatf("B dropped %0d malformed cells, %0d expected", malformed_b, dir_ab.malformed));
+    end
+    if (malformed_destination_b != dir_ab.malformed || malformed_other_b != 0) begin
+      fail("malformed cells counted under the wrong reason");
     end
     if (failures_a + failures_b != 0) fail("a link failed");
   endtask

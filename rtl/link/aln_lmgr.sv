@@ -1,5 +1,6 @@
-// Link manager: one state machine per link, and the rescue engine that
-// hands the unacknowledged cells of failed links back to the spray.
+// Link manager: one state machine per link with its error-rate watch and
+// flap damping, and the rescue engine that hands the unacknowledged cells of
+// failed links back to the spray.
 module aln_lmgr
   import aln_pkg::*;
 #(

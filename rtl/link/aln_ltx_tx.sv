@@ -399,6 +399,10 @@ module aln_ltx_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i && wire_open_q |-> fifo_valid)
   else $error("aln_ltx_tx: idle word inside a cell");
 
+  no_cell_under_xoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_first |-> !peer_xoff_i)
+  else $error("aln_ltx_tx: cell started while the peer signals XOFF");
+
   cell_length_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_first |-> send_len_i >= LenWordsBits'(MinCellWords) &&
