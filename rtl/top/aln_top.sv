@@ -308,7 +308,7 @@ module aln_top
         BlockIncrementBits'($countones(rob_events.ecc_corrected));
     block_counts[BlockCountBufferEccUncorrectable] =
         BlockIncrementBits'($countones(rob_events.ecc_uncorrectable));
-    block_counts[BlockCountSessionResets] = BlockIncrementBits'(rob_events.session_flush);
+    block_counts[BlockCountSessionResets] = BlockIncrementBits'(rob_events.session_reset);
     block_counts[BlockCountDequeueCommands]      =
         BlockIncrementBits'(tm_dequeue_valid_o & tm_dequeue_ready_i);
     block_counts[BlockCountPacketsSegmented] = BlockIncrementBits'(seg_report_valid);
