@@ -118,10 +118,7 @@ module aln_top
   aln_lrx_events_t [NumLinks-1:0] lrx_events;
   aln_lmgr_events_t [NumLinks-1:0] lmgr_events;
   aln_link_state_e [NumLinks-1:0] link_state;
-  // The reorder events carry no context yet, so only their block bits are counted
-  /* verilator lint_off UNUSEDSIGNAL */
   aln_rob_events_t rob_events;
-  /* verilator lint_on UNUSEDSIGNAL */
   aln_reasm_events_t reasm_events;
   aln_csched_events_t csched_events;
   logic csr_init_done;
@@ -283,12 +280,29 @@ module aln_top
   assign block_details      = '0;
 
   // Counter events: rob
-  assign ctx_cell_index     = '0;
-  assign ctx_cell_counts    = '0;
-  assign ctx_timeout_index  = '0;
-  assign ctx_timeout_counts = '0;
-  assign ctx_release_index  = '0;
-  assign ctx_release_counts = '0;
+  always_comb begin
+    ctx_cell_index  = rob_events.lane_ctx;
+    ctx_cell_counts = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      case (rob_events.lane_event[lane])
+        RobCellAccepted: ctx_cell_counts[lane][CtxCellAccepted] = 1'b1;
+        RobCellDuplicate: ctx_cell_counts[lane][CtxCellDuplicates] = 1'b1;
+        RobCellOutOfWindow: ctx_cell_counts[lane][CtxCellOutOfWindow] = 1'b1;
+        RobCellWrongSession: ctx_cell_counts[lane][CtxCellWrongSession] = 1'b1;
+        default: ;
+      endcase
+    end
+
+    ctx_timeout_index                              = rob_events.timeout_ctx;
+    ctx_timeout_counts                             = '0;
+    ctx_timeout_counts[CtxTimeoutTimeouts]         = rob_events.timeout;
+    ctx_timeout_counts[CtxTimeoutPacketsLost]      = rob_events.packet_lost;
+    ctx_timeout_counts[CtxTimeoutDiscarded]        = rob_events.tail_discard;
+
+    ctx_release_index                              = rob_events.released_ctx;
+    ctx_release_counts                             = '0;
+    ctx_release_counts[CtxReleasePacketsDelivered] = rob_events.packet_released;
+  end
 
   // Counter events: block
   always_comb begin
@@ -309,6 +323,7 @@ module aln_top
     block_counts[BlockCountBufferEccUncorrectable] =
         BlockIncrementBits'($countones(rob_events.ecc_uncorrectable));
     block_counts[BlockCountSessionResets] = BlockIncrementBits'(rob_events.session_reset);
+    block_counts[BlockCountControlDropped] = BlockIncrementBits'(rob_events.control_dropped);
     block_counts[BlockCountDequeueCommands]      =
         BlockIncrementBits'(tm_dequeue_valid_o & tm_dequeue_ready_i);
     block_counts[BlockCountPacketsSegmented] = BlockIncrementBits'(seg_report_valid);
@@ -353,6 +368,7 @@ module aln_top
     block_errors[BlockErrorReasmError] = ErrorKindBits'({
       reasm_events.error_end, reasm_events.malformed
     });
+    block_errors[BlockErrorControlDropped] = ErrorKindBits'(rob_events.control_dropped);
   end
 
   // Ingress path
