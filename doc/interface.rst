@@ -2107,7 +2107,10 @@ to a read-only register is ignored without an error. An address that maps to no
 register answers with ``pslverr_o`` and has no effect. A written value takes
 effect in the next cycle. Every access completes without wait states once the
 block is initialized, except a read of ``CNT_VALUE_LO`` or ``CNT_VALUE_HI``
-while a counter snapshot is being taken (see `Counter window`_).
+while a counter snapshot is being taken (see `Counter window`_). Read data,
+``pready_o`` and ``pslverr_o`` come from flops, so a read returns the register
+as it was in the cycle before its completing access cycle, which is the setup
+cycle when there is no wait state.
 
 ``CARD_ID``, ``CREDIT_QUANTUM`` and ``WINDOW_CELLS`` are written after reset and
 before traffic starts, and must not change without a reset. The other registers
@@ -2882,8 +2885,10 @@ the second clock edge after it is seen at the ``aln_csr`` ports.
 
    * - Requests
      - Outcome
-   * - Read of a block counter and an update of it in one cycle
-     - The read returns the value before the update
+   * - Read of a block counter while it is updated
+     - The read returns the value the counter held in the setup cycle, so an
+       update in the setup cycle is not seen and one in the access cycle
+       neither
    * - Read of a block counter's low half, an update, then its high half
      - The high half is the one latched with the low half
    * - ``CNT_SELECT`` write while per-link events arrive

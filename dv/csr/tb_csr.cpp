@@ -152,7 +152,8 @@ void check(bool ok, const char* what, uint32_t offset, uint64_t seen, uint64_t e
   }
 }
 
-// One APB transfer. The access phase is sampled before each edge.
+// One APB transfer. The access phase is sampled before each edge, and a read
+// without wait states returns the register as it was in the setup cycle.
 struct Result {
   uint32_t data;
   bool error;
@@ -168,6 +169,8 @@ Result access(bool write, uint32_t addr, uint32_t data = 0, uint8_t strobe = 0xf
   dut->paddr_i = addr;
   dut->pwdata_i = write ? data : 0;
   dut->pstrb_i = write ? strobe : 0;
+  // Read data is registered from the setup cycle
+  std::vector<uint64_t> block_at_setup = model.block;
   tick();
   dut->penable_i = 1;
   dut->eval();
@@ -183,7 +186,7 @@ Result access(bool write, uint32_t addr, uint32_t data = 0, uint8_t strobe = 0xf
   result.data = dut->prdata_o;
   result.error = dut->pslverr_o;
   result.done_cycle = cycle;
-  result.block_at_sample = model.block;
+  result.block_at_sample = block_at_setup;
   tick();
   dut->psel_i = 0;
   dut->penable_i = 0;

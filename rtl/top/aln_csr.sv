@@ -70,6 +70,12 @@ module aln_csr
   logic write_done;
   logic read_done;
   logic value_wait;
+  logic value_read_q;
+  logic pending_late_q;
+  logic unmapped_q;
+  logic [31:0] read_q;
+  logic [BlockCountBits-33:0] high_candidate_q;
+  logic [BlockCountBits-33:0] high_candidate;
   logic [31:0] byte_mask;
   logic [31:0] read_value;
 
@@ -165,9 +171,9 @@ module aln_csr
   assign block_select = paddr_i[8:3];
   assign capture_select = paddr_i[7:3];
 
-  // A read of the snapshot value waits while the snapshot is being taken
-  assign value_wait = psel_i && !pwrite_i && snapshot_pending_q &&
-      (hit[CntValueLoIndex] || hit[CntValueHiIndex]);
+  // A read of the snapshot value waits while the snapshot is being taken, and
+  // one cycle longer because the read data is registered a cycle ahead.
+  assign value_wait = value_read_q && (snapshot_pending_q || pending_late_q);
   assign access = psel_i && penable_i && ready_q;
   assign access_done = access && !value_wait;
   assign write_done = access_done && pwrite_i;
@@ -254,11 +260,7 @@ module aln_csr
     end else if (read_done && block_hit && !paddr_i[2]) begin
       high_valid_q <= 1'b1;
       high_index_q <= block_select;
-      for (int counter = 0; counter < NumBlockCounters; counter++) begin
-        if (block_select == 6'(counter)) begin
-          high_latch_q <= block_count_q[counter][BlockCountBits-1:32];
-        end
-      end
+      high_latch_q <= high_candidate_q;
     end
   end
 
@@ -505,9 +507,38 @@ module aln_csr
     end
   end
 
-  assign prdata_o  = (psel_i && !pwrite_i) ? read_value : '0;
+  always_comb begin
+    high_candidate = '0;
+    for (int counter = 0; counter < NumBlockCounters; counter++) begin
+      if (block_select == 6'(counter)) begin
+        high_candidate = block_count_q[counter][BlockCountBits-1:32];
+      end
+    end
+  end
+
+  // Read data and the error response are registered from the decode of every
+  // cycle of a transfer, so the access phase returns what the address showed
+  // one cycle earlier and no port-to-port path is left.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q           <= '0;
+      unmapped_q       <= 1'b0;
+      value_read_q     <= 1'b0;
+      pending_late_q   <= 1'b0;
+      high_candidate_q <= '0;
+    end else begin
+      read_q <= (psel_i && !pwrite_i && !access_done) ? read_value : '0;
+      unmapped_q <= psel_i && !access_done && !mapped;
+      value_read_q     <= psel_i && !pwrite_i && !access_done &&
+          (hit[CntValueLoIndex] || hit[CntValueHiIndex]);
+      pending_late_q <= snapshot_pending_q;
+      high_candidate_q <= high_candidate;
+    end
+  end
+
+  assign prdata_o  = read_q;
   assign pready_o  = ready_q && !value_wait;
-  assign pslverr_o = access_done && !mapped;
+  assign pslverr_o = unmapped_q;
 
   // Register values toward the units
   always_comb begin
