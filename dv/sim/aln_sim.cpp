@@ -68,6 +68,12 @@ uint32_t unused_offset() {
   }
 }
 
+const uint32_t kMalformedOffsets[3] = {ALN_BLOCK_MALFORMED_LENGTH_LO_OFFSET,
+                                       ALN_BLOCK_MALFORMED_DESTINATION_LO_OFFSET,
+                                       ALN_BLOCK_MALFORMED_TYPE_LO_OFFSET};
+const char* const kMalformedNames[3] = {"BLOCK_MALFORMED_LENGTH", "BLOCK_MALFORMED_DESTINATION",
+                                        "BLOCK_MALFORMED_TYPE"};
+
 struct Options {
   std::string name = "aln_sim";
   uint64_t seed = 1;
@@ -292,6 +298,10 @@ class Harness {
  private:
   void configure(bool first);
   void start_reset(uint64_t cycle);
+  void read_counters(bool drained);
+  void read_table_counter(int table, int entry, int counter, std::function<void(uint64_t)> done);
+  void read_block_counter(uint32_t offset, std::function<void(uint64_t)> done);
+  void compare_count(const std::string& what, uint64_t seen, uint64_t expected, bool at_most = false);
   void check_reset_outputs(uint64_t cycle);
   bool quiescent() const;
 
@@ -314,6 +324,13 @@ class Harness {
   uint64_t init_done_cycle_ = 0;
   uint64_t reset_release_ = 0;
   bool did_reset_ = false;
+  uint64_t epoch_commands_ = 0;
+  uint64_t select_done_cycle_ = 0;
+  std::vector<std::string> counter_lines_;
+  std::string counter_failure_;
+  uint64_t counter_checks_ = 0;
+  uint64_t malformed_base_[3] = {};
+  uint64_t link_malformed_ = 0;
 };
 
 void Harness::configure(bool first) {
@@ -377,6 +394,12 @@ void Harness::configure(bool first) {
     configured_ = true;
     configured_at_ = cycle;
   });
+
+  // Cells for our card that arrived while CARD_ID still held its reset value
+  // were rightly counted as malformed, so the end of the run compares from here.
+  for (int kind = 0; kind < 3; ++kind) {
+    read_block_counter(kMalformedOffsets[kind], [this, kind](uint64_t value) { malformed_base_[kind] = value; });
+  }
 }
 
 void Harness::start_reset(uint64_t cycle) {
@@ -392,6 +415,146 @@ void Harness::start_reset(uint64_t cycle) {
   apb_.abandon();
   // Everything our TM handed over before the reset may be gone.
   scoreboard_.allow_loss_ordered_before(cycle + 1, o_.own_card, -1);
+  scoreboard_.start_epoch();
+  epoch_commands_ = tm_->commands();
+}
+
+void Harness::read_table_counter(int table, int entry, int counter, std::function<void(uint64_t)> done) {
+  auto low = std::make_shared<uint32_t>(0);
+  uint32_t select = static_cast<uint32_t>(table) << ALN_CNT_SELECT_TABLE_LSB |
+                    static_cast<uint32_t>(entry) << ALN_CNT_SELECT_ENTRY_LSB |
+                    static_cast<uint32_t>(counter) << ALN_CNT_SELECT_COUNTER_LSB;
+  apb_.write(ALN_CNT_SELECT_OFFSET, select, [this](uint32_t, bool, uint64_t cycle) { select_done_cycle_ = cycle; });
+  apb_.read(ALN_CNT_VALUE_LO_OFFSET, [low](uint32_t data, bool, uint64_t) { *low = data; });
+  apb_.read(ALN_CNT_VALUE_HI_OFFSET, [low, done](uint32_t data, bool, uint64_t) {
+    done(static_cast<uint64_t>(data & ALN_CNT_VALUE_HI_VALUE_MASK) << 32 | *low);
+  });
+}
+
+void Harness::read_block_counter(uint32_t offset, std::function<void(uint64_t)> done) {
+  auto low = std::make_shared<uint32_t>(0);
+  apb_.read(offset, [low](uint32_t data, bool, uint64_t) { *low = data; });
+  apb_.read(offset + 4, [low, done](uint32_t data, bool, uint64_t) {
+    done(static_cast<uint64_t>(data) << 32 | *low);
+  });
+}
+
+void Harness::compare_count(const std::string& what, uint64_t seen, uint64_t expected, bool at_most) {
+  ++counter_checks_;
+  bool good = at_most ? seen <= expected : seen == expected;
+  char line[200];
+  std::snprintf(line, sizeof line, "counter %-44s %10" PRIu64 "  expected %s%" PRIu64 "%s", what.c_str(), seen,
+                at_most ? "at most " : "", expected, good ? "" : "  MISMATCH");
+  counter_lines_.push_back(line);
+  if (!good && counter_failure_.empty()) counter_failure_ = line;
+}
+
+// The harness's own counts since the last reset against the block's counters.
+// Runs that end without a drain still have packets on their way, so they only
+// get the checks that hold at any time.
+void Harness::read_counters(bool drained) {
+  constexpr int kLinkTable = 0;
+  constexpr int kContextTable = 1;
+  constexpr int kLinkMalformed = 10;
+  constexpr int kLinkNaksSentOverrun = 13;
+  constexpr int kContextDuplicates = 1;
+  constexpr int kContextTimeouts = 4;
+  constexpr int kContextPacketsLost = 5;
+  constexpr int kContextPacketsDelivered = 7;
+
+  // Block counters
+  struct Expected {
+    const char* name;
+    uint32_t offset;
+    uint64_t value;
+    bool needs_drain;
+  };
+  uint64_t delivered = 0;
+  for (int src = 0; src < kNumCards; ++src) {
+    for (int tclass = 0; tclass < kNumClasses; ++tclass) {
+      ContextCounts counts = scoreboard_.own_context_counts(src, tclass);
+      delivered += counts.delivered + counts.error_ended;
+    }
+  }
+  const Expected block[] = {
+      {"BLOCK_PACKETS_OUT", ALN_BLOCK_PACKETS_OUT_LO_OFFSET, delivered, true},
+      {"BLOCK_PACKETS_SEGMENTED", ALN_BLOCK_PACKETS_SEGMENTED_LO_OFFSET, scoreboard_.own_packets_ordered(), true},
+      {"BLOCK_DEQUEUE_COMMANDS", ALN_BLOCK_DEQUEUE_COMMANDS_LO_OFFSET, tm_->commands() - epoch_commands_, true},
+  };
+  for (const auto& counter : block) {
+    if (counter.needs_drain && !drained) continue;
+    std::string name = counter.name;
+    uint64_t expected = counter.value;
+    read_block_counter(counter.offset, [this, name, expected](uint64_t seen) { compare_count(name, seen, expected); });
+  }
+  auto malformed_total = std::make_shared<uint64_t>(0);
+  for (int kind = 0; kind < 3; ++kind) {
+    read_block_counter(kMalformedOffsets[kind], [this, kind, malformed_total](uint64_t seen) {
+      uint64_t since = seen - malformed_base_[kind];
+      *malformed_total += since;
+      compare_count(std::string(kMalformedNames[kind]) + " since configuration", since,
+                    o_.scenario.malformed_sent(kind));
+    });
+  }
+
+  // Per-link counters. An overrun is legitimate only after a lost XOFF word,
+  // so in a run without cell errors or disruptions no link may show one. In
+  // other runs the fabric's count of Naks on clean links covers them.
+  bool clean_run = o_.cell_err == 0.0 && scoreboard_.disruptions().empty();
+  for (int link = 0; link < kNumLinks; ++link) {
+    std::string prefix = "link " + std::to_string(link) + " ";
+    // The links together must count what the block counts by reason.
+    read_table_counter(kLinkTable, link, kLinkMalformed, [this, link, malformed_total](uint64_t seen) {
+      link_malformed_ += seen;
+      if (link + 1 < kNumLinks) return;
+      uint64_t base = malformed_base_[0] + malformed_base_[1] + malformed_base_[2];
+      compare_count("MALFORMED of every link since configuration", link_malformed_ - base, *malformed_total);
+    });
+    if (!clean_run) continue;
+    read_table_counter(kLinkTable, link, kLinkNaksSentOverrun,
+                       [this, prefix](uint64_t seen) { compare_count(prefix + "NAKS_SENT_OVERRUN", seen, 0); });
+  }
+  if (!drained) return;
+
+  // Per-context counters of the contexts that carried traffic to us. A full
+  // read takes about 30 cycles a counter, so a run with many sources reads our
+  // own contexts, those of the lowest four sending peers and every context
+  // with a loss.
+  bool no_disruption = scoreboard_.disruptions().empty();
+  int peers_read = 0;
+  for (int src = 0; src < kNumCards; ++src) {
+    bool any = false;
+    for (int tclass = 0; tclass < kNumClasses; ++tclass) {
+      ContextCounts counts = scoreboard_.own_context_counts(src, tclass);
+      any = any || counts.delivered + counts.lost_any > 0;
+    }
+    if (!any) continue;
+    bool sampled = src == o_.own_card || peers_read < 4;
+    if (src != o_.own_card && sampled) ++peers_read;
+    for (int tclass = 0; tclass < kNumClasses; ++tclass) {
+      ContextCounts counts = scoreboard_.own_context_counts(src, tclass);
+      if (counts.delivered + counts.lost_any == 0) continue;
+      if (!sampled && counts.lost_any == 0) continue;
+      int entry = src * kNumClasses + tclass;
+      std::string prefix = "context " + std::to_string(src) + "." + std::to_string(tclass) + " ";
+      read_table_counter(kContextTable, entry, kContextPacketsDelivered, [this, prefix, counts](uint64_t seen) {
+        compare_count(prefix + "PACKETS_DELIVERED", seen, counts.delivered + counts.error_ended);
+      });
+      // After a block reset, packets of the old session may be declared lost
+      // or dropped for their session, so the count is only bounded.
+      read_table_counter(kContextTable, entry, kContextPacketsLost, [this, prefix, counts](uint64_t seen) {
+        if (did_reset_) compare_count(prefix + "PACKETS_LOST", seen, counts.lost_any, true);
+        else compare_count(prefix + "PACKETS_LOST", seen, counts.lost);
+      });
+      read_table_counter(kContextTable, entry, kContextTimeouts, [this, prefix, counts](uint64_t seen) {
+        compare_count(prefix + "TIMEOUTS", seen, counts.lost_any, true);
+      });
+      if (no_disruption) {
+        read_table_counter(kContextTable, entry, kContextDuplicates,
+                           [this, prefix](uint64_t seen) { compare_count(prefix + "DUPLICATES", seen, 0); });
+      }
+    }
+  }
 }
 
 void Harness::check_reset_outputs(uint64_t cycle) {
@@ -446,14 +609,15 @@ int Harness::run() {
   peer_params.own_card = o_.own_card;
   peer_params.quiet = o_.loopback_only;
   peer_params.voq_refresh_step = o_.peer_refresh;
-  // The credit quantum, the window and the VOQ thresholds are the same on
-  // every card of the chassis.
+  // The credit quantum, the window, the VOQ thresholds and the reorder
+  // timeout are the same on every card of the chassis.
   for (const auto& setting : o_.regs) {
     if (setting.first == "CREDIT_QUANTUM") peer_params.quantum_log2 = static_cast<int>(setting.second);
     if (setting.first == "WINDOW_CELLS") peer_params.window_cells = setting.second;
     if (setting.first == "NEED_CAP") peer_params.need_cap = setting.second;
     if (setting.first == "LEVEL_HIGH_ON") peer_params.level_high_on = setting.second;
     if (setting.first == "LEVEL_HIGH_OFF") peer_params.level_high_off = setting.second;
+    if (setting.first == "REORDER_TIMEOUT") peer_params.reorder_timeout = setting.second;
   }
   peer_params.source_mask = 0;
   for (int card : o_.src_cards) peer_params.source_mask |= 1ull << card;
@@ -491,6 +655,9 @@ int Harness::run() {
   uint64_t drain_start = 0;
   uint64_t quiet_since = 0;
   bool quiet = false;
+  bool stopping = false;
+  bool reading = false;
+  uint64_t reading_since = 0;
   std::string failure;
   uint64_t cycle = 0;
 
@@ -529,9 +696,12 @@ int Harness::run() {
     }
     if (traffic_on && cycle >= traffic_end) {
       traffic_on = false;
-      if (o_.end_after_window) break;
-      draining = true;
-      drain_start = cycle;
+      if (o_.end_after_window) {
+        stopping = true;
+      } else {
+        draining = true;
+        drain_start = cycle;
+      }
     }
     if (traffic_on) {
       ingress_traffic_->tick([&](int card, int port, int tclass, int length) {
@@ -623,9 +793,13 @@ int Harness::run() {
     if (!in_reset_) {
       if (configured_) tm_->edge(tm_in, cycle);
       sink_->edge(egress_in, egress_ready, cycle);
+      // A counter window read may wait for its snapshot, up to 28 cycles.
+      bool window_read = pins.paddr == ALN_CNT_VALUE_LO_OFFSET || pins.paddr == ALN_CNT_VALUE_HI_OFFSET;
+      uint64_t allowed_wait = window_read ? 28 : 0;
       if (pins.penable && pready && !initializing_ && apb_.setup_cycle() > init_done_cycle_ &&
-          apb_.wait_cycles() > 0) {
-        scoreboard_.fail("cycle " + std::to_string(cycle) + ": APB access with wait states after initialization");
+          apb_.wait_cycles() > allowed_wait) {
+        scoreboard_.fail("cycle " + std::to_string(cycle) + ": APB access with " + std::to_string(apb_.wait_cycles()) +
+                         " wait states after initialization");
       }
       apb_.edge(pready, prdata, pslverr, cycle);
     }
@@ -670,17 +844,31 @@ int Harness::run() {
         break;
       }
     }
+    // The counters are read once the run is over, so they see every event.
+    auto finished = [&](bool drained) {
+      if (!reading) {
+        reading = true;
+        reading_since = cycle;
+        read_counters(drained);
+      }
+      return apb_.idle();
+    };
+    if (reading && cycle > reading_since + 100000) {
+      failure = "counter readout did not finish";
+      break;
+    }
+    if (stopping && finished(false)) break;
     if (draining) {
       if (quiescent()) {
         if (!quiet) {
           quiet = true;
           quiet_since = cycle;
         }
-        if (cycle >= quiet_since + o_.settle) break;
+        if (cycle >= quiet_since + o_.settle && finished(true)) break;
       } else {
         quiet = false;
       }
-      if (cycle > drain_start + o_.drain) {
+      if (!reading && cycle > drain_start + o_.drain) {
         failure = "traffic did not drain within " + std::to_string(o_.drain) + " cycles";
         break;
       }
@@ -708,6 +896,19 @@ int Harness::run() {
   if (failure.empty() && !did_reset_ && peers_->max_adoptions() > 1) {
     failure = "a peer had to adopt a second session although nothing was reset";
   }
+  uint64_t clean_naks = 0;
+  std::string clean_nak_links;
+  for (int link = 0; link < kNumLinks; ++link) {
+    uint64_t naks = fabric_->clean_link_naks(link);
+    if (naks == 0) continue;
+    clean_naks += naks;
+    clean_nak_links += " " + std::to_string(link) + ":" + std::to_string(naks);
+  }
+  if (failure.empty() && clean_naks > 0) {
+    failure = "our receivers sent " + std::to_string(clean_naks) + " Naks on clean links (link:Naks" +
+              clean_nak_links + ")";
+  }
+  if (failure.empty() && !counter_failure_.empty()) failure = counter_failure_;
   std::string scenario_failure = o_.scenario.check(*fabric_);
   if (failure.empty() && !scenario_failure.empty()) failure = scenario_failure;
 
@@ -784,6 +985,9 @@ int Harness::run() {
     std::printf("target kill-link recovery: %" PRIu64 " cycles, worst of %zu disruptions (target 1275)\n",
                 scoreboard_.worst_recovery(), disruptions.size());
   }
+  for (const auto& line : counter_lines_) std::printf("%s\n", line.c_str());
+  std::printf("counters: %" PRIu64 " compared with the harness's counts\n", counter_checks_);
+  std::printf("Naks on clean links: %" PRIu64 "%s\n", clean_naks, clean_nak_links.c_str());
   std::printf("%s\n", credit_summary.c_str());
   std::printf("ingress TM: %" PRIu64 " commands, %" PRIu64 " reports, deepest VOQ %" PRIu64
               " bytes, %" PRIu64 " beats, %" PRIu64 " cycles with a beat waiting for tready, "

@@ -32,6 +32,9 @@ class Scenario {
   // Lines for the run summary
   std::string report(const FabricIf& fabric) const;
 
+  // Malformed cells sent toward us, by kind: 0 length, 1 destination, 2 type
+  uint64_t malformed_sent(int kind) const { return malformed_sent_[kind]; }
+
  private:
   enum class Action { kDark, kLight, kErrorRate, kHold, kRelease, kCorrupt, kMalformed };
 

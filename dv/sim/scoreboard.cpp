@@ -201,6 +201,7 @@ void Scoreboard::start_epoch() {
       ContextCounts& base = epoch_[static_cast<size_t>(src * kNumClasses + tclass)];
       base.delivered = context.delivered;
       base.lost = context.lost_not_allowed;
+      base.lost_any = context.lost;
       base.error_ended = context.error_ended;
     }
   }
@@ -212,6 +213,7 @@ ContextCounts Scoreboard::own_context_counts(int src, int tclass) const {
   ContextCounts counts;
   counts.delivered = context.delivered - base.delivered;
   counts.lost = context.lost_not_allowed - base.lost;
+  counts.lost_any = context.lost - base.lost_any;
   counts.error_ended = context.error_ended - base.error_ended;
   return counts;
 }

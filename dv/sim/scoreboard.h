@@ -41,6 +41,7 @@ struct ContextStats {
 struct ContextCounts {
   uint64_t delivered = 0;
   uint64_t lost = 0;
+  uint64_t lost_any = 0;
   uint64_t error_ended = 0;
 };
 

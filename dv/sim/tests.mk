@@ -38,8 +38,10 @@ SIM_ARGS_sim_pool_9216 := --seed 707 --load 0.1 --peer-load 0.5 --peer-ports 0 \
   --require-port-gbps 0@50
 SIM_ARGS_sim_reset := --seed 808 --load 0.5 --reset-at 22000 --cycles 50000
 SIM_ARGS_sim_kill_link := --seed 909 --load 0.5 --kill-link 7@20000 --cycles 35000
-# 2.6 us round trip
-SIM_ARGS_sim_long_latency := --seed 1010 --load 0.95 --latency 552 --cycles 30000
+# 2.6 us round trip, with the link and reorder timers the specification
+# gives for it
+SIM_ARGS_sim_long_latency := --seed 1010 --load 0.95 --latency 552 --cycles 30000 \
+  --reg ACK_LATENCY=600 --reg REPLAY_TIMEOUT=1800 --reg REORDER_TIMEOUT=18432
 
 # Sixteen peers send 256-byte packets into port 0 at four times its 100 Gb/s.
 # Their weights run 1, 2, 3, 4 in the order of the source list (cards 0, 4,
