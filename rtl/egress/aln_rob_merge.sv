@@ -367,7 +367,30 @@ module aln_rob_merge
       turn_valid && first_request[turn_index] |-> first_grant == turn_grant)
   else $error("aln_rob_merge: link in turn passed over while its bank was free");
 
+  // Head waits, counted while the buffer has room for data cells
+  localparam int unsigned HeadBound = 50;
+
+  logic [NumLinks-1:0][$clog2(HeadBound+1)-1:0] head_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_wait_q <= '0;
+    end else begin
+      for (int link = 0; link < NumLinks; link++) begin
+        if (!enable_i || !lane_open_i[0] || !rx_cells_i[link].valid || rx_pop_o[link]) begin
+          head_wait_q[link] <= '0;
+        end else if (32'(head_wait_q[link]) < HeadBound) begin
+          head_wait_q[link] <= head_wait_q[link] + 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar link = 0; link < NumLinks; link++) begin : g_pop_check
+    head_taken_in_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(head_wait_q[link]) < HeadBound)
+    else $error("aln_rob_merge: head of link %0d waited %0d cycles", link, HeadBound);
+
     popped_head_present :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rx_pop_o[link] |-> rx_cells_i[link].valid)
