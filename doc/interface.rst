@@ -1476,8 +1476,8 @@ queueing with the same rules, written here for flows:
 
 * every flow has a 32-bit tag T and every row a virtual time V, all 0 after
   reset,
-* a flow's key is (T - V) >> 4 when T - V, read as a signed 32-bit number, is
-  not negative, and 0 otherwise, capped at 2^24 - 1,
+* a flow's key is T - V when that difference, read as a signed 32-bit number,
+  is not negative, and 0 otherwise,
 * the eligible flow with the smallest key is chosen, the lowest source number
   on a tie,
 * a grant of B bytes sets S = max(T, V), then T = S + A(B, w) and V = S,
@@ -2702,6 +2702,9 @@ the live value.
    * - 0x708
      - ``BLOCK_CREDIT_RETURN_BYTES_LO``, ``_HI``
      - Credit bytes returned by VOQs
+   * - 0x710
+     - ``BLOCK_STATE_DROPPED_LO``, ``_HI``
+     - VOQ-state cells dropped at a full scheduler input
 
 Error capture and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2847,7 +2850,7 @@ sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
    * - 10
      - ``CREDIT_ERROR``
      - 0
-     - 0 stale credit, 1 refused session, 2 stale state, 3 state of a wrong session, 4 pool full, 5 source lost
+     - 0 stale credit, 1 refused session, 2 stale state, 3 state of a wrong session, 4 pool full, 5 source lost, 6 VOQ-state cell dropped at a full input
    * - 11
      - ``CONTEXT_DROP``
      - Context

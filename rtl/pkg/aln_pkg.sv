@@ -557,6 +557,7 @@ package aln_pkg;
     logic credit_issued;
     logic credit_returned;
     logic audit_repaired;
+    logic state_dropped;
   } aln_csched_events_t;
 
   // Configuration registers as the units see them

@@ -342,6 +342,7 @@ module aln_top
     block_counts[BlockCountCreditIssued] = BlockIncrementBits'(csched_events.credit_issued);
     block_counts[BlockCountCreditReturned] = BlockIncrementBits'(csched_events.credit_returned);
     block_counts[BlockCountAuditRepaired] = BlockIncrementBits'(csched_events.audit_repaired);
+    block_counts[BlockCountStateDropped] = BlockIncrementBits'(csched_events.state_dropped);
     block_counts[BlockCountReasmMalformed] = BlockIncrementBits'(reasm_events.malformed);
     block_counts[BlockCountReasmErrorEnds] = BlockIncrementBits'(reasm_events.error_end);
     block_counts[BlockCountReasmEccDrops] = BlockIncrementBits'(reasm_events.ecc_drop);
@@ -354,6 +355,7 @@ module aln_top
       voq_events.tm_no_command, voq_events.tm_count_mismatch
     });
     block_errors[BlockErrorCreditError] = ErrorKindBits'({
+      csched_events.state_dropped,
       csched_events.source_lost,
       csched_events.pool_full,
       csched_events.wrong_session,
