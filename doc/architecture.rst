@@ -527,17 +527,50 @@ Credit scheduling
 ``aln_csched`` keeps the 8,192 credit flows in a table with a read-modify-write
 pipeline. A flow applies a VOQ-state entry only if its stamp is newer, and it
 is granted its outstanding need rounded up to quanta, in one grant, when the
-reservation pool has room for all of it. Today flows with a need are served in
-a fair rotation. The scheduler proper will add a token-bucket shaper per port
-(100 Gb/s by default) under a root shaper (800 Gb/s), strict priority for
-marked classes, WFQ over the rest, and WFQ by virtual finish time over the 64
-source flows of each (port, class). The table already holds the weight and
-finish tag of every flow for it.
+reservation pool has room for all of it. Which flow it looks at next is the
+grant selection's choice (below), under a token-bucket shaper per port
+(100 Gb/s by default) and a root shaper (800 Gb/s).
 
 Grants are packed per source card into credit cells, up to 52 entries, with a
 packing timer. Every credit cell also carries the receive points of that
 source's eight contexts, and a source whose windows moved gets a cell at least
 every refresh interval even when there is nothing to grant.
+
+Grant selection
+~~~~~~~~~~~~~~~
+
+The selection decides which flow the grant pipeline looks at next. We keep it
+apart from the grant decision. The pipeline alone checks the need, the pool
+and the credit queue, so the selection can work from state a few cycles old
+without ever making a wrong grant. It chooses in three levels. A port is taken
+in rotation among the ports whose token bucket and the root bucket are not
+negative. Within the port, a strict class goes first, the highest class number
+first, and otherwise the classes share by WFQ with per-class weights. Within
+the (port, class) row the 64 source flows share by WFQ with per-source
+weights.
+
+Both WFQ levels are start-time fair queueing. Every flow and every class has a
+tag in bytes over weight, the smallest tag wins, and a grant moves the
+winner's tag on by its bytes times a reciprocal of the weight from a constant
+table, so there is no divider. Each row keeps a virtual time, the start tag of
+its last grant, and a flow that was idle starts again from there. Bytes that a
+flow returns unused come off its tags and go back into the buckets. That is
+what lets four sources with 9,216-byte packets fill a port although each of
+their grants is 16,384 bytes.
+
+The tags of a row are read together, so they sit in 64 narrow RAMs, one per
+source with 128 rows, and a tag update touches a single RAM. A choice runs
+through the class minimum of each port (eight keys), the port rotation, the row
+read, a clamp of each tag to the row's virtual time and a minimum over 64 in
+three stages of four-way compares. Tag updates have two lanes of their own,
+one for grants and the wrap sweep and one for refunds, each a short
+read-modify-write with its recent writes forwarded. The lanes never touch the
+same source or row in one cycle.
+
+A port holds at most one pick in flight, released by the grant pipeline's
+decision on it, so each choice for a port sees the tokens and tags of all its
+earlier grants. One port then gets a grant about every dozen cycles at most,
+which is far above 100 Gb/s even with 1,024-byte grants.
 
 Reservation pool
 ~~~~~~~~~~~~~~~~
@@ -649,6 +682,10 @@ is registered before it is used.
    * - Flow table
      - 8,192 entries in rows of 64 per (port, class)
      - Read-modify-write pipeline with same-entry forwarding
+   * - Source tags
+     - 64 RAMs (one per source) of 128 x 32 bits, one tag per (port, class)
+     - One row read a cycle across all 64, two tag updates a cycle on
+       different sources
    * - Context sequences
      - 512 x 14 bits
      - Read at a packet's first beat, written at its last

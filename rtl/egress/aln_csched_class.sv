@@ -27,8 +27,11 @@ module aln_csched_class
 );
 
   localparam int unsigned Rows = RowsPerSource;
+  localparam int unsigned KeyBits = 24;
+  localparam int unsigned KeyShift = 4;
 
   typedef logic [TagBits-1:0] tag_t;
+  typedef logic [KeyBits-1:0] key_t;
   typedef logic [NumClasses-1:0] class_bits_t;
   typedef logic [PortIndexBits-1:0] port_t;
   typedef logic [ClassBits-1:0] class_t;
@@ -39,8 +42,15 @@ module aln_csched_class
     return !difference[TagBits-1];
   endfunction
 
-  function automatic tag_t key_of(tag_t tag, tag_t time_value);
-    return ahead(tag, time_value) ? tag - time_value : '0;
+  // Keys drop the sixteenth-byte bits and saturate at 2^28 units, one grant
+  // of 16 MB at weight 1, which keeps the compares of the minimum at 24 bits.
+  // A tag behind the virtual time counts as level with it.
+  function automatic key_t key_of(tag_t tag, tag_t time_value);
+    tag_t difference;
+    difference = tag - time_value;
+    if (difference[TagBits-1]) return '0;
+    if (difference[TagBits-2:KeyShift+KeyBits] != '0) return '1;
+    return key_t'(difference >> KeyShift);
   endfunction
 
   tag_t [Rows-1:0] tag_q;
@@ -56,6 +66,10 @@ module aln_csched_class
   tag_t  grant_tag;
   tag_t  grant_time;
   tag_t  grant_start;
+  logic  grant_ahead;
+  tag_t  grant_from_tag;
+  tag_t  grant_from_time;
+  logic  refund_ahead;
   port_t refund_port;
   tag_t  refund_rest;
   tag_t  refund_time;
@@ -66,10 +80,14 @@ module aln_csched_class
   assign grant_port = grant_row_i[RowBits-1:ClassBits];
   assign grant_tag = tag_q[grant_row_i];
   assign grant_time = time_q[grant_port];
-  assign grant_start = ahead(grant_tag, grant_time) ? grant_tag : grant_time;
+  assign grant_ahead = ahead(grant_tag, grant_time);
+  assign grant_start = grant_ahead ? grant_tag : grant_time;
+  assign grant_from_tag = grant_tag + grant_advance_i;
+  assign grant_from_time = grant_time + grant_advance_i;
   assign refund_port = refund_row_i[RowBits-1:ClassBits];
   assign refund_rest = tag_q[refund_row_i] - refund_advance_i;
   assign refund_time = time_q[refund_port];
+  assign refund_ahead = ahead(tag_q[refund_row_i] - refund_advance_i, refund_time);
   assign sweep_port = sweep_row_q[RowBits-1:ClassBits];
   assign sweep_hit = (grant_i && grant_row_i == sweep_row_q) ||
       (refund_i && refund_row_i == sweep_row_q);
@@ -85,17 +103,17 @@ module aln_csched_class
         tag_q[sweep_row_q] <= time_q[sweep_port];
       end
       if (refund_i && !strict[refund_row_i]) begin
-        tag_q[refund_row_i] <= ahead(refund_rest, refund_time) ? refund_rest : refund_time;
+        tag_q[refund_row_i] <= refund_ahead ? refund_rest : refund_time;
       end
       if (grant_i && !strict[grant_row_i]) begin
-        tag_q[grant_row_i] <= grant_start + grant_advance_i;
+        tag_q[grant_row_i] <= grant_ahead ? grant_from_tag : grant_from_time;
         time_q[grant_port] <= grant_start;
       end
     end
   end
 
   // Keys
-  logic [NumPorts-1:0][NumClasses-1:0][TagBits-1:0] key_q;
+  logic [NumPorts-1:0][NumClasses-1:0][KeyBits-1:0] key_q;
   class_bits_t [NumPorts-1:0] candidate_q;
   class_bits_t [NumPorts-1:0] strict_request_q;
 
@@ -131,7 +149,7 @@ module aln_csched_class
 
     aln_csched_wfq_min #(
         .Width    (NumClasses),
-        .KeyBits  (TagBits),
+        .KeyBits  (KeyBits),
         .payload_t(class_bits_t)
     ) u_min (
         .clk_i      (clk_i),

@@ -27,18 +27,25 @@ module aln_csched_grant
   localparam int unsigned Columns = Sources;
   localparam int unsigned ColumnBits = SourceBits;
   localparam int unsigned TagBits = 32;
+  localparam int unsigned KeyBits = 24;
+  localparam int unsigned KeyShift = 4;
   localparam int unsigned LockLimit = 64;
 
   typedef logic [TagBits-1:0] tag_t;
+  typedef logic [KeyBits-1:0] key_t;
   typedef logic [Columns-1:0] row_bits_t;
   typedef logic [PortIndexBits-1:0] port_t;
   typedef logic [ClassBits-1:0] class_t;
 
-  // A tag behind the virtual time counts as level with it
-  function automatic tag_t key_of(tag_t tag, tag_t time_value);
+  // Keys drop the sixteenth-byte bits and saturate at 2^28 units, one grant
+  // of 16 MB at weight 1, which keeps the compares of the minimum at 24 bits.
+  // A tag behind the virtual time counts as level with it.
+  function automatic key_t key_of(tag_t tag, tag_t time_value);
     tag_t difference;
     difference = tag - time_value;
-    return difference[TagBits-1] ? '0 : difference;
+    if (difference[TagBits-1]) return '0;
+    if (difference[TagBits-2:KeyShift+KeyBits] != '0) return '1;
+    return key_t'(difference >> KeyShift);
   endfunction
 
   // Shapers
@@ -175,7 +182,7 @@ module aln_csched_grant
   logic key_valid_q;
   row_t key_row_q;
   row_bits_t key_candidate_q;
-  tag_t [Columns-1:0] key_q;
+  key_t [Columns-1:0] key_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,7 +212,7 @@ module aln_csched_grant
 
   aln_csched_wfq_min #(
       .Width    (Columns),
-      .KeyBits  (TagBits),
+      .KeyBits  (KeyBits),
       .payload_t(row_t)
   ) u_min (
       .clk_i      (clk_i),
