@@ -1476,8 +1476,8 @@ queueing with the same rules, written here for flows:
 
 * every flow has a 32-bit tag T and every row a virtual time V, all 0 after
   reset,
-* a flow's key is T - V when that difference, read as a signed 32-bit number,
-  is not negative, and 0 otherwise,
+* a flow's key is (T - V) >> 4 when T - V, read as a signed 32-bit number, is
+  not negative, and 0 otherwise, capped at 2^24 - 1,
 * the eligible flow with the smallest key is chosen, the lowest source number
   on a tie,
 * a grant of B bytes sets S = max(T, V), then T = S + A(B, w) and V = S,

@@ -705,6 +705,34 @@ module tb_aln_csched_grant;
     if (real'(window_bytes(blocked)) < 0.9 * real'(port_bytes(0))) fail("source 0 not served again");
   endtask
 
+  // One flow runs alone at the largest rate until the virtual times have
+  // moved more than 2^31 units, then an idle flow and an idle class return
+  task automatic test_wrap();
+    int runner = flow_id(1, 0, 0);
+    int sleeper = flow_id(0, 0, 0);
+    int other_class = flow_id(2, 0, 1);
+    int flows[$];
+    longint unsigned moved;
+    flows = '{runner, sleeper, other_class};
+    regs.port_rate = 16'hFFFF;
+    regs.root_rate = 16'hFFFF;
+    start_flow(runner, 16384, 0);
+    run_cycles(700000);
+    moved = 16 * charged(runner);
+    $display("  virtual time moved about %0d units", moved);
+    if (moved <= 64'h8000_0000) fail("virtual time moved too little for the test");
+    start_flow(sleeper, 16384, 0);
+    start_flow(other_class, 16384, 0);
+    open_window();
+    run_cycles(40000);
+    $display("  after the return: %0d, %0d and %0d bytes", window_bytes(runner),
+             window_bytes(sleeper), window_bytes(other_class));
+    check_gaps(flows, 3000);
+    check_pair(runner, sleeper, 1, 1, "source");
+    check_sums(window_bytes(runner) + window_bytes(sleeper), 1, window_bytes(other_class), 1, 16384,
+               "class");
+  endtask
+
   // Ports share the root in rotation
   task automatic test_ports();
     longint unsigned total = 0;
@@ -880,6 +908,15 @@ module tb_aln_csched_grant;
 
   initial begin
     wait (setup_done);
+    if (test_name == "csched_wfq_wrap") begin
+      watchdog_limit = 1000000;
+      test_wrap();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
     if (test_name == "csched_wfq_ports") begin
       test_ports();
       finish_test();
@@ -900,7 +937,7 @@ module tb_aln_csched_grant;
     if (!(test_name inside {"csched_wfq_weights_255", "csched_wfq_weights_1to4", "csched_wfq_strict",
                             "csched_wfq_class_shares", "csched_wfq_weight_change",
                             "csched_wfq_starve", "csched_wfq_refund", "csched_wfq_refund_shares",
-                            "csched_wfq_queue_full",
+                            "csched_wfq_queue_full", "csched_wfq_wrap",
                             "csched_wfq_ports",
                             "csched_wfq_random"}))
       fail("unknown test");

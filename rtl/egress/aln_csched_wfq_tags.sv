@@ -366,6 +366,8 @@ module aln_csched_wfq_tags
   tag_t [Lanes-1:0] start;
   tag_t [Lanes-1:0] rest;
   tag_t [Lanes-1:0] updated;
+  logic [Lanes-1:0] current_ahead;
+  logic [Lanes-1:0] rest_ahead;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -385,11 +387,17 @@ module aln_csched_wfq_tags
       end
 
       row_time[lane] = row_time_q[event_s4_q[lane].flow.row];
-      start[lane] = ahead(current[lane], row_time[lane]) ? current[lane] : row_time[lane];
+      // The sums for both outcomes of each compare are formed beside it, which
+      // keeps a single add on the path after the forwarding mux
+      current_ahead[lane] = ahead(current[lane], row_time[lane]);
+      start[lane] = current_ahead[lane] ? current[lane] : row_time[lane];
       rest[lane] = current[lane] - source_advance_q[lane];
+      rest_ahead[lane] = ahead(current[lane] - source_advance_q[lane], row_time[lane]);
       unique case (event_s4_q[lane].kind)
-        KindGrant: updated[lane] = start[lane] + source_advance_q[lane];
-        KindRefund: updated[lane] = ahead(rest[lane], row_time[lane]) ? rest[lane] : row_time[lane];
+        KindGrant:
+        updated[lane] = current_ahead[lane] ? current[lane] + source_advance_q[lane] :
+            row_time[lane] + source_advance_q[lane];
+        KindRefund: updated[lane] = rest_ahead[lane] ? rest[lane] : row_time[lane];
         default: updated[lane] = start[lane];
       endcase
     end
