@@ -299,7 +299,7 @@ class Harness {
   void configure(bool first);
   void start_reset(uint64_t cycle);
   void read_counters(bool drained);
-  void read_table_counter(int table, int entry, int counter, std::function<void(uint64_t)> done);
+  void read_table_counter(int table, int entry, unsigned counter, std::function<void(uint64_t)> done);
   void read_block_counter(uint32_t offset, std::function<void(uint64_t)> done);
   void compare_count(const std::string& what, uint64_t seen, uint64_t expected, bool at_most = false);
   void check_reset_outputs(uint64_t cycle);
@@ -325,7 +325,6 @@ class Harness {
   uint64_t reset_release_ = 0;
   bool did_reset_ = false;
   uint64_t epoch_commands_ = 0;
-  uint64_t select_done_cycle_ = 0;
   std::vector<std::string> counter_lines_;
   std::string counter_failure_;
   uint64_t counter_checks_ = 0;
@@ -419,12 +418,12 @@ void Harness::start_reset(uint64_t cycle) {
   epoch_commands_ = tm_->commands();
 }
 
-void Harness::read_table_counter(int table, int entry, int counter, std::function<void(uint64_t)> done) {
+void Harness::read_table_counter(int table, int entry, unsigned counter, std::function<void(uint64_t)> done) {
   auto low = std::make_shared<uint32_t>(0);
   uint32_t select = static_cast<uint32_t>(table) << ALN_CNT_SELECT_TABLE_LSB |
                     static_cast<uint32_t>(entry) << ALN_CNT_SELECT_ENTRY_LSB |
-                    static_cast<uint32_t>(counter) << ALN_CNT_SELECT_COUNTER_LSB;
-  apb_.write(ALN_CNT_SELECT_OFFSET, select, [this](uint32_t, bool, uint64_t cycle) { select_done_cycle_ = cycle; });
+                    counter << ALN_CNT_SELECT_COUNTER_LSB;
+  apb_.write(ALN_CNT_SELECT_OFFSET, select);
   apb_.read(ALN_CNT_VALUE_LO_OFFSET, [low](uint32_t data, bool, uint64_t) { *low = data; });
   apb_.read(ALN_CNT_VALUE_HI_OFFSET, [low, done](uint32_t data, bool, uint64_t) {
     done(static_cast<uint64_t>(data & ALN_CNT_VALUE_HI_VALUE_MASK) << 32 | *low);
@@ -455,12 +454,6 @@ void Harness::compare_count(const std::string& what, uint64_t seen, uint64_t exp
 void Harness::read_counters(bool drained) {
   constexpr int kLinkTable = 0;
   constexpr int kContextTable = 1;
-  constexpr int kLinkMalformed = 10;
-  constexpr int kLinkNaksSentOverrun = 13;
-  constexpr int kContextDuplicates = 1;
-  constexpr int kContextTimeouts = 4;
-  constexpr int kContextPacketsLost = 5;
-  constexpr int kContextPacketsDelivered = 7;
 
   // Block counters
   struct Expected {
@@ -504,14 +497,14 @@ void Harness::read_counters(bool drained) {
   for (int link = 0; link < kNumLinks; ++link) {
     std::string prefix = "link " + std::to_string(link) + " ";
     // The links together must count what the block counts by reason.
-    read_table_counter(kLinkTable, link, kLinkMalformed, [this, link, malformed_total](uint64_t seen) {
+    read_table_counter(kLinkTable, link, ALN_LINK_CNT_MALFORMED, [this, link, malformed_total](uint64_t seen) {
       link_malformed_ += seen;
       if (link + 1 < kNumLinks) return;
       uint64_t base = malformed_base_[0] + malformed_base_[1] + malformed_base_[2];
       compare_count("MALFORMED of every link since configuration", link_malformed_ - base, *malformed_total);
     });
     if (!clean_run) continue;
-    read_table_counter(kLinkTable, link, kLinkNaksSentOverrun,
+    read_table_counter(kLinkTable, link, ALN_LINK_CNT_NAKS_SENT_OVERRUN,
                        [this, prefix](uint64_t seen) { compare_count(prefix + "NAKS_SENT_OVERRUN", seen, 0); });
   }
   if (!drained) return;
@@ -537,20 +530,20 @@ void Harness::read_counters(bool drained) {
       if (!sampled && counts.lost_any == 0) continue;
       int entry = src * kNumClasses + tclass;
       std::string prefix = "context " + std::to_string(src) + "." + std::to_string(tclass) + " ";
-      read_table_counter(kContextTable, entry, kContextPacketsDelivered, [this, prefix, counts](uint64_t seen) {
+      read_table_counter(kContextTable, entry, ALN_CTX_CNT_PACKETS_DELIVERED, [this, prefix, counts](uint64_t seen) {
         compare_count(prefix + "PACKETS_DELIVERED", seen, counts.delivered + counts.error_ended);
       });
       // After a block reset, packets of the old session may be declared lost
       // or dropped for their session, so the count is only bounded.
-      read_table_counter(kContextTable, entry, kContextPacketsLost, [this, prefix, counts](uint64_t seen) {
+      read_table_counter(kContextTable, entry, ALN_CTX_CNT_PACKETS_LOST, [this, prefix, counts](uint64_t seen) {
         if (did_reset_) compare_count(prefix + "PACKETS_LOST", seen, counts.lost_any, true);
         else compare_count(prefix + "PACKETS_LOST", seen, counts.lost);
       });
-      read_table_counter(kContextTable, entry, kContextTimeouts, [this, prefix, counts](uint64_t seen) {
+      read_table_counter(kContextTable, entry, ALN_CTX_CNT_TIMEOUTS, [this, prefix, counts](uint64_t seen) {
         compare_count(prefix + "TIMEOUTS", seen, counts.lost_any, true);
       });
       if (no_disruption) {
-        read_table_counter(kContextTable, entry, kContextDuplicates,
+        read_table_counter(kContextTable, entry, ALN_CTX_CNT_DUPLICATES,
                            [this, prefix](uint64_t seen) { compare_count(prefix + "DUPLICATES", seen, 0); });
       }
     }

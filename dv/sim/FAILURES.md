@@ -62,3 +62,17 @@ what the design does.
 - Seen: in the cycle after the write the assertion
   `aln_csched_pool.room_within_pool` fails ("room 262144 beyond the pool
   size") and the simulation stops at cycle 8,277.
+
+## Receive overruns on clean links with four sending peers
+
+- Stimulus: both directions at 50%, only peers 1 to 4 sending toward us,
+  clean links (`aln_sim --seed 1212 --load 0.5 --src-cards 1-4 --cycles
+  30000`, test `sim_both_50_4src`).
+- Expected: no overrun. A receiver signals XOFF while both of its cell
+  buffers are full and the fabric stops new cells and replays under XOFF, so
+  a cell never completes into two full buffers (Link protocol, Receiver).
+- Seen: `NAKS_SENT_OVERRUN` is 1 to 4 on 22 of the 24 links, 39 in all, and
+  the fabric counts the same 39 Naks on clean links. Every packet is
+  delivered and the delivered, segmented, dequeue and per-context counters
+  agree with the harness. The sixteen-peer run `sim_wfq_share` shows 3 such
+  Naks.
