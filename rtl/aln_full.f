@@ -55,6 +55,8 @@ rtl/egress/aln_rob_timeout.sv
 rtl/egress/aln_rob.sv
 rtl/egress/aln_reasm.sv
 rtl/egress/aln_csched_pkg.sv
+rtl/egress/aln_csched_cells.sv
+rtl/egress/aln_csched_entry.sv
 rtl/egress/aln_csched_flow.sv
 rtl/egress/aln_csched_wfq_min.sv
 rtl/egress/aln_csched_shaper.sv

@@ -224,12 +224,15 @@ module tb_aln_csched;
     int source;
     aln_session_t session;
     bit answer;
+    bit resend;
     aln_window_entry_t window[NumClasses];
     aln_credit_entry_t entries[$];
   endclass
 
   CreditCell credit_log[NumCards][$];
   int unsigned credit_ready_per_mille = 1000;
+  int unsigned credit_drop_per_mille = 0;
+  int unsigned credit_dropped = 0;
   int unsigned credit_cells = 0;
   int unsigned credit_entries = 0;
   aln_session_t opened_session[NumCards];
@@ -238,6 +241,7 @@ module tb_aln_csched;
   bit straggler_ok[NumCards];
   aln_session_t previous_session[NumCards];
   longint unsigned granted_total[NumCards];
+  longint unsigned returned_total[NumCards];
   bit model_enabled[NumCards];
 
   function automatic CreditCell decode_credit(input aln_cell_t message);
@@ -265,6 +269,7 @@ module tb_aln_csched;
       fail("credit cell header field not zero");
     end
     if (flags.reserved != '0 || flags.reserved_flags != '0) fail("credit cell flag bits");
+    decoded.resend = flags.resend;
     for (int byte_index = 12 + payload; byte_index < CellBytes; byte_index++) begin
       if (message[byte_index/16][(byte_index%16)*8+:8] != '0) begin
         fail($sformatf("credit cell byte %0d beyond the payload is not zero", byte_index));
@@ -312,7 +317,11 @@ module tb_aln_csched;
              ));
       end
       credit_log[decoded.source].push_back(decoded);
-      if (model_enabled[decoded.source]) model_credit(decoded);
+      if (model_enabled[decoded.source] && chance(credit_drop_per_mille)) begin
+        credit_dropped++;
+      end else if (model_enabled[decoded.source]) begin
+        model_credit(decoded);
+      end
     end
   end
 
@@ -342,6 +351,10 @@ module tb_aln_csched;
   int unsigned count_wrong_session = 0;
   int unsigned count_pool_full = 0;
   int unsigned count_source_lost = 0;
+  int unsigned count_credit_issued = 0;
+  int unsigned count_credit_returned = 0;
+  int unsigned count_audit_repaired = 0;
+  int unsigned count_state_dropped = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -350,6 +363,10 @@ module tb_aln_csched;
       count_wrong_session += int'(events.wrong_session);
       count_pool_full += int'(events.pool_full);
       count_source_lost += int'(events.source_lost);
+      count_credit_issued += int'(events.credit_issued);
+      count_credit_returned += int'(events.credit_returned);
+      count_audit_repaired += int'(events.audit_repaired);
+      count_state_dropped += int'(events.state_dropped);
     end
   end
 
@@ -427,11 +444,17 @@ module tb_aln_csched;
 
   // Granted bytes seen in credit cells less bytes released can never pass
   // the pool, because the unit grants before we see it and releases after.
+  // After a pool reduction the bytes already held may stay above the new
+  // size, so the check keeps the larger size until they have come down.
+  longint unsigned pool_check_bytes = 0;
+
   function automatic void check_pool();
     longint total = 0;
+    longint unsigned limit;
     foreach (tb_share[source]) total += tb_share[source];
-    if (total > longint'(regs.pool_bytes)) begin
-      fail($sformatf("%0d bytes granted and not released, pool is %0d", total, regs.pool_bytes));
+    limit = (pool_check_bytes > regs.pool_bytes) ? pool_check_bytes : regs.pool_bytes;
+    if (total > longint'(limit)) begin
+      fail($sformatf("%0d bytes granted and not released, pool is %0d", total, limit));
     end
   endfunction
 
@@ -466,6 +489,7 @@ module tb_aln_csched;
   int unsigned release_delay_low = 100;
   int unsigned release_delay_high = 400;
   int unsigned adoptions = 0;
+  int unsigned resend_requests = 0;
   int unsigned refused_cells = 0;
 
   function automatic FlowModel flow_of(input int source, input int row);
@@ -512,6 +536,7 @@ module tb_aln_csched;
   endfunction
 
   function automatic void flow_return(input int source, input FlowModel flow);
+    returned_total[source] += flow.balance;
     flow.returned += 32'(flow.balance);
     tb_share[source] -= longint'(flow.balance);
     flow.balance = 0;
@@ -576,6 +601,16 @@ module tb_aln_csched;
     end else begin
       refused_cells++;
       return;
+    end
+
+    // A resend request brings the state of every backlogged VOQ again
+    if (message.resend) begin
+      resend_requests++;
+      for (int row = 0; row < Rows; row++) begin
+        if (flows[source][row] != null && flows[source][row].depth != 0) begin
+          flow_update(source, flows[source][row], 1'b1);
+        end
+      end
     end
 
     foreach (message.entries[index]) begin
@@ -743,12 +778,41 @@ module tb_aln_csched;
     message = credit_log[source].pop_front();
   endtask
 
+  // Every known source gets a cell each refresh interval, so only cells
+  // with credit entries count as unexpected here
   task automatic expect_no_credit(input int source, input longint unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      while (credit_log[source].size() != 0 && credit_log[source][0].entries.size() == 0) begin
+        void'(credit_log[source].pop_front());
+      end
+      if (credit_log[source].size() != 0) begin
+        fail($sformatf("unexpected credit entry for source %0d", source));
+      end
+    end
+  endtask
+
+  task automatic expect_silence(input int source, input longint unsigned cycles);
     repeat (cycles) begin
       @(negedge clk);
       if (credit_log[source].size() != 0) begin
         fail($sformatf("unexpected credit cell for source %0d", source));
       end
+    end
+  endtask
+
+  // Next cell with credit entries, refresh cells are passed over
+  task automatic next_grant(input int source, input longint unsigned limit,
+                            output CreditCell message);
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      while (credit_log[source].size() == 0) begin
+        @(negedge clk);
+        if (cycle - start > limit) fail($sformatf("no credit entry for source %0d", source));
+      end
+      message = credit_log[source].pop_front();
+      if (message.entries.size() != 0) break;
     end
   endtask
 
@@ -895,7 +959,7 @@ module tb_aln_csched;
     // Newer backlogged entry first, then the older empty one
     send_entries(source, 1'b0, session, one(make_entry(row, LevelLow, 8192, 16'd2, '0, '0)));
     send_entries(source, 1'b0, session, one(make_entry(row, LevelEmpty, 0, 16'd1, '0, '0)));
-    next_credit(source, 500, message);
+    next_grant(source, 500, message);
     if (granted_for(message, row, 1'b1) != 24'd16) fail("grant for the newer entry");
     wait_input_idle();
     repeat (20) @(negedge clk);
@@ -910,19 +974,19 @@ module tb_aln_csched;
     // Wrap from 0xFFFF to 0x0001 through the half-range rule
     send_entries(source, 1'b0, session, one(make_entry(row, LevelLow, 12000, 16'h7FFF, 24'd16, '0)
                  ));
-    next_credit(source, 500, message);
+    next_grant(source, 500, message);
     if (granted_for(message, row, 1'b1) != 24'd16 + quanta_of(12000)) fail("grant after a jump");
     send_entries(source, 1'b0, session, one(make_entry(row, LevelLow, 16000, 16'hF000, 24'd16, '0)
                  ));
-    next_credit(source, 500, message);
+    next_grant(source, 500, message);
     if (granted_for(message, row, 1'b1) != 24'd16 + quanta_of(16000)) fail("grant at stamp F000");
     send_entries(source, 1'b0, session, one(make_entry(row, LevelLow, 20000, 16'hFFFF, 24'd16, '0)
                  ));
-    next_credit(source, 500, message);
+    next_grant(source, 500, message);
     if (granted_for(message, row, 1'b1) != 24'd16 + quanta_of(20000)) fail("grant at stamp FFFF");
     send_entries(source, 1'b0, session, one(make_entry(row, LevelLow, 30000, 16'h0001, 24'd16, '0)
                  ));
-    next_credit(source, 500, message);
+    next_grant(source, 500, message);
     if (granted_for(message, row, 1'b1) != 24'd16 + quanta_of(30000)) fail("grant after the wrap");
 
     // Reordered pairs on many flows at once. Each newer entry asks for one
@@ -1017,6 +1081,10 @@ module tb_aln_csched;
     regs.port_rate  = 16'(MaxRate);
     regs.root_rate  = 16'(MaxRate);
     raw_sync(source, session);
+
+    // Refresh cells would carry the queued entries early, so they wait
+    // until the refresh part below
+    regs.credit_refresh = 16'hFFFF;
 
     // One grant goes out after the packing timer and not before
     for (int round = 0; round < 10; round++) begin
@@ -1135,10 +1203,15 @@ module tb_aln_csched;
     window = '0;
     if (cells < 6000 / (regs.credit_refresh + 50)) fail("too few refresh cells");
 
-    // Quiet windows send nothing more after the last refresh
+    // Quiet windows still bring a cell every refresh interval, and the row
+    // keeps the last values
     repeat (regs.credit_refresh + 20) @(negedge clk);
     credit_log[source].delete();
-    expect_no_credit(source, 3 * regs.credit_refresh);
+    for (int round = 0; round < 3; round++) begin
+      next_credit(source, regs.credit_refresh + 80, message);
+      check_window_row(message, reported);
+      if (message.entries.size() != 0) fail("credit entry in a refresh cell");
+    end
   endtask
 
   // A window entry must be a value we reported, no older than the newest
@@ -1174,6 +1247,7 @@ module tb_aln_csched;
     aln_session_t next;
     CreditCell message;
     int unsigned opens;
+    int unsigned wrong;
     longint unsigned asked;
     regs.port_rate = 16'(MaxRate);
     regs.root_rate = 16'(MaxRate);
@@ -1199,8 +1273,10 @@ module tb_aln_csched;
     // The source restarts: new session, its share is released. A window
     // report that the reorder unit made just after the flush still belongs
     // to the old session and must not reach the source.
+    credit_log[source].delete();
     drive_window(source, 3, 14'd500);
     next_credit(source, regs.credit_refresh + 100, message);
+    if (!message.window[3].valid) next_credit(source, regs.credit_refresh + 100, message);
     if (!message.window[3].valid || message.window[3].receive_point != 14'd500) begin
       fail("refresh with the window report");
     end
@@ -1209,18 +1285,22 @@ module tb_aln_csched;
     cell_queue.push_back(state_cell(
                          source, 1'b1, '0, one(make_entry(0, LevelLow, 1000, 16'd1, '0, '0))));
     while (open_log.size() == opens) @(negedge clk);
+    credit_log[source].delete();
     repeat (5) @(negedge clk);
     drive_window(source, 3, 14'd777);
     next_credit(source, 500, message);
+    if (message.session == 4'd1) next_credit(source, 500, message);
     if (message.session != 4'd2 || !message.answer) fail("second session announcement");
     if (message.window[3].valid) fail("old window row in the announcement");
     if (open_log.size() != opens + 1 || open_log[$].session != 2) fail("second session open");
     wait_grant(other, 0, 24'd8);
 
-    // A cell of the old session is refused and answered with the new one
+    // A cell of the old session is refused and answered with the new one,
+    // which still carries the answer flag because the source is not synced
+    credit_log[source].delete();
     send_entries(source, 1'b0, 4'd1, one(make_entry(1, LevelLow, 5000, 16'd2, '0, '0)));
     next_credit(source, 500, message);
-    if (message.session != 4'd2 || message.answer || message.entries.size() != 0) begin
+    if (message.session != 4'd2 || !message.answer || message.entries.size() != 0) begin
       fail("announcement after a stale cell");
     end
     if (count_wrong_session != 1) fail("stale cell not counted");
@@ -1248,21 +1328,27 @@ module tb_aln_csched;
       fail("window report of the new session missing");
     end
 
-    // A restart soon after the last opening waits for the hold-off
+    // A fresh cell soon after the last opening is dropped and counted, not
+    // remembered. The source repeats it, and one after the hold-off opens.
     asked = cycle;
     if (asked + 500 > open_cycle[$] + regs.reorder_timeout) fail("restart not early enough");
     opens = open_log.size();
+    wrong = count_wrong_session;
     cell_queue.push_back(state_cell(
                          source, 1'b1, '0, one(make_entry(0, LevelLow, 1000, 16'd1, '0, '0))));
-    next_credit(source, regs.reorder_timeout + 500, message);
-    if (message.session != 4'd3 || !message.answer) fail("held session announcement");
-    if (open_log.size() != opens + 1) fail("held session open");
-    if (open_cycle[$] < open_cycle[$-1] + regs.reorder_timeout ||
-        open_cycle[$] > open_cycle[$-1] + regs.reorder_timeout + 200 ||
-        open_cycle[$] < asked + 100) begin
-      fail($sformatf(
-           "held session opened %0d cycles after the last one", open_cycle[$] - open_cycle[$-1]));
+    wait_input_idle();
+    repeat (20) @(negedge clk);
+    if (count_wrong_session != wrong + 1) fail("early fresh cell not counted");
+    while (cycle < open_cycle[$] + regs.reorder_timeout + 10) begin
+      @(negedge clk);
+      if (open_log.size() != opens) fail("early fresh cell opened a session");
     end
+    credit_log[source].delete();
+    cell_queue.push_back(state_cell(
+                         source, 1'b1, '0, one(make_entry(0, LevelLow, 1000, 16'd1, '0, '0))));
+    next_credit(source, 500, message);
+    if (message.session != 4'd3 || !message.answer) fail("session announcement after the hold-off");
+    if (open_log.size() != opens + 1) fail("session open after the hold-off");
     send_entries(source, 1'b0, 4'd3, one(make_entry(1, LevelLow, 512, 16'd2, '0, '0)));
     clear_raw(source);
     wait_grant(source, 1, 24'd1);
@@ -1270,6 +1356,8 @@ module tb_aln_csched;
     // Many restarts wrap the session number
     regs.reorder_timeout = 24'd300;
     for (int round = 0; round < 17; round++) begin
+      while (cycle < open_cycle[$] + regs.reorder_timeout + 5) @(negedge clk);
+      credit_log[source].delete();
       next = session_after(source);
       cell_queue.push_back(state_cell(
                            source, 1'b1, '0, one(make_entry(0, LevelLow, 1000, 16'd1, '0, '0))));
@@ -1295,7 +1383,7 @@ module tb_aln_csched;
     expect_no_credit(source, 200);
     send_entries(source, 1'b0, session + 1'b1, one(make_entry(2, LevelLow, 3000, 16'd10, '0, '0)));
     wait_grant(source, 2, quanta_of(3000));
-    if (count_wrong_session != 1) fail("wrong-session count after our reset");
+    if (count_wrong_session != 2) fail("wrong-session count after our reset");
   endtask
 
   function automatic aln_session_t session_after(input int source);
@@ -1369,13 +1457,15 @@ module tb_aln_csched;
     repeat (100) @(negedge clk);
     if (open_log.size() != opens || count_source_lost != 0) fail("short outage closed a session");
 
-    // A grant queued just before the loss is never sent
+    // A grant queued just before the loss is never sent. Refresh cells are
+    // held back here, because they would carry it.
     regs.credit_pack_timer = 16'd2000;
+    regs.credit_refresh = 16'hFFFF;
     send_entries(source, 1'b0, session, one(make_entry(20, LevelLow, 100, 16'd1, '0, '0)));
     send_entries(other, 1'b0, other_session, one(make_entry(0, LevelLow, 20480, 16'd1, '0, '0)));
     wait_input_idle();
     repeat (40) @(negedge clk);
-    if (credit_log[other].size() != 0) fail("grant beyond the pool room");
+    expect_no_credit(other, 1);
     src_reachable[source] = 1'b0;
     dark = cycle;
     while (open_log.size() == opens) begin
@@ -1387,13 +1477,15 @@ module tb_aln_csched;
       fail("flush of the lost source");
     end
     lost_closed[source] = 1'b1;
+    credit_log[source].delete();
     repeat (10) @(negedge clk);
     if (count_source_lost != 1) fail("source lost not counted");
     regs.credit_pack_timer = 16'd32;
+    regs.credit_refresh = 16'd512;
 
     // Its share went back to the pool, so the other source is granted
     wait_grant(other, 0, 24'd40);
-    expect_no_credit(source, 2500);
+    expect_silence(source, 2500);
 
     // Heard again: we learn its session and open the next one
     src_reachable[source] = 1'b1;
@@ -1452,7 +1544,8 @@ module tb_aln_csched;
     expect_no_credit(other, 400);
   endtask
 
-  // Port shaping: one port's grants follow its rate
+  // Port shaping: the bytes one port's grants leave in use follow its rate,
+  // because returned bytes are refunded to the port
   task automatic test_shaping();
     int sources[$] = '{1, 2, 3, 4};
     longint unsigned start;
@@ -1472,20 +1565,323 @@ module tb_aln_csched;
     end
     repeat (2000) @(negedge clk);
     start = cycle;
-    foreach (sources[index]) tb_granted_start[index] = granted_total[sources[index]];
+    foreach (sources[index]) begin
+      tb_granted_start[index] = granted_total[sources[index]] - returned_total[sources[index]];
+    end
     repeat (20000) @(negedge clk);
     foreach (sources[index]) begin
-      granted_bytes += granted_total[sources[index]] - tb_granted_start[index];
+      granted_bytes += granted_total[sources[index]] - returned_total[sources[index]] -
+          tb_granted_start[index];
     end
     rate = real'(granted_bytes) / real'(cycle - start);
     expected = real'(regs.port_rate) / 256.0;
-    $display("%s: port granted %0.2f bytes a cycle, rate register %0.2f", test_name, rate,
+    $display("%s: port used %0.2f bytes a cycle, rate register %0.2f", test_name, rate,
              expected);
     if (rate > expected * 1.03 || rate < expected * 0.97) fail("port rate not kept");
     wait_model_drained(200000);
   endtask
 
   longint unsigned tb_granted_start[4];
+
+  // One entry a cycle while grants run, and entries of one flow back to back
+  task automatic test_entry_rate();
+    int sources[$] = '{20, 21, 22, 23};
+    aln_session_t sessions[4];
+    aln_voq_state_entry_t entries[$];
+    CreditCell message;
+    longint unsigned start;
+    int unsigned applied = 0;
+    int unsigned offered = 0;
+    int unsigned stale_before;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    foreach (sources[index]) raw_sync(sources[index], sessions[index]);
+
+    // Full cells from four sources, every entry a new need, one cell every
+    // 14 cycles, which is the rate the entry path must keep
+    start = cycle;
+    fork
+      for (int round = 0; round < 40; round++) begin
+        foreach (sources[index]) begin
+          entries.delete();
+          for (int count = 0; count < EntriesPerVoqCell; count++) begin
+            int row = (round * EntriesPerVoqCell + count) % Rows;
+            raw_stamp[sources[index]][row] += 16'd1;
+            entries.push_back(make_entry(row, LevelLow, 512 * (round + 1),
+                                         raw_stamp[sources[index]][row],
+                                         raw_granted[sources[index]][row], '0));
+          end
+          send_entries(sources[index], 1'b0, sessions[index], entries);
+          offered += EntriesPerVoqCell;
+          repeat (EntriesPerVoqCell) @(negedge clk);
+        end
+      end
+      while (applied < 40 * 4 * EntriesPerVoqCell && cycle < start + 20000) begin
+        @(posedge clk);
+        applied += int'(u_dut.entry_update.valid) + int'(events.stale_state);
+      end
+    join
+    $display("%s: %0d entries applied in %0d cycles, %0d grants, %0d cells dropped", test_name,
+             applied, cycle - start, count_credit_issued, count_state_dropped);
+    if (applied != offered) fail($sformatf("%0d of %0d entries applied", applied, offered));
+    if (count_state_dropped != 0) fail("cells dropped at one entry a cycle");
+    if (cycle - start > offered + 200) fail("entries applied slower than one a cycle");
+    if (count_credit_issued == 0) fail("no grants beside the entries");
+
+    // Fourteen entries of one flow in one cell: each sees the one before it.
+    // Stamps 2, 1, 4, 3, 6, 5 ... leave every second one stale. The first
+    // part's needs are still being granted, so a fresh start keeps this
+    // part clear of them.
+    reset_dut();
+    raw_sync(27, sessions[0]);
+    entries.delete();
+    stale_before = count_stale_state;
+    for (int count = 0; count < EntriesPerVoqCell; count++) begin
+      logic [15:0] stamp;
+      stamp = 16'((count % 2 == 0) ? count + 2 : count);
+      entries.push_back(make_entry(100, LevelLow, 512 * (count + 1), stamp, '0, '0));
+    end
+    send_entries(27, 1'b0, sessions[0], entries);
+    wait_input_idle();
+    repeat (40) @(negedge clk);
+    if (count_stale_state != stale_before + EntriesPerVoqCell / 2) begin
+      fail($sformatf("%0d stale entries in a reordered run of one flow",
+                     count_stale_state - stale_before));
+    end
+    wait_grant(27, 100, quanta_of(512 * (EntriesPerVoqCell - 1)));
+  endtask
+
+  // R3-2: a late fresh cell inside the hold-off opens no second session
+  task automatic test_late_fresh();
+    int source = 33;
+    aln_session_t session;
+    aln_voq_state_entry_t none[$];
+    CreditCell message;
+    int unsigned opens;
+    int unsigned wrong;
+    longint unsigned opened;
+    regs.reorder_timeout = 24'd4000;
+    raw_sync(source, session);
+    opened = open_cycle[$];
+    opens = open_log.size();
+    wrong = count_wrong_session;
+
+    // Duplicates of the fresh request keep arriving after the adoption
+    for (int count = 0; count < 10; count++) begin
+      cell_queue.push_back(state_cell(source, 1'b1, '0, none));
+      repeat (300) @(negedge clk);
+    end
+    wait_input_idle();
+    while (cycle < opened + regs.reorder_timeout + 200) @(negedge clk);
+    if (open_log.size() != opens) fail("late fresh cell opened a session");
+    if (count_wrong_session != wrong + 10) fail("late fresh cells not counted");
+
+    // Still synchronized: an entry of the session is granted
+    send_entries(source, 1'b0, session, one(make_entry(4, LevelLow, 2048, 16'd1, '0, '0)));
+    wait_grant(source, 4, 24'd4);
+
+    // A real restart after the hold-off opens exactly one session
+    credit_log[source].delete();
+    cell_queue.push_back(state_cell(source, 1'b1, '0, none));
+    cell_queue.push_back(state_cell(source, 1'b1, '0, none));
+    next_credit(source, 500, message);
+    if (message.session != session + 1'b1 || !message.answer) fail("restart after the hold-off");
+    repeat (200) @(negedge clk);
+    if (open_log.size() != opens + 1) fail("restart opened other than one session");
+  endtask
+
+  // R3-3: a lost announcement is repeated by the refresh, and a source that
+  // can never adopt our number gets one it can
+  task automatic test_lost_announce();
+    int source = 50;
+    aln_voq_state_entry_t none[$];
+    CreditCell message;
+    aln_session_t session;
+    int unsigned opens;
+    longint unsigned sent;
+    regs.credit_refresh = 16'd400;
+    regs.reorder_timeout = 24'd2000;
+
+    // The first announcement is lost, the refresh brings the answer again
+    cell_queue.push_back(state_cell(source, 1'b1, '0, none));
+    next_credit(source, 500, message);
+    session = message.session;
+    sent = message.cycle;
+    next_credit(source, regs.credit_refresh + 100, message);
+    if (message.session != session || !message.answer) fail("answer not repeated");
+    if (message.cycle > sent + regs.credit_refresh + 80) fail("refresh late");
+
+    // After the sync the answer flag is gone and refreshes keep coming
+    cell_queue.push_back(state_cell(source, 1'b0, session, none));
+    wait_input_idle();
+    repeat (100) @(negedge clk);
+    credit_log[source].delete();
+    for (int count = 0; count < 3; count++) begin
+      next_credit(source, regs.credit_refresh + 100, message);
+      if (message.session != session || message.answer) fail("refresh after the sync");
+    end
+
+    // A cell of a session eight behind ours: dropped inside the hold-off,
+    // then answered with its session plus one
+    opens = open_log.size();
+    send_entries(source, 1'b0, session - 4'd8, one(make_entry(1, LevelLow, 512, 16'd1, '0, '0)));
+    wait_input_idle();
+    repeat (100) @(negedge clk);
+    if (open_log.size() != opens) fail("far session opened inside the hold-off");
+    while (cycle < open_cycle[$] + regs.reorder_timeout + 10) @(negedge clk);
+    credit_log[source].delete();
+    send_entries(source, 1'b0, session - 4'd8, one(make_entry(1, LevelLow, 512, 16'd1, '0, '0)));
+    next_credit(source, 500, message);
+    if (message.session == session) next_credit(source, 500, message);
+    if (message.session != session - 4'd7 || message.answer) fail("far session not answered");
+    if (open_log.size() != opens + 1 || open_log[$].session != session - 4'd7) begin
+      fail("far session open");
+    end
+
+    // A cell one behind is a straggler and only counted
+    opens = open_log.size();
+    send_entries(source, 1'b0, session - 4'd8, one(make_entry(1, LevelLow, 512, 16'd2, '0, '0)));
+    wait_input_idle();
+    repeat (100) @(negedge clk);
+    if (open_log.size() != opens) fail("straggler opened a session");
+  endtask
+
+  // POOL_BYTES lowered below the bytes held and raised again in mid-traffic
+  task automatic test_pool_write();
+    int sources[$] = '{6, 7, 8, 9};
+    longint unsigned held;
+    regs.need_cap = 24'd9216;
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    release_delay_low = 800;
+    release_delay_high = 1600;
+    foreach (sources[index]) model_start_source(sources[index]);
+    repeat (200) @(negedge clk);
+    for (int step = 0; step < 30000; step++) begin
+      @(negedge clk);
+      foreach (sources[index]) begin
+        if (chance(20)) flow_enqueue(sources[index], random_range(0, Rows - 1), random_range(64, 9216));
+      end
+      if (step % 5000 == 2500) begin
+        held = 0;
+        foreach (tb_share[source]) held += tb_share[source];
+        pool_check_bytes = regs.pool_bytes;
+        regs.pool_bytes = 24'(random_range(17000, (held > 20000) ? held - 1000 : 20000));
+        $display("%s: pool %0d bytes with %0d held", test_name, regs.pool_bytes, held);
+      end
+      if (step % 5000 == 4000) begin
+        regs.pool_bytes = 24'(random_range(100000, 262144));
+        pool_check_bytes = 0;
+      end
+    end
+    regs.pool_bytes = 24'd262144;
+    pool_check_bytes = 0;
+    wait_model_drained(100000);
+    check_shares_zero();
+  endtask
+
+  // The audit re-sends the counts that lost credit cells carried
+  task automatic test_audit();
+    int sources[$] = '{40, 41, 42};
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    regs.audit_interval = 24'd16384;
+    foreach (sources[index]) model_start_source(sources[index]);
+    repeat (500) @(negedge clk);
+    credit_drop_per_mille = 150;
+    for (int step = 0; step < 20000; step++) begin
+      @(negedge clk);
+      foreach (sources[index]) begin
+        if (chance(4)) flow_enqueue(sources[index], random_range(0, 31), random_range(64, 9216));
+      end
+    end
+    credit_drop_per_mille = 0;
+    wait_model_drained(200000);
+    check_shares_zero();
+    $display("%s: %0d credit cells dropped, %0d counts re-sent", test_name, credit_dropped,
+             count_audit_repaired);
+    if (credit_dropped == 0 || count_audit_repaired == 0) fail("audit not exercised");
+  endtask
+
+  // A burst of full cells overflows the input queue. The dropped cells are
+  // asked for again, at most once per refresh interval and source, and every
+  // packet still gets its credit.
+  task automatic test_overflow();
+    int sources[$] = '{10, 11, 12, 13, 14, 15, 16, 17};
+    longint unsigned sent[NumCards];
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    regs.credit_refresh = 16'd1000;
+    foreach (sources[index]) model_start_source(sources[index]);
+    repeat (2000) @(negedge clk);
+    foreach (sources[index]) begin
+      for (int row = 0; row < Rows; row++) flow_enqueue(sources[index], row, 1000);
+    end
+    wait_model_drained(100000);
+
+    // Returned bytes of a VOQ that emptied while its last entry was dropped
+    // come back only with the source's refresh sweep, which this stands for
+    // at the sweep's pace of one VOQ every 8 cycles
+    for (int row = 0; row < Rows; row++) begin
+      foreach (sources[index]) begin
+        if (flows[sources[index]][row] != null) begin
+          flow_update(sources[index], flows[sources[index]][row], 1'b1);
+        end
+        repeat (8) @(negedge clk);
+      end
+    end
+    wait_model_drained(100000);
+    check_shares_zero();
+    $display("%s: %0d cells dropped, %0d resend requests", test_name, count_state_dropped,
+             resend_requests);
+    if (count_state_dropped == 0 || resend_requests == 0) fail("queue never overflowed");
+    if (resend_requests > sources.size() * (cycle / regs.credit_refresh + 1)) begin
+      fail("resend requested more than once per refresh interval");
+    end
+  endtask
+
+  // Returned bytes reach the selection block with their flow
+  aln_csched_pkg::grant_t refund_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.refund.valid) refund_log.push_back(u_dut.refund);
+  end
+
+  task automatic test_refund();
+    int source = 25;
+    aln_session_t session;
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    raw_sync(source, session);
+    send_entries(source, 1'b0, session, one(make_entry(3 * NumClasses + 2, LevelLow, 4096, 16'd1,
+                                                       '0, '0)));
+    send_entries(source, 1'b0, session, one(make_entry(7 * NumClasses + 5, LevelLow, 4096, 16'd1,
+                                                       '0, '0)));
+    wait_grant(source, 3 * NumClasses + 2, 24'd8);
+    wait_grant(source, 7 * NumClasses + 5, 24'd8);
+    refund_log.delete();
+
+    send_entries(source, 1'b0, session, one(make_entry(3 * NumClasses + 2, LevelEmpty, 0, 16'd2,
+                                                       24'd8, 32'd1000)));
+    send_entries(source, 1'b0, session, one(make_entry(7 * NumClasses + 5, LevelEmpty, 0, 16'd2,
+                                                       24'd8, 32'd2500)));
+    // A stale entry and a repeated count refund nothing
+    send_entries(source, 1'b0, session, one(make_entry(7 * NumClasses + 5, LevelEmpty, 0, 16'd1,
+                                                       24'd8, 32'd9000)));
+    send_entries(source, 1'b0, session, one(make_entry(7 * NumClasses + 5, LevelEmpty, 0, 16'd3,
+                                                       24'd8, 32'd2500)));
+    wait_input_idle();
+    repeat (40) @(negedge clk);
+    if (refund_log.size() != 2) fail($sformatf("%0d refunds", refund_log.size()));
+    if (refund_log[0].flow != {6'(source), 7'(3 * NumClasses + 2)} || refund_log[0].bytes != 1000 ||
+        refund_log[1].flow != {6'(source), 7'(7 * NumClasses + 5)} || refund_log[1].bytes != 2500) begin
+      fail("refund flow or bytes");
+    end
+    if (count_credit_returned != 2) fail("returned credit not counted");
+  endtask
 
   // Input waits: cycles a VOQ-state cell is offered and not taken
   longint unsigned input_wait = 0;
@@ -1513,6 +1909,7 @@ module tb_aln_csched;
     for (int source = 0; source < NumCards; source++) begin
       if (source != int'(regs.card_id)) sources.push_back(source);
     end
+    regs.pool_bytes = 24'(MaxPool);
     regs.port_rate = 16'(MaxRate);
     regs.root_rate = 16'(MaxRate);
 
@@ -1559,6 +1956,7 @@ module tb_aln_csched;
         raw_stamp[source][row]   = 16'd1;
       end
       granted_total[source] = 0;
+      returned_total[source] = 0;
     end
     reset_dut();
 
@@ -1673,8 +2071,71 @@ module tb_aln_csched;
 
   initial begin
     wait (setup_done);
+    if (test_name == "csched_entry_rate") begin
+      watchdog_limit = 60000;
+      test_entry_rate();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_late_fresh") begin
+      watchdog_limit = 60000;
+      test_late_fresh();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_lost_announce") begin
+      watchdog_limit = 60000;
+      test_lost_announce();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_pool_write") begin
+      watchdog_limit = 300000;
+      test_pool_write();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit") begin
+      watchdog_limit = 400000;
+      test_audit();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_refund") begin
+      watchdog_limit = 40000;
+      test_refund();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_overflow") begin
+      watchdog_limit = 200000;
+      test_overflow();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow"}))
       fail("unknown test");
   end
 

@@ -1,10 +1,11 @@
-// Egress credit scheduler. VOQ-state cells from the sources update a flow
-// table of 8,192 (source, port, class) flows through a read-modify-write
-// pipeline, flows that want credit are picked in rotation, and each grant
-// covers the flow's whole need in quanta if the reservation pool has room.
-// Grants are packed per source into credit cells together with the window
-// row of the source's contexts. We own a session per source and open a new
-// one when a source starts fresh, when we restart, or after it was lost.
+// Egress credit scheduler. VOQ-state cells from the sources update a table of
+// 8,192 (source, port, class) flows, and the selection block picks flows that
+// want credit. Entries and grants run in two pipelines of their own, so an
+// entry is applied every cycle whatever the grants do. Each grant covers the
+// flow's whole need in quanta if the reservation pool has room, and grants
+// are packed per source into credit cells with the window row of the
+// source's contexts. We own a session per source and open a new one when a
+// source starts fresh, when we restart, or after it was lost.
 module aln_csched
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -45,9 +46,17 @@ module aln_csched
   aln_bytes_t room;
   logic [Sources-1:0] queue_room;
   logic [Sources-1:0] enable;
+  session_step_t session_step;
+  demand_write_t demand_write;
+  issued_write_t issued_write;
+  flow_t read_flow;
+  logic demand_valid;
+  logic issued_valid;
   bit_update_t bit_update;
+  bit_update_t entry_update;
   source_event_t column_clear;
   grant_t grant;
+  grant_t refund;
   aln_pool_release_t returned;
   source_event_t share_clear;
   credit_push_t push;
@@ -57,6 +66,10 @@ module aln_csched
   logic pool_full;
   logic session_opened;
   logic source_lost;
+  logic credit_returned;
+  logic audit_repaired;
+  source_event_t resend;
+  logic state_dropped;
 
   aln_csched_session u_session (
       .clk_i            (clk_i),
@@ -70,35 +83,61 @@ module aln_csched
       .op_valid_o       (op_valid),
       .op_ready_i       (op_ready),
       .op_o             (op),
-      .wrong_session_o  (wrong_session)
+      .resend_o         (resend),
+      .wrong_session_o  (wrong_session),
+      .state_dropped_o  (state_dropped)
+  );
+
+  aln_csched_entry u_entry (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .regs_i             (regs_i),
+      .init_done_o        (init_done),
+      .op_valid_i         (op_valid),
+      .op_ready_o         (op_ready),
+      .op_i               (op),
+      .issued_write_i     (issued_write),
+      .pick_read_flow_i   (read_flow),
+      .pick_demand_valid_o(demand_valid),
+      .pick_issued_valid_o(issued_valid),
+      .session_step_o     (session_step),
+      .demand_write_o     (demand_write),
+      .entry_update_o     (entry_update),
+      .returned_o         (returned),
+      .refund_o           (refund),
+      .column_clear_o     (column_clear),
+      .share_clear_o      (share_clear),
+      .pack_control_o     (pack_control),
+      .session_open_o     (session_open_o),
+      .stale_state_o      (stale_state),
+      .credit_returned_o  (credit_returned),
+      .session_opened_o   (session_opened),
+      .source_lost_o      (source_lost)
   );
 
   aln_csched_flow u_flow (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .regs_i          (regs_i),
-      .init_done_o     (init_done),
-      .op_valid_i      (op_valid),
-      .op_ready_o      (op_ready),
-      .op_i            (op),
+      .init_done_i     (init_done),
       .pick_valid_i    (pick_valid),
       .pick_ready_o    (pick_ready),
       .pick_flow_i     (pick_flow),
       .room_i          (room),
       .queue_room_i    (queue_room),
+      .session_step_i  (session_step),
+      .demand_write_i  (demand_write),
+      .entry_update_i  (entry_update),
+      .read_flow_o     (read_flow),
+      .demand_valid_i  (demand_valid),
+      .issued_valid_i  (issued_valid),
+      .issued_write_o  (issued_write),
       .enable_o        (enable),
       .bit_update_o    (bit_update),
-      .column_clear_o  (column_clear),
       .grant_o         (grant),
-      .returned_o      (returned),
-      .share_clear_o   (share_clear),
       .push_o          (push),
-      .pack_control_o  (pack_control),
-      .session_open_o  (session_open_o),
-      .stale_state_o   (stale_state),
       .pool_full_o     (pool_full),
-      .session_opened_o(session_opened),
-      .source_lost_o   (source_lost)
+      .audit_repaired_o(audit_repaired)
   );
 
   aln_csched_grant u_grant (
@@ -108,10 +147,10 @@ module aln_csched
       .enable_i      (enable),
       .queue_room_i  (queue_room),
       .bit_update_i  (bit_update),
-      .entry_update_i('0),
+      .entry_update_i(entry_update),
       .column_clear_i(column_clear),
       .grant_i       (grant),
-      .refund_i      ('0),
+      .refund_i      (refund),
       .pick_valid_o  (pick_valid),
       .pick_ready_i  (pick_ready),
       .pick_flow_o   (pick_flow)
@@ -135,6 +174,7 @@ module aln_csched
       .regs_i        (regs_i),
       .push_i        (push),
       .control_i     (pack_control),
+      .resend_i      (resend),
       .window_i      (window_i),
       .queue_room_o  (queue_room),
       .credit_valid_o(credit_valid_o),
@@ -144,13 +184,20 @@ module aln_csched
 
   assign init_done_o = init_done;
 
-  always_comb begin
-    events_o = '0;
-    events_o.session_opened = session_opened;
-    events_o.stale_state = stale_state;
-    events_o.wrong_session = wrong_session;
-    events_o.pool_full = pool_full;
-    events_o.source_lost = source_lost;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o.session_opened <= session_opened;
+      events_o.stale_state <= stale_state;
+      events_o.wrong_session <= wrong_session;
+      events_o.pool_full <= pool_full;
+      events_o.source_lost <= source_lost;
+      events_o.credit_issued <= grant.valid;
+      events_o.credit_returned <= credit_returned;
+      events_o.audit_repaired <= audit_repaired;
+      events_o.state_dropped <= state_dropped;
+    end
   end
 
 endmodule

@@ -1,249 +1,240 @@
-// Read-modify-write pipeline over the flow table. Session operations and
-// grant picks enter one a cycle, read their flow, work out the need in
-// quanta against what is already in flight, and the decide stage applies
-// the entry, issues the grant when the pool and the source's credit queue
-// have room, or performs the session step. An operation waits at the entry
-// while an earlier one to the same flow has not yet written back, except
-// for the write of the cycle it reads in, which is forwarded.
+// Grant path of the flow table. Picks from the selection block enter at most
+// every second cycle, and the audit takes the other cycles. Each operation
+// reads its flow's demand and issued count, works out the need in quanta
+// against what is already in flight, and the decide stage issues the grant
+// when the pool and the source's credit queue have room, or re-sends the
+// count of a flow the audit found behind twice. An entry written to the flow
+// after our read marks the operation dirty: it grants nothing and leaves the
+// flow eligible, so a later pick decides on fresh state.
 module aln_csched_flow
   import aln_pkg::*;
   import aln_csched_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
-    // Only the quantum and the pool size are used here
+    // Only the quantum, the pool size and the audit interval are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input aln_regs_t regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic init_done_o,
-    input logic op_valid_i,
-    output logic op_ready_o,
-    input op_t op_i,
+    input logic init_done_i,
     input logic pick_valid_i,
     output logic pick_ready_o,
     input flow_t pick_flow_i,
     input aln_bytes_t room_i,
     input logic [Sources-1:0] queue_room_i,
+    // The session number and answer flag are for the other blocks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input session_step_t session_step_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input demand_write_t demand_write_i,
+    input bit_update_t entry_update_i,
+    output flow_t read_flow_o,
+    input logic demand_valid_i,
+    input logic issued_valid_i,
+    output issued_write_t issued_write_o,
     output logic [Sources-1:0] enable_o,
     output bit_update_t bit_update_o,
-    output source_event_t column_clear_o,
     output grant_t grant_o,
-    output aln_pool_release_t returned_o,
-    output source_event_t share_clear_o,
     output credit_push_t push_o,
-    output pack_control_t pack_control_o,
-    output aln_session_open_t session_open_o,
-    output logic stale_state_o,
     output logic pool_full_o,
-    output logic session_opened_o,
-    output logic source_lost_o
+    output logic audit_repaired_o
 );
 
-  localparam int unsigned Flows = Sources * RowsPerSource;
+  localparam int unsigned FlowBits = $clog2(Flows);
   localparam int unsigned QuantaWideBits = QuantaBits + 1;
   localparam int unsigned ClaimSumBits = GrantBytesBits + 1;
+  localparam int unsigned IntervalBits = $bits(regs_i.audit_interval);
 
   typedef logic [QuantaWideBits-1:0] quanta_wide_t;
 
+  // A stage whose source changes session on the way is marked killed
+  // rather than dropped, so that every pick still reports at its decide
   typedef struct packed {
     logic valid;
-    op_t  op;
-  } stage_t;
-
-  typedef struct packed {
-    logic        valid;
+    logic audit;
     flow_t flow;
-    flow_entry_t data;
-  } write_t;
-
-  function automatic logic is_table_op(op_kind_e kind);
-    return kind == OpEntry || kind == OpGrant || kind == OpClear;
-  endfunction
+    logic killed;
+    logic dirty;
+  } stage_t;
 
   stage_t f1_q;
   stage_t f2_q;
   stage_t f3_q;
   stage_t f4_q;
-  write_t write_q;
+  issued_write_t write_q;
 
-  // Table clear after reset
-  logic   init_done_q;
-  flow_t  init_flow_q;
+  logic clear;
+  source_t clear_source;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_flow_q <= '0;
-    end else if (!init_done_q) begin
-      init_flow_q <= init_flow_q + 1'b1;
-      if (init_flow_q == flow_t'(Flows - 1)) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
+  assign clear = session_step_i.valid &&
+      (session_step_i.kind == OpOpen || session_step_i.kind == OpLost);
+  assign clear_source = session_step_i.source;
 
-  assign init_done_o = init_done_q;
-
-  // Entry and hazard check
-  // Grants never enter in two cycles in a row, so the decide stage sees the
-  // pool room already charged with the grant before.
-  logic prefer_pick_q;
-  logic pick_last_q;
-  logic session_clear;
-  logic pick_clear;
-  logic take_session;
-  logic take_pick;
-
-  function automatic logic in_flight(flow_t flow, stage_t s1, stage_t s2, stage_t s3);
-    return (s1.valid && is_table_op(s1.op.kind) && s1.op.flow == flow) ||
-        (s2.valid && is_table_op(s2.op.kind) && s2.op.flow == flow) ||
-        (s3.valid && is_table_op(s3.op.kind) && s3.op.flow == flow);
+  function automatic logic in_flight(flow_t flow, logic valid1, flow_t flow1, logic valid2,
+                                     flow_t flow2, logic valid3, flow_t flow3);
+    return (valid1 && flow1 == flow) || (valid2 && flow2 == flow) || (valid3 && flow3 == flow);
   endfunction
 
-  assign session_clear = op_valid_i && !(is_table_op(
-      op_i.kind
-  ) && in_flight(
-      op_i.flow, f1_q, f2_q, f3_q
-  ));
-  assign pick_clear = pick_valid_i && !pick_last_q && !in_flight(pick_flow_i, f1_q, f2_q, f3_q);
-  assign take_pick = init_done_q && pick_clear && (prefer_pick_q || !session_clear);
-  assign take_session = init_done_q && session_clear && !take_pick;
-  assign op_ready_o = take_session;
-  assign pick_ready_o = take_pick;
+  function automatic logic entry_hits(logic write_valid, flow_t write_flow, flow_t flow);
+    return write_valid && write_flow == flow;
+  endfunction
 
-  op_t pick_op;
-  always_comb begin
-    pick_op = '0;
-    pick_op.kind = OpGrant;
-    pick_op.flow = pick_flow_i;
-  end
+  function automatic stage_t advance_stage(stage_t stage, logic clear_now, source_t source,
+                                           logic write_valid, flow_t write_flow);
+    stage_t next;
+    next = stage;
+    next.killed = stage.killed || (clear_now && stage.flow.source == source);
+    next.dirty = stage.dirty || entry_hits(write_valid, write_flow, stage.flow);
+    return next;
+  endfunction
+
+  // Audit sweep
+  // One flow every AUDIT_INTERVAL / 8,192 cycles, at least one a cycle, so
+  // every flow is visited about once per interval. Flows of sources without
+  // a synchronized session are stepped over without a slot.
+  logic [Sources-1:0] enable_q;
+  flow_t audit_flow_q;
+  logic [IntervalBits-1:0] audit_wait_q;
+  logic [IntervalBits-1:0] audit_step;
+  logic audit_due;
+  logic audit_skip;
+  logic take_audit;
+
+  assign audit_step = regs_i.audit_interval >> FlowBits;
+  assign audit_due  = init_done_i && audit_wait_q == '0;
+  assign audit_skip = audit_due && !enable_q[audit_flow_q.source];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prefer_pick_q <= 1'b0;
-      pick_last_q   <= 1'b0;
-      f1_q          <= '0;
-    end else begin
-      pick_last_q <= take_pick;
-      if (take_pick) begin
-        prefer_pick_q <= 1'b0;
-      end else if (take_session) begin
-        prefer_pick_q <= 1'b1;
-      end
-      f1_q.valid <= take_pick || take_session;
-      f1_q.op    <= take_pick ? pick_op : op_i;
+      audit_flow_q <= '0;
+      audit_wait_q <= '0;
+    end else if (take_audit || audit_skip) begin
+      audit_flow_q <= audit_flow_q + 1'b1;
+      audit_wait_q <= (audit_step > IntervalBits'(1)) ? audit_step - 1'b1 : '0;
+    end else if (audit_wait_q != '0) begin
+      audit_wait_q <= audit_wait_q - 1'b1;
     end
   end
 
-  // Flow table
-  logic table_write;
-  flow_t table_write_flow;
-  flow_entry_t table_write_data;
-  flow_entry_t table_read_data;
-  logic decide_write;
-  flow_entry_t decide_data;
+  // Entry and hazard check
+  // Picks never enter in two cycles in a row, so the decide stage sees the
+  // pool room already charged with the grant before.
+  logic  pick_last_q;
+  logic  take_pick;
+  flow_t take_flow;
 
-  assign table_write = !init_done_q || decide_write;
-  assign table_write_flow = init_done_q ? f4_q.op.flow : init_flow_q;
-  assign table_write_data = init_done_q ? decide_data : '0;
+  assign take_pick = init_done_i && pick_valid_i && !pick_last_q && !in_flight(
+      pick_flow_i, f1_q.valid, f1_q.flow, f2_q.valid, f2_q.flow, f3_q.valid, f3_q.flow
+  );
+  assign take_audit = audit_due && !audit_skip && !take_pick && !in_flight(
+      audit_flow_q, f1_q.valid, f1_q.flow, f2_q.valid, f2_q.flow, f3_q.valid, f3_q.flow
+  );
+  assign pick_ready_o = take_pick;
+  assign take_flow = take_pick ? pick_flow_i : audit_flow_q;
+  assign read_flow_o = take_flow;
+
+  // Valid bits of the flow come with the read, cleared by the session step
+  // of this cycle already
+  logic demand_valid_f1_q;
+  logic issued_valid_f1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_last_q <= 1'b0;
+      f1_q <= '0;
+      demand_valid_f1_q <= 1'b0;
+      issued_valid_f1_q <= 1'b0;
+    end else begin
+      pick_last_q <= take_pick;
+      f1_q.valid <= take_pick || take_audit;
+      f1_q.audit <= !take_pick;
+      f1_q.flow <= take_flow;
+      f1_q.killed <= 1'b0;
+      f1_q.dirty <= entry_hits(demand_write_i.valid, demand_write_i.flow, take_flow);
+      demand_valid_f1_q <= demand_valid_i;
+      issued_valid_f1_q <= issued_valid_i;
+    end
+  end
+
+  // Tables
+  demand_entry_t demand_read;
+  issued_entry_t issued_read;
+  logic decide_write;
+  issued_entry_t decide_data;
 
   aln_ram_1r1w #(
       .Depth (Flows),
-      .data_t(flow_entry_t)
-  ) u_table (
+      .data_t(demand_entry_t)
+  ) u_demand (
       .clk_i    (clk_i),
-      .wr_en_i  (table_write),
-      .wr_addr_i(table_write_flow),
-      .wr_data_i(table_write_data),
-      .rd_en_i  ((take_pick || (take_session && is_table_op(op_i.kind)))),
-      .rd_addr_i(take_pick ? pick_flow_i : op_i.flow),
-      .rd_data_o(table_read_data)
+      .wr_en_i  (demand_write_i.valid),
+      .wr_addr_i(demand_write_i.flow),
+      .wr_data_i(demand_write_i.data),
+      .rd_en_i  (take_pick || take_audit),
+      .rd_addr_i(take_flow),
+      .rd_data_o(demand_read)
   );
 
-  // Read stage with forwarding of the write that met the read
-  flow_entry_t entry_f2_q;
+  aln_ram_1r1w #(
+      .Depth (Flows),
+      .data_t(issued_entry_t)
+  ) u_issued (
+      .clk_i    (clk_i),
+      .wr_en_i  (issued_write_o.valid),
+      .wr_addr_i(issued_write_o.flow),
+      .wr_data_i(issued_write_o.data),
+      .rd_en_i  (take_pick || take_audit),
+      .rd_addr_i(take_flow),
+      .rd_data_o(issued_read)
+  );
+
+  // Read stage with forwarding of our own write that met the read
+  demand_entry_t demand_f2_q;
+  issued_entry_t issued_f2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_q <= '0;
-      entry_f2_q <= '0;
+      demand_f2_q <= '0;
+      issued_f2_q <= '0;
       write_q <= '0;
     end else begin
-      f2_q <= f1_q;
-      if (write_q.valid && write_q.flow == f1_q.op.flow) begin
-        entry_f2_q <= write_q.data;
+      f2_q <= advance_stage(f1_q, clear, clear_source, demand_write_i.valid, demand_write_i.flow);
+      demand_f2_q <= demand_valid_f1_q ? demand_read : '0;
+      if (write_q.valid && write_q.flow == f1_q.flow) begin
+        issued_f2_q <= write_q.data;
       end else begin
-        entry_f2_q <= table_read_data;
+        issued_f2_q <= issued_valid_f1_q ? issued_read : '0;
       end
-      write_q.valid <= init_done_q && decide_write;
-      write_q.flow  <= f4_q.op.flow;
-      write_q.data  <= decide_data;
+      write_q <= issued_write_o;
     end
   end
 
-  // Apply stage: stamp check, need in quanta, quanta in flight
+  // Need in quanta and quanta in flight
   logic [3:0] quantum_log2;
   quanta_wide_t quantum_mask;
-  aln_stamp_t stamp_delta;
-  logic newer;
-  flow_entry_t applied;
-  flow_entry_t evaluated;
-  quanta_wide_t need_quanta;
-  aln_quanta_t in_flight_quanta;
-  logic [ReturnedBits-1:0] returned_delta;
 
   assign quantum_log2 = regs_i.credit_quantum_log2;
   assign quantum_mask = (quanta_wide_t'(1) << quantum_log2) - 1'b1;
-  assign stamp_delta = f2_q.op.stamp - entry_f2_q.stamp;
-  assign newer = f2_q.op.kind == OpEntry &&
-      (!entry_f2_q.stamp_valid || (stamp_delta != '0 && !stamp_delta[StampBits-1]));
 
-  always_comb begin
-    applied = entry_f2_q;
-    applied.level = f2_q.op.level;
-    applied.need = f2_q.op.need;
-    applied.stamp = f2_q.op.stamp;
-    applied.stamp_valid = 1'b1;
-    applied.received = f2_q.op.received;
-    applied.returned = f2_q.op.returned;
-    evaluated = newer ? applied : entry_f2_q;
-  end
-
-  // Both candidates are worked out in parallel with the stamp check
-  quanta_wide_t need_quanta_applied;
-  quanta_wide_t need_quanta_kept;
-  aln_quanta_t  in_flight_applied;
-  aln_quanta_t  in_flight_kept;
-
-  assign need_quanta_applied = (quanta_wide_t'(f2_q.op.need) + quantum_mask) >> quantum_log2;
-  assign need_quanta_kept = (quanta_wide_t'(entry_f2_q.need) + quantum_mask) >> quantum_log2;
-  assign in_flight_applied = entry_f2_q.issued - f2_q.op.received;
-  assign in_flight_kept = entry_f2_q.issued - entry_f2_q.received;
-  assign need_quanta = newer ? need_quanta_applied : need_quanta_kept;
-  assign in_flight_quanta = newer ? in_flight_applied : in_flight_kept;
-  assign returned_delta = f2_q.op.returned - entry_f2_q.returned;
-
-  flow_entry_t entry_f3_q;
-  logic newer_f3_q;
+  aln_level_e level_f3_q;
+  issued_entry_t issued_f3_q;
   quanta_wide_t need_quanta_f3_q;
   aln_quanta_t in_flight_f3_q;
-  logic [ReturnedBits-1:0] returned_delta_f3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f3_q <= '0;
-      entry_f3_q <= '0;
-      newer_f3_q <= 1'b0;
+      level_f3_q <= LevelEmpty;
+      issued_f3_q <= '0;
       need_quanta_f3_q <= '0;
       in_flight_f3_q <= '0;
-      returned_delta_f3_q <= '0;
     end else begin
-      f3_q <= f2_q;
-      entry_f3_q <= evaluated;
-      newer_f3_q <= newer;
-      need_quanta_f3_q <= need_quanta;
-      in_flight_f3_q <= in_flight_quanta;
-      returned_delta_f3_q <= returned_delta;
+      f3_q <= advance_stage(f2_q, clear, clear_source, demand_write_i.valid, demand_write_i.flow);
+      level_f3_q <= demand_f2_q.level;
+      issued_f3_q <= issued_f2_q;
+      need_quanta_f3_q <= (quanta_wide_t'(demand_f2_q.need) + quantum_mask) >> quantum_log2;
+      in_flight_f3_q <= issued_f2_q.issued - demand_f2_q.received;
     end
   end
 
@@ -255,43 +246,39 @@ module aln_csched_flow
   aln_quanta_t issued_plus;
   logic [ClaimSumBits-1:0] bytes_with_claim;
 
-  assign eligible = entry_f3_q.level != LevelEmpty &&
-      need_quanta_f3_q > quanta_wide_t'(in_flight_f3_q);
+  assign eligible = level_f3_q != LevelEmpty && need_quanta_f3_q > quanta_wide_t'(in_flight_f3_q);
   assign grant_quanta = need_quanta_f3_q - quanta_wide_t'(in_flight_f3_q);
 
   // The grant is at most the need rounded up to a quantum, so no bit is lost
   // above the grant byte width.
   assign grant_bytes = grant_bytes_t'(grant_quanta) << quantum_log2;
-  assign issued_plus = entry_f3_q.issued + aln_quanta_t'(grant_quanta);
+  assign issued_plus = issued_f3_q.issued + aln_quanta_t'(grant_quanta);
   assign bytes_with_claim = ClaimSumBits'(grant_bytes) + claim_bytes_q;
 
-  flow_entry_t entry_f4_q;
-  logic newer_f4_q;
+  issued_entry_t issued_f4_q;
   logic eligible_f4_q;
+  logic behind_f4_q;
   grant_bytes_t grant_bytes_f4_q;
   aln_quanta_t issued_plus_f4_q;
   logic [ClaimSumBits-1:0] bytes_with_claim_f4_q;
-  logic [ReturnedBits-1:0] returned_delta_f4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f4_q <= '0;
-      entry_f4_q <= '0;
-      newer_f4_q <= 1'b0;
+      issued_f4_q <= '0;
       eligible_f4_q <= 1'b0;
+      behind_f4_q <= 1'b0;
       grant_bytes_f4_q <= '0;
       issued_plus_f4_q <= '0;
       bytes_with_claim_f4_q <= '0;
-      returned_delta_f4_q <= '0;
     end else begin
-      f4_q <= f3_q;
-      entry_f4_q <= entry_f3_q;
-      newer_f4_q <= newer_f3_q;
+      f4_q <= advance_stage(f3_q, clear, clear_source, demand_write_i.valid, demand_write_i.flow);
+      issued_f4_q <= issued_f3_q;
       eligible_f4_q <= eligible;
+      behind_f4_q <= in_flight_f3_q != '0;
       grant_bytes_f4_q <= grant_bytes;
       issued_plus_f4_q <= issued_plus;
       bytes_with_claim_f4_q <= bytes_with_claim;
-      returned_delta_f4_q <= returned_delta_f3_q;
     end
   end
 
@@ -299,13 +286,12 @@ module aln_csched_flow
   // A flow refused for pool room claims the room it needs, and other flows
   // are granted only with room left over beyond that claim, so large grants
   // are not starved by small ones. A claim that can never fit is not made.
-  logic [Sources-1:0] enable_q;
   logic claim_valid_q;
   flow_t claim_flow_q;
 
   source_t source;
-  op_kind_e kind;
   logic active;
+  logic clean;
   logic source_enabled;
   logic fits;
   logic claim_other;
@@ -313,35 +299,44 @@ module aln_csched_flow
   logic can_claim;
   logic grant;
   logic grant_considered;
+  logic resend;
+  logic dirty_now;
 
-  assign active = f4_q.valid;
-  assign kind = f4_q.op.kind;
-  assign source = f4_q.op.flow.source;
+  assign source = f4_q.flow.source;
+  assign active = f4_q.valid && !f4_q.killed && !(clear && source == clear_source);
+  assign dirty_now = f4_q.dirty || entry_hits(demand_write_i.valid, demand_write_i.flow, f4_q.flow);
+  assign clean = active && !dirty_now;
   assign source_enabled = enable_q[source];
-  assign grant_considered = active && kind == OpGrant && eligible_f4_q && source_enabled;
+  assign grant_considered = clean && !f4_q.audit && eligible_f4_q && source_enabled;
   assign fits = grant_bytes_f4_q <= grant_bytes_t'(room_i);
-  assign claim_other = claim_valid_q && claim_flow_q != f4_q.op.flow;
+  assign claim_other = claim_valid_q && claim_flow_q != f4_q.flow;
   assign claim_fits = !claim_other || bytes_with_claim_f4_q <= ClaimSumBits'(room_i);
   assign can_claim = grant_bytes_f4_q <= grant_bytes_t'(regs_i.pool_bytes);
   assign grant = grant_considered && fits && claim_fits && queue_room_i[source];
 
+  // A flow behind at two visits in a row without a grant between them has
+  // lost its count on the way, so the unchanged count goes out again
+  assign resend = clean && f4_q.audit && source_enabled && issued_f4_q.audit_mark &&
+      behind_f4_q && queue_room_i[source];
+
   always_comb begin
     decide_write = 1'b0;
-    decide_data  = entry_f4_q;
-    if (active) begin
-      unique case (kind)
-        OpEntry: decide_write = newer_f4_q;
-        OpGrant: begin
-          decide_write = grant;
-          decide_data.issued = issued_plus_f4_q;
-        end
-        OpClear: begin
-          decide_write = 1'b1;
-          decide_data  = '0;
-        end
-        default: decide_write = 1'b0;
-      endcase
+    decide_data  = issued_f4_q;
+    if (clean && !f4_q.audit) begin
+      decide_write = grant;
+      decide_data.issued = issued_plus_f4_q;
+      decide_data.audit_mark = 1'b0;
+    end else if (clean && source_enabled) begin
+      decide_write = issued_f4_q.audit_mark != behind_f4_q;
+      decide_data.audit_mark = behind_f4_q;
     end
+  end
+
+  always_comb begin
+    issued_write_o = '0;
+    issued_write_o.valid = decide_write;
+    issued_write_o.flow = f4_q.flow;
+    issued_write_o.data = decide_data;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,119 +345,68 @@ module aln_csched_flow
       claim_valid_q <= 1'b0;
       claim_flow_q <= '0;
       claim_bytes_q <= '0;
-    end else if (active) begin
-      unique case (kind)
-        OpOpen, OpLost: begin
-          enable_q[source] <= 1'b0;
-          if (claim_flow_q.source == source) claim_valid_q <= 1'b0;
+    end else begin
+      if (session_step_i.valid) begin
+        if (clear) begin
+          enable_q[clear_source] <= 1'b0;
+        end else if (session_step_i.kind == OpSync) begin
+          enable_q[session_step_i.source] <= 1'b1;
         end
-        OpSync:  enable_q[source] <= 1'b1;
-        OpEntry, OpClear: begin
-          if (claim_flow_q == f4_q.op.flow && (kind == OpClear || (newer_f4_q && !eligible_f4_q)))
+      end
+
+      if (clear && claim_flow_q.source == clear_source) begin
+        claim_valid_q <= 1'b0;
+      end else if (entry_update_i.valid && !entry_update_i.eligible &&
+                   entry_update_i.flow == claim_flow_q) begin
+        claim_valid_q <= 1'b0;
+      end else if (clean && !f4_q.audit) begin
+        if (claim_valid_q && claim_flow_q == f4_q.flow) begin
+          if (grant || !eligible_f4_q || !can_claim) begin
             claim_valid_q <= 1'b0;
-        end
-        OpGrant: begin
-          if (claim_valid_q && claim_flow_q == f4_q.op.flow) begin
-            if (grant || !eligible_f4_q || !can_claim) begin
-              claim_valid_q <= 1'b0;
-            end else if (!fits) begin
-              claim_bytes_q <= ClaimSumBits'(grant_bytes_f4_q);
-            end
-          end else if (!claim_valid_q && grant_considered && !fits && can_claim) begin
-            claim_valid_q <= 1'b1;
-            claim_flow_q  <= f4_q.op.flow;
+          end else if (!fits) begin
             claim_bytes_q <= ClaimSumBits'(grant_bytes_f4_q);
           end
+        end else if (!claim_valid_q && grant_considered && !fits && can_claim) begin
+          claim_valid_q <= 1'b1;
+          claim_flow_q  <= f4_q.flow;
+          claim_bytes_q <= ClaimSumBits'(grant_bytes_f4_q);
         end
-        default: ;
-      endcase
+      end
     end
   end
 
   assign enable_o = enable_q;
 
   // Decide stage outputs
-  localparam logic [ReturnedBits-1:0] MaxRelease = ReturnedBits'({ByteCountBits{1'b1}});
-
   always_comb begin
     bit_update_o = '0;
-    bit_update_o.flow = f4_q.op.flow;
-    column_clear_o = '0;
-    column_clear_o.source = source;
+    bit_update_o.flow = f4_q.flow;
     grant_o = '0;
-    grant_o.flow = f4_q.op.flow;
+    grant_o.flow = f4_q.flow;
     grant_o.bytes = grant_bytes_f4_q;
-    returned_o = '0;
-    returned_o.src_card = aln_card_t'(source);
-    share_clear_o = '0;
-    share_clear_o.source = source;
     push_o = '0;
     push_o.source = source;
-    push_o.entry.port = aln_port_t'(f4_q.op.flow.row[RowBits-1:ClassBits]);
-    push_o.entry.tclass = f4_q.op.flow.row[ClassBits-1:0];
-    push_o.entry.granted = issued_plus_f4_q;
-    pack_control_o = '0;
-    pack_control_o.source = source;
-    pack_control_o.session = f4_q.op.session;
-    pack_control_o.answer = f4_q.op.answer;
+    push_o.entry.port = aln_port_t'(f4_q.flow.row[RowBits-1:ClassBits]);
+    push_o.entry.tclass = f4_q.flow.row[ClassBits-1:0];
+    push_o.entry.granted = grant ? issued_plus_f4_q : issued_f4_q.issued;
 
-    if (active) begin
-      unique case (kind)
-        OpEntry: begin
-          bit_update_o.valid = newer_f4_q;
-          bit_update_o.eligible = eligible_f4_q;
-          if (newer_f4_q && returned_delta_f4_q != '0 && !returned_delta_f4_q[ReturnedBits-1]) begin
-            returned_o.valid = 1'b1;
-            returned_o.bytes = aln_bytes_t'((returned_delta_f4_q > MaxRelease) ?
-                                            MaxRelease : returned_delta_f4_q);
-          end
-        end
-        OpGrant: begin
-          bit_update_o.valid = 1'b1;
-          bit_update_o.eligible = eligible_f4_q && !grant;
-          grant_o.valid = grant;
-          push_o.valid = grant;
-        end
-        OpClear: begin
-          bit_update_o.valid = 1'b1;
-          bit_update_o.eligible = 1'b0;
-        end
-        OpOpen: begin
-          column_clear_o.valid = 1'b1;
-          share_clear_o.valid  = 1'b1;
-          pack_control_o.valid = 1'b1;
-          pack_control_o.kind  = PackOpen;
-        end
-        OpLost: begin
-          column_clear_o.valid = 1'b1;
-          share_clear_o.valid  = 1'b1;
-          pack_control_o.valid = 1'b1;
-          pack_control_o.kind  = PackLost;
-        end
-        OpAnnounce: begin
-          pack_control_o.valid = 1'b1;
-          pack_control_o.kind  = PackAnnounce;
-        end
-        default: ;
-      endcase
+    if (f4_q.valid && !f4_q.audit) begin
+      bit_update_o.valid = 1'b1;
+      bit_update_o.eligible = active && (dirty_now || (eligible_f4_q && !grant));
+      grant_o.valid = grant;
+      push_o.valid = grant;
+    end else if (resend) begin
+      push_o.valid = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      session_open_o <= '0;
-      stale_state_o <= 1'b0;
       pool_full_o <= 1'b0;
-      session_opened_o <= 1'b0;
-      source_lost_o <= 1'b0;
+      audit_repaired_o <= 1'b0;
     end else begin
-      session_open_o.valid <= active && (kind == OpOpen || kind == OpLost);
-      session_open_o.src_card <= aln_card_t'(source);
-      session_open_o.session <= f4_q.op.session;
-      stale_state_o <= active && kind == OpEntry && !newer_f4_q;
       pool_full_o <= grant_considered && !(fits && claim_fits);
-      session_opened_o <= active && kind == OpOpen;
-      source_lost_o <= active && kind == OpLost;
+      audit_repaired_o <= resend;
     end
   end
 
@@ -484,10 +428,8 @@ module aln_csched_flow
   else $error("aln_csched_flow: credit entry pushed into a full queue");
 
   no_same_flow_in_flight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f1_q.valid && is_table_op(
-      f1_q.op.kind
-  ) |-> !in_flight(
-      f1_q.op.flow, f2_q, f3_q, f4_q
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f1_q.valid |-> !in_flight(
+      f1_q.flow, f2_q.valid, f2_q.flow, f3_q.valid, f3_q.flow, f4_q.valid, f4_q.flow
   ))
   else $error("aln_csched_flow: two operations on one flow inside the pipeline");
 
@@ -495,6 +437,15 @@ module aln_csched_flow
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_o.valid |-> enable_q[grant_o.flow.source])
   else $error("aln_csched_flow: grant to a source without a synced session");
+
+  one_report_per_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f4_q.valid && !f4_q.audit |-> bit_update_o.valid)
+  else $error("aln_csched_flow: pick left without a report");
+
+  no_dirty_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_o.valid |-> !dirty_now)
+  else $error("aln_csched_flow: grant decided on a stale need");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

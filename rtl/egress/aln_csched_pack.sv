@@ -1,10 +1,11 @@
 // Credit cells per source card. Grants queue as credit entries in a per-source
 // region of one RAM, and a source gets a cell when it has a session to
 // announce, when a cell's worth of entries waits, when its oldest entry has
-// waited the packing timer, or when its windows moved and the refresh
-// interval has passed since its last cell. One builder assembles a cell a
-// time, one entry a cycle, and every cell carries the window row of the
-// source's eight contexts as we last heard it from the reorder unit.
+// waited the packing timer, or when the refresh interval has passed since
+// its last cell. One builder assembles a cell a time, one entry a cycle, and
+// every cell carries the session, the answer flag until the source is
+// synchronized, and the window row of the source's eight contexts as we last
+// heard it from the reorder unit.
 module aln_csched_pack
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -17,6 +18,7 @@ module aln_csched_pack
     /* verilator lint_on UNUSEDSIGNAL */
     input credit_push_t push_i,
     input pack_control_t control_i,
+    input source_event_t resend_i,
     input aln_rob_window_t window_i,
     output logic [Sources-1:0] queue_room_o,
     output logic credit_valid_o,
@@ -62,9 +64,11 @@ module aln_csched_pack
   count_t [Sources-1:0] count_q;
   timer_t [Sources-1:0] age_q;
   timer_t [Sources-1:0] since_q;
-  logic [Sources-1:0] moved_q;
   logic [Sources-1:0] announce_q;
   logic [Sources-1:0] answer_q;
+  logic [Sources-1:0] resend_q;
+  logic [Sources-1:0] resend_sent_q;
+  logic [Sources-1:0] resend_due;
   logic [Sources-1:0] active_q;
   aln_session_t [Sources-1:0] session_q;
   logic [Sources-1:0][GuardBits-1:0] guard_q;
@@ -139,6 +143,26 @@ module aln_csched_pack
       .rd_data_o(queue_read)
   );
 
+  // Resend requests
+  // A source is asked to resend at most once per refresh interval, because
+  // each request can bring back up to 128 entries and would otherwise feed
+  // the overflow it answers. A request that has to wait is kept.
+  timer_t resend_epoch_q;
+  logic   resend_epoch_end;
+
+  assign resend_epoch_end = resend_epoch_q >= regs_i.credit_refresh;
+  assign resend_due = resend_q & ~resend_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_epoch_q <= '0;
+    end else if (resend_epoch_end) begin
+      resend_epoch_q <= '0;
+    end else begin
+      resend_epoch_q <= resend_epoch_q + 1'b1;
+    end
+  end
+
   // Source choice
   // Announcements go ahead of everything else. The request vectors are one
   // cycle old, which is safe because a build takes at least three cycles.
@@ -154,11 +178,11 @@ module aln_csched_pack
         want_announce_q[source] <= 1'b0;
         want_other_q[source] <= 1'b0;
       end else begin
-        want_announce_q[source] <= active_q[source] && announce_q[source];
+        want_announce_q[source] <= active_q[source] && (announce_q[source] || resend_due[source]);
         want_other_q[source] <= active_q[source] &&
             (count_q[source] >= count_t'(EntriesPerCell) ||
              (count_q[source] != '0 && age_q[source] >= regs_i.credit_pack_timer) ||
-             (moved_q[source] && since_q[source] >= regs_i.credit_refresh));
+             since_q[source] >= regs_i.credit_refresh);
       end
     end
   end
@@ -188,13 +212,15 @@ module aln_csched_pack
     logic   control_here;
     logic   flush_here;
     logic   window_here;
+    logic   resend_here;
     count_t count_next;
 
     assign push_here = push_i.valid && push_i.source == source_t'(source);
     assign start_here = start && request_grant[source];
     assign control_here = control_i.valid && control_i.source == source_t'(source);
-    assign flush_here = control_here && control_i.kind != PackAnnounce;
+    assign flush_here = control_here && (control_i.kind == PackOpen || control_i.kind == PackLost);
     assign window_here = window_accept && window_source == source_t'(source);
+    assign resend_here = resend_i.valid && resend_i.source == source_t'(source) && active_q[source];
     assign count_next = count_q[source] + count_t'(push_here) -
         (start_here ? start_count : count_t'(0));
 
@@ -204,9 +230,10 @@ module aln_csched_pack
         count_q[source] <= '0;
         age_q[source] <= '0;
         since_q[source] <= '0;
-        moved_q[source] <= 1'b0;
         announce_q[source] <= 1'b0;
         answer_q[source] <= 1'b0;
+        resend_q[source] <= 1'b0;
+        resend_sent_q[source] <= 1'b0;
         active_q[source] <= 1'b0;
         session_q[source] <= '0;
         guard_q[source] <= '0;
@@ -236,10 +263,7 @@ module aln_csched_pack
           since_q[source] <= since_q[source] + 1'b1;
         end
         if (window_here) begin
-          moved_q[source] <= 1'b1;
           window_valid_q[source][window_i.ctx.tclass] <= 1'b1;
-        end else if (start_here || flush_here) begin
-          moved_q[source] <= 1'b0;
         end
         if (flush_here) begin
           guard_q[source] <= GuardBits'(GuardCycles);
@@ -249,9 +273,24 @@ module aln_csched_pack
         end
 
         // Session and announcements
+        // The answer flag stays on every cell until the source is
+        // synchronized, so a lost answer is repeated by the refresh.
         if (start_here) begin
           announce_q[source] <= 1'b0;
-          answer_q[source]   <= 1'b0;
+        end
+
+        // Resend requests
+        if (flush_here) begin
+          resend_q[source] <= 1'b0;
+        end else if (resend_here) begin
+          resend_q[source] <= 1'b1;
+        end else if (start_here && resend_due[source]) begin
+          resend_q[source] <= 1'b0;
+        end
+        if (flush_here || resend_epoch_end) begin
+          resend_sent_q[source] <= 1'b0;
+        end else if (start_here && resend_due[source]) begin
+          resend_sent_q[source] <= 1'b1;
         end
         if (control_here) begin
           unique case (control_i.kind)
@@ -266,9 +305,12 @@ module aln_csched_pack
               announce_q[source] <= 1'b0;
               answer_q[source]   <= 1'b0;
             end
+            PackSync: begin
+              answer_q[source] <= 1'b0;
+            end
             default: begin
               announce_q[source] <= 1'b1;
-              answer_q[source]   <= control_i.answer || (answer_q[source] && !start_here);
+              answer_q[source]   <= control_i.answer || answer_q[source];
             end
           endcase
         end
@@ -304,6 +346,7 @@ module aln_csched_pack
     flags = '0;
     flags.num_entries = 8'(start_count);
     flags.session_answer = answer_q[start_source];
+    flags.resend = resend_due[start_source];
     start_cell = '0;
     start_cell[0] = {flags, header};
   end

@@ -4,11 +4,10 @@ package aln_csched_pkg;
 
   localparam int unsigned Sources = NumCards;
   localparam int unsigned RowsPerSource = NumPorts * NumClasses;
+  localparam int unsigned Flows = Sources * RowsPerSource;
   localparam int unsigned SourceBits = CardIndexBits;
   localparam int unsigned RowBits = PortIndexBits + ClassBits;
   localparam int unsigned ReturnedBits = 32;
-  localparam int unsigned WeightBits = 8;
-  localparam int unsigned FinishTagBits = 32;
 
   // Grant bytes carry one bit above the 24-bit byte counts, so a grant that
   // rounds up past the largest count is still seen as too big for the pool.
@@ -24,31 +23,46 @@ package aln_csched_pkg;
     row_t    row;
   } flow_t;
 
-  // Flow table entry. Weight and finish tag are kept for the WFQ scheduler
-  // and pass through the pipeline unchanged.
+  // Flow state split by writer. The entry path owns the stamp and demand
+  // parts, the grant path owns the issued part.
   typedef struct packed {
-    logic [FinishTagBits-1:0] finish_tag;
-    logic [WeightBits-1:0]    weight;
-    logic [ReturnedBits-1:0]  returned;
-    aln_quanta_t              received;
-    aln_quanta_t              issued;
-    aln_stamp_t               stamp;
-    logic                     stamp_valid;
-    aln_bytes_t               need;
-    aln_level_e               level;
-  } flow_entry_t;
+    logic [ReturnedBits-1:0] returned;
+    aln_stamp_t              stamp;
+  } stamp_entry_t;
+
+  typedef struct packed {
+    aln_quanta_t received;
+    aln_bytes_t  need;
+    aln_level_e  level;
+  } demand_entry_t;
+
+  // The audit mark says the flow was behind at the last audit visit
+  typedef struct packed {
+    logic        audit_mark;
+    aln_quanta_t issued;
+  } issued_entry_t;
+
+  typedef struct packed {
+    logic          valid;
+    flow_t flow;
+    demand_entry_t data;
+  } demand_write_t;
+
+  typedef struct packed {
+    logic          valid;
+    flow_t flow;
+    issued_entry_t data;
+  } issued_write_t;
 
   typedef enum logic [2:0] {
     OpEntry    = 3'd0,
-    OpGrant    = 3'd1,
-    OpClear    = 3'd2,
-    OpOpen     = 3'd3,
-    OpLost     = 3'd4,
-    OpSync     = 3'd5,
-    OpAnnounce = 3'd6
+    OpOpen     = 3'd1,
+    OpLost     = 3'd2,
+    OpSync     = 3'd3,
+    OpAnnounce = 3'd4
   } op_kind_e;
 
-  // One operation on the flow pipeline. Entry fields are used by OpEntry,
+  // One operation on the entry path. Entry fields are used by OpEntry,
   // session and answer by the session operations.
   typedef struct packed {
     op_kind_e                kind;
@@ -62,7 +76,16 @@ package aln_csched_pkg;
     logic [ReturnedBits-1:0] returned;
   } op_t;
 
-  // Eligibility bit written by the decide stage
+  // Session step as the grant path and the other blocks see it
+  typedef struct packed {
+    logic         valid;
+    op_kind_e     kind;
+    source_t      source;
+    aln_session_t session;
+    logic         answer;
+  } session_step_t;
+
+  // Eligibility bit for the selection block
   typedef struct packed {
     logic valid;
     flow_t flow;
@@ -89,7 +112,8 @@ package aln_csched_pkg;
   typedef enum logic [1:0] {
     PackOpen     = 2'd0,
     PackLost     = 2'd1,
-    PackAnnounce = 2'd2
+    PackAnnounce = 2'd2,
+    PackSync     = 2'd3
   } pack_kind_e;
 
   typedef struct packed {

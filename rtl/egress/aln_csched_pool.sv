@@ -2,7 +2,9 @@
 // yet released, kept at or above zero, and the pool total is the sum of the
 // shares through a pipelined adder tree. Grants of the last few cycles that
 // the total does not show yet are held in a short delay line and taken off
-// the room, so the room is never larger than the pool really has free.
+// the room, so the room is never larger than the pool really has free. The
+// pool size may change at any time: shares are never cut, and the room is
+// clamped to the size it was last computed against.
 module aln_csched_pool
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -204,6 +206,7 @@ module aln_csched_pool
 
   // Room
   total_t base_q;
+  aln_bytes_t pool_q;
   share_t [DelayCycles-1:0] delay_q;
   logic [InFlightBits-1:0] in_flight_q;
   share_t room_q;
@@ -213,16 +216,22 @@ module aln_csched_pool
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       base_q <= '0;
+      pool_q <= '0;
       delay_q <= '0;
       in_flight_q <= '0;
       room_q <= '0;
     end else begin
       base_q <= (total_t'(regs_i.pool_bytes) > total) ? total_t'(regs_i.pool_bytes) - total : '0;
+      pool_q <= regs_i.pool_bytes;
       delay_q <= {delay_q[DelayCycles-2:0], charge_bytes};
       in_flight_q <= in_flight_q + InFlightBits'(charge_bytes) -
           InFlightBits'(delay_q[DelayCycles-1]);
+      // The base was computed a cycle before, so a size written since then
+      // is applied here as a cap
       if (room_next < 0) begin
         room_q <= '0;
+      end else if (room_next > $signed({2'b00, total_t'(regs_i.pool_bytes)})) begin
+        room_q <= regs_i.pool_bytes;
       end else begin
         room_q <= share_t'(room_next);
       end
@@ -243,10 +252,8 @@ module aln_csched_pool
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
   room_within_pool :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(
-      regs_i.pool_bytes
-  ) |-> room_q <= regs_i.pool_bytes)
-  else $error("aln_csched_pool: room %0d beyond the pool size", room_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) room_q <= pool_q)
+  else $error("aln_csched_pool: room %0d beyond the pool size %0d", room_q, pool_q);
 
   charge_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -234,7 +234,8 @@ package aln_pkg;
   typedef struct packed {
     logic [15:0] reserved;
     logic [7:0]  num_entries;
-    logic [6:0]  reserved_flags;
+    logic [5:0]  reserved_flags;
+    logic        resend;
     logic        session_answer;
   } aln_ctrl_cell_flags_t;
 
