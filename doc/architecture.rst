@@ -524,17 +524,64 @@ it has left yet, and otherwise it is ended at once with the error flag in
 Credit scheduling
 ~~~~~~~~~~~~~~~~~
 
-``aln_csched`` keeps the 8,192 credit flows in a table with a read-modify-write
-pipeline. A flow applies a VOQ-state entry only if its stamp is newer, and it
-is granted its outstanding need rounded up to quanta, in one grant, when the
-reservation pool has room for all of it. Which flow it looks at next is the
-grant selection's choice (below), under a token-bucket shaper per port
-(100 Gb/s by default) and a root shaper (800 Gb/s).
+``aln_csched`` keeps the 8,192 credit flows in tables that are split by who
+writes them, so that VOQ-state entries and grants never wait for each other.
+The entry path takes one entry every cycle and never stalls. It applies an
+entry only if its stamp is newer, keeps the flow's level, need and
+``received`` echo, releases the growth of ``returned_bytes`` from the pool and
+hands the same bytes to the grant selection as a refund for the flow's port.
+The grant path takes a pick at most every second cycle, reads the demand and
+the flow's ``issued`` count, and grants the outstanding need rounded up to
+quanta, in one grant, when the reservation pool has room for all of it. Which
+flow it looks at next is the grant selection's choice (below), under a
+token-bucket shaper per port (100 Gb/s by default) and a root shaper
+(800 Gb/s).
+
+.. list-table:: Flow tables
+   :header-rows: 1
+   :widths: 22 38 20 20
+
+   * - Table
+     - Fields
+     - Written by
+     - Read by
+   * - Stamp
+     - stamp, ``returned_bytes`` echo
+     - entry path
+     - entry path
+   * - Demand
+     - level, need, ``received`` echo
+     - entry path
+     - grant path
+   * - Issued, two copies
+     - ``issued``, audit mark
+     - grant path
+     - one copy each path
+
+The paths do not forward to each other. An operation that sees the other path
+write its flow between its own read and its report is *dirty*. A dirty grant
+is not made and the flow is reported eligible, so the selection picks it again
+and the retry reads fresh state. A dirty entry also reports the flow eligible.
+Stale state can therefore cost a pick but never clear an eligibility bit. For
+example, a grant reads need 2,048 at cycle t and an entry writes need 10,240
+at t + 2. The grant decides at t + 4, sees the write, grants nothing and
+leaves the flow eligible, and the next pick grants 10,240 bytes.
+
+Every flow has two valid bits in flops, one for the stamp and demand tables
+and one for the issued table. A flow whose bit is clear reads as cleared, so
+the tables need no clearing sweep, and a whole source is cleared in one cycle.
+
+VOQ-state cells wait in a 64-cell queue in front of the entry path. A cell of
+n entries takes n cycles, plus one when it changes a session. The queue never
+refuses a cell. When it is full the cell is dropped and counted, and the next
+credit cell to that source carries a resend request, which makes the source
+queue an entry for every VOQ toward us that is not empty.
 
 Grants are packed per source card into credit cells, up to 52 entries, with a
 packing timer. Every credit cell also carries the receive points of that
-source's eight contexts, and a source whose windows moved gets a cell at least
-every refresh interval even when there is nothing to grant.
+source's eight contexts, and every known source gets a cell at least every
+refresh interval, with or without grants, so a lost announcement or window
+update is repeated.
 
 Grant selection
 ~~~~~~~~~~~~~~~
@@ -581,7 +628,12 @@ packet, because a packet never takes more cells than its bytes over 64. So
 every cell in the reorder buffer is covered by credit, and the buffer cannot
 fill with cells waiting for a missing one. Bytes come back when packets are
 released or dropped, when sources return credit, and when a source's session
-is replaced. The audit will later release bytes of cells that never arrived.
+is replaced. ``POOL_BYTES`` can be written at any time. Reservations already
+held are never cut: after a reduction below the bytes held the room is 0 until
+releases bring them under the new size, and an increase is usable within
+three cycles. The bytes of a cell that was dequeued but never arrived stay
+held until the source's next session, because the audit does not reconcile
+bytes yet.
 
 Sessions
 ~~~~~~~~
@@ -598,6 +650,35 @@ destination flags as the answer to its fresh request, and a freshly reset
 destination learns the number from the source's next cell. A source that
 stays unreachable for long has its session closed, so a removed card cannot
 keep holding part of the pool.
+
+At the destination an opening or closing costs one cycle of the entry path.
+It clears the valid bits of the source's 128 flows, drops the source's
+operations still in either pipeline, clears its eligibility in the selection,
+flushes its credit queue, releases its pool share and tells the reorder unit.
+No loop over flows runs, so 63 sources opening at once delay the entries by
+63 cycles in all.
+
+Two rules keep a late cell from costing a pair a second session. A fresh
+VOQ-state cell from a synchronized source is dropped while the hold-off since
+the last opening runs (``REORDER_TIMEOUT``), because a source that really
+restarted keeps sending fresh cells and one of them comes after the hold-off.
+And a cell of another session s from a known source is dropped when our
+number is 1 to 7 ahead of s, since the source is still about to adopt it.
+Otherwise the source could never adopt our number, so after the hold-off we
+open s + 1, which it can.
+
+Audit
+~~~~~
+
+A credit cell lost on the way leaves a flow with ``issued`` ahead of the
+``received`` echo and no new entry to trigger a grant. The audit walks the
+flow table through free slots of the grant path, one flow every
+``AUDIT_INTERVAL`` / 8,192 cycles (at least one a cycle), and marks a flow of a
+synchronized source that is behind. A flow still marked and behind at the
+next visit, with no grant between them, gets its unchanged ``issued`` count
+queued again, and the repair is counted. The source applies only the
+difference to its own ``received``, so a re-sent count can never add credit.
+The audit does not yet release pool bytes of cells that never arrived.
 
 Reachability
 ~~~~~~~~~~~~
@@ -679,9 +760,18 @@ is registered before it is used.
    * - VOQ table
      - 8,192 entries
      - Read-modify-write pipeline with same-entry forwarding
-   * - Flow table
-     - 8,192 entries in rows of 64 per (port, class)
-     - Read-modify-write pipeline with same-entry forwarding
+   * - VOQ-state queue
+     - 64 cells of 15 words of 128 bits
+     - One cell written and one read a cycle
+   * - Stamp table
+     - 8,192 x 48 bits
+     - Entry path read-modify-write, two writes back forwarded
+   * - Demand table
+     - 8,192 x 50 bits
+     - Written by the entry path, read by the grant path
+   * - Issued table
+     - Two copies of 8,192 x 25 bits
+     - Written by the grant path, one read a cycle per copy
    * - Source tags
      - 64 RAMs (one per source) of 128 x 32 bits, one tag per (port, class)
      - One row read a cycle across all 64, two tag updates a cycle on
@@ -727,6 +817,15 @@ At 425 MHz, 800 Gb/s is 235.3 bytes a cycle.
    * - Egress merge, data cells
      - up to 1.4 full cells a cycle
      - 2
+   * - VOQ-state entries at the scheduler
+     - about 1.4 a cycle at 241-byte packets from 63 sources unless the
+       sources merge entries per VOQ, and up to 128 from each source when
+       it adopts a session
+     - 1 a cycle behind a 64-cell queue, overflow dropped and asked for
+       again
+   * - Grant decisions and audit visits
+     - grants at most one every second cycle
+     - audit in the other cycles
    * - Egress merge, control cells
      - about 0.28 a cycle within the link budget, bursts of 63
      - 1, behind route queues

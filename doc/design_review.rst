@@ -253,7 +253,8 @@ in the known-issues list of the README.
      - High, loss
      - While the hold-off runs, drop fresh cells from a synchronized source.
        A source that really was reset repeats them every 512 cycles.
-     - Open. Test planned: late fresh cell after adoption.
+     - Fixed. ``csched_late_fresh`` sends ten late fresh cells inside the
+       hold-off (no session opens) and then a restart after it (exactly one).
    * - R3-3
      - Some state travels in a single credit cell: the announcement of a
        session learned after a destination reset, and a window update while
@@ -263,7 +264,10 @@ in the known-issues list of the README.
      - High, hang
      - Send every known source a credit cell every ``CREDIT_REFRESH`` cycles,
        and open s + 1 on any non-fresh cell carrying another session s.
-     - Open. Test planned: credit cell loss after a destination reset.
+     - Fixed, with the distance rule that a cell of a session our number is
+       1 to 7 ahead of is only dropped. ``csched_lost_announce`` loses an
+       answer, sees the refresh repeat it and opens s + 1 for a far
+       session.
    * - R3-4
      - Packets of a command that was outstanding when the source adopted a
        new session reach the destination before it counts the source as

@@ -559,6 +559,10 @@ zero.
    * - ``session_answer``
      - word 0 [96]
      - The session answers a fresh request
+   * - ``resend``
+     - word 0 [97]
+     - D dropped a VOQ-state cell of S and asks for an entry of every VOQ
+       toward D that is not empty
    * - ``num_entries``
      - word 0 [111:104]
      - Credit entries, 0 to 52
@@ -1412,7 +1416,25 @@ when the flow has applied no entry since it was cleared. An older entry is
 dropped and counted (``stale_state``), so an "empty" entry that overtakes a
 later "backlogged" one on another link does no harm. When an entry is applied,
 the increase of ``returned_bytes`` over the previous echo is released from the
-pool.
+pool and refunded to the flow's port and the root (`Grant selection`_).
+
+VOQ-state cells enter a queue of 64 cells, and their entries are applied in
+arrival order, one a cycle, whatever the grants do. A cell of n entries takes
+n cycles, and one more when it opens, closes, synchronizes or announces a
+session. ``voq_state_ready`` is high from the end of initialization on. A cell
+that finds the queue full is dropped and counted (``state_dropped``), and the
+next credit cell to its source, sent at once, carries ``resend`` = 1. Entries
+hold absolute state with stamps, so the entries the source then sends again
+repair everything the dropped cell carried. Cells of one source are never
+applied out of arrival order, and a drop can only remove whole cells.
+
+Sixty-three sources each sending one full cell at once (882 entries) fit in the
+queue and are applied within 882 cycles. Sustained, one entry a cycle is
+below what the links may carry: 63 sources sending 241-byte packets at 95%
+produce about 1.4 entries a cycle unless they merge the entries of a VOQ, and
+63 sources adopting a new session at once send up to 128 entries each. Such
+bursts are handled by the drops and resend requests above, at the cost of a
+delay for the needs they carry.
 
 A flow whose level is not empty has
 
@@ -1422,7 +1444,15 @@ When outstanding is positive the flow gets ceil(outstanding / 2^q) quanta in one
 grant, provided the pool has room for all of those bytes. ``issued`` grows by
 the grant and the pool by its bytes. For example a need of 15,360 bytes with 4
 quanta in flight gives 26 quanta (13,312 bytes). The flow offered for a
-grant is chosen as `Grant selection`_ describes. A flow refused for lack of
+grant is chosen as `Grant selection`_ describes. Grant decisions are at least
+two cycles apart.
+
+A grant is decided on the flow's demand as it was a few cycles before. If an
+entry was applied to the flow after the grant read it and up to the decision,
+no grant is made and the flow stays eligible, so it is offered again. An
+entry whose report meets a grant of its flow reports the flow eligible. In
+both cases the next offer decides on fresh state, and a flow with
+outstanding credit is never left out of the choice. A flow refused for lack of
 pool room holds a claim on the room, and other flows are granted only while
 the room covers their grant plus that claim, so a large need is not starved by
 small ones.
@@ -1433,9 +1463,13 @@ or closes, because older reports may still be on their way from reorder.
 Credit cells toward a source S carry the new ``issued`` counts of its flows and
 the receive points of S's eight contexts. A cell leaves when 52 entries are
 waiting, when the oldest entry has waited ``CREDIT_PACK`` cycles, as soon as a
-session has to be announced, and at least every ``CREDIT_REFRESH`` cycles while
-S's receive points have moved since the last cell. A window entry is valid when
-the context's E has been reported since the session opened.
+session has to be announced or a resend requested, and otherwise at least
+every ``CREDIT_REFRESH`` cycles while S is known, with or without entries.
+Such a cell repeats the session, the receive points and, from an opening that
+answered a fresh request until S is synchronized, ``session_answer`` = 1, so a
+lost announcement or window update is repaired within ``CREDIT_REFRESH``
+cycles. A window entry is valid when the context's E has been reported since
+the session opened.
 
 Grant selection
 ~~~~~~~~~~~~~~~
@@ -1542,8 +1576,15 @@ released:
 * when a session of a source opens or closes (the source's whole share).
 
 Neither the total nor a share goes below zero. The bytes of a cell lost on the
-way are released only by the audit, which is not built yet, so today they stay
-counted until the source's next session.
+way stay counted until the source's next session, because the audit does not
+release bytes yet.
+
+``POOL_BYTES`` may be written at any time. The room is the new size less the
+bytes held, and is used by decisions from the third cycle after the write.
+Nothing already held is released or cut by a write. After a reduction below
+the bytes held no grant is made until releases bring the bytes held under the
+new size. Note that a size below the larger of ``NEED_CAP`` and 9,216, plus
+one quantum, can leave a flow that never fits.
 
 Sessions
 ~~~~~~~~
@@ -1594,9 +1635,13 @@ without waiting for the refresh sweep.
      - Action
    * - Reset, or S lost
      - S unknown. No grants to S and no data from S.
-   * - VOQ-state cell with ``fresh`` = 1, S unknown or synchronized
-     - Open a new session (the old number plus 1, or 1 if S is unknown) and
-       announce it with ``session_answer`` = 1
+   * - VOQ-state cell with ``fresh`` = 1, S unknown
+     - Open session 1 and announce it with ``session_answer`` = 1
+   * - VOQ-state cell with ``fresh`` = 1, S synchronized, hold-off over
+     - Open the current number plus 1 and announce it with
+       ``session_answer`` = 1
+   * - VOQ-state cell with ``fresh`` = 1, S synchronized, hold-off running
+     - Dropped (``wrong_session``), nothing is remembered
    * - VOQ-state cell with ``fresh`` = 1, S known but not synchronized
      - Announce the current session again with ``session_answer`` = 1
    * - VOQ-state cell with ``fresh`` = 0 and our session
@@ -1604,24 +1649,30 @@ without waiting for the refresh sweep.
    * - VOQ-state cell with ``fresh`` = 0, S unknown
      - Learn its session s and open s + 1, announced without
        ``session_answer``
-   * - VOQ-state cell with ``fresh`` = 0 and another session, S known but
-       not synchronized
-     - Dropped (``wrong_session``), and the current session is announced
-       again without ``session_answer``, so a lost announcement is repeated
-   * - Any other VOQ-state cell
+   * - VOQ-state cell with ``fresh`` = 0 and session s, S known, our number 1
+       to 7 ahead of s
+     - Dropped (``wrong_session``). If S is not synchronized the current
+       session is announced again.
+   * - VOQ-state cell with ``fresh`` = 0 and session s, S known, our number
+       neither s nor 1 to 7 ahead of s
+     - Hold-off over: open s + 1 and announce it without ``session_answer``.
+       Hold-off running: dropped (``wrong_session``).
+   * - VOQ-state cell from a card number of 64 or more
      - Dropped (``wrong_session``)
 
-D opens a new session for a synchronized source only when at least
-``REORDER_TIMEOUT`` cycles have passed since its last opening for that source.
-A fresh request that arrives earlier is remembered and served when that time
-is up. The hold-off outlasts any cell of the older session still in the
-fabric, so a late answer of that session cannot be adopted by a source that
-was reset again.
+The hold-off runs for ``REORDER_TIMEOUT`` cycles from D's last opening or
+closing for S. It must outlast any cell still in the fabric, so a late fresh
+request or a late cell of an older session cannot open a second session. A
+source that really restarted keeps sending fresh cells, and the first one
+after the hold-off opens its session.
 
 Opening a session counts ``session_opened``. D releases S's pool share, clears
 S's flows (``issued`` 0, no stamp, level empty, need 0), and flushes S's eight
 reorder contexts (cells freed, E = 0, context session set to the new number).
 D grants nothing to S, and accepts no data from S, until S is synchronized.
+The opening takes one cycle of the entry path. Operations on S's flows still
+in flight at that cycle are discarded, a grant among them is not made, and
+every later operation sees S's flows cleared.
 
 For example, D and S are synchronized in session 9 when S is reset. S's fresh
 VOQ-state cell makes D open session 10 and answer with it. S, being fresh,
@@ -1637,13 +1688,34 @@ A source that stays unreachable (its bit of our reachability is low) for
 Audit
 ~~~~~
 
-The audit repairs lost credit. It compares each flow's ``received`` echo with
-its ``issued`` count and sends the count again for a flow that stays behind for
-an audit interval. It also reconciles, per context, the bytes the source
-dequeued and returned with the bytes that arrived once E has passed them, and
-releases from the pool bytes that were dequeued but never arrived. It never
-releases more than this proves, and every correction is counted. The audit is
-not built yet.
+The audit repairs lost credit cells. It visits the flows in index order
+through the grant pipeline, one every ``AUDIT_INTERVAL`` / 8,192 cycles and at
+least one a cycle, so each flow is visited about once per ``AUDIT_INTERVAL``.
+Flows of sources that are not synchronized are passed over.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - At a visit the flow is
+     - Action
+   * - Behind (``issued`` differs from the last applied ``received``) and
+       marked
+     - A credit entry with the unchanged ``issued`` count is queued, counted
+       ``audit_repaired``. The mark stays.
+   * - Behind and not marked
+     - Marked
+   * - Not behind
+     - Mark cleared
+
+A grant clears the mark. A re-send that finds the source's credit queue full
+is left to the next visit. So a lost credit cell is repaired within two
+``AUDIT_INTERVAL`` (65,536 cycles at the default), or sooner by the next grant
+of the flow. A re-sent count equals one already issued, and the source adds
+only the difference to its ``received``, so the audit never adds credit and
+the credit invariant below is kept. A lost VOQ-state echo makes the audit send
+a count the source already has, which the source counts as stale. Releasing
+pool bytes of cells that were dequeued but never arrived is not built.
 
 Credit invariant
 ~~~~~~~~~~~~~~~~
@@ -1903,8 +1975,22 @@ Where requests meet
      - Rescued one link at a time, in an order that is not specified
    * - Session restart toward D while a packet toward D is being segmented
      - Applied at the end of that packet
-   * - VOQ-state entry and grant on one flow in one cycle
-     - Each sees the result of the other in pipeline order
+   * - VOQ-state entry and grant decision on one flow within four cycles
+     - The grant is not made when the entry was applied between the grant's
+       read and its decision, and the flow stays eligible. Otherwise each
+       sees the other in the order of their reads. On one flow in one cycle
+       the entry's eligibility report wins.
+   * - Two entries of one flow in consecutive cycles
+     - Each is judged against the one before it
+   * - Session opening or closing of S and operations on S's flows in flight
+     - The operations are discarded and make no grant, the session step wins
+   * - Audit visit and grant decision on one flow
+     - Never in flight together. A grant clears the audit mark.
+   * - ``POOL_BYTES`` write and a grant decision in one cycle
+     - The decision uses the size from before the write. Reservations held
+       are kept.
+   * - Full VOQ-state queue and an arriving cell
+     - The cell is dropped and its source asked to resend
    * - Pool release and grant in one cycle
      - Both applied. A grant may see the release one cycle late.
    * - Grant and refund in one cycle, also of one flow
@@ -2014,6 +2100,10 @@ with differences between two reads.
    * - Grant refused for pool room, source lost
      - Grant waits, session closed
      - ``POOL_FULL``, ``SOURCES_LOST``
+     - ``CREDIT_ERROR``
+   * - VOQ-state cell at a full input queue
+     - Dropped, resend requested from its source
+     - ``STATE_DROPPED``
      - ``CREDIT_ERROR``
    * - Duplicate, out-of-window or wrong-session context sequence
      - Dropped
@@ -2917,8 +3007,9 @@ Not built yet
 
    * - Feature
      - State today
-   * - Audit
-     - Not built, lost bytes stay in the pool until the next session
+   * - Audit of pool bytes
+     - Bytes of cells that were dequeued but never arrived stay in the pool
+       until the source's next session
    * - Counters without their events
      - The per-context table and the ``CONTEXT_DROP`` and ``CONTEXT_TIMEOUT``
        classes stay at zero until the reorder unit reports contexts. The
