@@ -16,6 +16,7 @@ module tb_aln_seg;
     aln_voq_id_t voq;
     int unsigned length;
     longint unsigned first_accept_cycle;
+    bit discarded;
   } packet_info_t;
 
   logic clk;
@@ -34,6 +35,15 @@ module tb_aln_seg;
   logic report_valid;
   aln_seg_report_t report;
   logic init_done;
+  aln_voq_id_t old_voq;
+  logic old;
+  aln_seg_events_t events;
+
+  // VOQs whose command is from before an adoption, as the VOQ unit marks them
+  logic [NumVoqs-1:0] old_map = '0;
+  int unsigned discard_events = 0;
+
+  assign old = old_map[voq_index(old_voq)];
 
   aln_seg dut (
       .clk_i          (clk),
@@ -47,11 +57,14 @@ module tb_aln_seg;
       .s_axis_tuser_i (s_axis_tuser),
       .restart_valid_i(restart_valid),
       .restart_i      (restart),
+      .old_voq_o      (old_voq),
+      .old_i          (old),
       .cells_o        (cells),
       .cells_ready_i  (cells_ready),
       .report_valid_o (report_valid),
       .report_o       (report),
-      .init_done_o    (init_done)
+      .init_done_o    (init_done),
+      .events_o       (events)
   );
 
   initial begin
@@ -134,6 +147,7 @@ module tb_aln_seg;
     info.voq = voq;
     info.length = length;
     info.first_accept_cycle = 0;
+    info.discarded = old_map[voq_index(voq)];
     sent_packets.push_back(data);
     sent_info.push_back(info);
     beats = (length + BeatBytes - 1) / BeatBytes;
@@ -207,6 +221,20 @@ module tb_aln_seg;
     return (words < 4) ? 4 : words;
   endfunction
 
+  // A discarded packet makes no cells. Its report is expected as soon as
+  // every packet before it has been rebuilt.
+  task automatic skip_discarded();
+    while (rebuild_packet < sent_info.size() && sent_info[rebuild_packet].discarded
+           && rebuild_cells == 0) begin
+      expected_reports.push_back(
+          '{voq: sent_info[rebuild_packet].voq,
+          bytes: aln_pkt_len_t'(sent_info[rebuild_packet].length), cells: '0,
+          session: model_session[sent_info[rebuild_packet].voq.card], discarded: 1'b1});
+      rebuild_packet++;
+      packets_checked++;
+    end
+  endtask
+
   task automatic check_cell(aln_cell_t cell_data);
     aln_cell_hdr_t header;
     packet_info_t info;
@@ -217,6 +245,7 @@ module tb_aln_seg;
     int unsigned tclass;
     logic [7:0] cell_byte;
     header = aln_cell_hdr_t'(cell_data[0][HeaderBits-1:0]);
+    skip_discarded();
     if (rebuild_packet >= sent_packets.size()) begin
       fail("cell with no packet sent");
       return;
@@ -354,7 +383,7 @@ module tb_aln_seg;
       end
       expected_reports.push_back('{voq: info.voq, bytes: aln_pkt_len_t'(info.length),
                                  cells: 6'((info.length + MaxPayloadBytes - 1) / MaxPayloadBytes),
-                                 session: rebuild_session});
+                                 session: rebuild_session, discarded: 1'b0});
       if (rebuild_cells != (info.length + MaxPayloadBytes - 1) / MaxPayloadBytes) begin
         fail("cell count of packet wrong");
       end
@@ -369,6 +398,11 @@ module tb_aln_seg;
     if (rst_n) begin
       // Reports are checked before this cycle's cells, so a report can never
       // be matched against a packet whose last cell leaves in the same cycle.
+      skip_discarded();
+      discard_events <= discard_events + int'(events.packet_discarded);
+      if (events.packet_segmented == events.packet_discarded && report_valid) begin
+        fail("segmenter events disagree with the report");
+      end
       if (report_valid) begin
         if (expected_reports.size() == 0) begin
           fail("report before the packet's last cell left");
@@ -570,6 +604,22 @@ module tb_aln_seg;
         end
       end
     end
+
+    // Packets of an old command are discarded, and a packet of another VOQ
+    // in the same context keeps its sequence
+    input_gap_percent = 5;
+    ready_percent = 70;
+    old_map[voq_index('{card:6'd2, port:4'd5, tclass:3'd1})] = 1'b1;
+    for (int unsigned packet = 0; packet < 3; packet++) begin
+      send_packet('{card: 6'd2, port: 4'd5, tclass: 3'd1}, $urandom_range(900, 64));
+      send_packet('{card: 6'd2, port: 4'd6, tclass: 3'd1}, $urandom_range(900, 64));
+    end
+    wait_drained();
+    old_map = '0;
+    send_packet('{card: 6'd2, port: 4'd5, tclass: 3'd1}, 300);
+    wait_drained();
+    if (discard_events != 3) fail($sformatf("%0d packets discarded, expected 3", discard_events));
+    $display("old command: %0d packets discarded", discard_events);
 
     // Reset in mid-traffic. Whatever was in flight is lost, and the block
     // starts over with every context at sequence 0 and every session at 0.

@@ -35,6 +35,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedAdoptBacklog = 64'h0AD0_9B10_0000_000B;
   localparam longint unsigned SeedTableRate = 64'h7AB1_E4A7_0000_000C;
   localparam longint unsigned SeedContextBurst = 64'h0C7B_0457_0000_000D;
+  localparam longint unsigned SeedAdoptInflight = 64'h0AD0_F117_0000_000E;
 
   // Clock, reset and test bookkeeping
 
@@ -126,6 +127,8 @@ module tb_aln_voq;
   aln_seg_report_t seg_report = '0;
   logic seg_restart_valid;
   aln_seg_restart_t seg_restart;
+  aln_voq_id_t seg_old_voq = '0;
+  logic seg_old;
   logic credit_valid = 1'b0;
   logic credit_ready;
   aln_cell_t credit_cell = '0;
@@ -150,6 +153,8 @@ module tb_aln_voq;
       .seg_report_i       (seg_report),
       .seg_restart_valid_o(seg_restart_valid),
       .seg_restart_o      (seg_restart),
+      .seg_old_voq_i      (seg_old_voq),
+      .seg_old_o          (seg_old),
       .credit_cell_valid_i(credit_valid),
       .credit_cell_ready_o(credit_ready),
       .credit_cell_i      (credit_cell),
@@ -258,6 +263,7 @@ module tb_aln_voq;
     int unsigned due;
     aln_seg_report_t report;
     bit counted;
+    int unsigned id;
   } seg_work_t;
 
   int unsigned tm_packets[NumVoqs][$];
@@ -273,6 +279,12 @@ module tb_aln_voq;
   int unsigned command_allowance_log[NumVoqs][$];
   int unsigned last_command_cycle[NumVoqs];
   longint unsigned charged[NumVoqs];
+  int unsigned command_bytes[NumVoqs];
+  int unsigned command_adoptions[NumVoqs];
+  int unsigned adoptions[NumCards];
+  int unsigned seg_work_ids = 0;
+  int unsigned seg_query_id = '1;
+  int unsigned packets_discarded = 0;
   aln_depth_report_t report_queue[$];
   command_work_t command_queue[$];
   close_work_t close_queue[$];
@@ -281,6 +293,14 @@ module tb_aln_voq;
   int unsigned last_seg_cycle[NumVoqs];
   int unsigned commands_seen = 0;
   int unsigned packets_sent = 0;
+
+  // The unit charges a command only if no adoption came between its issue
+  // and its retirement.
+  function automatic void retire_model(int unsigned voq);
+    if (command_adoptions[voq] == adoptions[card_of(voq)]) begin
+      charged[voq] += command_bytes[voq];
+    end
+  endfunction
 
   function automatic aln_pkt_len_t head_of(int unsigned voq);
     return (tm_packets[voq].size() == 0) ? '0 : aln_pkt_len_t'(tm_packets[voq][0]);
@@ -657,23 +677,6 @@ module tb_aln_voq;
       seen_adopted += int'(events.session_adopted);
       seen_refused += int'(events.session_refused);
 
-      // Restarts toward the segmenter
-      if (seg_restart_valid) begin
-        automatic int unsigned card = seg_restart.card;
-        dut_previous_adopted[card] = dut_adopted[card];
-        dut_previous_session[card] = dut_session[card];
-        dut_adopted[card] = 1'b1;
-        dut_session[card] = seg_restart.session;
-        dut_state_change[card] = cycle;
-        seg_session[card] = seg_restart.session;
-        for (int unsigned class_index = 0; class_index < NumClasses; class_index++) begin
-          seg_next[card*NumClasses+class_index] = 0;
-        end
-        for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
-          last_entry_valid[card*VoqsPerCard+offset] = 1'b0;
-        end
-      end
-
       // Depth reports
       if (tm_report_valid && tm_report_ready) begin
         void'(report_queue.pop_front());
@@ -721,6 +724,8 @@ module tb_aln_voq;
         command_worst[voq] = worst;
         command_sent_cells[voq] = 0;
         command_count[voq]++;
+        command_bytes[voq] = 0;
+        command_adoptions[voq] = adoptions[card_of(voq)];
         command_allowance_log[voq].push_back(allowance);
         last_command_cycle[voq] = cycle;
         command_queue.push_back('{voq: voq, due: cycle + between(tm_delay_min, tm_delay_max),
@@ -742,7 +747,7 @@ module tb_aln_voq;
             packets++;
             bytes += length;
             tm_depth[voq] -= length;
-            charged[voq] += length;
+            command_bytes[voq] += length;
             packets_sent++;
             work.due = cycle + between(seg_delay_min, seg_delay_max);
             if (work.due < last_seg_due) begin
@@ -755,6 +760,7 @@ module tb_aln_voq;
             work.report.bytes = aln_pkt_len_t'(length);
             work.report.cells = 6'(cells_of(length));
             work.counted = 1'b1;
+            work.id = seg_work_ids++;
             seg_queue.push_back(work);
           end
           command_seg_left[voq] = packets;
@@ -792,6 +798,7 @@ module tb_aln_voq;
             command_open[voq] = 1'b0;
             commands_in_flight--;
             commands_retired++;
+            retire_model(voq);
           end
           close_queue.delete(index);
           index--;
@@ -799,25 +806,40 @@ module tb_aln_voq;
       end
 
       // Segmenter reports, one a cycle in stream order
+      // The unit is asked about a packet's VOQ a cycle before its report,
+      // as the segmenter asks at the packet's first beat.
       seg_emit = 1'b0;
-      if (seg_queue.size() != 0 && seg_queue[0].due <= cycle) begin
+      if (seg_queue.size() != 0 && seg_queue[0].due <= cycle && seg_query_id == seg_queue[0].id)
+          begin
         automatic seg_work_t work = seg_queue.pop_front();
         automatic int unsigned voq = voq_of_id(work.report.voq);
         automatic int unsigned context_index = context_of(voq);
         automatic int unsigned card = card_of(voq);
         seg_emit = 1'b1;
+        work.report.session = aln_session_t'(seg_session[card]);
+        work.report.discarded = seg_old;
+        if (seg_old) begin
+          packets_discarded++;
+          if ($test$plusargs("show_discards")) begin
+            $display("cycle %0d: packet of VOQ %0d discarded", cycle, voq);
+          end
+          work.report.cells = '0;
+          if (!command_open[voq]) begin
+            fail($sformatf("packet of VOQ %0d discarded without a command", voq));
+          end
+        end
         seg_emit_report = work.report;
         last_seg_cycle[voq] = cycle;
-        if (work.report.session == aln_session_t'(seg_session[card])) begin
-          seg_next[context_index] += work.report.cells;
-        end
+        seg_next[context_index] += work.report.cells;
         if (((seg_next[context_index] - known_receive_point(context_index)) & 16'h3FFF)
             > regs.window_cells) begin
           fail($sformatf("context %0d sends cell %0d with receive point %0d", context_index,
                          seg_next[context_index], known_receive_point(context_index)));
         end
-        fabric_queue.push_back('{due: cycle + FabricDelay, context_index: context_index,
-                                 cells: work.report.cells, session: work.report.session});
+        if (!work.report.discarded) begin
+          fabric_queue.push_back('{due: cycle + FabricDelay, context_index: context_index,
+                                   cells: work.report.cells, session: work.report.session});
+        end
         if (command_open[voq] && work.counted) begin
           command_sent_cells[voq] += work.report.cells;
           command_seg_left[voq]--;
@@ -825,9 +847,37 @@ module tb_aln_voq;
             command_open[voq] = 1'b0;
             commands_in_flight--;
             commands_retired++;
+            retire_model(voq);
           end
         end
       end
+
+      if (seg_queue.size() != 0) begin
+        seg_old_voq <= seg_queue[0].report.voq;
+        seg_query_id = seg_queue[0].id;
+      end else begin
+        seg_query_id = '1;
+      end
+
+      // Restarts toward the segmenter, after this cycle's segmenter report,
+      // which the unit judged on the state before the restart
+      if (seg_restart_valid) begin
+        automatic int unsigned card = seg_restart.card;
+        dut_previous_adopted[card] = dut_adopted[card];
+        dut_previous_session[card] = dut_session[card];
+        dut_adopted[card] = 1'b1;
+        adoptions[card]++;
+        dut_session[card] = seg_restart.session;
+        dut_state_change[card] = cycle;
+        seg_session[card] = seg_restart.session;
+        for (int unsigned class_index = 0; class_index < NumClasses; class_index++) begin
+          seg_next[card*NumClasses+class_index] = 0;
+        end
+        for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+          last_entry_valid[card*VoqsPerCard+offset] = 1'b0;
+        end
+      end
+
 
       // Cells reach the destinations
       while (fabric_queue.size() != 0 && fabric_queue[0].due <= cycle) begin
@@ -1160,10 +1210,10 @@ module tb_aln_voq;
       if (last_entry[voq].need != '0 || last_entry[voq].level != LevelEmpty) begin
         fail($sformatf("VOQ %0d still reports need %0d", voq, last_entry[voq].need));
       end
-      if (u_dut.u_table.u_table.memory[voq].balance != '0
-          && u_dut.u_table.u_table.memory[voq].epoch == u_dut.epoch[card_of(voq)]) begin
+      if (u_dut.u_table.u_issue_table.memory[voq].balance != '0
+          && u_dut.u_table.u_issue_table.memory[voq].epoch == u_dut.epoch[card_of(voq)]) begin
         fail($sformatf("VOQ %0d keeps a balance of %0d while empty", voq,
-                       u_dut.u_table.u_table.memory[voq].balance));
+                       u_dut.u_table.u_issue_table.memory[voq].balance));
       end
       if (granted_bytes != 0) begin
         checked++;
@@ -1599,6 +1649,7 @@ module tb_aln_voq;
       stray.report.cells = 6'd2;
       stray.report.session = aln_session_t'(seg_session[6]);
       stray.counted = 1'b0;
+      stray.id = seg_work_ids++;
       seg_queue.push_back(stray);
     end
     step(100);
@@ -1696,8 +1747,10 @@ module tb_aln_voq;
     end
     adopted_at = cycle;
 
-    // The adoption may visit every VOQ of the card, one a cycle
-    limit = regs.voq_state_pack_timer + VoqsPerCard + 48;
+    // The adoption may visit every VOQ of the card, one a cycle, and the card
+    // gets at most one cell of 14 entries per packing time
+    limit = regs.voq_state_pack_timer * (VoqsPerCard / VoqStateEntriesPerCell + 1) + VoqsPerCard
+        + 48;
     announced = 1'b0;
     while (!announced) begin
       if (cycle - adopted_at < 12 && chance(250)) begin
@@ -1732,7 +1785,6 @@ module tb_aln_voq;
 
   task automatic test_adopt_backlog();
     int unsigned card = 9;
-    int unsigned trigger = voq_number(card, 15, 7);
     int unsigned backlogged = 0;
     rng_state = seed_for(SeedAdoptBacklog);
     regs.voq_refresh_step = 16'd0;
@@ -1759,8 +1811,8 @@ module tb_aln_voq;
     credit_delay_min = 20;
     credit_delay_max = 20;
 
-    // The destination loses its state and opens the next session. Sixteen
-    // adoptions include one that rebases every VOQ of the card.
+    // The destination loses its state and opens the next session, sixteen
+    // times, so the 4-bit epoch of the card comes round.
     for (int unsigned round = 2; round <= 17; round++) begin
       repeat (between(1, 4)) begin
         tm_enqueue(voq_number(card, below(NumPorts), below(NumClasses)), between(64, 9216));
@@ -1768,7 +1820,13 @@ module tb_aln_voq;
       step(200);
       dest_known[card] = 1'b0;
       dest_synced[card] = 1'b0;
-      tm_enqueue(trigger, 64);
+      // Only a change of level or of the need in quanta sends an entry, and
+      // the refresh sweep is off, so the trigger is an empty VOQ
+      begin
+        automatic int unsigned offset = 0;
+        while (tm_depth[card*VoqsPerCard+offset] != 0) offset++;
+        tm_enqueue(card * VoqsPerCard + offset, 600);
+      end
       expect_backlog_announced(card, round % 16);
     end
 
@@ -1891,8 +1949,6 @@ module tb_aln_voq;
     report_queue.delete();
     credit_network.delete();
     step(3000);
-    // The destinations were bypassed, so only the rates are checked here
-    expected_stale = seen_stale;
     if (rate_shortfalls != 0) begin
       fail($sformatf("%0d rates below need", rate_shortfalls));
     end
@@ -1922,6 +1978,68 @@ module tb_aln_voq;
     $display("largest window bound of the context: %0d of %0d cells", most, regs.window_cells);
     if (most < regs.window_cells / 2) begin
       fail($sformatf("the context never filled half its window (%0d cells)", most));
+    end
+  endtask
+
+  // A command is outstanding when a new session is adopted, and the TM
+  // sends its packets only afterwards. They must be discarded at the
+  // segmenter, the command must still retire, and the new session's window
+  // must start empty.
+  task automatic test_adopt_inflight();
+    int unsigned voq = voq_number(7, 1, 1);
+    int unsigned context_index = context_of(voq);
+    int unsigned cards[$] = '{7};
+    int unsigned discarded_before;
+    rng_state = seed_for(SeedAdoptInflight);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    tm_delay_min = 600;
+    tm_delay_max = 600;
+    repeat (5) tm_enqueue(voq, 300);
+    wait_commands(voq, 1, 5000);
+    discarded_before = packets_discarded;
+
+    // The destination opens the next session while the packets wait at the TM
+    dest_open(7, dest_session[7] + 1, 1'b0);
+    begin
+      automatic int unsigned waited = 0;
+      while (adoptions[7] < 2) begin
+        step(1);
+        if (++waited > 2000) fail("the new session was not adopted");
+      end
+    end
+    if (command_seg_left[voq] != 0 || !command_open[voq]) begin
+      fail("the packets left the TM before the adoption");
+    end
+    tm_delay_min = 2;
+    tm_delay_max = 6;
+    begin
+      automatic int unsigned waited = 0;
+      while (command_open[voq]) begin
+        step(1);
+        if (++waited > 3000) fail("the command from before the adoption did not retire");
+      end
+    end
+    if (packets_discarded - discarded_before != 5) begin
+      fail($sformatf("%0d packets discarded, expected 5", packets_discarded - discarded_before));
+    end
+    step(50);
+    if (u_dut.u_window.inflight_q[context_index] != 0
+        || u_dut.u_window.reserved_q[context_index] != 0) begin
+      fail($sformatf("new window holds %0d cells in flight and %0d reserved",
+                     u_dut.u_window.inflight_q[context_index],
+                     u_dut.u_window.reserved_q[context_index]));
+    end
+
+    // The next packets go in the new session from sequence 0
+    repeat (3) tm_enqueue(voq, 500);
+    wait_commands(voq, 2, 20000);
+    drain_and_check(100000);
+    if (packets_discarded - discarded_before != 5) begin
+      fail("a packet of the new session was discarded");
+    end
+    if (seg_next[context_index] != 9) begin
+      fail($sformatf("new session used %0d sequences, expected 9", seg_next[context_index]));
     end
   endtask
 
@@ -2047,6 +2165,7 @@ module tb_aln_voq;
       else if (test_name == "voq_adopt_backlog") test_adopt_backlog();
       else if (test_name == "voq_table_rate") test_table_rate();
       else if (test_name == "voq_context_burst") test_context_burst();
+      else if (test_name == "voq_adopt_inflight") test_adopt_inflight();
       else fail("unknown test");
       check_events();
     end

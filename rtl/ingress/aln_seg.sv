@@ -3,7 +3,9 @@
 // is a whole number of lanes. Each beat is cut by fixed lane muxes selected by
 // the residue count, which gives one cell per beat, or two when the residue
 // wraps or the packet ends. Context sequences sit in a RAM read at a packet's
-// first beat and written back at its last beat.
+// first beat and written back at its last beat. A packet of a command issued
+// before a session adoption is discarded whole: it makes no cells and uses no
+// sequence, but it is still reported so that its command retires.
 module aln_seg
   import aln_pkg::*;
 #(
@@ -20,11 +22,14 @@ module aln_seg
     input aln_ingress_user_t s_axis_tuser_i,
     input logic restart_valid_i,
     input aln_seg_restart_t restart_i,
+    output aln_voq_id_t old_voq_o,
+    input logic old_i,
     output aln_cell_req_t [1:0] cells_o,
     input logic cells_ready_i,
     output logic report_valid_o,
     output aln_seg_report_t report_o,
-    output logic init_done_o
+    output logic init_done_o,
+    output aln_seg_events_t events_o
 );
 
   localparam int unsigned Cards = Cfg.num_cards;
@@ -118,7 +123,9 @@ module aln_seg
   logic  out_free;
   logic  advance;
 
-  assign out_free = !out_valid_q || cells_ready_i;
+  logic  out_discard_q;
+
+  assign out_free = !out_valid_q || cells_ready_i || out_discard_q;
   assign advance  = a_valid_q && out_free;
   assign pop      = head_valid && (!a_valid_q || out_free);
 
@@ -275,6 +282,15 @@ module aln_seg
 
   assign a_stale = stale_q[a_context];
 
+  // Packets of old commands
+  // The VOQ unit answers for the beat in stage A, so the answer and the
+  // session choice below see the same restart.
+  logic packet_discard_q;
+  logic a_discard;
+
+  assign old_voq_o = a_beat_q.user.voq;
+  assign a_discard = a_first_q ? old_i : packet_discard_q;
+
   always_comb begin
     if (!a_first_q) begin
       first_seq = seq_q;
@@ -297,7 +313,7 @@ module aln_seg
     end
   end
 
-  assign seq_write = advance && a_beat_q.last;
+  assign seq_write = advance && a_beat_q.last && !a_discard;
   assign seq_write_context = a_context;
   assign seq_write_value = seq_next;
 
@@ -353,6 +369,7 @@ module aln_seg
       packet_bytes_q       <= '0;
       packet_cells_q       <= '0;
       packet_voq_q         <= '0;
+      packet_discard_q     <= 1'b0;
       write_back_valid_q   <= 1'b0;
       write_back_context_q <= '0;
       write_back_value_q   <= '0;
@@ -362,12 +379,13 @@ module aln_seg
       packet_bytes_q   <= packet_bytes;
       packet_cells_q   <= packet_cells;
       packet_voq_q     <= a_beat_q.user.voq;
+      packet_discard_q <= a_discard;
       if (a_beat_q.last || residue_count_q == LastResidue) begin
         residue_count_q <= '0;
       end else begin
         residue_count_q <= residue_count_q + 1'b1;
       end
-      if (a_beat_q.last) begin
+      if (a_beat_q.last && !a_discard) begin
         write_back_valid_q   <= 1'b1;
         write_back_context_q <= a_context;
         write_back_value_q   <= seq_next;
@@ -390,7 +408,7 @@ module aln_seg
       session_q <= '0;
       stale_q   <= '1;
     end else begin
-      if (advance && a_first_q) begin
+      if (advance && a_first_q && !a_discard) begin
         stale_q[a_context] <= 1'b0;
       end
       if (restart_valid_i && restart_in_range) begin
@@ -412,24 +430,27 @@ module aln_seg
   aln_seg_report_t report_q;
   logic out_fire;
 
-  assign out_fire = out_valid_q && cells_ready_i;
+  assign out_fire = out_valid_q && (cells_ready_i || out_discard_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q    <= 1'b0;
+      out_discard_q  <= 1'b0;
       second_valid_q <= 1'b0;
       out_eop_q      <= 1'b0;
       report_valid_q <= 1'b0;
       report_q       <= '0;
     end else begin
       if (advance) begin
-        out_valid_q  <= 1'b1;
-        second_valid_q <= two_cells;
-        out_eop_q    <= a_beat_q.last;
+        out_valid_q    <= 1'b1;
+        out_discard_q  <= a_discard;
+        second_valid_q <= two_cells && !a_discard;
+        out_eop_q      <= a_beat_q.last;
       end else if (out_fire) begin
-        out_valid_q  <= 1'b0;
+        out_valid_q    <= 1'b0;
+        out_discard_q  <= 1'b0;
         second_valid_q <= 1'b0;
-        out_eop_q    <= 1'b0;
+        out_eop_q      <= 1'b0;
       end
       report_valid_q <= out_fire && out_eop_q;
       if (out_fire && out_eop_q) begin
@@ -440,19 +461,26 @@ module aln_seg
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      cell_data_q[0]       <= build_cell(first_header, first_lanes);
-      cell_data_q[1]       <= build_cell(second_header, tail_lanes);
-      out_report_q.voq     <= a_beat_q.user.voq;
-      out_report_q.bytes   <= packet_bytes;
-      out_report_q.cells   <= packet_cells;
-      out_report_q.session <= a_session;
+      cell_data_q[0]         <= build_cell(first_header, first_lanes);
+      cell_data_q[1]         <= build_cell(second_header, tail_lanes);
+      out_report_q.voq       <= a_beat_q.user.voq;
+      out_report_q.bytes     <= packet_bytes;
+      out_report_q.cells     <= a_discard ? '0 : packet_cells;
+      out_report_q.session   <= a_session;
+      out_report_q.discarded <= a_discard;
     end
   end
 
-  assign cells_o[0]     = '{valid: out_valid_q, data: cell_data_q[0]};
-  assign cells_o[1]     = '{valid: second_valid_q, data: cell_data_q[1]};
+  assign cells_o[0] = '{valid: out_valid_q && !out_discard_q, data: cell_data_q[0]};
+  assign cells_o[1] = '{valid: second_valid_q, data: cell_data_q[1]};
   assign report_valid_o = report_valid_q;
-  assign report_o       = report_q;
+  assign report_o = report_q;
+
+  // Events
+  assign events_o = '{
+          packet_segmented: report_valid_q && !report_q.discarded,
+          packet_discarded: report_valid_q && report_q.discarded
+      };
 
   // Unused inputs
   logic unused_inputs;

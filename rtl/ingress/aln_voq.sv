@@ -1,9 +1,10 @@
 // VOQ unit: VOQ state, credit, dequeue commands and VOQ-state messages
 //
-// The table pipeline owns every VOQ's depth, balance and counters. Dequeue
+// The VOQ table takes depth reports, credit entries and retirements every
+// cycle and decides each changed VOQ's balance, need and readiness. Dequeue
 // candidates come from the eligibility bitmap and are checked against the
-// table copy, the context window and the outstanding commands before a
-// command goes to the TM. Credit cells and segmenter reports feed the table
+// published decision, the context window and the outstanding commands before
+// a command goes to the TM. Credit cells and segmenter reports feed the table
 // and the windows, and VOQ-state entries are packed per destination.
 module aln_voq
   import aln_pkg::*;
@@ -24,6 +25,8 @@ module aln_voq
     input aln_seg_report_t seg_report_i,
     output logic seg_restart_valid_o,
     output aln_seg_restart_t seg_restart_o,
+    input aln_voq_id_t seg_old_voq_i,
+    output logic seg_old_o,
     input logic credit_cell_valid_i,
     output logic credit_cell_ready_o,
     input aln_cell_t credit_cell_i,
@@ -63,15 +66,19 @@ module aln_voq
   aln_voq_index_t ready_voq;
   logic ready;
   logic nonempty;
-  aln_card_index_t nonempty_card;
   logic [VoqsPerCardCount-1:0] nonempty_row;
   logic pending_clear;
+  aln_voq_index_t pending_clear_voq;
   logic close_valid;
   aln_voq_close_t close;
   logic state_valid;
   logic state_ready;
   aln_voq_state_item_t state_item;
   logic credit_stale;
+  logic credit_added;
+  aln_bytes_t credit_added_bytes;
+  logic returned;
+  aln_bytes_t returned_bytes;
   logic [TableBusyStages-1:0] busy_valid;
   aln_voq_index_t [TableBusyStages-1:0] busy_voq;
 
@@ -111,41 +118,49 @@ module aln_voq
   assign card_open = dst_reachable_i[NumCards-1:0] & adopted;
 
   aln_voq_table u_table (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .regs_i         (regs_i),
-      .init_done_o    (init_done),
-      .report_valid_i (tm_report_valid_i),
-      .report_ready_o (tm_report_ready_o),
-      .report_i       (tm_report_i),
-      .credit_valid_i (credit_op_valid),
-      .credit_ready_o (credit_op_ready),
-      .credit_i       (credit_op),
-      .retire_valid_i (retire_valid),
-      .retire_ready_o (retire_ready),
-      .retire_i       (retire_op),
-      .charge_valid_i (charge_valid),
-      .charge_ready_o (charge_ready),
-      .charge_i       (charge_op),
-      .epoch_i        (epoch),
-      .pending_voq_o  (table_pending_voq),
-      .pending_i      (table_pending),
-      .ready_valid_o  (ready_valid),
-      .ready_voq_o    (ready_voq),
-      .ready_o        (ready),
-      .nonempty_o     (nonempty),
-      .pending_clear_o(pending_clear),
-      .close_valid_o  (close_valid),
-      .close_o        (close),
-      .state_valid_o  (state_valid),
-      .state_ready_i  (state_ready),
-      .state_o        (state_item),
-      .credit_stale_o (credit_stale),
-      .issue_read_i   (side_read),
-      .issue_voq_i    (side_voq),
-      .issue_entry_o  (side_entry),
-      .busy_valid_o   (busy_valid),
-      .busy_voq_o     (busy_voq)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .regs_i              (regs_i),
+      .init_done_o         (init_done),
+      .report_valid_i      (tm_report_valid_i),
+      .report_ready_o      (tm_report_ready_o),
+      .report_i            (tm_report_i),
+      .credit_valid_i      (credit_op_valid),
+      .credit_ready_o      (credit_op_ready),
+      .credit_i            (credit_op),
+      .retire_valid_i      (retire_valid),
+      .retire_ready_o      (retire_ready),
+      .retire_i            (retire_op),
+      .charge_valid_i      (charge_valid),
+      .charge_ready_o      (charge_ready),
+      .charge_i            (charge_op),
+      .epoch_i             (epoch),
+      .rebase_valid_i      (row_valid && row_restart),
+      .rebase_card_i       (row_card),
+      .rebase_row_i        (nonempty_row),
+      .pending_voq_o       (table_pending_voq),
+      .pending_i           (table_pending),
+      .ready_valid_o       (ready_valid),
+      .ready_voq_o         (ready_voq),
+      .ready_o             (ready),
+      .nonempty_o          (nonempty),
+      .pending_clear_o     (pending_clear),
+      .pending_clear_voq_o (pending_clear_voq),
+      .close_valid_o       (close_valid),
+      .close_o             (close),
+      .state_valid_o       (state_valid),
+      .state_ready_i       (state_ready),
+      .state_o             (state_item),
+      .credit_stale_o      (credit_stale),
+      .credit_added_o      (credit_added),
+      .credit_added_bytes_o(credit_added_bytes),
+      .returned_o          (returned),
+      .returned_bytes_o    (returned_bytes),
+      .issue_read_i        (side_read),
+      .issue_voq_i         (side_voq),
+      .issue_entry_o       (side_entry),
+      .busy_valid_o        (busy_valid),
+      .busy_voq_o          (busy_voq)
   );
 
   aln_voq_sched u_sched (
@@ -155,16 +170,20 @@ module aln_voq
       .ready_voq_i        (ready_voq),
       .ready_i            (ready),
       .nonempty_i         (nonempty),
-      .row_card_i         (nonempty_card),
+      .row_card_i         (row_card),
       .nonempty_row_o     (nonempty_row),
       .pending_set_i      (pending_set),
       .pending_set_voq_i  (pending_set_voq),
       .pending_clear_i    (pending_clear),
-      .pending_clear_voq_i(ready_voq),
+      .pending_clear_voq_i(pending_clear_voq),
       .table_pending_voq_i(table_pending_voq),
       .table_pending_o    (table_pending),
       .issue_pending_voq_i(issue_pending_voq),
       .issue_pending_o    (issue_pending),
+      .old_set_i          (row_valid && row_restart),
+      .old_card_i         (row_card),
+      .old_voq_i          (voq_index(seg_old_voq_i)),
+      .old_o              (seg_old_o),
       .context_open_i     (context_open),
       .card_open_i        (card_open),
       .hold_i             (hold),
@@ -255,8 +274,6 @@ module aln_voq
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_done_i    (init_done),
-      .nonempty_card_o(nonempty_card),
-      .nonempty_row_i (nonempty_row),
       .cell_valid_i   (credit_cell_valid_i),
       .cell_ready_o   (credit_cell_ready_o),
       .cell_i         (credit_cell_i),
@@ -301,6 +318,11 @@ module aln_voq
       events_o <= '0;
     end else begin
       events_o <= '{
+          dequeue_command: tm_dequeue_valid_o && tm_dequeue_ready_i,
+          credit_entry: credit_added,
+          credit_bytes: credit_added_bytes,
+          credit_returned: returned,
+          returned_bytes: returned ? returned_bytes : '0,
           tm_count_mismatch: mismatch_event,
           tm_no_command: no_command_event,
           credit_stale: credit_stale,

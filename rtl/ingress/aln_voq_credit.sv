@@ -3,36 +3,34 @@
 // Credit cells wait in a two-cell queue. The header is checked against the
 // session we hold for the granting card: a cell of the adopted session is
 // applied, one that announces a newer session (or answers our fresh request)
-// is adopted first, and anything else is dropped. Adopting flips
-// the card's epoch, which makes the table drop the old balances, restarts
-// the card's contexts and rebases its non-empty VOQs so their needs go out in
-// the new session. Grant entries then go to the table one per cycle.
+// is adopted first, and anything else is dropped. Adopting flips the card's
+// epoch, which makes the table read the card's old counts as zero, and
+// restarts the card's contexts. Grant entries go to the table one a cycle,
+// the first one in the cycle of the header.
 module aln_voq_credit
   import aln_pkg::*;
   import aln_voq_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     init_done_i,
-    input  logic                                     cell_valid_i,
-    output logic                                     cell_ready_o,
-    input  aln_cell_t                                cell_i,
-    output aln_card_index_t                          nonempty_card_o,
-    input  logic              [VoqsPerCardCount-1:0] nonempty_row_i,
-    output logic                                     op_valid_o,
-    input  logic                                     op_ready_i,
-    output aln_voq_op_t                              op_o,
-    output logic                                     row_valid_o,
-    output aln_card_index_t                          row_card_o,
-    output logic                                     row_restart_o,
-    output aln_window_entry_t [      NumClasses-1:0] row_o,
-    output logic                                     restart_valid_o,
-    output aln_seg_restart_t                         restart_o,
-    output aln_session_t      [        NumCards-1:0] session_o,
-    output logic              [        NumCards-1:0] adopted_o,
-    output aln_epoch_t        [        NumCards-1:0] epoch_o,
-    output logic                                     adopted_event_o,
-    output logic                                     refused_event_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               init_done_i,
+    input  logic                               cell_valid_i,
+    output logic                               cell_ready_o,
+    input  aln_cell_t                          cell_i,
+    output logic                               op_valid_o,
+    input  logic                               op_ready_i,
+    output aln_voq_op_t                        op_o,
+    output logic                               row_valid_o,
+    output aln_card_index_t                    row_card_o,
+    output logic                               row_restart_o,
+    output aln_window_entry_t [NumClasses-1:0] row_o,
+    output logic                               restart_valid_o,
+    output aln_seg_restart_t                   restart_o,
+    output aln_session_t      [  NumCards-1:0] session_o,
+    output logic              [  NumCards-1:0] adopted_o,
+    output aln_epoch_t        [  NumCards-1:0] epoch_o,
+    output logic                               adopted_event_o,
+    output logic                               refused_event_o
 );
 
   localparam int unsigned EntryIndexBits = $clog2(CreditEntriesPerCell);
@@ -40,10 +38,8 @@ module aln_voq_credit
   localparam int unsigned EntryWords = CreditEntriesPerCell * CreditEntryBits / WordBits;
   localparam logic [7:0] MaxEntries = 8'(CreditEntriesPerCell);
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     StateHeader,
-    StateSettle,
-    StateRebase,
     StateEntries
   } state_e;
 
@@ -111,40 +107,21 @@ module aln_voq_credit
   assign accept = card_in_range && (same_session || adopt);
   assign entry_count = (flags.num_entries > MaxEntries) ? MaxEntries : flags.num_entries;
 
-  // Full sweeps
-  // The epoch counts adoptions. Every EpochSweep-th adoption of a card
-  // rebases all its VOQs instead of the non-empty ones only.
-  aln_epoch_t sweep_count_q[NumCards];
-  logic full_sweep;
-  logic full_sweep_q;
-
-  assign full_sweep = 32'(sweep_count_q[card]) == EpochSweep - 1;
-
   // Sequencer
-  // After an adoption we wait until every table operation that still saw the
-  // old epoch has been written back, then take the card's non-empty VOQs and
-  // rebase them one per cycle so their needs go out in the new session. Empty
-  // VOQs are rebased lazily by their next operation.
-
-  localparam int unsigned SettleCycles = TableBusyStages + 1;
-  localparam int unsigned SettleBits = $clog2(SettleCycles + 1);
 
   state_e state_q;
   aln_card_index_t card_q;
-  logic [SettleBits-1:0] settle_q;
-  logic [VoqsPerCardCount-1:0] rebase_mask_q;
-  logic rebase_any;
-  logic [CardVoqBits-1:0] rebase_index;
-  logic [VoqsPerCardCount-1:0] rebase_onehot;
-  logic rebase_last;
   logic [EntryIndexBits-1:0] entry_index_q;
   logic [EntryIndexBits-1:0] entry_last_q;
   logic [EntryIndexBits-1:0] entry_last;
   logic header_step;
   /* verilator lint_off UNUSEDSIGNAL */
   aln_credit_entry_t entry;
+  aln_credit_entry_t first_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic entry_in_range;
+  logic first_in_range;
+  logic first_with_header;
   logic [EntryWords*WordBits-1:0] entry_words;
 
   assign header_step = state_q == StateHeader && head_valid;
@@ -154,19 +131,11 @@ module aln_voq_credit
   assign entry = aln_credit_entry_t'(
       entry_words[32'(entry_index_q)*CreditEntryBits+:CreditEntryBits]);
   assign entry_in_range = 32'(entry.port) < NumPorts;
+  assign first_entry = aln_credit_entry_t'(entry_words[CreditEntryBits-1:0]);
+  assign first_in_range = 32'(first_entry.port) < NumPorts;
 
-  assign nonempty_card_o = card_q;
-
-  aln_ffs #(
-      .Width(VoqsPerCardCount)
-  ) u_rebase_ffs (
-      .vec_i   (rebase_mask_q),
-      .valid_o (rebase_any),
-      .index_o (rebase_index),
-      .onehot_o(rebase_onehot)
-  );
-
-  assign rebase_last = (rebase_mask_q & ~rebase_onehot) == '0;
+  // The first entry of a cell that needs no adoption goes with its header
+  assign first_with_header = head_valid && accept && !adopt && entry_count != '0;
 
   always_comb begin
     op_valid_o = 1'b0;
@@ -174,16 +143,12 @@ module aln_voq_credit
     head_pop = 1'b0;
     unique case (state_q)
       StateHeader: begin
-        head_pop = head_valid && (!accept || (!adopt && entry_count == '0));
-      end
-      StateSettle: begin
-        head_pop = settle_q == '0 && !full_sweep_q && nonempty_row_i == '0 && entry_count == '0;
-      end
-      StateRebase: begin
-        op_valid_o = rebase_any;
-        op_o.kind  = OpRebase;
-        op_o.voq   = {card_q, rebase_index};
-        head_pop   = (op_ready_i || !rebase_any) && rebase_last && entry_count == '0;
+        op_valid_o = first_with_header && first_in_range;
+        op_o.kind = OpCredit;
+        op_o.voq = {card, first_entry.port[PortIndexBits-1:0], first_entry.tclass};
+        op_o.amount = aln_bytes_t'(first_entry.granted);
+        head_pop = head_valid && (!accept || entry_count == '0
+            || (first_with_header && (op_ready_i || !first_in_range) && entry_count == 8'd1));
       end
       StateEntries: begin
         op_valid_o = entry_in_range;
@@ -200,9 +165,6 @@ module aln_voq_credit
     if (!rst_ni) begin
       state_q <= StateHeader;
       card_q <= '0;
-      settle_q <= '0;
-      full_sweep_q <= 1'b0;
-      rebase_mask_q <= '0;
       entry_index_q <= '0;
       entry_last_q <= '0;
     end else begin
@@ -210,34 +172,13 @@ module aln_voq_credit
         StateHeader: begin
           if (head_valid && accept) begin
             card_q <= card;
-            settle_q <= SettleBits'(SettleCycles);
             entry_index_q <= '0;
             entry_last_q <= entry_last;
-            full_sweep_q <= full_sweep;
-            if (adopt) begin
-              state_q <= StateSettle;
-            end else if (entry_count != '0) begin
+            if (adopt && entry_count != '0) begin
               state_q <= StateEntries;
-            end
-          end
-        end
-        StateSettle: begin
-          if (settle_q != '0) begin
-            settle_q <= settle_q - 1'b1;
-          end else begin
-            rebase_mask_q <= full_sweep_q ? '1 : nonempty_row_i;
-            if (full_sweep_q || nonempty_row_i != '0) begin
-              state_q <= StateRebase;
-            end else begin
-              state_q <= (entry_count != '0) ? StateEntries : StateHeader;
-            end
-          end
-        end
-        StateRebase: begin
-          if (op_ready_i || !rebase_any) begin
-            rebase_mask_q <= rebase_mask_q & ~rebase_onehot;
-            if (rebase_last) begin
-              state_q <= (entry_count != '0) ? StateEntries : StateHeader;
+            end else if (entry_count > 8'd1 && (op_ready_i || !first_in_range)) begin
+              entry_index_q <= EntryIndexBits'(1);
+              state_q <= StateEntries;
             end
           end
         end
@@ -261,14 +202,10 @@ module aln_voq_credit
       session_o <= '0;
       adopted_o <= '0;
       epoch_o   <= '0;
-      for (int index = 0; index < NumCards; index++) begin
-        sweep_count_q[index] <= '0;
-      end
     end else if (header_step && adopt) begin
       session_o[card] <= header.session;
       adopted_o[card] <= 1'b1;
-      epoch_o[card] <= epoch_o[card] + 1'b1;
-      sweep_count_q[card] <= full_sweep ? '0 : sweep_count_q[card] + 1'b1;
+      epoch_o[card]   <= epoch_o[card] + 1'b1;
     end
   end
 

@@ -3,10 +3,9 @@
 // A candidate reads its balance and head length from the dequeue copy of
 // the table and its context window, and over the next stages we work out
 // the allowance and the worst-case cells of the command. The command goes
-// out only if no table operation touched the VOQ meanwhile, no older
-// candidate of the same context is still reserving window space, and the
-// VOQ has no command outstanding. A candidate that fails is dropped and
-// comes round again.
+// out only if no decision on the VOQ was in flight meanwhile, no older candidate of the same context is
+// still reserving window space, and the VOQ has no command outstanding. A
+// candidate that fails is dropped and comes round again.
 module aln_voq_issue
   import aln_pkg::*;
   import aln_voq_pkg::*;
@@ -288,7 +287,8 @@ module aln_voq_issue
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign commit = valid_5_q && !abort_5_q && !busy_5 && !pending_i && card_open_i[card_5]
+  assign commit = valid_5_q && !abort_5_q && !busy_5 && !pending_i
+      && card_open_i[card_5]
       && epoch_5_q == epoch_i[card_5] && slot_valid && command_ready;
 
   assign alloc_valid_o = commit;

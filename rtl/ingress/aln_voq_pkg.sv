@@ -14,19 +14,26 @@ package aln_voq_pkg;
   localparam int unsigned CardVoqBits = PortIndexBits + ClassBits;
   localparam int unsigned VoqsPerCardCount = NumPorts * NumClasses;
 
-  // Session epochs of a card. Every EpochSweep-th adoption rebases all VOQs
-  // of the card, so no VOQ can still carry an epoch value when it comes round.
+  // Session epoch of a card, counted per adoption. A row of an older epoch
+  // reads as zero counts, and the lane sweeps and the refresh sweep rewrite
+  // every row long before the count comes round.
   localparam int unsigned EpochBits = 4;
-  localparam int unsigned EpochSweep = 2 ** EpochBits - 1;
 
-  // Stages of the table pipeline between read and write
+  // Byte counts that run over a whole session and wrap
+  localparam int unsigned RunningBits = 32;
+
+  // Stages of the decision pipeline, from the pick to the write
   localparam int unsigned TableBusyStages = 4;
+
+  // Lanes that write the VOQ table: reports, credit, charges
+  localparam int unsigned NumTableLanes = 3;
 
   typedef logic [WindowBits-1:0] aln_window_count_t;
   typedef logic [SlotIndexBits-1:0] aln_slot_index_t;
   typedef logic [CardIndexBits-1:0] aln_card_index_t;
   typedef logic [PacketCellBits-1:0] aln_packet_cells_t;
   typedef logic [EpochBits-1:0] aln_epoch_t;
+  typedef logic [RunningBits-1:0] aln_running_t;
 
   typedef enum logic [2:0] {
     OpReport  = 3'd0,
@@ -51,17 +58,35 @@ package aln_voq_pkg;
     aln_bytes_t     amount;
   } aln_voq_op_t;
 
+  // Table rows, one table per writer
   typedef struct packed {
-    aln_epoch_t   epoch;
     aln_bytes_t   depth;
     aln_pkt_len_t head_length;
-    aln_bytes_t   balance;
+  } aln_voq_depth_t;
+
+  typedef struct packed {
+    aln_epoch_t   epoch;
     aln_quanta_t  received;
-    logic [31:0]  returned_bytes;
+    aln_running_t credit_bytes;
+  } aln_voq_credit_t;
+
+  // The retired bit flips at every retirement. The decision pipeline keeps
+  // the value it last saw, so it can tell that a command retired since.
+  typedef struct packed {
+    aln_epoch_t   epoch;
+    logic         retired;
+    aln_running_t charged;
+  } aln_voq_charge_t;
+
+  typedef struct packed {
+    aln_epoch_t   epoch;
+    aln_running_t returned_bytes;
+    aln_running_t written_off;
+    logic         retired_seen;
     aln_level_e   level;
     aln_bytes_t   need_sent;
     aln_stamp_t   stamp;
-  } aln_voq_entry_t;
+  } aln_voq_state_t;
 
   // Copy of the fields the dequeue path reads
   typedef struct packed {

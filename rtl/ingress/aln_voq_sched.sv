@@ -26,6 +26,10 @@ module aln_voq_sched
     output logic                                   table_pending_o,
     input  aln_voq_index_t                         issue_pending_voq_i,
     output logic                                   issue_pending_o,
+    input  logic                                   old_set_i,
+    input  aln_card_index_t                        old_card_i,
+    input  aln_voq_index_t                         old_voq_i,
+    output logic                                   old_o,
     input  logic            [     NumContexts-1:0] context_open_i,
     input  logic            [        NumCards-1:0] card_open_i,
     input  logic                                   hold_i,
@@ -45,17 +49,18 @@ module aln_voq_sched
   logic [NumVoqs-1:0] ready_q;
   logic [NumVoqs-1:0] nonempty_q;
   logic [NumVoqs-1:0] pending_q;
+  logic [NumVoqs-1:0] old_q;
   logic [NumVoqs-1:0] eligible;
 
   // Bitmaps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q    <= '0;
+      ready_q <= '0;
       nonempty_q <= '0;
-      pending_q  <= '0;
+      pending_q <= '0;
     end else begin
       if (ready_valid_i) begin
-        ready_q[ready_voq_i]    <= ready_i;
+        ready_q[ready_voq_i] <= ready_i;
         nonempty_q[ready_voq_i] <= nonempty_i;
       end
       if (pending_set_i) begin
@@ -68,8 +73,40 @@ module aln_voq_sched
   end
 
   assign table_pending_o = pending_q[table_pending_voq_i];
-  assign nonempty_row_o  = nonempty_q[32'(row_card_i)*VoqsPerCard+:VoqsPerCard];
   assign issue_pending_o = pending_q[issue_pending_voq_i];
+  assign nonempty_row_o  = nonempty_q[32'(row_card_i)*VoqsPerCard+:VoqsPerCard];
+
+  // Commands from before an adoption
+  // At an adoption every VOQ of the card with a command outstanding is marked
+  // old, the command committed in that same cycle included, because it was
+  // sized under the old epoch. The mark goes when the command retires.
+  logic [NumVoqs-1:0] pending_now;
+
+  always_comb begin
+    pending_now = pending_q;
+    if (pending_clear_i) begin
+      pending_now[pending_clear_voq_i] = 1'b0;
+    end
+    if (pending_set_i) begin
+      pending_now[pending_set_voq_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_q <= '0;
+    end else begin
+      if (pending_clear_i) begin
+        old_q[pending_clear_voq_i] <= 1'b0;
+      end
+      if (old_set_i) begin
+        old_q[32'(old_card_i)*VoqsPerCard+:VoqsPerCard] <=
+            pending_now[32'(old_card_i)*VoqsPerCard+:VoqsPerCard];
+      end
+    end
+  end
+
+  assign old_o = old_q[old_voq_i];
 
   // Contexts and cards usable, spread over the VOQ numbering
   logic [NumVoqs-1:0] usable;
@@ -219,6 +256,10 @@ module aln_voq_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_set_i |-> !pending_q[pending_set_voq_i])
   else $error("aln_voq_sched: second command for VOQ %0d", pending_set_voq_i);
+
+  old_only_when_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (old_q & ~pending_q) == '0)
+  else $error("aln_voq_sched: VOQ marked old without a command");
 
   clear_only_when_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

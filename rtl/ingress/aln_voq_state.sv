@@ -3,7 +3,8 @@
 // Entries are collected per destination card in fourteen entry banks, one
 // per position in the cell, so a whole cell is read in one cycle. A card's
 // cell goes out when it holds fourteen entries or when its oldest entry has
-// waited the packing time. Entries from before the card's last session
+// waited the packing time, and never sooner than the packing time after the
+// card's previous cell, which bounds the cells any destination gets from us. Entries from before the card's last session
 // adoption are dropped, because the destination has cleared that state.
 module aln_voq_state
   import aln_pkg::*;
@@ -38,6 +39,8 @@ module aln_voq_state
   count_t count_q[NumCards];
   time_t since_q[NumCards];
   logic [NumCards-1:0] expired_q;
+  time_t last_q[NumCards];
+  logic [NumCards-1:0] spaced_q;
   time_t now_q;
 
   // Flush choice
@@ -55,7 +58,7 @@ module aln_voq_state
   always_comb begin
     for (int card = 0; card < NumCards; card++) begin
       flush_request[card] = count_q[card] != '0
-          && (count_q[card] == count_t'(NumBanks) || expired_q[card]);
+          && ((count_q[card] == count_t'(NumBanks) && spaced_q[card]) || expired_q[card]);
     end
   end
 
@@ -115,19 +118,24 @@ module aln_voq_state
     if (!rst_ni) begin
       now_q <= '0;
       expired_q <= '0;
+      spaced_q <= '1;
       for (int card = 0; card < NumCards; card++) begin
         count_q[card] <= '0;
         since_q[card] <= '0;
+        last_q[card]  <= '0;
       end
     end else begin
       now_q <= now_q + 1'b1;
       for (int card = 0; card < NumCards; card++) begin
         expired_q[card] <= count_q[card] != '0
             && (expired_q[card] || now_q - since_q[card] >= regs_i.voq_state_pack_timer);
+        spaced_q[card] <= spaced_q[card] || now_q - last_q[card] >= regs_i.voq_state_pack_timer;
       end
       if (flush) begin
         count_q[flush_card]   <= '0;
         expired_q[flush_card] <= 1'b0;
+        spaced_q[flush_card]  <= 1'b0;
+        last_q[flush_card]    <= now_q;
       end
       if (item_take) begin
         count_q[item_card] <= item_slot + 1'b1;

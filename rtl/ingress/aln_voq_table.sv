@@ -1,87 +1,65 @@
-// VOQ table and its read-modify-write pipeline
+// VOQ table: lanes, dirty bitmap and decision pipeline
 //
-// Every change to a VOQ goes through one pipeline over the table RAM, one
-// operation a cycle: depth reports, credit entries, command retirements,
-// charges for stray packets, session rebases and the refresh sweep. We hold
-// an operation back while another one on the same VOQ sits between read and
-// write, so the only forwarding needed is for the write that lands in the
-// cycle of the read. A second table keeps the fields the dequeue path reads
-// and is written alongside the first.
+// Depth reports, credit entries and retirements each have a lane with a
+// table of their own, so all three are taken every cycle. The decision
+// pipeline then takes one changed VOQ a cycle, reads every table, and works
+// out the balance, the need, the level, any return and readiness. Changes
+// that reach a VOQ before it is picked are merged into one decision, and the
+// refresh sweep fills the cycles without one.
 module aln_voq_table
   import aln_pkg::*;
   import aln_voq_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Each unit reads only its own fields of the register set
     /* verilator lint_off UNUSEDSIGNAL */
-    input  aln_regs_t                                  regs_i,
+    input  aln_regs_t                                   regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                       init_done_o,
-    input  logic                                       report_valid_i,
-    output logic                                       report_ready_o,
-    input  aln_depth_report_t                          report_i,
-    input  logic                                       credit_valid_i,
-    output logic                                       credit_ready_o,
-    input  aln_voq_op_t                                credit_i,
-    input  logic                                       retire_valid_i,
-    output logic                                       retire_ready_o,
-    input  aln_voq_op_t                                retire_i,
-    input  logic                                       charge_valid_i,
-    output logic                                       charge_ready_o,
-    input  aln_voq_op_t                                charge_i,
-    input  aln_epoch_t           [       NumCards-1:0] epoch_i,
-    output aln_voq_index_t                             pending_voq_o,
-    input  logic                                       pending_i,
-    output logic                                       ready_valid_o,
-    output aln_voq_index_t                             ready_voq_o,
-    output logic                                       ready_o,
-    output logic                                       nonempty_o,
-    output logic                                       pending_clear_o,
-    output logic                                       close_valid_o,
-    output aln_voq_close_t                             close_o,
-    output logic                                       state_valid_o,
-    input  logic                                       state_ready_i,
-    output aln_voq_state_item_t                        state_o,
-    output logic                                       credit_stale_o,
-    input  logic                                       issue_read_i,
-    input  aln_voq_index_t                             issue_voq_i,
-    output aln_voq_issue_entry_t                       issue_entry_o,
-    output logic                 [TableBusyStages-1:0] busy_valid_o,
-    output aln_voq_index_t       [TableBusyStages-1:0] busy_voq_o
+    output logic                                        init_done_o,
+    input  logic                                        report_valid_i,
+    output logic                                        report_ready_o,
+    input  aln_depth_report_t                           report_i,
+    input  logic                                        credit_valid_i,
+    output logic                                        credit_ready_o,
+    input  aln_voq_op_t                                 credit_i,
+    input  logic                                        retire_valid_i,
+    output logic                                        retire_ready_o,
+    input  aln_voq_op_t                                 retire_i,
+    input  logic                                        charge_valid_i,
+    output logic                                        charge_ready_o,
+    input  aln_voq_op_t                                 charge_i,
+    input  aln_epoch_t           [        NumCards-1:0] epoch_i,
+    input  logic                                        rebase_valid_i,
+    input  aln_card_index_t                             rebase_card_i,
+    input  logic                 [VoqsPerCardCount-1:0] rebase_row_i,
+    output aln_voq_index_t                              pending_voq_o,
+    input  logic                                        pending_i,
+    output logic                                        ready_valid_o,
+    output aln_voq_index_t                              ready_voq_o,
+    output logic                                        ready_o,
+    output logic                                        nonempty_o,
+    output logic                                        pending_clear_o,
+    output aln_voq_index_t                              pending_clear_voq_o,
+    output logic                                        close_valid_o,
+    output aln_voq_close_t                              close_o,
+    output logic                                        state_valid_o,
+    input  logic                                        state_ready_i,
+    output aln_voq_state_item_t                         state_o,
+    output logic                                        credit_stale_o,
+    output logic                                        credit_added_o,
+    output aln_bytes_t                                  credit_added_bytes_o,
+    output logic                                        returned_o,
+    output aln_bytes_t                                  returned_bytes_o,
+    input  logic                                        issue_read_i,
+    input  aln_voq_index_t                              issue_voq_i,
+    output aln_voq_issue_entry_t                        issue_entry_o,
+    output logic                 [ TableBusyStages-1:0] busy_valid_o,
+    output aln_voq_index_t       [ TableBusyStages-1:0] busy_voq_o
 );
 
-  localparam int unsigned NumSources = 5;
-  localparam int unsigned SourceCredit = 0;
-  localparam int unsigned SourceRetire = 1;
-  localparam int unsigned SourceCharge = 2;
-  localparam int unsigned SourceReport = 3;
-  localparam int unsigned SourceRefresh = 4;
-  localparam int unsigned SourceIndexBits = $clog2(NumSources);
   localparam int unsigned StateFifoDepth = 8;
   localparam int unsigned StateCountBits = $clog2(StateFifoDepth + 1);
-  localparam int unsigned ShiftBits = QuantaBits + 15;
-
-  typedef struct packed {
-    aln_voq_op_t    op;
-    aln_voq_entry_t entry;
-    aln_bytes_t     credit_bytes;
-    aln_bytes_t     target;
-    logic           high_on;
-    logic           below_off;
-    logic           pending;
-    logic           stale;
-  } decide_t;
-
-  typedef struct packed {
-    aln_voq_op_t    op;
-    aln_voq_entry_t entry;
-    aln_level_e     old_level;
-    aln_bytes_t     old_need;
-    logic           returned;
-    logic           ready;
-    logic           stale;
-  } write_t;
 
   // Initialization sweep
 
@@ -101,33 +79,50 @@ module aln_voq_table
   end
 
   assign init_done_o = !init_busy_q;
+  assign report_ready_o = !init_busy_q;
 
-  // Depth reports
+  // Lanes
 
-  logic report_head_valid;
-  logic report_head_ready;
-  aln_depth_report_t report_head;
-  logic report_fifo_ready;
+  logic pick_valid;
+  aln_voq_index_t pick_voq;
+  logic read_valid;
+  aln_voq_index_t read_voq;
+  aln_voq_depth_t read_depth;
+  aln_voq_credit_t read_credit;
+  aln_voq_charge_t read_charge;
+  logic [NumTableLanes-1:0] mark_valid;
+  aln_voq_index_t [NumTableLanes-1:0] mark_voq;
 
-  assign report_ready_o = report_fifo_ready && !init_busy_q;
-
-  aln_fifo #(
-      .data_t(aln_depth_report_t),
-      .Depth (2)
-  ) u_report_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (report_valid_i && !init_busy_q),
-      .in_ready_o (report_fifo_ready),
-      .in_data_i  (report_i),
-      .out_valid_o(report_head_valid),
-      .out_ready_i(report_head_ready),
-      .out_data_o (report_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The fill level is not needed
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  aln_voq_lanes u_lanes (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .regs_i              (regs_i),
+      .init_busy_i         (init_busy_q),
+      .init_voq_i          (init_voq_q),
+      .epoch_i             (epoch_i),
+      .report_valid_i      (report_valid_i),
+      .report_i            (report_i),
+      .credit_valid_i      (credit_valid_i),
+      .credit_ready_o      (credit_ready_o),
+      .credit_i            (credit_i),
+      .retire_valid_i      (retire_valid_i),
+      .retire_ready_o      (retire_ready_o),
+      .retire_i            (retire_i),
+      .charge_valid_i      (charge_valid_i),
+      .charge_ready_o      (charge_ready_o),
+      .charge_i            (charge_i),
+      .read_i              (read_valid),
+      .read_voq_i          (read_voq),
+      .read_depth_o        (read_depth),
+      .read_credit_o       (read_credit),
+      .read_charge_o       (read_charge),
+      .mark_valid_o        (mark_valid),
+      .mark_voq_o          (mark_voq),
+      .close_valid_o       (close_valid_o),
+      .close_o             (close_o),
+      .credit_stale_o      (credit_stale_o),
+      .credit_added_o      (credit_added_o),
+      .credit_added_bytes_o(credit_added_bytes_o)
   );
 
   // Refresh sweep
@@ -139,7 +134,6 @@ module aln_voq_table
   aln_voq_index_t refresh_voq;
   logic refresh_taken;
 
-  // Sweep order
   // The card is the fastest-changing part of the sweep, so every destination
   // gets an entry every NumCards steps and its session is kept alive.
   assign refresh_voq = {
@@ -167,106 +161,81 @@ module aln_voq_table
     end
   end
 
-  // Stage A, pick an operation
+  // Stage P, pick a changed VOQ, or the refresh in a free cycle
 
-  aln_voq_op_t [NumSources-1:0] source_op;
-  logic [NumSources-1:0] source_valid;
-  logic [NumSources-1:0] source_blocked;
-  logic [NumSources-1:0] request;
-  logic [NumSources-1:0] grant;
-  logic [SourceIndexBits-1:0] grant_index;
-  logic grant_valid;
-  logic admit;
+  logic valid_1_q;
+  logic valid_2_q;
+  logic valid_3_q;
+  aln_voq_index_t voq_1_q;
+  aln_voq_index_t voq_2_q;
+  aln_voq_index_t voq_3_q;
+  logic hold;
   logic [StateCountBits-1:0] state_count;
   logic [2:0] in_flight;
+  logic refresh_busy;
+  logic stale;
+  logic refresh_stale;
+  logic pick_stale;
 
-  logic valid_b_q;
-  logic valid_c_q;
-  logic valid_d_q;
-  logic valid_e_q;
-  aln_voq_op_t op_b_q;
-  aln_voq_op_t op_c_q;
-  decide_t decide_q;
-  write_t write_q;
+  // Every decision in flight may queue one VOQ-state entry
+  assign in_flight = 3'(valid_1_q) + 3'(valid_2_q) + 3'(valid_3_q);
+  assign hold = init_busy_q || (32'(state_count) + 32'(in_flight) + 1 > StateFifoDepth);
+
+  aln_voq_dirty u_dirty (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mark_valid_i   (mark_valid),
+      .mark_voq_i     (mark_voq),
+      .rebase_valid_i (rebase_valid_i),
+      .rebase_card_i  (rebase_card_i),
+      .rebase_row_i   (rebase_row_i),
+      .hold_i         (hold || refresh_taken),
+      .exclude_valid_i({valid_3_q, valid_2_q, valid_1_q}),
+      .exclude_voq_i  ({voq_3_q, voq_2_q, voq_1_q}),
+      .pick_valid_o   (pick_valid),
+      .pick_voq_o     (pick_voq)
+  );
+
+  assign refresh_busy = (valid_1_q && voq_1_q == refresh_voq) || (valid_2_q && voq_2_q == refresh_voq)
+      || (valid_3_q && voq_3_q == refresh_voq);
+  // The sweep goes first, so every destination hears from us on time however
+  // many changes wait. It takes one decision every VOQ_REFRESH_STEP cycles.
+  assign refresh_taken = !hold && refresh_pending_q && !refresh_busy && !refresh_stale;
+
+  assign read_valid = pick_valid || refresh_taken;
+  assign read_voq = refresh_taken ? refresh_voq : pick_voq;
+
+  // A lane write in the cycle of the read is missing from what we read. The
+  // write marks the VOQ again, so this decision is dropped and the next one
+  // sees it.
 
   always_comb begin
-    source_op[SourceCredit] = credit_i;
-    source_op[SourceRetire] = retire_i;
-    source_op[SourceCharge] = charge_i;
-    source_op[SourceReport] = '{
-        kind: OpReport,
-        voq: voq_index(report_head.voq),
-        epoch: '0,
-        depth: report_head.depth,
-        head_length: report_head.head_length,
-        done: report_head.done,
-        done_packets: report_head.done_packets,
-        amount: report_head.done_bytes
-    };
-    source_op[SourceRefresh] = '0;
-    source_op[SourceRefresh].kind = OpRefresh;
-    source_op[SourceRefresh].voq = refresh_voq;
-  end
-
-  assign source_valid = {
-    refresh_pending_q, report_head_valid, charge_valid_i, retire_valid_i, credit_valid_i
-  };
-
-  // Same-VOQ hazard
-  // An operation waits while its VOQ is read but not yet written back. The
-  // write stage itself is forwarded below.
-  always_comb begin
-    for (int source = 0; source < NumSources; source++) begin
-      source_blocked[source] = (valid_b_q && op_b_q.voq == source_op[source].voq)
-          || (valid_c_q && op_c_q.voq == source_op[source].voq)
-          || (valid_d_q && decide_q.op.voq == source_op[source].voq);
+    refresh_stale = 1'b0;
+    pick_stale = 1'b0;
+    for (int lane = 0; lane < NumTableLanes; lane++) begin
+      refresh_stale |= mark_valid[lane] && mark_voq[lane] == refresh_voq;
+      pick_stale |= mark_valid[lane] && mark_voq[lane] == pick_voq;
     end
   end
 
-  // Every operation in flight may queue one VOQ-state entry
-  assign in_flight = 3'(valid_b_q) + 3'(valid_c_q) + 3'(valid_d_q) + 3'(valid_e_q);
-  assign admit = !init_busy_q && (32'(state_count) + 32'(in_flight) + 1 <= StateFifoDepth);
-  assign request = source_valid & ~source_blocked & {NumSources{admit}};
+  assign stale = refresh_taken ? refresh_stale : pick_stale;
 
-  aln_rr_arb #(
-      .NumReq(NumSources)
-  ) u_source_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (request),
-      .advance_i    (grant_valid),
-      .grant_valid_o(grant_valid),
-      .grant_o      (grant),
-      .grant_index_o(grant_index)
-  );
-
-  assign credit_ready_o = grant[SourceCredit];
-  assign retire_ready_o = grant[SourceRetire];
-  assign charge_ready_o = grant[SourceCharge];
-  assign report_head_ready = grant[SourceReport];
-  assign refresh_taken = grant[SourceRefresh];
-
-  // Tables
-
-  logic table_write;
-  aln_voq_index_t table_write_voq;
-  aln_voq_entry_t table_write_entry;
-  aln_voq_entry_t table_read_entry;
-  aln_voq_issue_entry_t issue_write_entry;
-  aln_voq_entry_t written_entry;
-  logic written_ready;
+  aln_voq_state_t state_read;
+  logic state_write;
+  aln_voq_state_t state_written;
+  aln_voq_issue_entry_t issue_written;
 
   aln_ram_1r1w #(
       .Depth (NumVoqs),
-      .data_t(aln_voq_entry_t)
-  ) u_table (
+      .data_t(aln_voq_state_t)
+  ) u_state_table (
       .clk_i    (clk_i),
-      .wr_en_i  (table_write),
-      .wr_addr_i(table_write_voq),
-      .wr_data_i(table_write_entry),
-      .rd_en_i  (grant_valid),
-      .rd_addr_i(source_op[grant_index].voq),
-      .rd_data_o(table_read_entry)
+      .wr_en_i  (init_busy_q || state_write),
+      .wr_addr_i(init_busy_q ? init_voq_q : voq_3_q),
+      .wr_data_i(init_busy_q ? '0 : state_written),
+      .rd_en_i  (read_valid),
+      .rd_addr_i(read_voq),
+      .rd_data_o(state_read)
   );
 
   aln_ram_1r1w #(
@@ -274,268 +243,288 @@ module aln_voq_table
       .data_t(aln_voq_issue_entry_t)
   ) u_issue_table (
       .clk_i    (clk_i),
-      .wr_en_i  (table_write),
-      .wr_addr_i(table_write_voq),
-      .wr_data_i(issue_write_entry),
+      .wr_en_i  (init_busy_q || state_write),
+      .wr_addr_i(init_busy_q ? init_voq_q : voq_3_q),
+      .wr_data_i(init_busy_q ? '0 : issue_written),
       .rd_en_i  (issue_read_i),
       .rd_addr_i(issue_voq_i),
       .rd_data_o(issue_entry_o)
   );
 
-  assign table_write = init_busy_q || valid_e_q;
-  assign table_write_voq = init_busy_q ? init_voq_q : write_q.op.voq;
-  assign table_write_entry = init_busy_q ? '0 : written_entry;
-  assign issue_write_entry = init_busy_q ? '0 : '{
-          epoch: written_entry.epoch,
-          ready: written_ready,
-          balance: written_entry.balance,
-          head_length: written_entry.head_length
-      };
+  // Stage 1, gather the tables
 
-  // Stage B, read in flight
-
-  logic forward_b_q;
-  aln_voq_entry_t forward_entry_b_q;
+  logic refresh_1_q;
+  logic stale_1_q;
+  aln_card_index_t card_1;
+  aln_epoch_t epoch_1;
+  logic credit_current_1;
+  logic charge_current_1;
+  logic rebase_1;
+  aln_voq_state_t base_1;
+  aln_running_t credit_1;
+  aln_running_t charged_1;
+  aln_bytes_t capped_depth_1;
+  aln_bytes_t target_1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_b_q   <= 1'b0;
-      forward_b_q <= 1'b0;
+      valid_1_q <= 1'b0;
     end else begin
-      valid_b_q   <= grant_valid;
-      forward_b_q <= valid_e_q && write_q.op.voq == source_op[grant_index].voq;
+      valid_1_q <= read_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    op_b_q <= source_op[grant_index];
-    forward_entry_b_q <= written_entry;
+    voq_1_q     <= read_voq;
+    refresh_1_q <= refresh_taken;
+    stale_1_q   <= stale;
   end
 
-  // Stage C, apply the operation
-
-  aln_voq_entry_t entry_c_q;
-  aln_voq_entry_t base;
-  aln_voq_entry_t applied;
-  aln_card_index_t card_c;
-  aln_quanta_t credit_delta;
-  logic credit_newer;
-  logic [ShiftBits-1:0] credit_shifted;
-  aln_bytes_t credit_bytes;
-  logic [ByteCountBits:0] charge_difference;
-  logic stale_command;
-  aln_bytes_t capped_depth;
-  aln_bytes_t target;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_c_q <= 1'b0;
-    end else begin
-      valid_c_q <= valid_b_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    op_c_q <= op_b_q;
-    entry_c_q <= forward_b_q ? forward_entry_b_q : table_read_entry;
-  end
-
-  assign card_c = voq_card(op_c_q.voq);
+  assign card_1 = voq_card(voq_1_q);
+  assign epoch_1 = epoch_i[card_1];
+  assign credit_current_1 = read_credit.epoch == epoch_1;
+  assign charge_current_1 = read_charge.epoch == epoch_1;
+  assign rebase_1 = state_read.epoch != epoch_1;
+  assign credit_1 = credit_current_1 ? read_credit.credit_bytes : '0;
+  assign charged_1 = charge_current_1 ? read_charge.charged : '0;
+  assign pending_voq_o = voq_1_q;
 
   // Session rebase
-  // A VOQ last written under an older epoch of its card belongs to a session
-  // the destination has dropped, so its credit state starts again from zero.
+  // A row last written under an older epoch belongs to a session the
+  // destination has dropped, so its counts start again from zero.
   always_comb begin
-    base = entry_c_q;
-    if (entry_c_q.epoch != epoch_i[card_c]) begin
-      base.epoch = epoch_i[card_c];
-      base.balance = '0;
-      base.received = '0;
-      base.returned_bytes = '0;
-      base.need_sent = '0;
-      base.stamp = '0;
+    base_1 = state_read;
+    if (rebase_1) begin
+      base_1.epoch = epoch_1;
+      base_1.returned_bytes = '0;
+      base_1.written_off = '0;
+      base_1.retired_seen = 1'b0;
+      base_1.need_sent = '0;
+      base_1.stamp = '0;
     end
-  end
-
-  // Credit entry
-  assign credit_delta = op_c_q.amount - base.received;
-  assign credit_newer = credit_delta != '0 && !credit_delta[QuantaBits-1];
-  assign credit_shifted = ShiftBits'(credit_delta) << regs_i.credit_quantum_log2;
-  assign credit_bytes = (credit_shifted[ShiftBits-1:ByteCountBits] != '0) ? '1 :
-      credit_shifted[ByteCountBits-1:0];
-
-  // Charge, floored at zero
-  // A command issued before the card's last adoption was covered by a
-  // balance that has since been dropped, so its retirement charges nothing.
-  assign charge_difference = {1'b0, base.balance} - {1'b0, op_c_q.amount};
-  assign stale_command = op_c_q.kind == OpRetire && op_c_q.epoch != epoch_i[card_c];
-
-  always_comb begin
-    applied = base;
-    unique case (op_c_q.kind)
-      OpReport: begin
-        applied.depth = op_c_q.depth;
-        applied.head_length = op_c_q.head_length;
-      end
-      OpCredit: begin
-        if (credit_newer) begin
-          applied.received = op_c_q.amount;
-        end
-      end
-      OpRetire, OpCharge: begin
-        if (!stale_command) begin
-          applied.balance = charge_difference[ByteCountBits] ? '0 :
-              charge_difference[ByteCountBits-1:0];
-        end
-      end
-      default: ;
-    endcase
   end
 
   // Need target, the head packet or the backlog up to the cap
-  assign capped_depth = (applied.depth < regs_i.need_cap) ? applied.depth : regs_i.need_cap;
-  assign target = (aln_bytes_t'(applied.head_length) > capped_depth) ?
-      aln_bytes_t'(applied.head_length) : capped_depth;
+  assign capped_depth_1 = (read_depth.depth < regs_i.need_cap) ? read_depth.depth : regs_i.need_cap;
+  assign target_1 = (aln_bytes_t'(read_depth.head_length) > capped_depth_1) ?
+      aln_bytes_t'(read_depth.head_length) : capped_depth_1;
 
-  assign pending_voq_o = op_c_q.voq;
+  typedef struct packed {
+    logic           refresh;
+    logic           stale;
+    logic           rebase;
+    logic           pending;
+    logic           retired;
+    aln_voq_state_t entry;
+    aln_voq_depth_t depth;
+    aln_quanta_t    received;
+    aln_running_t   gross;
+    aln_running_t   adjust;
+    aln_bytes_t     target;
+    logic           high_on;
+    logic           below_off;
+  } gather_t;
 
-  // Stage D, credit, returns, need and level
-  // The credit entry's bytes are added here rather than in stage C, where
-  // they would follow the delta subtraction and the quantum shift.
-
-  logic empty_d;
-  logic retiring_d;
-  logic [ByteCountBits:0] credit_sum_d;
-  aln_bytes_t balance_d;
-  logic return_d;
-  logic ready_d;
-  logic [ByteCountBits:0] need_difference;
-  aln_bytes_t need_d;
-  aln_level_e level_d;
-  aln_voq_entry_t decided;
+  gather_t gather_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_d_q <= 1'b0;
+      valid_2_q <= 1'b0;
     end else begin
-      valid_d_q <= valid_c_q;
+      valid_2_q <= valid_1_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    decide_q <= '{
-        op: op_c_q,
-        entry: applied,
-        credit_bytes: (op_c_q.kind == OpCredit && credit_newer) ? credit_bytes : '0,
-        target: target,
-        high_on: applied.depth >= regs_i.level_high_on,
-        below_off: applied.depth < regs_i.level_high_off,
+    voq_2_q <= voq_1_q;
+    gather_q <= '{
+        refresh: refresh_1_q,
+        stale: stale_1_q,
+        rebase: rebase_1,
         pending: pending_i,
-        stale: op_c_q.kind == OpCredit && !credit_newer
+        retired: charge_current_1 && read_charge.retired,
+        entry: base_1,
+        depth: read_depth,
+        received: credit_current_1 ? read_credit.received : '0,
+        gross: credit_1 - charged_1,
+        adjust: base_1.written_off - base_1.returned_bytes,
+        target: target_1,
+        high_on: read_depth.depth >= regs_i.level_high_on,
+        below_off: read_depth.depth < regs_i.level_high_off
     };
   end
 
-  assign empty_d = decide_q.entry.depth == '0;
-  assign retiring_d = decide_q.op.kind == OpRetire;
-  assign credit_sum_d = {1'b0, decide_q.entry.balance} + {1'b0, decide_q.credit_bytes};
-  assign balance_d = credit_sum_d[ByteCountBits] ? '1 : credit_sum_d[ByteCountBits-1:0];
+  // Stage 2, balance, return, need and level
+
+  aln_running_t balance_raw_2;
+  logic deficit_2;
+  aln_bytes_t balance_2;
+  logic empty_2;
+  logic retiring_2;
+  logic return_2;
+  logic ready_2;
+  logic [ByteCountBits:0] need_difference_2;
+  aln_bytes_t need_2;
+  aln_level_e level_2;
+
+  assign balance_raw_2 = gather_q.gross + gather_q.adjust;
+
+  // A charge beyond the balance comes only from a TM error. The deficit is
+  // written off, so the balance reads zero rather than negative.
+  assign deficit_2 = balance_raw_2[RunningBits-1];
+  assign balance_2 = deficit_2 ? '0 : (balance_raw_2[RunningBits-2:ByteCountBits] != '0) ? '1 :
+      balance_raw_2[ByteCountBits-1:0];
+  assign empty_2 = gather_q.depth.depth == '0;
 
   // Balance return
   // Nothing is returned while a command is out, because its retirement
   // still has to be charged against this balance.
-  assign return_d = balance_d != '0 && (retiring_d || !decide_q.pending)
-      && (empty_d || (retiring_d && balance_d < aln_bytes_t'(decide_q.entry.head_length)));
-  assign ready_d = !empty_d && !return_d && aln_bytes_t'(decide_q.entry.head_length) <= balance_d;
+  // A balance below the head packet is returned only after a retirement,
+  // because between commands it may be credit still being gathered. The
+  // command stays pending until this decision is written, so no command can
+  // be sized on the dequeue copy from before the retirement.
+  assign retiring_2 = gather_q.retired != gather_q.entry.retired_seen;
+  assign return_2 = balance_2 != '0 && (!gather_q.pending || retiring_2)
+      && (empty_2 || (retiring_2 && balance_2 < aln_bytes_t'(gather_q.depth.head_length)));
+  assign ready_2 = !empty_2 && !return_2 && aln_bytes_t'(gather_q.depth.head_length) <= balance_2;
 
-  assign need_difference = {1'b0, decide_q.target} - {1'b0, balance_d};
-  assign need_d = return_d ? decide_q.target :
-      (need_difference[ByteCountBits] ? '0 : need_difference[ByteCountBits-1:0]);
+  assign need_difference_2 = {1'b0, gather_q.target} - {1'b0, balance_2};
+  assign need_2 = return_2 ? gather_q.target :
+      (need_difference_2[ByteCountBits] ? '0 : need_difference_2[ByteCountBits-1:0]);
 
   // Level with hysteresis
   always_comb begin
-    if (empty_d) begin
-      level_d = LevelEmpty;
-    end else if (decide_q.entry.level == LevelHigh) begin
-      level_d = decide_q.below_off ? LevelLow : LevelHigh;
+    if (empty_2) begin
+      level_2 = LevelEmpty;
+    end else if (gather_q.entry.level == LevelHigh) begin
+      level_2 = gather_q.below_off ? LevelLow : LevelHigh;
     end else begin
-      level_d = decide_q.high_on ? LevelHigh : LevelLow;
+      level_2 = gather_q.high_on ? LevelHigh : LevelLow;
     end
   end
 
-  always_comb begin
-    decided = decide_q.entry;
-    decided.balance = balance_d;
-    decided.level = level_d;
-    decided.need_sent = need_d;
-    if (return_d) begin
-      decided.balance = '0;
-      decided.returned_bytes = decide_q.entry.returned_bytes + 32'(balance_d);
-    end
-  end
+  typedef struct packed {
+    logic           refresh;
+    logic           stale;
+    logic           rebase;
+    logic           ready;
+    logic           returned;
+    logic           retiring;
+    logic           deficit;
+    aln_running_t   shortfall;
+    aln_bytes_t     balance;
+    aln_voq_state_t old;
+    logic           retired;
+    aln_level_e     level;
+    aln_bytes_t     need;
+    aln_quanta_t    received;
+    aln_pkt_len_t   head_length;
+  } decided_t;
 
-  // Stage E, write back and report
-
-  logic announce_e;
-  logic changed_e;
-  logic [PortIndexBits-1:0] port_e;
+  decided_t decided_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_e_q <= 1'b0;
+      valid_3_q <= 1'b0;
     end else begin
-      valid_e_q <= valid_d_q;
+      valid_3_q <= valid_2_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    write_q <= '{
-        op: decide_q.op,
-        entry: decided,
-        old_level: decide_q.entry.level,
-        old_need: decide_q.entry.need_sent,
-        returned: return_d,
-        ready: ready_d,
-        stale: decide_q.stale
+    voq_3_q <= voq_2_q;
+    decided_q <= '{
+        refresh: gather_q.refresh,
+        stale: gather_q.stale,
+        rebase: gather_q.rebase,
+        ready: ready_2,
+        returned: return_2,
+        retiring: retiring_2,
+        deficit: deficit_2,
+        shortfall: -balance_raw_2,
+        balance: balance_2,
+        old: gather_q.entry,
+        retired: gather_q.retired,
+        level: level_2,
+        need: need_2,
+        received: gather_q.received,
+        head_length: gather_q.depth.head_length
     };
   end
+
+  // Stage 3, write back and report
+
+  logic announce_3;
+  logic changed_3;
+  logic [PortIndexBits-1:0] port_3;
+
+  // Need in quanta
+  // The destination grants whole quanta, so a need that moves inside one
+  // quantum count changes no grant and queues no entry.
+  logic [ByteCountBits:0] need_round_3;
+  logic [ByteCountBits:0] sent_round_3;
+  aln_bytes_t quantum_mask_3;
+  aln_bytes_t need_quanta_3;
+  aln_bytes_t sent_quanta_3;
+
+  assign quantum_mask_3 = ~({ByteCountBits{1'b1}} << regs_i.credit_quantum_log2);
+  assign need_round_3 = {1'b0, decided_q.need} + {1'b0, quantum_mask_3};
+  assign sent_round_3 = {1'b0, decided_q.old.need_sent} + {1'b0, quantum_mask_3};
+  assign need_quanta_3 = ByteCountBits'(need_round_3 >> regs_i.credit_quantum_log2);
+  assign sent_quanta_3 = ByteCountBits'(sent_round_3 >> regs_i.credit_quantum_log2);
 
   // Entry triggers
   // A return also queues an entry so the destination frees its pool share
   // without waiting for the refresh sweep.
-  assign announce_e = write_q.op.kind == OpRefresh
-      || (write_q.op.kind == OpRebase && write_q.entry.level != LevelEmpty);
-  assign changed_e = announce_e || write_q.returned || write_q.entry.level != write_q.old_level
-      || write_q.entry.need_sent != write_q.old_need;
+  assign announce_3 = decided_q.refresh || (decided_q.rebase && decided_q.level != LevelEmpty);
+  assign changed_3 = announce_3 || decided_q.returned || decided_q.level != decided_q.old.level
+      || need_quanta_3 != sent_quanta_3;
+
+  assign state_write = valid_3_q && !decided_q.stale;
 
   always_comb begin
-    written_entry = write_q.entry;
-    written_entry.stamp = write_q.entry.stamp + aln_stamp_t'(changed_e);
+    state_written = decided_q.old;
+    state_written.level = decided_q.level;
+    state_written.need_sent = decided_q.need;
+    state_written.retired_seen = decided_q.retired;
+    state_written.stamp = decided_q.old.stamp + aln_stamp_t'(changed_3);
+    if (decided_q.returned) begin
+      state_written.returned_bytes = decided_q.old.returned_bytes + RunningBits'(decided_q.balance);
+    end
+    if (decided_q.deficit) begin
+      state_written.written_off = decided_q.old.written_off + decided_q.shortfall;
+    end
   end
 
-  assign written_ready = write_q.ready;
+  assign issue_written = '{
+          epoch: decided_q.old.epoch,
+          ready: decided_q.ready,
+          balance: decided_q.returned ? '0 : decided_q.balance,
+          head_length: decided_q.head_length
+      };
 
-  assign port_e = write_q.op.voq[ClassBits+:PortIndexBits];
+  assign port_3 = voq_3_q[ClassBits+:PortIndexBits];
 
   logic state_push;
   logic state_push_ready;
   aln_voq_state_item_t state_item;
 
-  assign state_push = valid_e_q && changed_e;
+  assign state_push = state_write && changed_3;
   assign state_item = '{
-          card: voq_card(write_q.op.voq),
-          epoch: write_q.entry.epoch,
+          card: voq_card(voq_3_q),
+          epoch: decided_q.old.epoch,
           entry: '{
-              returned_bytes: write_q.entry.returned_bytes,
+              returned_bytes: state_written.returned_bytes,
               reserved_b11: '0,
-              received: write_q.entry.received,
+              received: decided_q.received,
               reserved_b7: '0,
-              need: write_q.entry.need_sent,
-              stamp: written_entry.stamp,
+              need: decided_q.need,
+              stamp: state_written.stamp,
               reserved_b1: '0,
-              level: write_q.entry.level,
+              level: decided_q.level,
               reserved_b0: 1'b0,
-              tclass: voq_class(write_q.op.voq),
-              port: aln_port_t'(port_e)
+              tclass: voq_class(voq_3_q),
+              port: aln_port_t'(port_3)
           }
       };
 
@@ -555,21 +544,17 @@ module aln_voq_table
       .count_o    (state_count)
   );
 
-  assign ready_valid_o = valid_e_q;
-  assign ready_voq_o = write_q.op.voq;
-  assign ready_o = write_q.ready;
-  assign nonempty_o = write_q.entry.depth != '0;
-  assign pending_clear_o = valid_e_q && write_q.op.kind == OpRetire;
-  assign close_valid_o = valid_e_q && write_q.op.kind == OpReport && write_q.op.done;
-  assign close_o = '{
-          voq: write_q.op.voq,
-          packets: write_q.op.done_packets,
-          bytes: write_q.op.amount
-      };
-  assign credit_stale_o = valid_e_q && write_q.stale;
+  assign ready_valid_o = state_write;
+  assign ready_voq_o = voq_3_q;
+  assign ready_o = decided_q.ready;
+  assign nonempty_o = decided_q.level != LevelEmpty;
+  assign returned_o = state_write && decided_q.returned;
+  assign pending_clear_o = state_write && decided_q.retiring;
+  assign pending_clear_voq_o = voq_3_q;
+  assign returned_bytes_o = decided_q.balance;
 
-  assign busy_valid_o = {valid_e_q, valid_d_q, valid_c_q, valid_b_q};
-  assign busy_voq_o = {write_q.op.voq, decide_q.op.voq, op_c_q.voq, op_b_q.voq};
+  assign busy_valid_o = {valid_3_q, valid_2_q, valid_1_q, read_valid};
+  assign busy_voq_o = {voq_3_q, voq_2_q, voq_1_q, read_voq};
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
@@ -578,21 +563,15 @@ module aln_voq_table
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_push |-> state_push_ready)
   else $error("aln_voq_table: VOQ-state entry queue overflow");
 
-  one_operation_per_voq :
+  one_decision_per_voq :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_valid |-> !(valid_b_q && op_b_q.voq == source_op[grant_index].voq)
-      && !(valid_c_q && op_c_q.voq == source_op[grant_index].voq)
-      && !(valid_d_q && decide_q.op.voq == source_op[grant_index].voq))
-  else $error("aln_voq_table: two operations on one VOQ between read and write");
+      read_valid |-> !(valid_1_q && voq_1_q == read_voq) && !(valid_2_q && voq_2_q == read_voq)
+      && !(valid_3_q && voq_3_q == read_voq))
+  else $error("aln_voq_table: two decisions on one VOQ at once");
 
-  retire_only_when_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_d_q && decide_q.op.kind == OpRetire |-> decide_q.pending)
-  else $error("aln_voq_table: retirement of a VOQ without a command outstanding");
-
-  no_operation_during_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) init_busy_q |-> !grant_valid)
-  else $error("aln_voq_table: operation admitted during initialization");
+  no_decision_during_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_busy_q |-> !read_valid)
+  else $error("aln_voq_table: decision taken during initialization");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -53,6 +53,7 @@ module aln_voq_window
   // Registered inputs
 
   logic sent_valid_q;
+  logic sent_discarded_q;
   aln_session_t sent_session_q;
   aln_ctx_index_t sent_context_q;
   aln_card_index_t sent_card;
@@ -65,30 +66,33 @@ module aln_voq_window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_valid_q   <= 1'b0;
-      sent_session_q <= '0;
-      sent_context_q <= '0;
-      sent_cells_q   <= '0;
-      row_valid_q    <= 1'b0;
-      row_card_q     <= '0;
-      row_restart_q  <= 1'b0;
-      row_q          <= '0;
+      sent_valid_q     <= 1'b0;
+      sent_discarded_q <= 1'b0;
+      sent_session_q   <= '0;
+      sent_context_q   <= '0;
+      sent_cells_q     <= '0;
+      row_valid_q      <= 1'b0;
+      row_card_q       <= '0;
+      row_restart_q    <= 1'b0;
+      row_q            <= '0;
     end else begin
-      sent_valid_q   <= sent_valid_i;
-      sent_session_q <= sent_i.session;
-      sent_context_q <= voq_context(voq_index(sent_i.voq));
-      sent_cells_q   <= sent_i.cells;
-      row_valid_q    <= row_valid_i;
-      row_card_q     <= row_card_i;
-      row_restart_q  <= row_restart_i;
-      row_q          <= row_i;
+      sent_valid_q     <= sent_valid_i;
+      sent_discarded_q <= sent_i.discarded;
+      sent_session_q   <= sent_i.session;
+      sent_context_q   <= voq_context(voq_index(sent_i.voq));
+      sent_cells_q     <= sent_i.cells;
+      row_valid_q      <= row_valid_i;
+      row_card_q       <= row_card_i;
+      row_restart_q    <= row_restart_i;
+      row_q            <= row_i;
     end
   end
 
   // Cells of a session we have since replaced were never numbered in the
-  // current one, so their reports leave the window alone.
+  // current one, and a discarded packet made no cells, so their reports leave
+  // the window alone.
   assign sent_card = aln_card_index_t'(sent_context_q >> ClassBits);
-  assign sent_counts = sent_valid_q && adopted_i[sent_card]
+  assign sent_counts = sent_valid_q && !sent_discarded_q && adopted_i[sent_card]
       && sent_session_q == session_i[sent_card];
 
   // Receive points of one card

@@ -112,7 +112,10 @@ module aln_top
   aln_cell_t credit_out_cell;
 
   // Events toward the counters
+  // The credit and command events of the VOQ unit are not counted yet
+  /* verilator lint_off UNUSEDSIGNAL */
   aln_voq_events_t voq_events;
+  /* verilator lint_on UNUSEDSIGNAL */
   aln_spray_events_t spray_events;
   aln_ltx_events_t [NumLinks-1:0] ltx_events;
   aln_lrx_events_t [NumLinks-1:0] lrx_events;
@@ -375,6 +378,13 @@ module aln_top
 
   // Ingress path
 
+  aln_voq_id_t seg_old_voq;
+  logic seg_old;
+  // The segmenter events are not counted yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  aln_seg_events_t seg_events;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   aln_seg #(
       .Cfg(Cfg)
   ) u_seg (
@@ -389,11 +399,14 @@ module aln_top
       .s_axis_tuser_i (s_axis_tuser_i),
       .restart_valid_i(seg_restart_valid),
       .restart_i      (seg_restart),
+      .old_voq_o      (seg_old_voq),
+      .old_i          (seg_old),
       .cells_o        (seg_cells),
       .cells_ready_i  (seg_cells_ready),
       .report_valid_o (seg_report_valid),
       .report_o       (seg_report),
-      .init_done_o    (seg_init_done)
+      .init_done_o    (seg_init_done),
+      .events_o       (seg_events)
   );
 
   aln_voq #(
@@ -412,6 +425,8 @@ module aln_top
       .seg_report_i       (seg_report),
       .seg_restart_valid_o(seg_restart_valid),
       .seg_restart_o      (seg_restart),
+      .seg_old_voq_i      (seg_old_voq),
+      .seg_old_o          (seg_old),
       .credit_cell_valid_i(credit_in_valid),
       .credit_cell_ready_o(credit_in_ready),
       .credit_cell_i      (credit_in_cell),

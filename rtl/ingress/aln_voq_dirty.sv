@@ -1,0 +1,220 @@
+// VOQs waiting for a decision
+//
+// Every lane write sets the VOQ's bit, and the decision pipeline takes one
+// bit a cycle. A summary bit per group of 64 VOQs feeds a round-robin over
+// the groups, the chosen group's row is registered, and a rotating find-first
+// picks the VOQ. Bits of VOQs still inside the decision pipeline are masked,
+// so one VOQ is never decided twice at once.
+module aln_voq_dirty
+  import aln_pkg::*;
+  import aln_voq_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic            [   NumTableLanes-1:0] mark_valid_i,
+    input  aln_voq_index_t  [   NumTableLanes-1:0] mark_voq_i,
+    input  logic                                   rebase_valid_i,
+    input  aln_card_index_t                        rebase_card_i,
+    input  logic            [VoqsPerCardCount-1:0] rebase_row_i,
+    input  logic                                   hold_i,
+    input  logic            [ TableBusyStages-2:0] exclude_valid_i,
+    input  aln_voq_index_t  [ TableBusyStages-2:0] exclude_voq_i,
+    output logic                                   pick_valid_o,
+    output aln_voq_index_t                         pick_voq_o
+);
+
+  localparam int unsigned GroupBits = 6;
+  localparam int unsigned GroupSize = 2 ** GroupBits;
+  localparam int unsigned NumGroups = NumVoqs / GroupSize;
+  localparam int unsigned GroupIndexBits = (NumGroups > 1) ? $clog2(NumGroups) : 1;
+
+  typedef logic [GroupIndexBits-1:0] group_index_t;
+  typedef logic [GroupBits-1:0] member_index_t;
+
+  function automatic group_index_t group_of(aln_voq_index_t voq);
+    return group_index_t'(32'(voq) >> GroupBits);
+  endfunction
+
+  logic [NumVoqs-1:0] dirty_q;
+  logic pick;
+  aln_voq_index_t pick_voq;
+
+  // Bitmap
+  // A mark in the cycle of a pick wins, because the decision that was just
+  // picked read the tables before that write. An adoption marks the card's
+  // non-empty VOQs, so they are rebased and announced at once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_q <= '0;
+    end else begin
+      if (pick) begin
+        dirty_q[pick_voq] <= 1'b0;
+      end
+      for (int lane = 0; lane < NumTableLanes; lane++) begin
+        if (mark_valid_i[lane]) begin
+          dirty_q[mark_voq_i[lane]] <= 1'b1;
+        end
+      end
+      if (rebase_valid_i) begin
+        dirty_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] <=
+            dirty_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] | rebase_row_i;
+      end
+    end
+  end
+
+  // Stage 1, group summaries
+
+  logic [NumGroups-1:0] summary_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      summary_q <= '0;
+    end else begin
+      for (int group = 0; group < NumGroups; group++) begin
+        summary_q[group] <= |dirty_q[group*GroupSize+:GroupSize];
+      end
+    end
+  end
+
+  // Stage 2, round-robin over the groups
+
+  logic group_grant_valid;
+  group_index_t group_grant_index;
+  logic group_valid_q;
+  group_index_t group_q;
+
+  aln_rr_arb #(
+      .NumReq(NumGroups)
+  ) u_group_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (summary_q & {NumGroups{!hold_i}}),
+      .advance_i    (group_grant_valid),
+      .grant_valid_o(group_grant_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Only the index is used
+      .grant_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_index_o(group_grant_index)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_valid_q <= 1'b0;
+      group_q       <= '0;
+    end else begin
+      group_valid_q <= group_grant_valid;
+      group_q       <= group_grant_index;
+    end
+  end
+
+  // Stage 3, the group row
+
+  logic row_valid_q;
+  group_index_t row_group_q;
+  logic [GroupSize-1:0] row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= 1'b0;
+      row_group_q <= '0;
+      row_q       <= '0;
+    end else begin
+      row_valid_q <= group_valid_q;
+      row_group_q <= group_q;
+      row_q       <= dirty_q[32'(group_q)*GroupSize+:GroupSize];
+    end
+  end
+
+  // Stage 4, pick
+  // The row is a cycle old, so the VOQ picked last cycle may still show. It
+  // is inside the decision pipeline by now and masked with the others.
+
+  member_index_t pointer_q[NumGroups];
+  member_index_t pointer;
+  logic [GroupSize-1:0] busy_row;
+  logic [GroupSize-1:0] open_row;
+  logic [GroupSize-1:0] upper_row;
+  logic upper_valid;
+  member_index_t upper_index;
+  logic any_valid;
+  member_index_t any_index;
+  member_index_t member;
+
+  always_comb begin
+    busy_row = '0;
+    for (int stage = 0; stage < TableBusyStages - 1; stage++) begin
+      if (exclude_valid_i[stage] && group_of(exclude_voq_i[stage]) == row_group_q) begin
+        busy_row[member_index_t'(exclude_voq_i[stage])] = 1'b1;
+      end
+    end
+  end
+
+  assign open_row  = row_q & ~busy_row;
+  assign pointer   = pointer_q[row_group_q];
+  assign upper_row = open_row & ({GroupSize{1'b1}} << pointer);
+
+  aln_ffs #(
+      .Width(GroupSize)
+  ) u_upper_ffs (
+      .vec_i   (upper_row),
+      .valid_o (upper_valid),
+      .index_o (upper_index),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Only the index is used
+      .onehot_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  aln_ffs #(
+      .Width(GroupSize)
+  ) u_any_ffs (
+      .vec_i   (open_row),
+      .valid_o (any_valid),
+      .index_o (any_index),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Only the index is used
+      .onehot_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign member = upper_valid ? upper_index : any_index;
+  assign pick = row_valid_q && any_valid && !hold_i;
+  assign pick_voq = aln_voq_index_t'((32'(row_group_q) << GroupBits) | 32'(member));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int group = 0; group < NumGroups; group++) begin
+        pointer_q[group] <= '0;
+      end
+    end else if (pick) begin
+      pointer_q[row_group_q] <= member + 1'b1;
+    end
+  end
+
+  assign pick_valid_o = pick;
+  assign pick_voq_o   = pick_voq;
+
+`ifndef SYNTHESIS
+  initial begin
+    whole_groups :
+    assert (NumVoqs % GroupSize == 0 && NumGroups >= 1)
+    else $fatal(1, "aln_voq_dirty: %0d VOQs do not fill groups of %0d", NumVoqs, GroupSize);
+  end
+
+  // Lint reads disable iff as a synchronous use of the reset, which it is not
+  /* verilator lint_off SYNCASYNCNET */
+  pick_is_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick |-> dirty_q[pick_voq])
+  else $error("aln_voq_dirty: VOQ %0d picked without a change", pick_voq);
+
+  pick_not_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick |-> !(|(exclude_valid_i & {
+      exclude_voq_i[2] == pick_voq, exclude_voq_i[1] == pick_voq, exclude_voq_i[0] == pick_voq
+  })))
+  else $error("aln_voq_dirty: VOQ %0d picked while it is being decided", pick_voq);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
