@@ -18,6 +18,8 @@ rtl/top/aln_csr.sv
 rtl/ingress/aln_seg.sv
 rtl/ingress/aln_voq_pkg.sv
 rtl/ingress/aln_voq_cells.sv
+rtl/ingress/aln_voq_lanes.sv
+rtl/ingress/aln_voq_dirty.sv
 rtl/ingress/aln_voq_table.sv
 rtl/ingress/aln_voq_sched.sv
 rtl/ingress/aln_voq_issue.sv

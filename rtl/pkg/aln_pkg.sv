@@ -341,6 +341,7 @@ package aln_pkg;
     aln_pkt_len_t bytes;
     logic [5:0]   cells;
     aln_session_t session;
+    logic         discarded;
   } aln_seg_report_t;
 
   // VOQ unit to segmenter: restart the contexts toward one card
@@ -535,12 +536,22 @@ package aln_pkg;
   } aln_spray_events_t;
 
   typedef struct packed {
-    logic tm_count_mismatch;
-    logic tm_no_command;
-    logic credit_stale;
-    logic session_adopted;
-    logic session_refused;
+    logic       dequeue_command;
+    logic       credit_entry;
+    aln_bytes_t credit_bytes;
+    logic       credit_returned;
+    aln_bytes_t returned_bytes;
+    logic       tm_count_mismatch;
+    logic       tm_no_command;
+    logic       credit_stale;
+    logic       session_adopted;
+    logic       session_refused;
   } aln_voq_events_t;
+
+  typedef struct packed {
+    logic packet_segmented;
+    logic packet_discarded;
+  } aln_seg_events_t;
 
   typedef struct packed {
     logic malformed;
