@@ -172,6 +172,72 @@ returned per VOQ), never increments. A lost, repeated or late credit cell is
 repaired by the next one, and the periodic VOQ-state refresh repairs the other
 direction.
 
+VOQ table
+~~~~~~~~~
+
+The VOQ state is split by writer, so that depth reports, credit entries and
+retirements never wait for each other. Each of them has a lane with a table
+of its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Table
+     - Fields
+     - Written by
+   * - Depth
+     - depth, head length
+     - the report lane, without a read, because reports are absolute
+   * - Credit
+     - epoch, received quanta, credit bytes of the session
+     - the credit lane, one credit entry a cycle
+   * - Charge
+     - epoch, charged bytes of the session, retirement flag
+     - the charge lane, one retirement a cycle, stray-packet charges in the
+       other cycles
+   * - State
+     - epoch, returned bytes, written-off bytes, level, need, stamp
+     - the decision pipeline
+   * - Dequeue copy
+     - epoch, ready, balance, head length
+     - the decision pipeline, read by the dequeue path
+
+The credit and charge lanes read, modify and write their table over three
+stages and forward their own two newest writes, so two operations on one VOQ
+in consecutive cycles need no wait. Every lane write sets the VOQ's bit in a
+dirty bitmap of 8,192 flops.
+
+The decision pipeline takes one dirty VOQ a cycle, picked round-robin over
+groups of 64 VOQs and then inside the group. It reads second copies of the
+depth, credit and charge tables and the state row, and works out
+
+``balance = credit bytes - charged - returned bytes + written off``
+
+in 32-bit arithmetic within the session, then the need, the level, the return
+and readiness. A balance below zero can only come from a TM error, so the
+deficit is written off and the balance reads zero. Changes that reach a VOQ
+while it waits in the bitmap merge into one decision, and a VOQ is never
+picked while it is still in the pipeline. When a lane writes the VOQ in the
+very cycle the pipeline reads it, that decision is dropped, because the write
+sets the bit again. The refresh sweep goes ahead of the bitmap, one VOQ every
+``VOQ_REFRESH_STEP`` cycles.
+
+After a retirement the VOQ's command stays pending until the decision that
+follows it is written. That decision returns a leftover below the next head
+packet and publishes the new balance, so the dequeue path never sizes a
+command on a dequeue copy from before the retirement. A depth report does not
+hold a command back: with no command out the head packet cannot change, and
+the allowance does not depend on the depth.
+
+Rows carry a 4-bit epoch of their card, and a row of an older epoch reads as
+zero counts, so an adoption drops every balance toward the card at once. The
+adoption also marks the card's non-empty VOQs dirty in one row write, and
+their decisions announce them in the new session. Empty VOQs are rebased by
+their next decision. The credit and charge lanes sweep their tables in the
+cycles they have no operation, and the refresh sweep visits every state row,
+so a stale row is rewritten long before the epoch can come round to it.
+
 Send windows
 ~~~~~~~~~~~~
 
@@ -187,13 +253,33 @@ given back only when its closing report has arrived and the segmenter has
 counted all the packets it names, because the report can overtake the
 packets.
 
+The window of a context is read two stages before a command is committed, and
+the reservation is written the cycle after. A candidate of a context in which
+an older candidate is still between those two points is dropped and comes
+round again, so a command is always decided on a window that holds every
+earlier reservation. One context can get a command every five cycles, far
+more than it can send.
+
+A command issued before an adoption may still have packets at the TM. Sent
+in the new session, they would take its first sequence numbers before the
+destination counts us synchronized, and the destination would drop them and
+wait for ever on the hole. So at an adoption we mark every VOQ toward the card
+with a command outstanding as old, and clear the mark when that command
+retires. The segmenter asks about each packet's VOQ at its first beat and
+discards a packet of an old command whole. It sends no cells and uses no
+sequence number, but it still reports the packet, so the command retires as
+usual.
+
 VOQ-state cells
 ~~~~~~~~~~~~~~~
 
 Each VOQ tells its destination its level (empty, low or high, with
 hysteresis), its need and its cumulative counts. An entry goes out when the
-level or the need changes, and a slow sweep refreshes every VOQ, empty ones
-included. Entries to one destination are packed up to 14 a cell, with a
+level, the returned bytes or the need in whole quanta changes, because the
+destination grants whole quanta and a need that moves inside one quantum
+count changes no grant. For example, a VOQ whose need grows from 241 to 482
+bytes sends nothing new at the default quantum. A slow sweep refreshes every
+VOQ, empty ones included. Entries to one destination are packed up to 14 a cell, with a
 packing timer so a lone entry does not wait long. Because VOQ-state cells are
 sprayed and can overtake each other, every entry carries a per-VOQ stamp and
 the destination ignores anything older than what it has applied.
@@ -757,9 +843,23 @@ is registered before it is used.
    * - Present and EOP rows
      - 512 rows of 256 bits each
      - One insert and one release a cycle, forwarded
-   * - VOQ table
-     - 8,192 entries
-     - Read-modify-write pipeline with same-entry forwarding
+   * - VOQ depth table
+     - 8,192 x 38 bits
+     - Written by the report lane, read by the decision pipeline
+   * - VOQ credit table
+     - Two copies of 8,192 x 60 bits
+     - Credit lane read-modify-write, second copy read by the decision
+       pipeline
+   * - VOQ charge table
+     - Two copies of 8,192 x 37 bits
+     - Charge lane read-modify-write, second copy read by the decision
+       pipeline
+   * - VOQ state table
+     - 8,192 x 111 bits
+     - Decision pipeline read-modify-write
+   * - VOQ dequeue copy
+     - 8,192 x 43 bits
+     - Written by the decision pipeline, read by the dequeue path
    * - VOQ-state queue
      - 64 cells of 15 words of 128 bits
      - One cell written and one read a cycle
@@ -814,6 +914,19 @@ At 425 MHz, 800 Gb/s is 235.3 bytes a cycle.
    * - Control cells on the links
      - at most 5% of link capacity
      - set by the quantum and packing timers
+   * - Depth reports into the VOQ table
+     - up to 1 a cycle (the TM presents one at most)
+     - 1 a cycle on any VOQs
+   * - Credit entries into the VOQ table
+     - at most 0.46 a cycle (235 bytes a cycle in grants of 512 bytes or
+       more)
+     - 1 a cycle
+   * - Retirements
+     - up to 0.93 a cycle, one packet per command at 241 bytes
+     - 1 a cycle
+   * - VOQ decisions
+     - up to 3 per packet before merging
+     - 1 a cycle, changes of one VOQ merged
    * - Egress merge, data cells
      - up to 1.4 full cells a cycle
      - 2

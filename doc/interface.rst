@@ -1263,6 +1263,10 @@ coalescing, although later changes of the VOQ may be merged into it. It may
 reach the block before or after the last beat of the packets it names, and the
 block handles both orders.
 
+After initialization ``tm_report_ready_o`` is high in every cycle, whatever
+VOQs the reports name, one VOQ in consecutive cycles included. It is low only
+during reset and initialization.
+
 Dequeue commands
 ~~~~~~~~~~~~~~~~
 
@@ -1368,6 +1372,24 @@ the balance as bytes and ``received`` becomes ``granted``. Otherwise the entry i
 stale and counted (``credit_stale``). A lost, repeated or reordered credit cell
 is thus repaired by any later one.
 
+The block applies one credit entry a cycle and checks a cell's header in the
+cycle of its first entry, so a cell of n entries takes max(n, 1) cycles. It
+holds two cells, and ``credit_ready`` toward the egress merge is low while
+both are taken. The arrival that this has to keep up with follows from the
+63 destinations that grant to us. A grant covers a whole need and is at least
+one quantum, and over any long interval the credit granted to us is what we
+send plus what we return. We send at most 235 bytes a cycle, so grants bring
+at most 235 / 512 = 0.46 entries a cycle at the default quantum. Each
+destination also sends a cell without entries at least every
+``CREDIT_REFRESH`` cycles, which adds 63 / 512 = 0.12 cells a cycle. The
+intake is therefore busy in at most 0.58 of its cycles. Bursts, such as one
+cell from every destination after our reset, wait in the credit route queue
+of the egress merge (see `Reorder`_). A credit cell dropped there costs
+nothing but time, because grants and receive points are cumulative and the
+next cell repairs them, and a destination repeats a session announcement
+that was not answered. With ``CREDIT_QUANTUM`` below 9 the bound on grants
+rises above one entry a cycle.
+
 For every class c whose window entry is valid, the receive point E of context
 (D, c) is replaced by the cell's value if that is newer (14-bit rule). Within a
 session E only grows.
@@ -1397,12 +1419,18 @@ depth of at least ``LEVEL_HIGH_ON`` and returns to low only below
 ``LEVEL_HIGH_OFF``. The 16-bit stamp increments with every entry sent for the
 VOQ.
 
-An entry is queued when the level, the need or ``returned_bytes`` changes. A
+An entry is queued when the level, ``returned_bytes`` or the need in quanta,
+ceil(need / 2^q), changes. The destination grants whole quanta, so a need that
+moves inside one quantum count changes no grant. Changes of one VOQ that reach
+it before its entry is decided are merged into one entry. A
 background sweep also queues one VOQ every ``VOQ_REFRESH_STEP`` cycles, empty
 VOQs included, so at the defaults every VOQ is refreshed every 65,536 cycles
 and every destination hears from us at least every 512 cycles. Entries are
-packed per destination, up to 14 a cell, and a cell leaves when it is full or
-when its oldest entry has waited ``VOQ_STATE_PACK`` cycles. A cell may hold more
+packed per destination, up to 14 a cell, and a cell leaves when its oldest
+entry has waited ``VOQ_STATE_PACK`` cycles, or when it is full and at least
+``VOQ_STATE_PACK`` cycles have passed since the previous cell to that
+destination. A destination thus gets at most one VOQ-state cell from us per
+``VOQ_STATE_PACK`` cycles. A cell may hold more
 than one entry of a VOQ.
 
 Destination side
@@ -1622,7 +1650,13 @@ E = 0, and the segmenter applies this at a packet boundary, so no packet is
 split across two sessions. A command outstanding at the adoption completes as
 usual, but its retirement charges nothing, because the balance that covered it
 was dropped. Packets it had segmented before the restart do not count in the
-new session's send window. Because D ignores the entries of fresh cells and
+new session's send window. A packet of that command whose first beat reaches
+the segmenter after the adoption is discarded there. It makes no cells and
+uses no context sequence, it is counted (``seg.packet_discarded``), and it
+still counts toward the retirement of its command. Without this its cells
+would take the first sequences of the new session before D counts S
+synchronized, D would drop them, and the context would wait for them until
+its reorder timeout. Because D ignores the entries of fresh cells and
 clears S's flows when it opens a session, S queues an entry for every VOQ
 toward D that is not empty as soon as it adopts, so D learns the needs
 without waiting for the refresh sweep.
@@ -1934,10 +1968,24 @@ Where requests meet
 
    * - Requests
      - Outcome
-   * - Depth report, credit entry and command decision on one VOQ in one cycle
-     - Each sees the result of the ones before it. The order of a depth report
-       and a credit entry is free, and the invariant holds either way. A
-       command is decided on the VOQ's latest state.
+   * - Depth report, credit entry and retirement on one VOQ in one cycle
+     - All three are taken in that cycle. They change separate counts, so
+       their order is free, and the next decision on the VOQ sees all three.
+   * - Two depth reports, two credit entries, or two retirements and charges
+       on one VOQ in consecutive cycles
+     - Both are taken. The later report holds, the second credit entry is
+       compared with the ``received`` count the first one left, and both
+       charges count.
+   * - Command decision and a change of the same VOQ
+     - A command is sized on the last published decision of the VOQ. A
+       decision in flight drops the candidate, which is taken again. After a
+       retirement no command goes out before the decision that follows it.
+       A depth report never holds a command back.
+   * - Two command decisions on one context in consecutive cycles
+     - The second sees the first one's reservation
+   * - Session adoption toward D and a command outstanding toward D
+     - The command retires and charges nothing, and its packets that reach
+       the segmenter after the adoption are discarded
    * - Closing report before the packets it names
      - The command retires when the last of them is segmented
    * - Credit for a VOQ with a command outstanding
