@@ -1,0 +1,17 @@
+# Mutants: deliberate faults in copies of the unit RTL, each to be caught by its unit tests
+
+MUTANT_SEED := 425
+MUTANT_CI_UNITS := reach reasm seg spray lib csr
+MUTANT_ARGS := --root $(ROOT) --table dv/mutants/mutants.tsv --survivors dv/mutants/survivors.txt \
+  --jobs $(JOBS)
+
+.PHONY: mutants mutants-ci mutants-draw
+mutants:
+	python3 dv/mutants/run.py $(MUTANT_ARGS) --work $(BUILD)/mutants
+
+mutants-ci:
+	python3 dv/mutants/run.py $(MUTANT_ARGS) --work $(BUILD)/mutants_ci --units $(MUTANT_CI_UNITS)
+
+# Appends about five new rows a unit; existing rows are never redrawn
+mutants-draw:
+	python3 dv/mutants/draw.py --table dv/mutants/mutants.tsv --seed $(MUTANT_SEED) --count 5
