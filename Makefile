@@ -50,3 +50,4 @@ test:
 	@bash dv/run_tests.sh $(TESTS)
 
 include $(sort $(wildcard dv/*/targets.mk))
+include syn/targets.mk

@@ -1,0 +1,20 @@
+# One clock at 425 MHz (ASAP7 units are picoseconds)
+current_design $::env(DESIGN_NAME)
+
+set clk_period 2353
+create_clock -name core_clock -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks core_clock]
+
+# Every port is registered on both sides, so a third of the period is
+# budgeted outside the block and the minimum delays keep hold honest.
+set io_max [expr {$clk_period * 0.33}]
+set io_min 20
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min $io_min -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
+
+# The reset is asynchronous at the flops and released through the reset
+# synchronizer outside this block, so it is not timed as data here.
+set_false_path -from [get_ports rst_ni]

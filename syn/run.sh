@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# Synthesis and pre-placement timing of every unit from a snapshot of HEAD
+set -euo pipefail
+root=$1
+work=$2
+jobs=${3:-2}
+units=${ALN_SYN_UNITS:-"aln_reach aln_reasm aln_seg aln_lmgr aln_lrx aln_ltx aln_spray aln_csr aln_rob aln_voq aln_csched aln_top_reduced"}
+: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
+for tool in yosys openroad python3 git; do
+  command -v "$tool" > /dev/null || { echo "synth: $tool not found" >&2; exit 1; }
+done
+
+# Snapshot of the committed tree
+# Synthesis reads the last commit so that edits in progress do not leak in.
+rm -rf "$work/src" "$work/out"
+mkdir -p "$work/src" "$work/out" "$work/lib"
+git -C "$root" archive HEAD rtl syn | tar -x -C "$work/src"
+git -C "$root" rev-parse HEAD > "$work/out/commit.txt"
+
+# Slow-corner RVT libraries
+nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
+for name in AO INVBUF OA SIMPLE; do
+  zcat "$nldm"/asap7sc7p5t_${name}_RVT_SS_nldm_2*.lib.gz > "$work/lib/$name.lib"
+done
+cp "$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$work/lib/SEQ.lib"
+
+# One unit
+run_unit() {
+  local unit=$1 top=$1 filelist=rtl/aln_full.f
+  if [ "$unit" = aln_top_reduced ]; then
+    top=aln_top
+    filelist=rtl/aln_reduced.f
+  fi
+  cd "$work/src"
+  local out=$work/out/$unit
+  mkdir -p "$out"
+  local start=$(date +%s)
+  ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out \
+    timeout 7200 yosys -q -l "$out/yosys.log" -c "$work/src/syn/synth_unit.tcl" \
+    > "$out/yosys.stdout" 2>&1 || { echo "$unit: yosys failed" > "$out/failed"; return 0; }
+  python3 "$work/src/syn/macros.py" "$top" "$out/$top.v" "$out/$top.macros.v" \
+    "$out/$top.mapped.v" "$out/$top.macros.lib" "$out/$top.macros.lef" > "$out/macros.log" 2>&1 ||
+    { echo "$unit: macro models failed" > "$out/failed"; return 0; }
+  ALN_TOP=$top ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SDC=$work/src/syn/constraint.sdc \
+    timeout 7200 openroad -no_init -exit "$work/src/syn/timing.tcl" \
+    > "$out/openroad.log" 2>&1 || { echo "$unit: openroad failed" > "$out/failed"; return 0; }
+  echo $(( $(date +%s) - start )) > "$out/seconds"
+  echo "$unit done in $(cat "$out/seconds") s"
+}
+export -f run_unit
+export work
+
+printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
+
+python3 "$work/src/syn/summary.py" "$work/out" $units | tee "$work/summary.txt"

@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Table of worst slack, cells and area per unit from the synthesis and timing reports."""
+
+import os
+import re
+import sys
+
+
+class ReportError(Exception):
+    pass
+
+
+def find(path, pattern, what):
+    if not os.path.exists(path):
+        raise ReportError(f"{os.path.basename(path)} missing")
+    match = re.search(pattern, open(path, errors="replace").read(), re.M)
+    if not match:
+        raise ReportError(f"no {what} in {os.path.basename(path)}")
+    return match
+
+
+def first_path(path):
+    """Start, end and slack of the worst path in a report_checks listing."""
+    text = open(path, errors="replace").read() if os.path.exists(path) else ""
+    if "No paths found" in text:
+        return ("-", "-", None)
+    start = find(path, r"^Startpoint: (\S+)", "startpoint").group(1)
+    end = find(path, r"^Endpoint: (\S+)", "endpoint").group(1)
+    slack = float(find(path, r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", "slack").group(1))
+    return (start, end, slack)
+
+
+def unit_row(out, unit):
+    folder = os.path.join(out, unit)
+    top = "aln_top" if unit == "aln_top_reduced" else unit
+    if os.path.exists(os.path.join(folder, "failed")):
+        raise ReportError(open(os.path.join(folder, "failed")).read().strip())
+    stat = os.path.join(folder, f"{top}.stat.txt")
+    cells = int(find(stat, r"^\s*(\d+)\s+\S+\s+cells$", "cell count").group(1))
+    area = float(find(stat, r"Chip area for module .*: ([\d.]+)", "chip area").group(1))
+    slack_rpt = os.path.join(folder, f"{top}.slack.rpt")
+    worst = float(find(slack_rpt, r"^worst slack max (\S+)", "worst slack").group(1))
+    tns = float(find(slack_rpt, r"^tns max (\S+)", "total negative slack").group(1))
+    buffered = find(os.path.join(folder, f"{top}.area.rpt"),
+                    r"^Design area ([\d.]+) u\^2", "design area").group(1)
+    crowded = int(find(os.path.join(folder, f"{top}.fanout.rpt"),
+                       r"^high-fanout nets: (\d+)", "fanout count").group(1))
+    macros = int(find(os.path.join(folder, "macros.log"), r"(\d+) RAM macros",
+                      "macro count").group(1))
+    start, end, path_slack = first_path(os.path.join(folder, f"{top}.paths.rpt"))
+    if path_slack is not None and abs(path_slack - worst) > 1.0:
+        raise ReportError(f"worst path slack {path_slack} differs from worst slack {worst}")
+    return [unit, f"{worst:.0f}", f"{tns:.0f}", str(cells), f"{area:.0f}",
+            f"{float(buffered):.0f}", str(macros), str(crowded), start, end]
+
+
+def main():
+    out = sys.argv[1]
+    units = sys.argv[2:]
+    header = ["unit", "wns_ps", "tns_ps", "cells", "area_um2", "area_buffered_um2",
+              "ram_macros", "fanout_over_32", "worst_start", "worst_end"]
+    rows = []
+    errors = []
+    for unit in units:
+        try:
+            rows.append(unit_row(out, unit))
+        except (ReportError, ValueError) as error:
+            errors.append(f"{unit}: {error}")
+    widths = [max(len(row[index]) for row in [header] + rows) for index in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    for error in errors:
+        print(f"error: {error}")
+    sys.exit(1 if errors else 0)
+
+
+if __name__ == "__main__":
+    main()

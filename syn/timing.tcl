@@ -1,0 +1,48 @@
+# Pre-placement timing of one synthesized unit at 425 MHz
+set top $::env(ALN_TOP)
+set libdir $::env(ALN_LIBDIR)
+set out $::env(ALN_OUT)
+set platform $::env(FLOW_HOME)/platforms/asap7
+
+# Libraries and netlist
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+read_lef $out/$top.macros.lef
+foreach name {AO INVBUF OA SIMPLE SEQ} {
+  read_liberty $libdir/$name.lib
+}
+read_liberty $out/$top.macros.lib
+read_verilog $out/$top.mapped.v
+link_design $top
+set ::env(DESIGN_NAME) $top
+source $::env(ALN_SDC)
+
+# Fanout repair
+# Without placement there is no wire load, so the only long nets are the ones
+# of high fanout. They are buffered here as the layout flow would do.
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_max_fanout 16 [current_design]
+repair_design
+
+# Nets still above the fanout limit
+set crowded {}
+foreach net [get_nets *] {
+  set pins [llength [get_pins -quiet -of_objects $net]]
+  if {$pins > 33} {
+    lappend crowded [list $pins [get_full_name $net]]
+  }
+}
+set handle [open $out/$top.fanout.rpt w]
+puts $handle "high-fanout nets: [llength $crowded]"
+foreach entry [lrange [lsort -integer -decreasing -index 0 $crowded] 0 19] {
+  puts $handle "net [lindex $entry 1] pins [lindex $entry 0]"
+}
+close $handle
+
+# Reports
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout} -digits 1 > $out/$top.paths.rpt
+report_worst_slack -max -digits 1 > $out/$top.slack.rpt
+report_tns -digits 1 >> $out/$top.slack.rpt
+report_design_area > $out/$top.area.rpt
+exit
