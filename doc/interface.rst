@@ -3058,9 +3058,6 @@ Not built yet
    * - Audit of pool bytes
      - Bytes of cells that were dequeued but never arrived stay in the pool
        until the source's next session
-   * - Counters without their events
-     - The per-context table and the ``CONTEXT_DROP`` and ``CONTEXT_TIMEOUT``
-       classes stay at zero until the reorder unit reports contexts. The
-       block counters ``CONTROL_DROPPED``, ``PACKETS_DISCARDED``,
-       ``CREDIT_RECEIVED_BYTES`` and ``CREDIT_RETURN_BYTES`` and the
-       ``CONTROL_DROPPED`` class stay at zero until their units report them.
+   * - Capture detail words
+     - No unit gives a detail word yet, so every ``CAPTURE_<class>_DETAIL``
+       reads zero

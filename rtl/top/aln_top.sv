@@ -112,10 +112,8 @@ module aln_top
   aln_cell_t credit_out_cell;
 
   // Events toward the counters
-  // The credit and command events of the VOQ unit are not counted yet
-  /* verilator lint_off UNUSEDSIGNAL */
   aln_voq_events_t voq_events;
-  /* verilator lint_on UNUSEDSIGNAL */
+  aln_seg_events_t seg_events;
   aln_spray_events_t spray_events;
   aln_ltx_events_t [NumLinks-1:0] ltx_events;
   aln_lrx_events_t [NumLinks-1:0] lrx_events;
@@ -327,9 +325,13 @@ module aln_top
         BlockIncrementBits'($countones(rob_events.ecc_uncorrectable));
     block_counts[BlockCountSessionResets] = BlockIncrementBits'(rob_events.session_reset);
     block_counts[BlockCountControlDropped] = BlockIncrementBits'(rob_events.control_dropped);
-    block_counts[BlockCountDequeueCommands]      =
-        BlockIncrementBits'(tm_dequeue_valid_o & tm_dequeue_ready_i);
-    block_counts[BlockCountPacketsSegmented] = BlockIncrementBits'(seg_report_valid);
+    block_counts[BlockCountDequeueCommands] = BlockIncrementBits'(voq_events.dequeue_command);
+    block_counts[BlockCountPacketsSegmented] = BlockIncrementBits'(seg_events.packet_segmented);
+    block_counts[BlockCountPacketsDiscarded] = BlockIncrementBits'(seg_events.packet_discarded);
+    block_counts[BlockCountCreditReceivedBytes] =
+        voq_events.credit_entry ? BlockIncrementBits'(voq_events.credit_bytes) : '0;
+    block_counts[BlockCountCreditReturnBytes] =
+        voq_events.credit_returned ? BlockIncrementBits'(voq_events.returned_bytes) : '0;
     block_counts[BlockCountUnreachableDrops] = BlockIncrementBits'(spray_events.unreachable_drop);
     block_counts[BlockCountTurnedBack] = BlockIncrementBits'(spray_events.turned_back);
     block_counts[BlockCountTmCountMismatches] = BlockIncrementBits'(voq_events.tm_count_mismatch);
@@ -380,11 +382,6 @@ module aln_top
 
   aln_voq_id_t seg_old_voq;
   logic seg_old;
-  // The segmenter events are not counted yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  aln_seg_events_t seg_events;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   aln_seg #(
       .Cfg(Cfg)
   ) u_seg (
