@@ -2535,7 +2535,7 @@ through a window. A write to ``CNT_SELECT`` takes a snapshot of the selected
 counter, and ``CNT_VALUE_LO`` and ``CNT_VALUE_HI`` then return its 48 bits. The
 two halves come from one snapshot, so they always belong together. A read of
 either half that starts before the snapshot is ready waits with ``pready_o``
-low, for at most 28 cycles after the ``CNT_SELECT`` write. A new
+low, until at most 30 cycles after the ``CNT_SELECT`` write completes. A new
 ``CNT_SELECT`` write abandons a snapshot that is still on its way. A counter or
 entry beyond its table reads as zero.
 

@@ -202,10 +202,15 @@ void idle(int cycles) {
 }
 
 uint64_t read_window(int table, int entry, int counter) {
-  write(ALN_CNT_SELECT_OFFSET, (uint32_t(table) << ALN_CNT_SELECT_TABLE_LSB) |
-                                   (uint32_t(entry) << ALN_CNT_SELECT_ENTRY_LSB) |
-                                   (uint32_t(counter) << ALN_CNT_SELECT_COUNTER_LSB));
-  uint64_t low = read(ALN_CNT_VALUE_LO_OFFSET);
+  Result select = access(true, ALN_CNT_SELECT_OFFSET,
+                         (uint32_t(table) << ALN_CNT_SELECT_TABLE_LSB) |
+                             (uint32_t(entry) << ALN_CNT_SELECT_ENTRY_LSB) |
+                             (uint32_t(counter) << ALN_CNT_SELECT_COUNTER_LSB));
+  Result first = access(false, ALN_CNT_VALUE_LO_OFFSET);
+  uint64_t low = first.data;
+  // The specification's bound on the snapshot wait
+  check(first.done_cycle - select.done_cycle <= uint64_t(kLinks) + 6, "snapshot wait",
+        ALN_CNT_VALUE_LO_OFFSET, first.done_cycle - select.done_cycle, kLinks + 6);
   uint64_t high = read(ALN_CNT_VALUE_HI_OFFSET);
   return (high << 32) | low;
 }
