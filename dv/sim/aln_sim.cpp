@@ -870,6 +870,8 @@ int Harness::run() {
   if (failure.empty() && cycle >= watchdog) failure = "cycle watchdog at " + std::to_string(watchdog);
   if (failure.empty() && !configured_at_) failure = "block never configured";
 
+  std::printf("%s", scoreboard_.waiting_contexts(16).c_str());
+
   // End-of-run checks
   bool drained = !o_.end_after_window;
   uint64_t never_sent = drained ? scoreboard_.finish() : 0;

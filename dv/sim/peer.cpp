@@ -705,9 +705,18 @@ void PeerSet::src_credit(Peer& peer, const CreditCell& credit, uint64_t cycle) {
     src_update_state(peer, index);
     peer.send_dirty = true;
   }
+
+  // We dropped a VOQ-state cell of this peer, so every VOQ with a backlog
+  // reports again.
+  if (credit.resend) {
+    ++counters_.resend_requests;
+    for (int index = 0; index < kFlows; ++index) {
+      if (peer.voqs[index].depth > 0) src_update_state(peer, index, true);
+    }
+  }
 }
 
-void PeerSet::src_update_state(Peer& peer, int index) {
+void PeerSet::src_update_state(Peer& peer, int index, bool force) {
   SrcVoq& voq = peer.voqs[index];
   if (voq.depth == 0) {
     voq.level = kLevelEmpty;
@@ -721,7 +730,7 @@ void PeerSet::src_update_state(Peer& peer, int index) {
   uint32_t need = want > voq.balance ? static_cast<uint32_t>(want - voq.balance) : 0;
   bool changed = voq.level != voq.reported_level || need != voq.reported_need ||
                  voq.returned != voq.reported_returned;
-  if (changed && !voq.queued) {
+  if ((changed || force) && !voq.queued) {
     voq.queued = true;
     if (peer.state_pending.empty()) peer.state_first = now_;
     peer.state_pending.push_back(index);
@@ -928,7 +937,8 @@ std::string PeerSet::stats() const {
       text, sizeof text,
       "peers: data cells in %llu, credit in %llu, voq-state in %llu, null %llu, data cells out %llu, "
       "credit out %llu (%llu entries), voq-state out %llu\n"
-      "peers: grants %llu, pool full %llu, sessions opened %llu, adopted %llu, refused %llu\n"
+      "peers: grants %llu, pool full %llu, sessions opened %llu, adopted %llu, refused %llu, "
+      "resend requests %llu\n"
       "peers: context duplicates %llu, wrong session %llu, stale entries %llu, stale credit "
       "%llu, timeouts %llu, flushed %llu\n",
       static_cast<unsigned long long>(c.data_cells), static_cast<unsigned long long>(c.credit_cells),
@@ -941,6 +951,7 @@ std::string PeerSet::stats() const {
       static_cast<unsigned long long>(c.sessions_opened),
       static_cast<unsigned long long>(c.sessions_adopted),
       static_cast<unsigned long long>(c.session_refused),
+      static_cast<unsigned long long>(c.resend_requests),
       static_cast<unsigned long long>(c.context_duplicates),
       static_cast<unsigned long long>(c.wrong_session),
       static_cast<unsigned long long>(c.stale_entries),

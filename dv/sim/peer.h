@@ -61,6 +61,7 @@ struct PeerCounters {
   uint64_t credit_bytes_in = 0;
   uint64_t returned_bytes_out = 0;
   uint64_t pool_full = 0;
+  uint64_t resend_requests = 0;
 };
 
 // Credit and VOQ-state cells of our own card to itself, seen through the
@@ -127,7 +128,7 @@ class PeerSet {
   void src_credit(Peer& peer, const CreditCell& credit, uint64_t cycle);
   void src_adopt(Peer& peer, int session, uint64_t cycle);
   void src_send(Peer& peer, uint64_t cycle);
-  void src_update_state(Peer& peer, int index);
+  void src_update_state(Peer& peer, int index, bool force = false);
   void src_emit_state(Peer& peer, uint64_t cycle);
   void fail(const std::string& reason) { scoreboard_.fail(reason); }
 

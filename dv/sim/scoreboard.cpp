@@ -246,6 +246,25 @@ uint64_t Scoreboard::worst_recovery() const {
   return worst;
 }
 
+std::string Scoreboard::waiting_contexts(size_t limit) const {
+  std::string text;
+  size_t listed = 0;
+  char line[160];
+  for (size_t key = 0; key < contexts_.size() && listed < limit; ++key) {
+    const ContextStats& context = contexts_[key];
+    if (context.queue.empty()) continue;
+    const PacketRecord& record = records_[context.queue.front()];
+    std::snprintf(line, sizeof line,
+                  "waiting: %2d->%2d c%d, %zu packets, oldest %llu (port %d, %d bytes) ordered at cycle %llu\n",
+                  record.src, record.dst, record.tclass, context.queue.size(),
+                  static_cast<unsigned long long>(context.queue.front()), record.port, record.length,
+                  static_cast<unsigned long long>(record.ordered));
+    text += line;
+    ++listed;
+  }
+  return text;
+}
+
 std::string Scoreboard::context_table() const {
   std::string text = "context        delivered       bytes   lost  dup  max_latency\n";
   char line[128];

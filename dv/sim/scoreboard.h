@@ -107,6 +107,8 @@ class Scoreboard {
   uint64_t egress_bytes_total() const { return egress_total_; }
   uint64_t undelivered_at_end() const { return undelivered_; }
   std::string context_table() const;
+  // Contexts with packets on their way, the oldest packet of each
+  std::string waiting_contexts(size_t limit) const;
 
  private:
   size_t context_key(int src, int dst, int tclass) const {

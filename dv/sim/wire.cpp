@@ -159,7 +159,7 @@ std::string check_cell(const WireCell& cell, int expected_dst) {
     return "control cell with sop, eop, ctx_seq, dst_port or tclass set";
   }
   if (h.unit == kUnitCredit) {
-    if (get_bits(b, kFlagsLsb + 1, 7) || get_bits(b, kFlagsLsb + 16, 16)) return "reserved credit flags set";
+    if (get_bits(b, kFlagsLsb + 2, 6) || get_bits(b, kFlagsLsb + 16, 16)) return "reserved credit flags set";
     for (int c = 0; c < kNumClasses; ++c) {
       if (get_bits(b, kWindowRowLsb + 16 * c + 14, 1)) return "reserved window entry bit set";
     }
@@ -213,6 +213,7 @@ WireCell build_credit_cell(const CreditCell& credit) {
   encode_header(cell, h);
   uint8_t* b = cell.bytes.data();
   put_bits(b, kFlagsLsb, 1, credit.session_answer ? 1 : 0);
+  put_bits(b, kFlagsLsb + 1, 1, credit.resend ? 1 : 0);
   put_bits(b, kNumEntriesLsb, 8, static_cast<uint64_t>(count));
   for (int c = 0; c < kNumClasses; ++c) {
     put_bits(b, kWindowRowLsb + 16 * c, 14, credit.window[c] & kCtxSeqMask);
@@ -237,6 +238,7 @@ std::string parse_credit_cell(const WireCell& cell, CreditCell& credit) {
   credit.dst_card = h.dst_card;
   credit.session = h.session;
   credit.session_answer = get_bits(b, kFlagsLsb, 1) != 0;
+  credit.resend = get_bits(b, kFlagsLsb + 1, 1) != 0;
   int count = static_cast<int>(get_bits(b, kNumEntriesLsb, 8));
   if (count > kCreditEntriesPerCell || 20 + 4 * count > h.payload_bytes) {
     char text[96];

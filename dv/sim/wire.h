@@ -78,6 +78,7 @@ struct CreditCell {
   int dst_card = 0;
   int session = 0;
   bool session_answer = false;
+  bool resend = false;
   bool window_valid[kNumClasses] = {};
   uint32_t window[kNumClasses] = {};
   std::vector<CreditEntry> entries;
