@@ -2125,7 +2125,8 @@ with differences between two reads.
    * - REPLAY_NUM rollover, error-rate threshold, peer retrain
      - Retrain
      - ``RETRAINS_*``
-     - ``LINK_RETRAIN``   * - Link failure, damping suppression, oldest cell outlived its replays
+     - ``LINK_RETRAIN``
+   * - Link failure, damping suppression, oldest cell outlived its replays
      - Rescue, link stays down while suppressed
      - ``FAILURES``, ``DAMP_SUPPRESSED``, ``HOLD_EXPIRED``
      - ``LINK_FAILED``
@@ -2274,7 +2275,8 @@ package.
    * - 0x100 to 0x1FF
      - Class and source weights
    * - 0x300 to 0x30B
-     - Counter window   * - 0x400 to 0x4E3
+     - Counter window
+   * - 0x400 to 0x4E3
      - Error capture
    * - 0x500 to 0x52B
      - Interrupts, capture control and link states
@@ -2554,19 +2556,20 @@ For example, to read the Naks sent for a full buffer on link 7, software writes
      - Access
      - Reset
      - Meaning
-   * - 0x300     - ``CNT_SELECT``
+   * - 0x300
+     - ``CNT_SELECT``
      - [5:0]
      - RW
      - 0
      - ``counter``, the counter within the table
-   * -
-     -
+   * - 0x300
+     - ``CNT_SELECT``
      - [16:8]
      - RW
      - 0
      - ``entry``, the link or context
-   * -
-     -
+   * - 0x300
+     - ``CNT_SELECT``
      - [24]
      - RW
      - 0
@@ -2882,8 +2885,8 @@ sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
      - RO
      - 0
      - ``index``, link or context of the captured error, 0 for block classes
-   * -
-     -
+   * - 0x400 + 8k
+     - ``CAPTURE_<class>_INFO``
      - [23:16]
      - RO
      - 0
@@ -2893,7 +2896,8 @@ sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
      - [31:0]
      - RO
      - 0
-     - ``cycle``, cycles since reset at the capture   * - 0x4A0 + 4k
+     - ``cycle``, cycles since reset at the capture
+   * - 0x4A0 + 4k
      - ``CAPTURE_<class>_DETAIL``
      - [31:0]
      - RO
@@ -2974,7 +2978,8 @@ sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
      - ``LINK_RETRAIN``
      - Link
      - 0 rollover, 1 error rate, 2 peer
-   * - 7     - ``LINK_FAILED``
+   * - 7
+     - ``LINK_FAILED``
      - Link
      - 0 failure, 1 suppressed, 2 oldest cell outlived its replays
    * - 8

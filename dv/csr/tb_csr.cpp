@@ -101,7 +101,8 @@ void clear_events() {
   clear_port(dut->ctx_timeout_events_i);
   clear_port(dut->ctx_release_index_i);
   clear_port(dut->ctx_release_events_i);
-  clear_port(dut->block_events_i);  clear_port(dut->block_errors_i);
+  clear_port(dut->block_events_i);
+  clear_port(dut->block_errors_i);
   clear_port(dut->link_details_i);
   clear_port(dut->ctx_cell_details_i);
   clear_port(dut->ctx_timeout_detail_i);
@@ -440,9 +441,10 @@ void test_context_counters() {
 
 void pulse_link_error(std::initializer_list<int> links, int error, uint32_t kinds) {
   driver = [links, error, kinds] {
-    for (int link : links) {      put_bits(dut->link_errors_i, (link * ALN_NUM_LINK_ERR + error) * kKindBits, kKindBits, kinds);
+    for (int link : links) {
+      put_bits(dut->link_errors_i, (link * ALN_NUM_LINK_ERR + error) * kKindBits, kKindBits, kinds);
       put_bits(dut->link_details_i, link * 32, 32, 0xd0000000u | (error << 8) | link);
-}
+    }
   };
   tick();
   driver = nullptr;
@@ -465,7 +467,8 @@ void test_capture_and_interrupts() {
   check(info == ((0x2u << ALN_CAPTURE_LINK_CRC_INFO_KINDS_LSB) | 1u), "capture of the lowest link",
         capture_offset(ALN_ERR_LINK_CRC), info, (0x2u << 16) | 1u);
   check(time >= uint32_t(fired) && time <= uint32_t(fired) + 4, "capture time",
-        capture_offset(ALN_ERR_LINK_CRC) + 4, time, fired);  check(read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET) == 0xd0000001u, "capture detail",
+        capture_offset(ALN_ERR_LINK_CRC) + 4, time, fired);
+  check(read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET) == 0xd0000001u, "capture detail",
         ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET, read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET), 0xd0000001u);
   check(read(ALN_CAPTURE_VALID_OFFSET) == crc, "capture valid", ALN_CAPTURE_VALID_OFFSET,
         read(ALN_CAPTURE_VALID_OFFSET), crc);
@@ -555,7 +558,8 @@ void test_capture_and_interrupts() {
         "context of a timeout", capture_offset(ALN_ERR_CONTEXT_TIMEOUT),
         read(capture_offset(ALN_ERR_CONTEXT_TIMEOUT)), kTimeoutContext);
   check(read(capture_offset(ALN_ERR_TM_ERROR)) == (0x4u << 16), "block capture kinds",
-        capture_offset(ALN_ERR_TM_ERROR), read(capture_offset(ALN_ERR_TM_ERROR)), 0x4u << 16);  for (int error = 0; error < int(ALN_NUM_ERR); ++error) {
+        capture_offset(ALN_ERR_TM_ERROR), read(capture_offset(ALN_ERR_TM_ERROR)), 0x4u << 16);
+  for (int error = 0; error < int(ALN_NUM_ERR); ++error) {
     uint32_t detail = read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET + 4 * error);
     uint32_t expected = 0;
     if (error < int(ALN_NUM_LINK_ERR)) expected = 0xd0000000u | (error << 8) | uint32_t(kLinks - 1);
