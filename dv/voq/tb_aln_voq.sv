@@ -36,6 +36,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedTableRate = 64'h7AB1_E4A7_0000_000C;
   localparam longint unsigned SeedContextBurst = 64'h0C7B_0457_0000_000D;
   localparam longint unsigned SeedAdoptInflight = 64'h0AD0_F117_0000_000E;
+  localparam longint unsigned SeedResend = 64'h05E5_E4D0_0000_000F;
 
   // Clock, reset and test bookkeeping
 
@@ -391,6 +392,7 @@ module tb_aln_voq;
   } credit_work_t;
 
   credit_work_t credit_network[$];
+  bit resend_request = 1'b0;
   int unsigned credit_cells_sent = 0;
   int unsigned credit_cells_taken = 0;
   int unsigned commands_retired = 0;
@@ -414,6 +416,7 @@ module tb_aln_voq;
     flags = '0;
     flags.num_entries = 8'(voqs.size());
     flags.session_answer = answer;
+    flags.resend = resend_request;
     cell_data[0] = {flags, header};
     for (int unsigned class_index = 0; class_index < NumClasses; class_index++) begin
       aln_window_entry_t entry;
@@ -2043,6 +2046,51 @@ module tb_aln_voq;
     end
   endtask
 
+  // A destination that dropped our entries asks for them again with the
+  // resend flag. Every backlogged VOQ toward it must send a fresh entry,
+  // and an empty one must not.
+  task automatic test_resend();
+    int unsigned cards[$] = '{11};
+    int unsigned busy[$];
+    int unsigned empty = voq_number(11, 15, 7);
+    int unsigned asked;
+    rng_state = seed_for(SeedResend);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    regs.voq_refresh_step = 16'd0;
+    for (int unsigned index = 0; index < 20; index++) begin
+      busy.push_back(voq_number(11, index % NumPorts, index / NumPorts));
+      tm_enqueue(busy[index], between(64, 3000));
+    end
+    step(1500);
+    asked = cycle;
+    resend_request = 1'b1;
+    begin
+      automatic int unsigned none[$];
+      network_send(credit_cell_for(11, dest_session[11], 1'b0, none));
+    end
+    resend_request = 1'b0;
+    step(regs.voq_state_pack_timer * 3 + 300);
+    foreach (busy[index]) begin
+      if (last_entry_cycle[busy[index]] <= asked) begin
+        fail($sformatf("VOQ %0d sent no entry after the resend request", busy[index]));
+      end
+    end
+    if (last_entry_valid[empty] && last_entry_cycle[empty] > asked) begin
+      fail("an empty VOQ answered the resend request");
+    end
+    regs.voq_refresh_step = 16'd8;
+    auto_grant = 1'b1;
+    foreach (busy[index]) begin
+      if (!dirty_flag[busy[index]]) begin
+        dirty_flows.push_back(busy[index]);
+        dirty_flag[busy[index]] = 1'b1;
+      end
+    end
+    drain_and_check(100000);
+  endtask
+
   task automatic test_random();
     int unsigned cards[$] = '{0, 2, 5, 9, 33, 63};
     int unsigned active[$];
@@ -2166,6 +2214,7 @@ module tb_aln_voq;
       else if (test_name == "voq_table_rate") test_table_rate();
       else if (test_name == "voq_context_burst") test_context_burst();
       else if (test_name == "voq_adopt_inflight") test_adopt_inflight();
+      else if (test_name == "voq_resend") test_resend();
       else fail("unknown test");
       check_events();
     end

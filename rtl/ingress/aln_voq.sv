@@ -46,6 +46,7 @@ module aln_voq
   aln_epoch_t [NumCards-1:0] epoch;
   logic [NumCards-1:0] card_open;
   logic adopted_event;
+  logic resend;
   logic refused_event;
 
   // Table operations
@@ -135,7 +136,7 @@ module aln_voq
       .charge_ready_o      (charge_ready),
       .charge_i            (charge_op),
       .epoch_i             (epoch),
-      .rebase_valid_i      (row_valid && row_restart),
+      .rebase_valid_i      (row_valid && row_restart || resend),
       .rebase_card_i       (row_card),
       .rebase_row_i        (nonempty_row),
       .pending_voq_o       (table_pending_voq),
@@ -289,6 +290,7 @@ module aln_voq
       .session_o      (session),
       .adopted_o      (adopted),
       .epoch_o        (epoch),
+      .resend_o       (resend),
       .adopted_event_o(adopted_event),
       .refused_event_o(refused_event)
   );

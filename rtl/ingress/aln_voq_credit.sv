@@ -29,6 +29,7 @@ module aln_voq_credit
     output aln_session_t      [  NumCards-1:0] session_o,
     output logic              [  NumCards-1:0] adopted_o,
     output aln_epoch_t        [  NumCards-1:0] epoch_o,
+    output logic                               resend_o,
     output logic                               adopted_event_o,
     output logic                               refused_event_o
 );
@@ -217,6 +218,9 @@ module aln_voq_credit
 
   assign restart_valid_o = header_step && adopt;
   assign restart_o = '{card: header.src_card, session: header.session};
+
+  // A destination that dropped some of our entries asks for all of them again
+  assign resend_o = header_step && accept && flags.resend;
 
   assign adopted_event_o = header_step && adopt;
   assign refused_event_o = header_step && !accept;

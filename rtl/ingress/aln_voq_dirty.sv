@@ -17,10 +17,12 @@ module aln_voq_dirty
     input  aln_card_index_t                        rebase_card_i,
     input  logic            [VoqsPerCardCount-1:0] rebase_row_i,
     input  logic                                   hold_i,
+    input  logic                                   keep_i,
     input  logic            [ TableBusyStages-2:0] exclude_valid_i,
     input  aln_voq_index_t  [ TableBusyStages-2:0] exclude_voq_i,
     output logic                                   pick_valid_o,
-    output aln_voq_index_t                         pick_voq_o
+    output aln_voq_index_t                         pick_voq_o,
+    output logic                                   pick_force_o
 );
 
   localparam int unsigned GroupBits = 6;
@@ -36,13 +38,14 @@ module aln_voq_dirty
   endfunction
 
   logic [NumVoqs-1:0] dirty_q;
+  logic [NumVoqs-1:0] force_q;
   logic pick;
   aln_voq_index_t pick_voq;
 
   // Bitmap
   // A mark in the cycle of a pick wins, because the decision that was just
-  // picked read the tables before that write. An adoption marks the card's
-  // non-empty VOQs, so they are rebased and announced at once.
+  // picked read the tables before that write. An adoption or a resend request
+  // marks the card's non-empty VOQs, so they are announced at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dirty_q <= '0;
@@ -58,6 +61,23 @@ module aln_voq_dirty
       if (rebase_valid_i) begin
         dirty_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] <=
             dirty_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] | rebase_row_i;
+      end
+    end
+  end
+
+  // Forced entries
+  // A VOQ marked by an adoption or a resend request announces itself even if
+  // nothing changed. A picked decision that will be dropped keeps its mark.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_q <= '0;
+    end else begin
+      if (pick && !keep_i) begin
+        force_q[pick_voq] <= 1'b0;
+      end
+      if (rebase_valid_i) begin
+        force_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] <=
+            force_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] | rebase_row_i;
       end
     end
   end
@@ -194,6 +214,7 @@ module aln_voq_dirty
 
   assign pick_valid_o = pick;
   assign pick_voq_o   = pick_voq;
+  assign pick_force_o = force_q[pick_voq];
 
 `ifndef SYNTHESIS
   initial begin

@@ -84,6 +84,7 @@ module aln_voq_table
   // Lanes
 
   logic pick_valid;
+  logic pick_force;
   aln_voq_index_t pick_voq;
   logic read_valid;
   aln_voq_index_t read_voq;
@@ -190,10 +191,12 @@ module aln_voq_table
       .rebase_card_i  (rebase_card_i),
       .rebase_row_i   (rebase_row_i),
       .hold_i         (hold || refresh_taken),
+      .keep_i         (pick_stale),
       .exclude_valid_i({valid_3_q, valid_2_q, valid_1_q}),
       .exclude_voq_i  ({voq_3_q, voq_2_q, voq_1_q}),
       .pick_valid_o   (pick_valid),
-      .pick_voq_o     (pick_voq)
+      .pick_voq_o     (pick_voq),
+      .pick_force_o   (pick_force)
   );
 
   assign refresh_busy = (valid_1_q && voq_1_q == refresh_voq) || (valid_2_q && voq_2_q == refresh_voq)
@@ -254,6 +257,7 @@ module aln_voq_table
   // Stage 1, gather the tables
 
   logic refresh_1_q;
+  logic force_1_q;
   logic stale_1_q;
   aln_card_index_t card_1;
   aln_epoch_t epoch_1;
@@ -277,6 +281,7 @@ module aln_voq_table
   always_ff @(posedge clk_i) begin
     voq_1_q     <= read_voq;
     refresh_1_q <= refresh_taken;
+    force_1_q   <= !refresh_taken && pick_force;
     stale_1_q   <= stale;
   end
 
@@ -311,6 +316,7 @@ module aln_voq_table
 
   typedef struct packed {
     logic           refresh;
+    logic           forced;
     logic           stale;
     logic           rebase;
     logic           pending;
@@ -339,6 +345,7 @@ module aln_voq_table
     voq_2_q <= voq_1_q;
     gather_q <= '{
         refresh: refresh_1_q,
+        forced: force_1_q,
         stale: stale_1_q,
         rebase: rebase_1,
         pending: pending_i,
@@ -405,6 +412,7 @@ module aln_voq_table
 
   typedef struct packed {
     logic           refresh;
+    logic           forced;
     logic           stale;
     logic           rebase;
     logic           ready;
@@ -435,6 +443,7 @@ module aln_voq_table
     voq_3_q <= voq_2_q;
     decided_q <= '{
         refresh: gather_q.refresh,
+        forced: gather_q.forced,
         stale: gather_q.stale,
         rebase: gather_q.rebase,
         ready: ready_2,
@@ -476,7 +485,8 @@ module aln_voq_table
   // Entry triggers
   // A return also queues an entry so the destination frees its pool share
   // without waiting for the refresh sweep.
-  assign announce_3 = decided_q.refresh || (decided_q.rebase && decided_q.level != LevelEmpty);
+  assign announce_3 = decided_q.refresh
+      || ((decided_q.rebase || decided_q.forced) && decided_q.level != LevelEmpty);
   assign changed_3 = announce_3 || decided_q.returned || decided_q.level != decided_q.old.level
       || need_quanta_3 != sent_quanta_3;
 
