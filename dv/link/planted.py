@@ -9,6 +9,7 @@ root = os.path.abspath(sys.argv[1])
 table = os.path.join(root, "dv/link/planted.tsv")
 build = os.path.abspath(sys.argv[2])
 jobs = sys.argv[3] if len(sys.argv) > 3 else "3"
+only = {int(n) for n in sys.argv[4].split(",")} if len(sys.argv) > 4 and sys.argv[4] else None
 
 
 def run_test(tree, test, build_dir):
@@ -31,6 +32,8 @@ with open(table) as lines:
 
 failures = 0
 for index, (test, path, number, old, new, case) in enumerate(rows):
+    if only and index + 1 not in only:
+        continue
     passed, text = run_test(root, test, os.path.join(build, "real"))
     if not passed:
         print(f"FAIL row {index + 1} ({case}): {test} fails on the real tree: {text}")
@@ -56,5 +59,6 @@ for index, (test, path, number, old, new, case) in enumerate(rows):
         else:
             print(f"PASS row {index + 1} ({case}): {test} catches {path}:{number} ({text})")
 
-print(f"{'FAIL' if failures else 'PASS'} link-planted: {len(rows) - failures} of {len(rows)} rows")
+count = len(only) if only else len(rows)
+print(f"{'FAIL' if failures else 'PASS'} link-planted: {count - failures} of {count} rows")
 sys.exit(1 if failures else 0)
