@@ -4,7 +4,7 @@ set -euo pipefail
 root=$1
 work=$2
 jobs=${3:-2}
-units=${ALN_SYN_UNITS:-"aln_reach aln_reasm aln_seg aln_lmgr aln_lrx aln_ltx aln_spray aln_csr aln_rob aln_voq aln_csched aln_top_reduced"}
+units=${ALN_SYN_UNITS:-"aln_reach aln_reasm aln_csched aln_lmgr aln_voq aln_lrx aln_rob aln_ltx aln_seg aln_spray aln_csr aln_top_reduced"}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 for tool in yosys openroad python3 git; do
   command -v "$tool" > /dev/null || { echo "synth: $tool not found" >&2; exit 1; }
@@ -35,7 +35,7 @@ run_unit() {
   local out=$work/out/$unit
   mkdir -p "$out"
   local start=$(date +%s)
-  ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out \
+  ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SYN_DIR=$work/src/syn \
     timeout 7200 yosys -q -l "$out/yosys.log" -c "$work/src/syn/synth_unit.tcl" \
     > "$out/yosys.stdout" 2>&1 || { echo "$unit: yosys failed" > "$out/failed"; return 0; }
   python3 "$work/src/syn/macros.py" "$top" "$out/$top.v" "$out/$top.macros.v" \

@@ -17,13 +17,15 @@ yosys hierarchy -top $top
 yosys blackbox aln_ram_1r1w*
 
 # Generic synthesis
-yosys synth -top $top -flatten
+yosys synth -top $top -flatten -noabc
 
 # Technology mapping
 # The x1p and xp drive strengths and the scan and gating cells are left out,
-# as the ASAP7 platform of the OpenROAD flow does.
+# as the ASAP7 platform of the OpenROAD flow does. We map with one round of
+# the flow's speed script, because five rounds took over 15 minutes on a
+# unit of 10,000 flops and gained little before placement.
 yosys dfflibmap -liberty $libdir/SEQ.lib
-yosys abc -script $::env(FLOW_HOME)/scripts/abc_speed.script -D 2353 {*}$libs \
+yosys abc -script $::env(ALN_SYN_DIR)/abc.script -D 2353 {*}$libs \
   -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
 yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L

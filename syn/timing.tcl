@@ -19,14 +19,19 @@ source $::env(ALN_SDC)
 
 # Fanout repair
 # Without placement there is no wire load, so the only long nets are the ones
-# of high fanout. They are buffered here as the layout flow would do.
+# of high fanout. They are buffered as the layout flow would do. Plain
+# repair_design inserts no buffer on an unplaced netlist, so the gain-based
+# pre-placement mode is used.
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_max_fanout 16 [current_design]
-repair_design
+repair_design -pre_placement -buffer_gain 4.0
 
 # Nets still above the fanout limit
 set crowded {}
 foreach net [get_nets *] {
+  if {[get_full_name $net] in {clk_i rst_ni}} {
+    continue
+  }
   set pins [llength [get_pins -quiet -of_objects $net]]
   if {$pins > 33} {
     lappend crowded [list $pins [get_full_name $net]]
