@@ -45,6 +45,9 @@ def copy_tree(root, target):
                              capture_output=True).stdout
     subprocess.run(["tar", "-x", "-C", target], input=archive, check=True)
 
+    # Some test recipes expect the build folder to exist
+    os.makedirs(os.path.join(target, "build"))
+
 
 def apply(tree, row):
     """Changes the line of the row, or the one line that still holds its text."""
