@@ -466,7 +466,12 @@ the pointer moves past a link only when its head has been taken or when it
 has no data head. While the link in turn waits for its bank, the first lane
 serves the next eligible link round-robin, so the lane loses no cycle. The
 second lane takes any other eligible link whose context sits in another bank,
-so two cells of one context are never taken in one cycle. A bank is busy in a
+or the next cell of the first lane's own context when the two sequences differ
+in parity. The bank then applies both cells in one read-modify-write of the
+context word, and their slot pointers go to the even and the odd pointer RAM.
+This pair matters because the cells of one large packet are sprayed over every
+link at once, and with one cell of a context a cycle such a burst drains at
+half the merge's rate. A bank is busy in a
 cycle when a release update, a timeout probe, a timeout or a tail skip uses
 it, and the dispatcher never gives one bank operations in two consecutive
 cycles. The link in turn is therefore taken within two cycles, and any data

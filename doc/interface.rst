@@ -1991,7 +1991,8 @@ Where requests meet
    * - Credit for a VOQ with a command outstanding
      - Added to the balance. Nothing is returned until the command retires.
    * - Two cells of one context on two links in one cycle
-     - The merge takes them in different cycles
+     - Taken together when their sequences differ in parity, and judged
+       against the same E. Otherwise taken in different cycles.
    * - Cell insert and packet release on one context in one cycle
      - Both take effect, and readiness is decided on the updated context
    * - Cell arrival and reorder timeout on one context in one cycle

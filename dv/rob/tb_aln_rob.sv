@@ -477,12 +477,31 @@ module tb_aln_rob;
   // leave, whole or cut short by an error cell, or not at all.
   Packet uncertain_of[NumContexts][$];
 
+  function automatic int nearest_damaged(aln_word_t word);
+    int best = 0;
+    int best_bits = WordBits + 1;
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      if (contexts[ctx].released.size() != 0 && contexts[ctx].released[0].cells[0].damaged) begin
+        int bits = $countones(contexts[ctx].released[0].cells[0].data[0] ^ word);
+        if (bits < best_bits) begin
+          best = ctx;
+          best_bits = bits;
+        end
+      end
+    end
+    return best;
+  endfunction
+
   task automatic check_released_cell(aln_release_cell_t released);
     aln_cell_hdr_t header = aln_cell_hdr_t'(released.data[0][HeaderBits-1:0]);
     Cell item;
     if (current_packet == null) begin
       int ctx = ctx_index('{card: header.src_card, tclass: header.tclass});
-      Context model = contexts[ctx];
+      Context model;
+      // A damaged first cell may carry a damaged header, so its packet is
+      // the waiting one whose first cell is nearest to it
+      if (released.ecc_error) ctx = nearest_damaged(released.data[0]);
+      model = contexts[ctx];
       while (uncertain_of[ctx].size() != 0 && current_packet == null) begin
         Packet candidate = uncertain_of[ctx].pop_front();
         if (candidate.cells[0].data == released.data || candidate.cells[0].damaged)

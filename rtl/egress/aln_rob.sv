@@ -121,9 +121,8 @@ module aln_rob
   rob_op_t op;
   rob_pointer_t [1:0] alloc_pointer;
   logic [1:0] alloc_valid;
-  logic [RowBanks-1:0] accept;
-  logic [RowBanks-1:0] accept_lane;
-  aln_rob_cell_e [RowBanks-1:0] cell_event;
+  logic [RowBanks-1:0][1:0] accept;
+  aln_rob_cell_e [RowBanks-1:0][1:0] cell_event;
   rob_entry_t [RowBanks-1:0] cell_entry;
   logic [RowBanks-1:0] window_valid;
   rob_entry_t [RowBanks-1:0] window_entry;
@@ -150,14 +149,14 @@ module aln_rob
   logic [RowBanks-1:0][BankContexts-1:0] nonempty;
 
   for (genvar bank = 0; bank < RowBanks; bank++) begin : g_bank
-    rob_insert_t insert;
+    rob_insert_t [1:0] insert;
     rob_op_t bank_op;
 
     always_comb begin
-      insert = '0;
       for (int lane = 0; lane < 2; lane++) begin
+        insert[lane] = '0;
         if (lanes[lane].valid && lanes[lane].bank == rob_bank_t'(bank)) begin
-          insert = lane_insert[lane];
+          insert[lane] = lane_insert[lane];
         end
       end
       bank_op = op;
@@ -179,7 +178,6 @@ module aln_rob
         .alloc_pointer_i  (alloc_pointer),
         .alloc_valid_i    (alloc_valid),
         .accept_o         (accept[bank]),
-        .accept_lane_o    (accept_lane[bank]),
         .cell_event_o     (cell_event[bank]),
         .cell_entry_o     (cell_entry[bank]),
         .window_valid_o   (window_valid[bank]),
@@ -231,7 +229,7 @@ module aln_rob
   always_comb begin
     lane_accept = '0;
     for (int bank = 0; bank < RowBanks; bank++) begin
-      lane_accept[accept_lane[bank]] |= accept[bank];
+      lane_accept |= accept[bank];
     end
     for (int lane = 0; lane < 2; lane++) begin
       accept_tag[lane] = '{
@@ -392,16 +390,16 @@ module aln_rob
   end
 
   // Events
-  // The bank of an insert is known only at B1, so its outcome is matched
-  // back to its lane there.
   aln_rob_events_t events_d;
 
   always_comb begin
     events_d = '0;
     for (int bank = 0; bank < RowBanks; bank++) begin
-      if (cell_event[bank] != RobCellNone) begin
-        events_d.lane_event[accept_lane[bank]] = cell_event[bank];
-        events_d.lane_ctx[accept_lane[bank]]   = ctx_of(rob_bank_t'(bank), cell_entry[bank]);
+      for (int lane = 0; lane < 2; lane++) begin
+        if (cell_event[bank][lane] != RobCellNone) begin
+          events_d.lane_event[lane] = cell_event[bank][lane];
+          events_d.lane_ctx[lane]   = ctx_of(rob_bank_t'(bank), cell_entry[bank]);
+        end
       end
       if (timeout[bank] || tail_discard[bank]) begin
         events_d.timeout_ctx = ctx_of(rob_bank_t'(bank), restart_entry[bank]);

@@ -3,6 +3,8 @@
 // control cell, from registered heads, and pop the picked heads one cycle
 // later. The first data lane serves the link in turn whenever its bank is
 // free, so every data head is taken within two cycles per link ahead of it.
+// The second lane takes a cell of another bank, or the next cell of the same
+// context when its sequence parity differs, which the bank applies together.
 // Control cells go into one queue per route and are dropped when it is full,
 // so no head ever waits for a consumer.
 module aln_rob_merge
@@ -61,6 +63,8 @@ module aln_rob_merge
   aln_link_mask_t control_head;
   route_e [NumLinks-1:0] route;
   rob_bank_t [NumLinks-1:0] head_bank;
+  aln_ctx_index_t [NumLinks-1:0] head_ctx;
+  aln_link_mask_t head_parity;
   aln_link_mask_t popping_q;
 
   always_comb begin
@@ -72,7 +76,9 @@ module aln_rob_merge
       aln_ctx_id_t   ctx;
       header = aln_cell_hdr_t'(rx_cells_i[link].data[0][HeaderBits-1:0]);
       ctx = '{card: header.src_card, tclass: header.tclass};
-      head_bank[link] = bank_of(ctx_index(ctx));
+      head_ctx[link] = ctx_index(ctx);
+      head_bank[link] = bank_of(head_ctx[link]);
+      head_parity[link] = header.ctx_seq[0];
       unique case (header.unit)
         UnitCredit: route[link] = RouteCredit;
         UnitVoqState: route[link] = RouteVoqState;
@@ -103,6 +109,8 @@ module aln_rob_merge
   aln_link_mask_t second_grant;
   link_index_t second_index;
   rob_bank_t first_bank;
+  aln_ctx_index_t first_ctx;
+  logic first_parity;
   rob_bank_t second_bank;
 
   always_comb begin
@@ -145,12 +153,17 @@ module aln_rob_merge
 
   always_comb begin
     first_bank = '0;
+    first_ctx = '0;
+    first_parity = 1'b0;
     for (int link = 0; link < NumLinks; link++) begin
       first_bank |= first_grant[link] ? head_bank[link] : '0;
+      first_ctx |= first_grant[link] ? head_ctx[link] : '0;
+      first_parity |= first_grant[link] && head_parity[link];
     end
     for (int link = 0; link < NumLinks; link++) begin
       second_request[link] = data_request[link] && lane_open_i[1] && !first_grant[link] &&
-          !(first_valid && head_bank[link] == first_bank);
+          (!first_valid || head_bank[link] != first_bank ||
+           (head_ctx[link] == first_ctx && head_parity[link] != first_parity));
     end
   end
 
@@ -352,10 +365,24 @@ module aln_rob_merge
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
-  lanes_to_different_banks :
+  // Only the context fields of the header are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  aln_cell_hdr_t [1:0] lane_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_header[lane] = aln_cell_hdr_t'(lanes_o[lane].data[0][HeaderBits-1:0]);
+    end
+  end
+
+  lanes_share_bank_only_as_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lanes_o[0].valid && lanes_o[1].valid |-> lanes_o[0].bank != lanes_o[1].bank)
-  else $error("aln_rob_merge: both lanes picked for one context bank");
+      lanes_o[0].valid && lanes_o[1].valid && lanes_o[0].bank == lanes_o[1].bank |->
+      lane_header[0].src_card == lane_header[1].src_card &&
+      lane_header[0].tclass == lane_header[1].tclass &&
+      lane_header[0].ctx_seq[0] != lane_header[1].ctx_seq[0])
+  else $error("aln_rob_merge: both lanes picked for one bank, not as a pair of one context");
 
   no_double_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -21,15 +21,14 @@ module aln_rob_window
     output logic init_done_o,
 
     // B0
-    input rob_insert_t insert_i,
+    input rob_insert_t [1:0] insert_i,
     input rob_op_t op_i,
 
     // B1
     input rob_pointer_t [1:0] alloc_pointer_i,
     input logic [1:0] alloc_valid_i,
-    output logic accept_o,
-    output logic accept_lane_o,
-    output aln_rob_cell_e cell_event_o,
+    output logic [1:0] accept_o,
+    output aln_rob_cell_e [1:0] cell_event_o,
     output rob_entry_t cell_entry_o,
     output logic window_valid_o,
     output rob_entry_t window_entry_o,
@@ -92,9 +91,9 @@ module aln_rob_window
   rob_row_t b0_mask;
 
   always_comb begin
-    b0_valid = op_i.valid || insert_i.valid;
+    b0_valid = op_i.valid || insert_i[0].valid || insert_i[1].valid;
     b0_kind  = op_i.valid ? op_i.kind : OpInsert;
-    b0_entry = op_i.valid ? op_i.entry : insert_i.entry;
+    b0_entry = op_i.valid ? op_i.entry : insert_i[0].valid ? insert_i[0].entry : insert_i[1].entry;
     b0_span  = rob_span_t'(op_i.to - op_i.from);
     b0_mask  = '0;
     for (int slot = 0; slot < WindowSlots; slot++) begin
@@ -107,7 +106,7 @@ module aln_rob_window
   logic b1_valid_q;
   rob_op_e b1_kind_q;
   rob_entry_t b1_entry_q;
-  rob_insert_t b1_insert_q;
+  rob_insert_t [1:0] b1_insert_q;
   rob_op_t b1_op_q;
   rob_row_t b1_mask_q;
 
@@ -169,55 +168,68 @@ module aln_rob_window
   end
 
   // B1: classify and update
-  rob_slot_t slot;
-  rob_row_t slot_bit;
-  aln_ctx_seq_t distance;
-  logic below;
-  logic in_window;
-  logic hit;
-  logic accept;
+  // Two inserts meet here only as a pair of one context with sequences of
+  // different parity, so their slots and pointer RAMs differ.
+  rob_slot_t [1:0] slot;
+  rob_row_t [1:0] slot_bit;
+  aln_ctx_seq_t [1:0] distance;
+  logic [1:0] below;
+  logic [1:0] in_window;
+  logic [1:0] hit;
+  logic [1:0] accept;
   logic applied;
   logic [8:0] window;
   rob_row_t dropped;
 
-  assign slot = b1_insert_q.seq[SlotBits-1:0];
-  assign slot_bit = rob_row_t'(1) << slot;
-  assign distance = b1_insert_q.seq - state.receive_point;
-  assign below = distance[CtxSeqBits-1];
   assign window = (window_cells_i > 9'(WindowSlots)) ? 9'(WindowSlots) : window_cells_i;
-  assign in_window = !below && distance < aln_ctx_seq_t'(window);
-  assign hit = (state.present & slot_bit) != '0;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      slot[lane] = b1_insert_q[lane].seq[SlotBits-1:0];
+      slot_bit[lane] = rob_row_t'(1) << slot[lane];
+      distance[lane] = b1_insert_q[lane].seq - state.receive_point;
+      below[lane] = distance[lane][CtxSeqBits-1];
+      in_window[lane] = !below[lane] && distance[lane] < aln_ctx_seq_t'(window);
+      hit[lane] = (state.present & slot_bit[lane]) != '0;
+    end
+  end
 
   always_comb begin
     next_state = state;
     write = renewed;
-    accept = 1'b0;
+    accept = '0;
     applied = 1'b0;
     dropped = '0;
-    cell_event_o = RobCellNone;
+    cell_event_o = {RobCellNone, RobCellNone};
     window_valid_o = 1'b0;
     unique case (b1_kind_q)
       OpInsert: begin
-        if (!b1_insert_q.session_ok) begin
-          cell_event_o = RobCellWrongSession;
-        end else if (below || (in_window && hit)) begin
-          cell_event_o = RobCellDuplicate;
-        end else if (!in_window) begin
-          cell_event_o = RobCellOutOfWindow;
-        end else begin
-          accept = alloc_valid_i[b1_insert_q.lane];
-          cell_event_o = RobCellAccepted;
-        end
-        if (accept) begin
-          write = 1'b1;
-          next_state.present = state.present | slot_bit;
-          next_state.eop = state.eop | (b1_insert_q.eop ? slot_bit : '0);
-          next_state.sop = state.sop | (b1_insert_q.sop ? slot_bit : '0);
-          next_state.version = state.version + 1'b1;
-          // A packet start at E ends the skipping of a lost packet's tail
-          if (b1_insert_q.sop && distance == '0) begin
-            next_state.discard = 1'b0;
+        for (int lane = 0; lane < 2; lane++) begin
+          if (b1_insert_q[lane].valid) begin
+            if (!b1_insert_q[lane].session_ok) begin
+              cell_event_o[lane] = RobCellWrongSession;
+            end else if (below[lane] || (in_window[lane] && hit[lane])) begin
+              cell_event_o[lane] = RobCellDuplicate;
+            end else if (!in_window[lane]) begin
+              cell_event_o[lane] = RobCellOutOfWindow;
+            end else begin
+              accept[lane] = alloc_valid_i[lane];
+              cell_event_o[lane] = RobCellAccepted;
+            end
           end
+          if (accept[lane]) begin
+            write = 1'b1;
+            next_state.present = next_state.present | slot_bit[lane];
+            next_state.eop = next_state.eop | (b1_insert_q[lane].eop ? slot_bit[lane] : '0);
+            next_state.sop = next_state.sop | (b1_insert_q[lane].sop ? slot_bit[lane] : '0);
+            // A packet start at E ends the skipping of a lost packet's tail
+            if (b1_insert_q[lane].sop && distance[lane] == '0) begin
+              next_state.discard = 1'b0;
+            end
+          end
+        end
+        if (accept != '0) begin
+          next_state.version = state.version + 1'b1;
         end
       end
       OpRelease, OpTimeout, OpSkip: begin
@@ -243,7 +255,6 @@ module aln_rob_window
   end
 
   assign accept_o = accept;
-  assign accept_lane_o = b1_insert_q.lane;
   assign cell_entry_o = b1_entry_q;
   assign window_entry_o = b1_entry_q;
   assign window_point_o = next_state.receive_point;
@@ -284,17 +295,19 @@ module aln_rob_window
 
   // Slot pointers
   for (genvar parity = 0; parity < 2; parity++) begin : g_pointers
+    logic write_lane;
     logic [PairBits-1:0] write_address;
-    assign write_address = {b1_entry_q, slot[SlotBits-1:1]};
+    assign write_lane = accept[1] && slot[1][0] == parity[0];
+    assign write_address = {b1_entry_q, slot[write_lane][SlotBits-1:1]};
 
     aln_ram_1r1w #(
         .Depth (PointerDepth),
         .data_t(rob_pointer_t)
     ) u_pointer_ram (
         .clk_i    (clk_i),
-        .wr_en_i  (accept && slot[0] == parity[0]),
+        .wr_en_i  ((accept[0] && slot[0][0] == parity[0]) || write_lane),
         .wr_addr_i(write_address),
-        .wr_data_i(alloc_pointer_i[b1_insert_q.lane]),
+        .wr_data_i(alloc_pointer_i[write_lane]),
         .rd_en_i  (pointer_read_i[parity]),
         .rd_addr_i(pointer_address_i[parity]),
         .rd_data_o(pointer_data_o[parity])
@@ -325,7 +338,7 @@ module aln_rob_window
           valid: b1_valid_q,
           kind: b1_kind_q,
           entry: b1_entry_q,
-          done: accept || applied,
+          done: accept != '0 || applied,
           renewed: renewed,
           was_discarding: state.discard,
           version: next_state.version,
@@ -536,8 +549,10 @@ module aln_rob_window
 
   logic unused_fields;
   assign unused_fields = ^{
-    b1_insert_q.valid,
-    b1_insert_q.entry,
+    b1_insert_q[0].lane,
+    b1_insert_q[1].lane,
+    b1_insert_q[0].entry,
+    b1_insert_q[1].entry,
     b1_op_q.valid,
     b1_op_q.kind,
     b1_op_q.bank,
@@ -552,19 +567,28 @@ module aln_rob_window
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
   one_operation_a_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(op_i.valid && insert_i.valid))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(op_i.valid && (insert_i[0].valid || insert_i[1].valid)))
   else $error("aln_rob_window: insert and operation in one cycle");
+
+  inserts_pair_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      insert_i[0].valid && insert_i[1].valid |->
+      insert_i[0].entry == insert_i[1].entry && insert_i[0].seq[0] != insert_i[1].seq[0])
+  else $error("aln_rob_window: two inserts that are not a pair of one context");
 
   release_from_receive_point :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b1_kind_q == OpRelease && applied |-> b1_op_q.from == state.receive_point)
   else $error("aln_rob_window: release does not start at E");
 
-  accepted_insert_has_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b1_kind_q == OpInsert && b1_insert_q.session_ok && in_window && !hit |->
-      alloc_valid_i[b1_insert_q.lane])
-  else $error("aln_rob_window: in-window cell without a free buffer cell");
+  for (genvar lane = 0; lane < 2; lane++) begin : g_insert_check
+    accepted_insert_has_buffer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        b1_kind_q == OpInsert && b1_insert_q[lane].valid && b1_insert_q[lane].session_ok &&
+        in_window[lane] && !hit[lane] |-> alloc_valid_i[lane])
+    else $error("aln_rob_window: in-window cell without a free buffer cell");
+  end
 
   listed_has_packet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
