@@ -71,6 +71,14 @@ def apply(tree, row):
 
 def run_tests(tree, tests, log_dir, timeout):
     """First failing test, or None when every test passes."""
+    environment = dict(os.environ)
+    # Mutant copies share most of their generated C++, so the compiler cache
+    # saves the bulk of every build after the unmutated one.
+    if shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+        environment["CCACHE_DIR"] = os.path.join(os.path.dirname(tree), "ccache")
+        environment["CCACHE_BASEDIR"] = os.path.dirname(tree)
+        environment["CCACHE_NOHASHDIR"] = "1"
     for test in tests:
         log = os.path.join(log_dir, f"{test}.log")
         start = time.time()
@@ -79,7 +87,7 @@ def run_tests(tree, tests, log_dir, timeout):
                 result = subprocess.run(
                     ["make", "-C", tree, "--no-print-directory", f"BUILD={tree}/build",
                      "JOBS=1", f"test-{test}"],
-                    stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
+                    stdout=out, stderr=subprocess.STDOUT, timeout=timeout, env=environment)
                 code = result.returncode
             except subprocess.TimeoutExpired:
                 return ("timeout", test, time.time() - start)
