@@ -12,10 +12,18 @@ done
 
 # Snapshot of the committed tree
 # Synthesis reads the last commit so that edits in progress do not leak in.
-rm -rf "$work/src" "$work/out"
-mkdir -p "$work/src" "$work/out" "$work/lib"
-git -C "$root" archive HEAD rtl syn | tar -x -C "$work/src"
-git -C "$root" rev-parse HEAD > "$work/out/commit.txt"
+# With ALN_SYN_TIMING_ONLY=1 the netlists of the last run are timed again
+# with the committed scripts.
+timing_only=${ALN_SYN_TIMING_ONLY:-0}
+if [ "$timing_only" = 1 ]; then
+  rm -rf "$work/src/syn"
+  git -C "$root" archive HEAD syn | tar -x -C "$work/src"
+else
+  rm -rf "$work/src" "$work/out"
+  mkdir -p "$work/src" "$work/out" "$work/lib"
+  git -C "$root" archive HEAD rtl syn | tar -x -C "$work/src"
+  git -C "$root" rev-parse HEAD > "$work/out/commit.txt"
+fi
 
 # Slow-corner RVT libraries
 nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -35,9 +43,20 @@ run_unit() {
   local out=$work/out/$unit
   mkdir -p "$out"
   local start=$(date +%s)
+  if [ "$timing_only" = 1 ] && [ -f "$out/$top.v" ]; then
+    time_unit "$unit" "$top" "$out" "$start"
+    return 0
+  fi
   ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SYN_DIR=$work/src/syn \
     timeout 7200 yosys -q -l "$out/yosys.log" -c "$work/src/syn/synth_unit.tcl" \
     > "$out/yosys.stdout" 2>&1 || { echo "$unit: yosys failed" > "$out/failed"; return 0; }
+  time_unit "$unit" "$top" "$out" "$start"
+}
+
+# Macro models and timing of one netlist
+time_unit() {
+  local unit=$1 top=$2 out=$3 start=$4
+  rm -f "$out/failed"
   python3 "$work/src/syn/macros.py" "$top" "$out/$top.v" "$out/$top.macros.v" \
     "$out/$top.mapped.v" "$out/$top.macros.lib" "$out/$top.macros.lef" > "$out/macros.log" 2>&1 ||
     { echo "$unit: macro models failed" > "$out/failed"; return 0; }
@@ -47,8 +66,8 @@ run_unit() {
   echo $(( $(date +%s) - start )) > "$out/seconds"
   echo "$unit done in $(cat "$out/seconds") s"
 }
-export -f run_unit
-export work
+export -f run_unit time_unit
+export work timing_only
 
 printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
 

@@ -32,9 +32,21 @@ foreach net [get_nets *] {
   if {[get_full_name $net] in {clk_i rst_ni}} {
     continue
   }
-  set pins [llength [get_pins -quiet -of_objects $net]]
-  if {$pins > 33} {
-    lappend crowded [list $pins [get_full_name $net]]
+  set pins [get_pins -quiet -of_objects $net]
+  if {[llength $pins] <= 33} {
+    continue
+  }
+
+  # The single tie cell of each level drives every unused set or reset pin
+  set tied 0
+  foreach pin $pins {
+    if {[string match TIE* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      set tied 1
+      break
+    }
+  }
+  if {!$tied} {
+    lappend crowded [list [llength $pins] [get_full_name $net]]
   }
 }
 set handle [open $out/$top.fanout.rpt w]
@@ -46,8 +58,10 @@ close $handle
 
 # Reports
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
-  -fields {fanout} -digits 1 > $out/$top.paths.rpt
+  -fields {fanout net} -digits 1 > $out/$top.paths.rpt
 report_worst_slack -max -digits 1 > $out/$top.slack.rpt
 report_tns -digits 1 >> $out/$top.slack.rpt
-report_design_area > $out/$top.area.rpt
+set handle [open $out/$top.area.rpt w]
+puts $handle [format "Design area %.1f u^2" [expr {[rsz::design_area] * 1e12}]]
+close $handle
 exit
