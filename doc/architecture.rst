@@ -664,9 +664,11 @@ the tables need no clearing sweep, and a whole source is cleared in one cycle.
 
 VOQ-state cells wait in a 64-cell queue in front of the entry path. A cell of
 n entries takes n cycles, plus one when it changes a session. The queue never
-refuses a cell. When it is full the cell is dropped and counted, and the next
+refuses a cell. When it is full the cell is dropped and counted, and a later
 credit cell to that source carries a resend request, which makes the source
-queue an entry for every VOQ toward us that is not empty.
+queue an entry for every VOQ toward us that is not empty. One request goes out
+per refresh interval over all sources, so the requests cannot feed the
+overflow they answer.
 
 Grants are packed per source card into credit cells, up to 52 entries, with a
 packing timer. Every credit cell also carries the receive points of that

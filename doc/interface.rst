@@ -1450,10 +1450,12 @@ VOQ-state cells enter a queue of 64 cells, and their entries are applied in
 arrival order, one a cycle, whatever the grants do. A cell of n entries takes
 n cycles, and one more when it opens, closes, synchronizes or announces a
 session. ``voq_state_ready`` is high from the end of initialization on. A cell
-that finds the queue full is dropped and counted (``state_dropped``), and the
-next credit cell to its source, sent at once, carries ``resend`` = 1. Entries
-hold absolute state with stamps, so the entries the source then sends again
-repair everything the dropped cell carried. Cells of one source are never
+that finds the queue full is dropped and counted (``state_dropped``), and its
+source is asked to resend with ``resend`` = 1 in a credit cell. One such
+request goes out per ``CREDIT_REFRESH`` cycles over all sources, because each
+can bring back 128 entries, and the others wait their turn. Entries hold
+absolute state with stamps, so the entries the source then sends again repair
+everything the dropped cell carried. Cells of one source are never
 applied out of arrival order, and a drop can only remove whole cells.
 
 Sixty-three sources each sending one full cell at once (882 entries) fit in the

@@ -1806,8 +1806,8 @@ module tb_aln_csched;
   endtask
 
   // A burst of full cells overflows the input queue. The dropped cells are
-  // asked for again, at most once per refresh interval and source, and every
-  // packet still gets its credit.
+  // asked for again, one source per refresh interval, and every packet still
+  // gets its credit.
   task automatic test_overflow();
     int sources[$] = '{10, 11, 12, 13, 14, 15, 16, 17};
     longint unsigned sent[NumCards];
@@ -1838,8 +1838,8 @@ module tb_aln_csched;
     $display("%s: %0d cells dropped, %0d resend requests", test_name, count_state_dropped,
              resend_requests);
     if (count_state_dropped == 0 || resend_requests == 0) fail("queue never overflowed");
-    if (resend_requests > sources.size() * (cycle / regs.credit_refresh + 1)) begin
-      fail("resend requested more than once per refresh interval");
+    if (resend_requests > cycle / regs.credit_refresh + 1) begin
+      fail("more than one resend request per refresh interval");
     end
   endtask
 

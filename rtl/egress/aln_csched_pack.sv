@@ -67,7 +67,7 @@ module aln_csched_pack
   logic [Sources-1:0] announce_q;
   logic [Sources-1:0] answer_q;
   logic [Sources-1:0] resend_q;
-  logic [Sources-1:0] resend_sent_q;
+  logic resend_token_q;
   logic [Sources-1:0] resend_due;
   logic [Sources-1:0] active_q;
   aln_session_t [Sources-1:0] session_q;
@@ -144,22 +144,30 @@ module aln_csched_pack
   );
 
   // Resend requests
-  // A source is asked to resend at most once per refresh interval, because
-  // each request can bring back up to 128 entries and would otherwise feed
-  // the overflow it answers. A request that has to wait is kept.
+  // One resend request goes out per refresh interval over all sources,
+  // because each can bring back up to 128 entries and several at once would
+  // feed the overflow they answer. Requests that have to wait are kept.
   timer_t resend_epoch_q;
   logic   resend_epoch_end;
 
   assign resend_epoch_end = resend_epoch_q >= regs_i.credit_refresh;
-  assign resend_due = resend_q & ~resend_sent_q;
+  assign resend_due = resend_token_q ? resend_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resend_epoch_q <= '0;
-    end else if (resend_epoch_end) begin
-      resend_epoch_q <= '0;
+      resend_token_q <= 1'b1;
     end else begin
-      resend_epoch_q <= resend_epoch_q + 1'b1;
+      if (resend_epoch_end) begin
+        resend_epoch_q <= '0;
+      end else begin
+        resend_epoch_q <= resend_epoch_q + 1'b1;
+      end
+      if (resend_epoch_end) begin
+        resend_token_q <= 1'b1;
+      end else if (start && resend_due[start_source]) begin
+        resend_token_q <= 1'b0;
+      end
     end
   end
 
@@ -233,7 +241,6 @@ module aln_csched_pack
         announce_q[source] <= 1'b0;
         answer_q[source] <= 1'b0;
         resend_q[source] <= 1'b0;
-        resend_sent_q[source] <= 1'b0;
         active_q[source] <= 1'b0;
         session_q[source] <= '0;
         guard_q[source] <= '0;
@@ -286,11 +293,6 @@ module aln_csched_pack
           resend_q[source] <= 1'b1;
         end else if (start_here && resend_due[source]) begin
           resend_q[source] <= 1'b0;
-        end
-        if (flush_here || resend_epoch_end) begin
-          resend_sent_q[source] <= 1'b0;
-        end else if (start_here && resend_due[source]) begin
-          resend_sent_q[source] <= 1'b1;
         end
         if (control_here) begin
           unique case (control_i.kind)
