@@ -37,6 +37,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedContextBurst = 64'h0C7B_0457_0000_000D;
   localparam longint unsigned SeedAdoptInflight = 64'h0AD0_F117_0000_000E;
   localparam longint unsigned SeedResend = 64'h05E5_E4D0_0000_000F;
+  localparam longint unsigned SeedHotVoq = 64'h0407_0000_0000_0010;
 
   // Clock, reset and test bookkeeping
 
@@ -2091,6 +2092,33 @@ module tb_aln_voq;
     drain_and_check(100000);
   endtask
 
+  // One VOQ gets a new packet, and so a depth report, every cycle while it
+  // holds credit. Reports must not hold its commands back.
+  task automatic test_hot_voq();
+    int unsigned cards[$] = '{12};
+    int unsigned voq = voq_number(12, 3, 3);
+    int unsigned commands_before;
+    rng_state = seed_for(SeedHotVoq);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    regs.allowance_cap = 24'd1024;
+    tm_enqueue(voq, 64);
+    step(1000);
+    commands_before = command_count[voq];
+    repeat (3000) begin
+      tm_enqueue(voq, 64);
+      step(1);
+    end
+    $display("%0d commands while the VOQ was reported every cycle",
+             command_count[voq] - commands_before);
+    if (command_count[voq] - commands_before < 20) begin
+      fail($sformatf("only %0d commands while the VOQ was reported every cycle",
+                     command_count[voq] - commands_before));
+    end
+    regs.allowance_cap = 24'd16384;
+    drain_and_check(200000);
+  endtask
+
   task automatic test_random();
     int unsigned cards[$] = '{0, 2, 5, 9, 33, 63};
     int unsigned active[$];
@@ -2215,6 +2243,7 @@ module tb_aln_voq;
       else if (test_name == "voq_context_burst") test_context_burst();
       else if (test_name == "voq_adopt_inflight") test_adopt_inflight();
       else if (test_name == "voq_resend") test_resend();
+      else if (test_name == "voq_hot_voq") test_hot_voq();
       else fail("unknown test");
       check_events();
     end

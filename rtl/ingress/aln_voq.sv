@@ -80,8 +80,8 @@ module aln_voq
   aln_bytes_t credit_added_bytes;
   logic returned;
   aln_bytes_t returned_bytes;
-  logic [TableBusyStages-1:0] busy_valid;
-  aln_voq_index_t [TableBusyStages-1:0] busy_voq;
+  aln_voq_index_t early_voq;
+  logic early_pending;
 
   // Dequeue path
   logic candidate_valid;
@@ -159,9 +159,7 @@ module aln_voq
       .returned_bytes_o    (returned_bytes),
       .issue_read_i        (side_read),
       .issue_voq_i         (side_voq),
-      .issue_entry_o       (side_entry),
-      .busy_valid_o        (busy_valid),
-      .busy_voq_o          (busy_voq)
+      .issue_entry_o       (side_entry)
   );
 
   aln_voq_sched u_sched (
@@ -181,6 +179,8 @@ module aln_voq
       .table_pending_o    (table_pending),
       .issue_pending_voq_i(issue_pending_voq),
       .issue_pending_o    (issue_pending),
+      .early_voq_i        (early_voq),
+      .early_pending_o    (early_pending),
       .old_set_i          (row_valid && row_restart),
       .old_card_i         (row_card),
       .old_voq_i          (voq_index(seg_old_voq_i)),
@@ -203,8 +203,8 @@ module aln_voq
       .side_entry_i      (side_entry),
       .epoch_i           (epoch),
       .card_open_i       (card_open),
-      .busy_valid_i      (busy_valid),
-      .busy_voq_i        (busy_voq),
+      .early_voq_o       (early_voq),
+      .early_pending_i   (early_pending),
       .pending_voq_o     (issue_pending_voq),
       .pending_i         (issue_pending),
       .window_context_o  (window_context),

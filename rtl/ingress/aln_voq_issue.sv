@@ -10,38 +10,38 @@ module aln_voq_issue
   import aln_pkg::*;
   import aln_voq_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // Each unit reads only its own fields of the register set
     /* verilator lint_off UNUSEDSIGNAL */
-    input  aln_regs_t                                  regs_i,
+    input  aln_regs_t                               regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                       candidate_valid_i,
-    input  aln_voq_index_t                             candidate_voq_i,
-    output logic                                       side_read_o,
-    output aln_voq_index_t                             side_voq_o,
-    input  aln_voq_issue_entry_t                       side_entry_i,
-    input  aln_epoch_t           [       NumCards-1:0] epoch_i,
-    input  logic                 [       NumCards-1:0] card_open_i,
-    input  logic                 [TableBusyStages-1:0] busy_valid_i,
-    input  aln_voq_index_t       [TableBusyStages-1:0] busy_voq_i,
-    output aln_voq_index_t                             pending_voq_o,
-    input  logic                                       pending_i,
-    output aln_ctx_index_t                             window_context_o,
-    input  logic                 [     CtxSeqBits-1:0] window_inflight_i,
-    input  aln_window_count_t                          window_reserved_i,
-    input  logic                 [   CommandSlots-1:0] slot_free_i,
-    output logic                                       alloc_valid_o,
-    output aln_voq_reservation_t                       alloc_o,
-    output logic                                       reserve_valid_o,
-    output aln_ctx_index_t                             reserve_context_o,
-    output aln_window_count_t                          reserve_cells_o,
-    output logic                                       pending_set_o,
-    output aln_voq_index_t                             pending_set_voq_o,
-    output logic                                       hold_o,
-    output logic                                       tm_dequeue_valid_o,
-    input  logic                                       tm_dequeue_ready_i,
-    output aln_dequeue_cmd_t                           tm_dequeue_o
+    input  logic                                    candidate_valid_i,
+    input  aln_voq_index_t                          candidate_voq_i,
+    output logic                                    side_read_o,
+    output aln_voq_index_t                          side_voq_o,
+    input  aln_voq_issue_entry_t                    side_entry_i,
+    input  aln_epoch_t           [    NumCards-1:0] epoch_i,
+    input  logic                 [    NumCards-1:0] card_open_i,
+    output aln_voq_index_t                          early_voq_o,
+    input  logic                                    early_pending_i,
+    output aln_voq_index_t                          pending_voq_o,
+    input  logic                                    pending_i,
+    output aln_ctx_index_t                          window_context_o,
+    input  logic                 [  CtxSeqBits-1:0] window_inflight_i,
+    input  aln_window_count_t                       window_reserved_i,
+    input  logic                 [CommandSlots-1:0] slot_free_i,
+    output logic                                    alloc_valid_o,
+    output aln_voq_reservation_t                    alloc_o,
+    output logic                                    reserve_valid_o,
+    output aln_ctx_index_t                          reserve_context_o,
+    output aln_window_count_t                       reserve_cells_o,
+    output logic                                    pending_set_o,
+    output aln_voq_index_t                          pending_set_voq_o,
+    output logic                                    hold_o,
+    output logic                                    tm_dequeue_valid_o,
+    input  logic                                    tm_dequeue_ready_i,
+    output aln_dequeue_cmd_t                        tm_dequeue_o
 );
 
   localparam int unsigned UsedBits = CtxSeqBits + 1;
@@ -49,23 +49,6 @@ module aln_voq_issue
   localparam int unsigned SpareBytesBits = WindowBits + 6;
   localparam int unsigned CommandFifoDepth = 4;
 
-  function automatic logic busy_hit(logic [TableBusyStages-1:0] valid,
-                                    aln_voq_index_t [TableBusyStages-1:0] voqs,
-                                    aln_voq_index_t voq);
-    logic hit = 1'b0;
-    for (int stage = 0; stage < TableBusyStages; stage++) begin
-      hit |= valid[stage] && voqs[stage] == voq;
-    end
-    return hit;
-  endfunction
-
-  // Table operations on the candidate's VOQ, stage by stage
-  logic busy_0;
-  logic busy_1;
-  logic busy_2;
-  logic busy_3;
-  logic busy_4;
-  logic busy_5;
 
   // Stage 1, dequeue table read
 
@@ -84,7 +67,7 @@ module aln_voq_issue
     end else begin
       valid_1_q <= candidate_valid_i;
       voq_1_q   <= candidate_voq_i;
-      abort_1_q <= busy_0;
+      abort_1_q <= early_pending_i;
     end
   end
 
@@ -108,7 +91,7 @@ module aln_voq_issue
     end else begin
       valid_2_q <= valid_1_q;
       voq_2_q   <= voq_1_q;
-      abort_2_q <= abort_1_q || busy_1;
+      abort_2_q <= abort_1_q;
       entry_2_q <= side_entry_i;
     end
   end
@@ -151,7 +134,7 @@ module aln_voq_issue
     end else begin
       valid_3_q <= valid_2_q;
       voq_3_q <= voq_2_q;
-      abort_3_q <= abort_2_q || busy_2 || context_conflict_2 || !entry_2_q.ready
+      abort_3_q <= abort_2_q || context_conflict_2 || !entry_2_q.ready
           || entry_2_q.epoch != epoch_i[card_2];
       epoch_3_q <= entry_2_q.epoch;
       head_3_q <= entry_2_q.head_length;
@@ -195,7 +178,7 @@ module aln_voq_issue
     end else begin
       valid_4_q <= valid_3_q;
       voq_4_q <= voq_3_q;
-      abort_4_q <= abort_3_q || busy_3 || balance_excess_3[ByteCountBits];
+      abort_4_q <= abort_3_q || balance_excess_3[ByteCountBits];
       epoch_4_q <= epoch_3_q;
       head_4_q <= head_3_q;
       head_cells_4_q <= head_cells_3_q;
@@ -244,7 +227,7 @@ module aln_voq_issue
     end else begin
       valid_5_q <= valid_4_q;
       voq_5_q <= voq_4_q;
-      abort_5_q <= abort_4_q || busy_4 || spare_4 < 0;
+      abort_5_q <= abort_4_q || spare_4 < 0;
       epoch_5_q <= epoch_4_q;
       head_5_q <= head_4_q;
       head_cells_5_q <= head_cells_4_q;
@@ -265,12 +248,11 @@ module aln_voq_issue
       WindowBits'(extra_5_q[ByteCountBits-1:6]) : spare_5_q;
   assign worst_cells_5 = WindowBits'(head_cells_5_q) + further_cells_5;
 
-  assign busy_0 = busy_hit(busy_valid_i, busy_voq_i, candidate_voq_i);
-  assign busy_1 = busy_hit(busy_valid_i, busy_voq_i, voq_1_q);
-  assign busy_2 = busy_hit(busy_valid_i, busy_voq_i, voq_2_q);
-  assign busy_3 = busy_hit(busy_valid_i, busy_voq_i, voq_3_q);
-  assign busy_4 = busy_hit(busy_valid_i, busy_voq_i, voq_4_q);
-  assign busy_5 = busy_hit(busy_valid_i, busy_voq_i, voq_5_q);
+  // Pending at the read
+  // The decision after a retirement clears the pending bit and writes the
+  // dequeue copy in one cycle, so a candidate that read the copy while the
+  // bit was still set read the state from before the retirement.
+  assign early_voq_o = candidate_voq_i;
 
   assign card_5 = voq_card(voq_5_q);
   assign pending_voq_o = voq_5_q;
@@ -287,7 +269,7 @@ module aln_voq_issue
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign commit = valid_5_q && !abort_5_q && !busy_5 && !pending_i
+  assign commit = valid_5_q && !abort_5_q && !pending_i
       && card_open_i[card_5]
       && epoch_5_q == epoch_i[card_5] && slot_valid && command_ready;
 

@@ -39,6 +39,15 @@ module aln_voq_lanes
     output aln_voq_charge_t                       read_charge_o,
     output logic              [NumTableLanes-1:0] mark_valid_o,
     output aln_voq_index_t    [NumTableLanes-1:0] mark_voq_o,
+    output logic                                  report_write_o,
+    output aln_voq_index_t                        report_write_voq_o,
+    output aln_voq_depth_t                        report_write_data_o,
+    output logic                                  credit_write_o,
+    output aln_voq_index_t                        credit_write_voq_o,
+    output aln_voq_credit_t                       credit_write_data_o,
+    output logic                                  charge_write_o,
+    output aln_voq_index_t                        charge_write_voq_o,
+    output aln_voq_charge_t                       charge_write_data_o,
     output logic                                  close_valid_o,
     output aln_voq_close_t                        close_o,
     output logic                                  credit_stale_o,
@@ -468,6 +477,17 @@ module aln_voq_lanes
     report_valid_q
   };
   assign mark_voq_o = {charge_voq_2_q, credit_voq_2_q, report_voq};
+
+  // Writes of this cycle, which a read in the same cycle misses
+  assign report_write_o = report_valid_q;
+  assign report_write_voq_o = report_voq;
+  assign report_write_data_o = '{depth: report_q.depth, head_length: report_q.head_length};
+  assign credit_write_o = credit_write;
+  assign credit_write_voq_o = credit_voq_2_q;
+  assign credit_write_data_o = credit_written;
+  assign charge_write_o = charge_write;
+  assign charge_write_voq_o = charge_voq_2_q;
+  assign charge_write_data_o = charge_written;
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not

@@ -26,6 +26,8 @@ module aln_voq_sched
     output logic                                   table_pending_o,
     input  aln_voq_index_t                         issue_pending_voq_i,
     output logic                                   issue_pending_o,
+    input  aln_voq_index_t                         early_voq_i,
+    output logic                                   early_pending_o,
     input  logic                                   old_set_i,
     input  aln_card_index_t                        old_card_i,
     input  aln_voq_index_t                         old_voq_i,
@@ -74,6 +76,7 @@ module aln_voq_sched
 
   assign table_pending_o = pending_q[table_pending_voq_i];
   assign issue_pending_o = pending_q[issue_pending_voq_i];
+  assign early_pending_o = pending_q[early_voq_i];
   assign nonempty_row_o  = nonempty_q[32'(row_card_i)*VoqsPerCard+:VoqsPerCard];
 
   // Commands from before an adoption

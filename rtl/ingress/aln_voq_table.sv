@@ -53,9 +53,7 @@ module aln_voq_table
     output aln_bytes_t                                  returned_bytes_o,
     input  logic                                        issue_read_i,
     input  aln_voq_index_t                              issue_voq_i,
-    output aln_voq_issue_entry_t                        issue_entry_o,
-    output logic                 [ TableBusyStages-1:0] busy_valid_o,
-    output aln_voq_index_t       [ TableBusyStages-1:0] busy_voq_o
+    output aln_voq_issue_entry_t                        issue_entry_o
 );
 
   localparam int unsigned StateFifoDepth = 8;
@@ -88,6 +86,9 @@ module aln_voq_table
   aln_voq_index_t pick_voq;
   logic read_valid;
   aln_voq_index_t read_voq;
+  aln_voq_depth_t ram_depth;
+  aln_voq_credit_t ram_credit;
+  aln_voq_charge_t ram_charge;
   aln_voq_depth_t read_depth;
   aln_voq_credit_t read_credit;
   aln_voq_charge_t read_charge;
@@ -114,11 +115,20 @@ module aln_voq_table
       .charge_i            (charge_i),
       .read_i              (read_valid),
       .read_voq_i          (read_voq),
-      .read_depth_o        (read_depth),
-      .read_credit_o       (read_credit),
-      .read_charge_o       (read_charge),
+      .read_depth_o        (ram_depth),
+      .read_credit_o       (ram_credit),
+      .read_charge_o       (ram_charge),
       .mark_valid_o        (mark_valid),
       .mark_voq_o          (mark_voq),
+      .report_write_o      (report_write),
+      .report_write_voq_o  (report_write_voq),
+      .report_write_data_o (report_write_data),
+      .credit_write_o      (credit_write),
+      .credit_write_voq_o  (credit_write_voq),
+      .credit_write_data_o (credit_write_data),
+      .charge_write_o      (charge_write),
+      .charge_write_voq_o  (charge_write_voq),
+      .charge_write_data_o (charge_write_data),
       .close_valid_o       (close_valid_o),
       .close_o             (close_o),
       .credit_stale_o      (credit_stale_o),
@@ -174,9 +184,6 @@ module aln_voq_table
   logic [StateCountBits-1:0] state_count;
   logic [2:0] in_flight;
   logic refresh_busy;
-  logic stale;
-  logic refresh_stale;
-  logic pick_stale;
 
   // Every decision in flight may queue one VOQ-state entry
   assign in_flight = 3'(valid_1_q) + 3'(valid_2_q) + 3'(valid_3_q);
@@ -191,7 +198,7 @@ module aln_voq_table
       .rebase_card_i  (rebase_card_i),
       .rebase_row_i   (rebase_row_i),
       .hold_i         (hold || refresh_taken),
-      .keep_i         (pick_stale),
+      .keep_i         (1'b0),
       .exclude_valid_i({valid_3_q, valid_2_q, valid_1_q}),
       .exclude_voq_i  ({voq_3_q, voq_2_q, voq_1_q}),
       .pick_valid_o   (pick_valid),
@@ -203,25 +210,38 @@ module aln_voq_table
       || (valid_3_q && voq_3_q == refresh_voq);
   // The sweep goes first, so every destination hears from us on time however
   // many changes wait. It takes one decision every VOQ_REFRESH_STEP cycles.
-  assign refresh_taken = !hold && refresh_pending_q && !refresh_busy && !refresh_stale;
+  assign refresh_taken = !hold && refresh_pending_q && !refresh_busy;
 
   assign read_valid = pick_valid || refresh_taken;
   assign read_voq = refresh_taken ? refresh_voq : pick_voq;
 
-  // A lane write in the cycle of the read is missing from what we read. The
-  // write marks the VOQ again, so this decision is dropped and the next one
-  // sees it.
+  // Lane writes in the cycle of the read
+  // The RAM returns the old word for an address written in the same cycle,
+  // so those writes are captured here and used instead.
+  logic report_write;
+  aln_voq_index_t report_write_voq;
+  aln_voq_depth_t report_write_data;
+  logic credit_write;
+  aln_voq_index_t credit_write_voq;
+  aln_voq_credit_t credit_write_data;
+  logic charge_write;
+  aln_voq_index_t charge_write_voq;
+  aln_voq_charge_t charge_write_data;
+  logic depth_forward_1_q;
+  logic credit_forward_1_q;
+  logic charge_forward_1_q;
+  aln_voq_depth_t depth_forwarded_q;
+  aln_voq_credit_t credit_forwarded_q;
+  aln_voq_charge_t charge_forwarded_q;
 
-  always_comb begin
-    refresh_stale = 1'b0;
-    pick_stale = 1'b0;
-    for (int lane = 0; lane < NumTableLanes; lane++) begin
-      refresh_stale |= mark_valid[lane] && mark_voq[lane] == refresh_voq;
-      pick_stale |= mark_valid[lane] && mark_voq[lane] == pick_voq;
-    end
+  always_ff @(posedge clk_i) begin
+    depth_forward_1_q  <= report_write && report_write_voq == read_voq;
+    credit_forward_1_q <= credit_write && credit_write_voq == read_voq;
+    charge_forward_1_q <= charge_write && charge_write_voq == read_voq;
+    depth_forwarded_q  <= report_write_data;
+    credit_forwarded_q <= credit_write_data;
+    charge_forwarded_q <= charge_write_data;
   end
-
-  assign stale = refresh_taken ? refresh_stale : pick_stale;
 
   aln_voq_state_t state_read;
   logic state_write;
@@ -258,7 +278,6 @@ module aln_voq_table
 
   logic refresh_1_q;
   logic force_1_q;
-  logic stale_1_q;
   aln_card_index_t card_1;
   aln_epoch_t epoch_1;
   logic credit_current_1;
@@ -282,9 +301,11 @@ module aln_voq_table
     voq_1_q     <= read_voq;
     refresh_1_q <= refresh_taken;
     force_1_q   <= !refresh_taken && pick_force;
-    stale_1_q   <= stale;
   end
 
+  assign read_depth = depth_forward_1_q ? depth_forwarded_q : ram_depth;
+  assign read_credit = credit_forward_1_q ? credit_forwarded_q : ram_credit;
+  assign read_charge = charge_forward_1_q ? charge_forwarded_q : ram_charge;
   assign card_1 = voq_card(voq_1_q);
   assign epoch_1 = epoch_i[card_1];
   assign credit_current_1 = read_credit.epoch == epoch_1;
@@ -317,7 +338,6 @@ module aln_voq_table
   typedef struct packed {
     logic           refresh;
     logic           forced;
-    logic           stale;
     logic           rebase;
     logic           pending;
     logic           retired;
@@ -346,7 +366,6 @@ module aln_voq_table
     gather_q <= '{
         refresh: refresh_1_q,
         forced: force_1_q,
-        stale: stale_1_q,
         rebase: rebase_1,
         pending: pending_i,
         retired: charge_current_1 && read_charge.retired,
@@ -413,7 +432,6 @@ module aln_voq_table
   typedef struct packed {
     logic           refresh;
     logic           forced;
-    logic           stale;
     logic           rebase;
     logic           ready;
     logic           returned;
@@ -444,7 +462,6 @@ module aln_voq_table
     decided_q <= '{
         refresh: gather_q.refresh,
         forced: gather_q.forced,
-        stale: gather_q.stale,
         rebase: gather_q.rebase,
         ready: ready_2,
         returned: return_2,
@@ -490,7 +507,7 @@ module aln_voq_table
   assign changed_3 = announce_3 || decided_q.returned || decided_q.level != decided_q.old.level
       || need_quanta_3 != sent_quanta_3;
 
-  assign state_write = valid_3_q && !decided_q.stale;
+  assign state_write = valid_3_q;
 
   always_comb begin
     state_written = decided_q.old;
@@ -563,8 +580,6 @@ module aln_voq_table
   assign pending_clear_voq_o = voq_3_q;
   assign returned_bytes_o = decided_q.balance;
 
-  assign busy_valid_o = {valid_3_q, valid_2_q, valid_1_q, read_valid};
-  assign busy_voq_o = {voq_3_q, voq_2_q, voq_1_q, read_voq};
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
