@@ -218,17 +218,20 @@ in 32-bit arithmetic within the session, then the need, the level, the return
 and readiness. A balance below zero can only come from a TM error, so the
 deficit is written off and the balance reads zero. Changes that reach a VOQ
 while it waits in the bitmap merge into one decision, and a VOQ is never
-picked while it is still in the pipeline. When a lane writes the VOQ in the
-very cycle the pipeline reads it, that decision is dropped, because the write
-sets the bit again. The refresh sweep goes ahead of the bitmap, one VOQ every
-``VOQ_REFRESH_STEP`` cycles.
+picked while it is still in the pipeline. A lane write in the very cycle the
+pipeline reads the VOQ is missing from the RAM word, so the pipeline takes
+that write from the lane instead. The refresh sweep goes ahead of the bitmap,
+one VOQ every ``VOQ_REFRESH_STEP`` cycles.
 
 After a retirement the VOQ's command stays pending until the decision that
 follows it is written. That decision returns a leftover below the next head
-packet and publishes the new balance, so the dequeue path never sizes a
-command on a dequeue copy from before the retirement. A depth report does not
-hold a command back: with no command out the head packet cannot change, and
-the allowance does not depend on the depth.
+packet and publishes the new balance in the same cycle. A candidate whose
+dequeue copy was read while the command was still pending is dropped, so no
+command is sized on a copy from before the retirement. Nothing else holds a
+candidate back. With no command out the head packet cannot change and credit
+only grows, so a depth report, a credit entry or a decision in flight cannot
+make the copy too generous. A VOQ reported in every cycle thus still gets its
+commands.
 
 Rows carry a 4-bit epoch of their card, and a row of an older epoch reads as
 zero counts, so an adoption drops every balance toward the card at once. The

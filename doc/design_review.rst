@@ -276,7 +276,9 @@ in the known-issues list of the README.
      - Medium, stall
      - The segmenter discards and counts packets of commands issued before
        the adoption, and those commands still retire.
-     - Open. Test planned: adoption with a command in flight.
+     - Fixed. ``voq_adopt_inflight`` adopts a session while a command of five
+       packets waits at the TM, and ``seg_basic`` discards the packets of a
+       marked VOQ between packets of the same context.
    * - R3-5
      - A cell held by four replays, a retrain that times out and a rescue
        can arrive after its context's reorder timeout, and its packet is
@@ -305,5 +307,79 @@ in the known-issues list of the README.
      - High if present, loss
      - The specification's contention table must state that the second
        decision sees the first one's reservation.
-     - Open in the specification. ``voq_window`` fills a window exactly,
-       which would show an overrun of this kind.
+     - Fixed in the specification (Where requests meet). The later
+       candidate is dropped until the earlier reservation is written.
+       ``voq_context_burst`` keeps all 16 ports of one context ready and
+       checks every command against the window bound.
+
+Review of the split VOQ table
+-----------------------------
+
+The VOQ table was split into lanes and a decision pipeline to take a depth
+report, a credit entry and a retirement every cycle. That change was reviewed
+in the same way, and the cases below are what the review showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 11 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R4-15
+     - A VOQ reported every cycle is always waiting for a decision or inside
+       the decision pipeline, so every candidate of it is dropped and it
+       never gets a command.
+     - High, livelock
+     - Only a command still pending when the dequeue copy was read drops a
+       candidate, and the decision after a retirement clears the pending bit.
+       A lane write in the cycle of a decision's read is taken from the lane.
+     - Fixed. ``voq_hot_voq`` reports one VOQ every cycle for 3,000 cycles.
+   * - R4-16
+     - The decision pipeline takes one VOQ a cycle, while 241-byte packets at
+       95% need up to three decisions per packet.
+     - Medium, latency
+     - A second decision lane over half the VOQs.
+     - Open. ``sim_241_95`` measures the ingress goodput.
+   * - R4-17
+     - The rebase walk after an adoption holds the credit intake for as long
+       as the charge lane is busy.
+     - Low, credit stall
+     - Rows of an older epoch read as zero, so no walk is needed. The lanes
+       sweep their tables in idle cycles and the refresh sweep rewrites the
+       state rows.
+     - Fixed. ``voq_adopt_backlog`` adopts 16 sessions of one card.
+   * - R4-13
+     - The refresh sweep runs only in cycles without a changed VOQ, which
+       never come under load.
+     - High, no refresh repair
+     - The sweep goes ahead of the changed VOQs, one decision every
+       ``VOQ_REFRESH_STEP`` cycles.
+     - Fixed. Every drained ``voq_*`` test checks that the sweep reaches
+       every VOQ.
+   * - R4-11
+     - Every arrival and every credit entry changes the need and queues an
+       entry, more than a destination applies.
+     - Medium, entry loss
+     - An entry only when the level, the returned bytes or the need in
+       quanta changes, changes of one VOQ merged while it waits, and at most
+       one VOQ-state cell per destination per ``VOQ_STATE_PACK`` cycles.
+     - Fixed in part: entries already packed are not updated in place.
+       ``voq_adopt_backlog`` covers the pacing.
+   * - R4-10
+     - After a destination's reset its input drops entries, and the dropped
+       entries of backlogged VOQs wait for the refresh sweep.
+     - High, stall
+     - A credit cell with ``resend`` = 1 makes every non-empty VOQ toward
+       its card send an entry again.
+     - Fixed. ``voq_resend``.
+   * - R4-7
+     - The balance is charged only at retirement, so a backlogged flow asks
+       for credit in lumps of ``NEED_CAP`` and weights of 1 cannot share a
+       port within 3%.
+     - Medium, fairness target
+     - Charge each packet as the segmenter reports it and reconcile at
+       retirement.
+     - Open. ``sim_wfq_share`` measures the shares.

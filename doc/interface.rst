@@ -1979,10 +1979,10 @@ Where requests meet
        compared with the ``received`` count the first one left, and both
        charges count.
    * - Command decision and a change of the same VOQ
-     - A command is sized on the last published decision of the VOQ. A
-       decision in flight drops the candidate, which is taken again. After a
-       retirement no command goes out before the decision that follows it.
-       A depth report never holds a command back.
+     - A command is sized on the last published decision of the VOQ. After
+       a retirement no command goes out before the decision that follows it.
+       Depth reports, credit entries and decisions in flight never hold a
+       command back.
    * - Two command decisions on one context in consecutive cycles
      - The second sees the first one's reservation
    * - Session adoption toward D and a command outstanding toward D
