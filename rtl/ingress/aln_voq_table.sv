@@ -93,6 +93,15 @@ module aln_voq_table
   aln_voq_credit_t read_credit;
   aln_voq_charge_t read_charge;
   logic [NumTableLanes-1:0] mark_valid;
+  logic report_write;
+  aln_voq_index_t report_write_voq;
+  aln_voq_depth_t report_write_data;
+  logic credit_write;
+  aln_voq_index_t credit_write_voq;
+  aln_voq_credit_t credit_write_data;
+  logic charge_write;
+  aln_voq_index_t charge_write_voq;
+  aln_voq_charge_t charge_write_data;
   aln_voq_index_t [NumTableLanes-1:0] mark_voq;
 
   aln_voq_lanes u_lanes (
@@ -218,15 +227,6 @@ module aln_voq_table
   // Lane writes in the cycle of the read
   // The RAM returns the old word for an address written in the same cycle,
   // so those writes are captured here and used instead.
-  logic report_write;
-  aln_voq_index_t report_write_voq;
-  aln_voq_depth_t report_write_data;
-  logic credit_write;
-  aln_voq_index_t credit_write_voq;
-  aln_voq_credit_t credit_write_data;
-  logic charge_write;
-  aln_voq_index_t charge_write_voq;
-  aln_voq_charge_t charge_write_data;
   logic depth_forward_1_q;
   logic credit_forward_1_q;
   logic charge_forward_1_q;
