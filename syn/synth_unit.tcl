@@ -27,6 +27,7 @@ yosys synth -top $top -flatten -noabc
 yosys dfflibmap -liberty $libdir/SEQ.lib
 yosys abc -script $::env(ALN_SYN_DIR)/abc.script -D 2353 {*}$libs \
   -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
+
 # Register names are kept so that timing reports can be read
 yosys opt_clean
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
