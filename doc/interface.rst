@@ -946,7 +946,7 @@ A complete cell gets exactly one verdict:
      - Action
    * - Bad CRC-32
      - Dropped and counted, *Nak cause*
-   * - Good, ``link_seq`` = NRS, both cell buffers full, not malformed or null
+   * - Good, ``link_seq`` = NRS, four cells held, not malformed or null
      - Dropped and counted as an overrun, *Nak cause*
    * - Good, ``link_seq`` = NRS, malformed or null
      - NRS increments, NAK_SCHEDULED clears, dropped and counted
@@ -969,13 +969,27 @@ timer reaches ``ACK_LATENCY`` an Ack is sent, so one Ack covers every cell
 accepted since the last Ack or Nak. Sending either word stops the timer, and
 the next accepted cell starts it again.
 
-Each receiver holds two complete cells toward the egress merge. It signals
-XOFF to the far transmitter while both are full and XON otherwise, in a flow
+Each receiver holds up to four complete cells toward the egress merge and
+assembles the next one in a fifth buffer. It signals XOFF to the far
+transmitter while two or more cells are held and XON otherwise, in a flow
 control word sent when the state changes, again every ``FLOW_REFRESH``
 cycles, and at the first chance after the link enters UP (right after its
-``LmConfirm``), because flow-control words are not retried. A cell that completes while
-both buffers are full is the overrun above, so an overrun costs a replay and
-never a cell.
+``LmConfirm``), because flow-control words are not retried. A head popped in
+the cycle a cell completes frees its buffer for that cell. A cell that
+completes while four cells are held is the overrun above, so an overrun costs
+a replay and never a cell.
+
+XOFF cannot prevent an overrun. From the cycle the receiver asks for XOFF
+until the far transmitter stops, the flow-control word waits for the unit we
+are sending, travels F/2 cycles to the fabric element, waits there for the
+unit in progress, and the cells already sent travel F/2 cycles back. At
+F = 100 that is about 135 cycles, 124 words, or eight full cells. Overruns are
+therefore avoided by the merge's service (see `Reorder`_, **Link heads**).
+With four cells held, a link never overruns while its head is popped within
+three arrival times of its cells, which is 13 cycles for four-word cells and
+52 cycles for full cells at 92% strobes. XOFF holds a link only when the merge
+stops taking its head for longer, for example when the reorder buffer has no
+free cell.
 
 Link states
 ~~~~~~~~~~~
@@ -1862,12 +1876,15 @@ Neither kind is reported to the pool, because these bytes leave the pool with
 the source's share. No E report of S's old session is made after t + 2, and
 no E = 0 report follows the change. Each change counts ``SESSION_RESETS``.
 
-**Link heads.** A cell at the head of a link's receive buffer is popped within
-50 cycles of reaching the head, whatever the state of any source, context,
-session or control consumer. The only exception is a reorder buffer without a
-free cell, which credit prevents. Data heads then wait and hold the link with
-XOFF, while control heads are still taken. The bound covers every link busy at
-once. At loads within the merge capacity a head waits a few cycles.
+**Link heads.** Each receiver offers its head cell with a ``second`` bit that
+is set while a second complete cell waits behind it. The merge takes such
+heads first. A head with ``second`` set is popped within 2 cycles while no
+more than two links have ``second`` set at the same time, so a receiver
+overruns only when more links fill both buffers at once than the merge has
+lanes. Any head is popped within 242 cycles of reaching the head, whatever the state of
+any source, context, session or control consumer. The only exception is a
+reorder buffer without a free cell, which credit prevents. Data heads then
+wait and hold the link with XOFF, while control heads are still taken.
 
 **Control cells.** The merge takes at most one control cell a cycle and puts
 it in the queue of its route, in the order in which it took them. The queues
@@ -2626,7 +2643,7 @@ For example, to read the Naks sent for a full buffer on link 7, software writes
      - Duplicate cells dropped
    * - 9
      - ``OVERRUNS``
-     - Cells dropped because both cell buffers were full
+     - Cells dropped because all four cell buffers were full
    * - 10
      - ``MALFORMED``
      - Malformed cells dropped

@@ -821,7 +821,7 @@ Result overrun(const std::string& seed) {
   bench.run(1000);
   bench.drain(20000);
 
-  // With both buffers full a malformed or null cell in sequence is still
+  // With all four buffers full a malformed or null cell in sequence is still
   // taken, because it needs no buffer, and the good cell behind it overruns
   bench.far_source.generate = false;
   bench.a_source.generate = false;
@@ -841,14 +841,14 @@ Result overrun(const std::string& seed) {
   uint64_t malformed_count = bench.a->lrx_event(kRxMalformed);
   uint64_t null_count = bench.a->lrx_event(kRxNullCell);
   uint64_t overruns = bench.a->lrx_event(kRxOverrun);
-  queue_cells(bench, bench.far_source, 2, good);
+  queue_cells(bench, bench.far_source, 4, good);
   queue_cells(bench, bench.far_source, 1, malformed);
   queue_cells(bench, bench.far_source, 1, null_only);
   queue_cells(bench, bench.far_source, 1, good);
   bench.run(300);
   expect(bench, bench.a->lrx_event(kRxMalformed) == malformed_count + 1, "the malformed cell taken with full buffers");
   expect(bench, bench.a->lrx_event(kRxNullCell) == null_count + 1, "the null cell taken with full buffers");
-  expect(bench, bench.a->next_rcv_seq() == ((nrs + 4) & kSeqMask), "NEXT_RCV_SEQ past the two buffered cells and both "
+  expect(bench, bench.a->next_rcv_seq() == ((nrs + 6) & kSeqMask), "NEXT_RCV_SEQ past the four buffered cells and both "
          "dropped ones");
   expect(bench, bench.a->lrx_event(kRxOverrun) > overruns, "the good cell behind them to overrun");
   bench.a_pop.hold = false;

@@ -1,6 +1,6 @@
 // Link receiver: framing, CRC and sequence checks, Ack/Nak scheduling and
 // control-word decode of one fabric link.
-// Good cells in sequence order land in two cell buffers toward the egress
+// Good cells in sequence order land in four cell buffers toward the egress
 // merge. The receiver asks its own transmitter for Acks, Naks and flow-control
 // words, and hands the peer's Acks, Naks and flow control to it.
 module aln_lrx
@@ -46,6 +46,7 @@ module aln_lrx
   logic crc16_error;
   logic accept;
   logic buffers_full;
+  logic buffers_xoff;
   logic peer_xoff_q;
   aln_seq_msg_t peer_ack;
   aln_seq_msg_t peer_nak;
@@ -93,6 +94,7 @@ module aln_lrx
       .cell_malformed_i  (cell_malformed),
       .cell_null_i       (cell_null),
       .buffers_full_i    (buffers_full),
+      .xoff_i            (buffers_xoff),
       .framing_error_i   (framing_error),
       .crc16_error_i     (crc16_error),
       .accept_o          (accept),
@@ -126,7 +128,8 @@ module aln_lrx
       .accept_i    (accept),
       .cell_o      (cell_o),
       .pop_i       (cell_pop_i),
-      .full_o      (buffers_full)
+      .full_o      (buffers_full),
+      .xoff_o      (buffers_xoff)
   );
 
   // Peer's flow control

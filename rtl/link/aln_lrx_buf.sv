@@ -1,7 +1,10 @@
 // Cell buffers of one receiver, toward the egress merge.
-// Three slots in flops are used in turn: up to two hold received cells in
+// Five slots in flops are used in turn: up to four hold received cells in
 // arrival order and the next one takes the words of the cell on the wire, so
 // a cell is never copied. A rejected cell leaves its slot to the next cell.
+// XOFF is asked for from two held cells on. It reaches the far transmitter
+// only after the link latency, so the two further slots are what covers the
+// merge's wait for a link under a burst of short cells.
 module aln_lrx_buf
   import aln_pkg::*;
 #(
@@ -17,17 +20,21 @@ module aln_lrx_buf
 
     output aln_rx_cell_t cell_o,
     input  logic         pop_i,
-    output logic         full_o
+    output logic         full_o,
+    output logic         xoff_o
 );
 
-  localparam int unsigned NumSlots = 3;
-  localparam int unsigned Held = 2;
+  localparam int unsigned Held = 4;
+  localparam int unsigned NumSlots = Held + 1;
+  localparam int unsigned XoffLevel = 2;
+  localparam int unsigned SlotBits = $clog2(NumSlots);
+  localparam int unsigned CountBits = $clog2(Held + 1);
 
-  typedef logic [1:0] slot_index_t;
+  typedef logic [SlotBits-1:0] slot_index_t;
 
   aln_cell_t slots_q[NumSlots];
   slot_index_t head_q;
-  logic [1:0] count_q;
+  logic [CountBits-1:0] count_q;
   slot_index_t fill;
   logic pop;
   aln_cell_t head_cell;
@@ -68,7 +75,7 @@ module aln_lrx_buf
       if (pop) begin
         head_q <= next_slot(head_q);
       end
-      count_q <= count_q + 2'(accept_i) - 2'(pop);
+      count_q <= count_q + CountBits'(accept_i) - CountBits'(pop);
     end
   end
 
@@ -86,14 +93,20 @@ module aln_lrx_buf
     end
   end
 
-  assign full_o = 32'(count_q) == Held;
+  // A head popped in this cycle frees its slot for a cell that completes now
+  assign full_o = 32'(count_q) == Held && !pop;
+  assign xoff_o = 32'(count_q) >= XoffLevel;
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
-  no_accept_beyond_two :
+  no_accept_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_i |-> !full_o)
-  else $error("aln_lrx_buf: cell accepted with both buffers full");
+  else $error("aln_lrx_buf: cell accepted with every buffer full");
+
+  count_within_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Held)
+  else $error("aln_lrx_buf: %0d cells held", count_q);
 
   pop_only_when_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> cell_o.valid)

@@ -21,6 +21,7 @@ module aln_lrx_seq
     input  logic          cell_malformed_i,
     input  logic          cell_null_i,
     input  logic          buffers_full_i,
+    input  logic          xoff_i,
     input  logic          framing_error_i,
     input  logic          crc16_error_i,
     output logic          accept_o,
@@ -157,7 +158,7 @@ module aln_lrx_seq
   end
 
   // Flow control
-  // XOFF while both cell buffers are full. The state is sent when it changes
+  // XOFF as the cell buffers ask. The state is sent when it changes
   // and again every flow_refresh cycles, because flow words are not retried.
   // The peer takes XON on every entry to UP, so the state also goes out
   // right after we enter UP.
@@ -172,11 +173,11 @@ module aln_lrx_seq
     end else if (flow_sent_i) begin
       enable_q         <= enable_i;
       flow_pending_q   <= 1'b0;
-      flow_sent_xoff_q <= buffers_full_i;
+      flow_sent_xoff_q <= xoff_i;
       flow_timer_q     <= '0;
     end else begin
       enable_q <= enable_i;
-      if (flow_expired || buffers_full_i != flow_sent_xoff_q || (enable_i && !enable_q)) begin
+      if (flow_expired || xoff_i != flow_sent_xoff_q || (enable_i && !enable_q)) begin
         flow_pending_q <= 1'b1;
       end
       if (flow_expired) begin
@@ -194,7 +195,7 @@ module aln_lrx_seq
   assign nak_sent_overrun_o = nak_sent_i && nak_overrun_q;
   assign ack_nak_seq_o = nrs_q - 1'b1;
   assign flow_pending_o = flow_pending_q;
-  assign flow_xoff_o = buffers_full_i;
+  assign flow_xoff_o = xoff_i;
   assign next_rcv_seq_o = nrs_q;
 
 `ifndef SYNTHESIS
