@@ -120,6 +120,7 @@ struct PeerSet::Peer {
   SrcVoq voqs[kFlows];
   std::deque<int> state_pending;
   uint64_t state_first = 0;
+  uint64_t last_state_cell = 0;
   bool send_dirty = false;
   int refresh_next = 0;
   uint64_t next_refresh = 0;
@@ -728,7 +729,9 @@ void PeerSet::src_update_state(Peer& peer, int index, bool force) {
   uint64_t head = voq.packets.empty() ? 0 : static_cast<uint64_t>(voq.packets.front().length);
   uint64_t want = std::max(head, std::min<uint64_t>(voq.depth, params_.need_cap));
   uint32_t need = want > voq.balance ? static_cast<uint32_t>(want - voq.balance) : 0;
-  bool changed = voq.level != voq.reported_level || need != voq.reported_need ||
+  // A need that moves inside one quantum changes no grant, so it is not reported.
+  auto quanta = [this](uint64_t bytes) { return (bytes + (1ull << params_.quantum_log2) - 1) >> params_.quantum_log2; };
+  bool changed = voq.level != voq.reported_level || quanta(need) != quanta(voq.reported_need) ||
                  voq.returned != voq.reported_returned;
   if ((changed || force) && !voq.queued) {
     voq.queued = true;
@@ -799,8 +802,10 @@ void PeerSet::src_send(Peer& peer, uint64_t cycle) {
 
 void PeerSet::src_emit_state(Peer& peer, uint64_t cycle) {
   if (peer.state_pending.empty()) return;
-  bool due = peer.state_pending.size() >= static_cast<size_t>(kVoqStateEntriesPerCell) ||
-             cycle - peer.state_first >= params_.voq_state_pack_timer;
+  // A full cell still keeps VOQ_STATE_PACK cycles after the previous one.
+  bool full = peer.state_pending.size() >= static_cast<size_t>(kVoqStateEntriesPerCell) &&
+              cycle - peer.last_state_cell >= params_.voq_state_pack_timer;
+  bool due = full || cycle - peer.state_first >= params_.voq_state_pack_timer;
   if (!due) return;
   VoqStateCell state;
   state.src_card = peer.card;
@@ -832,6 +837,7 @@ void PeerSet::src_emit_state(Peer& peer, uint64_t cycle) {
   }
   fabric_.push_from_peer(peer.card, build_voq_state_cell(state));
   ++counters_.voq_state_cells_out;
+  peer.last_state_cell = cycle;
   if (!peer.state_pending.empty()) peer.state_first = cycle;
 }
 

@@ -33,10 +33,11 @@ SIM_ARGS_sim_241_95 := --seed 606 --load 0.95 --pkt-min 241 --pkt-max 241 --cycl
   --require-goodput 0.995
 # Every peer and class sends 9,216-byte packets into port 0 at four times its
 # rate, with the pool cut to 32 KB so that it stays nearly full. The backlog
-# left at the end needs about 56,000 cycles at 100 Gb/s, hence the long drain.
+# left at the end (about 2.8 MB) needs about 94,000 cycles at 100 Gb/s, hence
+# the long drain.
 SIM_ARGS_sim_pool_9216 := --seed 707 --load 0.1 --peer-load 0.5 --peer-ports 0 \
   --pkt-min 9216 --pkt-max 9216 --reg POOL_BYTES=32768 --cycles 40000 \
-  --require-port-gbps 0@50 --drain 70000
+  --require-port-gbps 0@50 --drain 110000
 SIM_ARGS_sim_reset := --seed 808 --load 0.5 --reset-at 22000 --cycles 50000
 SIM_ARGS_sim_kill_link := --seed 909 --load 0.5 --kill-link 7@20000 --cycles 35000
 # 2.6 us round trip, with the link and reorder timers the specification
