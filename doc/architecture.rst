@@ -463,24 +463,34 @@ a control consumer can hold it, because a held head stops every other cell
 behind it on that link, the two-cell receive buffer fills, and the receiver
 then Naks cells on a clean link.
 
-The first data lane works from a turn pointer over the links. The link in turn
-is taken as soon as its head is a data cell whose context bank is free, and
-the pointer moves past a link only when its head has been taken or when it
-has no data head. While the link in turn waits for its bank, the first lane
-serves the next eligible link round-robin, so the lane loses no cycle. The
-second lane takes any other eligible link whose context sits in another bank,
-or the next cell of the first lane's own context when the two sequences differ
-in parity. The bank then applies both cells in one read-modify-write of the
+A receiver's XOFF reaches the fabric element too late to stop the cells
+already on their way, so a receiver that fills up overruns. Each receiver marks
+its head with a ``second`` bit while it holds two or more cells (its XOFF
+level), and every lane serves such links first, round-robin among them, so a
+link that starts to back up is drained before its buffers fill.
+
+Among the other links, the first data lane works from a turn pointer. The
+link in turn is taken as soon as its head is a data cell whose context bank is
+free and no link with a second cell waits, and the pointer moves past a link
+only when its head has been taken or when it has no data head. While the link
+in turn waits, the first lane serves the next eligible link round-robin, so
+the lane loses no cycle. Once the link in turn has waited 8 cycles it goes
+first even over links with a second cell, which bounds every head. The second
+lane takes any other eligible link whose context sits in another bank, or the
+next cell of the first lane's own context when the two sequences differ in
+parity. The bank then applies both cells in one read-modify-write of the
 context word, and their slot pointers go to the even and the odd pointer RAM.
 This pair matters because the cells of one large packet are sprayed over every
 link at once, and with one cell of a context a cycle such a burst drains at
-half the merge's rate. A bank is busy in a
-cycle when a release update, a timeout probe, a timeout or a tail skip uses
-it, and the dispatcher never gives one bank operations in two consecutive
-cycles. The link in turn is therefore taken within two cycles, and any data
-head within two cycles for each link ahead of it, 50 cycles at most with the
-pop. Control heads are taken round-robin by the third lane, which waits for
-nothing.
+half the merge's rate.
+
+A bank is busy in a cycle when a release update, a timeout probe, a timeout or
+a tail skip uses it, and the dispatcher never gives one bank operations in two
+consecutive cycles. A link with the ``second`` bit is therefore taken within
+two cycles while no more than two such links wait at once, and any data
+head within 10 cycles for each link ahead of it, 242 cycles at most. Control
+heads are taken by the third lane, second-cell links first, and it waits for
+nothing else.
 
 Each control route (credit cells to ``aln_voq``, VOQ-state cells to
 ``aln_csched``, reachability cells to ``aln_reach``) has a queue in

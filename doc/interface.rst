@@ -1877,14 +1877,13 @@ the source's share. No E report of S's old session is made after t + 2, and
 no E = 0 report follows the change. Each change counts ``SESSION_RESETS``.
 
 **Link heads.** Each receiver offers its head cell with a ``second`` bit that
-is set while a second complete cell waits behind it. The merge takes such
-heads first. A head with ``second`` set is popped within 2 cycles while no
-more than two links have ``second`` set at the same time, so a receiver
-overruns only when more links fill both buffers at once than the merge has
-lanes. Any head is popped within 242 cycles of reaching the head, whatever the state of
-any source, context, session or control consumer. The only exception is a
-reorder buffer without a free cell, which credit prevents. Data heads then
-wait and hold the link with XOFF, while control heads are still taken.
+is set while it holds two or more cells, its XOFF level. The merge takes such
+heads first, round-robin among them. A head with ``second`` set is popped
+within 2 cycles while no more than two links have ``second`` set at the same
+time. Any head is popped within 242 cycles of reaching the head, whatever the
+state of any source, context, session or control consumer. The only exception
+is a reorder buffer without a free cell, which credit prevents. Data heads
+then wait and hold the link with XOFF, while control heads are still taken.
 
 **Control cells.** The merge takes at most one control cell a cycle and puts
 it in the queue of its route, in the order in which it took them. The queues

@@ -10,7 +10,7 @@ module tb_aln_rob;
   localparam int unsigned LinkQueueDepth = 3;
   localparam int unsigned SeqSpace = 1 << CtxSeqBits;
   localparam logic [31:0] SeedRandomTraffic = 32'h524f_4231;  // "ROB1"
-  localparam int unsigned HeadBound = 50;
+  localparam int unsigned HeadBound = NumLinks * 10 + 2;
 
   // Cells and packets as sent
   class Cell;
@@ -772,6 +772,7 @@ module tb_aln_rob;
   task automatic drive_links();
     for (int link = 0; link < NumLinks; link++) begin
       int head = link_queue[link].size() != 0 ? link_queue[link][0].id : -1;
+      rx_cells[link].second <= link_queue[link].size() >= 2;
       if (head != shown_id[link]) begin
         shown_id[link] = head;
         shown_cycle[link] = cycle + 1;

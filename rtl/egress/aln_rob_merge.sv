@@ -1,8 +1,9 @@
 // Egress merge from the link cell buffers.
 // Each cycle we pick up to two data cells for the context banks and one
 // control cell, from registered heads, and pop the picked heads one cycle
-// later. The first data lane serves the link in turn whenever its bank is
-// free, so every data head is taken within two cycles per link ahead of it.
+// later. Links with a second cell waiting go first on every lane, because
+// their next cell would overrun the receiver. Otherwise the first data lane
+// serves the link in turn, which also goes first once it has waited too long.
 // The second lane takes a cell of another bank, or the next cell of the same
 // context when its sequence parity differs, which the bank applies together.
 // Control cells go into one queue per route and are dropped when it is full,
@@ -44,6 +45,10 @@ module aln_rob_merge
   // A reachability cell is four words, of which the consumer reads two
   localparam int unsigned ReachWords = 2;
 
+  // Cycles the link in turn lets links with two waiting cells go first
+  localparam int unsigned TurnPatience = 8;
+  localparam int unsigned PatienceBits = $clog2(TurnPatience + 1);
+
   typedef enum logic [1:0] {
     RouteCredit   = 2'd0,
     RouteVoqState = 2'd1,
@@ -61,6 +66,7 @@ module aln_rob_merge
   // Head classification
   aln_link_mask_t data_head;
   aln_link_mask_t control_head;
+  aln_link_mask_t urgent;
   route_e [NumLinks-1:0] route;
   rob_bank_t [NumLinks-1:0] head_bank;
   aln_ctx_index_t [NumLinks-1:0] head_ctx;
@@ -89,6 +95,7 @@ module aln_rob_merge
           header.unit == UnitData;
       control_head[link] = enable_i && rx_cells_i[link].valid && !popping_q[link] &&
           header.unit != UnitData;
+      urgent[link] = rx_cells_i[link].second;
     end
   end
 
@@ -134,14 +141,32 @@ module aln_rob_merge
       .grant_index_o(turn_index)
   );
 
-  assign use_turn = turn_valid && first_request[turn_index];
+  // Patience of the link in turn
+  logic [PatienceBits-1:0] turn_wait_q;
+  logic turn_due;
+  logic any_urgent;
+
+  assign turn_due = turn_wait_q == PatienceBits'(TurnPatience);
+  assign any_urgent = (first_request & urgent) != '0;
+  assign use_turn = turn_valid && first_request[turn_index] &&
+      (turn_due || urgent[turn_index] || !any_urgent);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_wait_q <= '0;
+    end else if (!turn_valid || use_turn) begin
+      turn_wait_q <= '0;
+    end else if (!turn_due) begin
+      turn_wait_q <= turn_wait_q + 1'b1;
+    end
+  end
 
   aln_rr_arb #(
       .NumReq(NumLinks)
   ) u_first_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (first_request),
+      .req_i        (any_urgent ? first_request & urgent : first_request),
       .advance_i    (!use_turn),
       .grant_valid_o(rotate_valid),
       .grant_o      (rotate_grant),
@@ -172,7 +197,7 @@ module aln_rob_merge
   ) u_second_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (second_request),
+      .req_i        (((second_request & urgent) != '0) ? second_request & urgent : second_request),
       .advance_i    (1'b1),
       .grant_valid_o(second_valid),
       .grant_o      (second_grant),
@@ -197,7 +222,7 @@ module aln_rob_merge
   ) u_control_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (control_head),
+      .req_i        (((control_head & urgent) != '0) ? control_head & urgent : control_head),
       .advance_i    (1'b1),
       .grant_valid_o(control_valid),
       .grant_o      (control_grant),
@@ -389,13 +414,13 @@ module aln_rob_merge
       (first_grant & second_grant) == '0 && ((first_grant | second_grant) & control_grant) == '0)
   else $error("aln_rob_merge: one head picked twice");
 
-  turn_taken_when_free :
+  turn_taken_when_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      turn_valid && first_request[turn_index] |-> first_grant == turn_grant)
-  else $error("aln_rob_merge: link in turn passed over while its bank was free");
+      turn_valid && first_request[turn_index] && turn_due |-> first_grant == turn_grant)
+  else $error("aln_rob_merge: link in turn passed over after its patience");
 
   // Head waits, counted while the buffer has room for data cells
-  localparam int unsigned HeadBound = 50;
+  localparam int unsigned HeadBound = NumLinks * (TurnPatience + 2) + 2;
 
   logic [NumLinks-1:0][$clog2(HeadBound+1)-1:0] head_wait_q;
 

@@ -88,6 +88,7 @@ module aln_lrx_buf
 
   always_comb begin
     cell_o.valid = count_q != '0;
+    cell_o.second = xoff_o;
     for (int word = 0; word < CellWords; word++) begin
       cell_o.data[word] = (32'(word) < 32'(head_len)) ? head_cell[word] : '0;
     end

@@ -441,9 +441,11 @@ package aln_pkg;
     logic [15:0] queued_bytes;
   } aln_tx_status_t;
 
-  // Egress: received cell offered by a receiver to the merge
+  // Egress: received cell offered by a receiver to the merge. Second is set
+  // while a second complete cell waits behind this one.
   typedef struct packed {
     logic      valid;
+    logic      second;
     aln_cell_t data;
   } aln_rx_cell_t;
 
