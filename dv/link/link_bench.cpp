@@ -377,11 +377,11 @@ void Bench::check_end(int index) {
   }
 
   // Freed only once the far end has the cell: ACKD_SEQ may not pass what the
-  // far receiver has accepted (passed up, or held in its two cell buffers).
+  // far receiver has accepted (passed up, or held in its four cell buffers).
   if (check_ack_limit) {
     long limit = sent.acked_limit();
     if (limit >= 0) {
-      int slack = (index == 0 && endpoint) ? 0 : 2;
+      int slack = (index == 0 && endpoint) ? 0 : 4;
       int allowed = static_cast<int>((limit - 1 + slack) & kSeqMask);
       int ahead = seq_diff(acked, allowed);
       if (ahead >= 1 && ahead < 2048) {
