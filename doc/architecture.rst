@@ -358,19 +358,25 @@ destination as a reorder timeout.
 Flow control and framing
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each receiver has two cell buffers toward the egress merge. While both are
-full it asks the far end for XOFF. Flow-control words are not retried, so the
-state is sent on every change, repeated every 256 cycles and sent again as
-soon as the link enters UP. A sender under XOFF starts no cell at all, new or
-replayed, and its replay timer stands still, so a long XOFF never turns into
-replays and a retrain. Acks, Naks and the other control words keep going, and
-the link leaves the spray while it is held off.
+Each receiver holds up to four cells toward the egress merge and assembles the
+next one in a fifth buffer. From two held cells on it asks the far end for
+XOFF. Flow-control words are not retried, so the state is sent on every
+change, repeated every 256 cycles and sent again as soon as the link enters
+UP. A sender under XOFF starts no cell at all, new or replayed, and its replay
+timer stands still, so a long XOFF never turns into replays and a retrain.
+Acks, Naks and the other control words keep going, and the link leaves the
+spray while it is held off.
 
-Cells already on the wire when the XOFF word leaves can still complete while
-both buffers are full. Such a cell is treated as not received and Nak'ed, so
-an overrun costs a replay and never a cell. The Nak carries an overrun flag.
-Both ends count overrun Naks apart from error Naks, and only error Naks count
-toward the error-rate retrain below.
+XOFF takes about 135 cycles to stop the far end at F = 100 (our unit in
+progress, the trip to the fabric element, its unit in progress and the trip
+back), which is eight full cells or thirty short ones, so XOFF cannot prevent
+an overrun. The merge's service does that. A link whose head is taken within
+three arrival times of its cells never fills all four buffers, and the two
+buffers above the XOFF level are there to cover that wait. A cell that
+completes while all four buffers are full is treated as not received and
+Nak'ed, so an overrun costs a replay and never a cell. The Nak carries an
+overrun flag. Both ends count overrun Naks apart from error Naks, and only
+error Naks count toward the error-rate retrain below.
 
 Units are parsed back to back by their first byte and the cell length. After a
 framing error the receiver throws words away until the next alignment word.
@@ -460,7 +466,7 @@ Merge
 buffers, up to two data cells and one control cell a cycle. A head only ever
 waits for its turn. Nothing that belongs to a source, a context, a session or
 a control consumer can hold it, because a held head stops every other cell
-behind it on that link, the two-cell receive buffer fills, and the receiver
+behind it on that link, the receive buffer fills, and the receiver
 then Naks cells on a clean link.
 
 A receiver's XOFF reaches the fabric element too late to stop the cells
