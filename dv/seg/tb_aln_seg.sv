@@ -80,6 +80,7 @@ module tb_aln_seg;
   packet_info_t sent_info[$];
   int unsigned packets_sent = 0;
   int unsigned packets_lost = 0;
+  int unsigned reports_lost = 0;
   logic flush_inputs = 1'b0;
   int unsigned packets_checked = 0;
   int unsigned cells_checked = 0;
@@ -605,6 +606,21 @@ module tb_aln_seg;
       end
     end
 
+    // Two contexts at different sequences, one-beat packets back to back, so
+    // a first beat follows the last beat of its own context and of the other
+    input_gap_percent = 0;
+    ready_percent = 100;
+    for (int unsigned packet = 0; packet < 7; packet++) begin
+      send_packet('{card: 6'd1, port: 4'd7, tclass: 3'd3}, 200);
+    end
+    wait_drained();
+    for (int unsigned packet = 0; packet < 40; packet++) begin
+      send_packet((packet % 4 < 2) ? '{card: 6'd1, port: 4'd7, tclass: 3'd3} :
+                  '{card: 6'd0, port: 4'd2, tclass: 3'd6}, $urandom_range(256, 64));
+    end
+    wait_drained();
+    $display("interleaved contexts: %0d packets checked", packets_checked);
+
     // Packets of an old command are discarded, and a packet of another VOQ
     // in the same context keeps its sequence
     input_gap_percent = 5;
@@ -640,6 +656,8 @@ module tb_aln_seg;
       end
     end
     packets_lost = packets_sent - packets_checked;
+    // A packet rebuilt just before the reset can still lose its report
+    reports_lost = packets_sent - reports_checked;
     rebuild.delete();
     rebuild_cells  = 0;
     rebuild_packet = packets_sent;
@@ -666,7 +684,7 @@ module tb_aln_seg;
     $display("cells checked %0d, packets %0d, reports %0d", cells_checked, packets_checked,
              reports_checked);
     if (packets_checked + packets_lost != packets_sent ||
-        reports_checked + packets_lost != packets_sent) begin
+        reports_checked + reports_lost != packets_sent) begin
       fail("not every packet came back");
     end
     if (errors == 0) begin
