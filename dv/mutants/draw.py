@@ -32,7 +32,8 @@ CONTROL = {
 }
 DATA = {
     "swap_and_or": lambda text: swap(text, r"(?<![&|])[&|](?![&|=])", {"&": "|", "|": "&"}),
-    "off_by_one": lambda text: swap(text, r"[+-] 1\b(?!')", {"+ 1": "+ 2", "- 1": "- 2"}),
+    # A width in a cast such as (Width + 1)'(x) is no off-by-one
+    "off_by_one": lambda text: swap(text, r"[+-] 1\b(?!'|\)')", {"+ 1": "+ 2", "- 1": "- 2"}),
     "flip_constant": lambda text: swap(text, r"1'b[01]", {"1'b0": "1'b1", "1'b1": "1'b0"}),
 }
 
