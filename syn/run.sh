@@ -17,6 +17,7 @@ done
 timing_only=${ALN_SYN_TIMING_ONLY:-0}
 if [ "$timing_only" = 1 ]; then
   rm -rf "$work/src/syn"
+  mkdir -p "$work/src" "$work/lib"
   git -C "$root" archive HEAD syn | tar -x -C "$work/src"
 else
   rm -rf "$work/src" "$work/out"
