@@ -133,6 +133,7 @@ def main():
     parser.add_argument("--survivors", required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--units", nargs="*")
+    parser.add_argument("--ids", nargs="*")
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
@@ -140,6 +141,8 @@ def main():
         if not shutil.which(tool):
             sys.exit(f"mutants: {tool} not found")
     rows = read_table(args.table)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     units = args.units or sorted({row["unit"] for row in rows})
     survivors = read_survivors(args.survivors)
     os.makedirs(args.work, exist_ok=True)
