@@ -100,7 +100,7 @@ module tb_aln_spray;
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $display("FAIL spray_basic: watchdog at cycle %0d", cycle);
-      $finish(1);
+      $fatal(1);
     end
   end
 
@@ -888,7 +888,7 @@ module tb_aln_spray;
       $finish(0);
     end else begin
       $display("FAIL spray_basic: %0d errors", errors);
-      $finish(1);
+      $fatal(1);
     end
   end
 
