@@ -602,8 +602,8 @@ int Harness::run() {
   peer_params.own_card = o_.own_card;
   peer_params.quiet = o_.loopback_only;
   peer_params.voq_refresh_step = o_.peer_refresh;
-  // The credit quantum, the window, the VOQ thresholds and the reorder
-  // timeout are the same on every card of the chassis.
+  // The credit quantum, the window, the VOQ thresholds, the reorder timeout
+  // and the audit interval are the same on every card of the chassis.
   for (const auto& setting : o_.regs) {
     if (setting.first == "CREDIT_QUANTUM") peer_params.quantum_log2 = static_cast<int>(setting.second);
     if (setting.first == "WINDOW_CELLS") peer_params.window_cells = setting.second;
@@ -611,6 +611,7 @@ int Harness::run() {
     if (setting.first == "LEVEL_HIGH_ON") peer_params.level_high_on = setting.second;
     if (setting.first == "LEVEL_HIGH_OFF") peer_params.level_high_off = setting.second;
     if (setting.first == "REORDER_TIMEOUT") peer_params.reorder_timeout = setting.second;
+    if (setting.first == "AUDIT_INTERVAL") peer_params.audit_interval = setting.second;
   }
   peer_params.source_mask = 0;
   for (int card : o_.src_cards) peer_params.source_mask |= 1ull << card;

@@ -39,6 +39,7 @@ struct DestFlow {
   uint32_t returned_echo = 0;
   bool pending = false;
   bool has_entry = false;
+  bool audit_mark = false;
   VoqStateEntry entry;
 };
 
@@ -110,6 +111,7 @@ struct PeerSet::Peer {
   uint64_t last_open = 0;
   uint64_t sync_cycle = 0;
   bool open_waiting = false;
+  int audit_next = 0;
 
   // Source toward us
   int src_session = 0;
@@ -230,6 +232,7 @@ void PeerSet::add_packet(int src, int port, int tclass, int length, uint64_t cyc
 
 void PeerSet::tick(uint64_t cycle) {
   now_ = cycle;
+  uint64_t audit_step = std::max<uint64_t>(1, params_.audit_interval / kFlows);
   WireCell cell;
   while (fabric_.pop_loopback_copy(cell)) loopback_.observe(cell, cycle);
 
@@ -245,6 +248,7 @@ void PeerSet::tick(uint64_t cycle) {
         (peer.token_wait && (cycle & 15) == (static_cast<uint64_t>(peer.card) & 15))) {
       dest_grants(peer, cycle);
     }
+    if (cycle % audit_step == 0) dest_audit(peer, cycle);
     dest_emit_credit(peer, cycle, false);
 
     if (params_.quiet || !((params_.source_mask >> peer.card) & 1)) continue;
@@ -450,6 +454,7 @@ void PeerSet::dest_grants(Peer& peer, uint64_t cycle) {
     }
     if (peer.claim_flow == index) peer.claim_flow = -1;
     flow.issued = (flow.issued + static_cast<uint32_t>(quanta)) & kQuantaMask;
+    flow.audit_mark = false;
     peer.pool_used += bytes;
     peer.port_tokens[port] -= static_cast<int64_t>(bytes) << 8;
     peer.root_tokens -= static_cast<int64_t>(bytes) << 8;
@@ -465,6 +470,29 @@ void PeerSet::dest_grants(Peer& peer, uint64_t cycle) {
     }
   }
   peer.grant_next = (peer.grant_next + 1) % kFlows;
+}
+
+// One flow a visit, so each of our VOQs is seen about once per AUDIT_INTERVAL.
+// A flow behind at two visits in a row gets its unchanged count re-sent.
+void PeerSet::dest_audit(Peer& peer, uint64_t cycle) {
+  if (!peer.synced) return;
+  DestFlow& flow = peer.flows[peer.audit_next];
+  int index = peer.audit_next;
+  peer.audit_next = (peer.audit_next + 1) % kFlows;
+  if (!flow.has_entry || flow.issued == flow.received_echo) {
+    flow.audit_mark = false;
+    return;
+  }
+  if (!flow.audit_mark) {
+    flow.audit_mark = true;
+    return;
+  }
+  ++counters_.audit_repaired;
+  if (!flow.pending) {
+    flow.pending = true;
+    if (peer.credit_pending.empty()) peer.credit_first = cycle;
+    peer.credit_pending.push_back(index);
+  }
 }
 
 void PeerSet::dest_emit_credit(Peer& peer, uint64_t cycle, bool force) {
@@ -944,7 +972,7 @@ std::string PeerSet::stats() const {
       "peers: data cells in %llu, credit in %llu, voq-state in %llu, null %llu, data cells out %llu, "
       "credit out %llu (%llu entries), voq-state out %llu\n"
       "peers: grants %llu, pool full %llu, sessions opened %llu, adopted %llu, refused %llu, "
-      "resend requests %llu\n"
+      "resend requests %llu, audit re-sends %llu\n"
       "peers: context duplicates %llu, wrong session %llu, stale entries %llu, stale credit "
       "%llu, timeouts %llu, flushed %llu\n",
       static_cast<unsigned long long>(c.data_cells), static_cast<unsigned long long>(c.credit_cells),
@@ -958,6 +986,7 @@ std::string PeerSet::stats() const {
       static_cast<unsigned long long>(c.sessions_adopted),
       static_cast<unsigned long long>(c.session_refused),
       static_cast<unsigned long long>(c.resend_requests),
+      static_cast<unsigned long long>(c.audit_repaired),
       static_cast<unsigned long long>(c.context_duplicates),
       static_cast<unsigned long long>(c.wrong_session),
       static_cast<unsigned long long>(c.stale_entries),

@@ -27,6 +27,7 @@ struct PeerParams {
   uint64_t credit_refresh = 512;
   uint64_t voq_state_pack_timer = 64;
   uint64_t reorder_timeout = 8192;
+  uint64_t audit_interval = 32768;
   // Shapers, bytes per cycle in 8.8 fixed point, and their bucket cap
   uint64_t port_rate = 7529;
   uint64_t root_rate = 60235;
@@ -62,6 +63,7 @@ struct PeerCounters {
   uint64_t returned_bytes_out = 0;
   uint64_t pool_full = 0;
   uint64_t resend_requests = 0;
+  uint64_t audit_repaired = 0;
 };
 
 // Credit and VOQ-state cells of our own card to itself, seen through the
@@ -124,6 +126,7 @@ class PeerSet {
   void dest_release(Peer& peer, int tclass, uint64_t cycle);
   void dest_timeouts(Peer& peer, uint64_t cycle);
   void dest_grants(Peer& peer, uint64_t cycle);
+  void dest_audit(Peer& peer, uint64_t cycle);
   void dest_emit_credit(Peer& peer, uint64_t cycle, bool force);
   void src_credit(Peer& peer, const CreditCell& credit, uint64_t cycle);
   void src_adopt(Peer& peer, int session, uint64_t cycle);
