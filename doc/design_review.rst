@@ -50,8 +50,9 @@ First review
        are merged. One present-bit update overwrites the other, so a cell is
        invisible, its packet times out and its slot leaks.
      - High, loss
-     - The merge never takes two cells of one context in one cycle, and
-       back-to-back updates of one row are forwarded.
+     - The merge takes two cells of one context in one cycle only when their
+       sequence parities differ, and the bank applies both in one update.
+       Back-to-back updates of one row are forwarded.
      - ``rob_reorder`` (exists), its same-context phase: cells of one context
        on two links in one cycle, repeatedly
    * - DR-04
@@ -70,7 +71,7 @@ First review
      - High, stall
      - Every entry carries a per-VOQ change stamp and older entries are
        ignored.
-     - ``csched_stamp`` (planned) with reordered VOQ-state cells
+     - ``csched_stamp`` (exists) with reordered VOQ-state cells
    * - DR-06
      - A short block reset, or a retrain that fails at one end only, leaves
        one end with fresh sequence state and the other with old state. Acks
@@ -82,7 +83,7 @@ First review
      - ``link_tb_reset`` and ``link_reset`` (exist), one end reset in
        mid-traffic, and ``link_tb_retrain_join`` (exists), which ends with a
        retrain the other end never answers. The message model
-       (``make model``) is planned.
+       (``make model``) exists and runs outside CI.
    * - DR-07
      - After a reset of either end the cumulative credit counts are stale.
        The source either ignores new credit until the counts catch up, or
@@ -110,7 +111,7 @@ First review
      - High, hang
      - Sessions are numbered by the destination, and a source adopts only a
        session 1 to 7 ahead of its own.
-     - Message model (``make model``, planned) and ``sim_reset`` (exists)
+     - Message model (``make model``, exists, outside CI) and ``sim_reset`` (exists)
    * - DR-10
      - A cell is sprayed to a link in the cycle it fails, after the rescue
        snapshot. It is neither sent nor rescued.
@@ -142,7 +143,7 @@ First review
      - A pipelined shortlist of the least-loaded links from occupancy a few
        cycles old, and a small final stage that corrects it and picks
        distinct links
-     - ``make synth`` timing report of ``aln_spray`` (planned)
+     - ``make synth`` timing report of ``aln_spray`` (exists, outside CI)
    * - DR-14
      - Above a one-way fabric latency of about 480 cycles the reservation in
        flight exceeds the pool, so credit limits throughput.
@@ -180,7 +181,7 @@ Second review
      - A source unreachable for longer than a timeout has its session
        closed, its needs cleared, its contexts flushed and its pool share
        released.
-     - ``csched_lost`` (planned)
+     - ``csched_lost`` (exists)
    * - 3
      - After several sessions, a reset source (now at session 0) refuses the
        destination's new session, which is 8 or more ahead. A reset
@@ -190,7 +191,7 @@ Second review
        adopts any number flagged as the answer, and a reset destination
        learns the number from the source's cells.
      - ``voq_session`` (exists), ``sim_reset`` (exists) and the message
-       model's session part (``make model``, planned)
+       model's session part (``make model``, exists, outside CI)
    * - 4
      - A VOQ asks only for its head packet, so a flow gets one packet per
        credit loop. That limits it to a few Gb/s and breaks the WFQ shares.
@@ -287,20 +288,27 @@ in the known-issues list of the README.
      - Require ``REORDER_TIMEOUT`` to exceed four replay timeouts plus
        ``HANDSHAKE_TIMEOUT`` plus a round trip, with a smaller default
        handshake timeout.
-     - Open. The register rule is not in the specification yet.
+     - Fixed, with a stronger rule: a link fails when its oldest cell has
+       waited 8 replay timeouts, and ``REORDER_TIMEOUT`` must be at least
+       8 x ``REPLAY_TIMEOUT`` + 2,176 + 2F (Timers and defaults). The
+       default ``HANDSHAKE_TIMEOUT`` is now 1,536. ``link_hold`` and
+       ``link_tb_xoff_hold``.
    * - R3-6
      - All-or-nothing grants in a plain rotation can starve a flow with a
        large need while small needs keep taking the freed pool bytes.
      - Medium, starvation
      - The rotation stops at the first flow that does not fit until it fits.
-     - Open for the scheduler proper, which is not built yet.
+     - Fixed. A refused pick keeps its tags, so the flow stays first in its
+       row, and the claim rule holds the pool room for it.
+       ``csched_wfq_starve``.
    * - R3-7
      - A timeout that moves E to one past the highest present cell can land
        inside a packet whose end is only late, and the late EOP then sits at
        E without its SOP and causes a second timeout.
      - Low, double count
      - Keep a per-context flag that discards cells until the next SOP.
-     - Open. Test planned in ``rob_reorder``.
+     - Fixed. A per-context discard flag and a tail-skip operation. The
+       late-tail phase of ``rob_reorder``.
    * - R3-8
      - Two commands of one context decided in consecutive cycles can both
        see the same window room if the reservation is not forwarded.
@@ -312,74 +320,173 @@ in the known-issues list of the README.
        ``voq_context_burst`` keeps all 16 ports of one context ready and
        checks every command against the window bound.
 
-Review of the split VOQ table
------------------------------
+Review of the full-load changes
+-------------------------------
 
-The VOQ table was split into lanes and a decision pipeline to take a depth
-report, a credit entry and a retirement every cycle. That change was reviewed
-in the same way, and the cases below are what the review showed.
+The changes that let every peer send at full load (the egress merge and its
+control routes, sessions by generation, the split VOQ table and its decision
+pipeline, the split flow table of the credit scheduler, the grant selection,
+replays under XOFF, flap damping and the error-rate retrain) were written
+into the plan first and reviewed on paper by a reviewer who had only the
+requirements and the changed plan. Nothing was run for this review. Each
+row gives the case the reviewer worked through, and the status says what was
+built and which test covers it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 35 11 27 20
+   :widths: 6 34 11 27 22
 
    * - Id
      - Failing case
      - Severity
      - Fix
-     - Test or run
+     - Status and test
+   * - R4-1
+     - An error-rate or joined retrain pauses ``REPLAY_TIMER`` instead of
+       stopping it. The timer resumes at 600 of 639 after the retrain,
+       expires before any Ack can return, and under the draft's rule then
+       fails the link.
+     - Medium, needless failure
+     - Entering RETRAIN stops the replay timer for every cause, and the first
+       replayed cell starts it again. The draft's rule that an expiry after a
+       retrain fails the link was dropped.
+     - Fixed. ``link_tb_xoff_hold`` and ``link_xoff``.
+   * - R4-2
+     - At the 2.6 us round trip the default ``REPLAY_TIMEOUT`` of 639 is
+       shorter than a round trip plus ``ACK_LATENCY``, and timers that fit
+       break the stated ``REORDER_TIMEOUT`` rule.
+     - Medium, needless replays and failures
+     - The specification requires ``REPLAY_TIMEOUT`` > ``ACK_LATENCY`` + 2F +
+       20 and gives the register set of the long round-trip run (600, 1,800
+       and 18,432).
+     - Fixed. ``sim_long_latency`` writes that register set.
+   * - R4-3
+     - The cell lifetime bound ignores the wait behind 63 cells of the ring
+       and retrains that each make a little progress. A link that corrupts
+       half its cells holds a cell for about 9,600 cycles, is never failed,
+       and the cell's packet times out.
+     - Medium, loss
+     - A cell age limit: the link fails and is rescued when its oldest
+       unacknowledged cell has waited 8 x ``REPLAY_TIMEOUT``, XOFF cycles
+       included. ``REORDER_TIMEOUT`` is bounded from that limit.
+     - Fixed. ``link_hold``.
+   * - R4-4
+     - An error-rate retrain that starts in the next cycle cuts a cell in
+       progress, and the peer counts two more errors.
+     - Low, extra errors
+     - The retrain starts at the next unit boundary.
+     - Fixed. ``link_error_rate`` and ``link_tb_error_rate``.
+   * - R4-5
+     - The flow-control state on entry to UP is not specified, so a stale
+       XOFF can hold the replay after a retrain for up to 256 cycles.
+     - Low, stall
+     - Each end takes its peer as XON on every entry to UP and sends its own
+       flow state right after it.
+     - Fixed. ``link_tb_xoff_hold``.
+   * - R4-6
+     - An FE may hold XOFF for any time. Replays now wait for XON, so a long
+       XOFF holds 64 cells with no rescue and their contexts time out.
+     - Low, loss
+     - XOFF cycles count toward the cell age limit, so a link held off for
+       longer than 8 replay timeouts fails and its cells are rescued.
+     - Fixed. ``link_hold`` and ``sim_link_xoff``.
+   * - R4-7
+     - The balance is charged only at retirement, so a backlogged flow asks
+       for credit in lumps of ``NEED_CAP`` and sources of weight 1 cannot
+       share a port within 3%.
+     - Medium, fairness target
+     - Charge each packet as the segmenter reports it and reconcile at
+       retirement.
+     - Open. The selection stays within one grant of the weighted share, and
+       ``sim_wfq_share`` meets 3% with ``NEED_CAP`` = 2,048 and 256-byte
+       packets (worst 2.57%). Per-packet charging is not built.
+   * - R4-8
+     - One tag update a cycle is oversubscribed at the 241-byte point, so tag
+       refunds are dropped and the wrap sweep starves.
+     - Low, share drift
+     - Grants and refunds use two update lanes that never touch one source in
+       the same cycle, and the wrap sweep has a slot every 16 cycles.
+     - Fixed. ``csched_wfq_wrap`` and ``csched_wfq_random``.
+   * - R4-9
+     - A pick refused for credit-queue room keeps its flow at the front of
+       its row, so one source whose links are held off blocks whole (port,
+       class) rows.
+     - Medium, head-of-line stall
+     - Sources without credit-queue room are left out of the choice, with
+       their tags unchanged.
+     - Fixed. ``csched_wfq_queue_full``.
+   * - R4-10
+     - After our reset, 63 adopting sources each send up to 128 entries. The
+       VOQ-state input drops most of them, and the backlogged flows they
+       described wait for the refresh sweep.
+     - High, stall
+     - A dropped VOQ-state cell sets a resend request in the next credit cell
+       to its source, which then sends an entry for every non-empty VOQ
+       toward us. Requests are limited to one per ``CREDIT_REFRESH`` over all
+       sources.
+     - Fixed. ``csched_overflow`` and ``voq_resend``.
+   * - R4-11
+     - Every arrival and every credit entry changes a need and queues an
+       entry, and at 241-byte packets from 63 peers the entries exceed the
+       one a cycle that the scheduler applies.
+     - Medium, entry loss
+     - Entries only on a change of level, returned bytes or need in quanta,
+       changes of one VOQ merged while they wait, and one VOQ-state cell per
+       destination per ``VOQ_STATE_PACK`` cycles. The second entry path the
+       review proposed is not built.
+     - Partly fixed. ``voq_adopt_backlog`` and ``csched_entry_rate``.
+       ``sim_241_95`` still drops VOQ-state cells and is a known issue.
+   * - R4-12
+     - The dirty window of a flow ends at the decision, so a late grant-path
+       "not eligible" overrides a newer entry and strands the flow.
+     - Medium, stall
+     - Entries and grants run in separate pipelines. A grant decision that
+       read state an entry has since changed makes no grant and leaves the
+       flow eligible, so it is picked again.
+     - Fixed. ``csched_entry_rate``.
+   * - R4-13
+     - The refresh sweep of the VOQ unit runs only in cycles without a
+       changed VOQ, which never come under load, so fresh requests are not
+       repeated and the refresh repair stops.
+     - High, hang and no repair
+     - The sweep goes ahead of the changed VOQs, one decision every
+       ``VOQ_REFRESH_STEP`` cycles.
+     - Fixed. Every drained ``voq_*`` test checks that the sweep reaches
+       every VOQ. ``sim_drop_voq_state`` still finds VOQs that are not sent
+       again and is a known issue.
+   * - R4-14
+     - A context bank takes one operation a cycle, and a 241-byte packet
+       needs two inserts and a release update. Three busy contexts in one
+       bank then cap the egress at about a third of the load.
+     - Medium, throughput
+     - Eight context banks chosen by class and the low card bits, so the
+       contexts of one class spread over the banks, and the second merge lane
+       may take the next cell of the first lane's context when the sequence
+       parities differ, applied in one bank update.
+     - Partly fixed. A bank still takes one operation a cycle, so two busy
+       contexts in one bank share it. The throughput phase of
+       ``rob_reorder``.
    * - R4-15
      - A VOQ reported every cycle is always waiting for a decision or inside
        the decision pipeline, so every candidate of it is dropped and it
        never gets a command.
      - High, livelock
      - Only a command still pending when the dequeue copy was read drops a
-       candidate, and the decision after a retirement clears the pending bit.
-       A lane write in the cycle of a decision's read is taken from the lane.
+       candidate, and a lane write in the cycle of a decision's read is taken
+       from the lane.
      - Fixed. ``voq_hot_voq`` reports one VOQ every cycle for 3,000 cycles.
    * - R4-16
      - The decision pipeline takes one VOQ a cycle, while 241-byte packets at
        95% need up to three decisions per packet.
      - Medium, latency
      - A second decision lane over half the VOQs.
-     - Open. ``sim_241_95`` measures the ingress goodput.
+     - Open. Changes of one VOQ merge while they wait, and ``sim_241_95``
+       reaches 100% of its ingress offer, but the added wait is not bounded
+       in the specification.
    * - R4-17
      - The rebase walk after an adoption holds the credit intake for as long
        as the charge lane is busy.
      - Low, credit stall
      - Rows of an older epoch read as zero, so no walk is needed. The lanes
-       sweep their tables in idle cycles and the refresh sweep rewrites the
-       state rows.
+       sweep their tables in idle cycles.
      - Fixed. ``voq_adopt_backlog`` adopts 16 sessions of one card.
-   * - R4-13
-     - The refresh sweep runs only in cycles without a changed VOQ, which
-       never come under load.
-     - High, no refresh repair
-     - The sweep goes ahead of the changed VOQs, one decision every
-       ``VOQ_REFRESH_STEP`` cycles.
-     - Fixed. Every drained ``voq_*`` test checks that the sweep reaches
-       every VOQ.
-   * - R4-11
-     - Every arrival and every credit entry changes the need and queues an
-       entry, more than a destination applies.
-     - Medium, entry loss
-     - An entry only when the level, the returned bytes or the need in
-       quanta changes, changes of one VOQ merged while it waits, and at most
-       one VOQ-state cell per destination per ``VOQ_STATE_PACK`` cycles.
-     - Fixed in part: entries already packed are not updated in place.
-       ``voq_adopt_backlog`` covers the pacing.
-   * - R4-10
-     - After a destination's reset its input drops entries, and the dropped
-       entries of backlogged VOQs wait for the refresh sweep.
-     - High, stall
-     - A credit cell with ``resend`` = 1 makes every non-empty VOQ toward
-       its card send an entry again.
-     - Fixed. ``voq_resend``.
-   * - R4-7
-     - The balance is charged only at retirement, so a backlogged flow asks
-       for credit in lumps of ``NEED_CAP`` and weights of 1 cannot share a
-       port within 3%.
-     - Medium, fairness target
-     - Charge each packet as the segmenter reports it and reconcile at
-       retirement.
-     - Open. ``sim_wfq_share`` measures the shares.
