@@ -120,7 +120,7 @@ module tb_aln_seg;
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $display("FAIL seg_basic: watchdog at cycle %0d", cycle);
-      $finish(1);
+      $fatal(1);
     end
   end
 
@@ -692,7 +692,7 @@ module tb_aln_seg;
       $finish(0);
     end else begin
       $display("FAIL seg_basic: %0d errors", errors);
-      $finish(1);
+      $fatal(1);
     end
   end
 
