@@ -125,7 +125,10 @@ module tb_link_wrap
   aln_tx_status_t status;
   aln_ltx_events_t ltx_events;
   aln_lrx_events_t lrx_events;
+  // The merge priority bit has no user in this bench
+  /* verilator lint_off UNUSEDSIGNAL */
   aln_rx_cell_t rx_cell;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   aln_ltx #(
       .LinkIndex(LinkIndex)
