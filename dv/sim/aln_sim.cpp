@@ -16,6 +16,7 @@
 #include "aln_regs.h"
 #include "apb.h"
 #include "fabric_if.h"
+#include "irq_check.h"
 #include "peer.h"
 #include "rng.h"
 #include "scenario.h"
@@ -115,6 +116,7 @@ struct Options {
   uint64_t peer_refresh = 512;
   bool src_cards_given = false;
   Scenario scenario;
+  IrqCheck irq;
 };
 
 [[noreturn]] void usage(const char* problem) {
@@ -129,8 +131,8 @@ struct Options {
                "  [--require-kill-recovery N] [--require-port-gbps PORT@GBPS] [--progress N]\n"
                "  [--trace-voq CARD,PORT,CLASS] [--peer-refresh CYCLES]\n"
                "  [--window N] [--end-after-window] [--share-port P] [--require-share-error F]\n"
-               "  [--name NAME]\n%s",
-               Scenario::usage());
+               "  [--name NAME]\n%s%s",
+               Scenario::usage(), IrqCheck::usage());
   std::exit(2);
 }
 
@@ -220,6 +222,7 @@ Options parse(int argc, char** argv) {
     }
     else {
       int used = o.scenario.parse(argc, argv, i);
+      if (used == 0) used = o.irq.parse(argc, argv, i);
       if (used == 0) usage(("unknown option " + arg).c_str());
       i += used - 1;
     }
@@ -796,6 +799,7 @@ int Harness::run() {
                          " wait states after initialization");
       }
       apb_.edge(pready, prdata, pslverr, cycle);
+      if (configured_) o_.irq.tick(cycle, top_->irq_o, apb_);
     }
     fabric_->sample(cycle, tx_bytes);
 
@@ -907,6 +911,8 @@ int Harness::run() {
   if (failure.empty() && !counter_failure_.empty()) failure = counter_failure_;
   std::string scenario_failure = o_.scenario.check(*fabric_);
   if (failure.empty() && !scenario_failure.empty()) failure = scenario_failure;
+  std::string irq_failure = o_.irq.check();
+  if (failure.empty() && !irq_failure.empty()) failure = irq_failure;
 
   // Report
   std::printf("%s", scoreboard_.context_table().c_str());
@@ -998,6 +1004,7 @@ int Harness::run() {
   std::printf("fabric: %s\n", fabric_->stats().c_str());
   std::string scenario_report = o_.scenario.report(*fabric_);
   if (!scenario_report.empty()) std::printf("%s\n", scenario_report.c_str());
+  std::printf("%s", o_.irq.report().c_str());
   std::printf("ran %" PRIu64 " cycles\n", cycle);
 
   // Targets

@@ -1,0 +1,240 @@
+// Interrupt and error-capture check of one error class through APB and irq_o
+#pragma once
+
+#include <cinttypes>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "aln_regs.h"
+#include "apb.h"
+
+namespace aln {
+
+class IrqCheck {
+ public:
+  static constexpr int kNumClasses = 17;
+
+  static const char* class_name(int bit) {
+    static const char* kNames[kNumClasses] = {
+        "LINK_CRC",       "LINK_FRAMING",         "LINK_PROTOCOL",        "LINK_MALFORMED",
+        "RING_ECC_CORRECTED", "RING_ECC_UNCORRECTABLE", "LINK_RETRAIN",  "LINK_FAILED",
+        "SPRAY_DROP",     "TM_ERROR",             "CREDIT_ERROR",         "CONTEXT_DROP",
+        "CONTEXT_TIMEOUT", "BUFFER_ECC_CORRECTED", "BUFFER_ECC_UNCORRECTABLE", "REASM_ERROR",
+        "CONTROL_DROPPED"};
+    return kNames[bit];
+  }
+
+  static const char* usage() {
+    return "  --check-irq CLASS:KIND[:INDEX]  enable only CLASS, and check status, capture, irq_o and\n"
+           "                                  their clear each time irq_o rises. The last capture must\n"
+           "                                  show KIND (bit number) and, if given, link or context INDEX.\n"
+           "  --irq-clear-at C,C,...          clear the status bit and re-arm the capture at each C\n";
+  }
+
+  // Returns how many arguments it used, 0 if none
+  int parse(int argc, char** argv, int i) {
+    std::string option = argv[i];
+    if (option != "--check-irq" && option != "--irq-clear-at") return 0;
+    if (i + 1 >= argc) bad(option, "");
+    std::string value = argv[i + 1];
+    std::vector<std::string> parts = split(value, option == "--check-irq" ? ':' : ',');
+    if (option == "--irq-clear-at") {
+      for (const auto& part : parts) clear_at_.push_back(std::strtoull(part.c_str(), nullptr, 0));
+      return 2;
+    }
+    if (parts.size() < 2 || parts.size() > 3) bad(option, value);
+    for (int bit = 0; bit < kNumClasses; ++bit) {
+      if (parts[0] == class_name(bit)) class_bit_ = bit;
+    }
+    if (class_bit_ < 0) bad(option, value);
+    kind_ = std::atoi(parts[1].c_str());
+    if (kind_ < 0 || kind_ > 7) bad(option, value);
+    if (parts.size() == 3) index_ = std::atoi(parts[2].c_str());
+    return 2;
+  }
+
+  bool enabled() const { return class_bit_ >= 0; }
+
+  // Every cycle after the clock edge, once the block is configured
+  void tick(uint64_t cycle, bool irq, ApbMaster& apb) {
+    if (!enabled()) return;
+    now_ = cycle;
+
+    // Arm
+    if (state_ == kStart) {
+      state_ = kArming;
+      apb.write(ALN_INT_ENABLE_OFFSET, 0);
+      apb.write(ALN_INT_STATUS_OFFSET, ALN_INT_STATUS_ERRORS_MASK);
+      apb.write(ALN_CAPTURE_VALID_OFFSET, ALN_CAPTURE_VALID_ERRORS_MASK);
+      apb.read(ALN_INT_STATUS_OFFSET, expect_bit("INT_STATUS after clearing", false));
+      apb.write(ALN_INT_ENABLE_OFFSET, mask(), [this](uint32_t, bool, uint64_t at) {
+        quiet_from_ = at + 2;
+        state_ = kWaiting;
+      });
+      return;
+    }
+    if (state_ == kArming) return;
+
+    if (state_ == kCleared && cycle >= cleared_at_ + 2) {
+      if (irq) fail("irq_o still high two cycles after the INT_STATUS clear");
+      state_ = kRearming;
+      apb.read(ALN_INT_STATUS_OFFSET, expect_bit("INT_STATUS after its clear", false));
+      apb.read(ALN_INT_PENDING_OFFSET, expect_bit("INT_PENDING after the clear", false));
+      apb.read(ALN_CAPTURE_VALID_OFFSET, expect_bit("CAPTURE_VALID before the re-arm", true));
+      apb.write(ALN_CAPTURE_VALID_OFFSET, mask());
+      apb.read(ALN_CAPTURE_VALID_OFFSET, expect_bit("CAPTURE_VALID after the re-arm", false));
+      apb.read(ALN_CAPTURE_OVERFLOW_OFFSET,
+               expect_bit("CAPTURE_OVERFLOW after the re-arm", false, [this](uint64_t) { state_ = kWaiting; }));
+      return;
+    }
+
+    // First rise of a round
+    if (state_ == kWaiting && irq && cycle >= quiet_from_) {
+      state_ = kCaptured;
+      ++rises_;
+      uint64_t rise = cycle;
+      apb.read(ALN_INT_STATUS_OFFSET, expect_bit("INT_STATUS with irq_o high", true));
+      apb.read(ALN_INT_PENDING_OFFSET, expect_bit("INT_PENDING with irq_o high", true));
+      apb.read(ALN_CAPTURE_VALID_OFFSET, expect_bit("CAPTURE_VALID with irq_o high", true));
+      apb.read(info_offset(), [this](uint32_t data, bool slverr, uint64_t) {
+        last_index_ = static_cast<int>((data & ALN_CAPTURE_LINK_CRC_INFO_INDEX_MASK) >>
+                                       ALN_CAPTURE_LINK_CRC_INFO_INDEX_LSB);
+        last_kinds_ = (data & ALN_CAPTURE_LINK_CRC_INFO_KINDS_MASK) >> ALN_CAPTURE_LINK_CRC_INFO_KINDS_LSB;
+        if (slverr) fail("CAPTURE_INFO read with PSLVERR");
+        if (last_kinds_ == 0) fail("CAPTURE_INFO shows no kind");
+      });
+      apb.read(time_offset(), [this, rise](uint32_t data, bool slverr, uint64_t) {
+        // The time register counts from the release of reset, the harness from time zero.
+        if (slverr || data <= last_time_ || data > rise) {
+          fail("CAPTURE_TIME reads " + std::to_string(data) + " for an error seen at cycle " + std::to_string(rise) +
+               ", the capture before read " + std::to_string(last_time_));
+        }
+        last_time_ = data;
+      });
+      apb.read(ALN_CAPTURE_OVERFLOW_OFFSET,
+               [this](uint32_t data, bool, uint64_t) { last_overflow_ = (data & mask()) != 0; });
+      apb.read(detail_offset(), [this](uint32_t data, bool slverr, uint64_t) {
+        if (slverr || data != 0) fail("CAPTURE_DETAIL reads " + std::to_string(data) + ", no unit gives one yet");
+      });
+      std::printf("cycle %" PRIu64 ": irq_o rose for %s\n", cycle, class_name(class_bit_));
+      return;
+    }
+
+    // Clear at the scheduled cycles
+    if (next_clear_ < clear_at_.size() && cycle >= clear_at_[next_clear_]) {
+      ++next_clear_;
+      if (state_ != kCaptured) {
+        fail("no rise of irq_o before the clear at cycle " + std::to_string(cycle));
+        return;
+      }
+      state_ = kClearing;
+      apb.write(ALN_INT_STATUS_OFFSET, mask(), [this](uint32_t, bool, uint64_t at) {
+        cleared_at_ = at;
+        quiet_from_ = at + 2;
+        state_ = kCleared;
+      });
+    }
+  }
+
+  // End of run: empty when every check held
+  std::string check() const {
+    if (!enabled()) return "";
+    if (!failure_.empty()) return failure_;
+    if (rises_ != clear_at_.size() + 1) {
+      return std::string("irq_o rose ") + std::to_string(rises_) + " times for " + class_name(class_bit_) +
+             ", expected " + std::to_string(clear_at_.size() + 1);
+    }
+    if (state_ != kCaptured) return "the last capture was never read";
+    if (!(last_kinds_ & (1u << kind_))) {
+      return std::string("last ") + class_name(class_bit_) + " capture shows kinds 0x" + hex(last_kinds_) +
+             ", expected bit " + std::to_string(kind_);
+    }
+    if (index_ >= 0 && last_index_ != index_) {
+      return std::string("last ") + class_name(class_bit_) + " capture shows index " + std::to_string(last_index_) +
+             ", expected " + std::to_string(index_);
+    }
+    return "";
+  }
+
+  std::string report() const {
+    if (!enabled()) return "";
+    return std::string("irq ") + class_name(class_bit_) + ": " + std::to_string(rises_) +
+           " rises, last capture index " + std::to_string(last_index_) + " kinds 0x" + hex(last_kinds_) +
+           (last_overflow_ ? ", overflow set\n" : ", no overflow\n");
+  }
+
+ private:
+  enum State { kStart, kArming, kWaiting, kCaptured, kClearing, kCleared, kRearming };
+
+  uint32_t mask() const { return 1u << class_bit_; }
+  uint32_t info_offset() const { return ALN_CAPTURE_LINK_CRC_INFO_OFFSET + 8u * class_bit_; }
+  uint32_t time_offset() const { return ALN_CAPTURE_LINK_CRC_TIME_OFFSET + 8u * class_bit_; }
+  uint32_t detail_offset() const { return ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET + 4u * class_bit_; }
+
+  ApbMaster::Done expect_bit(const char* what, bool set) {
+    return [this, what, set](uint32_t data, bool slverr, uint64_t at) {
+      if (slverr || ((data & mask()) != 0) != set) {
+        fail(std::string(what) + " reads 0x" + hex(data) + (slverr ? " with PSLVERR" : "") + " at cycle " +
+             std::to_string(at));
+      }
+    };
+  }
+
+  // Same, then moves on
+  template <typename Next>
+  ApbMaster::Done expect_bit(const char* what, bool set, Next next) {
+    ApbMaster::Done check = expect_bit(what, set);
+    return [check, next](uint32_t data, bool slverr, uint64_t at) {
+      check(data, slverr, at);
+      next(at);
+    };
+  }
+
+  void fail(const std::string& reason) {
+    if (failure_.empty()) failure_ = "cycle " + std::to_string(now_) + ": " + class_name(class_bit_) + " " + reason;
+  }
+
+  static std::string hex(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof text, "%x", value);
+    return text;
+  }
+
+  static std::vector<std::string> split(const std::string& text, char separator) {
+    std::vector<std::string> parts;
+    size_t start = 0;
+    for (;;) {
+      size_t end = text.find(separator, start);
+      parts.push_back(text.substr(start, end - start));
+      if (end == std::string::npos) break;
+      start = end + 1;
+    }
+    return parts;
+  }
+
+  [[noreturn]] static void bad(const std::string& option, const std::string& value) {
+    std::fprintf(stderr, "bad value '%s' for %s\n%s", value.c_str(), option.c_str(), usage());
+    std::exit(2);
+  }
+
+  int class_bit_ = -1;
+  int kind_ = 0;
+  int index_ = -1;
+  std::vector<uint64_t> clear_at_;
+  size_t next_clear_ = 0;
+  State state_ = kStart;
+  uint64_t now_ = 0;
+  uint64_t quiet_from_ = 0;
+  uint64_t cleared_at_ = 0;
+  uint32_t last_time_ = 0;
+  uint64_t rises_ = 0;
+  int last_index_ = -1;
+  uint32_t last_kinds_ = 0;
+  bool last_overflow_ = false;
+  std::string failure_;
+};
+
+}  // namespace aln

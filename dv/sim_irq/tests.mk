@@ -1,0 +1,32 @@
+# Interrupt runs: each raises one error class from its real cause with four
+# peers sending at 20% load, checks status, capture and irq_o, clears the
+# status, re-arms the capture and raises the class a second time.
+
+SIM_IRQ_TESTS := sim_irq_malformed_length sim_irq_malformed_dest sim_irq_malformed_type \
+  sim_irq_link_kill sim_irq_damping
+TESTS += $(SIM_IRQ_TESTS)
+
+SIM_IRQ_COMMON := --load 0.2 --src-cards 1-4 --cycles 22000
+
+SIM_ARGS_sim_irq_malformed_length := --seed 3101 --malformed length@13000:2 --malformed length@17000:3 \
+  --check-irq LINK_MALFORMED:0 --irq-clear-at 15000
+SIM_ARGS_sim_irq_malformed_dest := --seed 3102 --malformed dest@13000:2 --malformed dest@17000:3 \
+  --check-irq LINK_MALFORMED:1 --irq-clear-at 15000
+SIM_ARGS_sim_irq_malformed_type := --seed 3103 --malformed type@13000:2 --malformed type@17000:3 \
+  --check-irq LINK_MALFORMED:2 --irq-clear-at 15000
+# Our receive side of link 7 goes dark, then that of link 9
+SIM_ARGS_sim_irq_link_kill := --seed 3104 --link-kill 7@13000:in --link-kill 9@17000:in \
+  --check-irq LINK_FAILED:0:9 --irq-clear-at 15000
+# Two outages 1,500 cycles apart without penalty decay. The first failure
+# brings the penalty to 1,000, the second to 2,000, which suppresses the link.
+SIM_ARGS_sim_irq_damping := --seed 3105 --link-flap 13@13000:500:1500:2 \
+  --reg DAMP_PENALTY=1000 --reg DAMP_SUPPRESS=2000 --reg DAMP_REUSE=750 --reg DAMP_DECAY=0 \
+  --check-irq LINK_FAILED:1:13 --irq-clear-at 14200
+
+define sim_irq_test
+.PHONY: test-$(1)
+test-$(1): $(SIM_BIN)
+	$(SIM_BIN) --name $(1) $(SIM_IRQ_COMMON) $(SIM_ARGS_$(1))
+endef
+
+$(foreach name,$(SIM_IRQ_TESTS),$(eval $(call sim_irq_test,$(name))))
