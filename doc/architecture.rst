@@ -913,6 +913,26 @@ is registered before it is used.
        mirror
      - Read-modify-write pipeline with forwarding, mirror read by software
 
+Rules at full load
+------------------
+
+The first build stalled once every peer sent toward us, and three rules came
+out of it. Every unit keeps them.
+
+* The egress merge never holds a link. The head of every receive buffer is
+  taken within the bound given under Merge, whatever the state of a source, a
+  context or a control consumer. An overrun on a clean link is a design fault,
+  not a retry case.
+* A session open or close costs a few cycles. Old per-source state reads as
+  empty at once (a generation in ``aln_rob``, valid bits in ``aln_csched``),
+  and the old session's buffer cells go back to the free lists in the
+  background, beside admission and release.
+* Control-cell consumers keep up with their links. The consumers of credit,
+  VOQ-state and reachability cells each take the worst-case rate derived from
+  63 sources and 12 fabric elements, behind queues sized from that figure,
+  and the VOQ table takes a depth report, a credit entry and a retirement
+  every cycle.
+
 Budgets
 -------
 
