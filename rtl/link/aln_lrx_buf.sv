@@ -87,7 +87,7 @@ module aln_lrx_buf
   assign head_len = head_header.len_words;
 
   always_comb begin
-    cell_o.valid = count_q != '0;
+    cell_o.valid  = count_q != '0;
     cell_o.second = xoff_o;
     for (int word = 0; word < CellWords; word++) begin
       cell_o.data[word] = (32'(word) < 32'(head_len)) ? head_cell[word] : '0;

@@ -152,23 +152,23 @@ package aln_pkg;
   // Cell header, bytes 0 to 11 of word 0. Fields are listed from byte 11
   // down to byte 0, so the struct overlays word bits [95:0] directly.
   typedef struct packed {
-    logic [15:0]    reserved_b10;
-    logic [7:0]     payload_bytes;
-    logic [1:0]     reserved_b8;
-    aln_ctx_seq_t   ctx_seq;
-    logic           reserved_b6;
-    aln_class_t     tclass;
-    aln_port_t      dst_port;
-    logic [1:0]     reserved_b5;
-    aln_card_t      dst_card;
-    logic           eop;
-    logic           sop;
-    aln_card_t      src_card;
-    aln_session_t   session;
-    aln_link_seq_t  link_seq;
-    logic [2:0]     reserved_b1;
+    logic [15:0]             reserved_b10;
+    logic [7:0]              payload_bytes;
+    logic [1:0]              reserved_b8;
+    aln_ctx_seq_t            ctx_seq;
+    logic                    reserved_b6;
+    aln_class_t              tclass;
+    aln_port_t               dst_port;
+    logic [1:0]              reserved_b5;
+    aln_card_t               dst_card;
+    logic                    eop;
+    logic                    sop;
+    aln_card_t               src_card;
+    aln_session_t            session;
+    aln_link_seq_t           link_seq;
+    logic [2:0]              reserved_b1;
     logic [LenWordsBits-1:0] len_words;
-    aln_unit_e      unit;
+    aln_unit_e               unit;
   } aln_cell_hdr_t;
 
   localparam int unsigned HeaderBits = $bits(aln_cell_hdr_t);
@@ -290,8 +290,8 @@ package aln_pkg;
   // Internal cell moves. The whole cell travels in one cycle.
 
   typedef struct packed {
-    logic          valid;
-    aln_cell_t     data;
+    logic      valid;
+    aln_cell_t data;
   } aln_cell_req_t;
 
   // One spray lane into the rings: the selected link takes the cell.
@@ -324,9 +324,7 @@ package aln_pkg;
     aln_bytes_t  allowance;
   } aln_dequeue_cmd_t;
 
-  typedef struct packed {
-    aln_voq_id_t voq;
-  } aln_ingress_user_t;
+  typedef struct packed {aln_voq_id_t voq;} aln_ingress_user_t;
 
   typedef struct packed {
     logic       error;
@@ -396,26 +394,26 @@ package aln_pkg;
 
   // Link manager to transmitter
   typedef struct packed {
-    aln_tx_mode_e   mode;
-    logic           lm_pending;
-    aln_word_t      lm_word;
-    logic           reset_sequence;
-    logic           replay_request;
-    logic           rescue_read;
-    aln_link_seq_t  rescue_seq;
+    aln_tx_mode_e  mode;
+    logic          lm_pending;
+    aln_word_t     lm_word;
+    logic          reset_sequence;
+    logic          replay_request;
+    logic          rescue_read;
+    aln_link_seq_t rescue_seq;
   } aln_lmgr_to_tx_t;
 
   // Transmitter to link manager
   typedef struct packed {
-    logic           lm_sent;
-    logic           retrain_request;
-    logic           fail_request;
-    logic           error_nak;
-    aln_link_seq_t  acked_seq;
-    aln_link_seq_t  next_transmit_seq;
-    logic           rescue_valid;
-    logic           rescue_ecc_error;
-    aln_cell_t      rescue_cell;
+    logic          lm_sent;
+    logic          retrain_request;
+    logic          fail_request;
+    logic          error_nak;
+    aln_link_seq_t acked_seq;
+    aln_link_seq_t next_transmit_seq;
+    logic          rescue_valid;
+    logic          rescue_ecc_error;
+    aln_cell_t     rescue_cell;
   } aln_tx_to_lmgr_t;
 
   // Receiver to link manager
@@ -577,7 +575,7 @@ package aln_pkg;
   // Configuration registers as the units see them
 
   typedef struct packed {
-    aln_card_t   card_id;
+    aln_card_t card_id;
     logic [NumLinks-1:0] link_enable;
     logic [15:0] ack_latency;
     logic [15:0] replay_timeout;
@@ -585,16 +583,16 @@ package aln_pkg;
     logic [15:0] align_loss_cycles;
     logic [15:0] flow_refresh;
     logic [15:0] handshake_timeout;
-    logic [3:0]  credit_quantum_log2;
-    aln_bytes_t  allowance_cap;
-    aln_bytes_t  need_cap;
-    aln_bytes_t  level_high_on;
-    aln_bytes_t  level_high_off;
+    logic [3:0] credit_quantum_log2;
+    aln_bytes_t allowance_cap;
+    aln_bytes_t need_cap;
+    aln_bytes_t level_high_on;
+    aln_bytes_t level_high_off;
     logic [15:0] voq_state_pack_timer;
     logic [15:0] voq_refresh_step;
     logic [15:0] credit_pack_timer;
     logic [15:0] credit_refresh;
-    logic [8:0]  window_cells;
+    logic [8:0] window_cells;
     logic [23:0] pool_bytes;
     logic [23:0] reorder_timeout;
     logic [23:0] reach_age_timeout;
