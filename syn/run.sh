@@ -3,8 +3,10 @@
 set -euo pipefail
 root=$1
 work=$2
-jobs=${3:-2}
-units=${ALN_SYN_UNITS:-"aln_reach aln_reasm aln_csched aln_lmgr aln_voq aln_lrx aln_rob aln_ltx aln_seg aln_spray aln_csr aln_top_reduced"}
+jobs=$3
+shift 3
+units=$*
+[ -n "$units" ] || { echo "synth: no unit given" >&2; exit 1; }
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 for tool in yosys openroad python3 git; do
   command -v "$tool" > /dev/null || { echo "synth: $tool not found" >&2; exit 1; }
@@ -12,26 +14,27 @@ done
 
 # Snapshot of the committed tree
 # Synthesis reads the last commit so that edits in progress do not leak in.
-# With ALN_SYN_TIMING_ONLY=1 the netlists of the last run are timed again
-# with the committed scripts.
+# Each commit gets its own snapshot folder, because runs of different units
+# may overlap. With ALN_SYN_TIMING_ONLY=1 the netlists of the last run are
+# timed again with the committed scripts.
 timing_only=${ALN_SYN_TIMING_ONLY:-0}
-if [ "$timing_only" = 1 ]; then
-  rm -rf "$work/src/syn"
-  mkdir -p "$work/src" "$work/lib"
-  git -C "$root" archive HEAD syn | tar -x -C "$work/src"
-else
-  rm -rf "$work/src" "$work/out"
-  mkdir -p "$work/src" "$work/out" "$work/lib"
-  git -C "$root" archive HEAD rtl syn | tar -x -C "$work/src"
-  git -C "$root" rev-parse HEAD > "$work/out/commit.txt"
+commit=$(git -C "$root" rev-parse HEAD)
+src=$work/src/$commit
+mkdir -p "$work/src" "$work/out" "$work/lib"
+if [ ! -d "$src" ]; then
+  staging=$(mktemp -d "$work/src/staging.XXXXXX")
+  git -C "$root" archive HEAD rtl syn | tar -x -C "$staging"
+  mv "$staging" "$src" 2> /dev/null || rm -rf "$staging"
 fi
 
 # Slow-corner RVT libraries
 nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
 for name in AO INVBUF OA SIMPLE; do
-  zcat "$nldm"/asap7sc7p5t_${name}_RVT_SS_nldm_2*.lib.gz > "$work/lib/$name.lib"
+  zcat "$nldm"/asap7sc7p5t_${name}_RVT_SS_nldm_2*.lib.gz > "$work/lib/$name.lib.tmp.$$"
+  mv "$work/lib/$name.lib.tmp.$$" "$work/lib/$name.lib"
 done
-cp "$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$work/lib/SEQ.lib"
+cp "$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$work/lib/SEQ.lib.tmp.$$"
+mv "$work/lib/SEQ.lib.tmp.$$" "$work/lib/SEQ.lib"
 
 # One unit
 run_unit() {
@@ -40,17 +43,20 @@ run_unit() {
     top=aln_top
     filelist=rtl/aln_reduced.f
   fi
-  cd "$work/src"
+  cd "$src"
   local out=$work/out/$unit
-  mkdir -p "$out"
   local start=$(date +%s)
   if [ "$timing_only" = 1 ] && [ -f "$out/$top.v" ]; then
     time_unit "$unit" "$top" "$out" "$start"
     return 0
   fi
-  ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SYN_DIR=$work/src/syn \
-    timeout 7200 yosys -q -l "$out/yosys.log" -c "$work/src/syn/synth_unit.tcl" \
+  rm -rf "$out"
+  mkdir -p "$out"
+  echo "$commit" > "$out/commit.txt"
+  ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SYN_DIR=$src/syn \
+    timeout 7200 yosys -q -l "$out/yosys.log" -c "$src/syn/synth_unit.tcl" \
     > "$out/yosys.stdout" 2>&1 || { echo "$unit: yosys failed" > "$out/failed"; return 0; }
+  echo $(( $(date +%s) - start )) > "$out/yosys_seconds"
   time_unit "$unit" "$top" "$out" "$start"
 }
 
@@ -58,18 +64,18 @@ run_unit() {
 time_unit() {
   local unit=$1 top=$2 out=$3 start=$4
   rm -f "$out/failed"
-  python3 "$work/src/syn/macros.py" "$top" "$out/$top.v" "$out/$top.macros.v" \
+  python3 "$src/syn/macros.py" "$top" "$out/$top.v" "$out/$top.macros.v" \
     "$out/$top.mapped.v" "$out/$top.macros.lib" "$out/$top.macros.lef" > "$out/macros.log" 2>&1 ||
     { echo "$unit: macro models failed" > "$out/failed"; return 0; }
-  ALN_TOP=$top ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SDC=$work/src/syn/constraint.sdc \
-    timeout 7200 openroad -no_init -exit "$work/src/syn/timing.tcl" \
+  ALN_TOP=$top ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SDC=$src/syn/constraint.sdc \
+    timeout 7200 openroad -no_init -exit "$src/syn/timing.tcl" \
     > "$out/openroad.log" 2>&1 || { echo "$unit: openroad failed" > "$out/failed"; return 0; }
   echo $(( $(date +%s) - start )) > "$out/seconds"
   echo "$unit done in $(cat "$out/seconds") s"
 }
 export -f run_unit time_unit
-export work timing_only
+export work src commit timing_only
 
 printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
 
-python3 "$work/src/syn/summary.py" "$work/out" $units | tee "$work/summary.txt"
+python3 "$src/syn/summary.py" "$work/out" $units | tee "$work/summary.txt"

@@ -47,18 +47,23 @@ def unit_row(out, unit):
                        r"^high-fanout nets: (\d+)", "fanout count").group(1))
     macros = int(find(os.path.join(folder, "macros.log"), r"(\d+) RAM macros",
                       "macro count").group(1))
+    script = find(os.path.join(folder, "abc_script.txt"), r"^(\S+)\.script", "ABC script").group(1)
+    seconds = find(os.path.join(folder, "seconds"), r"^(\d+)", "run time").group(1)
+    commit = find(os.path.join(folder, "commit.txt"), r"^([0-9a-f]{7})", "commit").group(1)
     start, end, path_slack = first_path(os.path.join(folder, f"{top}.paths.rpt"))
     if path_slack is not None and abs(path_slack - worst) > 1.0:
         raise ReportError(f"worst path slack {path_slack} differs from worst slack {worst}")
     return [unit, f"{worst:.0f}", f"{tns:.0f}", str(cells), f"{area:.0f}",
-            f"{float(buffered):.0f}", str(macros), str(crowded), start, end]
+            f"{float(buffered):.0f}", str(macros), str(crowded), script, seconds, commit,
+            start, end]
 
 
 def main():
     out = sys.argv[1]
     units = sys.argv[2:]
     header = ["unit", "wns_ps", "tns_ps", "cells", "area_um2", "area_buffered_um2",
-              "ram_macros", "fanout_over_32", "worst_start", "worst_end"]
+              "ram_macros", "fanout_over_32", "abc", "seconds", "commit", "worst_start",
+              "worst_end"]
     rows = []
     errors = []
     for unit in units:

@@ -23,9 +23,24 @@ yosys synth -top $top -flatten -noabc
 # The x1p and xp drive strengths and the scan and gating cells are left out,
 # as the ASAP7 platform of the OpenROAD flow does. We map with one round of
 # the flow's speed script, because five rounds took over 15 minutes on a
-# unit of 10,000 flops and gained little before placement.
+# unit of 10,000 flops and gained little before placement. Above 200,000
+# generic cells the choice step (&dch) is dropped as well, so that the largest
+# units map in reasonable time. With it, ABC ran for 16 minutes on the credit
+# scheduler.
+yosys tee -q -o $out/$top.generic.txt stat
+set generic_file [open $out/$top.generic.txt]
+regexp {(\d+) cells} [read $generic_file] -> generic_cells
+close $generic_file
+set abc_script abc.script
+if {$generic_cells > 200000} {
+  set abc_script abc_light.script
+}
+set handle [open $out/abc_script.txt w]
+puts $handle "$abc_script $generic_cells"
+close $handle
+
 yosys dfflibmap -liberty $libdir/SEQ.lib
-yosys abc -script $::env(ALN_SYN_DIR)/abc.script -D 2353 {*}$libs \
+yosys abc -script $::env(ALN_SYN_DIR)/$abc_script -D 2353 {*}$libs \
   -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
 
 # Register names are kept so that timing reports can be read

@@ -1,10 +1,17 @@
 # Synthesis and timing of every unit on ASAP7 at the slow corner, outside CI
+SYN_UNITS ?= aln_reach aln_reasm aln_csched aln_lmgr aln_voq aln_lrx aln_rob aln_ltx aln_seg \
+  aln_spray aln_csr aln_top_reduced
 
 .PHONY: synth
 synth:
-	bash syn/run.sh $(ROOT) $(BUILD)/syn $(JOBS)
+	bash syn/run.sh $(ROOT) $(BUILD)/syn $(JOBS) $(SYN_UNITS)
 
 # Times the netlists of the last run again, after a change of constraints or scripts
 .PHONY: synth-timing
 synth-timing:
-	ALN_SYN_TIMING_ONLY=1 bash syn/run.sh $(ROOT) $(BUILD)/syn $(JOBS)
+	ALN_SYN_TIMING_ONLY=1 bash syn/run.sh $(ROOT) $(BUILD)/syn $(JOBS) $(SYN_UNITS)
+
+# Table of the last run of every unit, whichever commit it was made from
+.PHONY: synth-summary
+synth-summary:
+	python3 syn/summary.py $(BUILD)/syn/out $(SYN_UNITS)
