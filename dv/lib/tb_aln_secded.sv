@@ -43,6 +43,7 @@ module tb_aln_secded;
   logic [WideData-1:0] wide_decoded;
   logic wide_single;
   logic wide_double;
+  logic [WideCode-WideData-1:0] wide_syndrome;
 
   aln_secded_enc #(
       .DataWidth(WideData)
@@ -57,7 +58,8 @@ module tb_aln_secded;
       .code_i      (wide_code ^ wide_error),
       .data_o      (wide_decoded),
       .single_err_o(wide_single),
-      .double_err_o(wide_double)
+      .double_err_o(wide_double),
+      .syndrome_o  (wide_syndrome)
   );
 
   // 64-bit pair
@@ -67,6 +69,7 @@ module tb_aln_secded;
   logic [NarrowData-1:0] narrow_decoded;
   logic narrow_single;
   logic narrow_double;
+  logic [NarrowCode-NarrowData-1:0] narrow_syndrome;
 
   aln_secded_enc #(
       .DataWidth(NarrowData)
@@ -81,7 +84,8 @@ module tb_aln_secded;
       .code_i      (narrow_code ^ narrow_error),
       .data_o      (narrow_decoded),
       .single_err_o(narrow_single),
-      .double_err_o(narrow_double)
+      .double_err_o(narrow_double),
+      .syndrome_o  (narrow_syndrome)
   );
 
   task automatic expect_wide(input string what, input bit corrected, input bit uncorrectable);
@@ -99,6 +103,14 @@ module tb_aln_secded;
            uncorrectable,
            wide_error
            ));
+    end
+    // A flipped check bit shows as its own syndrome bit
+    if ((wide_syndrome != '0) !== (corrected || uncorrectable) || ($onehot(
+            wide_error
+        ) && wide_error[WideData-1:0] == '0 && wide_syndrome !== wide_error[$bits(
+            wide_error
+        )-1:WideData])) begin
+      fail($sformatf("128-bit %s: syndrome %h, error %h", what, wide_syndrome, wide_error));
     end
     if (!uncorrectable && wide_decoded !== wide_data) begin
       fail(
@@ -120,6 +132,14 @@ module tb_aln_secded;
            uncorrectable,
            narrow_error
            ));
+    end
+    // A flipped check bit shows as its own syndrome bit
+    if ((narrow_syndrome != '0) !== (corrected || uncorrectable) || ($onehot(
+            narrow_error
+        ) && narrow_error[NarrowData-1:0] == '0 && narrow_syndrome !== narrow_error[$bits(
+            narrow_error
+        )-1:NarrowData])) begin
+      fail($sformatf("64-bit %s: syndrome %h, error %h", what, narrow_syndrome, narrow_error));
     end
     if (!uncorrectable && narrow_decoded !== narrow_data) begin
       fail($sformatf("64-bit %s: decoded %h, expected %h", what, narrow_decoded, narrow_data));

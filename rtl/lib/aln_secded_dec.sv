@@ -4,10 +4,11 @@ module aln_secded_dec #(
     localparam int unsigned CheckWidth = $clog2(DataWidth + $clog2(DataWidth) + 1) + 1,
     localparam int unsigned CodeWidth  = DataWidth + CheckWidth
 ) (
-    input  logic [CodeWidth-1:0] code_i,
-    output logic [DataWidth-1:0] data_o,
-    output logic                 single_err_o,
-    output logic                 double_err_o
+    input  logic [ CodeWidth-1:0] code_i,
+    output logic [ DataWidth-1:0] data_o,
+    output logic                  single_err_o,
+    output logic                  double_err_o,
+    output logic [CheckWidth-1:0] syndrome_o
 );
 
   // Column table, same construction as aln_secded_enc
@@ -67,6 +68,7 @@ module aln_secded_dec #(
   end
 
   assign data_o = data ^ flip;
+  assign syndrome_o = syndrome;
 
   // Error flags
   // An odd syndrome that matches no column comes from three or more flipped
