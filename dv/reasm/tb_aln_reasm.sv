@@ -217,10 +217,21 @@ module tb_aln_reasm;
     presented_pair <= next_pair;
   endtask
 
-  // A broken pair decides at the next edge whether the packet had a beat out
-  int resolve_packet = -1;
-  int unsigned resolve_cycle = 0;
-  logic resolve_ecc = 1'b0;
+  // A broken pair sits in the input register until the ring takes it, at the
+  // first later edge that shows release_ready high, and decides at the edge
+  // after that whether the packet had a beat out.
+  typedef struct {
+    int id;
+    int unsigned cycle;
+    logic taken;
+    logic ecc;
+  } resolution_t;
+  resolution_t resolutions[$];
+
+  function automatic logic awaiting(int id);
+    foreach (resolutions[index]) if (resolutions[index].id == id) return 1'b1;
+    return 1'b0;
+  endfunction
 
   task automatic accept_pair();
     int id = cells[0].packet;
@@ -231,21 +242,31 @@ module tb_aln_reasm;
       int unsigned end_index = cells[0].index + taken;
       oversize = end_index * CellPayload > AlnCfg.max_packet_bytes;
     end
-    if (outcome[id] == OutcomePending && (ecc || oversize) && resolve_packet != id) begin
-      if (resolve_packet >= 0) fail("two broken pairs awaiting resolution");
-      resolve_packet = id;
-      resolve_cycle = cycle;
-      resolve_ecc = ecc;
+    if (outcome[id] == OutcomePending && (ecc || oversize) && !awaiting(id)) begin
+      resolutions.push_back('{id: id, cycle: cycle, taken: 1'b0, ecc: ecc});
       prefix[id] = cells[0].index * CellPayload;
       prefix_set[id] = 1'b1;
     end
     for (int unsigned count = 0; count < taken; count++) void'(cells.pop_front());
   endtask
 
+  task automatic mark_taken();
+    foreach (resolutions[index]) begin
+      if (!resolutions[index].taken && cycle > resolutions[index].cycle && release_ready) begin
+        resolutions[index].taken = 1'b1;
+        resolutions[index].cycle = cycle;
+      end
+    end
+  endtask
+
   task automatic resolve();
-    int   id = resolve_packet;
+    int   id;
     logic left;
-    if (id < 0 || cycle < resolve_cycle + 1) return;
+    logic resolve_ecc;
+    if (resolutions.size() == 0) return;
+    if (!resolutions[0].taken || cycle < resolutions[0].cycle + 1) return;
+    id = resolutions[0].id;
+    resolve_ecc = resolutions[0].ecc;
     left = first_visible[id] >= 0;
     if (outcome[id] == OutcomePending) begin
       if (left) begin
@@ -258,7 +279,7 @@ module tb_aln_reasm;
         else expected_malformed++;
       end
     end
-    resolve_packet = -1;
+    void'(resolutions.pop_front());
   endtask
 
   // Output checker
@@ -340,6 +361,7 @@ module tb_aln_reasm;
         beats_out++;
         if (rate_phase) rate_beats++;
       end
+      mark_taken();
       resolve();
       if (release_cells[0].valid && release_ready) begin
         if (rate_phase) rate_cells += presented_pair ? 2 : 1;

@@ -1,9 +1,10 @@
 // Packet reassembly from released cells into egress beats.
-// Cell payloads are written at 16-byte steps into a ring of four beats, and
-// the oldest beat leaves as soon as it is full or closes its packet, so every
-// packet starts at byte 0 of a beat. We check SOP, EOP and the byte count as
-// cells arrive, drop a broken packet whole while none of its beats has left,
-// and otherwise close it with tlast and the error flag.
+// Released pairs are registered once, with their header checks done ahead of
+// the register. Cell payloads are then written at 16-byte steps into a ring of
+// four beats, and the oldest beat leaves as soon as it is full or closes its
+// packet, so every packet starts at byte 0 of a beat. We drop a broken packet
+// whole while none of its beats has left, and otherwise close it with tlast
+// and the error flag.
 module aln_reasm
   import aln_pkg::*;
 #(
@@ -20,7 +21,8 @@ module aln_reasm
     output logic [BeatBytes-1:0] m_axis_tkeep_o,
     output logic m_axis_tlast_o,
     output aln_egress_user_t m_axis_tuser_o,
-    output aln_reasm_events_t events_o
+    output aln_reasm_events_t events_o,
+    output aln_reasm_detail_t detail_o
 );
 
   localparam int unsigned ChunkBits = WordBits;
@@ -82,7 +84,7 @@ module aln_reasm
   logic out_last_q;
   aln_egress_user_t out_user_q;
 
-  // Cell fields
+  // Header checks ahead of the input register
   // Only the fields that shape the packet are read here
   /* verilator lint_off UNUSEDSIGNAL */
   aln_cell_hdr_t header0;
@@ -90,27 +92,17 @@ module aln_reasm
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CellBits-1:0] flat0;
   logic [CellBits-1:0] flat1;
-  logic take;
-  logic pair;
-  logic sop_in;
-  logic eop_in;
-  logic ecc_in;
-  logic bad_shape;
+  logic pair_early;
   logic bad_payload0;
   logic bad_payload1;
-  logic [ChunkCountBits-1:0] chunks_in;
-  logic [PacketBytesBits-1:0] bytes_in;
-  logic [PacketBytesBits-1:0] total;
-  logic broken_in;
-  logic [PairChunks-1:0][ChunkBits-1:0] pair_payload;
-  beat_user_t user_in;
+  logic lane1_fault;
+  aln_cell_detail_t [1:0] cell_detail;
 
   assign flat0 = release_i[0].data;
   assign flat1 = release_i[1].data;
   assign header0 = aln_cell_hdr_t'(flat0[HeaderBits-1:0]);
   assign header1 = aln_cell_hdr_t'(flat1[HeaderBits-1:0]);
-  assign take = release_i[0].valid && ready_q;
-  assign pair = release_i[1].valid;
+  assign pair_early = release_i[1].valid;
 
   function automatic logic [ChunkCountBits-1:0] payload_chunks(logic [7:0] payload_bytes);
     return ChunkCountBits'(payload_bytes[7:4]) + ChunkCountBits'(payload_bytes[3:0] != '0);
@@ -121,29 +113,88 @@ module aln_reasm
         (!eop && payload_bytes != FullPayload);
   endfunction
 
+  assign bad_payload0 = payload_bad(header0.eop, header0.payload_bytes);
+  assign bad_payload1 = payload_bad(header1.eop, header1.payload_bytes);
+  assign lane1_fault = pair_early && !bad_payload0 && !release_i[0].ecc_error &&
+      (header1.sop || bad_payload1 || release_i[1].ecc_error);
   always_comb begin
-    for (int chunk = 0; chunk < CellChunks; chunk++) begin
-      pair_payload[chunk] = flat0[PayloadOffsetBits+chunk*ChunkBits+:ChunkBits];
-      pair_payload[CellChunks+chunk] = flat1[PayloadOffsetBits+chunk*ChunkBits+:ChunkBits];
+    cell_detail = '0;
+    cell_detail[0].src_card = header0.src_card;
+    cell_detail[0].tclass = header0.tclass;
+    cell_detail[0].eop = header0.eop;
+    cell_detail[0].sop = header0.sop;
+    cell_detail[0].ctx_seq = header0.ctx_seq;
+    cell_detail[1].src_card = header1.src_card;
+    cell_detail[1].tclass = header1.tclass;
+    cell_detail[1].eop = header1.eop;
+    cell_detail[1].sop = header1.sop;
+    cell_detail[1].ctx_seq = header1.ctx_seq;
+  end
+
+  // Input register
+  // It cuts the path from the release stage to the packet checks. It takes a
+  // pair whenever it is empty or the ring takes its pair, so two cells a cycle
+  // still pass.
+  logic in_valid_q;
+  logic sop_in;
+  logic eop_in;
+  logic ecc_in;
+  logic bad_shape;
+  logic [ChunkCountBits-1:0] chunks_in;
+  logic [PacketBytesBits-1:0] bytes_in;
+  beat_user_t user_in;
+  aln_cell_detail_t detail_in;
+  logic [PairChunks-1:0][ChunkBits-1:0] pair_payload;
+  logic load;
+  logic take;
+
+  assign load = !in_valid_q || ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      sop_in     <= 1'b0;
+      eop_in     <= 1'b0;
+      ecc_in     <= 1'b0;
+      bad_shape  <= 1'b0;
+      chunks_in  <= '0;
+      bytes_in   <= '0;
+      user_in    <= '0;
+      detail_in  <= '0;
+    end else if (load) begin
+      in_valid_q <= release_i[0].valid;
+      sop_in <= header0.sop;
+      // The pair counts as one unit of the packet, lane 0 first
+      eop_in <= pair_early ? header1.eop : header0.eop;
+      ecc_in <= release_i[0].ecc_error || (pair_early && release_i[1].ecc_error);
+      bad_shape <= bad_payload0 || (pair_early && (header1.sop || header0.eop || bad_payload1));
+      chunks_in <= pair_early ? ChunkCountBits'(CellChunks) + payload_chunks(
+          header1.payload_bytes
+      ) : payload_chunks(
+          header0.payload_bytes
+      );
+      bytes_in   <= pair_early ? PacketBytesBits'(header0.payload_bytes) +
+          PacketBytesBits'(header1.payload_bytes) : PacketBytesBits'(header0.payload_bytes);
+      user_in <= '{tclass: header0.tclass, port: header0.dst_port, src_card: header0.src_card};
+      detail_in <= cell_detail[lane1_fault];
     end
   end
 
-  // The pair counts as one unit of the packet, lane 0 first
-  assign sop_in = header0.sop;
-  assign eop_in = pair ? header1.eop : header0.eop;
-  assign ecc_in = release_i[0].ecc_error || (pair && release_i[1].ecc_error);
-  assign bad_payload0 = payload_bad(header0.eop, header0.payload_bytes);
-  assign bad_payload1 = payload_bad(header1.eop, header1.payload_bytes);
-  assign bad_shape = bad_payload0 || (pair && (header1.sop || header0.eop || bad_payload1));
-  assign chunks_in = pair ? ChunkCountBits'(CellChunks) + payload_chunks(
-      header1.payload_bytes
-  ) : payload_chunks(
-      header0.payload_bytes
-  );
-  assign bytes_in = pair ? PacketBytesBits'(header0.payload_bytes) +
-      PacketBytesBits'(header1.payload_bytes) : PacketBytesBits'(header0.payload_bytes);
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      for (int chunk = 0; chunk < CellChunks; chunk++) begin
+        pair_payload[chunk] <= flat0[PayloadOffsetBits+chunk*ChunkBits+:ChunkBits];
+        pair_payload[CellChunks+chunk] <= flat1[PayloadOffsetBits+chunk*ChunkBits+:ChunkBits];
+      end
+    end
+  end
+
+  assign take = in_valid_q && ready_q;
+
+  logic [PacketBytesBits-1:0] total;
+  logic broken_in;
+
   assign total = sop_in ? bytes_in : packet_bytes_q + bytes_in;
-  assign user_in = '{tclass: header0.tclass, port: header0.dst_port, src_card: header0.src_card};
 
   // Anything that ends the packet early
   assign broken_in = ecc_in || bad_shape || total > MaxPacket || (eop_in && total < MinPacket) ||
@@ -463,13 +514,15 @@ module aln_reasm
     end
   end
 
-  assign release_ready_o = ready_q;
+  assign release_ready_o = load;
 
   // Events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_o <= '0;
+      detail_o <= '0;
     end else begin
+      detail_o <= '{released: detail_in};
       events_o <= '{
           malformed: event_malformed,
           error_end: event_error_end,
@@ -488,6 +541,15 @@ module aln_reasm
   pair_needs_lane0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_i[1].valid |-> release_i[0].valid)
   else $error("aln_reasm: lane 1 valid without lane 0");
+
+  input_held_until_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_q && !take |=> in_valid_q && $stable(
+      bytes_in
+  ) && $stable(
+      sop_in
+  ))
+  else $error("aln_reasm: registered pair changed before the ring took it");
 
   fill_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q <= fill_t'(RingChunks))
