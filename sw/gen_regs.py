@@ -87,7 +87,8 @@ sv_lines = [
     "  typedef enum logic [1:0] {",
     "    AccessRw = 2'd0,",
     "    AccessRo = 2'd1,",
-    "    AccessW1c = 2'd2",
+    "    AccessW1c = 2'd2,",
+    "    AccessWo = 2'd3",
     "  } aln_access_e;",
     "",
 ]
@@ -107,7 +108,7 @@ for register in registers:
     c_lines += [f"#define ALN_{name}_RESET 0x{reset:08x}u", ""]
     register["mask"] = mask
     register["reset"] = reset
-    access = {"RW": "AccessRw", "RO": "AccessRo", "W1C": "AccessW1c"}[register["access"]]
+    access = {"RW": "AccessRw", "RO": "AccessRo", "W1C": "AccessW1c", "WO": "AccessWo"}[register["access"]]
     sv_lines += [
         f"  localparam logic [11:0] {camel(name)}Offset = 12'h{register['offset']:03x};",
         f"  localparam logic [31:0] {camel(name)}Mask = 32'h{mask:08x};",

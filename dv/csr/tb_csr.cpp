@@ -29,7 +29,7 @@ constexpr int kKindBits = 8;
 constexpr int kIncrementBits = 24;
 constexpr int kLinkStateBits = 3;
 
-enum Access { RW, RO, W1C };
+enum Access { RW, RO, W1C, WO };
 
 struct Reg {
   const char* name;
@@ -283,7 +283,7 @@ void test_write_read() {
     Result written = access(true, reg.offset, pattern);
     check(!written.error, "write error flag", reg.offset, written.error, 0);
     uint32_t seen = read(reg.offset);
-    uint32_t expected = reg.access == RW ? (pattern & reg.mask) : before;
+    uint32_t expected = reg.access == RW ? (pattern & reg.mask) : (reg.access == WO ? 0 : before);
     if (reg.offset == ALN_CNT_VALUE_LO_OFFSET || reg.offset == ALN_CNT_VALUE_HI_OFFSET) continue;
     check(seen == expected, reg.name, reg.offset, seen, expected);
   }
@@ -443,7 +443,8 @@ void pulse_link_error(std::initializer_list<int> links, int error, uint32_t kind
   driver = [links, error, kinds] {
     for (int link : links) {
       put_bits(dut->link_errors_i, (link * ALN_NUM_LINK_ERR + error) * kKindBits, kKindBits, kinds);
-      put_bits(dut->link_details_i, link * 32, 32, 0xd0000000u | (error << 8) | link);
+      put_bits(dut->link_details_i, (link * ALN_NUM_LINK_ERR + error) * 32, 32,
+               0xd0000000u | (error << 8) | link);
     }
   };
   tick();
@@ -562,7 +563,18 @@ void test_capture_and_interrupts() {
   for (int error = 0; error < int(ALN_NUM_ERR); ++error) {
     uint32_t detail = read(ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET + 4 * error);
     uint32_t expected = 0;
-    if (error < int(ALN_NUM_LINK_ERR)) expected = 0xd0000000u | (error << 8) | uint32_t(kLinks - 1);
+    static const int kLinkErrors[] = {ALN_ERR_LINK_CRC,      ALN_ERR_LINK_FRAMING,
+                                      ALN_ERR_LINK_PROTOCOL, ALN_ERR_LINK_MALFORMED,
+                                      ALN_ERR_RING_ECC_CORRECTED, ALN_ERR_RING_ECC_UNCORRECTABLE,
+                                      ALN_ERR_LINK_RETRAIN,  ALN_ERR_LINK_FAILED,
+                                      ALN_ERR_LINK_DAMPED};
+    static_assert(sizeof(kLinkErrors) / sizeof(kLinkErrors[0]) == ALN_NUM_LINK_ERR,
+                  "link classes of the header");
+    for (int link_error = 0; link_error < int(ALN_NUM_LINK_ERR); ++link_error) {
+      if (kLinkErrors[link_error] == error) {
+        expected = 0xd0000000u | (uint32_t(link_error) << 8) | uint32_t(kLinks - 1);
+      }
+    }
     if (error == int(ALN_ERR_CONTEXT_DROP)) expected = 0xc1000000u;
     if (error == int(ALN_ERR_CONTEXT_TIMEOUT)) expected = 0xc2000000u;
     static const int kBlockErrors[] = {ALN_ERR_SPRAY_DROP, ALN_ERR_TM_ERROR, ALN_ERR_CREDIT_ERROR,
@@ -582,6 +594,81 @@ void test_capture_and_interrupts() {
   tick();
   check(!dut->irq_o, "irq_o after clearing every class", 0, dut->irq_o, 0);
   write(ALN_INT_ENABLE_OFFSET, 0);
+}
+
+// Both merge lanes drop a cell in one cycle: lane 0 is captured with its own
+// kinds and detail, and lane 1 sets the overflow.
+void test_context_lanes() {
+  const uint32_t drop = 1u << ALN_ERR_CONTEXT_DROP;
+  write(ALN_CAPTURE_VALID_OFFSET, 0xffffffffu);
+  driver = [] {
+    put_bits(dut->ctx_cell_index_i, 0, kContextBits, kContexts - 1);
+    put_bits(dut->ctx_cell_events_i, ALN_CTX_CELL_OUT_OF_WINDOW, 1, 1);
+    put_bits(dut->ctx_cell_details_i, 0, 32, 0xc0000007u);
+    put_bits(dut->ctx_cell_index_i, kContextBits, kContextBits, 3);
+    put_bits(dut->ctx_cell_events_i, ALN_NUM_CTX_CELL + ALN_CTX_CELL_DUPLICATES, 1, 1);
+    put_bits(dut->ctx_cell_details_i, 32, 32, 0xc1000003u);
+  };
+  tick();
+  driver = nullptr;
+  idle(3);
+  uint32_t expected = (1u << (ALN_CTX_CELL_OUT_OF_WINDOW + ALN_CAPTURE_CONTEXT_DROP_INFO_KINDS_LSB)) |
+                      uint32_t(kContexts - 1);
+  check(read(capture_offset(ALN_ERR_CONTEXT_DROP)) == expected, "lane 0 captured",
+        capture_offset(ALN_ERR_CONTEXT_DROP), read(capture_offset(ALN_ERR_CONTEXT_DROP)), expected);
+  check(read(ALN_CAPTURE_CONTEXT_DROP_DETAIL_OFFSET) == 0xc0000007u, "lane 0 detail",
+        ALN_CAPTURE_CONTEXT_DROP_DETAIL_OFFSET, read(ALN_CAPTURE_CONTEXT_DROP_DETAIL_OFFSET),
+        0xc0000007u);
+  check((read(ALN_CAPTURE_OVERFLOW_OFFSET) & drop) != 0, "lane 1 sets the overflow",
+        ALN_CAPTURE_OVERFLOW_OFFSET, read(ALN_CAPTURE_OVERFLOW_OFFSET), drop);
+  write(ALN_CAPTURE_VALID_OFFSET, 0xffffffffu);
+  write(ALN_INT_STATUS_OFFSET, 0xffffffffu);
+}
+
+// The injection fields sit at the bottom of regs_o, and each arm bit of
+// ECC_INJECT_ARM gives a pulse of exactly one cycle.
+constexpr int kInjectWidth = 28;
+
+uint64_t inject_port() { return get_bits(dut->regs_o, 0, kInjectWidth); }
+
+void test_ecc_inject() {
+  const uint32_t fields = (136u << ALN_ECC_INJECT_BIT0_LSB) | (0x5au << ALN_ECC_INJECT_BIT1_LSB) |
+                          (0x9u << ALN_ECC_INJECT_WORD_LSB) | ALN_ECC_INJECT_DOUBLE_MASK |
+                          (uint32_t(kLinks - 1) << ALN_ECC_INJECT_LINK_LSB);
+  write(ALN_ECC_INJECT_OFFSET, fields);
+  uint64_t held = uint64_t(136) | (uint64_t(0x5a) << 8) | (uint64_t(0x9) << 16) | (uint64_t(1) << 20) |
+                  (uint64_t(kLinks - 1) << 21);
+  check(inject_port() == held, "injection fields toward the units", ALN_ECC_INJECT_OFFSET,
+        inject_port(), held);
+  for (uint32_t arm = 1; arm <= 3; ++arm) {
+    write(ALN_ECC_INJECT_ARM_OFFSET, arm);
+    // The access phase has just completed, so the pulse is visible now
+    int pulses = 0;
+    for (int count = 0; count < 6; ++count) {
+      uint64_t port = inject_port();
+      uint64_t bits = port >> 26;
+      if (bits) {
+        ++pulses;
+        uint64_t expected = ((arm & 1u) ? 2u : 0u) | ((arm & 2u) ? 1u : 0u);
+        check(bits == expected, "arm bits", ALN_ECC_INJECT_ARM_OFFSET, bits, expected);
+      }
+      check((port & ((uint64_t(1) << 26) - 1)) == held, "fields held while armed",
+            ALN_ECC_INJECT_OFFSET, port, held);
+      tick();
+    }
+    check(pulses == 1, "one arm pulse per write", ALN_ECC_INJECT_ARM_OFFSET, pulses, 1);
+  }
+  // A write with the byte lane disabled arms nothing
+  access(true, ALN_ECC_INJECT_ARM_OFFSET, 3, 0xe);
+  int pulses = 0;
+  for (int count = 0; count < 4; ++count) {
+    if (inject_port() >> 26) ++pulses;
+    tick();
+  }
+  check(pulses == 0, "arm with its byte strobe low", ALN_ECC_INJECT_ARM_OFFSET, pulses, 0);
+  check(read(ALN_ECC_INJECT_ARM_OFFSET) == 0, "arm reads zero", ALN_ECC_INJECT_ARM_OFFSET,
+        read(ALN_ECC_INJECT_ARM_OFFSET), 0);
+  write(ALN_ECC_INJECT_OFFSET, 0);
 }
 
 void test_link_state() {
@@ -612,6 +699,8 @@ int main(int argc, char** argv) {
   test_link_counters();
   test_context_counters();
   test_capture_and_interrupts();
+  test_context_lanes();
+  test_ecc_inject();
   test_link_state();
 
   // A second reset under traffic clears every counter; this time the units

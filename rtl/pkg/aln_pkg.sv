@@ -572,6 +572,165 @@ package aln_pkg;
     logic state_dropped;
   } aln_csched_events_t;
 
+  // Detail words of captured errors. Each is 32 bits, first field on top.
+
+  // Unit type, our reference sequence and the sequence the unit carried
+  typedef struct packed {
+    logic [7:0]    unit;
+    aln_link_seq_t local_seq;
+    aln_link_seq_t carried;
+  } aln_seq_detail_t;
+
+  // Header of a malformed cell. A cell type always has 0x1 on top.
+  typedef struct packed {
+    aln_card_t               src_card;
+    aln_card_t               dst_card;
+    logic [7:0]              payload_bytes;
+    logic [3:0]              unit_low;
+    logic [2:0]              reserved;
+    logic [LenWordsBits-1:0] len_words;
+  } aln_hdr_detail_t;
+
+  // Ring slot or reorder buffer cell, lowest failing word, its syndrome
+  typedef struct packed {
+    logic [3:0]         reserved_hi;
+    logic [11:0]        address;
+    logic [3:0]         word;
+    logic [2:0]         reserved;
+    logic [EccBits-1:0] syndrome;
+  } aln_ecc_detail_t;
+
+  typedef enum logic [3:0] {
+    FailNone             = 4'd0,
+    FailAlignment        = 4'd1,
+    FailHandshakeTimeout = 4'd2,
+    FailRetrainTimeout   = 4'd3,
+    FailInconsistent     = 4'd4,
+    FailTrainingInUp     = 4'd5,
+    FailHoldExpired      = 4'd6,
+    FailDisabled         = 4'd7
+  } aln_fail_cause_e;
+
+  typedef struct packed {
+    logic [15:0]     penalty;
+    logic [7:0]      reserved;
+    logic [3:0]      state;
+    aln_fail_cause_e cause;
+  } aln_fail_detail_t;
+
+  typedef struct packed {
+    logic [3:0]    reserved_hi;
+    aln_link_seq_t next_transmit_seq;
+    logic [3:0]    reserved;
+    aln_link_seq_t acked_seq;
+  } aln_retrain_detail_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [15:0] penalty;
+  } aln_damp_detail_t;
+
+  // Cell at reassembly
+  typedef struct packed {
+    logic [1:0]   reserved_hi;
+    aln_card_t    src_card;
+    logic [4:0]   reserved;
+    aln_class_t   tclass;
+    logic         eop;
+    logic         sop;
+    aln_ctx_seq_t ctx_seq;
+  } aln_cell_detail_t;
+
+  typedef struct packed {
+    logic [18:0]           reserved_hi;
+    logic [LinkIdBits-1:0] link;
+    logic [1:0]            reserved;
+    aln_card_t             dst_card;
+  } aln_spray_detail_t;
+
+  typedef struct packed {
+    logic [18:0] reserved;
+    aln_voq_id_t voq;
+  } aln_tm_detail_t;
+
+  // Peer card, session carried, and the VOQ or flow the event names
+  typedef struct packed {
+    logic [2:0]   reserved_hi;
+    aln_voq_id_t  voq;
+    logic [3:0]   reserved;
+    aln_session_t session;
+    logic [1:0]   reserved_lo;
+    aln_card_t    card;
+  } aln_credit_detail_t;
+
+  typedef struct packed {
+    aln_ctx_seq_t receive_point;
+    aln_session_t session;
+    aln_ctx_seq_t ctx_seq;
+  } aln_drop_detail_t;
+
+  typedef struct packed {
+    logic [1:0]   reserved_hi;
+    aln_ctx_seq_t new_point;
+    logic [1:0]   reserved;
+    aln_ctx_seq_t old_point;
+  } aln_timeout_detail_t;
+
+  typedef struct packed {
+    logic [9:0]            reserved_hi;
+    aln_card_t             src_card;
+    logic [2:0]            reserved;
+    logic [LinkIdBits-1:0] link;
+    logic [7:0]            unit;
+  } aln_control_detail_t;
+
+  // Per-unit detail ports, each word valid in the cycle of its event pulses
+  typedef struct packed {
+    aln_seq_detail_t receive;
+    aln_hdr_detail_t header;
+  } aln_lrx_detail_t;
+
+  typedef struct packed {
+    aln_seq_detail_t ack;
+    aln_ecc_detail_t ecc;
+  } aln_ltx_detail_t;
+
+  typedef struct packed {
+    logic [3:0]          align_state;
+    aln_retrain_detail_t retrain;
+    aln_fail_detail_t    failure;
+    aln_damp_detail_t    damp;
+    aln_ecc_detail_t     rescue_ecc;
+  } aln_lmgr_detail_t;
+
+  typedef struct packed {
+    aln_tm_detail_t     tm;
+    aln_credit_detail_t credit;
+  } aln_voq_detail_t;
+
+  typedef struct packed {aln_credit_detail_t credit;} aln_csched_detail_t;
+
+  typedef struct packed {
+    aln_drop_detail_t [1:0] lane_drop;
+    aln_timeout_detail_t    timeout;
+    aln_control_detail_t    control;
+    aln_ecc_detail_t [1:0]  ecc;
+  } aln_rob_detail_t;
+
+  typedef struct packed {aln_cell_detail_t released;} aln_reasm_detail_t;
+
+  // Error injection into the next data cell written to one buffer. The arm
+  // bits are one-cycle pulses, the other fields hold their register values.
+  typedef struct packed {
+    logic                  arm_buffer;
+    logic                  arm_ring;
+    logic [LinkIdBits-1:0] link;
+    logic                  double_bit;
+    logic [3:0]            word;
+    logic [7:0]            bit1;
+    logic [7:0]            bit0;
+  } aln_ecc_inject_t;
+
   // Configuration registers as the units see them
 
   typedef struct packed {
@@ -610,6 +769,7 @@ package aln_pkg;
     logic [NumPorts-1:0][NumClasses-1:0] class_strict;
     logic [NumPorts-1:0][NumClasses-1:0][7:0] class_weight;
     logic [NumCards-1:0][7:0] source_weight;
+    aln_ecc_inject_t ecc_inject;
   } aln_regs_t;
 
   // Header helpers

@@ -42,7 +42,7 @@ module aln_csr
     input logic [NumCtxReleases-1:0] ctx_release_events_i,
     input logic [NumBlockCounters-1:0][BlockIncrementBits-1:0] block_events_i,
     input logic [NumBlockErrors-1:0][ErrorKindBits-1:0] block_errors_i,
-    input logic [NumLinks-1:0][ErrorDetailBits-1:0] link_details_i,
+    input logic [NumLinks-1:0][NumLinkErrors-1:0][ErrorDetailBits-1:0] link_details_i,
     input logic [1:0][ErrorDetailBits-1:0] ctx_cell_details_i,
     input logic [ErrorDetailBits-1:0] ctx_timeout_detail_i,
     input logic [NumBlockErrors-1:0][ErrorDetailBits-1:0] block_details_i,
@@ -77,6 +77,8 @@ module aln_csr
   logic [BlockCountBits-33:0] high_candidate_q;
   logic [BlockCountBits-33:0] high_candidate;
   logic [31:0] byte_mask;
+  logic arm_buffer_q;
+  logic arm_ring_q;
   logic [31:0] read_value;
 
   logic block_hit;
@@ -95,7 +97,7 @@ module aln_csr
   logic [NumCtxReleases-1:0] release_events_q;
   logic [NumBlockCounters-1:0][BlockIncrementBits-1:0] block_events_q;
   logic [NumBlockErrors-1:0][ErrorKindBits-1:0] block_errors_q;
-  logic [NumLinks-1:0][ErrorDetailBits-1:0] link_details_q;
+  logic [NumLinks-1:0][NumLinkErrors-1:0][ErrorDetailBits-1:0] link_details_q;
   logic [1:0][ErrorDetailBits-1:0] cell_details_q;
   logic [ErrorDetailBits-1:0] timeout_detail_q;
   logic [NumBlockErrors-1:0][ErrorDetailBits-1:0] block_details_q;
@@ -167,7 +169,7 @@ module aln_csr
 
   assign mapped = |hit;
   assign block_hit = mapped && paddr_i[11:9] == 3'b011;
-  assign capture_hit = mapped && paddr_i[11:7] == 5'b01000;
+  assign capture_hit = mapped && paddr_i[11:8] == 4'h4 && 32'(capture_select) < NumErrors;
   assign block_select = paddr_i[8:3];
   assign capture_select = paddr_i[7:3];
 
@@ -197,6 +199,17 @@ module aln_csr
           value_q[index] <= (value_q[index] & ~byte_mask) | (pwdata_i & byte_mask & RegMask[index]);
         end
       end
+    end
+  end
+
+  // Injection arm pulses, in step with the field values they use
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_buffer_q <= 1'b0;
+      arm_ring_q   <= 1'b0;
+    end else begin
+      arm_buffer_q <= write_done && hit[EccInjectArmIndex] && pstrb_i[0] && pwdata_i[0];
+      arm_ring_q   <= write_done && hit[EccInjectArmIndex] && pstrb_i[0] && pwdata_i[1];
     end
   end
 
@@ -406,7 +419,7 @@ module aln_csr
           error_fire[LinkErrorBit[error]]     = 1'b1;
           error_index[LinkErrorBit[error]]    = CaptureIndexBits'(link);
           error_kinds[LinkErrorBit[error]]    = link_errors_q[link][error];
-          error_detail[LinkErrorBit[error]]   = link_details_q[link];
+          error_detail[LinkErrorBit[error]]   = link_details_q[link][error];
         end
       end
     end
@@ -542,39 +555,48 @@ module aln_csr
 
   // Register values toward the units
   always_comb begin
-    regs_o                      = '0;
-    regs_o.card_id              = aln_card_t'(value_q[CardIdIndex]);
-    regs_o.link_enable          = aln_link_mask_t'(value_q[LinkEnableIndex]);
-    regs_o.ack_latency          = value_q[AckLatencyIndex][15:0];
-    regs_o.replay_timeout       = value_q[ReplayTimeoutIndex][15:0];
-    regs_o.align_interval       = value_q[AlignIntervalIndex][15:0];
-    regs_o.align_loss_cycles    = value_q[AlignLossIndex][15:0];
-    regs_o.flow_refresh         = value_q[FlowRefreshIndex][15:0];
-    regs_o.handshake_timeout    = value_q[HandshakeTimeoutIndex][15:0];
-    regs_o.credit_quantum_log2  = value_q[CreditQuantumIndex][3:0];
-    regs_o.allowance_cap        = aln_bytes_t'(value_q[AllowanceCapIndex]);
-    regs_o.need_cap             = aln_bytes_t'(value_q[NeedCapIndex]);
-    regs_o.level_high_on        = aln_bytes_t'(value_q[LevelHighOnIndex]);
-    regs_o.level_high_off       = aln_bytes_t'(value_q[LevelHighOffIndex]);
+    regs_o = '0;
+    regs_o.card_id = aln_card_t'(value_q[CardIdIndex]);
+    regs_o.link_enable = aln_link_mask_t'(value_q[LinkEnableIndex]);
+    regs_o.ack_latency = value_q[AckLatencyIndex][15:0];
+    regs_o.replay_timeout = value_q[ReplayTimeoutIndex][15:0];
+    regs_o.align_interval = value_q[AlignIntervalIndex][15:0];
+    regs_o.align_loss_cycles = value_q[AlignLossIndex][15:0];
+    regs_o.flow_refresh = value_q[FlowRefreshIndex][15:0];
+    regs_o.handshake_timeout = value_q[HandshakeTimeoutIndex][15:0];
+    regs_o.credit_quantum_log2 = value_q[CreditQuantumIndex][3:0];
+    regs_o.allowance_cap = aln_bytes_t'(value_q[AllowanceCapIndex]);
+    regs_o.need_cap = aln_bytes_t'(value_q[NeedCapIndex]);
+    regs_o.level_high_on = aln_bytes_t'(value_q[LevelHighOnIndex]);
+    regs_o.level_high_off = aln_bytes_t'(value_q[LevelHighOffIndex]);
     regs_o.voq_state_pack_timer = value_q[VoqStatePackIndex][15:0];
-    regs_o.voq_refresh_step     = value_q[VoqRefreshStepIndex][15:0];
-    regs_o.credit_pack_timer    = value_q[CreditPackIndex][15:0];
-    regs_o.credit_refresh       = value_q[CreditRefreshIndex][15:0];
-    regs_o.window_cells         = value_q[WindowCellsIndex][8:0];
-    regs_o.pool_bytes           = value_q[PoolBytesIndex][23:0];
-    regs_o.reorder_timeout      = value_q[ReorderTimeoutIndex][23:0];
-    regs_o.reach_age_timeout    = value_q[ReachAgeIndex][23:0];
-    regs_o.source_lost_timeout  = value_q[SourceLostIndex][23:0];
-    regs_o.port_rate            = value_q[PortRateIndex][15:0];
-    regs_o.root_rate            = value_q[RootRateIndex][15:0];
-    regs_o.damp_penalty         = value_q[DampPenaltyIndex][15:0];
-    regs_o.damp_suppress        = value_q[DampSuppressIndex][15:0];
-    regs_o.damp_reuse           = value_q[DampReuseIndex][15:0];
-    regs_o.damp_decay_cycles    = value_q[DampDecayIndex][15:0];
-    regs_o.damp_ceiling         = value_q[DampCeilingIndex][15:0];
-    regs_o.err_window           = value_q[ErrWindowIndex][23:0];
-    regs_o.err_threshold        = value_q[ErrThresholdIndex][15:0];
-    regs_o.audit_interval       = value_q[AuditIntervalIndex][23:0];
+    regs_o.voq_refresh_step = value_q[VoqRefreshStepIndex][15:0];
+    regs_o.credit_pack_timer = value_q[CreditPackIndex][15:0];
+    regs_o.credit_refresh = value_q[CreditRefreshIndex][15:0];
+    regs_o.window_cells = value_q[WindowCellsIndex][8:0];
+    regs_o.pool_bytes = value_q[PoolBytesIndex][23:0];
+    regs_o.reorder_timeout = value_q[ReorderTimeoutIndex][23:0];
+    regs_o.reach_age_timeout = value_q[ReachAgeIndex][23:0];
+    regs_o.source_lost_timeout = value_q[SourceLostIndex][23:0];
+    regs_o.port_rate = value_q[PortRateIndex][15:0];
+    regs_o.root_rate = value_q[RootRateIndex][15:0];
+    regs_o.damp_penalty = value_q[DampPenaltyIndex][15:0];
+    regs_o.damp_suppress = value_q[DampSuppressIndex][15:0];
+    regs_o.damp_reuse = value_q[DampReuseIndex][15:0];
+    regs_o.damp_decay_cycles = value_q[DampDecayIndex][15:0];
+    regs_o.damp_ceiling = value_q[DampCeilingIndex][15:0];
+    regs_o.err_window = value_q[ErrWindowIndex][23:0];
+    regs_o.err_threshold = value_q[ErrThresholdIndex][15:0];
+    regs_o.audit_interval = value_q[AuditIntervalIndex][23:0];
+    regs_o.ecc_inject = '{
+        arm_buffer: arm_buffer_q,
+        arm_ring: arm_ring_q,
+        link: value_q[EccInjectIndex][28:24],
+        double_bit: value_q[EccInjectIndex][20],
+        word: value_q[EccInjectIndex][19:16],
+        bit1: value_q[EccInjectIndex][15:8],
+        bit0: value_q[EccInjectIndex][7:0]
+    };
 
     // Per-port and per-source tables sit at consecutive indices
     for (int port = 0; port < NumPorts; port++) begin

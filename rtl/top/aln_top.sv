@@ -121,6 +121,7 @@ module aln_top
   aln_link_state_e [NumLinks-1:0] link_state;
   aln_rob_events_t rob_events;
   aln_reasm_events_t reasm_events;
+  aln_reasm_detail_t reasm_detail;
   aln_csched_events_t csched_events;
   logic csr_init_done;
   logic [NumLinks-1:0][NumLinkCounters-1:0] link_counts;
@@ -132,7 +133,7 @@ module aln_top
   aln_ctx_index_t ctx_release_index;
   logic [NumCtxReleases-1:0] ctx_release_counts;
   logic [NumBlockCounters-1:0][BlockIncrementBits-1:0] block_counts;
-  logic [NumLinks-1:0][ErrorDetailBits-1:0] link_details;
+  logic [NumLinks-1:0][NumLinkErrors-1:0][ErrorDetailBits-1:0] link_details;
   logic [1:0][ErrorDetailBits-1:0] ctx_cell_details;
   logic [ErrorDetailBits-1:0] ctx_timeout_detail;
   logic [NumBlockErrors-1:0][ErrorDetailBits-1:0] block_details;
@@ -267,18 +268,24 @@ module aln_top
         lmgr_events[link].retrain_rollover
       });
       link_errors[link][LinkErrorLinkFailed] = ErrorKindBits'({
-        ltx_events[link].hold_expired,
-        lmgr_events[link].damp_suppressed,
-        lmgr_events[link].link_failed
+        ltx_events[link].hold_expired, lmgr_events[link].link_failed
       });
+      link_errors[link][LinkErrorLinkDamped] = ErrorKindBits'(lmgr_events[link].damp_suppressed);
     end
   end
 
-  // No unit reports a detail word for its captured errors yet
+  // Detail words
   assign link_details       = '0;
   assign ctx_cell_details   = '0;
   assign ctx_timeout_detail = '0;
-  assign block_details      = '0;
+
+  always_comb begin
+    block_details = '0;
+    block_details[BlockErrorReasmError] = reasm_detail.released;
+    if (!(|rob_events.ecc_uncorrectable)) begin
+      block_details[BlockErrorBufferEccUncorrectable] = reasm_detail.released;
+    end
+  end
 
   // Counter events: rob
   always_comb begin
@@ -561,7 +568,8 @@ module aln_top
       .m_axis_tkeep_o (m_axis_tkeep_o),
       .m_axis_tlast_o (m_axis_tlast_o),
       .m_axis_tuser_o (m_axis_tuser_o),
-      .events_o       (reasm_events)
+      .events_o       (reasm_events),
+      .detail_o       (reasm_detail)
   );
 
   aln_csched #(
