@@ -2145,10 +2145,14 @@ with differences between two reads.
      - Retrain
      - ``RETRAINS_*``
      - ``LINK_RETRAIN``
-   * - Link failure, damping suppression, oldest cell outlived its replays
-     - Rescue, link stays down while suppressed
-     - ``FAILURES``, ``DAMP_SUPPRESSED``, ``HOLD_EXPIRED``
+   * - Link failure, oldest cell outlived its replays
+     - Rescue
+     - ``FAILURES``, ``HOLD_EXPIRED``
      - ``LINK_FAILED``
+   * - Damping suppression
+     - Link stays down while suppressed
+     - ``DAMP_SUPPRESSED``
+     - ``LINK_DAMPED``
    * - Unreachable destination, write to a link that left UP
      - Dropped, or turned back to rescue
      - ``UNREACHABLE_DROPS``, ``TURNED_BACK``
@@ -2261,7 +2265,8 @@ Registers
 The registers sit on a 32-bit APB4 port with a 12-bit byte address. Accesses
 are 32 bits wide. ``pstrb_i`` is honoured on writes, so only the enabled bytes
 change, and bits above a field's width read as zero and ignore writes. A write
-to a read-only register is ignored without an error. An address that maps to no
+to a read-only register is ignored without an error, and a write-only (WO)
+register reads as zero. An address that maps to no
 register answers with ``pslverr_o`` and has no effect. A written value takes
 effect in the next cycle. Every access completes without wait states once the
 block is initialized, except a read of ``CNT_VALUE_LO`` or ``CNT_VALUE_HI``
@@ -2295,7 +2300,7 @@ package.
      - Class and source weights
    * - 0x300 to 0x30B
      - Counter window
-   * - 0x400 to 0x4E3
+   * - 0x400 to 0x4E7
      - Error capture
    * - 0x500 to 0x52B
      - Interrupts, capture control and link states
@@ -2523,6 +2528,50 @@ are still mapped, and the units ignore them.
      - RW
      - 32768
      - Cycles a flow may stay behind before the audit re-sends its count
+   * - 0x0A0
+     - ``ECC_INJECT``
+     - [7:0]
+     - RW
+     - 0
+     - ``bit0``, first bit to flip, by position in the 137-bit code word
+       (data 0 to 127, check bits 128 to 136). A value above 136 flips nothing.
+   * - 0x0A0
+     - ``ECC_INJECT``
+     - [15:8]
+     - RW
+     - 0
+     - ``bit1``, second bit to flip when ``double`` is set
+   * - 0x0A0
+     - ``ECC_INJECT``
+     - [19:16]
+     - RW
+     - 0
+     - ``word``, word of the cell that takes the flips
+   * - 0x0A0
+     - ``ECC_INJECT``
+     - [20]
+     - RW
+     - 0
+     - ``double``, flip ``bit1`` as well
+   * - 0x0A0
+     - ``ECC_INJECT``
+     - [28:24]
+     - RW
+     - 0
+     - ``link``, link whose replay ring takes a ring injection
+   * - 0x0A4
+     - ``ECC_INJECT_ARM``
+     - [0]
+     - WO
+     - 0
+     - ``buffer``, writing one arms an injection into the reorder buffer
+   * - 0x0A4
+     - ``ECC_INJECT_ARM``
+     - [1]
+     - WO
+     - 0
+     - ``ring``, writing one arms an injection into the ring of
+       ``ECC_INJECT.link``
    * - 0x100 + 4p
      - ``CLASS_STRICT_p``
      - [7:0]
@@ -2547,6 +2596,51 @@ are still mapped, and the units ignore them.
      - RW
      - 0x01010101
      - WFQ weights of source cards 4n to 4n + 3 (n = 0 to 15), byte k for card 4n + k
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Both large buffers can be made to store a bad code word, so that the ECC
+paths and their interrupts can be exercised on a running block. Software sets
+``ECC_INJECT`` first and then writes ``ECC_INJECT_ARM``. An armed injection
+waits for the next data cell (``UnitData``) written into its buffer, flips
+``bit0`` (and ``bit1`` if ``double`` is set) in word ``word`` of that cell as it
+is stored, and disarms. The fields are read when that cell is written, so they
+must not change while an injection is pending. There is one pending injection
+for the reorder buffer and one for all rings together, and a later arm
+replaces the pending one. An injection whose ``bit0`` is above 136 and whose
+``double`` is clear flips nothing, so arming one cancels a pending injection.
+When both merge lanes write a cell into the reorder buffer in one cycle, the
+cell of lane 0 takes the injection. Control cells, rescued cells and null
+cells never take one.
+
+The stored cell keeps its bad bits until its slot is written again. A flip in a
+word at or beyond the cell's ``len_words`` is never seen, so tests use word 1,
+which every cell has. For example, ``ECC_INJECT`` = 0x0001_0005 and
+``ECC_INJECT_ARM`` = 0x1 flip data bit 5 of word 1 of the next data cell
+accepted into the reorder buffer. The outcomes are:
+
+.. list-table:: Injection outcomes
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Injection
+     - Outcome
+   * - Reorder buffer, one bit
+     - Corrected at release. ``BUFFER_ECC_CORRECTED`` counts and its class
+       fires, and the packet is delivered intact.
+   * - Reorder buffer, two bits
+     - ``BUFFER_ECC_UNCORRECTABLE`` counts and its class fires (kind 0). The
+       packet is dropped whole (``REASM_ECC_DROPS``, kind 1) or, if a beat of it
+       has left, ended with ``tuser.error``.
+   * - Ring, one bit
+     - Corrected each time the cell is read. ``RING_ECC_CORRECTED`` counts and
+       its class fires on that link.
+   * - Ring, two bits
+     - The cell leaves with its CRC-32 inverted and the slot is rewritten as a
+       null cell (``RING_ECC_UNCORRECTABLE``, kind 0), so the packet ends in a
+       reorder timeout at its destination. If the link fails first, the cell is
+       dropped at rescue (kind 1).
 
 Counter window
 ~~~~~~~~~~~~~~
@@ -2879,14 +2973,21 @@ rises one cycle after the status bit and falls one cycle after the clear.
 The first error of a class is captured. ``CAPTURE_VALID`` rises, and the
 class's ``CAPTURE_<class>_INFO`` holds the link or context it came from and the
 kinds seen, ``CAPTURE_<class>_TIME`` holds the cycle count since reset, and
-``CAPTURE_<class>_DETAIL`` holds the detail word that the reporting unit gave
-with the error (the first header word of a bad cell, for example, or an ECC
-syndrome). A unit that gives no detail word leaves it at zero, which is the
-case for every unit today. If
-several links report one class in one cycle, the lowest-numbered link is
-captured. Any further error of the class, including one of those other links,
-sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
-``CAPTURE_VALID`` clears that bit and the overflow flag and re-arms the class.
+``CAPTURE_<class>_DETAIL`` holds the detail word of that error (see
+`Detail words`_). Any further error of the class sets ``CAPTURE_OVERFLOW`` and
+leaves the capture alone. Writing one to a bit of ``CAPTURE_VALID`` clears that
+bit and the overflow flag and re-arms the class.
+
+Several sources can report one class in one cycle. The capture then takes
+index, kinds and detail from one source only, and the others set the
+overflow:
+
+* link classes take the lowest-numbered link,
+* ``CONTEXT_DROP`` takes merge lane 0 before lane 1,
+* ``CONTEXT_TIMEOUT`` has one source, the timeout sweep, which reports one
+  context a cycle,
+* block classes show the kinds of every unit that fired, and the detail of the
+  lowest kind that fired.
 
 .. list-table:: Capture and interrupt registers
    :header-rows: 1
@@ -2924,31 +3025,31 @@ sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
      - ``detail``, the unit's detail word for the captured error
    * - 0x500
      - ``INT_STATUS``
-     - [16:0]
+     - [17:0]
      - W1C
      - 0
      - Raw status, one bit per class
    * - 0x504
      - ``INT_ENABLE``
-     - [16:0]
+     - [17:0]
      - RW
      - 0
      - Interrupt enable
    * - 0x508
      - ``INT_PENDING``
-     - [16:0]
+     - [17:0]
      - RO
      - 0
      - ``INT_STATUS`` and ``INT_ENABLE``
    * - 0x50C
      - ``CAPTURE_VALID``
-     - [16:0]
+     - [17:0]
      - W1C
      - 0
      - Class holds a capture. Writing one re-arms the class.
    * - 0x510
      - ``CAPTURE_OVERFLOW``
-     - [16:0]
+     - [17:0]
      - RO
      - 0
      - More errors of the class came after the captured one
@@ -3000,7 +3101,7 @@ sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
    * - 7
      - ``LINK_FAILED``
      - Link
-     - 0 failure, 1 suppressed, 2 oldest cell outlived its replays
+     - 0 failure, 1 oldest cell outlived its replays
    * - 8
      - ``SPRAY_DROP``
      - 0
@@ -3037,6 +3138,148 @@ sets ``CAPTURE_OVERFLOW`` and leaves the capture alone. Writing one to a bit of
      - ``CONTROL_DROPPED``
      - 0
      - 0 dropped
+   * - 17
+     - ``LINK_DAMPED``
+     - Link
+     - 0 suppressed
+
+A suppression is a class of its own because it is decided two cycles after the
+failure that causes it. With the failure captured in ``LINK_FAILED``, the
+suppression is still captured in ``LINK_DAMPED``, with the penalty that caused
+it.
+
+Detail words
+~~~~~~~~~~~~
+
+Every detail word is 32 bits, and bits not listed read as zero. The detail is
+taken in the cycle of the error, so it describes the error in the capture.
+Five formats are shared by several classes:
+
+.. list-table:: Shared detail formats
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Format
+     - Bits
+     - Field
+   * - SEQ
+     - [31:24]
+     - Unit type byte as received
+   * - SEQ
+     - [23:12]
+     - Our sequence: NEXT_RCV_SEQ for a received unit, ACKD_SEQ for an Ack or
+       Nak out of range
+   * - SEQ
+     - [11:0]
+     - Sequence the unit carried: ``link_seq`` for a cell, ``seq`` for an Ack or
+       Nak, 0 for other control words and framing errors
+   * - HDR
+     - [31:26], [25:20]
+     - ``src_card``, ``dst_card`` of the cell
+   * - HDR
+     - [19:12]
+     - ``payload_bytes``
+   * - HDR
+     - [11:8], [4:0]
+     - Low four bits of the unit type (the high four are 0x1), ``len_words``
+   * - ECC
+     - [27:16]
+     - Address: ring slot 0 to 63, or reorder buffer cell with the bank in the
+       high bits and the cell in the bank below
+   * - ECC
+     - [15:12]
+     - Lowest word of the cell with the error
+   * - ECC
+     - [8:0]
+     - Syndrome of that word
+   * - FAIL
+     - [31:16]
+     - Damping penalty after this failure
+   * - FAIL
+     - [7:4]
+     - Link state before the failure (``aln_link_state_e``)
+   * - FAIL
+     - [3:0]
+     - Cause: 1 alignment lost, 2 handshake timeout, 3 retrain timeout,
+       4 inconsistent training word, 5 training word received in UP,
+       6 oldest cell outlived its replays, 7 ``LINK_ENABLE`` cleared
+   * - CELL
+     - [29:24], [18:16]
+     - ``src_card`` and ``tclass`` (the context) of the cell
+   * - CELL
+     - [15], [14], [13:0]
+     - ``eop``, ``sop`` and ``ctx_seq`` of the cell
+
+For example, a cell of link sequence 0x123 with a bad CRC-32, received while
+NEXT_RCV_SEQ is 0x120, gives the LINK_CRC detail 0x1112_0123 for a data cell
+(unit type 0x11).
+
+.. list-table:: Detail word of each class
+   :header-rows: 1
+   :widths: 6 28 66
+
+   * - Bit
+     - Class
+     - Detail
+   * - 0
+     - ``LINK_CRC``
+     - SEQ of the bad unit
+   * - 1
+     - ``LINK_FRAMING``
+     - SEQ of the unit or word concerned. For an alignment loss, [3:0] holds
+       the link state in which alignment was lost.
+   * - 2
+     - ``LINK_PROTOCOL``
+     - SEQ of the duplicate cell or of the Ack or Nak out of range
+   * - 3
+     - ``LINK_MALFORMED``
+     - HDR of the cell
+   * - 4, 5
+     - ``RING_ECC_*``
+     - ECC of the ring slot, also for a cell dropped at rescue
+   * - 6
+     - ``LINK_RETRAIN``
+     - [27:16] NTS and [11:0] ACKD_SEQ when the retrain starts
+   * - 7
+     - ``LINK_FAILED``
+     - FAIL
+   * - 8
+     - ``SPRAY_DROP``
+     - [5:0] destination card, [12:8] link the cell was turned back from (0
+       for an unreachable drop)
+   * - 9
+     - ``TM_ERROR``
+     - [12:0] VOQ (card, port, class as in ``tuser``) of the closing report
+       or of the packet without command
+   * - 10
+     - ``CREDIT_ERROR``
+     - [5:0] peer card, [11:8] session carried by the cell (0 where there is
+       none), [28:16] VOQ or flow (card, port, class) where the event names one
+   * - 11
+     - ``CONTEXT_DROP``
+     - [13:0] ``ctx_seq`` and [17:14] session of the dropped cell, [31:18] the
+       context's receive point E
+   * - 12
+     - ``CONTEXT_TIMEOUT``
+     - [13:0] E before and [29:16] E after the timeout or skip
+   * - 13
+     - ``BUFFER_ECC_CORRECTED``
+     - ECC of the reorder buffer cell
+   * - 14
+     - ``BUFFER_ECC_UNCORRECTABLE``
+     - Kind 0: ECC of the reorder buffer cell. Kind 1: CELL of the first cell
+       of the released pair that carried the error.
+   * - 15
+     - ``REASM_ERROR``
+     - CELL of the first cell of the released pair that shows the fault. For
+       a bad packet length or a missing EOP it is the first cell of the pair
+       at which the fault was found.
+   * - 16
+     - ``CONTROL_DROPPED``
+     - [7:0] unit type, [12:8] link, [21:16] ``src_card`` of the dropped cell
+   * - 17
+     - ``LINK_DAMPED``
+     - [15:0] penalty at the suppression
 
 Accesses that meet an update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3069,6 +3312,9 @@ the second clock edge after it is seen at the ``aln_csr`` ports.
      - The new error is captured and ``CAPTURE_VALID`` stays set
    * - APB write and hardware update of a configuration register
      - Cannot happen, because no configuration register is written by both
+   * - ``ECC_INJECT_ARM`` write and a cell written into the chosen buffer
+     - A cell written in the cycle after the access phase or later takes the
+       injection. A cell written earlier does not.
 
 Not built yet
 -------------
@@ -3082,6 +3328,10 @@ Not built yet
    * - Audit of pool bytes
      - Bytes of cells that were dequeued but never arrived stay in the pool
        until the source's next session
-   * - Capture detail words
-     - No unit gives a detail word yet, so every ``CAPTURE_<class>_DETAIL``
-       reads zero
+   * - Detail words of classes 0 to 13, 16 and 17
+     - The link, spray, VOQ, credit scheduler and reorder units do not give
+       their detail words yet, so these classes capture a detail of zero. The
+       reassembly details (classes 14 kind 1 and 15) are built.
+   * - Error injection into the rings and the reorder buffer
+     - The register and its arm pulses are built, but no buffer applies an
+       injection yet
