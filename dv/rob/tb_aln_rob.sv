@@ -509,7 +509,8 @@ module tb_aln_rob;
       end
       if (current_packet == null) begin
         if (model.released.size() == 0)
-          fail($sformatf("context %0d: item %0d released, no packet expected", ctx, header.ctx_seq));
+          fail($sformatf("context %0d: item %0d released, no packet expected", ctx, header.ctx_seq
+               ));
         current_packet = model.released.pop_front();
       end
       current_index = 0;
@@ -606,7 +607,7 @@ module tb_aln_rob;
   // Sends the next item of a context onto a random link, if its window allows.
   // After a loss the rest of that packet and one more go out, then the
   // context waits for its timeout with every sent item in place.
-  task automatic send_from(int ctx);
+  task automatic send_from(int ctx, int on_link = -1);
     Context model = contexts[ctx];
     Packet packet;
     Cell item;
@@ -635,7 +636,7 @@ module tb_aln_rob;
     if (model.sent.size() > 64) void'(model.sent.pop_front());
     model.in_flight++;
     begin
-      int link = random_below(NumLinks);
+      int link = on_link >= 0 ? on_link : random_below(NumLinks);
       if (trace_ctx == ctx)
         $display(
             "%0d: send ctx %0d seq %0d on link %0d (queue %0d)",
@@ -852,6 +853,68 @@ module tb_aln_rob;
     end
   endtask
 
+  // Arrivals paced like the receivers: every link takes a word in 92 cycles of
+  // 100 and completes a cell every paced_words words. A receiver holds four
+  // cells, so a cell that completes on a fuller link is an overrun. It is
+  // Nak'ed, so we send it again at the link's next cell time, ahead of new
+  // cells.
+  localparam int unsigned ReceiveCells = 4;
+  logic paced_on = 1'b0;
+  int unsigned paced_words = 5;
+  int unsigned link_words[NumLinks];
+  int unsigned paced_next = 0;
+  int unsigned paced_cells = 0;
+  int unsigned cell_times = 0;
+  int unsigned overruns = 0;
+  int unsigned first_overrun = 0;
+  int unsigned overrun_links[NumLinks];
+  Cell replay_queue[NumLinks][$];
+
+  function automatic int replays_pending();
+    int count = 0;
+    for (int link = 0; link < NumLinks; link++) count += replay_queue[link].size();
+    return count;
+  endfunction
+
+  task automatic note_overrun(int link);
+    if (overruns == 0) first_overrun = cycle;
+    overruns++;
+    overrun_links[link]++;
+  endtask
+
+  task automatic paced_arrivals();
+    for (int link = 0; link < NumLinks; link++) begin
+      if (random_below(100) >= 92) continue;
+      link_words[link]++;
+      if (link_words[link] < paced_words) continue;
+      link_words[link] = 0;
+      cell_times++;
+
+      // Replay first
+      if (replay_queue[link].size() != 0) begin
+        if (link_queue[link].size() >= ReceiveCells) note_overrun(link);
+        else link_queue[link].push_back(replay_queue[link].pop_front());
+        continue;
+      end
+
+      // New cell from the next context with one to send
+      for (int tries = 0; tries < active.size(); tries++) begin
+        int ctx = active[paced_next];
+        int sent_before = contexts[ctx].in_flight;
+        paced_next = (paced_next + 1) % active.size();
+        send_from(ctx, link);
+        if (contexts[ctx].in_flight != sent_before) begin
+          paced_cells++;
+          if (link_queue[link].size() > ReceiveCells) begin
+            replay_queue[link].push_back(link_queue[link].pop_back());
+            note_overrun(link);
+          end
+          break;
+        end
+      end
+    end
+  endtask
+
   // Main monitor
   // A popped cell is classified three cycles after the pop is seen, the same
   // delay after which a window report of an operation in that cycle shows up,
@@ -915,6 +978,7 @@ module tb_aln_rob;
       if (events.control_dropped) counted_control_drop++;
       check_pauses();
       if (traffic_on) inject();
+      if (paced_on) paced_arrivals();
       drive_links();
       release_ready <= ready_forced ? ready_value : random_below(100) < ready_percent;
       if (u_dut.free_count < min_free) min_free = u_dut.free_count;
@@ -944,7 +1008,7 @@ module tb_aln_rob;
     session_open <= '{valid: 1'b1, src_card: aln_card_t'(card), session: session};
     @(posedge clk);
     session_of[card] = session;
-    opened_of[card]  = 1'b1;
+    opened_of[card] = 1'b1;
     opened_cycle[card] = cycle;
     expected_flush++;
     if (current_packet != null && ctx_card(current_packet.ctx) == card) begin
@@ -1344,7 +1408,8 @@ module tb_aln_rob;
       push_cell(lost.cells[0], 3);
       push_cell(lost.cells[1], 9);
       wait_idle(20000);
-      if (!contexts[ctx].discarding) fail("late tail: the timeout did not leave E inside the packet");
+      if (!contexts[ctx].discarding)
+        fail("late tail: the timeout did not leave E inside the packet");
       push_cell(lost.cells[2], 5);
       wait_idle(4000);
       if (round == 0) begin
@@ -1358,7 +1423,8 @@ module tb_aln_rob;
         wait_idle(20000);
       end
       if (expected_discard - discards_before != 2 - round)
-        fail($sformatf("late tail: %0d skips in round %0d", expected_discard - discards_before, round));
+        fail($sformatf(
+             "late tail: %0d skips in round %0d", expected_discard - discards_before, round));
     end
     timeout_cycles = 3000;
     regs.reorder_timeout = 24'(timeout_cycles);
@@ -1631,7 +1697,7 @@ module tb_aln_rob;
     consumers_stalled = 1'b1;
     repeat (stall_cycles) @(posedge clk);
     consumers_stalled = 1'b0;
-    control_percent = 0;
+    control_percent   = 0;
     wait_idle(60000);
     traffic_on = 1'b0;
     check_head_wait($sformatf("control consumers stalled for %0d cycles", stall_cycles));
@@ -1652,6 +1718,56 @@ module tb_aln_rob;
     session_storm_phase();
     check_counts("session storm");
     $display("PASS rob_link_hold");
+    exit(0);
+  endtask
+
+  // Single-cell 64-byte packets (five words) on every link at the full link
+  // rate, 4.4 cells a cycle in all, against the merge's two data lanes
+  task automatic small_cells_test();
+    int unsigned start;
+    int unsigned offered;
+    int unsigned total = 0;
+    real accept_rate;
+    for (int card = 0; card < NumCards; card++) begin
+      open_session(card, aln_session_t'(1 + random_below(15)));
+    end
+    session_open <= '0;
+    wait_flushes(6000);
+    use_contexts(0, 0);
+    for (int ctx = 0; ctx < NumContexts; ctx += 3) begin
+      active.push_back(ctx);
+      for (int count = 0; count < 40; count++) add_packet(ctx, 64);
+      total += 40;
+    end
+    ready_forced = 1'b1;
+    ready_value = 1'b1;
+    paced_words = 5;
+    measure_pops = 0;
+    measuring = 1'b1;
+    paced_on = 1'b1;
+    start = cycle;
+    while ((paced_cells < total || replays_pending() != 0) && cycle < start + 4 * total)
+      @(posedge clk);
+    paced_on = 1'b0;
+    measuring = 1'b0;
+    offered = paced_cells;
+    accept_rate = real'(measure_pops) / real'(cycle - start);
+    $display("rob_small_cells: %0d cells in %0d cycles, %0.2f cell times and %0.2f merged a cycle",
+             offered, cycle - start, real'(cell_times) / real'(cycle - start), accept_rate);
+    if (overruns != 0)
+      $display(
+          "rob_small_cells: %0d overruns, the first %0d cycles after the start",
+          overruns,
+          first_overrun - start
+      );
+    for (int link = 0; link < NumLinks; link++) begin
+      if (overrun_links[link] != 0)
+        $display("rob_small_cells: link %0d overran %0d times", link, overrun_links[link]);
+    end
+    wait_idle(60000);
+    check_counts("small cells at the link rate");
+    if (overruns != 0) fail($sformatf("%0d overruns for %0d cells", overruns, offered));
+    $display("PASS rob_small_cells");
     exit(0);
   endtask
 
@@ -1694,6 +1810,11 @@ module tb_aln_rob;
     if ($test$plusargs("link_hold")) begin
       test_name = "rob_link_hold";
       link_hold_test();
+    end
+
+    if ($test$plusargs("small_cells")) begin
+      test_name = "rob_small_cells";
+      small_cells_test();
     end
 
     // Sources without a session

@@ -1,4 +1,4 @@
-TESTS += rob_reorder rob_link_hold
+TESTS += rob_reorder rob_link_hold rob_small_cells
 
 ROB_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_rob_pkg.sv rtl/egress/aln_rob_queue.sv \
   rtl/egress/aln_rob_merge.sv rtl/egress/aln_rob_ready.sv rtl/egress/aln_rob_window.sv \
@@ -23,6 +23,11 @@ test-rob_reorder: $(BUILD)/rob_reorder/Vtb_aln_rob
 .PHONY: test-rob_link_hold
 test-rob_link_hold: $(BUILD)/rob_reorder/Vtb_aln_rob
 	$(BUILD)/rob_reorder/Vtb_aln_rob +link_hold
+
+# 64-byte packets on every link at the full link rate
+.PHONY: test-rob_small_cells
+test-rob_small_cells: $(BUILD)/rob_reorder/Vtb_aln_rob
+	$(BUILD)/rob_reorder/Vtb_aln_rob +small_cells
 
 # The same test on the reduced build, run by hand rather than in every test pass
 $(BUILD)/rob_reorder_reduced/Vtb_aln_rob: $(ROB_SRCS) dv/rob/tb_aln_rob.sv
