@@ -17,7 +17,11 @@ yosys hierarchy -top $top
 yosys blackbox aln_ram_1r1w*
 
 # Generic synthesis
+# Flops take the name of the register they drive before mapping, because the
+# mapped flop drives a private net through QN and would otherwise be reported
+# as a bare number.
 yosys synth -top $top -flatten -noabc
+yosys rename -wire t:\$_*DFF*
 
 # Technology mapping
 # The x1p and xp drive strengths and the scan and gating cells are left out,
@@ -43,7 +47,6 @@ yosys dfflibmap -liberty $libdir/SEQ.lib
 yosys abc -script $::env(ALN_SYN_DIR)/$abc_script -D 2353 {*}$libs \
   -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
 
-# Register names are kept so that timing reports can be read
 yosys opt_clean
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
