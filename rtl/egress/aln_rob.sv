@@ -30,7 +30,8 @@ module aln_rob
     output aln_pool_release_t pool_drop_o,
     input aln_session_open_t session_open_i,
     output logic init_done_o,
-    output aln_rob_events_t events_o
+    output aln_rob_events_t events_o,
+    output aln_rob_detail_t detail_o
 );
 
   // Initialization
@@ -213,6 +214,7 @@ module aln_rob
   aln_cell_t [1:0] buffer_read_data;
   logic [1:0] buffer_corrected;
   logic [1:0] buffer_uncorrectable;
+  aln_ecc_detail_t [1:0] buffer_detail;
   logic [1:0] buffer_free;
   rob_pointer_t [1:0] buffer_free_pointer;
   logic [1:0] buffer_claim;
@@ -255,6 +257,8 @@ module aln_rob
       .read_data_o         (buffer_read_data),
       .read_corrected_o    (buffer_corrected),
       .read_uncorrectable_o(buffer_uncorrectable),
+      .read_detail_o       (buffer_detail),
+      .inject_i            (regs_i.ecc_inject),
       .claim_i             (buffer_claim),
       .claim_pointer_i     (buffer_claim_pointer),
       .free_i              (buffer_free),
@@ -421,6 +425,21 @@ module aln_rob
       events_o <= '0;
     end else begin
       events_o <= events_d;
+    end
+  end
+
+  // Detail words
+  // The release stage registers its ECC flags from the read data it holds, so
+  // the buffer's detail is registered in step with them.
+  aln_ecc_detail_t [1:0] ecc_detail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_detail_q <= '0;
+      detail_o     <= '0;
+    end else begin
+      ecc_detail_q <= buffer_detail;
+      detail_o     <= '{lane_drop: '0, timeout: '0, control: '0, ecc: ecc_detail_q};
     end
   end
 

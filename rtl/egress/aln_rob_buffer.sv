@@ -5,7 +5,8 @@
 // cycle always use two different banks. Reads come back one cycle after the
 // request and stay there until the next read of that lane, decoded. Every cell
 // carries its context and generation, and a sweep returns the cells of
-// generations that have ended.
+// generations that have ended. An armed error injection flips bits of the next
+// cell written, after its encoding.
 module aln_rob_buffer
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -29,6 +30,10 @@ module aln_rob_buffer
     output aln_cell_t [1:0] read_data_o,
     output logic [1:0] read_corrected_o,
     output logic [1:0] read_uncorrectable_o,
+    output aln_ecc_detail_t [1:0] read_detail_o,
+
+    // Error injection
+    input aln_ecc_inject_t inject_i,
 
     // Claims by the release engine, and frees
     input logic [1:0] claim_i,
@@ -227,6 +232,46 @@ module aln_rob_buffer
     end
   end
 
+  // Error injection
+  // The arm pulse itself counts as pending, so a cell written in the cycle
+  // after the register write already takes the flips.
+  logic inject_armed_q;
+  logic inject_pending;
+  logic [1:0] inject_lane;
+  logic [EccWordBits-1:0] inject_word_mask;
+  rob_ecc_cell_t inject_mask;
+  rob_ecc_cell_t [1:0] stored;
+
+  assign inject_pending = inject_armed_q || inject_i.arm_buffer;
+  assign inject_lane[0] = inject_pending && accept_i[0];
+  assign inject_lane[1] = inject_pending && accept_i[1] && !accept_i[0];
+
+  always_comb begin
+    for (int position = 0; position < EccWordBits; position++) begin
+      inject_word_mask[position] = inject_i.bit0 == 8'(position) ||
+          (inject_i.double_bit && inject_i.bit1 == 8'(position));
+    end
+    for (int word = 0; word < CellWords; word++) begin
+      inject_mask[word*EccWordBits+:EccWordBits] =
+          (inject_i.word == 4'(word)) ? inject_word_mask : '0;
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      stored[lane] = encoded[lane] ^ (inject_lane[lane] ? inject_mask : '0);
+    end
+  end
+
+  // The ring fields belong to the link transmitters
+  logic unused_inject;
+  assign unused_inject = ^{inject_i.arm_ring, inject_i.link};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_armed_q <= 1'b0;
+    end else begin
+      inject_armed_q <= inject_pending && accept_i == '0;
+    end
+  end
+
   // Owner tags and allocation
   // A pointer read by the release engine claims its cell before any free, so
   // a cell leaves through exactly one of the release and the sweep.
@@ -338,6 +383,7 @@ module aln_rob_buffer
   // Banks
   rob_ecc_cell_t [BufBanks-1:0] bank_data;
   rob_buf_bank_t [1:0] read_bank_q;
+  rob_pointer_t [1:0] read_pointer_q;
 
   for (genvar bank = 0; bank < BufBanks; bank++) begin : g_bank
     logic write;
@@ -371,7 +417,7 @@ module aln_rob_buffer
         .clk_i    (clk_i),
         .wr_en_i  (write),
         .wr_addr_i(alloc_pointer_o[write_lane][BankCellBits-1:0]),
-        .wr_data_i(encoded[write_lane]),
+        .wr_data_i(stored[write_lane]),
         .rd_en_i  (read),
         .rd_addr_i(read_pointer_i[read_lane][BankCellBits-1:0]),
         .rd_data_o(bank_data[bank])
@@ -380,11 +426,13 @@ module aln_rob_buffer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_bank_q <= '0;
+      read_bank_q    <= '0;
+      read_pointer_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         if (read_i[lane]) begin
-          read_bank_q[lane] <= read_pointer_i[lane][BufPointerBits-1-:BufBankBits];
+          read_bank_q[lane]    <= read_pointer_i[lane][BufPointerBits-1-:BufBankBits];
+          read_pointer_q[lane] <= read_pointer_i[lane];
         end
       end
     end
@@ -395,6 +443,7 @@ module aln_rob_buffer
     rob_ecc_cell_t selected;
     logic [CellWords-1:0] single;
     logic [CellWords-1:0] double;
+    logic [CellWords-1:0][EccBits-1:0] syndrome;
     // Only the length field is read here
     /* verilator lint_off UNUSEDSIGNAL */
     aln_cell_hdr_t header;
@@ -408,7 +457,8 @@ module aln_rob_buffer
           .code_i      (selected[word*EccWordBits+:EccWordBits]),
           .data_o      (read_data_o[lane][word]),
           .single_err_o(single[word]),
-          .double_err_o(double[word])
+          .double_err_o(double[word]),
+          .syndrome_o  (syndrome[word])
       );
     end
 
@@ -423,6 +473,18 @@ module aln_rob_buffer
 
     assign read_corrected_o[lane] = (single & used) != '0;
     assign read_uncorrectable_o[lane] = (double & used) != '0;
+
+    // Detail of the lowest failing word
+    always_comb begin
+      read_detail_o[lane] = '0;
+      read_detail_o[lane].address = 12'(read_pointer_q[lane]);
+      for (int word = CellWords - 1; word >= 0; word--) begin
+        if ((single[word] || double[word]) && used[word]) begin
+          read_detail_o[lane].word = 4'(word);
+          read_detail_o[lane].syndrome = syndrome[word];
+        end
+      end
+    end
   end
 
 `ifndef SYNTHESIS
@@ -469,6 +531,10 @@ module aln_rob_buffer
         claim_pointer_i[lane][BankCellBits-1:0])
     else $error("aln_rob_buffer: cell claimed and swept in one cycle");
   end
+
+  inject_one_cell :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inject_lane != 2'b11)
+  else $error("aln_rob_buffer: one injection applied to two cells");
 
   no_free_during_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> free_i == '0 && accept_i == '0)

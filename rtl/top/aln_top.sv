@@ -120,6 +120,7 @@ module aln_top
   aln_lmgr_events_t [NumLinks-1:0] lmgr_events;
   aln_link_state_e [NumLinks-1:0] link_state;
   aln_rob_events_t rob_events;
+  aln_rob_detail_t rob_detail;
   aln_reasm_events_t reasm_events;
   aln_reasm_detail_t reasm_detail;
   aln_csched_events_t csched_events;
@@ -276,13 +277,20 @@ module aln_top
 
   // Detail words
   assign link_details       = '0;
-  assign ctx_cell_details   = '0;
-  assign ctx_timeout_detail = '0;
+  assign ctx_cell_details   = rob_detail.lane_drop;
+  assign ctx_timeout_detail = rob_detail.timeout;
 
   always_comb begin
     block_details = '0;
     block_details[BlockErrorReasmError] = reasm_detail.released;
-    if (!(|rob_events.ecc_uncorrectable)) begin
+    block_details[BlockErrorControlDropped] = rob_detail.control;
+    block_details[BlockErrorBufferEccCorrected] =
+        rob_events.ecc_corrected[0] ? rob_detail.ecc[0] : rob_detail.ecc[1];
+    if (rob_events.ecc_uncorrectable[0]) begin
+      block_details[BlockErrorBufferEccUncorrectable] = rob_detail.ecc[0];
+    end else if (rob_events.ecc_uncorrectable[1]) begin
+      block_details[BlockErrorBufferEccUncorrectable] = rob_detail.ecc[1];
+    end else begin
       block_details[BlockErrorBufferEccUncorrectable] = reasm_detail.released;
     end
   end
@@ -469,6 +477,13 @@ module aln_top
 
   // Link layer
 
+  // Detail words of the link units, read by the error capture
+  /* verilator lint_off UNUSEDSIGNAL */
+  aln_ltx_detail_t  [NumLinks-1:0] ltx_detail;
+  aln_lrx_detail_t  [NumLinks-1:0] lrx_detail;
+  aln_lmgr_detail_t [NumLinks-1:0] lmgr_detail;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     aln_ltx #(
         .Cfg      (Cfg),
@@ -485,7 +500,8 @@ module aln_top
         .lmgr_i         (lmgr_to_tx[link]),
         .lmgr_o         (tx_to_lmgr[link]),
         .status_o       (tx_status[link]),
-        .events_o       (ltx_events[link])
+        .events_o       (ltx_events[link]),
+        .detail_o       (ltx_detail[link])
     );
 
     aln_lrx #(
@@ -503,7 +519,8 @@ module aln_top
         .lmgr_i        (lmgr_to_rx[link]),
         .cell_o        (rx_cells[link]),
         .cell_pop_i    (rx_pop[link]),
-        .events_o      (lrx_events[link])
+        .events_o      (lrx_events[link]),
+        .detail_o      (lrx_detail[link])
     );
   end
 
@@ -523,7 +540,8 @@ module aln_top
       .rescue_valid_o (rescue_valid),
       .rescue_ready_i (rescue_ready),
       .rescue_cell_o  (rescue_cell),
-      .events_o       (lmgr_events)
+      .events_o       (lmgr_events),
+      .detail_o       (lmgr_detail)
   );
 
   // Egress path
@@ -551,7 +569,8 @@ module aln_top
       .pool_drop_o        (pool_drop),
       .session_open_i     (session_open),
       .init_done_o        (rob_init_done),
-      .events_o           (rob_events)
+      .events_o           (rob_events),
+      .detail_o           (rob_detail)
   );
 
   aln_reasm #(
