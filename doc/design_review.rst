@@ -490,3 +490,81 @@ built and which test covers it.
      - Rows of an older epoch read as zero, so no walk is needed. The lanes
        sweep their tables in idle cycles.
      - Fixed. ``voq_adopt_backlog`` adopts 16 sessions of one card.
+
+Review of the second full-load changes
+--------------------------------------
+
+The second round of changes (detail words for every error class, a class of
+its own for damping suppression, error injection into the two large buffers,
+and further pipelining) was again written into the plan first and reviewed
+on paper against the requirements and the changed plan only. Each row gives
+the case the reviewer worked through, and the status says what was built and
+which test covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status and test
+   * - R5-1
+     - The sequence detail took word 0 bits [27:16] for every unit, but an
+       Ack or Nak carries its sequence in bits [19:8], so an Ack of 0x123 out
+       of range would show 0x001.
+     - Low, wrong diagnostic
+     - The carried sequence is ``link_seq`` for a cell, ``seq`` for an Ack or
+       Nak and 0 otherwise, with a worked example.
+     - Fixed in the specification (Detail words). The link units do not give
+       detail words yet, so no test reads this field.
+   * - R5-2
+     - Two merge lanes drop cells of contexts 300 and 12 in one cycle. INFO
+       shows one context and the detail the other, so the capture mixes two
+       errors. Two ECC reads or two spray drops in one cycle do the same.
+     - Low, wrong capture
+     - One source per class is captured in a stated order (lowest link, merge
+       lane 0 first, detail of the lowest kind for block classes), and its
+       index, kinds and detail go together.
+     - Fixed. ``csr_regs`` drives both lanes with different contexts and
+       details and checks lane 0's capture and the overflow, and two links
+       with per-link details.
+   * - R5-3
+     - A double flip in word 0 of a ring slot corrupts the decoded length or
+       sequence. If the transmitter built the inverted copy and the null cell
+       from that word, every replay would show a gap until the age limit
+       failed the link.
+     - Medium, needless link failure
+     - Tests inject into word 1, which every cell has. The null cell must take
+       its length and sequence from the transmitter's own record.
+     - Open. Ring injection is not built, and no word-0 case is run.
+   * - R5-4
+     - The next cell written into a ring can be a control cell, a rescued
+       cell or the null rewrite of an earlier flip, and two cells can enter
+       the reorder buffer in one cycle, so a test cannot predict the victim.
+     - Low, test cannot predict outcome
+     - Only data cells take an injection, and lane 0 goes first when both
+       lanes write.
+     - Fixed in the specification (Error injection). The reorder buffer
+       gives lane 0 the injection when both lanes write, and an assertion in
+       ``aln_rob_buffer`` checks that one injection reaches one cell. Ring
+       injection is not built.
+   * - R5-5
+     - Arming link 3 and then link 5 left open whether link 3's injection is
+       still pending, and an injection armed for a link that stays down never
+       disarms.
+     - Low, ambiguous register
+     - One pending injection for the reorder buffer and one for all rings,
+       the later arm replacing the earlier, and an injection that flips
+       nothing cancels in effect.
+     - Fixed in the specification (Error injection). ``csr_regs`` checks one
+       arm pulse per write for each buffer and the held fields.
+   * - R5-6
+     - The address map still ended the capture range at 0x4E3, so a test
+       written from it expects an error response at 0x4E4, and the class
+       tables still put suppression in ``LINK_FAILED``.
+     - Low, specification inconsistency
+     - Map, Errors table and class table updated.
+     - Fixed. ``csr_regs`` reads every register of the generated header,
+       0x4E4 included, and checks the error response on every other address.

@@ -3328,10 +3328,11 @@ Not built yet
    * - Audit of pool bytes
      - Bytes of cells that were dequeued but never arrived stay in the pool
        until the source's next session
-   * - Detail words of classes 0 to 13, 16 and 17
-     - The link, spray, VOQ, credit scheduler and reorder units do not give
-       their detail words yet, so these classes capture a detail of zero. The
-       reassembly details (classes 14 kind 1 and 15) are built.
-   * - Error injection into the rings and the reorder buffer
-     - The register and its arm pulses are built, but no buffer applies an
-       injection yet
+   * - Detail words of classes 0 to 12, 16 and 17
+     - The link, spray, VOQ and credit scheduler units and the reorder
+       unit's merge, windows and timeout sweep do not give their detail words
+       yet, so these classes capture a detail of zero. The reorder buffer and
+       reassembly details (classes 13 to 15) are built.
+   * - Error injection into the rings
+     - ``ECC_INJECT_ARM`` bit 1 is accepted but no ring applies it yet. The
+       reorder buffer injection is built.
