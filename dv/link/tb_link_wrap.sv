@@ -57,7 +57,10 @@ module tb_link_wrap
     output aln_link_seq_t next_rcv_seq_o,
     output logic [$bits(aln_ltx_events_t)-1:0] ltx_events_o,
     output logic [$bits(aln_lrx_events_t)-1:0] lrx_events_o,
-    output logic [$bits(aln_lmgr_events_t)-1:0] lmgr_events_o
+    output logic [$bits(aln_lmgr_events_t)-1:0] lmgr_events_o,
+    output logic [$bits(aln_ltx_detail_t)-1:0] ltx_detail_o,
+    output logic [$bits(aln_lrx_detail_t)-1:0] lrx_detail_o,
+    output logic [$bits(aln_lmgr_detail_t)-1:0] lmgr_detail_o
 );
 
   // Register struct
@@ -125,6 +128,9 @@ module tb_link_wrap
   aln_tx_status_t status;
   aln_ltx_events_t ltx_events;
   aln_lrx_events_t lrx_events;
+  aln_ltx_detail_t ltx_detail;
+  aln_lrx_detail_t lrx_detail;
+  aln_lmgr_detail_t [NumLinks-1:0] lmgr_detail;
   // The merge priority bit has no user in this bench
   /* verilator lint_off UNUSEDSIGNAL */
   aln_rx_cell_t rx_cell;
@@ -144,7 +150,8 @@ module tb_link_wrap
       .lmgr_i(lmgr_to_tx[LinkIndex]),
       .lmgr_o(tx_to_lmgr[LinkIndex]),
       .status_o(status),
-      .events_o(ltx_events)
+      .events_o(ltx_events),
+      .detail_o(ltx_detail)
   );
 
   aln_lrx #(
@@ -161,7 +168,8 @@ module tb_link_wrap
       .lmgr_i(lmgr_to_rx[LinkIndex]),
       .cell_o(rx_cell),
       .cell_pop_i(cell_pop_i),
-      .events_o(lrx_events)
+      .events_o(lrx_events),
+      .detail_o(lrx_detail)
   );
 
   // The other links stay disabled, with their unit ports tied off
@@ -186,7 +194,8 @@ module tb_link_wrap
       .rescue_valid_o(rescue_valid_o),
       .rescue_ready_i(rescue_ready_i),
       .rescue_cell_o(rescue_cell_o),
-      .events_o(lmgr_events)
+      .events_o(lmgr_events),
+      .detail_o(lmgr_detail)
   );
 
   // Outputs
@@ -203,6 +212,9 @@ module tb_link_wrap
   assign ltx_events_o = ltx_events;
   assign lrx_events_o = lrx_events;
   assign lmgr_events_o = lmgr_events[LinkIndex];
+  assign ltx_detail_o = ltx_detail;
+  assign lrx_detail_o = lrx_detail;
+  assign lmgr_detail_o = lmgr_detail[LinkIndex];
 
   // Ring fault injection. The C++ harness calls this between clock edges to
   // flip bits of one stored ring word, the way a particle strike would.

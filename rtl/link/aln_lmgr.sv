@@ -28,7 +28,8 @@ module aln_lmgr
     output logic rescue_valid_o,
     input logic rescue_ready_i,
     output aln_cell_t rescue_cell_o,
-    output aln_lmgr_events_t [NumLinks-1:0] events_o
+    output aln_lmgr_events_t [NumLinks-1:0] events_o,
+    output aln_lmgr_detail_t [NumLinks-1:0] detail_o
 );
 
   aln_link_mask_t rescue_request;
@@ -62,6 +63,9 @@ module aln_lmgr
     logic suppressed;
     logic error_retrain;
     logic counted_failure;
+    aln_fail_cause_e fail_cause;
+    logic [15:0] penalty;
+    logic [15:0] penalty_after;
 
     aln_lmgr_link #(
         .LinkIndex(link)
@@ -91,6 +95,7 @@ module aln_lmgr
         .rescue_done_i             (rescue_done[link]),
         .link_up_event_o           (events_o[link].link_up),
         .link_failed_event_o       (events_o[link].link_failed),
+        .fail_cause_o              (fail_cause),
         .counted_failure_o         (counted_failure),
         .retrain_event_o           (events_o[link].retrain),
         .retrain_rollover_event_o  (events_o[link].retrain_rollover),
@@ -121,6 +126,8 @@ module aln_lmgr
         .decay_step_i      (decay_step),
         .failure_i         (counted_failure),
         .suppressed_o      (suppressed),
+        .penalty_o         (penalty),
+        .penalty_after_o   (penalty_after),
         .suppressed_event_o(events_o[link].damp_suppressed),
         .released_event_o  (events_o[link].damp_released)
     );
@@ -134,6 +141,21 @@ module aln_lmgr
       tx_o[link] = link_tx[link];
       tx_o[link].rescue_read = rescue_read[link];
       tx_o[link].rescue_seq = rescue_seq;
+    end
+
+    // Error details, each valid with its event
+    always_comb begin
+      detail_o[link] = '0;
+      detail_o[link].align_state = {1'b0, link_state_o[link]};
+      detail_o[link].retrain.next_transmit_seq = tx_i[link].next_transmit_seq;
+      detail_o[link].retrain.acked_seq = tx_i[link].acked_seq;
+      detail_o[link].failure.penalty = penalty_after;
+      detail_o[link].failure.state = {1'b0, link_state_o[link]};
+      detail_o[link].failure.cause = fail_cause;
+      detail_o[link].damp.penalty = penalty;
+      detail_o[link].rescue_ecc.address = tx_i[link].rescue_ecc_slot;
+      detail_o[link].rescue_ecc.word = tx_i[link].rescue_ecc_word;
+      detail_o[link].rescue_ecc.syndrome = tx_i[link].rescue_ecc_syndrome;
     end
 
     assign events_o[link].rescued_cell = rescued[link];

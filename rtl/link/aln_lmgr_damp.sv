@@ -16,6 +16,8 @@ module aln_lmgr_damp (
     input logic failure_i,
 
     output logic suppressed_o,
+    output logic [15:0] penalty_o,
+    output logic [15:0] penalty_after_o,
     output logic suppressed_event_o,
     output logic released_event_o
 );
@@ -76,6 +78,8 @@ module aln_lmgr_damp (
   end
 
   assign suppressed_o = suppressed_q;
+  assign penalty_o = level_q;
+  assign penalty_after_o = !enable_i ? '0 : failure_i ? capped : level_q;
   assign suppressed_event_o = suppress && enable_i;
   assign released_event_o = release_now && enable_i;
 

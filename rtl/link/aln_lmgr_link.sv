@@ -42,6 +42,7 @@ module aln_lmgr_link
 
     output logic link_up_event_o,
     output logic link_failed_event_o,
+    output aln_fail_cause_e fail_cause_o,
     output logic counted_failure_o,
     output logic retrain_event_o,
     output logic retrain_rollover_event_o,
@@ -283,6 +284,22 @@ module aln_lmgr_link
   assign link_failed_event_o = state_d == LinkFailed && state_q != LinkFailed;
   assign counted_failure_o = link_failed_event_o && enable_i;
 
+  // Failure cause, one per failure
+  always_comb begin
+    fail_cause_o = FailNone;
+    if (!enable_i) begin
+      fail_cause_o = FailDisabled;
+    end else if (alignment_lost) begin
+      fail_cause_o = FailAlignment;
+    end else if (handshake_expired) begin
+      fail_cause_o = (state_q == LinkRetrain) ? FailRetrainTimeout : FailHandshakeTimeout;
+    end else if (word_fails) begin
+      fail_cause_o = (state_q == LinkUp) ? FailTrainingInUp : FailInconsistent;
+    end else if (fail_request_i) begin
+      fail_cause_o = FailHoldExpired;
+    end
+  end
+
   // Retrain cause, one per retrain
   assign retrain_event = state_d == LinkRetrain && state_q != LinkRetrain;
   assign retrain_event_o = retrain_event;
@@ -309,6 +326,11 @@ module aln_lmgr_link
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == LinkDown && suppressed_i |=> state_q == LinkDown)
   else $error("aln_lmgr_link: suppressed link %0d left DOWN", LinkIndex);
+
+  failure_has_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_failed_event_o |-> fail_cause_o != FailNone)
+  else $error("aln_lmgr_link: link %0d failed without a cause", LinkIndex);
 
   one_retrain_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

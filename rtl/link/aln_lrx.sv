@@ -26,7 +26,8 @@ module aln_lrx
     input aln_lmgr_to_rx_t lmgr_i,
     output aln_rx_cell_t cell_o,
     input logic cell_pop_i,
-    output aln_lrx_events_t events_o
+    output aln_lrx_events_t events_o,
+    output aln_lrx_detail_t detail_o
 );
 
   localparam int unsigned WordIndexBits = $clog2(CellWords);
@@ -40,6 +41,9 @@ module aln_lrx
   logic cell_malformed;
   aln_malformed_t malformed_reason;
   logic cell_null;
+  aln_hdr_detail_t received_header;
+  logic [7:0] error_unit;
+  aln_link_seq_t error_seq;
   logic flow_valid;
   logic flow_xoff;
   logic framing_error;
@@ -68,6 +72,7 @@ module aln_lrx
       .cell_malformed_o       (cell_malformed),
       .cell_malformed_reason_o(malformed_reason),
       .cell_null_o            (cell_null),
+      .cell_header_o          (received_header),
       .peer_ack_o             (peer_ack),
       .peer_nak_o             (peer_nak),
       .peer_nak_overrun_o     (peer_nak_overrun),
@@ -78,6 +83,8 @@ module aln_lrx
       .align_seen_o           (lmgr_o.align_seen),
       .framing_error_o        (framing_error),
       .crc16_error_o          (crc16_error),
+      .error_unit_o           (error_unit),
+      .error_seq_o            (error_seq),
       .word_received_o        (events_o.word_received)
   );
 
@@ -161,5 +168,21 @@ module aln_lrx
   assign lmgr_o.bad_word = events_o.crc32_error || crc16_error || framing_error;
   assign events_o.crc16_error = crc16_error;
   assign events_o.framing_error = framing_error;
+
+  // Error details
+  // A framing or CRC-16 error comes from a word that cannot be the last word
+  // of a cell, so it never meets a cell verdict.
+  always_comb begin
+    detail_o = '0;
+    detail_o.receive.local_seq = lmgr_o.next_rcv_seq;
+    if (framing_error || crc16_error) begin
+      detail_o.receive.unit    = error_unit;
+      detail_o.receive.carried = error_seq;
+    end else begin
+      detail_o.receive.unit    = {UnitClassCell, received_header.unit_low};
+      detail_o.receive.carried = cell_seq;
+    end
+    detail_o.header = received_header;
+  end
 
 endmodule

@@ -18,28 +18,33 @@ module aln_lrx_frame
     input aln_word_t pcs_word_i,
 
     // Cell words and the verdict on the last one
-    output logic                               word_valid_o,
-    output logic           [WordIndexBits-1:0] word_index_o,
-    output aln_word_t                          word_o,
-    output logic                               cell_done_o,
-    output logic                               cell_crc_ok_o,
-    output aln_link_seq_t                      cell_seq_o,
-    output logic                               cell_malformed_o,
-    output aln_malformed_t                     cell_malformed_reason_o,
-    output logic                               cell_null_o,
+    output logic                                word_valid_o,
+    output logic            [WordIndexBits-1:0] word_index_o,
+    output aln_word_t                           word_o,
+    output logic                                cell_done_o,
+    output logic                                cell_crc_ok_o,
+    output aln_link_seq_t                       cell_seq_o,
+    output logic                                cell_malformed_o,
+    output aln_malformed_t                      cell_malformed_reason_o,
+    output logic                                cell_null_o,
+    output aln_hdr_detail_t                     cell_header_o,
 
     // Control words, one cycle after their arrival
-    output aln_seq_msg_t peer_ack_o,
-    output aln_seq_msg_t peer_nak_o,
-    output logic         peer_nak_overrun_o,
-    output logic         flow_valid_o,
-    output logic         flow_xoff_o,
-    output logic         lm_valid_o,
-    output aln_word_t    lm_word_o,
-    output logic         align_seen_o,
-    output logic         framing_error_o,
-    output logic         crc16_error_o,
-    output logic         word_received_o
+    output aln_seq_msg_t        peer_ack_o,
+    output aln_seq_msg_t        peer_nak_o,
+    output logic                peer_nak_overrun_o,
+    output logic                flow_valid_o,
+    output logic                flow_xoff_o,
+    output logic                lm_valid_o,
+    output aln_word_t           lm_word_o,
+    output logic                align_seen_o,
+    output logic                framing_error_o,
+    output logic                crc16_error_o,
+    // Type byte and carried sequence of the word behind a framing or CRC-16
+    // error
+    output logic          [7:0] error_unit_o,
+    output aln_link_seq_t       error_seq_o,
+    output logic                word_received_o
 );
 
   logic in_valid_q;
@@ -54,6 +59,7 @@ module aln_lrx_frame
   logic malformed_q;
   aln_malformed_t reason_q;
   logic null_q;
+  aln_hdr_detail_t header_detail_q;
 
   logic word;
   logic [7:0] unit;
@@ -177,6 +183,17 @@ module aln_lrx_frame
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (cell_start) begin
+      header_detail_q               <= '0;
+      header_detail_q.src_card      <= header.src_card;
+      header_detail_q.dst_card      <= header.dst_card;
+      header_detail_q.payload_bytes <= header.payload_bytes;
+      header_detail_q.unit_low      <= unit[3:0];
+      header_detail_q.len_words     <= header.len_words;
+    end
+  end
+
   // CRC-32 over the cell words
   assign crc_in = cell_start ? 32'hFFFF_FFFF : crc_q;
 
@@ -204,6 +221,7 @@ module aln_lrx_frame
   assign cell_malformed_o = malformed_q;
   assign cell_malformed_reason_o = reason_q;
   assign cell_null_o = null_q;
+  assign cell_header_o = header_detail_q;
 
   // Control words
   aln_crc16 #(
@@ -226,6 +244,8 @@ module aln_lrx_frame
       align_seen_o       <= 1'b0;
       framing_error_o    <= 1'b0;
       crc16_error_o      <= 1'b0;
+      error_unit_o       <= '0;
+      error_seq_o        <= '0;
       word_received_o    <= 1'b0;
     end else begin
       logic control;
@@ -241,6 +261,8 @@ module aln_lrx_frame
       align_seen_o       <= word && !in_cell_q && is_align;
       framing_error_o    <= frame_error;
       crc16_error_o      <= control && !crc16_ok;
+      error_unit_o       <= unit;
+      error_seq_o        <= (control && (unit == UnitAck || unit == UnitNak)) ? acknak.seq : '0;
       word_received_o    <= word && !is_idle;
     end
   end

@@ -24,7 +24,8 @@ module aln_ltx
     input aln_lmgr_to_tx_t lmgr_i,
     output aln_tx_to_lmgr_t lmgr_o,
     output aln_tx_status_t status_o,
-    output aln_ltx_events_t events_o
+    output aln_ltx_events_t events_o,
+    output aln_ltx_detail_t detail_o
 );
 
   localparam int unsigned Slots = Cfg.ring_slots;
@@ -47,9 +48,13 @@ module aln_ltx
   aln_word_t read_data;
   logic read_single_err;
   logic read_double_err;
+  logic [EccBits-1:0] read_syndrome;
   logic rescue_single_err;
   logic rescue_double_err;
+  logic [WordIndexBits-1:0] rescue_error_word;
+  logic [EccBits-1:0] rescue_syndrome;
   logic rescue_valid_q;
+  logic [SlotBits-1:0] rescue_slot_q;
   logic [LenWordsBits-1:0] rescue_len;
 
   aln_link_seq_t nts;
@@ -80,6 +85,14 @@ module aln_ltx
   aln_cell_t null_cell;
   logic ecc_corrected;
   logic ecc_uncorrectable;
+  logic [SlotBits-1:0] ecc_slot;
+  logic [WordIndexBits-1:0] ecc_word;
+  logic [EccBits-1:0] ecc_syndrome;
+  logic data_lane_write;
+  logic inject_armed_q;
+  aln_ecc_word_t inject_mask;
+  aln_ecc_word_t inject_mask_q;
+  logic inject_now;
   logic cell_sent;
   logic word_sent;
   logic hold_expired;
@@ -97,6 +110,7 @@ module aln_ltx
   end
 
   assign spray_write = |lane_hits;
+  assign data_lane_write = |lane_hits[SprayLanes-2:0];
 
   // Sequence stamp
   always_comb begin
@@ -141,6 +155,34 @@ module aln_ltx
     end
   end
 
+  // Error injection
+  // The mask is decoded from the register a cycle ahead, because the fields
+  // stay fixed while an injection is armed. Only new data cells from the two
+  // data lanes take it, never control, rescued or null cells.
+  always_comb begin
+    for (int position = 0; position < EccWordBits; position++) begin
+      inject_mask[position] = 32'(regs_i.ecc_inject.bit0) == position ||
+          (regs_i.ecc_inject.double_bit && 32'(regs_i.ecc_inject.bit1) == position);
+    end
+  end
+
+  assign inject_now = inject_armed_q && data_lane_write && !lmgr_i.reset_sequence &&
+      spray_cell[0][7:0] == UnitData;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_armed_q <= 1'b0;
+      inject_mask_q  <= '0;
+    end else begin
+      inject_mask_q <= inject_mask;
+      if (regs_i.ecc_inject.arm_ring) begin
+        inject_armed_q <= 32'(regs_i.ecc_inject.link) == LinkIndex;
+      end else if (inject_now) begin
+        inject_armed_q <= 1'b0;
+      end
+    end
+  end
+
   // Ring
   assign ring_write = (spray_write && !lmgr_i.reset_sequence) || rewrite_now;
   assign ring_write_slot = spray_write ? nts[SlotBits-1:0] : rewrite_seq_q[SlotBits-1:0];
@@ -154,25 +196,35 @@ module aln_ltx
       .write_en_i         (ring_write),
       .write_slot_i       (ring_write_slot),
       .write_cell_i       (ring_write_cell),
+      .flip_en_i          (inject_now),
+      .flip_word_i        (regs_i.ecc_inject.word),
+      .flip_mask_i        (inject_mask_q),
       .read_en_i          (read_en),
       .read_slot_i        (read_slot),
       .read_word_i        (read_word),
       .read_data_o        (read_data),
       .read_single_err_o  (read_single_err),
       .read_double_err_o  (read_double_err),
+      .read_syndrome_o    (read_syndrome),
       .rescue_en_i        (lmgr_i.rescue_read),
       .rescue_slot_i      (lmgr_i.rescue_seq[SlotBits-1:0]),
       .rescue_len_i       (rescue_len),
       .rescue_cell_o      (lmgr_o.rescue_cell),
       .rescue_single_err_o(rescue_single_err),
-      .rescue_double_err_o(rescue_double_err)
+      .rescue_double_err_o(rescue_double_err),
+      .rescue_error_word_o(rescue_error_word),
+      .rescue_syndrome_o  (rescue_syndrome)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rescue_valid_q <= 1'b0;
+      rescue_slot_q  <= '0;
     end else begin
       rescue_valid_q <= lmgr_i.rescue_read;
+      if (lmgr_i.rescue_read) begin
+        rescue_slot_q <= lmgr_i.rescue_seq[SlotBits-1:0];
+      end
     end
   end
 
@@ -262,6 +314,7 @@ module aln_ltx
       .read_data_i        (read_data),
       .read_single_err_i  (read_single_err),
       .read_double_err_i  (read_double_err),
+      .read_syndrome_i    (read_syndrome),
       .busy_o             (busy),
       .busy_slot_o        (busy_slot),
       .rewrite_o          (rewrite_request),
@@ -269,6 +322,9 @@ module aln_ltx
       .rewrite_len_o      (rewrite_request_len),
       .ecc_corrected_o    (ecc_corrected),
       .ecc_uncorrectable_o(ecc_uncorrectable),
+      .ecc_slot_o         (ecc_slot),
+      .ecc_word_o         (ecc_word),
+      .ecc_syndrome_o     (ecc_syndrome),
       .cell_sent_o        (cell_sent),
       .word_sent_o        (word_sent)
   );
@@ -278,6 +334,9 @@ module aln_ltx
   assign lmgr_o.next_transmit_seq = nts;
   assign lmgr_o.rescue_valid = rescue_valid_q;
   assign lmgr_o.rescue_ecc_error = rescue_valid_q && rescue_double_err;
+  assign lmgr_o.rescue_ecc_slot = 12'(rescue_slot_q);
+  assign lmgr_o.rescue_ecc_word = rescue_error_word;
+  assign lmgr_o.rescue_ecc_syndrome = rescue_syndrome;
   assign lmgr_o.error_nak = nak_received && !rx_to_tx_i.peer_nak_overrun;
 
   // Spray view
@@ -297,6 +356,26 @@ module aln_ltx
     events_o.cell_sent = cell_sent;
     events_o.word_sent = word_sent;
     events_o.hold_expired = hold_expired;
+  end
+
+  // Error details
+  // A rescue read never meets a transmit read, so the two ECC sources are
+  // never valid together.
+  always_comb begin
+    detail_o = '0;
+    detail_o.ack.unit = rx_to_tx_i.peer_nak.valid ? UnitNak : UnitAck;
+    detail_o.ack.local_seq = ackd;
+    detail_o.ack.carried = rx_to_tx_i.peer_nak.valid ? rx_to_tx_i.peer_nak.seq :
+        rx_to_tx_i.peer_ack.seq;
+    if (ecc_corrected || ecc_uncorrectable) begin
+      detail_o.ecc.address  = 12'(ecc_slot);
+      detail_o.ecc.word     = ecc_word;
+      detail_o.ecc.syndrome = ecc_syndrome;
+    end else begin
+      detail_o.ecc.address  = 12'(rescue_slot_q);
+      detail_o.ecc.word     = rescue_error_word;
+      detail_o.ecc.syndrome = rescue_syndrome;
+    end
   end
 
 `ifndef SYNTHESIS

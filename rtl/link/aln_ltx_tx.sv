@@ -53,6 +53,7 @@ module aln_ltx_tx
     input  aln_word_t                     read_data_i,
     input  logic                          read_single_err_i,
     input  logic                          read_double_err_i,
+    input  logic      [      EccBits-1:0] read_syndrome_i,
 
     // Slot being read, and a slot that must be rewritten as a null cell
     output logic                             busy_o,
@@ -63,6 +64,9 @@ module aln_ltx_tx
 
     output logic ecc_corrected_o,
     output logic ecc_uncorrectable_o,
+    output logic [SlotBits-1:0] ecc_slot_o,
+    output logic [WordIndexBits-1:0] ecc_word_o,
+    output logic [EccBits-1:0] ecc_syndrome_o,
     output logic cell_sent_o,
     output logic word_sent_o
 );
@@ -82,13 +86,14 @@ module aln_ltx_tx
 
   // Pipeline stage contents
   typedef struct packed {
-    logic                    valid;
-    logic                    is_cell;
-    logic                    first;
-    logic                    last;
-    logic                    align;
-    aln_link_seq_t           seq;
-    logic [LenWordsBits-1:0] len;
+    logic                     valid;
+    logic                     is_cell;
+    logic                     first;
+    logic                     last;
+    logic                     align;
+    aln_link_seq_t            seq;
+    logic [LenWordsBits-1:0]  len;
+    logic [WordIndexBits-1:0] word;
   } stage_t;
 
   logic idle_mode;
@@ -120,6 +125,7 @@ module aln_ltx_tx
   aln_word_t data_c_q;
   logic single_c_q;
   logic double_c_q;
+  logic [EccBits-1:0] syndrome_c_q;
   logic [15:0] crc16_b;
   aln_word_t data_b;
 
@@ -205,6 +211,7 @@ module aln_ltx_tx
     issue.last = issue_last;
     issue.seq = unit_active_q ? cell_seq_q : send_seq_i;
     issue.len = unit_active_q ? cell_len_q : send_len_i;
+    issue.word = unit_active_q ? word_index_q : '0;
   end
 
   assign start_o = issue_first;
@@ -297,7 +304,8 @@ module aln_ltx_tx
 
   always_ff @(posedge clk_i) begin
     if (stage_b_q.valid) begin
-      data_c_q <= data_b;
+      data_c_q     <= data_b;
+      syndrome_c_q <= read_syndrome_i;
     end
   end
 
@@ -336,6 +344,9 @@ module aln_ltx_tx
   assign rewrite_len_o = stage_c_q.len;
   assign ecc_corrected_o = stage_c_q.valid && single_c_q;
   assign ecc_uncorrectable_o = stage_c_q.valid && double_c_q;
+  assign ecc_slot_o = stage_c_q.seq[SlotBits-1:0];
+  assign ecc_word_o = stage_c_q.word;
+  assign ecc_syndrome_o = syndrome_c_q;
 
   // Output FIFO
   // Each entry also says whether a cell continues after it and whether it is

@@ -405,15 +405,19 @@ package aln_pkg;
 
   // Transmitter to link manager
   typedef struct packed {
-    logic          lm_sent;
-    logic          retrain_request;
-    logic          fail_request;
-    logic          error_nak;
-    aln_link_seq_t acked_seq;
-    aln_link_seq_t next_transmit_seq;
-    logic          rescue_valid;
-    logic          rescue_ecc_error;
-    aln_cell_t     rescue_cell;
+    logic               lm_sent;
+    logic               retrain_request;
+    logic               fail_request;
+    logic               error_nak;
+    aln_link_seq_t      acked_seq;
+    aln_link_seq_t      next_transmit_seq;
+    logic               rescue_valid;
+    logic               rescue_ecc_error;
+    // Ring slot, lowest failing word and its syndrome of a rescued cell
+    logic [11:0]        rescue_ecc_slot;
+    logic [3:0]         rescue_ecc_word;
+    logic [EccBits-1:0] rescue_ecc_syndrome;
+    aln_cell_t          rescue_cell;
   } aln_tx_to_lmgr_t;
 
   // Receiver to link manager
