@@ -53,6 +53,9 @@ run_unit() {
   rm -rf "$out"
   mkdir -p "$out"
   echo "$commit" > "$out/commit.txt"
+  # The machine is shared, so a unit that outgrows its memory share fails on
+  # its own instead of waking the kernel's out-of-memory killer.
+  ulimit -v $((${ALN_SYN_MEMORY_GB:-8} * 1024 * 1024))
   ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SYN_DIR=$src/syn \
     timeout 7200 yosys -q -l "$out/yosys.log" -c "$src/syn/synth_unit.tcl" \
     > "$out/yosys.stdout" 2>&1 || { echo "$unit: yosys failed" > "$out/failed"; return 0; }
