@@ -38,6 +38,8 @@ module tb_aln_voq;
   localparam longint unsigned SeedAdoptInflight = 64'h0AD0_F117_0000_000E;
   localparam longint unsigned SeedResend = 64'h05E5_E4D0_0000_000F;
   localparam longint unsigned SeedHotVoq = 64'h0407_0000_0000_0010;
+  localparam longint unsigned SeedRefreshShare = 64'h4EF4_5A4E_0000_0011;
+  localparam longint unsigned SeedChargePacket = 64'h0C4A_4E9E_0000_0012;
 
   // Clock, reset and test bookkeeping
 
@@ -140,6 +142,7 @@ module tb_aln_voq;
   aln_cell_t state_cell;
   logic init_done;
   aln_voq_events_t events;
+  aln_voq_detail_t detail;
 
   aln_voq u_dut (
       .clk_i              (clk),
@@ -165,7 +168,8 @@ module tb_aln_voq;
       .voq_state_ready_i  (state_ready),
       .voq_state_cell_o   (state_cell),
       .init_done_o        (init_done),
-      .events_o           (events)
+      .events_o           (events),
+      .detail_o           (detail)
   );
 
   // Cell count reference and the unit under its own check
@@ -245,6 +249,8 @@ module tb_aln_voq;
   int unsigned seen_stale = 0;
   int unsigned seen_adopted = 0;
   int unsigned seen_refused = 0;
+  int unsigned mismatch_voq = 0;
+  int unsigned no_command_voq = 0;
 
   // TM model
 
@@ -680,6 +686,15 @@ module tb_aln_voq;
       seen_stale += int'(events.credit_stale);
       seen_adopted += int'(events.session_adopted);
       seen_refused += int'(events.session_refused);
+      if (events.tm_count_mismatch) begin
+        mismatch_voq = voq_of_id(detail.tm.voq);
+      end
+      if (events.tm_no_command) begin
+        no_command_voq = voq_of_id(detail.tm.voq);
+      end
+      if (events.credit_stale && 32'(detail.credit.card) != card_of(voq_of_id(detail.credit.voq))) begin
+        fail("stale credit detail names a VOQ of another card");
+      end
 
       // Depth reports
       if (tm_report_valid && tm_report_ready) begin
@@ -1657,6 +1672,9 @@ module tb_aln_voq;
       seg_queue.push_back(stray);
     end
     step(100);
+    if (no_command_voq != other) begin
+      fail($sformatf("packet without command captured as VOQ %0d", no_command_voq));
+    end
     reachable[6] = 1'b1;
     wait_commands(other, 1, 3000);
     expect_allowance(other, 0, 2048 - 300);
@@ -1684,6 +1702,9 @@ module tb_aln_voq;
     expected_mismatch++;
     push_report(other, 1'b1, 100, 1);
     step(200);
+    if (mismatch_voq != other) begin
+      fail($sformatf("closing report without command captured as VOQ %0d", mismatch_voq));
+    end
     check_events();
     auto_grant = 1'b1;
     drain_and_check(50000);
@@ -2035,6 +2056,14 @@ module tb_aln_voq;
                      u_dut.u_window.reserved_q[context_index]));
     end
 
+    // Discarded packets are charged neither in part nor at the retirement
+    if (u_dut.u_table.u_state_table.memory[voq].written_off != '0
+        || u_dut.u_table.u_lanes.u_charge_table.memory[voq].charged != '0) begin
+      fail($sformatf("new session charged %0d bytes and wrote off %0d",
+                     u_dut.u_table.u_lanes.u_charge_table.memory[voq].charged,
+                     u_dut.u_table.u_state_table.memory[voq].written_off));
+    end
+
     // The next packets go in the new session from sequence 0
     repeat (3) tm_enqueue(voq, 500);
     wait_commands(voq, 2, 20000);
@@ -2116,6 +2145,108 @@ module tb_aln_voq;
                      command_count[voq] - commands_before));
     end
     regs.allowance_cap = 24'd16384;
+    drain_and_check(200000);
+  endtask
+
+  // A fast refresh sweep and a VOQ reported every cycle. Changes of other
+  // VOQs must still be decided and sent within a short time, and the sweep
+  // must keep at least one decision in two.
+  task automatic test_refresh_share();
+    int unsigned cards[$] = '{7};
+    int unsigned hot = voq_number(7, 0, 0);
+    int unsigned probes[$];
+    int unsigned started[$];
+    int unsigned latency[$];
+    int unsigned sweep_start;
+    int unsigned sweep_cycles;
+    int unsigned swept;
+    int unsigned worst = 0;
+    rng_state = seed_for(SeedRefreshShare);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    regs.voq_refresh_step = 16'd1;
+    step(100);
+    sweep_start = 32'(u_dut.u_table.refresh_count_q);
+    sweep_cycles = cycle;
+    for (int unsigned tick = 0; tick < 3000; tick++) begin
+      tm_enqueue(hot, 64);
+      if (tick % 100 == 50 && probes.size() < 25) begin
+        automatic int unsigned probe = voq_number(7, 1 + probes.size() % 15, probes.size() / 15);
+        probes.push_back(probe);
+        started.push_back(cycle);
+        latency.push_back(0);
+        tm_enqueue(probe, 1000);
+      end
+      step(1);
+      foreach (probes[index]) begin
+        if (latency[index] == 0 && last_entry_valid[probes[index]]
+            && last_entry_cycle[probes[index]] > started[index]
+            && last_entry[probes[index]].need == 1000) begin
+          latency[index] = cycle - started[index];
+        end
+      end
+    end
+    swept = (32'(u_dut.u_table.refresh_count_q) - sweep_start) % NumVoqs;
+    sweep_cycles = cycle - sweep_cycles;
+    foreach (probes[index]) begin
+      if (latency[index] == 0) begin
+        fail($sformatf("VOQ %0d sent no entry for its report within %0d cycles", probes[index],
+                       cycle - started[index]));
+      end
+      if (latency[index] > worst) begin
+        worst = latency[index];
+      end
+    end
+    $display("worst entry delay %0d cycles, sweep %0d VOQs in %0d cycles", worst, swept,
+             sweep_cycles);
+    // The probes and the hot VOQ share two groups of 64, so a probe waits at
+    // most 2 x 64 decisions at one in two cycles, then up to two packing times.
+    if (worst > 4 * 64 + 2 * regs.voq_state_pack_timer + 32) begin
+      fail($sformatf("an entry waited %0d cycles behind the refresh sweep", worst));
+    end
+    // One slot in two, less the cycles the entry queue holds both back
+    if (20 * swept < 9 * sweep_cycles) begin
+      fail($sformatf("the sweep took only %0d decisions in %0d cycles", swept, sweep_cycles));
+    end
+    regs.voq_refresh_step = 16'd8;
+    auto_grant = 1'b1;
+    drain_and_check(200000);
+  endtask
+
+  // A command of many packets whose closing report comes late. Each packet
+  // is charged as the segmenter reports it, so the need asks for the rest of
+  // the backlog before the command retires.
+  task automatic test_charge_per_packet();
+    int unsigned cards[$] = '{9};
+    int unsigned voq = voq_number(9, 4, 2);
+    bit rose = 1'b0;
+    rng_state = seed_for(SeedChargePacket);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    close_delay_min = 3000;
+    close_delay_max = 3000;
+    dequeue_report_permille = 1000;
+    repeat (100) tm_enqueue(voq, 256);
+    wait_entry(voq, 16384, 0, 2000);
+    grant(voq, 20);
+    wait_commands(voq, 1, 2000);
+    expect_allowance(voq, 0, 10240);
+    while (command_open[voq] && !command_closed[voq]) begin
+      if (last_entry_valid[voq] && last_entry[voq].need == 15360) begin
+        rose = 1'b1;
+      end
+      step(1);
+    end
+    if (!rose) begin
+      fail($sformatf("need %0d before the command closed, expected 15360",
+                     last_entry[voq].need));
+    end
+    close_delay_min = 2;
+    close_delay_max = 8;
+    dequeue_report_permille = 0;
+    auto_grant = 1'b1;
     drain_and_check(200000);
   endtask
 
@@ -2244,6 +2375,8 @@ module tb_aln_voq;
       else if (test_name == "voq_adopt_inflight") test_adopt_inflight();
       else if (test_name == "voq_resend") test_resend();
       else if (test_name == "voq_hot_voq") test_hot_voq();
+      else if (test_name == "voq_refresh_share") test_refresh_share();
+      else if (test_name == "voq_charge_per_packet") test_charge_per_packet();
       else fail("unknown test");
       check_events();
     end

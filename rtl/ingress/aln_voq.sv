@@ -35,7 +35,8 @@ module aln_voq
     input logic voq_state_ready_i,
     output aln_cell_t voq_state_cell_o,
     output logic init_done_o,
-    output aln_voq_events_t events_o
+    output aln_voq_events_t events_o,
+    output aln_voq_detail_t detail_o
 );
 
   logic init_done;
@@ -48,6 +49,7 @@ module aln_voq
   logic adopted_event;
   logic resend;
   logic refused_event;
+  aln_credit_detail_t refused_detail;
 
   // Table operations
   logic credit_op_valid;
@@ -76,6 +78,7 @@ module aln_voq
   logic state_ready;
   aln_voq_state_item_t state_item;
   logic credit_stale;
+  aln_voq_index_t credit_stale_voq;
   logic credit_added;
   aln_bytes_t credit_added_bytes;
   logic returned;
@@ -115,6 +118,7 @@ module aln_voq
   aln_window_entry_t [NumClasses-1:0] row;
   logic mismatch_event;
   logic no_command_event;
+  aln_voq_id_t tm_event_voq;
 
   assign card_open = dst_reachable_i[NumCards-1:0] & adopted;
 
@@ -153,6 +157,7 @@ module aln_voq
       .state_ready_i       (state_ready),
       .state_o             (state_item),
       .credit_stale_o      (credit_stale),
+      .credit_stale_voq_o  (credit_stale_voq),
       .credit_added_o      (credit_added),
       .credit_added_bytes_o(credit_added_bytes),
       .returned_o          (returned),
@@ -244,7 +249,8 @@ module aln_voq
       .release_context_o(release_context),
       .release_cells_o  (release_cells),
       .mismatch_o       (mismatch_event),
-      .no_command_o     (no_command_event)
+      .no_command_o     (no_command_event),
+      .tm_voq_o         (tm_event_voq)
   );
 
   aln_voq_window u_window (
@@ -272,27 +278,28 @@ module aln_voq
   );
 
   aln_voq_credit u_credit (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_done_i    (init_done),
-      .cell_valid_i   (credit_cell_valid_i),
-      .cell_ready_o   (credit_cell_ready_o),
-      .cell_i         (credit_cell_i),
-      .op_valid_o     (credit_op_valid),
-      .op_ready_i     (credit_op_ready),
-      .op_o           (credit_op),
-      .row_valid_o    (row_valid),
-      .row_card_o     (row_card),
-      .row_restart_o  (row_restart),
-      .row_o          (row),
-      .restart_valid_o(seg_restart_valid_o),
-      .restart_o      (seg_restart_o),
-      .session_o      (session),
-      .adopted_o      (adopted),
-      .epoch_o        (epoch),
-      .resend_o       (resend),
-      .adopted_event_o(adopted_event),
-      .refused_event_o(refused_event)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done),
+      .cell_valid_i    (credit_cell_valid_i),
+      .cell_ready_o    (credit_cell_ready_o),
+      .cell_i          (credit_cell_i),
+      .op_valid_o      (credit_op_valid),
+      .op_ready_i      (credit_op_ready),
+      .op_o            (credit_op),
+      .row_valid_o     (row_valid),
+      .row_card_o      (row_card),
+      .row_restart_o   (row_restart),
+      .row_o           (row),
+      .restart_valid_o (seg_restart_valid_o),
+      .restart_o       (seg_restart_o),
+      .session_o       (session),
+      .adopted_o       (adopted),
+      .epoch_o         (epoch),
+      .resend_o        (resend),
+      .adopted_event_o (adopted_event),
+      .refused_event_o (refused_event),
+      .refused_detail_o(refused_detail)
   );
 
   aln_voq_state u_state (
@@ -314,11 +321,24 @@ module aln_voq
 
   assign init_done_o = init_done;
 
-  // Events
+  // Events and their details
+  // A refused session and a stale entry in one cycle capture the refusal.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_o <= '0;
+      detail_o <= '0;
     end else begin
+      detail_o.tm <= '{voq: tm_event_voq, default: '0};
+      if (refused_event) begin
+        detail_o.credit <= refused_detail;
+      end else begin
+        detail_o.credit <= '{
+            card: aln_card_t'(voq_card(credit_stale_voq)),
+            session: session[voq_card(credit_stale_voq)],
+            voq: voq_id(credit_stale_voq),
+            default: '0
+        };
+      end
       events_o <= '{
           dequeue_command: tm_dequeue_valid_o && tm_dequeue_ready_i,
           credit_entry: credit_added,

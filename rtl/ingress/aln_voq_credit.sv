@@ -11,27 +11,28 @@ module aln_voq_credit
   import aln_pkg::*;
   import aln_voq_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               init_done_i,
-    input  logic                               cell_valid_i,
-    output logic                               cell_ready_o,
-    input  aln_cell_t                          cell_i,
-    output logic                               op_valid_o,
-    input  logic                               op_ready_i,
-    output aln_voq_op_t                        op_o,
-    output logic                               row_valid_o,
-    output aln_card_index_t                    row_card_o,
-    output logic                               row_restart_o,
-    output aln_window_entry_t [NumClasses-1:0] row_o,
-    output logic                               restart_valid_o,
-    output aln_seg_restart_t                   restart_o,
-    output aln_session_t      [  NumCards-1:0] session_o,
-    output logic              [  NumCards-1:0] adopted_o,
-    output aln_epoch_t        [  NumCards-1:0] epoch_o,
-    output logic                               resend_o,
-    output logic                               adopted_event_o,
-    output logic                               refused_event_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                init_done_i,
+    input  logic                                cell_valid_i,
+    output logic                                cell_ready_o,
+    input  aln_cell_t                           cell_i,
+    output logic                                op_valid_o,
+    input  logic                                op_ready_i,
+    output aln_voq_op_t                         op_o,
+    output logic                                row_valid_o,
+    output aln_card_index_t                     row_card_o,
+    output logic                                row_restart_o,
+    output aln_window_entry_t  [NumClasses-1:0] row_o,
+    output logic                                restart_valid_o,
+    output aln_seg_restart_t                    restart_o,
+    output aln_session_t       [  NumCards-1:0] session_o,
+    output logic               [  NumCards-1:0] adopted_o,
+    output aln_epoch_t         [  NumCards-1:0] epoch_o,
+    output logic                                resend_o,
+    output logic                                adopted_event_o,
+    output logic                                refused_event_o,
+    output aln_credit_detail_t                  refused_detail_o
 );
 
   localparam int unsigned EntryIndexBits = $clog2(CreditEntriesPerCell);
@@ -224,6 +225,7 @@ module aln_voq_credit
 
   assign adopted_event_o = header_step && adopt;
   assign refused_event_o = header_step && !accept;
+  assign refused_detail_o = '{card: header.src_card, session: header.session, default: '0};
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not

@@ -22,7 +22,8 @@ module aln_voq_dirty
     input  aln_voq_index_t  [ TableBusyStages-2:0] exclude_voq_i,
     output logic                                   pick_valid_o,
     output aln_voq_index_t                         pick_voq_o,
-    output logic                                   pick_force_o
+    output logic                                   pick_force_o,
+    output logic                                   waiting_o
 );
 
   localparam int unsigned GroupBits = 6;
@@ -212,6 +213,7 @@ module aln_voq_dirty
     end
   end
 
+  assign waiting_o    = |summary_q;
   assign pick_valid_o = pick;
   assign pick_voq_o   = pick_voq;
   assign pick_force_o = force_q[pick_voq];

@@ -51,6 +51,7 @@ module aln_voq_lanes
     output logic                                  close_valid_o,
     output aln_voq_close_t                        close_o,
     output logic                                  credit_stale_o,
+    output aln_voq_index_t                        credit_stale_voq_o,
     output logic                                  credit_added_o,
     output aln_bytes_t                            credit_added_bytes_o
 );
@@ -304,10 +305,12 @@ module aln_voq_lanes
   end
 
   assign credit_stale_o = credit_valid_2_q && credit_kind_2_q == OpCredit && !credit_newer_2_q;
+  assign credit_stale_voq_o = credit_voq_2_q;
   assign credit_added_o = credit_valid_2_q && credit_newer_2_q;
   assign credit_added_bytes_o = credit_added_2;
 
-  // Charge lane, stage 0: retirements first, then stray packets, then the sweep
+  // Charge lane, stage 0: retirements first, then stray packets and partial
+  // charges, then the sweep
 
   logic charge_take;
   aln_voq_op_t charge_op;
@@ -330,15 +333,33 @@ module aln_voq_lanes
   aln_voq_charge_t charge_w1_q;
   charge_count_t count_w2_q;
 
+  // Partial charges can fill every cycle the retirements leave, so the epoch
+  // sweep is owed a turn every eight cycles and goes ahead of them until it
+  // gets one. Stray-packet charges are never held.
+  logic [2:0] sweep_period_q;
+  logic sweep_owed_q;
+  logic partial_held;
+
+  assign partial_held = sweep_owed_q && charge_valid_i && charge_i.kind == OpPartial;
   assign retire_ready_o = !init_busy_i;
-  assign charge_ready_o = !init_busy_i && !retire_valid_i;
+  assign charge_ready_o = !init_busy_i && !retire_valid_i && !partial_held;
   assign charge_take = !init_busy_i;
-  assign charge_touch = !retire_valid_i && !charge_valid_i;
+  assign charge_touch = !retire_valid_i && (!charge_valid_i || partial_held);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_period_q <= '0;
+      sweep_owed_q   <= 1'b0;
+    end else if (!init_busy_i) begin
+      sweep_period_q <= sweep_period_q + 1'b1;
+      sweep_owed_q   <= (sweep_owed_q && !charge_touch) || sweep_period_q == '1;
+    end
+  end
 
   always_comb begin
     if (retire_valid_i) begin
       charge_op = retire_i;
-    end else if (charge_valid_i) begin
+    end else if (charge_valid_i && !partial_held) begin
       charge_op = charge_i;
     end else begin
       charge_op = '0;
@@ -416,7 +437,8 @@ module aln_voq_lanes
   assign charge_card_1 = voq_card(charge_op_1_q.voq);
   assign charge_reset_1 = charge_epoch_base_1 != epoch_i[charge_card_1];
   assign charge_counts_1 = charge_op_1_q.kind == OpCharge
-      || (charge_op_1_q.kind == OpRetire && charge_op_1_q.epoch == epoch_i[charge_card_1]);
+      || ((charge_op_1_q.kind == OpRetire || charge_op_1_q.kind == OpPartial)
+          && charge_op_1_q.epoch == epoch_i[charge_card_1]);
 
   always_ff @(posedge clk_i) begin
     charge_reset_2_q  <= charge_reset_1;
@@ -502,7 +524,8 @@ module aln_voq_lanes
   else $error("aln_voq_lanes: operation %0d on the retirement input", retire_i.kind);
 
   charge_lane_ops :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) charge_valid_i |-> charge_i.kind == OpCharge)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      charge_valid_i |-> charge_i.kind == OpCharge || charge_i.kind == OpPartial)
   else $error("aln_voq_lanes: operation %0d on the charge input", charge_i.kind);
 
   nothing_during_init :

@@ -41,12 +41,14 @@ package aln_voq_pkg;
     OpRebase  = 3'd2,
     OpRetire  = 3'd3,
     OpCharge  = 3'd4,
-    OpRefresh = 3'd5
+    OpRefresh = 3'd5,
+    OpPartial = 3'd6
   } aln_voq_op_e;
 
   // amount is the granted count of a credit entry, the done bytes of a
-  // report, or the bytes charged by a retirement or a stray packet. A
-  // retirement also carries the epoch its command was issued under.
+  // report, or the bytes charged by a retirement, a partial charge or a stray
+  // packet. Retirements and partial charges also carry the epoch their
+  // command was issued under.
   typedef struct packed {
     aln_voq_op_e    kind;
     aln_voq_index_t voq;

@@ -47,6 +47,7 @@ module aln_voq_table
     input  logic                                        state_ready_i,
     output aln_voq_state_item_t                         state_o,
     output logic                                        credit_stale_o,
+    output aln_voq_index_t                              credit_stale_voq_o,
     output logic                                        credit_added_o,
     output aln_bytes_t                                  credit_added_bytes_o,
     output logic                                        returned_o,
@@ -141,6 +142,7 @@ module aln_voq_table
       .close_valid_o       (close_valid_o),
       .close_o             (close_o),
       .credit_stale_o      (credit_stale_o),
+      .credit_stale_voq_o  (credit_stale_voq_o),
       .credit_added_o      (credit_added_o),
       .credit_added_bytes_o(credit_added_bytes_o)
   );
@@ -153,6 +155,8 @@ module aln_voq_table
   aln_voq_index_t refresh_count_q;
   aln_voq_index_t refresh_voq;
   logic refresh_taken;
+  logic changes_waiting;
+  logic refresh_slot_q;
 
   // The card is the fastest-changing part of the sweep, so every destination
   // gets an entry every NumCards steps and its session is kept alive.
@@ -168,7 +172,9 @@ module aln_voq_table
       refresh_timer_q   <= '0;
       refresh_pending_q <= 1'b0;
       refresh_count_q   <= '0;
+      refresh_slot_q    <= 1'b0;
     end else if (!init_busy_q) begin
+      refresh_slot_q <= !refresh_slot_q;
       if (refresh_tick || regs_i.voq_refresh_step == '0) begin
         refresh_timer_q <= '0;
       end else begin
@@ -212,14 +218,19 @@ module aln_voq_table
       .exclude_voq_i  ({voq_3_q, voq_2_q, voq_1_q}),
       .pick_valid_o   (pick_valid),
       .pick_voq_o     (pick_voq),
-      .pick_force_o   (pick_force)
+      .pick_force_o   (pick_force),
+      .waiting_o      (changes_waiting)
   );
 
   assign refresh_busy = (valid_1_q && voq_1_q == refresh_voq) || (valid_2_q && voq_2_q == refresh_voq)
       || (valid_3_q && voq_3_q == refresh_voq);
   // The sweep goes first, so every destination hears from us on time however
-  // many changes wait. It takes one decision every VOQ_REFRESH_STEP cycles.
-  assign refresh_taken = !hold && refresh_pending_q && !refresh_busy;
+  // many changes wait. While changed VOQs wait it keeps to every second
+  // cycle, because at a step of 1 it would otherwise take every decision and
+  // a change would wait for the sweep. The picker's grant and pick are two
+  // cycles apart, so the fixed parity leaves its picks in the other cycles.
+  assign refresh_taken = !hold && refresh_pending_q && !refresh_busy
+      && (!changes_waiting || refresh_slot_q);
 
   assign read_valid = pick_valid || refresh_taken;
   assign read_voq = refresh_taken ? refresh_voq : pick_voq;

@@ -447,7 +447,11 @@ module aln_top
       .voq_state_ready_i  (voq_state_ready),
       .voq_state_cell_o   (voq_state_cell),
       .init_done_o        (voq_init_done),
-      .events_o           (voq_events)
+      .events_o           (voq_events),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The capture of VOQ details is not wired to the register block yet
+      .detail_o           ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   aln_spray #(
