@@ -167,6 +167,21 @@ run faster than one packet per credit loop. Whatever cannot be spent soon goes
 back to the destination: the balance of a VOQ that empties, credit that finds
 a VOQ empty, and a leftover below the next head packet after a command.
 
+A command is charged packet by packet while it is out, so the need follows
+the packets instead of jumping by a whole allowance at the retirement. The
+command's slot counts the bytes the segmenter reports for it and the bytes
+already charged. In a charge-lane cycle without a retirement or a stray-packet
+charge, a slot with uncharged bytes (found from a rotating pointer) sends them
+as a partial charge, and its charged count grows by that amount when the lane
+takes it. The retirement charges the rest, so a command is charged its
+segmented bytes exactly once in all. A slot does not retire while its partial
+charge is staged, to avoid charging those bytes twice. Partial charges carry
+the command's epoch like the retirement, so a command from before an adoption
+charges nothing. The charge lane also owes its epoch sweep a cycle every eight
+cycles and holds partial charges back until the sweep has had it, because at
+241-byte packets partial charges could otherwise take every cycle the
+retirements leave.
+
 Credit messages carry cumulative counts (quanta granted per flow, bytes
 returned per VOQ), never increments. A lost, repeated or late credit cell is
 repaired by the next one, and the periodic VOQ-state refresh repairs the other
@@ -194,8 +209,8 @@ of its own:
      - the credit lane, one credit entry a cycle
    * - Charge
      - epoch, charged bytes of the session, retirement flag
-     - the charge lane, one retirement a cycle, stray-packet charges in the
-       other cycles
+     - the charge lane, one retirement a cycle, stray-packet and partial
+       charges in the other cycles
    * - State
      - epoch, returned bytes, written-off bytes, level, need, stamp
      - the decision pipeline
@@ -221,7 +236,12 @@ while it waits in the bitmap merge into one decision, and a VOQ is never
 picked while it is still in the pipeline. A lane write in the very cycle the
 pipeline reads the VOQ is missing from the RAM word, so the pipeline takes
 that write from the lane instead. The refresh sweep goes ahead of the bitmap,
-one VOQ every ``VOQ_REFRESH_STEP`` cycles.
+one VOQ every ``VOQ_REFRESH_STEP`` cycles, but while changed VOQs wait it
+takes decisions only in every second cycle. At a step of 1 it would otherwise
+take every decision, and a changed VOQ would wait for the sweep to come round
+to it (8,192 decisions). The picker's group grant and its pick are two cycles
+apart, so we fix the sweep to one cycle parity and the picks land in the
+other.
 
 After a retirement the VOQ's command stays pending until the decision that
 follows it is written. That decision returns a leftover below the next head
@@ -972,7 +992,8 @@ At 425 MHz, 800 Gb/s is 235.3 bytes a cycle.
      - 1 a cycle
    * - VOQ decisions
      - up to 3 per packet before merging
-     - 1 a cycle, changes of one VOQ merged
+     - 1 a cycle, changes of one VOQ merged, changed VOQs at least one in
+       two while the sweep is due
    * - Egress merge, data cells
      - up to 1.4 full cells a cycle
      - 2

@@ -452,8 +452,10 @@ built and which test covers it.
      - The sweep goes ahead of the changed VOQs, one decision every
        ``VOQ_REFRESH_STEP`` cycles.
      - Fixed. Every drained ``voq_*`` test checks that the sweep reaches
-       every VOQ. ``sim_drop_voq_state`` still finds VOQs that are not sent
-       again and is a known issue.
+       every VOQ. At a step of 1 the sweep then took every decision, so
+       changed VOQs waited for it, and ``sim_drop_voq_state`` failed for that
+       reason. The sweep now takes at most every second decision while
+       changed VOQs wait. ``voq_refresh_share`` and ``sim_drop_voq_state``.
    * - R4-14
      - A context bank takes one operation a cycle, and a 241-byte packet
        needs two inserts and a release update. Three busy contexts in one
@@ -480,9 +482,10 @@ built and which test covers it.
        95% need up to three decisions per packet.
      - Medium, latency
      - A second decision lane over half the VOQs.
-     - Open. Changes of one VOQ merge while they wait, and ``sim_241_95``
-       reaches 100% of its ingress offer, but the added wait is not bounded
-       in the specification.
+     - Open. The second lane is not built. The specification now bounds the
+       wait of a changed VOQ in turns of the group round-robin, changes of
+       one VOQ merge while they wait, and ``sim_241_95`` reaches 100% of its
+       ingress offer.
    * - R4-17
      - The rebase walk after an adoption holds the credit intake for as long
        as the charge lane is busy.
@@ -568,3 +571,39 @@ which test covers it.
      - Map, Errors table and class table updated.
      - Fixed. ``csr_regs`` reads every register of the generated header,
        0x4E4 included, and checks the error response on every other address.
+   * - R5-13
+     - Per-packet charging would charge a command issued before an adoption,
+       and its discarded packets, to the new session, eat its first grants
+       and fail the credit invariant.
+     - Medium, credit loss
+     - Partial charges carry the command's epoch like the retirement, so a
+       command from before an adoption charges nothing in part or whole.
+     - Fixed. ``voq_adopt_inflight`` checks that the new session's row holds
+       no charge and no write-off after the old command retires.
+   * - R5-14
+     - Entries waiting in the queues of a second decision lane at an
+       adoption would reach the packer in the new session with old stamps,
+       and the destination would then drop the real entries as stale.
+     - High, flow stall after an adoption
+     - Every queued entry carries its card's epoch, and the packer drops
+       entries of an older epoch.
+     - Not applicable while the second lane is not built. The one entry
+       queue of today already carries the epoch and the packer drops stale
+       ones. No test adopts with both queues full.
+   * - R5-15
+     - Partial charges take every charge-lane cycle the retirements leave at
+       241-byte packets, so the epoch sweep of the charge table stops and a
+       stale row can read as current after 16 adoptions.
+     - Low, wrong balance after 16 adoptions
+     - The epoch sweep is owed a cycle every eight cycles and goes ahead of
+       partial charges until it has had it.
+     - Fixed. No test measures the sweep rate under partial charges.
+   * - R5-16
+     - The wait bound counted only the changed VOQs ahead when a VOQ changes,
+       but VOQs between the group pointer and it that change later are
+       served first.
+     - Low, wrong bound
+     - The bound counts positions from the group pointer, G x (p + 1) turns,
+       at most 8,192.
+     - Fixed in the specification (VOQ-state entries). ``voq_refresh_share``
+       checks its probes against that bound for their two groups.

@@ -1353,8 +1353,16 @@ one cell per 64 bytes. For example with a balance of 20,000 bytes, a head of
 1,500 bytes (7 cells) and a room of 100 cells, the allowance is
 min(20,000, 16,384, 1,500 + 93 x 64) = 7,452 bytes.
 
-When the command retires, the balance is charged with the bytes sent (the
-segmented bytes where they differ from the report). Credit that cannot be used
+The balance is charged with the bytes of every packet the segmenter sends
+under a command, in parts while the command is out and the rest when it
+retires. A command is charged its segmented bytes in all, also where they
+differ from the closing report. While a command is out the need therefore
+grows as its packets go. For example, with a depth of 40,000 bytes, a balance
+of 16,384 and a command of 16,384 bytes over 256-byte packets, the need starts
+at 0 and reaches 1,024 bytes once four packets have been charged, instead of
+jumping to 16,384 at the retirement. A command issued before the card's last
+adoption is charged nothing, neither in part nor at its retirement, and
+discarded packets are never charged. Credit that cannot be used
 soon is returned, so that it does not sit in the destination's pool:
 
 * when a command retires and leaves ``depth`` > 0 but balance < ``head_length``,
@@ -1439,13 +1447,25 @@ moves inside one quantum count changes no grant. Changes of one VOQ that reach
 it before its entry is decided are merged into one entry. A
 background sweep also queues one VOQ every ``VOQ_REFRESH_STEP`` cycles, empty
 VOQs included, so at the defaults every VOQ is refreshed every 65,536 cycles
-and every destination hears from us at least every 512 cycles. Entries are
+and every destination hears from us at least every 512 cycles. While changed
+VOQs wait for their decision, the sweep takes at most every second decision,
+so a step below 2 acts as 2. Entries are
 packed per destination, up to 14 a cell, and a cell leaves when its oldest
 entry has waited ``VOQ_STATE_PACK`` cycles, or when it is full and at least
 ``VOQ_STATE_PACK`` cycles have passed since the previous cell to that
 destination. A destination thus gets at most one VOQ-state cell from us per
 ``VOQ_STATE_PACK`` cycles. A cell may hold more
 than one entry of a VOQ.
+
+A changed VOQ is decided within G x (p + 1) turns of the round-robin over
+groups of 64 VOQs, where G is the number of groups that hold changed VOQs and
+p the number of positions from its group's pointer to the VOQ. The worst case
+is 128 x 64 = 8,192 turns. A turn takes a cycle, or two while the sweep is
+due, and a turn that meets a sweep decision or a full entry queue passes
+without a decision. For example, a VOQ one position behind its group's
+pointer, with changed VOQs in 20 groups, is decided within 20 x 64 = 1,280
+turns. Changes that reach the VOQ while it waits are merged into its one
+decision, so the wait adds latency but no entries.
 
 Destination side
 ~~~~~~~~~~~~~~~~
@@ -1776,7 +1796,7 @@ credit in flight. Per VOQ and within one session, with Q = 2^q:
 ``issued x Q = charged + balance + returned_bytes + ((issued - received) mod 2^24) x Q``
 
 where ``issued`` is D's count for the flow, ``received`` the source's count,
-``charged`` the bytes charged to the balance at retirements, and
+``charged`` the bytes charged to the balance, in parts and at retirements, and
 ``returned_bytes`` taken mod 2^32. The source side alone keeps
 ``received x Q = charged + balance + returned_bytes`` at every moment.
 
@@ -2002,8 +2022,12 @@ Where requests meet
    * - Two command decisions on one context in consecutive cycles
      - The second sees the first one's reservation
    * - Session adoption toward D and a command outstanding toward D
-     - The command retires and charges nothing, and its packets that reach
+     - The command charges nothing, neither in part nor at its retirement,
+       and its packets that reach
        the segmenter after the adoption are discarded
+   * - Partial charge and retirement of one command
+     - The retirement waits until a staged partial charge has been taken.
+       Together they charge the command's segmented bytes exactly once.
    * - Closing report before the packets it names
      - The command retires when the last of them is segmented
    * - Credit for a VOQ with a command outstanding
