@@ -1074,7 +1074,9 @@ A link fails when any of these happens:
 * an inconsistent training word arrives in HANDSHAKE or RETRAIN,
 * a training word with ``fresh`` = 1, or with ``next_rcv_seq`` outside our range
   ACKD_SEQ + 1 to NTS, arrives in UP (other than the repeated ``LmTrainAck``
-  above), because the peer lost or disagrees about its sequence state.
+  above), because the peer lost or disagrees about its sequence state,
+* the error count reaches ``ERR_THRESHOLD`` soon after a retrain or an
+  error-rate failure (see `Error-rate retrain`_).
 
 Retrain
 ~~~~~~~
@@ -1116,6 +1118,22 @@ example, with ``ERR_WINDOW`` = 4000 and ``ERR_THRESHOLD`` = 4, four bad cells
 within the first 4,000 cycles after the link entered UP retrain it, while
 bad cells 3,500, 3,700, 4,100 and 4,300 cycles after entering UP do not,
 because they fall two into each window.
+
+A link that reaches the threshold again although it has just retrained is not
+cured by retraining, and every further retrain holds the cells of both ends
+for another round. So the link fails instead of retraining (failure cause 8)
+when the count reaches ``ERR_THRESHOLD`` less than ``ERR_WINDOW`` cycles after
+the link last started a retrain, for any of the three causes, or last failed
+for this cause. The time of that last event is kept across the fresh
+bring-up that follows the failure. The failure counts for flap damping like
+any other, and the far end, which sees our fresh training words, fails too and
+re-sprays its cells. At the error rates of normal operation the threshold is
+never reached and the rule never acts.
+
+For example, with ``ERR_THRESHOLD`` = 16 and the default window, a link that
+corrupts a fifth of its units retrains at its sixteenth error, comes back UP
+and reaches 16 errors again some 300 cycles later, so it fails. It comes back
+fresh while the errors go on, and its next sixteenth error fails it at once.
 
 Cell age limit
 ~~~~~~~~~~~~~~
@@ -1230,6 +1248,24 @@ The testbench fabric has a one-way latency F of 100 cycles by default, counted
 from our transmitter to the destination card's receiver through the FE. Its
 PCS strobes and receive valids are high in about 92% of cycles. The targets are
 measured at F = 100.
+
+Recovery is measured per context and per disruption. A disruption is a link
+going dark or coming back, the start of an XOFF hold, or the start of an error
+burst. A packet is ordered in the cycle its first beat is accepted on the
+ingress stream. A context *waits* from the later of its previous delivery and
+the ordering of the packet it delivers next, until that delivery. Every cycle
+of a wait belongs to the latest disruption at or before it, and a disruption
+is charged with the longest stretch of one wait that belongs to it, counted
+from the later of the wait's start and the disruption. Only packets ordered
+before the disruption or up to 2,000 cycles after it count, because cells of
+those may still have been sprayed onto the failing link. The target holds
+when no charge exceeds 1,275 cycles.
+
+For example, with kills at cycles 19,500 and 21,000, a context that delivers
+at 20,600 and next at 22,016 is charged 400 cycles against the first kill and
+1,016 against the second, so it meets the target. A context that delivers at
+19,600 and next at 21,100 is charged 1,400 cycles against the first kill and
+misses it.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -1899,8 +1935,8 @@ no E = 0 report follows the change. Each change counts ``SESSION_RESETS``.
 **Link heads.** Each receiver offers its head cell with a ``second`` bit that
 is set while it holds two or more cells, its XOFF level. The merge takes such
 heads first, round-robin among them. A head with ``second`` set is popped
-within 2 cycles while no more than two links have ``second`` set at the same
-time. Any head is popped within 242 cycles of reaching the head, whatever the
+within 3 cycles while no more than two links have ``second`` set at the same
+time. Any head is popped within 243 cycles of reaching the head, whatever the
 state of any source, context, session or control consumer. The only exception
 is a reorder buffer without a free cell, which credit prevents. Data heads
 then wait and hold the link with XOFF, while control heads are still taken.
@@ -3266,7 +3302,9 @@ NEXT_RCV_SEQ is 0x120, gives the LINK_CRC detail 0x1112_0123 for a data cell
      - [27:16] NTS and [11:0] ACKD_SEQ when the retrain starts
    * - 7
      - ``LINK_FAILED``
-     - FAIL
+     - FAIL. Kind 1 (oldest cell outlived its replays) fires before the
+       failure it causes, so it is captured on its own with cause 6, the
+       current state and a penalty of 0.
    * - 8
      - ``SPRAY_DROP``
      - [5:0] destination card, [12:8] link the cell was turned back from (0

@@ -121,6 +121,10 @@ module aln_top
   aln_link_state_e [NumLinks-1:0] link_state;
   aln_rob_events_t rob_events;
   aln_rob_detail_t rob_detail;
+  aln_voq_detail_t voq_detail;
+  aln_ltx_detail_t [NumLinks-1:0] ltx_detail;
+  aln_lrx_detail_t [NumLinks-1:0] lrx_detail;
+  aln_lmgr_detail_t [NumLinks-1:0] lmgr_detail;
   aln_reasm_events_t reasm_events;
   aln_reasm_detail_t reasm_detail;
   aln_csched_events_t csched_events;
@@ -276,7 +280,36 @@ module aln_top
   end
 
   // Detail words
-  assign link_details       = '0;
+  // A class takes the detail of the lowest kind that fired on the link
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      aln_fail_detail_t hold_failure;
+      hold_failure = '{
+          penalty: '0,
+          reserved: '0,
+          state: {1'b0, link_state[link]},
+          cause: FailHoldExpired
+      };
+
+      link_details[link] = '0;
+      link_details[link][LinkErrorLinkCrc] = lrx_detail[link].receive;
+      link_details[link][LinkErrorLinkFraming] =
+          (lrx_events[link].framing_error || lrx_events[link].sequence_gap ||
+           lrx_events[link].overrun) ? lrx_detail[link].receive :
+          ErrorDetailBits'(lmgr_detail[link].align_state);
+      link_details[link][LinkErrorLinkProtocol] =
+          lrx_events[link].duplicate ? lrx_detail[link].receive : ltx_detail[link].ack;
+      link_details[link][LinkErrorLinkMalformed] = lrx_detail[link].header;
+      link_details[link][LinkErrorRingEccCorrected] = ltx_detail[link].ecc;
+      link_details[link][LinkErrorRingEccUncorrectable] =
+          ltx_events[link].ecc_uncorrectable ? ltx_detail[link].ecc : lmgr_detail[link].rescue_ecc;
+      link_details[link][LinkErrorLinkRetrain] = lmgr_detail[link].retrain;
+      link_details[link][LinkErrorLinkFailed] =
+          lmgr_events[link].link_failed ? lmgr_detail[link].failure : hold_failure;
+      link_details[link][LinkErrorLinkDamped] = lmgr_detail[link].damp;
+    end
+  end
+
   assign ctx_cell_details   = rob_detail.lane_drop;
   assign ctx_timeout_detail = rob_detail.timeout;
 
@@ -284,6 +317,10 @@ module aln_top
     block_details = '0;
     block_details[BlockErrorReasmError] = reasm_detail.released;
     block_details[BlockErrorControlDropped] = rob_detail.control;
+    block_details[BlockErrorTmError] = voq_detail.tm;
+    if (voq_events.credit_stale || voq_events.session_refused) begin
+      block_details[BlockErrorCreditError] = voq_detail.credit;
+    end
     block_details[BlockErrorBufferEccCorrected] =
         rob_events.ecc_corrected[0] ? rob_detail.ecc[0] : rob_detail.ecc[1];
     if (rob_events.ecc_uncorrectable[0]) begin
@@ -448,10 +485,7 @@ module aln_top
       .voq_state_cell_o   (voq_state_cell),
       .init_done_o        (voq_init_done),
       .events_o           (voq_events),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The capture of VOQ details is not wired to the register block yet
-      .detail_o           ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .detail_o           (voq_detail)
   );
 
   aln_spray #(
@@ -481,12 +515,6 @@ module aln_top
 
   // Link layer
 
-  // Detail words of the link units, read by the error capture
-  /* verilator lint_off UNUSEDSIGNAL */
-  aln_ltx_detail_t  [NumLinks-1:0] ltx_detail;
-  aln_lrx_detail_t  [NumLinks-1:0] lrx_detail;
-  aln_lmgr_detail_t [NumLinks-1:0] lmgr_detail;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     aln_ltx #(
