@@ -1,84 +1,92 @@
 #!/usr/bin/env bash
 # Synthesis and pre-placement timing of every unit from a snapshot of HEAD
 set -euo pipefail
-root=$1
-work=$2
-jobs=$3
-shift 3
-units=$*
-[ -n "$units" ] || { echo "synth: no unit given" >&2; exit 1; }
-: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
-for tool in yosys openroad python3 git; do
-  command -v "$tool" > /dev/null || { echo "synth: $tool not found" >&2; exit 1; }
-done
 
-# Snapshot of the committed tree
-# Synthesis reads the last commit so that edits in progress do not leak in.
-# Each commit gets its own snapshot folder, because runs of different units
-# may overlap. With ALN_SYN_TIMING_ONLY=1 the netlists of the last run are
-# timed again with the committed scripts.
-timing_only=${ALN_SYN_TIMING_ONLY:-0}
-commit=$(git -C "$root" rev-parse HEAD)
-src=$work/src/$commit
-mkdir -p "$work/src" "$work/out" "$work/lib"
-if [ ! -d "$src" ]; then
-  staging=$(mktemp -d "$work/src/staging.XXXXXX")
-  git -C "$root" archive HEAD rtl syn | tar -x -C "$staging"
-  mv "$staging" "$src" 2> /dev/null || rm -rf "$staging"
-fi
+# The whole script is read before it runs, because bash reads a script as it
+# goes and an edit of this file during a run of an hour would be picked up
+# half way.
+main() {
+  root=$1
+  work=$2
+  jobs=$3
+  shift 3
+  units=$*
+  [ -n "$units" ] || { echo "synth: no unit given" >&2; exit 1; }
+  : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
+  for tool in yosys openroad python3 git; do
+    command -v "$tool" > /dev/null || { echo "synth: $tool not found" >&2; exit 1; }
+  done
 
-# Slow-corner RVT libraries
-nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
-for name in AO INVBUF OA SIMPLE; do
-  zcat "$nldm"/asap7sc7p5t_${name}_RVT_SS_nldm_2*.lib.gz > "$work/lib/$name.lib.tmp.$$"
-  mv "$work/lib/$name.lib.tmp.$$" "$work/lib/$name.lib"
-done
-cp "$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$work/lib/SEQ.lib.tmp.$$"
-mv "$work/lib/SEQ.lib.tmp.$$" "$work/lib/SEQ.lib"
-
-# One unit
-run_unit() {
-  local unit=$1 top=$1 filelist=rtl/aln_full.f
-  if [ "$unit" = aln_top_reduced ]; then
-    top=aln_top
-    filelist=rtl/aln_reduced.f
+  # Snapshot of the committed tree
+  # Synthesis reads the last commit so that edits in progress do not leak in.
+  # Each commit gets its own snapshot folder, because runs of different units
+  # may overlap. With ALN_SYN_TIMING_ONLY=1 the netlists of the last run are
+  # timed again with the committed scripts.
+  timing_only=${ALN_SYN_TIMING_ONLY:-0}
+  commit=$(git -C "$root" rev-parse HEAD)
+  src=$work/src/$commit
+  mkdir -p "$work/src" "$work/out" "$work/lib"
+  if [ ! -d "$src" ]; then
+    staging=$(mktemp -d "$work/src/staging.XXXXXX")
+    git -C "$root" archive HEAD rtl syn | tar -x -C "$staging"
+    mv "$staging" "$src" 2> /dev/null || rm -rf "$staging"
   fi
-  cd "$src"
-  local out=$work/out/$unit
-  local start=$(date +%s)
-  if [ "$timing_only" = 1 ] && [ -f "$out/$top.v" ]; then
+
+  # Slow-corner RVT libraries
+  nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
+  for name in AO INVBUF OA SIMPLE; do
+    zcat "$nldm"/asap7sc7p5t_${name}_RVT_SS_nldm_2*.lib.gz > "$work/lib/$name.lib.tmp.$$"
+    mv "$work/lib/$name.lib.tmp.$$" "$work/lib/$name.lib"
+  done
+  cp "$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$work/lib/SEQ.lib.tmp.$$"
+  mv "$work/lib/SEQ.lib.tmp.$$" "$work/lib/SEQ.lib"
+
+  # One unit
+  run_unit() {
+    local unit=$1 top=$1 filelist=rtl/aln_full.f
+    if [ "$unit" = aln_top_reduced ]; then
+      top=aln_top
+      filelist=rtl/aln_reduced.f
+    fi
+    cd "$src"
+    local out=$work/out/$unit
+    local start=$(date +%s)
+    if [ "$timing_only" = 1 ] && [ -f "$out/$top.v" ]; then
+      time_unit "$unit" "$top" "$out" "$start"
+      return 0
+    fi
+    rm -rf "$out"
+    mkdir -p "$out"
+    echo "$commit" > "$out/commit.txt"
+    # The machine is shared, so a unit that outgrows its memory share fails on
+    # its own instead of waking the kernel's out-of-memory killer.
+    ulimit -v $((${ALN_SYN_MEMORY_GB:-8} * 1024 * 1024))
+    ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SYN_DIR=$src/syn \
+      timeout 7200 yosys -q -l "$out/yosys.log" -c "$src/syn/synth_unit.tcl" \
+      > "$out/yosys.stdout" 2>&1 || { echo "$unit: yosys failed" > "$out/failed"; return 0; }
+    echo $(( $(date +%s) - start )) > "$out/yosys_seconds"
     time_unit "$unit" "$top" "$out" "$start"
-    return 0
-  fi
-  rm -rf "$out"
-  mkdir -p "$out"
-  echo "$commit" > "$out/commit.txt"
-  # The machine is shared, so a unit that outgrows its memory share fails on
-  # its own instead of waking the kernel's out-of-memory killer.
-  ulimit -v $((${ALN_SYN_MEMORY_GB:-8} * 1024 * 1024))
-  ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SYN_DIR=$src/syn \
-    timeout 7200 yosys -q -l "$out/yosys.log" -c "$src/syn/synth_unit.tcl" \
-    > "$out/yosys.stdout" 2>&1 || { echo "$unit: yosys failed" > "$out/failed"; return 0; }
-  echo $(( $(date +%s) - start )) > "$out/yosys_seconds"
-  time_unit "$unit" "$top" "$out" "$start"
+  }
+
+  # Macro models and timing of one netlist
+  time_unit() {
+    local unit=$1 top=$2 out=$3 start=$4
+    rm -f "$out/failed"
+    python3 "$src/syn/macros.py" "$top" "$out/$top.v" "$out/$top.macros.v" \
+      "$out/$top.mapped.v" "$out/$top.macros.lib" "$out/$top.macros.lef" > "$out/macros.log" 2>&1 ||
+      { echo "$unit: macro models failed" > "$out/failed"; return 0; }
+    ALN_TOP=$top ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SDC=$src/syn/constraint.sdc \
+      timeout 7200 openroad -no_init -exit "$src/syn/timing.tcl" \
+      > "$out/openroad.log" 2>&1 || { echo "$unit: openroad failed" > "$out/failed"; return 0; }
+    echo $(( $(date +%s) - start )) > "$out/seconds"
+    echo "$unit done in $(cat "$out/seconds") s"
+  }
+  export -f run_unit time_unit
+  export work src commit timing_only
+
+  printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
+
+  python3 "$src/syn/summary.py" "$work/out" $units | tee "$work/summary.txt"
 }
 
-# Macro models and timing of one netlist
-time_unit() {
-  local unit=$1 top=$2 out=$3 start=$4
-  rm -f "$out/failed"
-  python3 "$src/syn/macros.py" "$top" "$out/$top.v" "$out/$top.macros.v" \
-    "$out/$top.mapped.v" "$out/$top.macros.lib" "$out/$top.macros.lef" > "$out/macros.log" 2>&1 ||
-    { echo "$unit: macro models failed" > "$out/failed"; return 0; }
-  ALN_TOP=$top ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SDC=$src/syn/constraint.sdc \
-    timeout 7200 openroad -no_init -exit "$src/syn/timing.tcl" \
-    > "$out/openroad.log" 2>&1 || { echo "$unit: openroad failed" > "$out/failed"; return 0; }
-  echo $(( $(date +%s) - start )) > "$out/seconds"
-  echo "$unit done in $(cat "$out/seconds") s"
-}
-export -f run_unit time_unit
-export work src commit timing_only
-
-printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
-
-python3 "$src/syn/summary.py" "$work/out" $units | tee "$work/summary.txt"
+main "$@"
