@@ -82,9 +82,7 @@ module aln_csr
   logic [31:0] read_value;
 
   logic block_hit;
-  logic capture_hit;
   logic [5:0] block_select;
-  logic [4:0] capture_select;
 
   // Registered event inputs
   logic [NumLinks-1:0][NumLinkCounters-1:0] link_events_q;
@@ -169,9 +167,7 @@ module aln_csr
 
   assign mapped = |hit;
   assign block_hit = mapped && paddr_i[11:9] == 3'b011;
-  assign capture_hit = mapped && paddr_i[11:8] == 4'h4 && 32'(capture_select) < NumErrors;
   assign block_select = paddr_i[8:3];
-  assign capture_select = paddr_i[7:3];
 
   // A read of the snapshot value waits while the snapshot is being taken, and
   // one cycle longer because the read data is registered a cycle ahead.
@@ -473,59 +469,61 @@ module aln_csr
   );
 
   // Read mux
+  // Every register's value is built without the address, and the address
+  // only selects. The selection is an AND-OR over one-hot hits, so it
+  // synthesizes as a balanced tree rather than a chain of priority muxes.
+  logic [NumRegs-1:0][31:0] reg_value;
+  logic [31:0][NumRegs-1:0] read_column;
+
   always_comb begin
-    read_value = '0;
     for (int index = 0; index < NumRegs; index++) begin
-      if (hit[index] && RegAccess[index] == AccessRw) begin
-        read_value = value_q[index] & RegMask[index];
-      end
+      reg_value[index] = (RegAccess[index] == AccessRw) ? value_q[index] & RegMask[index] : '0;
     end
-    if (hit[IdIndex]) read_value = IdReset;
-    if (hit[StatusIndex]) read_value = 32'(ready_q);
-    if (hit[CntValueLoIndex]) read_value = snapshot_value_q[31:0];
-    if (hit[CntValueHiIndex]) read_value = 32'(snapshot_value_q[CountBits-1:32]);
-    if (hit[IntStatusIndex]) read_value = 32'(error_status);
-    if (hit[IntPendingIndex]) read_value = 32'(error_pending);
-    if (hit[CaptureValidIndex]) read_value = 32'(captured);
-    if (hit[CaptureOverflowIndex]) read_value = 32'(overflow);
-    for (int error = 0; error < NumErrors; error++) begin
-      if (hit[CaptureLinkCrcDetailIndex+error]) begin
-        read_value = capture_detail[error];
-      end
-    end
+    reg_value[IdIndex]              = IdReset;
+    reg_value[StatusIndex]          = 32'(ready_q);
+    reg_value[CntValueLoIndex]      = snapshot_value_q[31:0];
+    reg_value[CntValueHiIndex]      = 32'(snapshot_value_q[CountBits-1:32]);
+    reg_value[IntStatusIndex]       = 32'(error_status);
+    reg_value[IntPendingIndex]      = 32'(error_pending);
+    reg_value[CaptureValidIndex]    = 32'(captured);
+    reg_value[CaptureOverflowIndex] = 32'(overflow);
 
     for (int link = 0; link < NumLinks; link++) begin
-      if (hit[LinkState0Index+link/8]) begin
-        read_value[4*(link%8)+:4] = {1'b0, link_state_i[link]};
-      end
+      reg_value[LinkState0Index+link/8][4*(link%8)+:4] = {1'b0, link_state_i[link]};
     end
 
     for (int counter = 0; counter < NumBlockCounters; counter++) begin
-      if (block_hit && block_select == 6'(counter)) begin
-        if (!paddr_i[2]) begin
-          read_value = block_count_q[counter][31:0];
-        end else if (high_valid_q && high_index_q == 6'(counter)) begin
-          read_value = 32'(high_latch_q);
-        end else begin
-          read_value = 32'(block_count_q[counter][BlockCountBits-1:32]);
-        end
-      end
+      reg_value[BlockMalformedLengthLoIndex+2*counter] = block_count_q[counter][31:0];
+      reg_value[BlockMalformedLengthLoIndex+2*counter+1] =
+          (high_valid_q && high_index_q == 6'(counter)) ? 32'(high_latch_q) :
+          32'(block_count_q[counter][BlockCountBits-1:32]);
     end
 
     for (int error = 0; error < NumErrors; error++) begin
-      if (capture_hit && capture_select == 5'(error)) begin
-        read_value = paddr_i[2] ? capture_time[error] :
-            {8'd0, capture_kinds[error], 7'd0, capture_index[error]};
+      reg_value[CaptureLinkCrcInfoIndex+2*error] = {
+        8'd0, capture_kinds[error], 7'd0, capture_index[error]
+      };
+      reg_value[CaptureLinkCrcInfoIndex+2*error+1] = capture_time[error];
+      reg_value[CaptureLinkCrcDetailIndex+error] = capture_detail[error];
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < NumRegs; index++) begin
+      for (int position = 0; position < 32; position++) begin
+        read_column[position][index] = hit[index] & reg_value[index][position];
       end
+    end
+    for (int position = 0; position < 32; position++) begin
+      read_value[position] = |read_column[position];
     end
   end
 
   always_comb begin
     high_candidate = '0;
     for (int counter = 0; counter < NumBlockCounters; counter++) begin
-      if (block_select == 6'(counter)) begin
-        high_candidate = block_count_q[counter][BlockCountBits-1:32];
-      end
+      high_candidate |= (block_select == 6'(counter)) ?
+          block_count_q[counter][BlockCountBits-1:32] : '0;
     end
   end
 
