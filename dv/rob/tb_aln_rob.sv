@@ -1771,6 +1771,49 @@ module tb_aln_rob;
     exit(0);
   endtask
 
+  // Timeout burst
+  // Sixteen contexts each lose the first cell of a 39-cell packet and time
+  // out in one sweep pass, so every drop slot is taken while more timeouts
+  // wait.
+  int unsigned drops_peak = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_control.drops_q > drops_peak) drops_peak = u_dut.u_control.drops_q;
+  end
+
+  task automatic drop_burst_test();
+    for (int card = 0; card < NumCards; card++) begin
+      open_session(card, aln_session_t'(1 + random_below(15)));
+    end
+    session_open <= '0;
+    wait_flushes(6000);
+    timeout_cycles = 700;
+    regs.reorder_timeout = 24'(timeout_cycles);
+    use_contexts(0, 16);
+    for (int round = 0; round < 2; round++) begin
+      foreach (active[index]) begin
+        Packet lost;
+        take_packet(active[index], 9216, lost);
+        contexts[active[index]].paused = 1'b1;
+        for (int position = 1; position < lost.cells.size(); position++) begin
+          push_cell(lost.cells[position], random_below(NumLinks));
+        end
+      end
+      wait_idle(20000);
+      // The drop jobs free their cells after the model is done with them
+      for (int waited = 0; waited < 5000 && u_dut.free_count != BufCells; waited++) begin
+        @(posedge clk);
+      end
+      repeat (50) @(posedge clk);
+      check_counts($sformatf("timeout burst %0d", round));
+    end
+    $display("rob_drop_burst: %0d timeouts, at most %0d drop jobs outstanding", counted_timeout,
+             drops_peak);
+    if (drops_peak < 4) fail($sformatf("only %0d drop jobs were ever outstanding", drops_peak));
+    $display("PASS rob_drop_burst");
+    exit(0);
+  endtask
+
   int unsigned init_cycle_count = 0;
 
   initial begin
@@ -1815,6 +1858,11 @@ module tb_aln_rob;
     if ($test$plusargs("small_cells")) begin
       test_name = "rob_small_cells";
       small_cells_test();
+    end
+
+    if ($test$plusargs("drop_burst")) begin
+      test_name = "rob_drop_burst";
+      drop_burst_test();
     end
 
     // Sources without a session

@@ -40,3 +40,10 @@ $(BUILD)/rob_reorder_reduced/Vtb_aln_rob: $(ROB_SRCS) dv/rob/tb_aln_rob.sv
 .PHONY: test-rob_reorder_reduced
 test-rob_reorder_reduced: $(BUILD)/rob_reorder_reduced/Vtb_aln_rob
 	$(BUILD)/rob_reorder_reduced/Vtb_aln_rob
+
+# Sixteen contexts time out in one sweep pass with every drop slot taken
+TESTS += rob_drop_burst
+
+.PHONY: test-rob_drop_burst
+test-rob_drop_burst: $(BUILD)/rob_reorder/Vtb_aln_rob
+	$(BUILD)/rob_reorder/Vtb_aln_rob +drop_burst
