@@ -159,6 +159,17 @@ class Fabric : public FabricIf {
 
   uint64_t last_drop_cycle(int rule) const override { return drop_last_[static_cast<size_t>(rule)]; }
 
+  void lose_data(int src_card, uint64_t from, uint64_t count) override {
+    lose_rules_.push_back(LoseRule{src_card, from, count});
+  }
+
+  bool pop_lost_data(LostData& lost) override {
+    if (lost_data_.empty()) return false;
+    lost = lost_data_.front();
+    lost_data_.pop_front();
+    return true;
+  }
+
   FabricLinkStatus link_status(int link) const override {
     const LinkEndpoint& endpoint = *endpoints_[link];
     const EndpointCounters& c = endpoint.counters();
@@ -250,7 +261,7 @@ class Fabric : public FabricIf {
       }
       next_fe_ = (next_fe_ + 1) % kNumFabricElements;
       const WireCell& cell = from_peers_.front().second;
-      if (drop(cell)) {
+      if (drop(cell) || lose(cell)) {
         from_peers_.pop_front();
         continue;
       }
@@ -261,6 +272,37 @@ class Fabric : public FabricIf {
       }
       from_peers_.pop_front();
     }
+  }
+
+  // A peer pushes the cells of a packet together and in order, so a cell
+  // belongs to the packet of the last SOP cell of its context.
+  bool lose(const WireCell& cell) {
+    if (cell.bytes[0] != kUnitData) return false;
+    CellHeader header = decode_header(cell);
+    size_t context = static_cast<size_t>(header.src_card * kNumClasses + header.tclass);
+    if (header.sop) {
+      uint64_t id = 0;
+      packet_id_of(cell.bytes.data() + kHeaderBytes, header.payload_bytes, id);
+      last_sop_[context] = id;
+      last_sop_seq_[context] = header.ctx_seq;
+    }
+    for (LoseRule& rule : lose_rules_) {
+      if (rule.count == 0 || now_ < rule.from) continue;
+      if (rule.src_card >= 0 && rule.src_card != header.src_card) continue;
+      --rule.count;
+      LostData lost;
+      lost.packet_id = last_sop_[context];
+      lost.src_card = header.src_card;
+      lost.tclass = header.tclass;
+      lost.ctx_seq = header.ctx_seq;
+      lost.sop_seq = last_sop_seq_[context];
+      lost.sop = header.sop;
+      lost.eop = header.eop;
+      lost.cycle = now_;
+      lost_data_.push_back(lost);
+      return true;
+    }
+    return false;
   }
 
   bool pull(int link, WireCell& cell) {
@@ -298,13 +340,17 @@ class Fabric : public FabricIf {
   }
 
   // Unacknowledged cells of a failed link go out on the other link of the
-  // same fabric element, ahead of newer cells.
+  // same fabric element, ahead of newer cells. They must not wait in the
+  // element's shared queue, because a link that failed for errors can come
+  // back and take them again.
   void respray(int link, std::vector<WireCell>& cells) {
     int element = link / 2;
     bool other_alive = !dark_to_us_[link ^ 1];
     for (auto cell = cells.rbegin(); cell != cells.rend(); ++cell) {
       if (cell->bytes[0] == kUnitReach) continue;
-      if (other_alive || !dark_to_us_[link]) {
+      if (other_alive) {
+        link_queue_[link ^ 1].push_front(*cell);
+      } else if (!dark_to_us_[link]) {
         fe_queue_[element].push_front(*cell);
       } else {
         ++lost_[config_.own_card];
@@ -381,6 +427,15 @@ class Fabric : public FabricIf {
   std::vector<uint64_t> drop_seen_;
   std::vector<uint64_t> drop_done_;
   std::vector<uint64_t> drop_last_;
+  struct LoseRule {
+    int src_card = -1;
+    uint64_t from = 0;
+    uint64_t count = 0;
+  };
+  std::vector<LoseRule> lose_rules_;
+  std::deque<LostData> lost_data_;
+  uint64_t last_sop_[kNumCards * kNumClasses] = {};
+  int last_sop_seq_[kNumCards * kNumClasses] = {};
   std::deque<WireCell> link_queue_[kNumLinks];
   std::deque<WireCell> fe_queue_[kNumFabricElements];
   std::vector<std::deque<std::pair<uint64_t, WireCell>>> to_peer_;

@@ -75,6 +75,15 @@ const uint32_t kMalformedOffsets[3] = {ALN_BLOCK_MALFORMED_LENGTH_LO_OFFSET,
 const char* const kMalformedNames[3] = {"BLOCK_MALFORMED_LENGTH", "BLOCK_MALFORMED_DESTINATION",
                                         "BLOCK_MALFORMED_TYPE"};
 
+// A bad code word stored through ECC_INJECT
+struct EccInjection {
+  bool ring = false;
+  int link = 0;
+  uint64_t cycle = 0;
+  bool two_bits = false;
+  bool done = false;
+};
+
 struct Options {
   std::string name = "aln_sim";
   uint64_t seed = 1;
@@ -115,6 +124,7 @@ struct Options {
   uint64_t progress = 0;
   uint64_t peer_refresh = 512;
   bool src_cards_given = false;
+  std::vector<EccInjection> injections;
   Scenario scenario;
   IrqCheck irq;
 };
@@ -131,7 +141,7 @@ struct Options {
                "  [--require-kill-recovery N] [--require-port-gbps PORT@GBPS] [--progress N]\n"
                "  [--trace-voq CARD,PORT,CLASS] [--peer-refresh CYCLES]\n"
                "  [--window N] [--end-after-window] [--share-port P] [--require-share-error F]\n"
-               "  [--name NAME]\n%s%s",
+               "  [--ecc-inject buffer|ring:LINK@CYCLE:single|double] [--name NAME]\n%s%s",
                Scenario::usage(), IrqCheck::usage());
   std::exit(2);
 }
@@ -215,6 +225,28 @@ Options parse(int argc, char** argv) {
     else if (arg == "--require-port-gbps") require_port_text = value();
     else if (arg == "--progress") o.progress = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--peer-refresh") o.peer_refresh = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--ecc-inject") {
+      std::string text = value();
+      size_t at = text.find('@');
+      size_t colon = text.rfind(':');
+      if (at == std::string::npos || colon == std::string::npos || colon < at) {
+        usage("--ecc-inject wants buffer@CYCLE:single|double or ring:LINK@CYCLE:single|double");
+      }
+      EccInjection injection;
+      std::string where = text.substr(0, at);
+      if (where.rfind("ring:", 0) == 0) {
+        injection.ring = true;
+        injection.link = std::atoi(where.substr(5).c_str());
+        if (injection.link < 0 || injection.link >= kNumLinks) usage("--ecc-inject link out of range");
+      } else if (where != "buffer") {
+        usage("--ecc-inject wants buffer or ring:LINK");
+      }
+      injection.cycle = std::strtoull(text.substr(at + 1, colon - at - 1).c_str(), nullptr, 0);
+      std::string bits = text.substr(colon + 1);
+      if (bits != "single" && bits != "double") usage("--ecc-inject wants single or double");
+      injection.two_bits = bits == "double";
+      o.injections.push_back(injection);
+    }
     else if (arg == "--trace-voq") {
       std::vector<int> parts = parse_list(value(), kNumCards);
       if (parts.size() != 3) usage("--trace-voq wants CARD,PORT,CLASS");
@@ -306,7 +338,11 @@ class Harness {
   void read_block_counter(uint32_t offset, std::function<void(uint64_t)> done);
   void compare_count(const std::string& what, uint64_t seen, uint64_t expected, bool at_most = false);
   void check_reset_outputs(uint64_t cycle);
-  bool quiescent() const;
+  void note_fabric_loss(const LostData& lost);
+  void inject(EccInjection& injection, uint64_t cycle);
+  void set_detail_check();
+  uint64_t injections(bool ring, bool two_bits) const;
+  bool quiescent(uint64_t cycle) const;
 
   Options o_;
   Window measure_;
@@ -333,6 +369,18 @@ class Harness {
   uint64_t counter_checks_ = 0;
   uint64_t malformed_base_[3] = {};
   uint64_t link_malformed_ = 0;
+  uint64_t doomed_until_ = 0;
+  uint64_t fabric_failures_[kNumLinks] = {};
+  uint64_t fabric_retrains_[kNumLinks] = {};
+  std::vector<std::string> disruption_causes_;
+  // CONTEXT_TIMEOUT detail of each lost cell: E before, E after, E after
+  // when the timeout found no later packet
+  struct TimeoutDetail {
+    uint32_t before = 0;
+    uint32_t after = 0;
+    uint32_t after_alone = 0;
+  };
+  std::vector<TimeoutDetail> timeout_details_;
 };
 
 void Harness::configure(bool first) {
@@ -476,9 +524,16 @@ void Harness::read_counters(bool drained) {
       {"BLOCK_PACKETS_OUT", ALN_BLOCK_PACKETS_OUT_LO_OFFSET, delivered, true},
       {"BLOCK_PACKETS_SEGMENTED", ALN_BLOCK_PACKETS_SEGMENTED_LO_OFFSET, scoreboard_.own_packets_ordered(), true},
       {"BLOCK_DEQUEUE_COMMANDS", ALN_BLOCK_DEQUEUE_COMMANDS_LO_OFFSET, tm_->commands() - epoch_commands_, true},
+      {"BLOCK_BUFFER_ECC_CORRECTED", ALN_BLOCK_BUFFER_ECC_CORRECTED_LO_OFFSET, injections(false, false), true},
+      {"BLOCK_BUFFER_ECC_UNCORRECTABLE", ALN_BLOCK_BUFFER_ECC_UNCORRECTABLE_LO_OFFSET, injections(false, true), true},
+      {"BLOCK_REASM_ECC_DROPS", ALN_BLOCK_REASM_ECC_DROPS_LO_OFFSET,
+       injections(false, true) - scoreboard_.unnamed_error_ends(), true},
   };
   for (const auto& counter : block) {
     if (counter.needs_drain && !drained) continue;
+    // A session change can end a packet with an error cell, which reassembly
+    // treats as an ECC error, and a reset changes every session.
+    if (did_reset_ && counter.offset == ALN_BLOCK_REASM_ECC_DROPS_LO_OFFSET) continue;
     std::string name = counter.name;
     uint64_t expected = counter.value;
     read_block_counter(counter.offset, [this, name, expected](uint64_t seen) { compare_count(name, seen, expected); });
@@ -510,6 +565,25 @@ void Harness::read_counters(bool drained) {
     read_table_counter(kLinkTable, link, ALN_LINK_CNT_NAKS_SENT_OVERRUN,
                        [this, prefix](uint64_t seen) { compare_count(prefix + "NAKS_SENT_OVERRUN", seen, 0); });
   }
+  // Link events of the links a scenario watches, printed for the record
+  for (int link : o_.scenario.watched_links()) {
+    static const std::pair<unsigned, const char*> kEvents[] = {
+        {ALN_LINK_CNT_RETRAINS_ERROR_RATE, "RETRAINS_ERROR_RATE"},
+        {ALN_LINK_CNT_RETRAINS_ROLLOVER, "RETRAINS_ROLLOVER"},
+        {ALN_LINK_CNT_RETRAINS_PEER, "RETRAINS_PEER"},
+        {ALN_LINK_CNT_FAILURES, "FAILURES"},
+        {ALN_LINK_CNT_ALIGNMENT_LOSSES, "ALIGNMENT_LOSSES"},
+        {ALN_LINK_CNT_CRC32_ERRORS, "CRC32_ERRORS"},
+        {ALN_LINK_CNT_LINK_UPS, "LINK_UPS"}};
+    for (const auto& event : kEvents) {
+      std::string name = "link " + std::to_string(link) + " " + event.second;
+      read_table_counter(kLinkTable, link, event.first, [this, name](uint64_t seen) {
+        char line[120];
+        std::snprintf(line, sizeof line, "counter %-44s %10" PRIu64 "  (not compared)", name.c_str(), seen);
+        counter_lines_.push_back(line);
+      });
+    }
+  }
   if (!drained) return;
 
   // Per-context counters of the contexts that carried traffic to us. A full
@@ -522,28 +596,45 @@ void Harness::read_counters(bool drained) {
     bool any = false;
     for (int tclass = 0; tclass < kNumClasses; ++tclass) {
       ContextCounts counts = scoreboard_.own_context_counts(src, tclass);
-      any = any || counts.delivered + counts.lost_any > 0;
+      any = any || counts.delivered + counts.lost_any + counts.fabric_lost > 0;
     }
     if (!any) continue;
     bool sampled = src == o_.own_card || peers_read < 4;
     if (src != o_.own_card && sampled) ++peers_read;
     for (int tclass = 0; tclass < kNumClasses; ++tclass) {
       ContextCounts counts = scoreboard_.own_context_counts(src, tclass);
-      if (counts.delivered + counts.lost_any == 0) continue;
-      if (!sampled && counts.lost_any == 0) continue;
+      uint64_t lost_any = counts.lost_any + counts.fabric_lost;
+      if (counts.delivered + lost_any == 0) continue;
+      if (!sampled && lost_any == 0) continue;
       int entry = src * kNumClasses + tclass;
       std::string prefix = "context " + std::to_string(src) + "." + std::to_string(tclass) + " ";
       read_table_counter(kContextTable, entry, ALN_CTX_CNT_PACKETS_DELIVERED, [this, prefix, counts](uint64_t seen) {
         compare_count(prefix + "PACKETS_DELIVERED", seen, counts.delivered + counts.error_ended);
       });
       // After a block reset, packets of the old session may be declared lost
-      // or dropped for their session, so the count is only bounded.
-      read_table_counter(kContextTable, entry, ALN_CTX_CNT_PACKETS_LOST, [this, prefix, counts](uint64_t seen) {
-        if (did_reset_) compare_count(prefix + "PACKETS_LOST", seen, counts.lost_any, true);
-        else compare_count(prefix + "PACKETS_LOST", seen, counts.lost);
-      });
-      read_table_counter(kContextTable, entry, ALN_CTX_CNT_TIMEOUTS, [this, prefix, counts](uint64_t seen) {
-        compare_count(prefix + "TIMEOUTS", seen, counts.lost_any, true);
+      // or dropped for their session, so the count is only bounded. A packet
+      // that lost a cell in the fabric is declared lost by the destination
+      // whether or not a later packet has passed it yet.
+      uint64_t declared = counts.fabric_lost - counts.fabric_lost_silent;
+      read_table_counter(kContextTable, entry, ALN_CTX_CNT_PACKETS_LOST,
+                         [this, prefix, counts, declared](uint64_t seen) {
+                           uint64_t most = counts.lost + counts.fabric_lost;
+                           if (did_reset_) {
+                             compare_count(prefix + "PACKETS_LOST", seen, counts.lost_any + counts.fabric_lost, true);
+                           } else if (seen < counts.lost + declared || counts.fabric_lost_silent == 0) {
+                             compare_count(prefix + "PACKETS_LOST", seen, counts.lost + declared);
+                           } else {
+                             compare_count(prefix + "PACKETS_LOST", seen, most, true);
+                           }
+                         });
+      // A lost EOP cell can leave the discard flag set, and the next packet
+      // then waits for a second timeout, so each loss may count two.
+      read_table_counter(kContextTable, entry, ALN_CTX_CNT_TIMEOUTS, [this, prefix, counts, declared](uint64_t seen) {
+        if (seen < declared) {
+          compare_count(prefix + "TIMEOUTS at least", seen, declared);
+        } else {
+          compare_count(prefix + "TIMEOUTS", seen, counts.lost_any + 2 * counts.fabric_lost, true);
+        }
       });
       if (no_disruption) {
         read_table_counter(kContextTable, entry, ALN_CTX_CNT_DUPLICATES,
@@ -568,8 +659,106 @@ void Harness::check_reset_outputs(uint64_t cycle) {
   }
 }
 
-bool Harness::quiescent() const {
-  return scoreboard_.outstanding() == 0 && tm_->idle() && peers_->sources_idle();
+// A packet that lost a cell in the fabric stays outstanding until a later
+// packet of its context passes it. If it was the last one, the run waits out
+// the reorder timeout so that the counters see the loss.
+bool Harness::quiescent(uint64_t cycle) const {
+  uint64_t excused = scoreboard_.doomed() + scoreboard_.unnamed_allowance_left();
+  return scoreboard_.outstanding() <= excused && cycle >= doomed_until_ && tm_->idle() && peers_->sources_idle();
+}
+
+void Harness::note_fabric_loss(const LostData& lost) {
+  std::printf("cycle %" PRIu64 ": the fabric lost cell %d%s%s of packet %" PRIu64 " from card %d class %d\n",
+              lost.cycle, lost.ctx_seq, lost.sop ? " (SOP)" : "", lost.eop ? " (EOP)" : "", lost.packet_id,
+              lost.src_card, lost.tclass);
+  if (!scoreboard_.lose_in_fabric(lost.packet_id)) {
+    scoreboard_.fail("cycle " + std::to_string(lost.cycle) + ": the fabric lost a cell of packet " +
+                     std::to_string(lost.packet_id) + ", which is not on its way");
+  }
+  uint64_t timeout = ALN_REORDER_TIMEOUT_RESET;
+  for (const auto& setting : o_.regs) {
+    if (setting.first == "REORDER_TIMEOUT") timeout = setting.second;
+  }
+  // Timeout, one sweep of 512 contexts, the rest of the packet's cells in flight
+  uint64_t until = lost.cycle + timeout + 512 + 2 * static_cast<uint64_t>(o_.latency) + 500;
+  doomed_until_ = std::max(doomed_until_, until);
+  o_.irq.expect_index(lost.src_card * kNumClasses + lost.tclass);
+
+  // The timeout moves E from the packet's SOP past its EOP, or only up to a
+  // lost EOP cell when no later packet is there yet.
+  int cells = packet_cells(scoreboard_.record(lost.packet_id).length);
+  TimeoutDetail detail;
+  detail.before = static_cast<uint32_t>(lost.sop_seq);
+  detail.after = static_cast<uint32_t>(lost.sop_seq + cells) & kCtxSeqMask;
+  detail.after_alone = lost.eop && !lost.sop ? static_cast<uint32_t>(lost.ctx_seq) : detail.after;
+  timeout_details_.push_back(detail);
+}
+
+// Field values are arbitrary data and check bits of word 1, which every cell has
+void Harness::inject(EccInjection& injection, uint64_t cycle) {
+  injection.done = true;
+  uint32_t value = 5u << ALN_ECC_INJECT_BIT0_LSB | 77u << ALN_ECC_INJECT_BIT1_LSB | 1u << ALN_ECC_INJECT_WORD_LSB |
+                   static_cast<uint32_t>(injection.link) << ALN_ECC_INJECT_LINK_LSB;
+  if (injection.two_bits) value |= ALN_ECC_INJECT_DOUBLE_MASK;
+  apb_.write(ALN_ECC_INJECT_OFFSET, value);
+  apb_.write(ALN_ECC_INJECT_ARM_OFFSET, injection.ring ? ALN_ECC_INJECT_ARM_RING_MASK : ALN_ECC_INJECT_ARM_BUFFER_MASK);
+  std::printf("cycle %" PRIu64 ": ECC_INJECT 0x%08x, %s%s\n", cycle, value,
+              injection.ring ? ("ring of link " + std::to_string(injection.link)).c_str() : "reorder buffer",
+              injection.two_bits ? ", two bits" : ", one bit");
+  // The victim is the next data cell written, which only the block knows.
+  // Two bits in the reorder buffer cost exactly its packet at our egress.
+  if (injection.two_bits && !injection.ring) scoreboard_.allow_unnamed_losses(o_.own_card, 1);
+}
+
+uint64_t Harness::injections(bool ring, bool two_bits) const {
+  uint64_t count = 0;
+  for (const auto& injection : o_.injections) count += injection.done && injection.ring == ring && injection.two_bits == two_bits;
+  return count;
+}
+
+void Harness::set_detail_check() {
+  int bit = o_.irq.class_bit();
+  if (bit < 0 || o_.irq.has_detail_check()) return;
+  if (bit == ALN_ERR_CONTEXT_TIMEOUT) {
+    o_.irq.set_detail_check([this](uint32_t detail, size_t round) -> std::string {
+      if (round >= timeout_details_.size()) return "the fabric lost no cell for this capture";
+      const TimeoutDetail& want = timeout_details_[round];
+      uint32_t before = detail & kCtxSeqMask;
+      uint32_t after = (detail >> 16) & kCtxSeqMask;
+      if (detail & 0xc000c000u) return "reserved bits set";
+      if (before == want.before && (after == want.after || after == want.after_alone)) return "";
+      return "expected E before " + std::to_string(want.before) + " and E after " + std::to_string(want.after) +
+             (want.after_alone != want.after ? " or " + std::to_string(want.after_alone) : "");
+    });
+  } else if (bit == ALN_ERR_LINK_MALFORMED) {
+    o_.irq.set_detail_check([this](uint32_t detail, size_t round) -> std::string {
+      const std::vector<CellHeader>& sent = o_.scenario.malformed_headers();
+      if (round >= sent.size()) return "no malformed cell was sent for this capture";
+      const CellHeader& h = sent[round];
+      uint32_t want = static_cast<uint32_t>(h.src_card) << 26 | static_cast<uint32_t>(h.dst_card) << 20 |
+                      static_cast<uint32_t>(h.payload_bytes) << 12 | static_cast<uint32_t>(h.unit & 0xf) << 8 |
+                      static_cast<uint32_t>(h.len_words);
+      if (detail == want) return "";
+      char text[64];
+      std::snprintf(text, sizeof text, "expected the header detail 0x%08x", want);
+      return text;
+    });
+  } else if (bit == ALN_ERR_BUFFER_ECC_CORRECTED || bit == ALN_ERR_BUFFER_ECC_UNCORRECTABLE ||
+             bit == ALN_ERR_RING_ECC_CORRECTED || bit == ALN_ERR_RING_ECC_UNCORRECTABLE) {
+    // The syndrome depends on the code, which the specification leaves to the
+    // design, so only its presence is checked.
+    bool ring = bit == ALN_ERR_RING_ECC_CORRECTED || bit == ALN_ERR_RING_ECC_UNCORRECTABLE;
+    o_.irq.set_detail_check([ring](uint32_t detail, size_t) -> std::string {
+      uint32_t address = (detail >> 16) & 0xfff;
+      uint32_t word = (detail >> 12) & 0xf;
+      uint32_t syndrome = detail & 0x1ff;
+      if (detail & 0xf0000e00u) return "reserved bits set";
+      if (word != 1) return "expected word 1, the injected one";
+      if (syndrome == 0) return "no syndrome";
+      if (ring && address > 63) return "ring slot above 63";
+      return "";
+    });
+  }
 }
 
 int Harness::run() {
@@ -588,8 +777,10 @@ int Harness::run() {
   for (const auto& kill : o_.kills) {
     fabric_->kill_link(kill.first, kill.second);
     scoreboard_.add_disruption(kill.second);
+    disruption_causes_.push_back("kill of link " + std::to_string(kill.first));
   }
   o_.scenario.apply(*fabric_);
+  set_detail_check();
   size_t scenario_disruptions = 0;
 
   TmOptions tm_options;
@@ -743,8 +934,25 @@ int Harness::run() {
     std::vector<uint64_t> disruptions = o_.scenario.disruption_cycles();
     for (; scenario_disruptions < disruptions.size(); ++scenario_disruptions) {
       scoreboard_.add_disruption(disruptions[scenario_disruptions]);
+      disruption_causes_.push_back("fabric scenario");
     }
     fabric_->drive(cycle, &rx_valid, rx_bytes, &tx_strobe);
+    // Failures and retrains at the fabric end are printed for the record
+    for (int link = 0; link < kNumLinks; ++link) {
+      FabricLinkStatus status = fabric_->link_status(link);
+      if (configured_) {
+        if (status.retrains > fabric_retrains_[link]) {
+          std::printf("cycle %" PRIu64 ": link %d retrains at the fabric end\n", cycle, link);
+        }
+        if (status.failures > fabric_failures_[link]) {
+          std::printf("cycle %" PRIu64 ": link %d fails at the fabric end\n", cycle, link);
+        }
+      }
+      fabric_failures_[link] = status.failures;
+      fabric_retrains_[link] = status.retrains;
+    }
+    LostData lost;
+    while (fabric_->pop_lost_data(lost)) note_fabric_loss(lost);
     link_bytes_to_words(rx_bytes, rx_words);
     top_->pcs_rx_valid_i = rx_valid;
     top_->pcs_tx_strobe_i = tx_strobe;
@@ -800,6 +1008,9 @@ int Harness::run() {
       }
       apb_.edge(pready, prdata, pslverr, cycle);
       if (configured_) o_.irq.tick(cycle, top_->irq_o, apb_);
+      for (auto& injection : o_.injections) {
+        if (configured_ && !injection.done && cycle >= injection.cycle) inject(injection, cycle);
+      }
     }
     fabric_->sample(cycle, tx_bytes);
 
@@ -857,7 +1068,7 @@ int Harness::run() {
     }
     if (stopping && finished(false)) break;
     if (draining) {
-      if (quiescent()) {
+      if (quiescent(cycle)) {
         if (!quiet) {
           quiet = true;
           quiet_since = cycle;
@@ -893,6 +1104,10 @@ int Harness::run() {
     failure = std::to_string(scoreboard_.lost_not_allowed()) + " packets lost where the specification allows none";
   }
   if (failure.empty() && scoreboard_.failed()) failure = scoreboard_.first_error();
+  if (failure.empty() && drained && scoreboard_.unnamed_losses() != injections(false, true)) {
+    failure = "two-bit ECC injections into the reorder buffer cost " + std::to_string(scoreboard_.unnamed_losses()) +
+              " packets, expected " + std::to_string(injections(false, true));
+  }
   if (failure.empty() && !did_reset_ && peers_->max_adoptions() > 1) {
     failure = "a peer had to adopt a second session although nothing was reset";
   }
@@ -979,9 +1194,10 @@ int Harness::run() {
   }
   const std::vector<uint64_t>& disruptions = scoreboard_.disruptions();
   for (size_t i = 0; i < disruptions.size(); ++i) {
-    std::printf("recovery after the disruption at cycle %" PRIu64 ": longest stall of a busy context %" PRIu64
+    std::printf("recovery after the disruption at cycle %" PRIu64 " (%s): longest stall of a busy context %" PRIu64
                 " cycles\n",
-                disruptions[i], scoreboard_.recovery(i));
+                disruptions[i], disruption_causes_[i].c_str(), scoreboard_.recovery(i));
+    if (scoreboard_.recovery(i) > 0) std::printf("  longest wait: %s\n", scoreboard_.recovery_worst(i).c_str());
   }
   if (!disruptions.empty()) {
     std::printf("target kill-link recovery: %" PRIu64 " cycles, worst of %zu disruptions (target 1275)\n",

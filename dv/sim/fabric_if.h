@@ -45,6 +45,19 @@ struct DropRule {
   uint64_t period = 1;
 };
 
+// A data cell toward us that a fabric element lost for good, with the packet
+// it belonged to
+struct LostData {
+  uint64_t packet_id = 0;
+  int src_card = 0;
+  int tclass = 0;
+  int ctx_seq = 0;
+  int sop_seq = 0;  // ctx_seq of the packet's SOP cell
+  bool sop = false;
+  bool eop = false;
+  uint64_t cycle = 0;
+};
+
 // The fabric element's end of one of our links
 struct FabricLinkStatus {
   bool up = false;
@@ -115,6 +128,12 @@ class FabricIf {
   virtual void add_drop_rule(const DropRule& rule) = 0;
   virtual uint64_t dropped_cells(int rule) const = 0;
   virtual uint64_t last_drop_cycle(int rule) const = 0;
+  // The next count data cells toward us from src_card (-1 for any peer) that
+  // reach a fabric element from the given cycle on are lost there. Their
+  // source link has acknowledged them, so nothing sends them again.
+  virtual void lose_data(int src_card, uint64_t from, uint64_t count) = 0;
+  // Data cells lost that way, oldest first, each reported once
+  virtual bool pop_lost_data(LostData& lost) = 0;
 
   virtual FabricLinkStatus link_status(int link) const = 0;
   virtual int own_card() const = 0;

@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -15,7 +16,7 @@ namespace aln {
 
 class IrqCheck {
  public:
-  static constexpr int kNumClasses = 17;
+  static constexpr int kNumClasses = 18;
 
   static const char* class_name(int bit) {
     static const char* kNames[kNumClasses] = {
@@ -23,7 +24,7 @@ class IrqCheck {
         "RING_ECC_CORRECTED", "RING_ECC_UNCORRECTABLE", "LINK_RETRAIN",  "LINK_FAILED",
         "SPRAY_DROP",     "TM_ERROR",             "CREDIT_ERROR",         "CONTEXT_DROP",
         "CONTEXT_TIMEOUT", "BUFFER_ECC_CORRECTED", "BUFFER_ECC_UNCORRECTABLE", "REASM_ERROR",
-        "CONTROL_DROPPED"};
+        "CONTROL_DROPPED", "LINK_DAMPED"};
     return kNames[bit];
   }
 
@@ -31,16 +32,29 @@ class IrqCheck {
     return "  --check-irq CLASS:KIND[:INDEX]  enable only CLASS, and check status, capture, irq_o and\n"
            "                                  their clear each time irq_o rises. The last capture must\n"
            "                                  show KIND (bit number) and, if given, link or context INDEX.\n"
-           "  --irq-clear-at C,C,...          clear the status bit and re-arm the capture at each C\n";
+           "                                  INDEX lost: the capture of every round shows the context of\n"
+           "                                  the cell that the fabric lost in that round.\n"
+           "  --irq-clear-at C,C,...          clear the status bit and re-arm the capture at each C\n"
+           "  --irq-detail VALUE[:MASK]       CAPTURE_DETAIL of every capture, under MASK (default all bits)\n";
   }
 
   // Returns how many arguments it used, 0 if none
   int parse(int argc, char** argv, int i) {
     std::string option = argv[i];
-    if (option != "--check-irq" && option != "--irq-clear-at") return 0;
+    if (option != "--check-irq" && option != "--irq-clear-at" && option != "--irq-detail") return 0;
     if (i + 1 >= argc) bad(option, "");
     std::string value = argv[i + 1];
     std::vector<std::string> parts = split(value, option == "--check-irq" ? ':' : ',');
+    if (option == "--irq-detail") {
+      std::vector<std::string> fields = split(value, ':');
+      uint32_t want = static_cast<uint32_t>(std::strtoul(fields[0].c_str(), nullptr, 0));
+      uint32_t under = fields.size() > 1 ? static_cast<uint32_t>(std::strtoul(fields[1].c_str(), nullptr, 0)) : ~0u;
+      detail_check_ = [want, under](uint32_t detail, size_t) -> std::string {
+        if ((detail & under) == (want & under)) return "";
+        return "expected 0x" + hex(want & under) + " under the mask 0x" + hex(under);
+      };
+      return 2;
+    }
     if (option == "--irq-clear-at") {
       for (const auto& part : parts) clear_at_.push_back(std::strtoull(part.c_str(), nullptr, 0));
       return 2;
@@ -52,11 +66,24 @@ class IrqCheck {
     if (class_bit_ < 0) bad(option, value);
     kind_ = std::atoi(parts[1].c_str());
     if (kind_ < 0 || kind_ > 7) bad(option, value);
-    if (parts.size() == 3) index_ = std::atoi(parts[2].c_str());
+    if (parts.size() == 3 && parts[2] == "lost") {
+      index_from_losses_ = true;
+    } else if (parts.size() == 3) {
+      index_ = std::atoi(parts[2].c_str());
+    }
     return 2;
   }
 
+  // The context of a cell that the fabric lost
+  void expect_index(int index) { lost_indices_.push_back(index); }
+
   bool enabled() const { return class_bit_ >= 0; }
+  int class_bit() const { return class_bit_; }
+
+  // Judges the detail word of capture round 0, 1, ...: empty when it is right
+  using DetailCheck = std::function<std::string(uint32_t detail, size_t round)>;
+  void set_detail_check(DetailCheck check) { detail_check_ = std::move(check); }
+  bool has_detail_check() const { return static_cast<bool>(detail_check_); }
 
   // Every cycle after the clock edge, once the block is configured
   void tick(uint64_t cycle, bool irq, ApbMaster& apb) {
@@ -103,6 +130,7 @@ class IrqCheck {
         last_index_ = static_cast<int>((data & ALN_CAPTURE_LINK_CRC_INFO_INDEX_MASK) >>
                                        ALN_CAPTURE_LINK_CRC_INFO_INDEX_LSB);
         last_kinds_ = (data & ALN_CAPTURE_LINK_CRC_INFO_KINDS_MASK) >> ALN_CAPTURE_LINK_CRC_INFO_KINDS_LSB;
+        captured_indices_.push_back(last_index_);
         if (slverr) fail("CAPTURE_INFO read with PSLVERR");
         if (last_kinds_ == 0) fail("CAPTURE_INFO shows no kind");
       });
@@ -116,8 +144,12 @@ class IrqCheck {
       });
       apb.read(ALN_CAPTURE_OVERFLOW_OFFSET,
                [this](uint32_t data, bool, uint64_t) { last_overflow_ = (data & mask()) != 0; });
-      apb.read(detail_offset(), [this](uint32_t data, bool slverr, uint64_t) {
-        if (slverr || data != 0) fail("CAPTURE_DETAIL reads " + std::to_string(data) + ", no unit gives one yet");
+      size_t round = static_cast<size_t>(rises_ - 1);
+      apb.read(detail_offset(), [this, round](uint32_t data, bool slverr, uint64_t) {
+        last_detail_ = data;
+        if (slverr) fail("CAPTURE_DETAIL read with PSLVERR");
+        std::string why = detail_check_ ? detail_check_(data, round) : "no expected detail word for this class";
+        if (!why.empty()) fail("CAPTURE_DETAIL of capture " + std::to_string(round + 1) + " reads 0x" + hex(data) + ": " + why);
       });
       std::printf("cycle %" PRIu64 ": irq_o rose for %s\n", cycle, class_name(class_bit_));
       return;
@@ -152,6 +184,19 @@ class IrqCheck {
       return std::string("last ") + class_name(class_bit_) + " capture shows kinds 0x" + hex(last_kinds_) +
              ", expected bit " + std::to_string(kind_);
     }
+    if (index_from_losses_) {
+      for (size_t round = 0; round < captured_indices_.size(); ++round) {
+        if (round >= lost_indices_.size()) {
+          return std::string("capture ") + std::to_string(round + 1) + " of " + class_name(class_bit_) +
+                 " shows index " + std::to_string(captured_indices_[round]) + ", but the fabric lost no cell for it";
+        }
+        if (captured_indices_[round] != lost_indices_[round]) {
+          return std::string("capture ") + std::to_string(round + 1) + " of " + class_name(class_bit_) +
+                 " shows index " + std::to_string(captured_indices_[round]) + ", the fabric lost a cell of context " +
+                 std::to_string(lost_indices_[round]);
+        }
+      }
+    }
     if (index_ >= 0 && last_index_ != index_) {
       return std::string("last ") + class_name(class_bit_) + " capture shows index " + std::to_string(last_index_) +
              ", expected " + std::to_string(index_);
@@ -163,6 +208,7 @@ class IrqCheck {
     if (!enabled()) return "";
     return std::string("irq ") + class_name(class_bit_) + ": " + std::to_string(rises_) +
            " rises, last capture index " + std::to_string(last_index_) + " kinds 0x" + hex(last_kinds_) +
+           " detail 0x" + hex(last_detail_) +
            (last_overflow_ ? ", overflow set\n" : ", no overflow\n");
   }
 
@@ -173,6 +219,10 @@ class IrqCheck {
   uint32_t info_offset() const { return ALN_CAPTURE_LINK_CRC_INFO_OFFSET + 8u * class_bit_; }
   uint32_t time_offset() const { return ALN_CAPTURE_LINK_CRC_TIME_OFFSET + 8u * class_bit_; }
   uint32_t detail_offset() const { return ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET + 4u * class_bit_; }
+  static_assert(ALN_CAPTURE_LINK_DAMPED_DETAIL_OFFSET == ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET + 4u * 17,
+                "detail words sit at 4-byte steps");
+  static_assert(ALN_CAPTURE_LINK_DAMPED_INFO_OFFSET == ALN_CAPTURE_LINK_CRC_INFO_OFFSET + 8u * 17,
+                "capture info and time sit at 8-byte steps");
 
   ApbMaster::Done expect_bit(const char* what, bool set) {
     return [this, what, set](uint32_t data, bool slverr, uint64_t at) {
@@ -223,6 +273,9 @@ class IrqCheck {
   int class_bit_ = -1;
   int kind_ = 0;
   int index_ = -1;
+  bool index_from_losses_ = false;
+  std::vector<int> lost_indices_;
+  std::vector<int> captured_indices_;
   std::vector<uint64_t> clear_at_;
   size_t next_clear_ = 0;
   State state_ = kStart;
@@ -233,6 +286,8 @@ class IrqCheck {
   uint64_t rises_ = 0;
   int last_index_ = -1;
   uint32_t last_kinds_ = 0;
+  uint32_t last_detail_ = 0;
+  DetailCheck detail_check_;
   bool last_overflow_ = false;
   std::string failure_;
 };

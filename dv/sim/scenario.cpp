@@ -43,6 +43,8 @@ const char* Scenario::usage() {
          "  --drop-cells credit|voq-state@C[:COUNT[:PERIOD[:SRC[:DST]]]]  drop control cells in the\n"
          "                                  fabric, every PERIOD-th match, at most COUNT (SRC, DST: card)\n"
          "  --malformed length|dest|type@C[:CARD]  a malformed cell from peer CARD toward us\n"
+         "  --lose-data N@C[:CARD]          a fabric element loses for good the next N data cells\n"
+         "                                  toward us from C on (from peer CARD only, if given)\n"
          "  --expect-damped L@FROM:UNTIL    link L stays out of UP at the fabric end in that span\n"
          "  --expect-retrain L              the fabric end of L joins at least one retrain\n"
          "  --expect-up L@C                 link L is UP again by C and carries cells after C\n";
@@ -52,7 +54,8 @@ int Scenario::parse(int argc, char** argv, int i) {
   std::string option = argv[i];
   static const char* kOptions[] = {"--link-kill",   "--link-return", "--kill-in-replay", "--link-flap",
                                    "--link-xoff",   "--error-burst", "--kill-series",    "--drop-cells",
-                                   "--malformed",   "--expect-damped", "--expect-retrain", "--expect-up"};
+                                   "--malformed",   "--expect-damped", "--expect-retrain", "--expect-up",
+                                   "--lose-data"};
   bool known = false;
   for (const char* name : kOptions) known = known || option == name;
   if (!known) return 0;
@@ -81,6 +84,16 @@ int Scenario::parse(int argc, char** argv, int i) {
     fail_parse(option, value);
     return LinkDirection::kBoth;
   };
+
+  if (option == "--lose-data") {
+    LoseRule rule;
+    rule.count = number(head);
+    rule.from = cycle;
+    if (tail.size() > 1) rule.src_card = static_cast<int>(number(tail[1]));
+    if (rule.count == 0 || rule.src_card >= kNumCards) fail_parse(option, value);
+    loses_.push_back(rule);
+    return 2;
+  }
 
   Event event;
   event.cycle = cycle;
@@ -112,7 +125,6 @@ int Scenario::parse(int argc, char** argv, int i) {
       add(event);
       event.cycle += dark;
       event.action = Action::kLight;
-      event.disruption = false;
       add(event);
     }
   } else if (option == "--link-xoff") {
@@ -191,6 +203,7 @@ int Scenario::parse(int argc, char** argv, int i) {
 void Scenario::apply(FabricIf& fabric) {
   own_card_ = fabric.own_card();
   for (const DropRule& rule : drops_) fabric.add_drop_rule(rule);
+  for (const LoseRule& rule : loses_) fabric.lose_data(rule.src_card, rule.from, rule.count);
   watches_.assign(expectations_.size(), Watch{});
 }
 
@@ -235,6 +248,7 @@ void Scenario::tick(uint64_t cycle, FabricIf& fabric) {
         seal_cell(cell);
         fabric.push_from_peer(event.card, cell);
         ++malformed_sent_[event.kind];
+        malformed_headers_.push_back(header);
         break;
       }
     }
@@ -282,6 +296,12 @@ void Scenario::tick(uint64_t cycle, FabricIf& fabric) {
 }
 
 std::vector<uint64_t> Scenario::disruption_cycles() const { return disruptions_; }
+
+std::vector<int> Scenario::watched_links() const {
+  std::vector<int> links;
+  for (const Expectation& expectation : expectations_) links.push_back(expectation.link);
+  return links;
+}
 
 std::string Scenario::check(const FabricIf& fabric) const {
   (void)fabric;

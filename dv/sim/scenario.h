@@ -1,4 +1,4 @@
-// Fabric scenarios of a top-level run: link kills and returns, flaps, error bursts, control-cell drops
+// Fabric scenarios of a top-level run: link kills and returns, flaps, error bursts, cell drops and losses
 #pragma once
 
 #include <cstdint>
@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "fabric_if.h"
+#include "wire.h"
 
 namespace aln {
 
@@ -25,6 +26,8 @@ class Scenario {
 
   // Cycles at which a link left service, for the recovery measure
   std::vector<uint64_t> disruption_cycles() const;
+  // Links named in an expectation, whose block counters the run prints
+  std::vector<int> watched_links() const;
 
   // End of run: empty when every scenario check holds, otherwise the reason
   std::string check(const FabricIf& fabric) const;
@@ -34,6 +37,8 @@ class Scenario {
 
   // Malformed cells sent toward us, by kind: 0 length, 1 destination, 2 type
   uint64_t malformed_sent(int kind) const { return malformed_sent_[kind]; }
+  // Headers of the malformed cells, in the order they were sent
+  const std::vector<CellHeader>& malformed_headers() const { return malformed_headers_; }
 
  private:
   enum class Action { kDark, kLight, kErrorRate, kHold, kRelease, kCorrupt, kMalformed };
@@ -73,10 +78,18 @@ class Scenario {
   std::vector<Event> events_;
   std::vector<ReplayKill> replay_kills_;
   std::vector<Expectation> expectations_;
+  struct LoseRule {
+    int src_card = -1;
+    uint64_t from = 0;
+    uint64_t count = 0;
+  };
+
   std::vector<DropRule> drops_;
+  std::vector<LoseRule> loses_;
   std::vector<uint64_t> disruptions_;
   int own_card_ = 5;
   uint64_t malformed_sent_[3] = {};
+  std::vector<CellHeader> malformed_headers_;
 
   // Live observations behind the expectations
   struct Watch {

@@ -60,6 +60,15 @@ void Scoreboard::mark_lost(uint64_t id, ContextStats& context) {
   ++context.lost;
   ++lost_;
   --outstanding_;
+  if (record.fabric_lost) --doomed_;
+  for (auto& allowance : unnamed_allowance_) {
+    if (record.may_lose || allowance.second == 0) continue;
+    if (allowance.first >= 0 && allowance.first != record.dst) continue;
+    --allowance.second;
+    record.may_lose = true;
+    ++unnamed_used_;
+    if (record.error_ended) ++unnamed_error_ended_;
+  }
   if (!record.may_lose) {
     ++lost_not_allowed_;
     ++context.lost_not_allowed;
@@ -138,6 +147,12 @@ void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
     fail(text);
     return;
   }
+  if (record.fabric_lost) {
+    std::snprintf(text, sizeof text, "packet %llu delivered although the fabric lost one of its cells",
+                  static_cast<unsigned long long>(id));
+    fail(text);
+    return;
+  }
   if (record.state != kOrdered) {
     std::snprintf(text, sizeof text, "packet %llu delivered before its source sent it",
                   static_cast<unsigned long long>(id));
@@ -157,11 +172,32 @@ void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
 
   // Recovery covers the packets ordered up to 2,000 cycles after a link
   // left service, because cells of those may still have been sprayed onto it.
-  for (size_t i = 0; i < disruptions_.size(); ++i) {
+  // The wait of this delivery began at the later of the packet's ordering and
+  // the context's previous delivery, and every cycle of it belongs to the
+  // latest disruption at or before that cycle. Each disruption is charged
+  // with its own stretch of the wait.
+  uint64_t waiting_since = std::max(context.last_delivery, record.ordered);
+  std::vector<size_t> by_time(disruptions_.size());
+  for (size_t i = 0; i < by_time.size(); ++i) by_time[i] = i;
+  std::stable_sort(by_time.begin(), by_time.end(),
+                   [this](size_t a, size_t b) { return disruptions_[a] < disruptions_[b]; });
+  for (size_t n = 0; n < by_time.size(); ++n) {
+    size_t i = by_time[n];
     uint64_t at = disruptions_[i];
-    if (cycle < at || record.ordered > at + 2000) continue;
-    uint64_t since = std::max({context.last_delivery, at, record.ordered});
-    recovery_[i] = std::max(recovery_[i], cycle - since);
+    if (at > cycle) break;
+    if (record.ordered > at + 2000) continue;
+    uint64_t from = std::max(at, waiting_since);
+    uint64_t until = n + 1 < by_time.size() ? std::min(cycle, disruptions_[by_time[n + 1]]) : cycle;
+    if (until <= from) continue;
+    uint64_t wait = until - from;
+    if (wait <= recovery_[i] && !recovery_worst_[i].empty()) continue;
+    recovery_[i] = wait;
+    char worst[160];
+    std::snprintf(worst, sizeof worst, "%d->%d c%d packet %llu ordered at %llu, waiting since %llu, delivered at %llu",
+                  src, at_card, tclass, static_cast<unsigned long long>(id),
+                  static_cast<unsigned long long>(record.ordered), static_cast<unsigned long long>(waiting_since),
+                  static_cast<unsigned long long>(cycle));
+    recovery_worst_[i] = worst;
   }
   context.max_latency = std::max(context.max_latency, cycle - record.ordered);
   record.state = kDelivered;
@@ -203,6 +239,7 @@ void Scoreboard::start_epoch() {
       base.lost = context.lost_not_allowed;
       base.lost_any = context.lost;
       base.error_ended = context.error_ended;
+      base.fabric_lost = context.fabric_lost;
     }
   }
 }
@@ -215,10 +252,35 @@ ContextCounts Scoreboard::own_context_counts(int src, int tclass) const {
   counts.lost = context.lost_not_allowed - base.lost;
   counts.lost_any = context.lost - base.lost_any;
   counts.error_ended = context.error_ended - base.error_ended;
+  counts.fabric_lost = context.fabric_lost - base.fabric_lost;
+  for (uint64_t id : context.queue) {
+    const PacketRecord& record = records_[id];
+    if (record.fabric_lost && record.length <= kCellPayloadBytes) ++counts.fabric_lost_silent;
+  }
   return counts;
 }
 
 void Scoreboard::allow_loss(uint64_t id) { records_[id].may_lose = true; }
+
+void Scoreboard::allow_unnamed_losses(int dst, uint64_t count) { unnamed_allowance_.emplace_back(dst, count); }
+
+uint64_t Scoreboard::unnamed_allowance_left() const {
+  uint64_t left = 0;
+  for (const auto& allowance : unnamed_allowance_) left += allowance.second;
+  return left;
+}
+
+bool Scoreboard::lose_in_fabric(uint64_t id) {
+  if (id == 0 || id >= records_.size()) return false;
+  PacketRecord& record = records_[id];
+  if (record.state != kOrdered) return false;
+  if (record.fabric_lost) return true;
+  record.fabric_lost = true;
+  record.may_lose = true;
+  ++contexts_[context_key(record.src, record.dst, record.tclass)].fabric_lost;
+  ++doomed_;
+  return true;
+}
 
 uint64_t Scoreboard::finish() {
   for (auto& context : contexts_) {
@@ -238,6 +300,7 @@ uint64_t Scoreboard::finish() {
 void Scoreboard::add_disruption(uint64_t cycle) {
   disruptions_.push_back(cycle);
   recovery_.push_back(0);
+  recovery_worst_.emplace_back();
 }
 
 uint64_t Scoreboard::worst_recovery() const {

@@ -23,6 +23,7 @@ struct PacketRecord {
   PacketState state = kCreated;
   bool may_lose = false;
   bool error_ended = false;
+  bool fabric_lost = false;
 };
 
 struct ContextStats {
@@ -33,6 +34,7 @@ struct ContextStats {
   uint64_t lost_not_allowed = 0;
   uint64_t error_ended = 0;
   uint64_t duplicated = 0;
+  uint64_t fabric_lost = 0;
   uint64_t last_delivery = 0;
   uint64_t max_latency = 0;
 };
@@ -43,6 +45,10 @@ struct ContextCounts {
   uint64_t lost = 0;
   uint64_t lost_any = 0;
   uint64_t error_ended = 0;
+  uint64_t fabric_lost = 0;
+  // Doomed one-cell packets that no later packet has passed. Their context
+  // may hold no cell, and then nothing starts its reorder timer.
+  uint64_t fabric_lost_silent = 0;
 };
 
 struct Window {
@@ -66,6 +72,16 @@ class Scoreboard {
   // Packets of one direction that a reset may legitimately lose
   void allow_loss_ordered_before(uint64_t cycle, int src_filter, int dst_filter);
   void allow_loss(uint64_t id);
+  // A cell of the packet was lost for good in the fabric, so the packet must
+  // never be delivered and the destination must declare it lost. Returns
+  // false if the packet is not on its way.
+  bool lose_in_fabric(uint64_t id);
+  // Up to count packets toward card dst (-1 for any) may be lost without a
+  // name, for damage whose victim only the block knows (an injected ECC error)
+  void allow_unnamed_losses(int dst, uint64_t count);
+  uint64_t unnamed_allowance_left() const;
+  uint64_t unnamed_losses() const { return unnamed_used_; }
+  uint64_t unnamed_error_ends() const { return unnamed_error_ended_; }
   // A link left service at this cycle; recovery is measured from it
   void add_disruption(uint64_t cycle);
 
@@ -91,8 +107,12 @@ class Scoreboard {
   uint64_t delivered_total() const { return delivered_; }
   uint64_t last_progress() const { return last_progress_; }
   uint64_t outstanding() const { return outstanding_; }
+  // Outstanding packets with a cell lost in the fabric
+  uint64_t doomed() const { return doomed_; }
   const std::vector<uint64_t>& disruptions() const { return disruptions_; }
   uint64_t recovery(size_t index) const { return recovery_[index]; }
+  // The delivery behind the longest wait of a disruption
+  const std::string& recovery_worst(size_t index) const { return recovery_worst_[index]; }
   uint64_t worst_recovery() const;
   // Bytes of the packets created inside the measure window, offered and delivered
   uint64_t ingress_offered_bytes() const { return ingress_offered_; }
@@ -129,9 +149,14 @@ class Scoreboard {
   uint64_t duplicated_ = 0;
   uint64_t delivered_ = 0;
   uint64_t outstanding_ = 0;
+  uint64_t doomed_ = 0;
+  std::vector<std::pair<int, uint64_t>> unnamed_allowance_;
+  uint64_t unnamed_used_ = 0;
+  uint64_t unnamed_error_ended_ = 0;
   uint64_t last_progress_ = 0;
   std::vector<uint64_t> disruptions_;
   std::vector<uint64_t> recovery_;
+  std::vector<std::string> recovery_worst_;
   uint64_t ingress_offered_ = 0;
   uint64_t ingress_delivered_ = 0;
   uint64_t egress_offered_ = 0;
