@@ -5,9 +5,11 @@ import argparse
 import os
 import random
 import re
+import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run import ANCHOR, anchor_of, locate, mutate, shifted  # noqa: E402
 from units import UNITS  # noqa: E402
 
 HEADER = [
@@ -115,20 +117,94 @@ def draw(unit, count, rng, taken):
     return picks
 
 
+def read(table):
+    """Rows of the table, and the notes of rows that have left it."""
+    rows, gone = [], []
+    if os.path.exists(table):
+        for line in open(table).read().split("\n"):
+            if line.startswith(ANCHOR):
+                continue
+            if re.match(r"# m\d+ ", line):
+                gone.append(line)
+            elif line and not line.startswith("#") and not line.startswith("id\t"):
+                rows.append(line)
+    return rows, gone
+
+
+def write(table, rows, gone, commit):
+    with open(table, "w") as out:
+        out.write("\n".join(HEADER + [ANCHOR + commit] + rows + gone) + "\n")
+
+
+def head():
+    return subprocess.run(["git", "rev-parse", "HEAD"], check=True, capture_output=True,
+                          text=True).stdout.strip()
+
+
+def reanchor(rows, gone, commit, base):
+    """Moves each row to the line its old text now sits on, at the commit.
+
+    A row whose text is gone, or only found at two equally near lines, leaves
+    the table with a note. Nothing else in the row changes, except blanks
+    that Verible realigned.
+    """
+    kept = []
+    for line in rows:
+        fields = line.split("\t")
+        row = dict(zip(["id", "unit", "kind", "file", "line", "operator", "old", "new"], fields))
+        text = subprocess.run(["git", "show", f"{commit}:{row['file']}"], capture_output=True,
+                              text=True).stdout.split("\n")
+        number = locate(text, row, shifted(".", base, commit, row["file"], int(row["line"])))
+        if number is None:
+            gone.append(f"# {row['id']} left the table: its old text is gone from {row['file']}"
+                        f" at {commit[:10]} ({row['old']})")
+            print(f"{row['id']}: text gone, row leaves the table")
+            continue
+        code = text[number - 1].strip().split("//")[0].rstrip()
+        if number != int(row["line"]) or code != row["old"]:
+            print(f"{row['id']}: line {row['line']} -> {number}")
+            fields[4] = str(number)
+            fields[7] = mutate(code, row).strip()
+            fields[6] = code
+        kept.append("\t".join(fields))
+    return kept
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
-    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--seed", type=int)
     parser.add_argument("--count", type=int, default=5)
     parser.add_argument("--units", nargs="*", default=sorted(UNITS))
+    parser.add_argument("--reanchor", metavar="COMMIT",
+                        help="move rows to where their text sits at COMMIT instead of drawing")
+    parser.add_argument("--retire", nargs=2, metavar=("ID", "REASON"),
+                        help="take one row out of the table with its reason")
     args = parser.parse_args()
 
-    rows = []
-    if os.path.exists(args.table):
-        rows = [line for line in open(args.table).read().split("\n")
-                if line and not line.startswith("#") and not line.startswith("id\t")]
+    rows, gone = read(args.table)
+    if args.reanchor:
+        commit = subprocess.run(["git", "rev-parse", args.reanchor], check=True,
+                                capture_output=True, text=True).stdout.strip()
+        rows = reanchor(rows, gone, commit, anchor_of(args.table))
+        write(args.table, rows, gone, commit)
+        return
+    if args.retire:
+        name, reason = args.retire
+        leaving = [row for row in rows if row.split("\t")[0] == name]
+        if not leaving:
+            sys.exit(f"draw: no row {name}")
+        rows.remove(leaving[0])
+        gone.append(f"# {name} left the table: {reason}")
+        write(args.table, rows, gone, anchor_of(args.table))
+        return
+    if args.seed is None:
+        sys.exit("draw: --seed is needed to draw")
+
+    # Ids are never reused, also of rows that left the table
     taken = {(row.split("\t")[3], int(row.split("\t")[4])) for row in rows}
-    next_id = len(rows) + 1
+    numbers = [int(re.match(r"#? ?m(\d+)", line).group(1)) for line in rows + gone]
+    next_id = max(numbers, default=0) + 1
 
     for unit in args.units:
         rng = random.Random(f"{args.seed}-{unit}")
@@ -138,8 +214,8 @@ def main():
                                    old, new, tests]))
             next_id += 1
 
-    with open(args.table, "w") as out:
-        out.write("\n".join(HEADER + rows) + "\n")
+    # New rows are drawn from the checked-out files, which must match HEAD
+    write(args.table, rows, gone, head())
     print(f"{len(rows)} mutants in {args.table}")
 
 

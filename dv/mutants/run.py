@@ -13,6 +13,7 @@ import time
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from units import UNITS  # noqa: E402
 
+ANCHOR = "# lines as of commit "
 BUILD_ERROR = re.compile(r"Exiting due to \d+ error|\.(cpp|h|sv):\d+:\d+: error:")
 
 
@@ -27,6 +28,15 @@ def read_table(path):
     return rows
 
 
+def anchor_of(table):
+    """Commit whose RTL the row lines refer to."""
+    for line in open(table):
+        if line.startswith(ANCHOR):
+            return line[len(ANCHOR):].strip()
+    return subprocess.run(["git", "log", "-1", "--format=%H", "--", table], capture_output=True,
+                          text=True).stdout.strip()
+
+
 def read_survivors(path):
     survivors = {}
     if os.path.exists(path):
@@ -37,11 +47,11 @@ def read_survivors(path):
     return survivors
 
 
-def copy_tree(root, target):
+def copy_tree(root, target, commit):
     if os.path.exists(target):
         shutil.rmtree(target)
     os.makedirs(target)
-    archive = subprocess.run(["git", "-C", root, "archive", "HEAD"], check=True,
+    archive = subprocess.run(["git", "-C", root, "archive", commit], check=True,
                              capture_output=True).stdout
     subprocess.run(["tar", "-x", "-C", target], input=archive, check=True)
 
@@ -49,22 +59,70 @@ def copy_tree(root, target):
     os.makedirs(os.path.join(target, "build"))
 
 
-def apply(tree, row):
-    """Changes the line of the row, or the one line that still holds its text."""
+def normal(text):
+    """Code of a line without its comment, with runs of blanks made one."""
+    return " ".join(text.split("//")[0].split())
+
+
+def shifted(root, base, commit, path, number):
+    """Where line number of path at base sits at commit, from the diff.
+
+    None when the line itself was changed or removed.
+    """
+    if not base or base == commit:
+        return number
+    diff = subprocess.run(["git", "-C", root, "diff", "-U0", base, commit, "--", path],
+                          capture_output=True, text=True).stdout
+    offset = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@", diff, re.M):
+        start = int(match.group(1))
+        removed = int(match.group(2) or 1) if match.group(2) != "0" else 0
+        added = int(match.group(3) or 1) if match.group(3) != "0" else 0
+        last = start + removed - 1
+        if removed and start <= number <= last:
+            return None
+        if (removed and last < number) or (not removed and start < number):
+            offset += added - removed
+    return number + offset
+
+
+def locate(lines, row, hint=None):
+    """Line that holds the row's old text: the drawn one, the one the diff
+    moved it to, or else the occurrence nearest to either when no other is as
+    near. None when the text is gone. Blanks do not count, because Verible may
+    realign a line."""
+    target = normal(row["old"])
+    guesses = [int(row["line"])] + ([hint] if hint else [])
+    for number in guesses:
+        if number <= len(lines) and normal(lines[number - 1]) == target:
+            return number
+    found = [index + 1 for index, text in enumerate(lines) if normal(text) == target]
+    if not found:
+        return None
+    near = guesses[-1]
+    found.sort(key=lambda line: abs(line - near))
+    if len(found) > 1 and abs(found[0] - near) == abs(found[1] - near):
+        return None
+    return found[0]
+
+
+def mutate(text, row):
+    """The line with the row's change, whatever its blanks."""
+    if row["old"] in text:
+        return text.replace(row["old"], row["new"], 1)
+    code = normal(text)
+    indent = text[:len(text) - len(text.lstrip())]
+    return indent + code.replace(normal(row["old"]), normal(row["new"]), 1)
+
+
+def apply(tree, row, hint):
+    """Changes the line of the row, or the line its text moved to."""
     path = os.path.join(tree, row["file"])
     lines = open(path).read().split("\n")
-    number = int(row["line"])
-
-    def matches(text):
-        return text.strip().split("//")[0].rstrip() == row["old"]
-
-    if not (number <= len(lines) and matches(lines[number - 1])):
-        found = [index + 1 for index, text in enumerate(lines) if matches(text)]
-        if len(found) != 1:
-            return None
-        number = found[0]
-    text = lines[number - 1]
-    lines[number - 1] = text.replace(row["old"], row["new"], 1)
+    number = locate(lines, row, hint)
+    if number is None:
+        return None
+    lines[number - 1] = mutate(lines[number - 1], row)
     open(path, "w").write("\n".join(lines))
     return number
 
@@ -98,9 +156,9 @@ def run_tests(tree, tests, log_dir, timeout):
     return None
 
 
-def baseline(root, work, unit, timeout):
+def baseline(root, work, unit, timeout, commit):
     tree = os.path.join(work, f"base_{unit}")
-    copy_tree(root, tree)
+    copy_tree(root, tree, commit)
     logs = os.path.join(work, "logs", f"base_{unit}")
     os.makedirs(logs, exist_ok=True)
     start = time.time()
@@ -109,15 +167,17 @@ def baseline(root, work, unit, timeout):
     return unit, failure, time.time() - start
 
 
-def mutant(root, work, row, timeout):
+def mutant(root, work, row, timeout, commit, base):
     tree = os.path.join(work, row["id"])
-    copy_tree(root, tree)
+    copy_tree(root, tree, commit)
     logs = os.path.join(work, "logs", row["id"])
     os.makedirs(logs, exist_ok=True)
     start = time.time()
-    line = apply(tree, row)
+    line = apply(tree, row, shifted(root, base, commit, row["file"], int(row["line"])))
     if line is None:
         outcome = ("stale", "", 0.0)
+    elif line != int(row["line"]):
+        print(f"{row['id']}: old text found at line {line}, drawn at {row['line']}", flush=True)
     else:
         failure = run_tests(tree, row["tests"].split(","), logs, timeout)
         outcome = failure if failure else ("survived", "", 0.0)
@@ -135,6 +195,8 @@ def main():
     parser.add_argument("--units", nargs="*")
     parser.add_argument("--ids", nargs="*")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--skip-listed", action="store_true",
+                        help="leave out rows that survivors.txt lists as equivalent")
     args = parser.parse_args()
 
     for tool in ("make", "git", "verilator"):
@@ -145,15 +207,25 @@ def main():
         rows = [row for row in rows if row["id"] in args.ids]
     units = args.units or sorted({row["unit"] for row in rows})
     survivors = read_survivors(args.survivors)
+    if args.skip_listed:
+        rows = [row for row in rows if row["id"] not in survivors]
     os.makedirs(args.work, exist_ok=True)
     started = time.time()
+
+    # Every copy is taken from one commit, so that work landing meanwhile does
+    # not split the run.
+    commit = subprocess.run(["git", "-C", args.root, "rev-parse", "HEAD"], check=True,
+                            capture_output=True, text=True).stdout.strip()
+    print(f"commit {commit}", flush=True)
+
+    base = anchor_of(args.table)
 
     # Unmutated tests first
     # A unit whose own tests fail has no meaningful mutants, so it is left out.
     passing = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for unit, failure, seconds in pool.map(
-                lambda unit: baseline(args.root, args.work, unit, args.timeout), units):
+                lambda unit: baseline(args.root, args.work, unit, args.timeout, commit), units):
             if failure:
                 print(f"unit {unit}: {failure[1]} fails without a mutant ({failure[0]}),"
                       f" its mutants are not run")
@@ -166,7 +238,8 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, (status, test, _), seconds in pool.map(
-                lambda row: mutant(args.root, args.work, row, args.timeout), chosen):
+                lambda row: mutant(args.root, args.work, row, args.timeout, commit, base),
+                chosen):
             label = {"fail": f"killed by {test}", "build": "does not build",
                      "timeout": f"time-out in {test}", "stale": "text not found in the RTL",
                      "survived": "survived"}[status]
@@ -183,13 +256,20 @@ def main():
     killed = sum(1 for _, status, _, _ in results if status == "fail")
     unlisted = [row["id"] for row, status, _, _ in results
                 if status == "survived" and row["id"] not in survivors]
+    undecided = [row["id"] for row, status, _, _ in results
+                 if status in ("stale", "build", "timeout")]
     print(f"{killed} of {len(results)} mutants killed, {len(unlisted)} unlisted survivors,"
-          f" {time.time() - started:.0f} s")
+          f" {len(undecided)} not decided, {time.time() - started:.0f} s")
     if unlisted:
         print("unlisted survivors: " + " ".join(unlisted))
-    if not passing:
-        sys.exit("mutants: no unit passes its own tests")
-    sys.exit(1 if unlisted else 0)
+
+    # A row that cannot run is a failure until the table is re-anchored or
+    # the row leaves it with its reason (draw.py --reanchor, --retire).
+    if undecided:
+        print("not decided (stale, does not build or time-out): " + " ".join(undecided))
+    if not passing or len(passing) < len(units):
+        sys.exit("mutants: a unit fails its own tests")
+    sys.exit(1 if unlisted or undecided else 0)
 
 
 if __name__ == "__main__":

@@ -5,13 +5,18 @@ MUTANT_CI_UNITS := reach reasm seg spray lib csr
 MUTANT_ARGS := --root $(ROOT) --table dv/mutants/mutants.tsv --survivors dv/mutants/survivors.txt \
   --jobs $(JOBS)
 
-.PHONY: mutants mutants-ci mutants-draw
+.PHONY: mutants mutants-ci mutants-draw mutants-reanchor
 mutants:
 	python3 dv/mutants/run.py $(MUTANT_ARGS) --work $(BUILD)/mutants
 
 mutants-ci:
-	python3 dv/mutants/run.py $(MUTANT_ARGS) --work $(BUILD)/mutants_ci --units $(MUTANT_CI_UNITS)
+	python3 dv/mutants/run.py $(MUTANT_ARGS) --work $(BUILD)/mutants_ci --units $(MUTANT_CI_UNITS) \
+	  --skip-listed
 
 # Appends about five new rows a unit; existing rows are never redrawn
 mutants-draw:
 	python3 dv/mutants/draw.py --table dv/mutants/mutants.tsv --seed $(MUTANT_SEED) --count 5
+
+# Moves rows to where their old text sits at HEAD; a row whose text is gone leaves with a note
+mutants-reanchor:
+	python3 dv/mutants/draw.py --table dv/mutants/mutants.tsv --reanchor HEAD

@@ -35,7 +35,7 @@ UNITS = {
                   "rtl/egress/aln_rob_window.sv", "rtl/egress/aln_rob_buffer.sv",
                   "rtl/egress/aln_rob_release.sv", "rtl/egress/aln_rob_control.sv",
                   "rtl/egress/aln_rob_timeout.sv"],
-        "tests": ["rob_reorder", "rob_link_hold"],
+        "tests": ["rob_reorder", "rob_link_hold", "rob_drop_burst"],
     },
     "voq": {
         "files": ["rtl/ingress/aln_voq.sv", "rtl/ingress/aln_voq_cells.sv",
