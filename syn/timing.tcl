@@ -21,9 +21,12 @@ source $::env(ALN_SDC)
 # Without placement there is no wire load, so the only long nets are the ones
 # of high fanout. They are buffered as the layout flow would do. Plain
 # repair_design inserts no buffer on an unplaced netlist, so the gain-based
-# pre-placement mode is used.
+# pre-placement mode is used. The buffers of ABC are removed first, as the
+# layout flow does before placement, because ABC buffers a net of thousands
+# of loads as a chain and that chain cost the register block 200 ps.
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_max_fanout 16 [current_design]
+remove_buffers
 repair_design -pre_placement -buffer_gain 4.0
 
 # Nets still above the fanout limit
