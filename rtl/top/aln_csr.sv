@@ -473,7 +473,6 @@ module aln_csr
   // only selects. The selection is an AND-OR over one-hot hits, so it
   // synthesizes as a balanced tree rather than a chain of priority muxes.
   logic [NumRegs-1:0][31:0] reg_value;
-  logic [31:0][NumRegs-1:0] read_column;
 
   always_comb begin
     for (int index = 0; index < NumRegs; index++) begin
@@ -508,15 +507,16 @@ module aln_csr
     end
   end
 
-  always_comb begin
-    for (int index = 0; index < NumRegs; index++) begin
-      for (int position = 0; position < 32; position++) begin
-        read_column[position][index] = hit[index] & reg_value[index][position];
+  for (genvar position = 0; position < 32; position++) begin : g_read_bit
+    logic [NumRegs-1:0] column;
+
+    always_comb begin
+      for (int index = 0; index < NumRegs; index++) begin
+        column[index] = hit[index] & reg_value[index][position];
       end
     end
-    for (int position = 0; position < 32; position++) begin
-      read_value[position] = |read_column[position];
-    end
+
+    assign read_value[position] = |column;
   end
 
   always_comb begin
