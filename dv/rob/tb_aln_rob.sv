@@ -10,7 +10,7 @@ module tb_aln_rob;
   localparam int unsigned LinkQueueDepth = 3;
   localparam int unsigned SeqSpace = 1 << CtxSeqBits;
   localparam logic [31:0] SeedRandomTraffic = 32'h524f_4231;  // "ROB1"
-  localparam int unsigned HeadBound = NumLinks * 10 + 2;
+  localparam int unsigned HeadBound = NumLinks * 10 + 3;
 
   // Cells and packets as sent
   class Cell;

@@ -1,13 +1,13 @@
 // Egress merge from the link cell buffers.
 // Each cycle we pick up to two data cells for the context banks and one
-// control cell, from registered heads, and pop the picked heads one cycle
-// later. Links with a second cell waiting go first on every lane, because
-// their next cell would overrun the receiver. Otherwise the first data lane
-// serves the link in turn, which also goes first once it has waited too long.
-// The second lane takes a cell of another bank, or the next cell of the same
-// context when its sequence parity differs, which the bank applies together.
-// Control cells go into one queue per route and are dropped when it is full,
-// so no head ever waits for a consumer.
+// control cell, from a registered copy of the heads' routing fields, and pop
+// the picked heads one cycle later. Links with a second cell waiting go first
+// on every lane, because their next cell would overrun the receiver. Otherwise
+// the first data lane serves the link in turn, which also goes first once it
+// has waited too long. The second lane takes a cell of another bank, or the
+// next cell of the same context when its sequence parity differs, which the
+// bank applies together. Control cells go into one queue per route and are
+// dropped when it is full, so no head ever waits for a consumer.
 module aln_rob_merge
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -63,15 +63,30 @@ module aln_rob_merge
     aln_word_t [ReachWords-1:0] words;
   } reach_entry_t;
 
-  // Head classification
-  aln_link_mask_t data_head;
-  aln_link_mask_t control_head;
-  aln_link_mask_t urgent;
-  route_e [NumLinks-1:0] route;
+  // Head registers
+  // The routing fields of every head, and which pairs of heads may share a
+  // cycle, are registered before the picks, so a pick sees a head one cycle
+  // after it appears. A popped link changes its head one cycle after the pop,
+  // so its copy here is stale for two cycles after the pick and the link is
+  // kept out of the picks for those two cycles.
+  logic [RowBanks-1:0] head_bank_hot[NumLinks];
+  aln_link_mask_t head_data_q;
+  aln_link_mask_t head_control_q;
+  aln_link_mask_t urgent_q;
+  route_e [NumLinks-1:0] route_q;
+  logic [RowBanks-1:0] bank_hot_q[NumLinks];
+  rob_bank_t [NumLinks-1:0] head_bank_q;
+  aln_link_mask_t pair_ok[NumLinks];
+  aln_link_mask_t pair_ok_q[NumLinks];
+  aln_link_mask_t popping_q;
+  aln_link_mask_t popped_q;
+
   rob_bank_t [NumLinks-1:0] head_bank;
   aln_ctx_index_t [NumLinks-1:0] head_ctx;
   aln_link_mask_t head_parity;
-  aln_link_mask_t popping_q;
+  aln_link_mask_t head_data;
+  aln_link_mask_t head_control;
+  route_e [NumLinks-1:0] route;
 
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
@@ -84,6 +99,7 @@ module aln_rob_merge
       ctx = '{card: header.src_card, tclass: header.tclass};
       head_ctx[link] = ctx_index(ctx);
       head_bank[link] = bank_of(head_ctx[link]);
+      head_bank_hot[link] = RowBanks'(1) << head_bank[link];
       head_parity[link] = header.ctx_seq[0];
       unique case (header.unit)
         UnitCredit: route[link] = RouteCredit;
@@ -91,13 +107,60 @@ module aln_rob_merge
         UnitReach: route[link] = RouteReach;
         default: route[link] = RouteDiscard;
       endcase
-      data_head[link] = enable_i && rx_cells_i[link].valid && !popping_q[link] &&
-          header.unit == UnitData;
-      control_head[link] = enable_i && rx_cells_i[link].valid && !popping_q[link] &&
-          header.unit != UnitData;
-      urgent[link] = rx_cells_i[link].second;
+      head_data[link] = rx_cells_i[link].valid && header.unit == UnitData;
+      head_control[link] = rx_cells_i[link].valid && header.unit != UnitData;
     end
   end
+
+  // Second-lane pairs, row by first link, column by second link
+  always_comb begin
+    for (int first = 0; first < NumLinks; first++) begin
+      for (int second = 0; second < NumLinks; second++) begin
+        pair_ok[first][second] = head_bank[second] != head_bank[first] ||
+            (head_ctx[second] == head_ctx[first] && head_parity[second] != head_parity[first]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_data_q    <= '0;
+      head_control_q <= '0;
+      urgent_q       <= '0;
+      route_q        <= '{default: RouteDiscard};
+      head_bank_q    <= '0;
+      for (int link = 0; link < NumLinks; link++) begin
+        bank_hot_q[link] <= '0;
+        pair_ok_q[link]  <= '0;
+      end
+    end else begin
+      head_data_q    <= head_data;
+      head_control_q <= head_control;
+      route_q        <= route;
+      head_bank_q    <= head_bank;
+      for (int link = 0; link < NumLinks; link++) begin
+        urgent_q[link]   <= rx_cells_i[link].second;
+        bank_hot_q[link] <= head_bank_hot[link];
+        pair_ok_q[link]  <= pair_ok[link];
+      end
+    end
+  end
+
+  // Head classification
+  aln_link_mask_t data_head;
+  aln_link_mask_t control_head;
+  aln_link_mask_t urgent;
+  aln_link_mask_t bank_blocked;
+
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      bank_blocked[link] = (bank_hot_q[link] & bank_block_i) != '0;
+    end
+  end
+
+  assign data_head = {NumLinks{enable_i}} & head_data_q & ~popping_q & ~popped_q;
+  assign control_head = {NumLinks{enable_i}} & head_control_q & ~popping_q & ~popped_q;
+  assign urgent = urgent_q;
 
   // Data picks
   aln_link_mask_t data_request;
@@ -115,16 +178,8 @@ module aln_rob_merge
   logic second_valid;
   aln_link_mask_t second_grant;
   link_index_t second_index;
-  rob_bank_t first_bank;
-  aln_ctx_index_t first_ctx;
-  logic first_parity;
-  rob_bank_t second_bank;
 
-  always_comb begin
-    for (int link = 0; link < NumLinks; link++) begin
-      data_request[link] = data_head[link] && !bank_block_i[head_bank[link]];
-    end
-  end
+  assign data_request  = data_head & ~bank_blocked;
 
   assign first_request = data_request & {NumLinks{lane_open_i[0]}};
 
@@ -177,18 +232,14 @@ module aln_rob_merge
   assign first_grant = use_turn ? turn_grant : rotate_grant;
 
   always_comb begin
-    first_bank = '0;
-    first_ctx = '0;
-    first_parity = 1'b0;
-    for (int link = 0; link < NumLinks; link++) begin
-      first_bank |= first_grant[link] ? head_bank[link] : '0;
-      first_ctx |= first_grant[link] ? head_ctx[link] : '0;
-      first_parity |= first_grant[link] && head_parity[link];
-    end
-    for (int link = 0; link < NumLinks; link++) begin
-      second_request[link] = data_request[link] && lane_open_i[1] && !first_grant[link] &&
-          (!first_valid || head_bank[link] != first_bank ||
-           (head_ctx[link] == first_ctx && head_parity[link] != first_parity));
+    for (int second = 0; second < NumLinks; second++) begin
+      logic pairs;
+      pairs = 1'b0;
+      for (int first = 0; first < NumLinks; first++) begin
+        pairs |= first_grant[first] && pair_ok_q[first][second];
+      end
+      second_request[second] = data_request[second] && lane_open_i[1] && !first_grant[second] &&
+          (!first_valid || pairs);
     end
   end
 
@@ -203,13 +254,6 @@ module aln_rob_merge
       .grant_o      (second_grant),
       .grant_index_o(second_index)
   );
-
-  always_comb begin
-    second_bank = '0;
-    for (int link = 0; link < NumLinks; link++) begin
-      second_bank |= second_grant[link] ? head_bank[link] : '0;
-    end
-  end
 
   // Control pick
   logic control_valid;
@@ -233,7 +277,7 @@ module aln_rob_merge
     control_route = RouteDiscard;
     for (int link = 0; link < NumLinks; link++) begin
       if (control_grant[link]) begin
-        control_route = route[link];
+        control_route = route_q[link];
       end
     end
   end
@@ -241,7 +285,6 @@ module aln_rob_merge
   // Pick registers
   logic [1:0] lane_pick_q;
   aln_link_mask_t [1:0] lane_select_q;
-  rob_bank_t [1:0] lane_bank_q;
   logic control_pick_q;
   aln_link_mask_t control_select_q;
   link_index_t control_index_q;
@@ -251,21 +294,21 @@ module aln_rob_merge
     if (!rst_ni) begin
       lane_pick_q      <= '0;
       lane_select_q    <= '0;
-      lane_bank_q      <= '0;
       control_pick_q   <= 1'b0;
       control_select_q <= '0;
       control_index_q  <= '0;
       control_route_q  <= RouteDiscard;
       popping_q        <= '0;
+      popped_q         <= '0;
     end else begin
       lane_pick_q      <= {second_valid, first_valid};
       lane_select_q    <= {second_grant, first_grant};
-      lane_bank_q      <= {second_bank, first_bank};
       control_pick_q   <= control_valid;
       control_select_q <= control_grant;
       control_index_q  <= control_index;
       control_route_q  <= control_route;
       popping_q        <= first_grant | second_grant | control_grant;
+      popped_q         <= popping_q;
     end
   end
 
@@ -275,13 +318,19 @@ module aln_rob_merge
   assign rx_pop_o = popping_q;
 
   // Head mux
+  // A picked head stays in place until its pop, so its registered bank is
+  // still the one shown here.
   aln_cell_t [1:0] lane_data;
+  rob_bank_t [1:0] lane_bank;
   aln_cell_t control_data;
 
   always_comb begin
     lane_data = '0;
+    lane_bank = '0;
     control_data = '0;
     for (int link = 0; link < NumLinks; link++) begin
+      lane_bank[0] |= lane_select_q[0][link] ? head_bank_q[link] : '0;
+      lane_bank[1] |= lane_select_q[1][link] ? head_bank_q[link] : '0;
       lane_data[0] |= lane_select_q[0][link] ? rx_cells_i[link].data : '0;
       lane_data[1] |= lane_select_q[1][link] ? rx_cells_i[link].data : '0;
       control_data |= control_select_q[link] ? rx_cells_i[link].data : '0;
@@ -294,7 +343,7 @@ module aln_rob_merge
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         lanes_o[lane].valid <= lane_pick_q[lane];
-        lanes_o[lane].bank  <= lane_bank_q[lane];
+        lanes_o[lane].bank  <= lane_bank[lane];
         if (lane_pick_q[lane]) begin
           lanes_o[lane].data <= lane_data[lane];
         end
@@ -420,7 +469,7 @@ module aln_rob_merge
   else $error("aln_rob_merge: link in turn passed over after its patience");
 
   // Head waits, counted while the buffer has room for data cells
-  localparam int unsigned HeadBound = NumLinks * (TurnPatience + 2) + 2;
+  localparam int unsigned HeadBound = NumLinks * (TurnPatience + 2) + 3;
 
   logic [NumLinks-1:0][$clog2(HeadBound+1)-1:0] head_wait_q;
 
