@@ -86,8 +86,20 @@ module aln_spray
   link_mask_t full_q;
   link_mask_t xoff_q;
   link_mask_t eligible;
-  link_mask_t open_links;
   logic [Links-1:0][QueuedWidth-1:0] queued;
+
+  // The destination masks come from the reachability table in another unit,
+  // so a registered copy is read here. A table swap reaches the choice one
+  // cycle later.
+  aln_link_mask_t [NumCards-1:0] dst_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dst_mask_q <= '0;
+    end else begin
+      dst_mask_q <= dst_link_mask_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,9 +123,8 @@ module aln_spray
     end
   end
 
-  assign eligible   = up_q & ~full_q & ~xoff_q;
-  assign open_links = link_up_i & ~full_q & ~xoff_q;
-  assign drained_o  = ~up_q;
+  assign eligible  = up_q & ~full_q & ~xoff_q;
+  assign drained_o = ~up_q;
 
   // Data input
 
@@ -255,7 +266,7 @@ module aln_spray
   assign incoming_valid[ControlSlot] = control_head_valid;
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_pick
-    assign incoming_mask[slot] = mask_of(incoming[slot][0], dst_link_mask_i);
+    assign incoming_mask[slot] = mask_of(incoming[slot][0], dst_mask_q);
 
     aln_spray_pick #(
         .Links  (Links),
@@ -278,7 +289,7 @@ module aln_spray
 
   // Turn-back queue state
   // The head's mask is looked up in the cycle after it became head and its
-  // candidates one cycle later, so the head waits two cycles link_order it can go.
+  // candidates one cycle later, so the head waits two cycles before it can go.
 
   aln_cell_t turn_cell_q[TurnDepth];
   logic [TurnCountWidth-1:0] turn_count_q;
@@ -358,7 +369,7 @@ module aln_spray
       (TurnCountWidth + 1)'(Lanes);
   assign allow_new = reserved <= (TurnCountWidth + 1)'(TurnDepth);
   assign turn_open = turn_ready && turn_mask_q != '0 &&
-      |((turn_choice_q[0] | turn_choice_q[1] | turn_choice_q[2]) & open_links);
+      |((turn_choice_q[0] | turn_choice_q[1] | turn_choice_q[2]) & eligible);
 
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
@@ -378,15 +389,26 @@ module aln_spray
   ) u_choose (
       .request_i({request[1], request[0], request[ControlSlot]}),
       .choice_i ({lane_choice[1], lane_choice[0], lane_choice[ControlSlot]}),
-      .open_i   (open_links),
+      .open_i   (eligible),
       .recent_i (recent),
       .grant_o  (order_grant),
       .select_o (order_select)
   );
 
-  assign grant[ControlSlot]  = order_grant[0];
-  assign grant[0]            = order_grant[1];
-  assign grant[1]            = order_grant[2];
+  // The choice reads the registered link state. A link that leaves UP in
+  // this cycle only cancels the lane that chose it, which tries again in the
+  // next cycle, so the input does not run through the whole choice.
+  logic [Lanes-1:0] order_up;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      order_up[lane] = order_grant[lane] && (order_select[lane] & link_up_i) != '0;
+    end
+  end
+
+  assign grant[ControlSlot]  = order_up[0];
+  assign grant[0]            = order_up[1];
+  assign grant[1]            = order_up[2];
   assign select[ControlSlot] = order_select[0];
   assign select[0]           = order_select[1];
   assign select[1]           = order_select[2];
@@ -428,7 +450,7 @@ module aln_spray
           slot_choice_q[slot] <= incoming_choice[slot];
         end else begin
           slot_valid_q[slot]  <= slot_valid_q[slot] && !slot_leave[slot];
-          slot_mask_q[slot]   <= mask_of(slot_cell_q[slot][0], dst_link_mask_i);
+          slot_mask_q[slot]   <= mask_of(slot_cell_q[slot][0], dst_mask_q);
           slot_choice_q[slot] <= held_choice[slot];
         end
       end
@@ -515,7 +537,7 @@ module aln_spray
       turn_choice_q <= '0;
     end else begin
       turn_count_q  <= turn_count_next;
-      turn_mask_q   <= mask_of(turn_cell_q[0][0], dst_link_mask_i);
+      turn_mask_q   <= mask_of(turn_cell_q[0][0], dst_mask_q);
       turn_choice_q <= turn_choice;
       if (turn_head_change || turn_count_next == '0) begin
         turn_age_q <= '0;
@@ -587,6 +609,15 @@ module aln_spray
     end
   end
 
+  // The final choice compares candidates as single links
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_choice_check
+    for (genvar choice = 0; choice < Choices; choice++) begin : g_choice
+      candidate_one_link :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_choice[lane][choice]))
+      else $error("aln_spray: candidate %0d of lane %0d names several links", choice, lane);
+    end
+  end
+
   turn_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(turn_count_q) + 32'(out_count) <= TurnDepth)
@@ -607,28 +638,28 @@ module aln_spray
       data_cells_i[0].valid && !data_cells_ready_o && alive_q |=> $stable(
       data_cells_i
   ))
-  else $error("aln_spray: data cells changed link_order ready");
+  else $error("aln_spray: data cells changed before ready");
 
   rescue_input_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rescue_valid_i && !rescue_ready_o && alive_q |=> rescue_valid_i && $stable(
       rescue_cell_i
   ))
-  else $error("aln_spray: rescue cell changed link_order ready");
+  else $error("aln_spray: rescue cell changed before ready");
 
   voq_state_input_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       voq_state_valid_i && !voq_state_ready_o && alive_q |=> voq_state_valid_i && $stable(
       voq_state_cell_i
   ))
-  else $error("aln_spray: VOQ-state cell changed link_order ready");
+  else $error("aln_spray: VOQ-state cell changed before ready");
 
   credit_input_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       credit_valid_i && !credit_ready_o && alive_q |=> credit_valid_i && $stable(
       credit_cell_i
   ))
-  else $error("aln_spray: credit cell changed link_order ready");
+  else $error("aln_spray: credit cell changed before ready");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
