@@ -336,6 +336,14 @@ does ``aln_lmgr`` read the ring for rescue. A write that still reaches a link
 that is no longer UP is turned back into the rescue path, so a cell is never
 caught between the two.
 
+The final stage reads the link state as registered in the cycle before. The
+candidates of each lane are single links, so a clash between two lanes is a
+compare of two candidates, and all of these are made in parallel. Only a short
+chain of picks then runs through the three lanes. A link that leaves UP in the
+current cycle cancels just the lane that chose it, and that lane chooses again
+in the next cycle. The destination masks from ``aln_reach`` are registered on
+entry as well, so a table swap reaches the choice one cycle later.
+
 Link layer
 ----------
 
@@ -513,10 +521,25 @@ half the merge's rate.
 A bank is busy in a cycle when a release update, a timeout probe, a timeout or
 a tail skip uses it, and the dispatcher never gives one bank operations in two
 consecutive cycles. A link with the ``second`` bit is therefore taken within
-two cycles while no more than two such links wait at once, and any data
-head within 10 cycles for each link ahead of it, 242 cycles at most. Control
+three cycles while no more than two such links wait at once, and any data
+head within 10 cycles for each link ahead of it, 243 cycles at most. Control
 heads are taken by the third lane, second-cell links first, and it waits for
 nothing else.
+
+The picks do not read the heads directly. The unit, context, bank and
+``second`` bit of every head are registered first, together with a 24 by 24
+table of which heads may go on the second lane beside which first-lane head.
+A pick therefore sees a new head one cycle late, and a picked link sits out
+the next two cycles, because its head changes only in the cycle after the
+pop. One link can give a cell every third cycle, which is above the rate of
+four-word cells on one link (one every 4.3 cycles).
+
+The two data lanes are enough for the traffic mix of the targets, but not for
+a burst of small packets. A 64-byte packet is one five-word cell, so 24 links
+at 92% can bring 4.4 such cells a cycle, and grants of 235 bytes a cycle let
+a burst of up to 4,096 of them arrive at 3.7 a cycle. The merge then takes 2 a
+cycle and the receive buffers overrun within about 30 cycles. The
+``rob_small_cells`` test shows this, and it is listed as a known issue.
 
 Each control route (credit cells to ``aln_voq``, VOQ-state cells to
 ``aln_csched``, reachability cells to ``aln_reach``) has a queue in
