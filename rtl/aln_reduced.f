@@ -59,6 +59,7 @@ rtl/egress/aln_rob.sv
 rtl/egress/aln_reasm.sv
 rtl/egress/aln_csched_pkg.sv
 rtl/egress/aln_csched_cells.sv
+rtl/egress/aln_csched_lane.sv
 rtl/egress/aln_csched_entry.sv
 rtl/egress/aln_csched_flow.sv
 rtl/egress/aln_csched_wfq_min.sv

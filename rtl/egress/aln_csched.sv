@@ -1,7 +1,8 @@
 // Egress credit scheduler. VOQ-state cells from the sources update a table of
 // 8,192 (source, port, class) flows, and the selection block picks flows that
-// want credit. Entries and grants run in two pipelines of their own, so an
-// entry is applied every cycle whatever the grants do. Each grant covers the
+// want credit. Entries run in four lanes split by flow and grants in a
+// pipeline of their own, so every lane applies an entry every cycle whatever
+// the grants do. Each grant covers the
 // flow's whole need in quanta if the reservation pool has room, and grants
 // are packed per source into credit cells with the window row of the
 // source's contexts. We own a session per source and open a new one when a
@@ -36,10 +37,24 @@ module aln_csched
     $error("aln_csched: configuration differs from the package build");
   end
 
+  // Register copy
+  // The configuration is registered once where it enters, so that no path
+  // of the scheduler starts at the block's input ports.
+  aln_regs_t regs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regs_q <= '0;
+    end else begin
+      regs_q <= regs_i;
+    end
+  end
+
   logic init_done;
-  logic op_valid;
-  logic op_ready;
-  op_t op;
+  logic step_valid;
+  op_t step;
+  logic [EntryLanes-1:0] op_valid;
+  op_t [EntryLanes-1:0] op;
   logic pick_valid;
   logic pick_ready;
   flow_t pick_flow;
@@ -47,26 +62,27 @@ module aln_csched
   logic [Sources-1:0] queue_room;
   logic [Sources-1:0] enable;
   session_step_t session_step;
-  demand_write_t demand_write;
+  demand_write_t [EntryLanes-1:0] demand_write;
   issued_write_t issued_write;
   flow_t read_flow;
   logic demand_valid;
   logic issued_valid;
   bit_update_t bit_update;
-  bit_update_t entry_update;
+  bit_update_t [EntryLanes-1:0] entry_update;
   source_event_t column_clear;
   grant_t grant;
-  grant_t refund;
-  aln_pool_release_t returned;
+  grant_t [EntryLanes-1:0] refund;
+  grant_t tag_refund;
+  aln_pool_release_t [EntryLanes-1:0] returned;
   source_event_t share_clear;
   credit_push_t push;
   pack_control_t pack_control;
   logic wrong_session;
-  logic stale_state;
+  logic [EntryLanes-1:0] stale_state;
   logic pool_full;
   logic session_opened;
   logic source_lost;
-  logic credit_returned;
+  logic [EntryLanes-1:0] credit_returned;
   logic audit_repaired;
   source_event_t resend;
   logic state_dropped;
@@ -74,14 +90,15 @@ module aln_csched
   aln_csched_session u_session (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .regs_i           (regs_i),
+      .regs_i           (regs_q),
       .init_done_i      (init_done),
       .voq_state_valid_i(voq_state_valid_i),
       .voq_state_ready_o(voq_state_ready_o),
       .voq_state_cell_i (voq_state_cell_i),
       .src_reachable_i  (src_reachable_i),
+      .step_valid_o     (step_valid),
+      .step_o           (step),
       .op_valid_o       (op_valid),
-      .op_ready_i       (op_ready),
       .op_o             (op),
       .resend_o         (resend),
       .wrong_session_o  (wrong_session),
@@ -91,10 +108,11 @@ module aln_csched
   aln_csched_entry u_entry (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .regs_i             (regs_i),
+      .regs_i             (regs_q),
       .init_done_o        (init_done),
+      .step_valid_i       (step_valid),
+      .step_i             (step),
       .op_valid_i         (op_valid),
-      .op_ready_o         (op_ready),
       .op_i               (op),
       .issued_write_i     (issued_write),
       .pick_read_flow_i   (read_flow),
@@ -105,6 +123,7 @@ module aln_csched
       .entry_update_o     (entry_update),
       .returned_o         (returned),
       .refund_o           (refund),
+      .tag_refund_o       (tag_refund),
       .column_clear_o     (column_clear),
       .share_clear_o      (share_clear),
       .pack_control_o     (pack_control),
@@ -118,7 +137,7 @@ module aln_csched
   aln_csched_flow u_flow (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .regs_i          (regs_i),
+      .regs_i          (regs_q),
       .init_done_i     (init_done),
       .pick_valid_i    (pick_valid),
       .pick_ready_o    (pick_ready),
@@ -143,7 +162,7 @@ module aln_csched
   aln_csched_grant u_grant (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .regs_i        (regs_i),
+      .regs_i        (regs_q),
       .enable_i      (enable),
       .queue_room_i  (queue_room),
       .bit_update_i  (bit_update),
@@ -151,6 +170,7 @@ module aln_csched
       .column_clear_i(column_clear),
       .grant_i       (grant),
       .refund_i      (refund),
+      .tag_refund_i  (tag_refund),
       .pick_valid_o  (pick_valid),
       .pick_ready_i  (pick_ready),
       .pick_flow_o   (pick_flow)
@@ -159,7 +179,7 @@ module aln_csched
   aln_csched_pool u_pool (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .regs_i    (regs_i),
+      .regs_i    (regs_q),
       .grant_i   (grant),
       .returned_i(returned),
       .clear_i   (share_clear),
@@ -171,7 +191,7 @@ module aln_csched
   aln_csched_pack u_pack (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .regs_i        (regs_i),
+      .regs_i        (regs_q),
       .push_i        (push),
       .control_i     (pack_control),
       .resend_i      (resend),
@@ -184,17 +204,43 @@ module aln_csched
 
   assign init_done_o = init_done;
 
+  // Events
+  // EntryLanes can report the same kind of event in one cycle. Such events are
+  // held in a count and given out one a cycle, so every one is counted.
+  localparam int unsigned PendingBits = 10;
+
+  typedef logic [PendingBits-1:0] pending_t;
+
+  function automatic pending_t spread(pending_t pending, logic [EntryLanes-1:0] events);
+    pending_t next;
+    next = pending;
+    if (pending <= pending_t'((1 << PendingBits) - 1 - EntryLanes)) begin
+      for (int lane = 0; lane < EntryLanes; lane++) begin
+        next = next + pending_t'(events[lane]);
+      end
+    end
+    if (next != '0) next = next - 1'b1;
+    return next;
+  endfunction
+
+  pending_t stale_pending_q;
+  pending_t returned_pending_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      stale_pending_q <= '0;
+      returned_pending_q <= '0;
       events_o <= '0;
     end else begin
+      stale_pending_q <= spread(stale_pending_q, stale_state);
+      returned_pending_q <= spread(returned_pending_q, credit_returned);
       events_o.session_opened <= session_opened;
-      events_o.stale_state <= stale_state;
+      events_o.stale_state <= stale_pending_q != '0 || stale_state != '0;
       events_o.wrong_session <= wrong_session;
       events_o.pool_full <= pool_full;
       events_o.source_lost <= source_lost;
       events_o.credit_issued <= grant.valid;
-      events_o.credit_returned <= credit_returned;
+      events_o.credit_returned <= returned_pending_q != '0 || credit_returned != '0;
       events_o.audit_repaired <= audit_repaired;
       events_o.state_dropped <= state_dropped;
     end

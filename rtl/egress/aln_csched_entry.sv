@@ -1,11 +1,9 @@
-// Entry path of the flow table. It takes one operation every cycle and never
-// stalls: a VOQ-state entry is applied when its stamp is newer, its returned
-// bytes are released, and the flow's eligibility goes to the selection
-// block. A session step clears every flow of its source at once through two
-// valid bits per flow held in flops, and drops the source's operations still
-// in flight in either path. The grant path's writes are not forwarded here,
-// instead an entry that saw one of them after its read reports the flow
-// eligible, and the selection block's next pick sorts it out.
+// Entry path of the flow table, in one lane per group of sources. Each lane
+// applies one VOQ-state entry of its own sources every cycle and never
+// stalls. Session steps of the lanes take turns, one a cycle in all: a step
+// clears every flow of its source at once through two valid bits per flow
+// held in flops, and drops the source's operations still in flight in every
+// path. EntryLanes never share a source, so none of them forwards to another.
 module aln_csched_entry
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -17,39 +15,31 @@ module aln_csched_entry
     input aln_regs_t regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic init_done_o,
-    input logic op_valid_i,
-    output logic op_ready_o,
-    input op_t op_i,
+    input logic step_valid_i,
+    input op_t step_i,
+    input logic [EntryLanes-1:0] op_valid_i,
+    input op_t [EntryLanes-1:0] op_i,
     input issued_write_t issued_write_i,
     input flow_t pick_read_flow_i,
     output logic pick_demand_valid_o,
     output logic pick_issued_valid_o,
     output session_step_t session_step_o,
-    output demand_write_t demand_write_o,
-    output bit_update_t entry_update_o,
-    output aln_pool_release_t returned_o,
-    output grant_t refund_o,
+    output demand_write_t [EntryLanes-1:0] demand_write_o,
+    output bit_update_t [EntryLanes-1:0] entry_update_o,
+    output aln_pool_release_t [EntryLanes-1:0] returned_o,
+    output grant_t [EntryLanes-1:0] refund_o,
+    output grant_t tag_refund_o,
     output source_event_t column_clear_o,
     output source_event_t share_clear_o,
     output pack_control_t pack_control_o,
     output aln_session_open_t session_open_o,
-    output logic stale_state_o,
-    output logic credit_returned_o,
+    output logic [EntryLanes-1:0] stale_state_o,
+    output logic [EntryLanes-1:0] credit_returned_o,
     output logic session_opened_o,
     output logic source_lost_o
 );
 
-  localparam int unsigned QuantaWideBits = QuantaBits + 1;
-  localparam logic [ReturnedBits-1:0] MaxRelease = ReturnedBits'({ByteCountBits{1'b1}});
-
-  typedef logic [QuantaWideBits-1:0] quanta_wide_t;
   typedef logic [RowsPerSource-1:0] row_bits_t;
-
-  typedef struct packed {
-    logic         valid;
-    flow_t flow;
-    stamp_entry_t data;
-  } stamp_write_t;
 
   // Start-up
   // The tables need no clearing sweep, because every flow starts with its
@@ -65,52 +55,52 @@ module aln_csched_entry
   end
 
   assign init_done_o = init_done_q;
-  assign op_ready_o  = init_done_q;
 
-  // Operation intake
-  logic take;
-  logic take_entry;
+  // Intake
+  // Session steps are never beside entries, because the window in front
+  // hands a step on alone.
+  logic [EntryLanes-1:0] take_entry;
+  logic step_taken;
+  // Only the kind, source, session and answer of a step are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t step_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign take_entry = init_done_q ? op_valid_i : '0;
+  assign step_taken = init_done_q && step_valid_i;
+  assign step_op = step_i;
+
   logic clear;
   source_t clear_source;
 
-  assign take = op_valid_i && init_done_q;
-  assign take_entry = take && op_i.kind == OpEntry;
-
   always_comb begin
     session_step_o = '0;
-    session_step_o.valid = take && op_i.kind != OpEntry;
-    session_step_o.kind = op_i.kind;
-    session_step_o.source = op_i.flow.source;
-    session_step_o.session = op_i.session;
-    session_step_o.answer = op_i.answer;
+    session_step_o.valid = step_taken;
+    session_step_o.kind = step_op.kind;
+    session_step_o.source = step_op.flow.source;
+    session_step_o.session = step_op.session;
+    session_step_o.answer = step_op.answer;
   end
 
-  assign clear = session_step_o.valid && (op_i.kind == OpOpen || op_i.kind == OpLost);
-  assign clear_source = op_i.flow.source;
-
-  function automatic logic killed(logic valid, source_t flow_source, logic clear_now,
-                                  source_t source);
-    return valid && clear_now && flow_source == source;
-  endfunction
-
-  logic issued_hit_e0;
-  logic issued_hit_e1;
-  logic issued_hit_e2;
+  assign clear = step_taken && (step_op.kind == OpOpen || step_op.kind == OpLost);
+  assign clear_source = step_op.flow.source;
 
   // Valid bits
   // Sets come first and a clear of the same source in the same cycle wins,
-  // because the write it would cover belongs to the old session.
+  // because the write it would cover belongs to the old session. A source's
+  // bits are only ever set by its own lane.
   row_bits_t [Sources-1:0] stamp_valid_q;
   row_bits_t [Sources-1:0] issued_valid_q;
-  stamp_write_t stamp_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stamp_valid_q  <= '0;
       issued_valid_q <= '0;
     end else begin
-      if (stamp_write.valid) begin
-        stamp_valid_q[stamp_write.flow.source][stamp_write.flow.row] <= 1'b1;
+      for (int lane = 0; lane < EntryLanes; lane++) begin
+        if (demand_write_o[lane].valid) begin
+          stamp_valid_q[demand_write_o[lane].flow.source][demand_write_o[lane].flow.row] <= 1'b1;
+        end
       end
       if (issued_write_i.valid) begin
         issued_valid_q[issued_write_i.flow.source][issued_write_i.flow.row] <= 1'b1;
@@ -127,215 +117,101 @@ module aln_csched_entry
   assign pick_issued_valid_o = issued_valid_q[pick_read_flow_i.source][pick_read_flow_i.row] &&
       !(clear && pick_read_flow_i.source == clear_source);
 
-  // Tables
-  stamp_entry_t  stamp_read;
-  // The audit mark is of no use to the entry path
-  /* verilator lint_off UNUSEDSIGNAL */
-  issued_entry_t issued_read;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // EntryLanes
+  grant_t [EntryLanes-1:0] refund;
 
-  aln_ram_1r1w #(
-      .Depth (Flows),
-      .data_t(stamp_entry_t)
-  ) u_stamp (
-      .clk_i    (clk_i),
-      .wr_en_i  (stamp_write.valid),
-      .wr_addr_i(stamp_write.flow),
-      .wr_data_i(stamp_write.data),
-      .rd_en_i  (take_entry),
-      .rd_addr_i(op_i.flow),
-      .rd_data_o(stamp_read)
-  );
+  for (genvar lane = 0; lane < EntryLanes; lane++) begin : g_lane
+    aln_csched_lane #(
+        .Lane(lane)
+    ) u_lane (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .quantum_log2_i   (regs_i.credit_quantum_log2),
+        .take_i           (take_entry[lane]),
+        .op_i             (op_i[lane]),
+        .stamp_valid_i    (stamp_valid_q[op_i[lane].flow.source][op_i[lane].flow.row]),
+        .issued_valid_i   (issued_valid_q[op_i[lane].flow.source][op_i[lane].flow.row]),
+        .issued_write_i   (issued_write_i),
+        .clear_i          (clear),
+        .clear_source_i   (clear_source),
+        .demand_write_o   (demand_write_o[lane]),
+        .entry_update_o   (entry_update_o[lane]),
+        .returned_o       (returned_o[lane]),
+        .refund_o         (refund[lane]),
+        .stale_o          (stale_state_o[lane]),
+        .credit_returned_o(credit_returned_o[lane])
+    );
+  end
 
-  // Second copy of the issued table, written by the grant path
-  aln_ram_1r1w #(
-      .Depth (Flows),
-      .data_t(issued_entry_t)
-  ) u_issued (
-      .clk_i    (clk_i),
-      .wr_en_i  (issued_write_i.valid),
-      .wr_addr_i(issued_write_i.flow),
-      .wr_data_i(issued_write_i.data),
-      .rd_en_i  (take_entry),
-      .rd_addr_i(op_i.flow),
-      .rd_data_o(issued_read)
-  );
+  assign refund_o = refund;
 
-  // Stage 1: read
+  // Tag refunds
+  // The tag update lane takes one refund a cycle, while a cell of sparse
+  // VOQs can make every entry lane refund in every cycle. Each lane keeps
+  // its refunds in a queue of 16, the queues are served in rotation, and a
+  // refund that finds its queue full only misses the tags. The buckets and
+  // the pool get every refund at once.
+  localparam int unsigned TagQueueDepth = 16;
+
   typedef struct packed {
-    logic valid;
-    op_t  op;
-    logic stamp_valid;
-    logic issued_valid;
-    logic dirty;
-  } read_stage_t;
-
-  read_stage_t e1_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e1_q <= '0;
-    end else begin
-      e1_q.valid <= take_entry;
-      e1_q.op <= op_i;
-      e1_q.stamp_valid <= stamp_valid_q[op_i.flow.source][op_i.flow.row];
-      e1_q.issued_valid <= issued_valid_q[op_i.flow.source][op_i.flow.row];
-      e1_q.dirty <= issued_hit_e0;
-    end
-  end
-
-  // Stage 2: old state, need and credit in flight
-  // The write of the entry one ahead and the one two ahead are forwarded at
-  // stage 3, and which one applies is found here.
-  typedef struct packed {
-    logic         valid;
-    op_t          op;
-    logic         stamp_valid;
-    stamp_entry_t stamp;
-    logic         from_last;
-    logic         from_older;
-    quanta_wide_t need_quanta;
-    aln_quanta_t  in_flight;
-    logic         dirty;
-  } apply_stage_t;
-
-  apply_stage_t e2_q;
-  stamp_write_t last_write_q;
-  typedef struct packed {
-    logic         valid;
-    stamp_entry_t data;
-  } older_write_t;
-
-  older_write_t older_write_q;
-
-  logic [3:0] quantum_log2;
-  quanta_wide_t quantum_mask;
-  aln_quanta_t issued_now;
-
-  assign quantum_log2 = regs_i.credit_quantum_log2;
-  assign quantum_mask = (quanta_wide_t'(1) << quantum_log2) - 1'b1;
-  assign issued_now   = e1_q.issued_valid ? issued_read.issued : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e2_q <= '0;
-    end else begin
-      e2_q.valid <= e1_q.valid && !killed(e1_q.valid, e1_q.op.flow.source, clear, clear_source);
-      e2_q.op <= e1_q.op;
-      e2_q.stamp_valid <= e1_q.stamp_valid;
-      e2_q.stamp <= e1_q.stamp_valid ? stamp_read : '0;
-      e2_q.from_last <= e2_q.valid && e2_q.op.flow == e1_q.op.flow;
-      e2_q.from_older <= last_write_q.valid && last_write_q.flow == e1_q.op.flow;
-      e2_q.need_quanta <= (quanta_wide_t'(e1_q.op.need) + quantum_mask) >> quantum_log2;
-      e2_q.in_flight <= issued_now - e1_q.op.received;
-      e2_q.dirty <= e1_q.dirty || issued_hit_e1;
-    end
-  end
-
-  // Grant path writes that meet an entry between its read and its report
-  assign issued_hit_e0 = issued_write_i.valid && issued_write_i.flow == op_i.flow;
-  assign issued_hit_e1 = issued_write_i.valid && issued_write_i.flow == e1_q.op.flow;
-  assign issued_hit_e2 = issued_write_i.valid && issued_write_i.flow == e2_q.op.flow;
-
-  // Stage 3: stamp check and write
-  logic active;
-  logic old_valid;
-  stamp_entry_t old;
-  aln_stamp_t stamp_delta;
-  logic newer;
-  logic [ReturnedBits-1:0] returned_delta;
-  logic eligible;
-
-  assign active = e2_q.valid && !killed(e2_q.valid, e2_q.op.flow.source, clear, clear_source);
-
-  always_comb begin
-    old_valid = e2_q.stamp_valid;
-    old = e2_q.stamp;
-    if (e2_q.from_last && last_write_q.valid) begin
-      old_valid = 1'b1;
-      old = last_write_q.data;
-    end else if (e2_q.from_older && older_write_q.valid) begin
-      old_valid = 1'b1;
-      old = older_write_q.data;
-    end
-  end
-
-  assign stamp_delta = e2_q.op.stamp - old.stamp;
-  assign newer = !old_valid || (stamp_delta != '0 && !stamp_delta[StampBits-1]);
-  assign returned_delta = e2_q.op.returned - old.returned;
-  assign eligible = e2_q.op.level != LevelEmpty &&
-      e2_q.need_quanta > quanta_wide_t'(e2_q.in_flight);
-
-  always_comb begin
-    stamp_write = '0;
-    stamp_write.valid = active && newer;
-    stamp_write.flow = e2_q.op.flow;
-    stamp_write.data.stamp = e2_q.op.stamp;
-    stamp_write.data.returned = e2_q.op.returned;
-    demand_write_o = '0;
-    demand_write_o.valid = stamp_write.valid;
-    demand_write_o.flow = e2_q.op.flow;
-    demand_write_o.data.level = e2_q.op.level;
-    demand_write_o.data.need = e2_q.op.need;
-    demand_write_o.data.received = e2_q.op.received;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_write_q  <= '0;
-      older_write_q <= '0;
-    end else begin
-      last_write_q <= stamp_write;
-      older_write_q.valid <= last_write_q.valid;
-      older_write_q.data <= last_write_q.data;
-      if (killed(last_write_q.valid, last_write_q.flow.source, clear, clear_source))
-        older_write_q.valid <= 1'b0;
-    end
-  end
-
-  // Stage 4: reports
-  typedef struct packed {
-    logic                    valid;
     flow_t flow;
-    logic                    newer;
-    logic                    eligible;
-    logic [ReturnedBits-1:0] returned_delta;
-  } report_stage_t;
+    grant_bytes_t bytes;
+  } tag_refund_t;
 
-  report_stage_t e3_q;
-  logic report;
-  logic release_bytes;
+  logic [EntryLanes-1:0] tag_waiting;
+  logic [EntryLanes-1:0] tag_pop;
+  tag_refund_t [EntryLanes-1:0] tag_head;
+  logic tag_found;
+  logic [EntryLanes-1:0] tag_grant;
+  lane_t tag_lane;
+
+  for (genvar lane = 0; lane < EntryLanes; lane++) begin : g_tag_queue
+    // The queue's ready and occupancy are not needed, a refund that finds
+    // it full is dropped for the tags only
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic in_ready;
+    logic [$clog2(TagQueueDepth+1)-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    aln_fifo #(
+        .data_t(tag_refund_t),
+        .Depth (TagQueueDepth)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (refund[lane].valid),
+        .in_ready_o (in_ready),
+        .in_data_i  ('{flow : refund[lane].flow, bytes: refund[lane].bytes}),
+        .out_valid_o(tag_waiting[lane]),
+        .out_ready_i(tag_pop[lane]),
+        .out_data_o (tag_head[lane]),
+        .count_o    (count)
+    );
+  end
+
+  aln_rr_arb #(
+      .NumReq(EntryLanes)
+  ) u_tag_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (tag_waiting),
+      .advance_i    (tag_found),
+      .grant_valid_o(tag_found),
+      .grant_o      (tag_grant),
+      .grant_index_o(tag_lane)
+  );
+
+  assign tag_pop = tag_found ? tag_grant : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e3_q <= '0;
+      tag_refund_o <= '0;
     end else begin
-      e3_q.valid <= active;
-      e3_q.flow <= e2_q.op.flow;
-      e3_q.newer <= newer;
-      e3_q.eligible <= eligible || e2_q.dirty || issued_hit_e2;
-      e3_q.returned_delta <= returned_delta;
+      tag_refund_o.valid <= tag_found;
+      tag_refund_o.flow  <= tag_head[tag_lane].flow;
+      tag_refund_o.bytes <= tag_head[tag_lane].bytes;
     end
-  end
-
-  assign report = e3_q.valid && !killed(e3_q.valid, e3_q.flow.source, clear, clear_source);
-  assign release_bytes = report && e3_q.newer && e3_q.returned_delta != '0 &&
-      !e3_q.returned_delta[ReturnedBits-1];
-
-  always_comb begin
-    entry_update_o = '0;
-    entry_update_o.valid = report && e3_q.newer;
-    entry_update_o.flow = e3_q.flow;
-    entry_update_o.eligible = e3_q.eligible;
-    returned_o = '0;
-    returned_o.valid = release_bytes;
-    returned_o.src_card = aln_card_t'(e3_q.flow.source);
-    returned_o.bytes = aln_bytes_t'((e3_q.returned_delta > MaxRelease) ?
-                                    MaxRelease : e3_q.returned_delta);
-    refund_o = '0;
-    refund_o.valid = release_bytes;
-    refund_o.flow = e3_q.flow;
-    refund_o.bytes = grant_bytes_t'(returned_o.bytes);
   end
 
   // Session step outputs
@@ -345,8 +221,6 @@ module aln_csched_entry
       share_clear_o <= '0;
       pack_control_o <= '0;
       session_open_o <= '0;
-      stale_state_o <= 1'b0;
-      credit_returned_o <= 1'b0;
       session_opened_o <= 1'b0;
       source_lost_o <= 1'b0;
     end else begin
@@ -358,7 +232,7 @@ module aln_csched_entry
       pack_control_o.source <= session_step_o.source;
       pack_control_o.session <= session_step_o.session;
       pack_control_o.answer <= session_step_o.answer;
-      unique case (op_i.kind)
+      unique case (step_op.kind)
         OpOpen:  pack_control_o.kind <= PackOpen;
         OpLost:  pack_control_o.kind <= PackLost;
         OpSync:  pack_control_o.kind <= PackSync;
@@ -366,24 +240,18 @@ module aln_csched_entry
       endcase
       session_open_o.valid <= clear;
       session_open_o.src_card <= aln_card_t'(clear_source);
-      session_open_o.session <= op_i.session;
-      stale_state_o <= report && !e3_q.newer;
-      credit_returned_o <= release_bytes;
-      session_opened_o <= session_step_o.valid && op_i.kind == OpOpen;
-      source_lost_o <= session_step_o.valid && op_i.kind == OpLost;
+      session_open_o.session <= step_op.session;
+      session_opened_o <= session_step_o.valid && step_op.kind == OpOpen;
+      source_lost_o <= session_step_o.valid && step_op.kind == OpLost;
     end
   end
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
-  always_ready_after_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |-> op_ready_o)
-  else $error("aln_csched_entry: entry path stalled");
-
-  newer_write_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stamp_write.valid |-> active && newer)
-  else $error("aln_csched_entry: stamp table written without a newer entry");
+  step_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_i |-> op_valid_i == '0)
+  else $error("aln_csched_entry: entry beside a session step");
 
   cleared_flow_reads_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear |=> stamp_valid_q[$past(
@@ -393,10 +261,13 @@ module aln_csched_entry
   )] == '0)
   else $error("aln_csched_entry: flows of a new session not cleared");
 
-  no_report_after_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear |-> !(stamp_write.valid && stamp_write.flow.source == clear_source))
-  else $error("aln_csched_entry: old-session entry written after its clear");
+  for (genvar lane = 0; lane < EntryLanes; lane++) begin : g_lane_checks
+    lane_owns_flow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_i[lane] |-> lane_of(
+        op_i[lane].flow
+    ) == lane_t'(lane))
+    else $error("aln_csched_entry: entry in the lane of another flow");
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

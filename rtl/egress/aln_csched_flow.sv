@@ -26,8 +26,8 @@ module aln_csched_flow
     /* verilator lint_off UNUSEDSIGNAL */
     input session_step_t session_step_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input demand_write_t demand_write_i,
-    input bit_update_t entry_update_i,
+    input demand_write_t [EntryLanes-1:0] demand_write_i,
+    input bit_update_t [EntryLanes-1:0] entry_update_i,
     output flow_t read_flow_o,
     input logic demand_valid_i,
     input logic issued_valid_i,
@@ -75,16 +75,17 @@ module aln_csched_flow
     return (valid1 && flow1 == flow) || (valid2 && flow2 == flow) || (valid3 && flow3 == flow);
   endfunction
 
-  function automatic logic entry_hits(logic write_valid, flow_t write_flow, flow_t flow);
-    return write_valid && write_flow == flow;
+  // Only the lane of the flow's source can write it
+  function automatic logic entry_hits(demand_write_t [EntryLanes-1:0] writes, flow_t flow);
+    return writes[lane_of(flow)].valid && writes[lane_of(flow)].flow == flow;
   endfunction
 
   function automatic stage_t advance_stage(stage_t stage, logic clear_now, source_t source,
-                                           logic write_valid, flow_t write_flow);
+                                           demand_write_t [EntryLanes-1:0] writes);
     stage_t next;
     next = stage;
     next.killed = stage.killed || (clear_now && stage.flow.source == source);
-    next.dirty = stage.dirty || entry_hits(write_valid, write_flow, stage.flow);
+    next.dirty = stage.dirty || entry_hits(writes, stage.flow);
     return next;
   endfunction
 
@@ -150,7 +151,7 @@ module aln_csched_flow
       f1_q.audit <= !take_pick;
       f1_q.flow <= take_flow;
       f1_q.killed <= 1'b0;
-      f1_q.dirty <= entry_hits(demand_write_i.valid, demand_write_i.flow, take_flow);
+      f1_q.dirty <= entry_hits(demand_write_i, take_flow);
       demand_valid_f1_q <= demand_valid_i;
       issued_valid_f1_q <= issued_valid_i;
     end
@@ -162,18 +163,25 @@ module aln_csched_flow
   logic decide_write;
   issued_entry_t decide_data;
 
-  aln_ram_1r1w #(
-      .Depth (Flows),
-      .data_t(demand_entry_t)
-  ) u_demand (
-      .clk_i    (clk_i),
-      .wr_en_i  (demand_write_i.valid),
-      .wr_addr_i(demand_write_i.flow),
-      .wr_data_i(demand_write_i.data),
-      .rd_en_i  (take_pick || take_audit),
-      .rd_addr_i(take_flow),
-      .rd_data_o(demand_read)
-  );
+  // The demand table is banked like the entry lanes that write it
+  demand_entry_t [EntryLanes-1:0] demand_bank_read;
+
+  for (genvar lane = 0; lane < EntryLanes; lane++) begin : g_demand
+    aln_ram_1r1w #(
+        .Depth (LaneFlows),
+        .data_t(demand_entry_t)
+    ) u_demand (
+        .clk_i    (clk_i),
+        .wr_en_i  (demand_write_i[lane].valid),
+        .wr_addr_i(bank_address(demand_write_i[lane].flow)),
+        .wr_data_i(demand_write_i[lane].data),
+        .rd_en_i  ((take_pick || take_audit) && lane_of(take_flow) == lane_t'(lane)),
+        .rd_addr_i(bank_address(take_flow)),
+        .rd_data_o(demand_bank_read[lane])
+    );
+  end
+
+  assign demand_read = demand_bank_read[lane_of(f1_q.flow)];
 
   aln_ram_1r1w #(
       .Depth (Flows),
@@ -199,7 +207,7 @@ module aln_csched_flow
       issued_f2_q <= '0;
       write_q <= '0;
     end else begin
-      f2_q <= advance_stage(f1_q, clear, clear_source, demand_write_i.valid, demand_write_i.flow);
+      f2_q <= advance_stage(f1_q, clear, clear_source, demand_write_i);
       demand_f2_q <= demand_valid_f1_q ? demand_read : '0;
       if (write_q.valid && write_q.flow == f1_q.flow) begin
         issued_f2_q <= write_q.data;
@@ -230,7 +238,7 @@ module aln_csched_flow
       need_quanta_f3_q <= '0;
       in_flight_f3_q <= '0;
     end else begin
-      f3_q <= advance_stage(f2_q, clear, clear_source, demand_write_i.valid, demand_write_i.flow);
+      f3_q <= advance_stage(f2_q, clear, clear_source, demand_write_i);
       level_f3_q <= demand_f2_q.level;
       issued_f3_q <= issued_f2_q;
       need_quanta_f3_q <= (quanta_wide_t'(demand_f2_q.need) + quantum_mask) >> quantum_log2;
@@ -272,7 +280,7 @@ module aln_csched_flow
       issued_plus_f4_q <= '0;
       bytes_with_claim_f4_q <= '0;
     end else begin
-      f4_q <= advance_stage(f3_q, clear, clear_source, demand_write_i.valid, demand_write_i.flow);
+      f4_q <= advance_stage(f3_q, clear, clear_source, demand_write_i);
       issued_f4_q <= issued_f3_q;
       eligible_f4_q <= eligible;
       behind_f4_q <= in_flight_f3_q != '0;
@@ -304,7 +312,7 @@ module aln_csched_flow
 
   assign source = f4_q.flow.source;
   assign active = f4_q.valid && !f4_q.killed && !(clear && source == clear_source);
-  assign dirty_now = f4_q.dirty || entry_hits(demand_write_i.valid, demand_write_i.flow, f4_q.flow);
+  assign dirty_now = f4_q.dirty || entry_hits(demand_write_i, f4_q.flow);
   assign clean = active && !dirty_now;
   assign source_enabled = enable_q[source];
   assign grant_considered = clean && !f4_q.audit && eligible_f4_q && source_enabled;
@@ -356,8 +364,13 @@ module aln_csched_flow
 
       if (clear && claim_flow_q.source == clear_source) begin
         claim_valid_q <= 1'b0;
-      end else if (entry_update_i.valid && !entry_update_i.eligible &&
-                   entry_update_i.flow == claim_flow_q) begin
+      end else if (entry_update_i[lane_of(
+              claim_flow_q
+          )].valid && !entry_update_i[lane_of(
+              claim_flow_q
+          )].eligible && entry_update_i[lane_of(
+              claim_flow_q
+          )].flow == claim_flow_q) begin
         claim_valid_q <= 1'b0;
       end else if (clean && !f4_q.audit) begin
         if (claim_valid_q && claim_flow_q == f4_q.flow) begin

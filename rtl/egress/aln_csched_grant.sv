@@ -8,19 +8,20 @@ module aln_csched_grant
   import aln_pkg::*;
   import aln_csched_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  aln_regs_t                   regs_i,
-    input  logic          [Sources-1:0] enable_i,
-    input  logic          [Sources-1:0] queue_room_i,
-    input  bit_update_t                 bit_update_i,
-    input  bit_update_t                 entry_update_i,
-    input  source_event_t               column_clear_i,
-    input  grant_t                      grant_i,
-    input  grant_t                      refund_i,
-    output logic                        pick_valid_o,
-    input  logic                        pick_ready_i,
-    output flow_t                       pick_flow_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  aln_regs_t                      regs_i,
+    input  logic          [   Sources-1:0] enable_i,
+    input  logic          [   Sources-1:0] queue_room_i,
+    input  bit_update_t                    bit_update_i,
+    input  bit_update_t   [EntryLanes-1:0] entry_update_i,
+    input  source_event_t                  column_clear_i,
+    input  grant_t                         grant_i,
+    input  grant_t        [EntryLanes-1:0] refund_i,
+    input  grant_t                         tag_refund_i,
+    output logic                           pick_valid_o,
+    input  logic                           pick_ready_i,
+    output flow_t                          pick_flow_o
 );
 
   localparam int unsigned Rows = RowsPerSource;
@@ -86,7 +87,7 @@ module aln_csched_grant
       .regs_i                (regs_i),
       .init_done_o           (tags_ready),
       .grant_i               (grant_i),
-      .refund_i              (refund_i),
+      .refund_i              (tag_refund_i),
       .read_valid_i          (read_valid_q),
       .read_row_i            (read_row_q),
       .read_tags_o           (read_tags),
@@ -302,8 +303,11 @@ module aln_csched_grant
     if (bit_update_i.valid) begin
       eligible_next[bit_update_i.flow.row][bit_update_i.flow.source] = bit_update_i.eligible;
     end
-    if (entry_update_i.valid) begin
-      eligible_next[entry_update_i.flow.row][entry_update_i.flow.source] = entry_update_i.eligible;
+    for (int lane = 0; lane < EntryLanes; lane++) begin
+      if (entry_update_i[lane].valid) begin
+        eligible_next[entry_update_i[lane].flow.row][entry_update_i[lane].flow.source] =
+            entry_update_i[lane].eligible;
+      end
     end
     if (column_clear_i.valid) begin
       for (int row = 0; row < Rows; row++) begin

@@ -13,9 +13,21 @@ package aln_csched_pkg;
   // rounds up past the largest count is still seen as too big for the pool.
   localparam int unsigned GrantBytesBits = ByteCountBits + 1;
 
+  // Entry lanes. Every flow belongs to one lane, chosen by the low bits of
+  // its source, port and class together, so that neither one source nor one
+  // port and class load a single lane. Each lane has its own bank of every
+  // table the entry path writes.
+  localparam int unsigned EntryLanes = (Sources < 4) ? Sources : 4;
+  localparam int unsigned EntryLaneShift = $clog2(EntryLanes);
+  localparam int unsigned EntryLaneBits = (EntryLanes > 1) ? EntryLaneShift : 1;
+  localparam int unsigned LaneFlows = Flows / EntryLanes;
+  localparam int unsigned BankAddressBits = (LaneFlows > 1) ? $clog2(LaneFlows) : 1;
+
   typedef logic [SourceBits-1:0] source_t;
   typedef logic [RowBits-1:0] row_t;
   typedef logic [GrantBytesBits-1:0] grant_bytes_t;
+  typedef logic [EntryLaneBits-1:0] lane_t;
+  typedef logic [BankAddressBits-1:0] bank_address_t;
 
   // A flow is {source card, own port, class}, the same layout as a VOQ index
   typedef struct packed {
@@ -47,6 +59,28 @@ package aln_csched_pkg;
     flow_t flow;
     demand_entry_t data;
   } demand_write_t;
+
+  function automatic lane_t lane_of(flow_t flow);
+    lane_t lane;
+    lane = lane_t'(flow.source) ^ lane_t'(flow.row) ^ lane_t'(flow.row >> ClassBits);
+    return lane & lane_t'(EntryLanes - 1);
+  endfunction
+
+  // A flow's word in its lane's bank. The source's low bits follow from the
+  // lane, the port and the class, so they are left out.
+  function automatic bank_address_t bank_address(flow_t flow);
+    return bank_address_t'({32'(flow.source) >> EntryLaneShift, flow.row});
+  endfunction
+
+  // Only the port and class of an entry name its flow
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic flow_t flow_of(source_t source, aln_voq_state_entry_t entry);
+    flow_t flow;
+    flow.source = source;
+    flow.row = row_t'({entry.port[PortIndexBits-1:0], entry.tclass});
+    return flow;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic          valid;

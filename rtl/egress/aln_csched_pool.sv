@@ -16,7 +16,7 @@ module aln_csched_pool
     input aln_regs_t regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input grant_t grant_i,
-    input aln_pool_release_t returned_i,
+    input aln_pool_release_t [EntryLanes-1:0] returned_i,
     input source_event_t clear_i,
     input aln_pool_release_t release_i,
     input aln_pool_release_t drop_i,
@@ -24,7 +24,7 @@ module aln_csched_pool
 );
 
   localparam int unsigned ShareBits = ByteCountBits;
-  localparam int unsigned SumBits = ShareBits + 3;
+  localparam int unsigned SumBits = ShareBits + 4;
   localparam int unsigned Levels = (Sources > 1) ? $clog2(Sources) : 0;
   localparam int unsigned TreeWidth = 1 << Levels;
   localparam int unsigned TotalBits = ShareBits + Levels;
@@ -60,7 +60,7 @@ module aln_csched_pool
 
   // Event registers
   event_t charge_q;
-  event_t returned_q;
+  event_t [EntryLanes-1:0] returned_q;
   event_t release_q;
   event_t drop_q;
   source_event_t clear_q;
@@ -73,64 +73,58 @@ module aln_csched_pool
       drop_q     <= '0;
       clear_q    <= '0;
     end else begin
-      charge_q.valid <= grant_i.valid;
+      charge_q.valid  <= grant_i.valid;
       charge_q.source <= grant_i.flow.source;
-      charge_q.bytes <= share_t'(grant_i.bytes);
-      returned_q <= from_release(returned_i);
+      charge_q.bytes  <= share_t'(grant_i.bytes);
+      for (int lane = 0; lane < EntryLanes; lane++) begin
+        returned_q[lane] <= from_release(returned_i[lane]);
+      end
       release_q <= from_release(release_i);
       drop_q <= from_release(drop_i);
       clear_q <= clear_i;
     end
   end
 
-  // Merge of the releases
-  // Releases of one source in the same cycle are added into the first of
-  // them, so each share below takes at most one release a cycle and its
-  // update stays one three-input add.
-  typedef struct packed {
-    logic    valid;
-    source_t source;
-    sum_t    bytes;
-  } merged_t;
+  function automatic sum_t bytes_for(event_t event_in, source_t source);
+    return (event_in.valid && event_in.source == source) ? sum_t'(event_in.bytes) : '0;
+  endfunction
 
-  logic release_with_drop;
-  logic release_with_returned;
-  logic drop_with_returned;
-  sum_t release_bytes;
-  sum_t drop_bytes;
-  sum_t returned_event_bytes;
-  merged_t [2:0] merged_q;
+  function automatic sum_t returned_for(event_t [EntryLanes-1:0] events, source_t source);
+    sum_t sum;
+    sum = '0;
+    for (int lane = 0; lane < EntryLanes; lane++) begin
+      sum = sum + bytes_for(events[lane], source);
+    end
+    return sum;
+  endfunction
+
+  // Releases per share
+  // The entry lanes can return bytes of one source in the same cycle, so
+  // their amounts are added per share in a stage of their own. Every share
+  // then adds a packet release, a drop and those returned bytes, and the
+  // share update below stays one three-input add.
+  sum_t [Sources-1:0] lane_returned_q;
+  sum_t [Sources-1:0] released_q;
   event_t charge_merged_q;
   source_event_t clear_merged_q;
 
-  assign release_with_drop = release_q.valid && drop_q.valid && release_q.source == drop_q.source;
-  assign release_with_returned = release_q.valid && returned_q.valid &&
-      release_q.source == returned_q.source;
-  assign drop_with_returned = drop_q.valid && returned_q.valid &&
-      drop_q.source == returned_q.source;
-  assign release_bytes = release_q.valid ? sum_t'(release_q.bytes) : '0;
-  assign drop_bytes = drop_q.valid ? sum_t'(drop_q.bytes) : '0;
-  assign returned_event_bytes = returned_q.valid ? sum_t'(returned_q.bytes) : '0;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merged_q <= '0;
+      lane_returned_q <= '0;
+      released_q <= '0;
       charge_merged_q <= '0;
       clear_merged_q <= '0;
     end else begin
-      merged_q[0].valid <= release_q.valid;
-      merged_q[0].source <= release_q.source;
-      merged_q[0].bytes <= release_bytes + (release_with_drop ? drop_bytes : '0) +
-          (release_with_returned ? returned_event_bytes : '0);
-      merged_q[1].valid <= drop_q.valid && !release_with_drop;
-      merged_q[1].source <= drop_q.source;
-      merged_q[1].bytes <= drop_bytes +
-          ((drop_with_returned && !release_with_returned) ? returned_event_bytes : '0);
-      merged_q[2].valid <= returned_q.valid && !release_with_returned && !drop_with_returned;
-      merged_q[2].source <= returned_q.source;
-      merged_q[2].bytes <= returned_event_bytes;
+      for (int source = 0; source < Sources; source++) begin
+        lane_returned_q[source] <= returned_for(returned_q, source_t'(source));
+        released_q[source] <= bytes_for(
+            release_q, source_t'(source)
+        ) + bytes_for(
+            drop_q, source_t'(source)
+        ) + lane_returned_q[source];
+      end
       charge_merged_q <= charge_q;
-      clear_merged_q <= clear_q;
+      clear_merged_q  <= clear_q;
     end
   end
 
@@ -139,7 +133,6 @@ module aln_csched_pool
 
   for (genvar source = 0; source < Sources; source++) begin : g_share
     sum_t charged;
-    sum_t released;
     sum_t next;
 
     always_comb begin
@@ -147,15 +140,9 @@ module aln_csched_pool
       if (charge_merged_q.valid && charge_merged_q.source == source_t'(source)) begin
         charged = sum_t'(charge_merged_q.bytes);
       end
-      released = '0;
-      for (int lane = 0; lane < 3; lane++) begin
-        if (merged_q[lane].valid && merged_q[lane].source == source_t'(source)) begin
-          released = merged_q[lane].bytes;
-        end
-      end
     end
 
-    assign next = sum_t'(share_q[source]) + charged - released;
+    assign next = sum_t'(share_q[source]) + charged - released_q[source];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -1,10 +1,11 @@
 // VOQ-state cells wait in a 64-cell queue and are checked against the
 // session we own for their source. The check picks what the cell does (open
-// a session, sync, re-announce, apply or drop), and we hand the entry path
-// one operation a cycle: at most one session step, then the entries. A
-// session step is a single operation, so a cell of n entries takes at most
-// n + 1 cycles whatever its session does. Sources that stay unreachable are
-// closed from per-source timers between cells.
+// a session, sync, re-announce, apply or drop). The entries of applied cells
+// go to a window of two cells, from which each entry lane takes the oldest
+// entry of its own flows every cycle. A session step is a barrier: it waits
+// until the window is empty, goes out alone, and only then are the entries of
+// its cell handed on. Sources that stay unreachable are closed from
+// per-source timers between cells.
 module aln_csched_session
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -20,9 +21,10 @@ module aln_csched_session
     output logic voq_state_ready_o,
     input aln_cell_t voq_state_cell_i,
     input aln_card_mask_t src_reachable_i,
-    output logic op_valid_o,
-    input logic op_ready_i,
-    output op_t op_o,
+    output logic step_valid_o,
+    output op_t step_o,
+    output logic [EntryLanes-1:0] op_valid_o,
+    output op_t [EntryLanes-1:0] op_o,
     output source_event_t resend_o,
     output logic wrong_session_o,
     output logic state_dropped_o
@@ -97,21 +99,6 @@ module aln_csched_session
   logic [Sources-1:0] known_q;
   logic [Sources-1:0] synced_q;
   logic [Sources-1:0] hold_done;
-
-  // Sequencer state
-  logic control_pending_q;
-  op_kind_e control_kind_q;
-  aln_session_t control_session_q;
-  logic control_answer_q;
-  source_t source_q;
-  aln_voq_state_entry_t [EntriesPerCell-1:0] entries_q;
-  logic [EntryCountBits-1:0] entries_left_q;
-
-  logic last_op;
-  logic busy;
-  logic load;
-  logic entry_skip;
-  logic advance;
 
   // Header of the cell at the queue head
   // Only the source, session and flag fields are read
@@ -280,20 +267,108 @@ module aln_csched_session
       .grant_index_o(timer_source)
   );
 
-  // Sequencer
-  // A new job is loaded in the cycle the previous one hands over its last
-  // operation, so cells follow each other without a bubble. Entries for
-  // ports we do not have are stepped over without an operation.
-  assign busy = control_pending_q || entries_left_q != '0;
-  assign entry_skip = !control_pending_q && 32'(entries_q[0].port) >= NumPorts;
-  assign op_valid_o = busy && !entry_skip;
-  assign advance = busy && (op_ready_i || entry_skip);
-  assign last_op = advance &&
-      ((control_pending_q && entries_left_q == '0) ||
-       (!control_pending_q && entries_left_q == EntryCountBits'(1)));
-  assign load = init_done_i && (!busy || last_op);
-  assign timer_take = load && timer_valid;
-  assign cell_pop = load && !timer_valid && cell_valid;
+  // Window
+  // Slot 0 holds the older cell. A lane takes the first pending entry of its
+  // flows from slot 0, or from slot 1 once slot 0 has none left for it, so
+  // the entries of one flow leave in arrival order. Entries for ports we do
+  // not have are never marked pending.
+  localparam int unsigned Slots = 2;
+
+  typedef logic [EntriesPerCell-1:0] entry_bits_t;
+
+  typedef struct packed {
+    source_t                                      source;
+    logic                                         blocked;
+    entry_bits_t                                  pending;
+    logic [EntriesPerCell-1:0][EntryLaneBits-1:0] lane;
+    aln_voq_state_entry_t [EntriesPerCell-1:0]    entries;
+  } slot_t;
+
+  slot_t [Slots-1:0] slot_q;
+  entry_bits_t [Slots-1:0] taken;
+  entry_bits_t [Slots-1:0] left;
+  logic [EntryLanes-1:0] lane_found;
+  logic [EntryLanes-1:0] lane_slot;
+  logic [EntryLanes-1:0][$clog2(EntriesPerCell)-1:0] lane_index;
+
+  for (genvar lane = 0; lane < EntryLanes; lane++) begin : g_pick
+    logic [Slots*EntriesPerCell-1:0] candidates;
+    // The index is enough, the one-hot form is left unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [Slots*EntriesPerCell-1:0] first;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [$clog2(Slots*EntriesPerCell)-1:0] first_index;
+
+    for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+      for (genvar entry = 0; entry < EntriesPerCell; entry++) begin : g_entry
+        assign candidates[slot*EntriesPerCell+entry] = slot_q[slot].pending[entry] &&
+            !slot_q[slot].blocked && slot_q[slot].lane[entry] == lane_t'(lane);
+      end
+    end
+
+    aln_ffs #(
+        .Width(Slots * EntriesPerCell)
+    ) u_first (
+        .vec_i   (candidates),
+        .valid_o (lane_found[lane]),
+        .index_o (first_index),
+        .onehot_o(first)
+    );
+
+    assign lane_slot[lane] = first_index >= ($clog2(Slots * EntriesPerCell))'(EntriesPerCell);
+    assign lane_index[lane] = lane_slot[lane] ? ($clog2(
+        EntriesPerCell
+    ))'(first_index - ($clog2(
+        Slots * EntriesPerCell
+    ))'(EntriesPerCell)) : ($clog2(
+        EntriesPerCell
+    ))'(first_index);
+
+    always_comb begin
+      op_o[lane] = '0;
+      op_o[lane].kind = OpEntry;
+      op_o[lane].flow = flow_of(slot_q[lane_slot[lane]].source,
+                                slot_q[lane_slot[lane]].entries[lane_index[lane]]);
+      op_o[lane].level = slot_q[lane_slot[lane]].entries[lane_index[lane]].level;
+      op_o[lane].need = slot_q[lane_slot[lane]].entries[lane_index[lane]].need;
+      op_o[lane].stamp = slot_q[lane_slot[lane]].entries[lane_index[lane]].stamp;
+      op_o[lane].received = slot_q[lane_slot[lane]].entries[lane_index[lane]].received;
+      op_o[lane].returned = slot_q[lane_slot[lane]].entries[lane_index[lane]].returned_bytes;
+    end
+
+    assign op_valid_o[lane] = lane_found[lane];
+  end
+
+  always_comb begin
+    taken = '0;
+    for (int lane = 0; lane < EntryLanes; lane++) begin
+      if (lane_found[lane]) taken[lane_slot[lane]][lane_index[lane]] = 1'b1;
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      left[slot] = slot_q[slot].pending & ~taken[slot];
+    end
+  end
+
+  // Loading
+  // A cell with a session step, and a lost timer, enter only an empty window,
+  // and the step goes out in the next cycle ahead of the cell's entries.
+  logic step_pending_q;
+  op_kind_e step_kind_q;
+  aln_session_t step_session_q;
+  logic step_answer_q;
+  source_t step_source_q;
+  logic window_empty;
+  logic slot_free;
+  logic cell_needs_step;
+  logic cell_has_entries;
+
+  assign window_empty = left[0] == '0 && left[1] == '0;
+  assign slot_free = left[0] == '0 || left[1] == '0;
+  assign cell_needs_step = action == ActionSession;
+  assign cell_has_entries = action_entries && cell_entries != '0;
+  assign timer_take = init_done_i && !step_pending_q && window_empty && timer_valid;
+  assign cell_pop = init_done_i && !step_pending_q && !timer_valid && cell_valid &&
+      (cell_needs_step ? window_empty : slot_free);
 
   // A lost source is closed with the next number, so that the reorder unit
   // refuses any late data of the old session
@@ -301,69 +376,77 @@ module aln_csched_session
 
   assign timer_session = session_q[timer_source] + 1'b1;
 
+  // The cell as it enters the window
+  slot_t arriving;
+
   always_comb begin
-    op_o = '0;
-    op_o.flow.source = source_q;
-    op_o.session = control_session_q;
-    op_o.answer = control_answer_q;
-    if (control_pending_q) begin
-      op_o.kind = control_kind_q;
-    end else begin
-      op_o.kind = OpEntry;
-      op_o.flow.row = row_t'({entries_q[0].port[PortIndexBits-1:0], entries_q[0].tclass});
-      op_o.level = entries_q[0].level;
-      op_o.need = entries_q[0].need;
-      op_o.stamp = entries_q[0].stamp;
-      op_o.received = entries_q[0].received;
-      op_o.returned = entries_q[0].returned_bytes;
+    arriving = '0;
+    arriving.source = cell_source;
+    arriving.blocked = cell_needs_step;
+    for (int index = 0; index < EntriesPerCell; index++) begin
+      arriving.entries[index] = aln_voq_state_entry_t'(head_cell[index+1]);
+      arriving.lane[index] = lane_of(flow_of(cell_source, arriving.entries[index]));
+      arriving.pending[index] = cell_has_entries && 32'(index) < 32'(cell_entries) &&
+          32'(arriving.entries[index].port) < NumPorts;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      control_pending_q <= 1'b0;
-      control_kind_q <= OpAnnounce;
-      control_session_q <= '0;
-      control_answer_q <= 1'b0;
-      source_q <= '0;
-      entries_q <= '0;
-      entries_left_q <= '0;
+      slot_q <= '0;
+      step_pending_q <= 1'b0;
+      step_kind_q <= OpAnnounce;
+      step_session_q <= '0;
+      step_answer_q <= 1'b0;
+      step_source_q <= '0;
     end else begin
-      // Hand over one operation
-      if (advance) begin
-        if (control_pending_q) begin
-          control_pending_q <= 1'b0;
-        end else begin
-          entries_q <= entries_q >> $bits(aln_voq_state_entry_t);
-          entries_left_q <= entries_left_q - 1'b1;
-        end
+      // Hand over, move up and load into the first free slot
+      if (left[0] != '0) begin
+        slot_q[0].pending <= left[0];
+        slot_q[1].pending <= left[1];
+        if (cell_pop) slot_q[1] <= arriving;
+      end else if (left[1] != '0) begin
+        slot_q[0] <= slot_q[1];
+        slot_q[0].pending <= left[1];
+        slot_q[1].pending <= '0;
+        if (cell_pop) slot_q[1] <= arriving;
+      end else begin
+        slot_q[0].pending <= '0;
+        slot_q[1].pending <= '0;
+        if (cell_pop) slot_q[0] <= arriving;
       end
 
-      // Load the next job
+      // The step goes out, then its cell's entries
+      if (step_pending_q) begin
+        step_pending_q <= 1'b0;
+        slot_q[0].blocked <= 1'b0;
+        slot_q[1].blocked <= 1'b0;
+      end
+
       if (timer_take) begin
-        control_pending_q <= 1'b1;
-        control_kind_q <= OpLost;
-        control_session_q <= timer_session;
-        control_answer_q <= 1'b0;
-        source_q <= timer_source;
-        entries_left_q <= '0;
-      end else if (cell_pop) begin
-        control_pending_q <= action == ActionSession;
-        control_kind_q <= action_kind;
-        control_session_q <= action_session;
-        control_answer_q <= action_answer;
-        source_q <= cell_source;
-        entries_left_q <= '0;
-        if (action_entries) begin
-          for (int index = EntriesPerCell - 1; index >= 0; index--) begin
-            if (32'(index) < 32'(cell_entries)) begin
-              entries_q[index] <= aln_voq_state_entry_t'(head_cell[index+1]);
-            end
-          end
-          entries_left_q <= cell_entries;
-        end
+        step_pending_q <= 1'b1;
+        step_kind_q <= OpLost;
+        step_session_q <= timer_session;
+        step_answer_q <= 1'b0;
+        step_source_q <= timer_source;
+      end else if (cell_pop && cell_needs_step) begin
+        step_pending_q <= 1'b1;
+        step_kind_q <= action_kind;
+        step_session_q <= action_session;
+        step_answer_q <= action_answer;
+        step_source_q <= cell_source;
       end
     end
+  end
+
+  assign step_valid_o = step_pending_q;
+
+  always_comb begin
+    step_o = '0;
+    step_o.kind = step_kind_q;
+    step_o.flow.source = step_source_q;
+    step_o.session = step_session_q;
+    step_o.answer = step_answer_q;
   end
 
   // Session state updates
@@ -399,17 +482,19 @@ module aln_csched_session
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
-  op_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op_valid_o && !op_ready_i |=> op_valid_o && $stable(
-      op_o
-  ))
-  else $error("aln_csched_session: operation changed before it was taken");
-
   cell_is_voq_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cell_valid |-> header.unit == UnitVoqState)
   else $error("aln_csched_session: cell of type %0h on the VOQ-state input", header.unit);
+
+  step_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_o |-> op_valid_o == '0)
+  else $error("aln_csched_session: entries handed on beside a session step");
+
+  window_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_q[1].pending != '0 |-> slot_q[0].pending != '0)
+  else $error("aln_csched_session: newer cell in the window ahead of an older one");
 
   no_input_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i |-> !voq_state_ready_o)
