@@ -1575,8 +1575,7 @@ module tb_aln_csched;
     end
     rate = real'(granted_bytes) / real'(cycle - start);
     expected = real'(regs.port_rate) / 256.0;
-    $display("%s: port used %0.2f bytes a cycle, rate register %0.2f", test_name, rate,
-             expected);
+    $display("%s: port used %0.2f bytes a cycle, rate register %0.2f", test_name, rate, expected);
     if (rate > expected * 1.03 || rate < expected * 0.97) fail("port rate not kept");
     wait_model_drained(200000);
   endtask
@@ -1594,8 +1593,8 @@ module tb_aln_csched;
     int unsigned offered = 0;
     int unsigned stale_before;
     regs.pool_bytes = 24'(MaxPool);
-    regs.port_rate = 16'(MaxRate);
-    regs.root_rate = 16'(MaxRate);
+    regs.port_rate  = 16'(MaxRate);
+    regs.root_rate  = 16'(MaxRate);
     foreach (sources[index]) raw_sync(sources[index], sessions[index]);
 
     // Full cells from four sources, every entry a new need, one cell every
@@ -1608,9 +1607,14 @@ module tb_aln_csched;
           for (int count = 0; count < EntriesPerVoqCell; count++) begin
             int row = (round * EntriesPerVoqCell + count) % Rows;
             raw_stamp[sources[index]][row] += 16'd1;
-            entries.push_back(make_entry(row, LevelLow, 512 * (round + 1),
-                                         raw_stamp[sources[index]][row],
-                                         raw_granted[sources[index]][row], '0));
+            entries.push_back(make_entry(
+                              row,
+                              LevelLow,
+                              512 * (round + 1),
+                              raw_stamp[sources[index]][row],
+                              raw_granted[sources[index]][row],
+                              '0
+                              ));
           end
           send_entries(sources[index], 1'b0, sessions[index], entries);
           offered += EntriesPerVoqCell;
@@ -1619,7 +1623,9 @@ module tb_aln_csched;
       end
       while (applied < 40 * 4 * EntriesPerVoqCell && cycle < start + 20000) begin
         @(posedge clk);
-        applied += int'(u_dut.entry_update.valid) + int'(events.stale_state);
+        for (int lane = 0; lane < aln_csched_pkg::EntryLanes; lane++) begin
+          applied += int'(u_dut.entry_update[lane].valid) + int'(u_dut.stale_state[lane]);
+        end
       end
     join
     $display("%s: %0d entries applied in %0d cycles, %0d grants, %0d cells dropped", test_name,
@@ -1646,8 +1652,8 @@ module tb_aln_csched;
     wait_input_idle();
     repeat (40) @(negedge clk);
     if (count_stale_state != stale_before + EntriesPerVoqCell / 2) begin
-      fail($sformatf("%0d stale entries in a reordered run of one flow",
-                     count_stale_state - stale_before));
+      fail($sformatf(
+           "%0d stale entries in a reordered run of one flow", count_stale_state - stale_before));
     end
     wait_grant(27, 100, quanta_of(512 * (EntriesPerVoqCell - 1)));
   endtask
@@ -1664,8 +1670,8 @@ module tb_aln_csched;
     regs.reorder_timeout = 24'd4000;
     raw_sync(source, session);
     opened = open_cycle[$];
-    opens = open_log.size();
-    wrong = count_wrong_session;
+    opens  = open_log.size();
+    wrong  = count_wrong_session;
 
     // Duplicates of the fresh request keep arriving after the adoption
     for (int count = 0; count < 10; count++) begin
@@ -1700,7 +1706,7 @@ module tb_aln_csched;
     aln_session_t session;
     int unsigned opens;
     longint unsigned sent;
-    regs.credit_refresh = 16'd400;
+    regs.credit_refresh  = 16'd400;
     regs.reorder_timeout = 24'd2000;
 
     // The first announcement is lost, the refresh brings the answer again
@@ -1761,21 +1767,22 @@ module tb_aln_csched;
     for (int step = 0; step < 30000; step++) begin
       @(negedge clk);
       foreach (sources[index]) begin
-        if (chance(20)) flow_enqueue(sources[index], random_range(0, Rows - 1), random_range(64, 9216));
+        if (chance(20))
+          flow_enqueue(sources[index], random_range(0, Rows - 1), random_range(64, 9216));
       end
       if (step % 5000 == 2500) begin
         held = 0;
         foreach (tb_share[source]) held += tb_share[source];
         pool_check_bytes = regs.pool_bytes;
-        regs.pool_bytes = 24'(random_range(17000, (held > 20000) ? held - 1000 : 20000));
+        regs.pool_bytes  = 24'(random_range(17000, (held > 20000) ? held - 1000 : 20000));
         $display("%s: pool %0d bytes with %0d held", test_name, regs.pool_bytes, held);
       end
       if (step % 5000 == 4000) begin
-        regs.pool_bytes = 24'(random_range(100000, 262144));
+        regs.pool_bytes  = 24'(random_range(100000, 262144));
         pool_check_bytes = 0;
       end
     end
-    regs.pool_bytes = 24'd262144;
+    regs.pool_bytes  = 24'd262144;
     pool_check_bytes = 0;
     wait_model_drained(100000);
     check_shares_zero();
@@ -1805,11 +1812,13 @@ module tb_aln_csched;
     if (credit_dropped == 0 || count_audit_repaired == 0) fail("audit not exercised");
   endtask
 
-  // A burst of full cells overflows the input queue. The dropped cells are
-  // asked for again, one source per refresh interval, and every packet still
-  // gets its credit.
+  // A burst of full cells overflows the input queue. Sixteen sources of 128
+  // entries each make about 150 cells in as many cycles, while the four lanes
+  // empty a cell of 14 spread entries about every four cycles. The dropped
+  // cells are asked for again, one source per refresh interval, and every
+  // packet still gets its credit.
   task automatic test_overflow();
-    int sources[$] = '{10, 11, 12, 13, 14, 15, 16, 17};
+    int sources[$] = '{10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25};
     longint unsigned sent[NumCards];
     regs.pool_bytes = 24'(MaxPool);
     regs.port_rate = 16'(MaxRate);
@@ -1847,7 +1856,9 @@ module tb_aln_csched;
   aln_csched_pkg::grant_t refund_log[$];
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.refund.valid) refund_log.push_back(u_dut.refund);
+    for (int lane = 0; lane < aln_csched_pkg::EntryLanes; lane++) begin
+      if (rst_n && u_dut.refund[lane].valid) refund_log.push_back(u_dut.refund[lane]);
+    end
   end
 
   task automatic test_refund();
@@ -1856,23 +1867,23 @@ module tb_aln_csched;
     regs.port_rate = 16'(MaxRate);
     regs.root_rate = 16'(MaxRate);
     raw_sync(source, session);
-    send_entries(source, 1'b0, session, one(make_entry(3 * NumClasses + 2, LevelLow, 4096, 16'd1,
-                                                       '0, '0)));
-    send_entries(source, 1'b0, session, one(make_entry(7 * NumClasses + 5, LevelLow, 4096, 16'd1,
-                                                       '0, '0)));
+    send_entries(source, 1'b0, session, one(
+                 make_entry(3 * NumClasses + 2, LevelLow, 4096, 16'd1, '0, '0)));
+    send_entries(source, 1'b0, session, one(
+                 make_entry(7 * NumClasses + 5, LevelLow, 4096, 16'd1, '0, '0)));
     wait_grant(source, 3 * NumClasses + 2, 24'd8);
     wait_grant(source, 7 * NumClasses + 5, 24'd8);
     refund_log.delete();
 
-    send_entries(source, 1'b0, session, one(make_entry(3 * NumClasses + 2, LevelEmpty, 0, 16'd2,
-                                                       24'd8, 32'd1000)));
-    send_entries(source, 1'b0, session, one(make_entry(7 * NumClasses + 5, LevelEmpty, 0, 16'd2,
-                                                       24'd8, 32'd2500)));
+    send_entries(source, 1'b0, session, one(
+                 make_entry(3 * NumClasses + 2, LevelEmpty, 0, 16'd2, 24'd8, 32'd1000)));
+    send_entries(source, 1'b0, session, one(
+                 make_entry(7 * NumClasses + 5, LevelEmpty, 0, 16'd2, 24'd8, 32'd2500)));
     // A stale entry and a repeated count refund nothing
-    send_entries(source, 1'b0, session, one(make_entry(7 * NumClasses + 5, LevelEmpty, 0, 16'd1,
-                                                       24'd8, 32'd9000)));
-    send_entries(source, 1'b0, session, one(make_entry(7 * NumClasses + 5, LevelEmpty, 0, 16'd3,
-                                                       24'd8, 32'd2500)));
+    send_entries(source, 1'b0, session, one(
+                 make_entry(7 * NumClasses + 5, LevelEmpty, 0, 16'd1, 24'd8, 32'd9000)));
+    send_entries(source, 1'b0, session, one(
+                 make_entry(7 * NumClasses + 5, LevelEmpty, 0, 16'd3, 24'd8, 32'd2500)));
     wait_input_idle();
     repeat (40) @(negedge clk);
     if (refund_log.size() != 2) fail($sformatf("%0d refunds", refund_log.size()));
@@ -1910,8 +1921,8 @@ module tb_aln_csched;
       if (source != int'(regs.card_id)) sources.push_back(source);
     end
     regs.pool_bytes = 24'(MaxPool);
-    regs.port_rate = 16'(MaxRate);
-    regs.root_rate = 16'(MaxRate);
+    regs.port_rate  = 16'(MaxRate);
+    regs.root_rate  = 16'(MaxRate);
 
     // Fresh requests from every peer, one a cycle
     foreach (sources[index]) cell_queue.push_back(state_cell(sources[index], 1'b1, '0, none));
@@ -1927,15 +1938,217 @@ module tb_aln_csched;
       for (int row = 0; row < EntriesPerVoqCell; row++) begin
         entries.push_back(make_entry(row, LevelLow, 512, 16'd1, '0, '0));
       end
-      cell_queue.push_back(state_cell(sources[index], 1'b0, source_session[sources[index]],
-                                      entries));
+      cell_queue.push_back(state_cell(sources[index], 1'b0, source_session[sources[index]], entries
+                           ));
     end
     wait_input_idle();
     $display("%s: %0d cells, longest wait at the input %0d cycles, %0d wait cycles in all",
              test_name, cells_accepted, input_wait_max, input_wait_total);
-    if (input_wait_max > 0) fail($sformatf("a cell waited %0d cycles at the input",
-                                           input_wait_max));
+    if (input_wait_max > 0)
+      fail($sformatf("a cell waited %0d cycles at the input", input_wait_max));
     foreach (sources[index]) wait_grant(sources[index], EntriesPerVoqCell - 1, 24'd1);
+  endtask
+
+  // Entry lanes: the lane of a flow from its source, port and class, as the
+  // specification gives it
+  function automatic int lane_of_flow(input int source, input int row);
+    int port;
+    port = row >> ClassBits;
+    return (source ^ row ^ port) & (aln_csched_pkg::EntryLanes - 1);
+  endfunction
+
+  int unsigned lane_applied[aln_csched_pkg::EntryLanes];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < aln_csched_pkg::EntryLanes; lane++) begin
+        if (u_dut.entry_update[lane].valid || u_dut.stale_state[lane]) lane_applied[lane]++;
+      end
+    end
+  end
+
+  // Sixteen sources whose card numbers are all 0 modulo 4 send full cells at
+  // 3.5 entries a cycle. The four lanes must take all of them without a drop
+  // and share them about evenly.
+  task automatic test_lane_rate();
+    int sources[$];
+    aln_session_t sessions[16];
+    aln_voq_state_entry_t entries[$];
+    longint unsigned start;
+    int unsigned offered = 0;
+    int unsigned applied = 0;
+    int unsigned dropped_before;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate  = 16'(MaxRate);
+    regs.root_rate  = 16'(MaxRate);
+    for (int index = 0; index < 16; index++) sources.push_back(4 * index);
+    foreach (sources[index]) raw_sync(sources[index], sessions[index]);
+    dropped_before = count_state_dropped;
+    foreach (lane_applied[lane]) lane_applied[lane] = 0;
+
+    start = cycle;
+    for (int round = 0; round < 40; round++) begin
+      foreach (sources[index]) begin
+        entries.delete();
+        for (int count = 0; count < EntriesPerVoqCell; count++) begin
+          int row = (round * EntriesPerVoqCell + count) % Rows;
+          raw_stamp[sources[index]][row] += 16'd1;
+          entries.push_back(make_entry(
+                            row,
+                            LevelLow,
+                            512 * (round + 1),
+                            raw_stamp[sources[index]][row],
+                            raw_granted[sources[index]][row],
+                            '0
+                            ));
+        end
+        send_entries(sources[index], 1'b0, sessions[index], entries);
+        offered += EntriesPerVoqCell;
+        repeat (4) @(negedge clk);
+      end
+    end
+    wait_input_idle();
+    repeat (20) @(negedge clk);
+    foreach (lane_applied[lane]) applied += lane_applied[lane];
+    $display("%s: %0d of %0d entries in %0d cycles, per lane %0d %0d %0d %0d, %0d cells dropped",
+             test_name, applied, offered, cycle - start, lane_applied[0], lane_applied[1],
+             lane_applied[2], lane_applied[3], count_state_dropped - dropped_before);
+    if (count_state_dropped != dropped_before) fail("cells dropped at 3.5 entries a cycle");
+    if (applied != offered) fail($sformatf("%0d of %0d entries applied", applied, offered));
+    if (cycle - start > offered / 3 + 200) fail("entries applied slower than offered");
+    foreach (lane_applied[lane]) begin
+      if (lane_applied[lane] < offered / 8)
+        fail($sformatf("lane %0d took only %0d entries", lane, lane_applied[lane]));
+    end
+  endtask
+
+  // Every entry of a source in one lane: that lane alone must keep one entry
+  // a cycle, and entries of one flow keep their order through it
+  task automatic test_lane_skew();
+    int source = 36;
+    int rows[$];
+    aln_session_t session;
+    aln_voq_state_entry_t entries[$];
+    longint unsigned start;
+    int unsigned offered = 0;
+    int unsigned stale_before;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate  = 16'(MaxRate);
+    regs.root_rate  = 16'(MaxRate);
+    for (int row = 0; row < Rows; row++) begin
+      if (lane_of_flow(source, row) == 2) rows.push_back(row);
+    end
+    raw_sync(source, session);
+    foreach (lane_applied[lane]) lane_applied[lane] = 0;
+
+    start = cycle;
+    for (int round = 0; round < 24; round++) begin
+      entries.delete();
+      for (int count = 0; count < EntriesPerVoqCell; count++) begin
+        int row = rows[(round*EntriesPerVoqCell+count)%rows.size()];
+        raw_stamp[source][row] += 16'd1;
+        entries.push_back(
+            make_entry(
+            row, LevelLow, 512 * (round + 1), raw_stamp[source][row], raw_granted[source][row], '0
+            ));
+      end
+      send_entries(source, 1'b0, session, entries);
+      offered += EntriesPerVoqCell;
+      repeat (EntriesPerVoqCell) @(negedge clk);
+    end
+    wait_input_idle();
+    repeat (20) @(negedge clk);
+    $display("%s: %0d entries offered to lane 2, per lane %0d %0d %0d %0d in %0d cycles",
+             test_name, offered, lane_applied[0], lane_applied[1], lane_applied[2],
+             lane_applied[3], cycle - start);
+    if (lane_applied[2] != offered) fail("lane 2 did not take every entry");
+    if (lane_applied[0] + lane_applied[1] + lane_applied[3] != 0) fail("entries in other lanes");
+    if (count_state_dropped != 0) fail("cells dropped at one entry a cycle in one lane");
+
+    // One flow three times in one cell, stamps 3, 2, 4 ahead: the middle one
+    // is stale
+    stale_before = count_stale_state;
+    entries.delete();
+    entries.push_back(make_entry(
+                      rows[0],
+                      LevelLow,
+                      4096,
+                      raw_stamp[source][rows[0]] + 16'd3,
+                      raw_granted[source][rows[0]],
+                      '0
+                      ));
+    entries.push_back(make_entry(
+                      rows[0],
+                      LevelLow,
+                      2048,
+                      raw_stamp[source][rows[0]] + 16'd2,
+                      raw_granted[source][rows[0]],
+                      '0
+                      ));
+    entries.push_back(make_entry(
+                      rows[0],
+                      LevelLow,
+                      8192,
+                      raw_stamp[source][rows[0]] + 16'd4,
+                      raw_granted[source][rows[0]],
+                      '0
+                      ));
+    send_entries(source, 1'b0, session, entries);
+    wait_input_idle();
+    repeat (40) @(negedge clk);
+    if (count_stale_state != stale_before + 1) begin
+      fail($sformatf(
+           "%0d stale entries in a reordered run of one flow", count_stale_state - stale_before));
+    end
+  endtask
+
+  // Two cells in a row in which every VOQ returns bytes: every refund must
+  // reach the buckets at once and the tag update lane through the queues
+  aln_csched_pkg::grant_t tag_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.tag_refund.valid) tag_log.push_back(u_dut.tag_refund);
+  end
+
+  task automatic test_tag_refunds();
+    int sources[$] = '{40, 41};
+    aln_session_t sessions[2];
+    longint unsigned bucket_bytes = 0;
+    longint unsigned tag_bytes = 0;
+    aln_voq_state_entry_t entries[$];
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate  = 16'(MaxRate);
+    regs.root_rate  = 16'(MaxRate);
+    foreach (sources[index]) raw_sync(sources[index], sessions[index]);
+    foreach (sources[index]) begin
+      entries.delete();
+      for (int row = 0; row < EntriesPerVoqCell; row++) begin
+        entries.push_back(make_entry(row, LevelLow, 512, 16'd2, '0, '0));
+      end
+      send_entries(sources[index], 1'b0, sessions[index], entries);
+    end
+    foreach (sources[index]) begin
+      for (int row = 0; row < EntriesPerVoqCell; row++) wait_grant(sources[index], row, 24'd1);
+    end
+    refund_log.delete();
+    tag_log.delete();
+
+    foreach (sources[index]) begin
+      entries.delete();
+      for (int row = 0; row < EntriesPerVoqCell; row++) begin
+        entries.push_back(make_entry(row, LevelEmpty, 0, 16'd3, 24'd1, 32'(100 + row)));
+      end
+      send_entries(sources[index], 1'b0, sessions[index], entries);
+    end
+    wait_input_idle();
+    repeat (80) @(negedge clk);
+    foreach (refund_log[index]) bucket_bytes += refund_log[index].bytes;
+    foreach (tag_log[index]) tag_bytes += tag_log[index].bytes;
+    $display("%s: %0d refunds of %0d bytes to the buckets, %0d of %0d bytes to the tags",
+             test_name, refund_log.size(), bucket_bytes, tag_log.size(), tag_bytes);
+    if (refund_log.size() != 2 * EntriesPerVoqCell) fail("refunds missing at the buckets");
+    if (tag_log.size() != 2 * EntriesPerVoqCell) fail("refunds missing at the tags");
+    if (tag_bytes != bucket_bytes) fail("tag refund bytes differ from the bucket refunds");
   endtask
 
   // ---------------------------------------------------------------------
@@ -1955,7 +2168,7 @@ module tb_aln_csched;
         raw_granted[source][row] = '0;
         raw_stamp[source][row]   = 16'd1;
       end
-      granted_total[source] = 0;
+      granted_total[source]  = 0;
       returned_total[source] = 0;
     end
     reset_dut();
@@ -2135,8 +2348,35 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds"}))
       fail("unknown test");
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_lane_rate") begin
+      watchdog_limit = 200000;
+      test_lane_rate();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_lane_skew") begin
+      watchdog_limit = 200000;
+      test_lane_skew();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_tag_refunds") begin
+      watchdog_limit = 200000;
+      test_tag_refunds();
+      finish_test();
+    end
   end
 
 endmodule

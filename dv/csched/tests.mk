@@ -1,12 +1,13 @@
 CSCHED_TESTS := csched_grant csched_quantum csched_pool csched_stamp csched_pack \
   csched_session csched_session_traffic csched_lost csched_returned csched_shaping \
   csched_open_burst csched_entry_rate csched_late_fresh csched_lost_announce \
-  csched_pool_write csched_audit csched_refund csched_overflow
+  csched_pool_write csched_audit csched_refund csched_overflow csched_lane_rate \
+  csched_lane_skew csched_tag_refunds
 TESTS += $(CSCHED_TESTS)
 
 CSCHED_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_csched_pkg.sv \
   rtl/egress/aln_csched_cells.sv rtl/egress/aln_csched_session.sv \
-  rtl/egress/aln_csched_entry.sv rtl/egress/aln_csched_flow.sv \
+  rtl/egress/aln_csched_lane.sv rtl/egress/aln_csched_entry.sv rtl/egress/aln_csched_flow.sv \
   rtl/egress/aln_csched_wfq_min.sv rtl/egress/aln_csched_shaper.sv \
   rtl/egress/aln_csched_class.sv rtl/egress/aln_csched_wfq_tags.sv \
   rtl/egress/aln_csched_grant.sv rtl/egress/aln_csched_pool.sv \

@@ -32,6 +32,18 @@ module tb_aln_csched_grant;
   logic pick_ready = 1'b0;
   flow_t pick_flow;
 
+  // The model gives one update and one refund a cycle, on the port of the
+  // entry lane that owns the flow's source
+  bit_update_t [EntryLanes-1:0] lane_updates;
+  grant_t [EntryLanes-1:0] lane_refunds;
+
+  always_comb begin
+    lane_updates = '0;
+    lane_refunds = '0;
+    lane_updates[lane_of(entry_update.flow)] = entry_update;
+    lane_refunds[lane_of(refund.flow)] = refund;
+  end
+
   aln_csched_grant u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -39,10 +51,11 @@ module tb_aln_csched_grant;
       .enable_i      (enable),
       .queue_room_i  (queue_room),
       .bit_update_i  (bit_update),
-      .entry_update_i(entry_update),
+      .entry_update_i(lane_updates),
       .column_clear_i(column_clear),
       .grant_i       (grant),
-      .refund_i      (refund),
+      .refund_i      (lane_refunds),
+      .tag_refund_i  (refund),
       .pick_valid_o  (pick_valid),
       .pick_ready_i  (pick_ready),
       .pick_flow_o   (pick_flow)
@@ -200,17 +213,18 @@ module tb_aln_csched_grant;
     return (packets == 0) ? bytes : packets * packet_bytes[flow];
   endfunction
 
-  function automatic void start_flow(input int flow, input int unsigned need, input int unsigned packet);
+  function automatic void start_flow(input int flow, input int unsigned need,
+                                     input int unsigned packet);
     active[flow] = 1'b1;
     need_bytes[flow] = need;
     packet_bytes[flow] = packet;
     last_grant_cycle[flow] = cycle;
-    source_events.push_back('{due: cycle, flow: flow, refund_bytes: 0, report: 1'b1});
+    source_events.push_back('{due: cycle, flow : flow, refund_bytes: 0, report: 1'b1});
   endfunction
 
   function automatic void stop_flow(input int flow);
     active[flow] = 1'b0;
-    source_events.push_back('{due: cycle, flow: flow, refund_bytes: 0, report: 1'b1});
+    source_events.push_back('{due: cycle, flow : flow, refund_bytes: 0, report: 1'b1});
   endfunction
 
   // Pick decision, with the pool room and the claim rule of the flow pipeline
@@ -256,14 +270,14 @@ module tb_aln_csched_grant;
       used = used_of(flow, bytes);
       pool_releases.push_back('{due: cycle + round_trip + delivery, bytes: used});
       if (turnaround >= round_trip) begin
-        source_events.push_back('{due: cycle + round_trip, flow: flow, refund_bytes: bytes - used,
-                                  report: 1'b1});
+        source_events.push_back('{due: cycle + round_trip, flow : flow,
+                                refund_bytes: bytes - used, report: 1'b1});
       end else begin
-        source_events.push_back('{due: cycle + turnaround, flow: flow, refund_bytes: 0,
-                                  report: 1'b1});
+        source_events.push_back('{due: cycle + turnaround, flow : flow, refund_bytes: 0,
+                                report: 1'b1});
         if (bytes != used) begin
-          source_events.push_back('{due: cycle + round_trip, flow: flow,
-                                    refund_bytes: bytes - used, report: 1'b0});
+          source_events.push_back('{due: cycle + round_trip, flow : flow,
+                                  refund_bytes: bytes - used, report: 1'b0});
         end
       end
     end
@@ -277,7 +291,7 @@ module tb_aln_csched_grant;
     entry_update.eligible = model_eligible[entry.flow];
     if (entry.refund_bytes != 0) begin
       refund.valid = 1'b1;
-      refund.flow = flow_t'(entry.flow);
+      refund.flow  = flow_t'(entry.flow);
       refund.bytes = grant_bytes_t'(entry.refund_bytes);
       refunded_bytes[entry.flow] += entry.refund_bytes;
       pool_used -= entry.refund_bytes;
@@ -291,7 +305,7 @@ module tb_aln_csched_grant;
     if (rst_n && pick_valid && pick_ready) begin
       took_last = 1'b1;
       picks_taken++;
-      picks.push_back('{due: cycle + DecideCycles, flow: int'(pick_flow)});
+      picks.push_back('{due: cycle + DecideCycles, flow : int'(pick_flow)});
     end
     if (!rst_n && pick_valid !== 1'b0) fail("pick offered in reset");
   end
@@ -346,9 +360,9 @@ module tb_aln_csched_grant;
 
   function automatic void open_window();
     window_start = cycle;
-    for (int flow = 0; flow < Flows; flow++) begin
+    for (int flow = 0; flow < Flows; flow ++) begin
       base_charged[flow] = charged(flow);
-      longest_gap[flow]  = 0;
+      longest_gap[flow] = 0;
       last_grant_cycle[flow] = cycle;
     end
   endfunction
@@ -363,7 +377,8 @@ module tb_aln_csched_grant;
 
   // Two flows that stay eligible differ in charged bytes over weight by at
   // most twice the largest grant over each weight
-  function automatic void check_pair(input int first, input int second, input int unsigned first_weight,
+  function automatic void check_pair(input int first, input int second,
+                                     input int unsigned first_weight,
                                      input int unsigned second_weight, input string level);
     real first_norm;
     real second_norm;
@@ -373,20 +388,20 @@ module tb_aln_csched_grant;
     first_norm = real'(window_bytes(first)) / real'(first_weight);
     second_norm = real'(window_bytes(second)) / real'(second_weight);
     bound = 2.0 * real'(largest) / real'(first_weight) + 2.0 * real'(largest) / real'(second_weight);
-    $display("  %s pair %0d (weight %0d, %0d bytes) and %0d (weight %0d, %0d bytes): gap %0.1f, bound %0.1f",
-             level, first, first_weight, window_bytes(first), second, second_weight,
-             window_bytes(second), (first_norm > second_norm) ? first_norm - second_norm :
-             second_norm - first_norm, bound);
+    $display(
+        "  %s pair %0d (weight %0d, %0d bytes) and %0d (weight %0d, %0d bytes): gap %0.1f, bound %0.1f",
+        level, first, first_weight, window_bytes(first), second, second_weight, window_bytes(second
+        ), (first_norm > second_norm) ? first_norm - second_norm : second_norm - first_norm, bound);
     if (first_norm > second_norm + bound || second_norm > first_norm + bound) begin
       fail($sformatf("%s share of flows %0d and %0d beyond the bound", level, first, second));
     end
   endfunction
 
   // The same bound for two classes, from their summed bytes
-  function automatic void check_sums(input longint unsigned first_bytes, input int unsigned first_weight,
-                                     input longint unsigned second_bytes,
-                                     input int unsigned second_weight, input int unsigned largest,
-                                     input string level);
+  function automatic void check_sums(
+      input longint unsigned first_bytes, input int unsigned first_weight,
+      input longint unsigned second_bytes, input int unsigned second_weight,
+      input int unsigned largest, input string level);
     real first_norm;
     real second_norm;
     real bound;
@@ -395,7 +410,8 @@ module tb_aln_csched_grant;
     bound = 2.0 * real'(largest) / real'(first_weight) + 2.0 * real'(largest) / real'(second_weight);
     $display("  %s sums %0d (weight %0d) and %0d (weight %0d): gap %0.1f, bound %0.1f", level,
              first_bytes, first_weight, second_bytes, second_weight,
-             (first_norm > second_norm) ? first_norm - second_norm : second_norm - first_norm, bound);
+             (first_norm > second_norm) ? first_norm - second_norm : second_norm - first_norm,
+             bound);
     if (first_norm > second_norm + bound || second_norm > first_norm + bound) begin
       fail($sformatf("%s shares beyond the bound", level));
     end
@@ -423,7 +439,7 @@ module tb_aln_csched_grant;
 
   function automatic longint unsigned port_bytes(input int port);
     longint unsigned total = 0;
-    for (int flow = 0; flow < Flows; flow++) begin
+    for (int flow = 0; flow < Flows; flow ++) begin
       if (port_of(flow) == port) total += window_bytes(flow);
     end
     return total;
@@ -433,10 +449,11 @@ module tb_aln_csched_grant;
   function automatic void check_rate_limit(input longint unsigned bytes, input logic [15:0] rate,
                                            input string name);
     real limit;
-    limit = rate_bytes(rate) * real'(cycle - window_start) + real'(TokenCapBytes) + real'(regs.need_cap) +
-        real'(quantum());
+    limit = rate_bytes(rate) * real'(cycle - window_start) + real'(TokenCapBytes) +
+        real'(regs.need_cap) + real'(quantum());
     if (real'(bytes) > limit) begin
-      fail($sformatf("%s charged %0d bytes, more than its rate allows (%0.0f)", name, bytes, limit));
+      fail($sformatf("%s charged %0d bytes, more than its rate allows (%0.0f)", name, bytes, limit
+           ));
     end
   endfunction
 
@@ -447,8 +464,12 @@ module tb_aln_csched_grant;
   function automatic void check_gaps(input int flows[$], input longint unsigned limit);
     foreach (flows[index]) begin
       if (longest_gap[flows[index]] > limit) begin
-        fail($sformatf("flow %0d waited %0d cycles for a grant, limit %0d", flows[index],
-                       longest_gap[flows[index]], limit));
+        fail($sformatf(
+             "flow %0d waited %0d cycles for a grant, limit %0d",
+             flows[index],
+             longest_gap[flows[index]],
+             limit
+             ));
       end
     end
   endfunction
@@ -513,10 +534,10 @@ module tb_aln_csched_grant;
 
   // A strict class takes the whole port, and the others share it when it stops
   task automatic test_strict();
-    int strict_flow = flow_id(0, 0, 7);
-    int low_flow = flow_id(1, 0, 0);
-    int mid_flow = flow_id(2, 0, 1);
-    int strict_low_flow = flow_id(3, 0, 5);
+    int  strict_flow = flow_id(0, 0, 7);
+    int  low_flow = flow_id(1, 0, 0);
+    int  mid_flow = flow_id(2, 0, 1);
+    int  strict_low_flow = flow_id(3, 0, 5);
     real strict_part;
     regs.class_strict[0] = 8'hA0;
     start_flow(strict_flow, 2048, 0);
@@ -586,18 +607,20 @@ module tb_aln_csched_grant;
     open_window();
     run_cycles(30000);
     check_pair(first, second, 1, 1, "source");
-    check_sums(window_bytes(first) + window_bytes(second), 1, window_bytes(other), 1, 2048, "class");
+    check_sums(window_bytes(first) + window_bytes(second), 1, window_bytes(other), 1, 2048,
+               "class");
     check_gaps(flows, 2000);
 
     run_cycles(random_range(1, 97));
-    regs.source_weight[0] = 8'd3;
+    regs.source_weight[0]   = 8'd3;
     regs.class_weight[0][1] = 8'd2;
     run_cycles(3000);
     open_window();
     run_cycles(40000);
     check_pair(first, second, 3, 1, "source");
     if (window_bytes(first) + window_bytes(second) == 0) fail("class 0 starved");
-    check_sums(window_bytes(first) + window_bytes(second), 1, window_bytes(other), 2, 2048, "class");
+    check_sums(window_bytes(first) + window_bytes(second), 1, window_bytes(other), 2, 2048,
+               "class");
     check_gaps(flows, 4000);
     if (port_fill(0) < 0.95) fail($sformatf("port filled to %0.3f only", port_fill(0)));
 
@@ -627,8 +650,8 @@ module tb_aln_csched_grant;
     int big_flow = flow_id(0, 0, 0);
     int flows[$];
     regs.pool_bytes = 24'd20480;
-    regs.port_rate = 16'hFFFF;
-    regs.root_rate = 16'hFFFF;
+    regs.port_rate  = 16'hFFFF;
+    regs.root_rate  = 16'hFFFF;
     start_flow(big_flow, 16384, 0);
     for (int source = 1; source <= 8; source++) begin
       int little_flow = flow_id(source, (source <= 4) ? 0 : 1, 0);
@@ -702,7 +725,8 @@ module tb_aln_csched_grant;
     open_window();
     run_cycles(20000);
     check_gaps(flows, 20000);
-    if (real'(window_bytes(blocked)) < 0.9 * real'(port_bytes(0))) fail("source 0 not served again");
+    if (real'(window_bytes(blocked)) < 0.9 * real'(port_bytes(0)))
+      fail("source 0 not served again");
   endtask
 
   // One flow runs alone at the largest rate until the virtual times have
@@ -725,8 +749,8 @@ module tb_aln_csched_grant;
     start_flow(other_class, 16384, 0);
     open_window();
     run_cycles(40000);
-    $display("  after the return: %0d, %0d and %0d bytes", window_bytes(runner),
-             window_bytes(sleeper), window_bytes(other_class));
+    $display("  after the return: %0d, %0d and %0d bytes", window_bytes(runner), window_bytes(
+             sleeper), window_bytes(other_class));
     check_gaps(flows, 3000);
     check_pair(runner, sleeper, 1, 1, "source");
     check_sums(window_bytes(runner) + window_bytes(sleeper), 1, window_bytes(other_class), 1, 16384,
@@ -749,13 +773,14 @@ module tb_aln_csched_grant;
       check_rate_limit(port_bytes(port), regs.port_rate, $sformatf("port %0d", port));
     end
     check_rate_limit(total, regs.root_rate, "root");
-    $display("  root filled to %0.4f", real'(total) / (rate_bytes(regs.root_rate) *
-                                                        real'(cycle - window_start)));
+    $display("  root filled to %0.4f", real'(total) / (rate_bytes(regs.root_rate
+             ) * real'(cycle - window_start)));
     if (real'(total) < 0.95 * rate_bytes(regs.root_rate) * real'(cycle - window_start)) begin
       fail("root not filled");
     end
     for (int port = 0; port < 4; port++) begin
-      if (real'(port_bytes(port)) < 0.2 * real'(total)) fail($sformatf("port %0d underserved", port));
+      if (real'(port_bytes(port)) < 0.2 * real'(total))
+        fail($sformatf("port %0d underserved", port));
     end
   endtask
 
@@ -784,17 +809,17 @@ module tb_aln_csched_grant;
       int source = int'(random_range(0, Sources - 1));
       run_cycles(random_range(3000, 9000));
       clear_request = source;
-      queue_room[random_range(0, Sources - 1)] = 1'b0;
+      queue_room[random_range(0, Sources-1)] = 1'b0;
       run_cycles(random_range(2, 600));
       queue_room = '1;
       enable[source] = 1'b1;
       for (int row = 0; row < Rows; row++) begin
         if (active[source*Rows+row]) begin
-          source_events.push_back('{due: cycle, flow: source * Rows + row, refund_bytes: 0,
-                                    report: 1'b1});
+          source_events.push_back('{due: cycle, flow : source * Rows + row, refund_bytes: 0,
+                                  report: 1'b1});
         end
       end
-      if (round % 4 == 3) regs.class_strict[random_range(0, NumPorts - 1)] = 8'(random32());
+      if (round % 4 == 3) regs.class_strict[random_range(0, NumPorts-1)] = 8'(random32());
     end
     run_cycles(5000);
     root_total = 0;
@@ -816,7 +841,7 @@ module tb_aln_csched_grant;
     random_state = seed_of(test_name);
     regs = default_regs();
     enable = '1;
-    for (int flow = 0; flow < Flows; flow++) begin
+    for (int flow = 0; flow < Flows; flow ++) begin
       active[flow] = 1'b0;
       need_bytes[flow] = 0;
       packet_bytes[flow] = 0;
