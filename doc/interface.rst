@@ -1516,25 +1516,37 @@ later "backlogged" one on another link does no harm. When an entry is applied,
 the increase of ``returned_bytes`` over the previous echo is released from the
 pool and refunded to the flow's port and the root (`Grant selection`_).
 
-VOQ-state cells enter a queue of 64 cells, and their entries are applied in
-arrival order, one a cycle, whatever the grants do. A cell of n entries takes
-n cycles, and one more when it opens, closes, synchronizes or announces a
-session. ``voq_state_ready`` is high from the end of initialization on. A cell
-that finds the queue full is dropped and counted (``state_dropped``), and its
-source is asked to resend with ``resend`` = 1 in a credit cell. One such
-request goes out per ``CREDIT_REFRESH`` cycles over all sources, because each
-can bring back 128 entries, and the others wait their turn. Entries hold
-absolute state with stamps, so the entries the source then sends again repair
-everything the dropped cell carried. Cells of one source are never
-applied out of arrival order, and a drop can only remove whole cells.
+VOQ-state cells enter a queue of 64 cells and are checked in arrival order.
+Their entries are applied by four entry lanes, each one entry a cycle,
+whatever the grants do. Every flow belongs to one lane, whose number is the
+exclusive or of the low two bits of the source card, the port and the class.
+The lanes take entries from a window of the two
+oldest cells, each the oldest entry of its own flows, so the entries of one
+flow are applied in arrival order and a cell of n entries spread evenly over
+the lanes takes about n / 4 cycles. A cell that opens, closes, synchronizes
+or announces a session waits until the window is empty, its session step
+takes one cycle alone, and its entries follow. ``voq_state_ready`` is high
+from the end of initialization on. A cell that finds the queue full is
+dropped and counted (``state_dropped``), and its source is asked to resend
+with ``resend`` = 1 in a credit cell. One such request goes out per
+``CREDIT_REFRESH`` cycles over all sources, because each can bring back 128
+entries, and the others wait their turn. Entries hold absolute state with
+stamps, so the entries the source then sends again repair everything the
+dropped cell carried. A drop can only remove whole cells.
 
-Sixty-three sources each sending one full cell at once (882 entries) fit in the
-queue and are applied within 882 cycles. Sustained, one entry a cycle is
-below what the links may carry: 63 sources sending 241-byte packets at 95%
-produce about 1.4 entries a cycle unless they merge the entries of a VOQ, and
-63 sources adopting a new session at once send up to 128 entries each. Such
-bursts are handled by the drops and resend requests above, at the cost of a
-delay for the needs they carry.
+The four lanes take up to 4 entries a cycle. At 241-byte packets and 95% load
+from all 63 sources most VOQs toward us are sparse, and each packet costs two
+entries (the need of its first quantum, then the empty level with the rest of
+the quantum returned). The sources then send about 1.2 entries a cycle in 0.5
+cells a cycle, so each lane is busy in about a third of its cycles.
+Sixty-three sources each sending one full cell at once (882 entries) fit in
+the queue. One source can give one lane at most one
+full cell per ``VOQ_STATE_PACK`` cycles (0.22 entries a cycle), and four
+consecutive card numbers in one (port, class), like four consecutive classes
+of one source and port, always fall in four different lanes. Longer
+excesses, such as 63 sources adopting a new session at once and sending up
+to 128 entries each, are handled by the drops and resend requests above, at
+the cost of a delay for the needs they carry.
 
 A flow whose level is not empty has
 
@@ -1675,12 +1687,15 @@ released:
 * when a source's ``returned_bytes`` grows,
 * when a session of a source opens or closes (the source's whole share).
 
-Neither the total nor a share goes below zero. The bytes of a cell lost on the
+Neither the total nor a share goes below zero. A release of a source that
+arrives after its session step finds the share cleared and takes nothing,
+because the total is the sum of the shares and a new session holds no grant
+until its source is synchronized. The bytes of a cell lost on the
 way stay counted until the source's next session, because the audit does not
 release bytes yet.
 
 ``POOL_BYTES`` may be written at any time. The room is the new size less the
-bytes held, and is used by decisions from the third cycle after the write.
+bytes held, and is used by decisions from the fourth cycle after the write.
 Nothing already held is released or cut by a write. After a reduction below
 the bytes held no grant is made until releases bring the bytes held under the
 new size. Note that a size below the larger of ``NEED_CAP`` and 9,216, plus
@@ -2118,6 +2133,11 @@ Where requests meet
        are kept.
    * - Full VOQ-state queue and an arriving cell
      - The cell is dropped and its source asked to resend
+   * - Entries of different lanes in one cycle
+     - All are applied. Their refunds of one port are added into the bucket
+       together. Their tag refunds wait in a queue of 16 per lane and reach
+       the tags one a cycle, and one that finds its queue full refunds the
+       buckets but not the tags.
    * - Pool release and grant in one cycle
      - Both applied. A grant may see the release one cycle late.
    * - Grant and refund in one cycle, also of one flow
@@ -3262,7 +3282,8 @@ Five formats are shared by several classes:
      - [3:0]
      - Cause: 1 alignment lost, 2 handshake timeout, 3 retrain timeout,
        4 inconsistent training word, 5 training word received in UP,
-       6 oldest cell outlived its replays, 7 ``LINK_ENABLE`` cleared
+       6 oldest cell outlived its replays, 7 ``LINK_ENABLE`` cleared,
+       8 error rate after a retrain (see `Error-rate retrain`_)
    * - CELL
      - [29:24], [18:16]
      - ``src_card`` and ``tclass`` (the context) of the cell
