@@ -679,8 +679,8 @@ Credit scheduling
 
 ``aln_csched`` keeps the 8,192 credit flows in tables that are split by who
 writes them, so that VOQ-state entries and grants never wait for each other.
-The entry path takes one entry every cycle and never stalls. It applies an
-entry only if its stamp is newer, keeps the flow's level, need and
+The entry path runs in four lanes, and each lane takes one entry every cycle
+and never stalls. It applies an entry only if its stamp is newer, keeps the flow's level, need and
 ``received`` echo, releases the growth of ``returned_bytes`` from the pool and
 hands the same bytes to the grant selection as a refund for the flow's port.
 The grant path takes a pick at most every second cycle, reads the demand and
@@ -724,13 +724,42 @@ Every flow has two valid bits in flops, one for the stamp and demand tables
 and one for the issued table. A flow whose bit is clear reads as cleared, so
 the tables need no clearing sweep, and a whole source is cleared in one cycle.
 
-VOQ-state cells wait in a 64-cell queue in front of the entry path. A cell of
-n entries takes n cycles, plus one when it changes a session. The queue never
-refuses a cell. When it is full the cell is dropped and counted, and a later
-credit cell to that source carries a resend request, which makes the source
-queue an entry for every VOQ toward us that is not empty. One request goes out
-per refresh interval over all sources, so the requests cannot feed the
-overflow they answer.
+VOQ-state cells wait in a 64-cell queue in front of the entry path. One lane
+was not enough. At 241-byte packets from all 63 peers nearly every VOQ
+toward us is sparse, so each packet costs two entries, one for the need of
+its first quantum and one for the empty level with the 271 returned bytes.
+An instrumented run of ``sim_241_95`` counted 1.22 entries a cycle in 0.49
+cells a cycle from the peers against the one entry a cycle we applied. The
+queue sat full, 2,355 of about 16,500 cells were dropped, and the flows they
+described waited for resend requests.
+
+So each flow now belongs to one of four lanes, picked by the exclusive or of
+the low two bits of its source card, port and class. Four consecutive cards
+of one (port, class), or four consecutive classes of one source, always land
+in four different lanes, so neither a few busy sources nor one busy port
+loads a single lane. Each lane has its own bank of the stamp, demand and
+issued-copy tables (2,048 flows each, the same size in all) and its own
+four-stage pipeline, the same as the single entry path of the first build. The
+grant path reads and writes the bank of its flow's lane. Because a flow
+never changes lane, no lane forwards to another and the dirty rule above
+holds per lane.
+
+The session check still runs once per cell in arrival order. Applied cells
+go to a window of the two oldest cells, and each lane takes the oldest
+pending entry of its own flows from it every cycle, so the entries of one
+flow keep their order. A cell with a session step waits for an empty window,
+its step goes out alone in one cycle, and its entries follow. The lanes
+report in the same cycle. Eligibility bits are flops and take four updates.
+The pool adds the returned bytes of all lanes per share in a stage of its
+own, the port buckets add the refunds of one port in another, and the tag
+refunds wait in a queue of 16 per lane in front of the single tag update
+lane.
+
+The queue never refuses a cell. When it is full the cell is dropped and
+counted, and a later credit cell to that source carries a resend request,
+which makes the source queue an entry for every VOQ toward us that is not
+empty. One request goes out per refresh interval over all sources, so the
+requests cannot feed the overflow they answer.
 
 Grants are packed per source card into credit cells, up to 52 entries, with a
 packing timer. Every credit cell also carries the receive points of that
@@ -834,6 +863,23 @@ next visit, with no grant between them, gets its unchanged ``issued`` count
 queued again, and the repair is counted. The source applies only the
 difference to its own ``received``, so a re-sent count can never add credit.
 The audit does not yet release pool bytes of cells that never arrived.
+
+The repair we plan for those bytes compares cumulative byte counts per
+context on both sides. The source adds to each VOQ-state cell a context
+report in the spare bytes of its last word: a class, the context sequence s
+of the next packet start in that class, and the payload bytes it has
+segmented into the context in this session up to s. It sends a report only
+once its segmenter has applied the session's restart, so both numbers belong
+to the session in the header. Reorder counts, per context, the payload bytes
+of every cell whose pool bytes it has already released (released with its
+packet, dropped at a timeout or skipped late). The scheduler keeps the
+latest report per context, ignores one whose s is not between E and E + W
+when it arrives, and when E reaches exactly s it releases sent minus seen
+minus what it has already released for that context, if that lies between 1
+and W x 240 bytes, and adds it to the released amount. If E jumps past s the
+report is dropped and the next one used. The repair needs the report field
+at the source, the count in reorder and the table of 512 reports here, and
+none of the three is built yet.
 
 Reachability
 ~~~~~~~~~~~~
@@ -1021,11 +1067,10 @@ At 425 MHz, 800 Gb/s is 235.3 bytes a cycle.
      - up to 1.4 full cells a cycle
      - 2
    * - VOQ-state entries at the scheduler
-     - about 1.4 a cycle at 241-byte packets from 63 sources unless the
-       sources merge entries per VOQ, and up to 128 from each source when
-       it adopts a session
-     - 1 a cycle behind a 64-cell queue, overflow dropped and asked for
-       again
+     - 1.22 a cycle in 0.49 cells at 241-byte packets from 63 sources
+       (measured), and up to 128 from each source when it adopts a session
+     - 4 a cycle in four lanes behind a 64-cell queue, overflow dropped and
+       asked for again
    * - Grant decisions and audit visits
      - grants at most one every second cycle
      - audit in the other cycles
@@ -1071,6 +1116,8 @@ At the slow corner of ASAP7 a 32-bit add takes about 1.1 ns, so a 2.353 ns
 stage holds about two adds. Every RAM read is registered before use, SECDED
 decode has a stage of its own, and the spray shortlist, the 64-way WFQ
 minimum, the 256-bit find-first and the 24-to-2 merge are all pipelined.
+The credit scheduler registers the configuration once where it enters, so
+none of its paths starts at the block's input ports.
 
 Reset
 -----

@@ -499,7 +499,8 @@ Review of the second full-load changes
 
 The second round of changes (detail words for every error class, a class of
 its own for damping suppression, error injection into the two large buffers,
-and further pipelining) was again written into the plan first and reviewed
+further pipelining, and four entry lanes in the credit scheduler) was again
+written into the plan first and reviewed
 on paper against the requirements and the changed plan only. Each row gives
 the case the reviewer worked through, and the status says what was built and
 which test covers it.
@@ -571,6 +572,57 @@ which test covers it.
      - Map, Errors table and class table updated.
      - Fixed. ``csr_regs`` reads every register of the generated header,
        0x4E4 included, and checks the error response on every other address.
+   * - R5-7
+     - The planned pool-byte audit releases the cumulative loss again at
+       every report, because the bytes it has released never enter its
+       comparison. One lost cell drains 240 bytes from the pool per report.
+     - High, over-grant
+     - The scheduler keeps the bytes it has already released per context and
+       releases only sent minus seen minus that amount.
+     - Open. The plan carries the fix, and the pool-byte audit is not built.
+   * - R5-8
+     - Cells skipped as late tails release their bytes but were not in the
+       reorder count, so their bytes would leave the pool twice.
+     - Medium, over-grant
+     - The reorder count covers every cell whose bytes the pool already
+       released: released, dropped at a timeout and skipped.
+     - Open. In the plan, not built.
+   * - R5-9
+     - A report sent right after a session adoption can pair the old
+       context's sequence with the old byte count, and the new session's
+       smaller cells then release bytes still held.
+     - Medium, over-grant
+     - A report is sent only once the segmenter has applied the restart, and
+       one whose sequence is outside E to E + W on arrival is ignored.
+     - Open. In the plan, not built.
+   * - R5-10
+     - Lanes keyed by card number modulo 4 put sixteen busy sources of
+       cards 0, 4, ..., 60 into one lane, which again sees about 1.9 entries
+       a cycle at 241-byte packets.
+     - Medium, target miss
+     - Lanes are keyed by flow, the exclusive or of the low bits of card,
+       port and class. The session check stays once per cell in front of a
+       two-cell window, and a session step is a barrier for all lanes.
+     - Fixed. ``csched_lane_rate`` sends full cells from cards 0, 4, ..., 60
+       at 3.5 entries a cycle with no drop and even lanes,
+       ``csched_lane_skew`` loads one lane alone, and ``sim_241_95``.
+   * - R5-11
+     - With one waiting tag refund per lane, two lanes refunding every cycle
+       lose about half of their tag refunds.
+     - Low, share drift
+     - A queue of 16 tag refunds per lane, served in rotation.
+     - Fixed. ``csched_tag_refunds`` checks 28 refunds of two cells at the
+       buckets and at the tags.
+   * - R5-12
+     - A returned amount of source S that reaches the pool after S's session
+       step releases S's share could take its bytes from the total a second
+       time.
+     - Medium, over-grant
+     - None needed. The total is the sum of the shares, a share never goes
+       below zero, and a new session holds no grant before its source is
+       synchronized, so a late release takes nothing. The specification says
+       so under Reservation pool.
+     - No change. Not covered by a directed test.
    * - R5-13
      - Per-packet charging would charge a command issued before an adoption,
        and its discarded packets, to the new session, eat its first grants
