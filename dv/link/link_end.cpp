@@ -140,6 +140,13 @@ void RtlEnd::sample(uint64_t cycle) {
   for (int bit = 0; bit < kTxEventCount; ++bit) ltx_events_[bit] += (top_->ltx_events_o >> bit) & 1;
   for (int bit = 0; bit < kRxEventCount; ++bit) lrx_events_[bit] += (top_->lrx_events_o >> bit) & 1;
   for (int bit = 0; bit < kMgrEventCount; ++bit) lmgr_events_[bit] += (top_->lmgr_events_o >> bit) & 1;
+
+  // Detail words: ECC in the low 32 bits of the transmitter's, and the
+  // failure and rescue ECC words of the link manager's
+  uint64_t tx_ecc = (1ull << kTxEccUncorrectable) | (1ull << kTxEccCorrected);
+  if (top_->ltx_events_o & tx_ecc) ring_ecc_detail = static_cast<uint32_t>(top_->ltx_detail_o);
+  if ((top_->lmgr_events_o >> kMgrRescueEccDrop) & 1) rescue_ecc_detail = top_->lmgr_detail_o[0];
+  if ((top_->lmgr_events_o >> kMgrLinkFailed) & 1) failure_detail = top_->lmgr_detail_o[2];
 }
 
 void RtlEnd::rising_edge() {

@@ -277,6 +277,10 @@ class RtlEnd {
   uint64_t lrx_event(int bit) const { return lrx_events_[bit]; }
   uint64_t lmgr_event(int bit) const { return lmgr_events_[bit]; }
   std::string event_summary() const;
+  // Capture detail words of the last event of each kind
+  uint32_t ring_ecc_detail = 0;
+  uint32_t rescue_ecc_detail = 0;
+  uint32_t failure_detail = 0;
 
   void set_link_enable(bool enable);
   void set_damping(const DampConfig& damp);

@@ -922,6 +922,10 @@ Result ring_ecc(const std::string& seed) {
     expect(bench, null_cell, "a null cell of 16 words in its place on the replay" + where);
     expect(bench, bench.a->ltx_event(kTxEccUncorrectable) > uncorrectable, "an uncorrectable error counted" + where);
     expect(bench, bench.a->ltx_event(kTxNakReceived) > naks, "a Nak for the inverted CRC" + where);
+    uint32_t detail = bench.a->ring_ecc_detail;
+    expect(bench, static_cast<int>((detail >> 16) & 0xfff) == seq % kRingSlots && static_cast<int>((detail >> 12) & 0xf) == word &&
+                      (detail & 0x1ff) != 0,
+           "the ECC detail to name the slot and word with a syndrome" + where);
   }
 
   // A single-bit error is corrected
@@ -951,7 +955,7 @@ Result ring_ecc(const std::string& seed) {
   bench.run_until([&]() { return bench.a_sent.delivered() == delivered + 1; }, 2000, "the cell after the null cell");
 
   // A damaged cell found at rescue is dropped
-  hold_and_flip(3, 2, true);
+  int damaged_seq = hold_and_flip(3, 2, true);
   bench.far_to_a.blackout = true;
   bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > 1; }, 1200, "failure by alignment loss");
   bench.far_to_a.filter = nullptr;
@@ -959,6 +963,11 @@ Result ring_ecc(const std::string& seed) {
   bench.run_until([&]() { return bench.a->state() == kDown; }, 500, "A to reach DOWN");
   bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the failure");
   expect(bench, bench.a->lmgr_event(kMgrRescueEccDrop) == rescue_drops + 1, "the damaged cell dropped at rescue");
+  expect(bench, static_cast<int>((bench.a->rescue_ecc_detail >> 16) & 0xfff) == damaged_seq % kRingSlots &&
+                    ((bench.a->rescue_ecc_detail >> 12) & 0xf) == 3,
+         "the rescue ECC detail to name the slot and word 3");
+  expect(bench, (bench.a->failure_detail & 0xf) == 1 && ((bench.a->failure_detail >> 4) & 0xf) == kUp,
+         "the failure detail to give alignment loss in UP");
   bench.drain(10000);
   return finish(bench);
 }
@@ -1183,6 +1192,9 @@ Result xoff_hold(const std::string& seed) {
   bench.drain(5000);
   const uint64_t timeout = static_cast<uint64_t>(config.timers.replay_timeout);
   constexpr uint64_t kSlack = 40;
+  // Issue runs up to a FIFO and two stages ahead of the wire, so a cell
+  // started just before XOFF can show its first word a few cycles after it
+  constexpr uint64_t kIssueAhead = 8;
 
   // Ten cells out, no Ack or Nak comes back, then XOFF
   auto send_ten_and_hold = [&](uint64_t& first_sent) {
@@ -1211,7 +1223,7 @@ Result xoff_hold(const std::string& seed) {
   bench.run(3 * timeout);
   expect(bench, bench.a->ltx_event(kTxReplayStarted) == replays, "no replay under XOFF");
   expect(bench, bench.a->lmgr_event(kMgrRetrain) == retrains && bench.a->up(), "A to stay UP under XOFF");
-  expect(bench, log.first_cell_after(held) == nullptr, "no cell under XOFF");
+  expect(bench, log.first_cell_after(held + kIssueAhead) == nullptr, "no cell under XOFF");
 
   // XON: the timer goes on from where it stopped
   log.units.clear();
@@ -1235,7 +1247,10 @@ Result xoff_hold(const std::string& seed) {
   inject_to_a(bench, nak_word(bench.a->acked_seq()));
   bench.run(1000);
   // A cell that started just before XOFF is logged when its last word leaves
-  expect(bench, log.first_cell_after(held) == nullptr, "no cell while the replay waits for XON");
+  const TxUnit* early = log.first_cell_after(held);
+  expect(bench, log.first_cell_after(held + kIssueAhead) == nullptr,
+         "no cell while the replay waits for XON, one started " +
+             std::to_string(early ? early->cycle - held : 0) + " cycles after XOFF");
   expect(bench, bench.a->up() && bench.a->lmgr_event(kMgrRetrain) == retrains, "A still UP with a replay pending");
   log.units.clear();
   bench.far_to_a.filter = nullptr;
@@ -1509,8 +1524,9 @@ Result error_rate(const std::string& seed) {
   wait_up("UP after the error-rate retrain");
   expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0, "no failure");
 
-  // Naks with the overrun flag are not errors, other Naks are
-  bench.run(200);
+  // Naks with the overrun flag are not errors, other Naks are. A whole window
+  // passes first, so the crossing below retrains instead of failing.
+  bench.run(1200);
   up_at = bench.cycle;
   for (int i = 0; i < 5; ++i) {
     Word nak = nak_word(bench.a->acked_seq());
@@ -1580,6 +1596,64 @@ Result error_rate(const std::string& seed) {
   expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0, "a replay, not a failure");
   bench.a_to_far.filter = nullptr;
   bench.run(1000);
+  bench.drain(20000);
+  return finish(bench);
+}
+
+// A crossing of the error threshold within one window of the last retrain
+// fails the link, and so does one right after the fresh bring-up that follows
+
+Result error_rate_fail(const std::string& seed) {
+  BenchConfig config = base_config("error_fail", seed, false);
+  config.latency = 20;
+  Bench bench(config);
+  follow_xoff(bench);
+  DampConfig damp;
+  damp.penalty = 100;
+  damp.err_window = 3000;
+  damp.err_threshold = 3;
+  bench.a->set_damping(damp);
+  auto bad_ack = [&]() { inject_to_a(bench, flip_bit(ack_word(bench.a->next_rcv_seq()), 40)); };
+  auto three_errors = [&]() {
+    for (int i = 0; i < 3; ++i) {
+      bad_ack();
+      bench.run(40);
+    }
+  };
+  auto cause = [&]() { return static_cast<int>(bench.a->failure_detail & 0xf); };
+
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "bring-up");
+  bench.run(200);
+  three_errors();
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrRetrainErrorRate) == 1; }, 200, "the first error-rate retrain");
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "UP after the retrain");
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0, "a retrain, not a failure, on the first crossing");
+
+  // Second crossing within the window of that retrain
+  bench.run(300);
+  three_errors();
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) == 1; }, 200, "a failure on the second crossing");
+  expect(bench, bench.a->lmgr_event(kMgrRetrainErrorRate) == 1, "no second error-rate retrain");
+  expect(bench, cause() == 8 && ((bench.a->failure_detail >> 4) & 0xf) == kUp,
+         "failure cause 8 in UP, detail " + std::to_string(bench.a->failure_detail));
+  expect(bench, (bench.a->failure_detail >> 16) == 100u, "the failure counted for damping");
+
+  // Back fresh and still within the window of that failure
+  bench.run_until([&]() { return bench.a->state() == kDown; }, 2000, "DOWN after the failure");
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "fresh bring-up");
+  bench.run(100);
+  three_errors();
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) == 2; }, 200,
+                  "a failure on the first crossing after the fresh bring-up");
+  expect(bench, bench.a->lmgr_event(kMgrRetrainErrorRate) == 1 && cause() == 8, "again cause 8 without a retrain");
+
+  // Once a whole window has passed, a crossing retrains again
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "bring-up after the second failure");
+  bench.run(3200);
+  three_errors();
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrRetrainErrorRate) == 2; }, 200, "a retrain after the window");
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 2, "no failure after the window");
+  bench.run_until([&]() { return bench.both_up(); }, 9000, "UP after the last retrain");
   bench.drain(20000);
   return finish(bench);
 }
@@ -1772,6 +1846,7 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_framing", {"lost-thread", framing}},
       {"link_tb_overrun", {"deluge", overrun}},
       {"link_tb_ecc", {"cosmic-ray", ring_ecc}},
+      {"link_tb_error_fail", {"futile-retrain", error_rate_fail}},
       {"link_tb_reset", {"cold-start", one_end_reset}},
       {"link_tb_retrain_join", {"handshake", retrain_join}},
       {"link_tb_align", {"metronome", align_interval}},

@@ -62,6 +62,7 @@ module aln_lmgr
     logic request;
     logic suppressed;
     logic error_retrain;
+    logic error_fail;
     logic counted_failure;
     aln_fail_cause_e fail_cause;
     logic [15:0] penalty;
@@ -78,6 +79,7 @@ module aln_lmgr
         .handshake_timeout_i       (regs_i.handshake_timeout),
         .suppressed_i              (suppressed),
         .error_retrain_i           (error_retrain),
+        .error_fail_i              (error_fail),
         .lm_sent_i                 (tx_i[link].lm_sent),
         .retrain_request_i         (tx_i[link].retrain_request),
         .fail_request_i            (tx_i[link].fail_request),
@@ -105,14 +107,16 @@ module aln_lmgr
     );
 
     aln_lmgr_errors u_errors (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .window_i   (regs_i.err_window),
-        .threshold_i(regs_i.err_threshold),
-        .up_i       (link_up_o[link]),
-        .bad_word_i (rx_i[link].bad_word),
-        .error_nak_i(tx_i[link].error_nak),
-        .retrain_o  (error_retrain)
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .window_i         (regs_i.err_window),
+        .threshold_i      (regs_i.err_threshold),
+        .up_i             (link_up_o[link]),
+        .retrain_started_i(events_o[link].retrain),
+        .bad_word_i       (rx_i[link].bad_word),
+        .error_nak_i      (tx_i[link].error_nak),
+        .retrain_o        (error_retrain),
+        .fail_o           (error_fail)
     );
 
     aln_lmgr_damp u_damp (

@@ -1,4 +1,8 @@
 // Error-rate watch of one link: errors counted in fixed windows while UP.
+// A crossing of the threshold retrains the link, but a crossing within one
+// window of the last retrain (whatever started it) or of the last failure for
+// the error rate fails it, because retraining did not help and every further
+// retrain would hold the cells of both ends again.
 module aln_lmgr_errors (
     input logic clk_i,
     input logic rst_ni,
@@ -6,15 +10,19 @@ module aln_lmgr_errors (
     input logic [15:0] threshold_i,
 
     input logic up_i,
+    input logic retrain_started_i,
     input logic bad_word_i,
     input logic error_nak_i,
 
-    output logic retrain_o
+    output logic retrain_o,
+    output logic fail_o
 );
 
   logic [23:0] age_q;
   logic [15:0] count_q;
   logic retrain_q;
+  logic recent_q;
+  logic [23:0] since_q;
 
   logic active;
   logic window_end;
@@ -49,7 +57,26 @@ module aln_lmgr_errors (
     end
   end
 
-  assign retrain_o = retrain_q && up_i;
+  // Time since the last retrain or error-rate failure, kept across a fresh
+  // bring-up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_q <= 1'b0;
+      since_q  <= '0;
+    end else if (window_i == '0 || threshold_i == '0) begin
+      recent_q <= 1'b0;
+      since_q  <= '0;
+    end else if (retrain_started_i || fail_o) begin
+      recent_q <= 1'b1;
+      since_q  <= '0;
+    end else if (recent_q) begin
+      recent_q <= since_q < window_i - 1'b1;
+      since_q  <= since_q + 1'b1;
+    end
+  end
+
+  assign retrain_o = retrain_q && up_i && !recent_q;
+  assign fail_o = retrain_q && up_i && recent_q;
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not

@@ -17,6 +17,7 @@ module aln_lmgr_link
     input logic [15:0] handshake_timeout_i,
     input logic suppressed_i,
     input logic error_retrain_i,
+    input logic error_fail_i,
 
     input  logic            lm_sent_i,
     input  logic            retrain_request_i,
@@ -150,7 +151,7 @@ module aln_lmgr_link
 
   // State machine
   assign fail = !enable_i || alignment_lost || handshake_expired || word_fails ||
-      ((training || state_q == LinkUp) && fail_request_i);
+      ((training || state_q == LinkUp) && fail_request_i) || (state_q == LinkUp && error_fail_i);
   assign go_up = word_completes && !fail;
 
   always_comb begin
@@ -297,6 +298,8 @@ module aln_lmgr_link
       fail_cause_o = (state_q == LinkUp) ? FailTrainingInUp : FailInconsistent;
     end else if (fail_request_i) begin
       fail_cause_o = FailHoldExpired;
+    end else if (error_fail_i) begin
+      fail_cause_o = FailErrorRate;
     end
   end
 

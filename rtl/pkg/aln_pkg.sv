@@ -612,7 +612,8 @@ package aln_pkg;
     FailInconsistent     = 4'd4,
     FailTrainingInUp     = 4'd5,
     FailHoldExpired      = 4'd6,
-    FailDisabled         = 4'd7
+    FailDisabled         = 4'd7,
+    FailErrorRate        = 4'd8
   } aln_fail_cause_e;
 
   typedef struct packed {
