@@ -469,6 +469,16 @@ when the link enters UP, and the link retrains as soon as the count reaches
 a cell error rate of 1e-4 sees about one error per window, so only a link
 that is really sick retrains.
 
+Retraining does not cure every sick link. Say a link corrupts a fifth of its
+units. The retrain succeeds after about 200 cycles, the count starts again at
+UP, and 16 errors later the link retrains again. Each round holds the cells
+of both ends, and the far end gives its cells up only when the link fails,
+so in our error-burst run one context waited 2,206 cycles. We therefore fail
+the link when it reaches the threshold within one window of its last retrain
+(whatever started it) or of its last error-rate failure, and we keep that
+time across the fresh bring-up. Our fresh training words then fail the far
+end as well, both ends re-spray, and damping keeps the link out.
+
 A link that fails again and again (a loose connector, a PCS that cannot hold
 lock) would otherwise go through rescue, training and spraying in a loop,
 and every pass costs replays and rescue traffic on the other links. We damp
