@@ -64,7 +64,19 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout net} -digits 1 > $out/$top.paths.rpt
 report_worst_slack -max -digits 1 > $out/$top.slack.rpt
 report_tns -digits 1 >> $out/$top.slack.rpt
+
+# Cell area after buffering
+# The RAM abstracts carry a made-up outline, so their area is taken out.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    set macro_area [expr {$macro_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  }
+}
 set handle [open $out/$top.area.rpt w]
-puts $handle [format "Design area %.1f u^2" [expr {[rsz::design_area] * 1e12}]]
+puts $handle [format "Design area %.1f u^2" [expr {[rsz::design_area] * 1e12 - $macro_area}]]
 close $handle
 exit
