@@ -57,6 +57,7 @@ module tb_aln_spray;
   aln_ring_write_t [SprayLanes-1:0] ring_write;
   aln_link_mask_t drained;
   aln_spray_events_t events;
+  aln_spray_detail_t detail;
 
   aln_spray dut (
       .clk_i             (clk),
@@ -78,7 +79,8 @@ module tb_aln_spray;
       .tx_status_i       (tx_status),
       .ring_write_o      (ring_write),
       .drained_o         (drained),
-      .events_o          (events)
+      .events_o          (events),
+      .detail_o          (detail)
   );
 
   initial begin
@@ -437,7 +439,16 @@ module tb_aln_spray;
       status_delay <= status_now;
 
       // Events
-      if (events.unreachable_drop) unreachable_events++;
+      if (events.unreachable_drop) begin
+        unreachable_events++;
+        if (detail.link != '0 || dst_masks[detail.dst_card] != '0)
+          fail($sformatf(
+               "unreachable drop detail names link %0d and card %0d with mask %h",
+               detail.link,
+               detail.dst_card,
+               dst_masks[detail.dst_card]
+               ));
+      end
       if (events.turned_back) turned_events++;
     end
   end

@@ -28,7 +28,8 @@ module aln_spray
     input aln_tx_status_t [NumLinks-1:0] tx_status_i,
     output aln_ring_write_t [SprayLanes-1:0] ring_write_o,
     output aln_link_mask_t drained_o,
-    output aln_spray_events_t events_o
+    output aln_spray_events_t events_o,
+    output aln_spray_detail_t detail_o
 );
 
   localparam int unsigned Links = Cfg.num_links;
@@ -576,6 +577,46 @@ module aln_spray
 
   assign events_o.unreachable_drop = unreachable_event_q;
   assign events_o.turned_back = turned_pending_q != '0;
+
+  // Detail of the last drop or turn-back
+  // A drop and a turn-back in one cycle keep the drop's detail.
+  aln_card_t drop_card;
+  aln_card_t turned_card;
+  logic [LinkIdBits-1:0] turned_link;
+  logic turned_found;
+
+  always_comb begin
+    drop_card = cell_header(turn_cell_q[0][0]).dst_card;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (drop[slot]) begin
+        drop_card = cell_header(slot_cell_q[slot][0]).dst_card;
+      end
+    end
+    turned_card  = '0;
+    turned_link  = '0;
+    turned_found = 1'b0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (turned[lane] && !turned_found) begin
+        turned_found = 1'b1;
+        turned_card  = cell_header(out_cell_q[lane][0]).dst_card;
+        for (int link = 0; link < Links; link++) begin
+          if (out_select_q[lane][link]) begin
+            turned_link = LinkIdBits'(link);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detail_o <= '0;
+    end else if (drop != '0) begin
+      detail_o <= '{reserved_hi: '0, link: '0, reserved: '0, dst_card: drop_card};
+    end else if (turned_found) begin
+      detail_o <= '{reserved_hi: '0, link: turned_link, reserved: '0, dst_card: turned_card};
+    end
+  end
 
   // Unused
   logic unused_signals;

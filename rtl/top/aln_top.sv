@@ -121,6 +121,7 @@ module aln_top
   aln_link_state_e [NumLinks-1:0] link_state;
   aln_rob_events_t rob_events;
   aln_rob_detail_t rob_detail;
+  aln_spray_detail_t spray_detail;
   aln_voq_detail_t voq_detail;
   aln_ltx_detail_t [NumLinks-1:0] ltx_detail;
   aln_lrx_detail_t [NumLinks-1:0] lrx_detail;
@@ -315,6 +316,7 @@ module aln_top
 
   always_comb begin
     block_details = '0;
+    block_details[BlockErrorSprayDrop] = spray_detail;
     block_details[BlockErrorReasmError] = reasm_detail.released;
     block_details[BlockErrorControlDropped] = rob_detail.control;
     block_details[BlockErrorTmError] = voq_detail.tm;
@@ -510,7 +512,8 @@ module aln_top
       .tx_status_i       (tx_status),
       .ring_write_o      (ring_write),
       .drained_o         (spray_drained),
-      .events_o          (spray_events)
+      .events_o          (spray_events),
+      .detail_o          (spray_detail)
   );
 
   // Link layer
