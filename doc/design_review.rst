@@ -397,9 +397,11 @@ built and which test covers it.
      - Medium, fairness target
      - Charge each packet as the segmenter reports it and reconcile at
        retirement.
-     - Open. The selection stays within one grant of the weighted share, and
-       ``sim_wfq_share`` meets 3% with ``NEED_CAP`` = 2,048 and 256-byte
-       packets (worst 2.57%). Per-packet charging is not built.
+     - Fixed. A command is charged in parts as its packets are segmented
+       and the rest at its retirement. ``voq_charge_per_packet`` sees the
+       need rise before the closing report. The sources of ``sim_wfq_share``
+       are the testbench peers, which charge every packet as they send it,
+       and the run meets 3% (worst 2.50%).
    * - R4-8
      - One tag update a cycle is oversubscribed at the 241-byte point, so tag
        refunds are dropped and the wrap sweep starves.
