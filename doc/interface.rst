@@ -3411,11 +3411,7 @@ Not built yet
    * - Audit of pool bytes
      - Bytes of cells that were dequeued but never arrived stay in the pool
        until the source's next session
-   * - Detail words of classes 0 to 12, 16 and 17
-     - The link, spray, VOQ and credit scheduler units and the reorder
-       unit's merge, windows and timeout sweep do not give their detail words
-       yet, so these classes capture a detail of zero. The reorder buffer and
-       reassembly details (classes 13 to 15) are built.
-   * - Error injection into the rings
-     - ``ECC_INJECT_ARM`` bit 1 is accepted but no ring applies it yet. The
-       reorder buffer injection is built.
+   * - Detail words of classes 11, 12 and 16, and of class 10 kinds 2 to 6
+     - The reorder unit's merge, windows and timeout sweep, and the credit
+       scheduler do not give their detail words yet, so these captures show a
+       detail of zero. Every other class has its detail.
