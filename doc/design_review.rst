@@ -544,7 +544,10 @@ which test covers it.
      - Medium, needless link failure
      - Tests inject into word 1, which every cell has. The null cell must take
        its length and sequence from the transmitter's own record.
-     - Open. Ring injection is not built, and no word-0 case is run.
+     - Fixed. The transmitter takes the inverted copy's length and the null
+       cell's length and sequence from its own per-slot record. ``link_tb_ecc``
+       flips word 0 only outside the header bytes, so no word-0 header case
+       is run.
    * - R5-4
      - The next cell written into a ring can be a control cell, a rescued
        cell or the null rewrite of an earlier flip, and two cells can enter
@@ -661,3 +664,44 @@ which test covers it.
        at most 8,192.
      - Fixed in the specification (VOQ-state entries). ``voq_refresh_share``
        checks its probes against that bound for their two groups.
+   * - R5-17
+     - A decay step between the first failure and the failure after a futile
+       retrain keeps the penalty at 1,937, below 2,000, so the link comes up
+       fresh inside the burst and would retrain once more before failing,
+       with the cells of both ends held again.
+     - Medium, longer waits in an error burst
+     - The time of the last retrain or error-rate failure is kept across the
+       fresh bring-up, so the first crossing after it fails the link at once.
+     - Fixed. ``link_tb_error_fail`` checks a failure without a retrain on
+       the first crossing after the fresh bring-up.
+   * - R5-18
+     - Only the end that started an error-rate retrain was armed. With errors
+       in both directions the other end crosses first in the next round and
+       retrains again, so the link makes two futile retrains.
+     - Medium, extra futile retrain
+     - A retrain of any cause (rollover, error rate, joined) arms the rule.
+     - Fixed. ``link_tb_error_fail``, and ``sim_link_err_burst`` at the top
+       level.
+   * - R5-19
+     - The drafted recovery rule charged a wait only to the disruptions
+       during it, so a context stalled from 19,600 to 21,100 by a kill at
+       19,500 passed because a second kill fell at 21,000.
+     - Medium, target check passes a miss
+     - Every cycle of a wait belongs to the latest disruption before it, and
+       a disruption is charged with the longest stretch that belongs to it.
+       The example charges 1,400 cycles to the first kill.
+     - Fixed in the specification (Fabric and test conditions). The harness
+       change is with the testbench owner.
+   * - R5-20
+     - The drafted rule counted only packets ordered after a disruption, so
+       a packet in the ring of the killed link did not count for the kill.
+     - Medium, target check misses its main case
+     - Packets ordered before the disruption or up to 2,000 cycles after it
+       count.
+     - Fixed in the specification. ``aln_sim`` already counted them.
+   * - R5-21
+     - The ordering of a packet, where a wait starts, was not defined.
+     - Low, ambiguous measurement
+     - It is the cycle the packet's first beat is accepted on the ingress
+       stream.
+     - Fixed in the specification.
