@@ -2346,6 +2346,34 @@ module tb_aln_voq;
              voq_state_cells);
   endtask
 
+  // VOQ-state cell spacing
+  // A destination gets at most one VOQ-state cell per VOQ_STATE_PACK cycles.
+  // We time each cell from the first cycle it is offered, because a cell held
+  // back by ready can leave close to the next one, which was built later.
+  int unsigned state_offer_cycle[NumCards];
+  bit state_offer_seen[NumCards];
+  bit state_offered_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_offered_q <= 1'b0;
+      foreach (state_offer_seen[card]) state_offer_seen[card] = 1'b0;
+    end else begin
+      if (state_valid && !state_offered_q) begin
+        automatic aln_cell_hdr_t header = aln_cell_hdr_t'(state_cell[0][HeaderBits-1:0]);
+        automatic int unsigned card = header.dst_card;
+        if (state_offer_seen[card]
+            && cycle - state_offer_cycle[card] < regs.voq_state_pack_timer) begin
+          fail($sformatf("two VOQ-state cells to card %0d within %0d cycles", card,
+                         cycle - state_offer_cycle[card]));
+        end
+        state_offer_seen[card]  = 1'b1;
+        state_offer_cycle[card] = cycle;
+      end
+      state_offered_q <= state_valid && !state_ready;
+    end
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "voq_basic";
