@@ -528,6 +528,7 @@ void Harness::read_counters(bool drained) {
       {"BLOCK_BUFFER_ECC_UNCORRECTABLE", ALN_BLOCK_BUFFER_ECC_UNCORRECTABLE_LO_OFFSET, injections(false, true), true},
       {"BLOCK_REASM_ECC_DROPS", ALN_BLOCK_REASM_ECC_DROPS_LO_OFFSET,
        injections(false, true) - scoreboard_.unnamed_error_ends(), true},
+      {"BLOCK_RING_ECC_UNCORRECTABLE", ALN_BLOCK_RING_ECC_UNCORRECTABLE_LO_OFFSET, injections(true, true), true},
   };
   for (const auto& counter : block) {
     if (counter.needs_drain && !drained) continue;
@@ -706,8 +707,9 @@ void Harness::inject(EccInjection& injection, uint64_t cycle) {
               injection.ring ? ("ring of link " + std::to_string(injection.link)).c_str() : "reorder buffer",
               injection.two_bits ? ", two bits" : ", one bit");
   // The victim is the next data cell written, which only the block knows.
-  // Two bits in the reorder buffer cost exactly its packet at our egress.
-  if (injection.two_bits && !injection.ring) scoreboard_.allow_unnamed_losses(o_.own_card, 1);
+  // Two bits cost exactly its packet, at our egress for the reorder buffer
+  // and at the destination's reorder timeout for a ring.
+  if (injection.two_bits) scoreboard_.allow_unnamed_losses(injection.ring ? -1 : o_.own_card, 1);
 }
 
 uint64_t Harness::injections(bool ring, bool two_bits) const {
@@ -1104,9 +1106,10 @@ int Harness::run() {
     failure = std::to_string(scoreboard_.lost_not_allowed()) + " packets lost where the specification allows none";
   }
   if (failure.empty() && scoreboard_.failed()) failure = scoreboard_.first_error();
-  if (failure.empty() && drained && scoreboard_.unnamed_losses() != injections(false, true)) {
-    failure = "two-bit ECC injections into the reorder buffer cost " + std::to_string(scoreboard_.unnamed_losses()) +
-              " packets, expected " + std::to_string(injections(false, true));
+  uint64_t damaging = injections(false, true) + injections(true, true);
+  if (failure.empty() && drained && scoreboard_.unnamed_losses() != damaging) {
+    failure = "two-bit ECC injections cost " + std::to_string(scoreboard_.unnamed_losses()) + " packets, expected " +
+              std::to_string(damaging);
   }
   if (failure.empty() && !did_reset_ && peers_->max_adoptions() > 1) {
     failure = "a peer had to adopt a second session although nothing was reset";

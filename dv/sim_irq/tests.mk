@@ -3,7 +3,8 @@
 # status, re-arms the capture and raises the class a second time.
 
 SIM_IRQ_TESTS := sim_irq_malformed_length sim_irq_malformed_dest sim_irq_malformed_type \
-  sim_irq_link_kill sim_irq_damping sim_irq_reorder_timeout sim_irq_ecc_buffer sim_irq_ecc_buffer_corrected
+  sim_irq_link_kill sim_irq_damping sim_irq_reorder_timeout sim_irq_ecc_buffer sim_irq_ecc_buffer_corrected \
+  sim_irq_ecc_ring
 TESTS += $(SIM_IRQ_TESTS)
 
 SIM_IRQ_COMMON := --load 0.2 --src-cards 1-4 --cycles 22000
@@ -39,6 +40,13 @@ SIM_ARGS_sim_irq_ecc_buffer := --seed 3107 --ecc-inject buffer@13000:double --ec
   --check-irq BUFFER_ECC_UNCORRECTABLE:0 --irq-clear-at 15000
 SIM_ARGS_sim_irq_ecc_buffer_corrected := --seed 3108 --ecc-inject buffer@13000:single \
   --ecc-inject buffer@17000:single --check-irq BUFFER_ECC_CORRECTED:0 --irq-clear-at 15000
+
+# Two bits of the next data cell written into the ring of link 4, then of
+# link 6. The cell leaves with a bad CRC and is replayed as a null cell, so its
+# packet ends in a reorder timeout at the destination, cut to 2,048 cycles as
+# in the reorder-timeout run.
+SIM_ARGS_sim_irq_ecc_ring := --seed 3109 --ecc-inject ring:4@13000:double --ecc-inject ring:6@17000:double \
+  --reg REORDER_TIMEOUT=2048 --check-irq RING_ECC_UNCORRECTABLE:0:6 --irq-clear-at 15000
 
 define sim_irq_test
 .PHONY: test-$(1)

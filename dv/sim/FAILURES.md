@@ -1,10 +1,12 @@
 # Top-level failures
 
 Cases where the design disagrees with the interface specification or misses a
-target, as found by aln_sim on the current tree. Each case gives the stimulus,
-what is expected and what the design does. No run of the current tree shows a
-Nak on a clean link any more, so the receive overruns of earlier builds are
-gone from this list.
+target, as found by aln_sim. Each case gives the stimulus, what is expected
+and what the design does. The 241-byte, VOQ-state and reorder-timeout runs
+were built on commit 1af6c14, the error-burst and link-kill runs on cde789b,
+each with the uncommitted edits of the shared tree at build time. No run on
+either tree shows a Nak on a clean link, so the receive overruns of earlier
+builds are gone from this list.
 
 ## 241-byte packets from every peer do not drain
 
@@ -33,39 +35,44 @@ gone from this list.
   dequeued and returned bytes at their destination (for example VOQ 0/6/5:
   2,048 bytes received, 1,552 dequeued, nothing returned), so the credit
   invariant fails. The run ends before one refresh sweep at the default
-  ``VOQ_REFRESH_STEP`` can pass, and whether a later sweep repairs them is not
+  `VOQ_REFRESH_STEP` can pass, and whether a later sweep repairs them is not
   checked.
 
-## Capture detail words read zero
+## Capture detail word of the reorder timeout reads zero
 
-- Stimulus: `sim_irq_malformed_length` (`--malformed length@13000:2
-  --malformed length@17000:3 --check-irq LINK_MALFORMED:0 --irq-clear-at
-  15000`), `sim_irq_malformed_dest`, `sim_irq_malformed_type`,
-  `sim_irq_link_kill`, `sim_irq_damping` and `sim_irq_reorder_timeout`, each
-  with four peers at 20% load (dv/sim_irq/tests.mk).
-- Expected: the detail word of each capture in the format of Detail words
-  (Error capture and interrupts), for example the HDR word 0x0856_4110 for
-  the first malformed cell, cause 1 and state 3 for an alignment loss in UP,
-  penalty 2,000 for the damping suppression, and E before 37 and E after 65
-  for the first reorder timeout.
-- Seen: every one of these captures reads a detail of zero. Status, capture
-  index and kinds, irq_o and the clears are right. The specification lists
-  these details under Not built yet. The reorder buffer classes, whose
-  details are built, pass (`sim_irq_ecc_buffer`,
-  `sim_irq_ecc_buffer_corrected`).
+- Stimulus: `sim_irq_reorder_timeout` (`--seed 3106 --load 0.2 --src-cards
+  1-4 --cycles 22000 --lose-data 1@12000:2 --lose-data 1@17000:3 --reg
+  REORDER_TIMEOUT=2048 --check-irq CONTEXT_TIMEOUT:1:lost --irq-clear-at
+  16000`).
+- Expected: each capture at the context of its lost cell, with E before and
+  E after in the detail word (Detail words), 37 and 65 for the first.
+- Seen: index, kinds (timeout and packet lost), irq_o, the clear and both
+  rounds are right, and PACKETS_LOST and TIMEOUTS count one loss in each
+  context, but the detail reads zero. The specification lists this detail
+  under Not built yet. On the same tree the malformed-cell, link-kill and
+  damping runs also read zero. With the link units' details added since,
+  `sim_irq_link_kill` passes (detail 0x03e8_0031: penalty 1,000, state UP,
+  alignment lost). The malformed-cell and damping runs have not been repeated
+  on that tree yet.
 
-## The fabric end does not join the error-rate retrain
+## Error burst: recovery and the missing retrain at the fabric end
 
 - Stimulus: one link corrupts a fifth of its units both ways for 3,000
   cycles at 95% load (`aln_sim --seed 2108 --load 0.95 --cell-err 1e-4
   --require-kill-recovery 1275 --error-burst 15@20000:3000:0.2 --reg
   ERR_THRESHOLD=16 --expect-retrain 15 --cycles 34000`, test
   `sim_link_err_burst`).
-- Expected: our end counts 16 errors and retrains (Error-rate retrain), the
-  fabric end receives a training word with ``fresh`` = 0 while UP and joins
-  the retrain (Retrain).
-- Seen: our end counts RETRAINS_ERROR_RATE 1, FAILURES 2 and
-  ALIGNMENT_LOSSES 1 on link 15, but the fabric end never enters a retrain. It fails twice, the last time on
-  alignment loss, so no alignment word reached it for 320 cycles. Whether
-  the corrupted words explain that or our end stops sending alignment words
-  in RETRAIN is not analysed yet.
+- Expected: every context delivers in order again within 1,275 cycles, with
+  the start of the burst as the disruption (Fabric and test conditions). Our
+  end counts 16 errors and retrains (Error-rate retrain), and the fabric end
+  receives a training word with `fresh` = 0 while UP and joins the retrain
+  (Retrain).
+- Seen: packet 1119 of context 62.5, ordered at 20,713, is delivered at
+  22,159, so the burst is charged 1,446 cycles. Its cell waited on link 15
+  toward us through replays, and the fabric end of link 15 failed at 20,305,
+  21,499, 22,788 and 22,893. Our end counts RETRAINS_ERROR_RATE 1,
+  FAILURES 3 and ALIGNMENT_LOSSES 1 on link 15, but the fabric end never
+  enters a retrain. Note that the specification lets a cell stay on a link
+  for up to 8 x `REPLAY_TIMEOUT` + 128 cycles (Cell age limit), which is
+  above 1,275, so the requirements' target covers a kill and this run
+  applies it to an error burst by choice.
