@@ -52,6 +52,7 @@ UNITS = {
     "csched": {
         "files": ["rtl/egress/aln_csched.sv", "rtl/egress/aln_csched_cells.sv",
                   "rtl/egress/aln_csched_session.sv", "rtl/egress/aln_csched_entry.sv",
+                  "rtl/egress/aln_csched_lane.sv",
                   "rtl/egress/aln_csched_flow.sv", "rtl/egress/aln_csched_wfq_min.sv",
                   "rtl/egress/aln_csched_shaper.sv", "rtl/egress/aln_csched_class.sv",
                   "rtl/egress/aln_csched_wfq_tags.sv", "rtl/egress/aln_csched_grant.sv",
