@@ -2,8 +2,8 @@
 
 Cases where the design disagrees with the interface specification or misses a
 target, as found by aln_sim. Each case gives the stimulus, what is expected
-and what the design does. The 241-byte, VOQ-state and reorder-timeout runs
-were built on commit 1af6c14, the error-burst and link-kill runs on cde789b,
+and what the design does. The 241-byte and reorder-timeout runs were built
+on commit 1af6c14, the error-burst and interrupt runs on cde789b,
 each with the uncommitted edits of the shared tree at build time. No run on
 either tree shows a Nak on a clean link, so the receive overruns of earlier
 builds are gone from this list.
@@ -22,22 +22,6 @@ builds are gone from this list.
   peer 14 are still waiting for credit at their source when the drain limit
   ends the run. Their source sent them only in the last cycles of the drain.
 
-## Dropped VOQ-state cells leave stale state at the destination
-
-- Stimulus: every third VOQ-state cell dropped in the fabric from cycle
-  16,000, 40 in all, four peers sending (`aln_sim --seed 2111 --load 0.5
-  --src-cards 1-4 --drop-cells voq-state@16000:40:3 --reg VOQ_REFRESH_STEP=1
-  --cycles 40000`, test `sim_drop_voq_state`).
-- Expected: the refresh sweep and the audit repair the lost entries, and the
-  drained run ends with every destination's last entry of each of our VOQs
-  empty and balanced (Credit, Credit invariant).
-- Seen: 20 of our VOQs end with level 1 and a received count above the
-  dequeued and returned bytes at their destination (for example VOQ 0/6/5:
-  2,048 bytes received, 1,552 dequeued, nothing returned), so the credit
-  invariant fails. The run ends before one refresh sweep at the default
-  `VOQ_REFRESH_STEP` can pass, and whether a later sweep repairs them is not
-  checked.
-
 ## Capture detail word of the reorder timeout reads zero
 
 - Stimulus: `sim_irq_reorder_timeout` (`--seed 3106 --load 0.2 --src-cards
@@ -50,10 +34,10 @@ builds are gone from this list.
   rounds are right, and PACKETS_LOST and TIMEOUTS count one loss in each
   context, but the detail reads zero. The specification lists this detail
   under Not built yet. On the same tree the malformed-cell, link-kill and
-  damping runs also read zero. With the link units' details added since,
-  `sim_irq_link_kill` passes (detail 0x03e8_0031: penalty 1,000, state UP,
-  alignment lost). The malformed-cell and damping runs have not been repeated
-  on that tree yet.
+  damping runs also read zero. On cde789b, with the link units' details
+  added, `sim_irq_link_kill` (0x03e8_0031: penalty 1,000, state UP,
+  alignment lost), `sim_irq_damping` (penalty 2,000) and
+  `sim_irq_malformed_length` and `_type` pass with their detail words.
 
 ## Error burst: recovery and the missing retrain at the fabric end
 
