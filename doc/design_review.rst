@@ -523,8 +523,8 @@ which test covers it.
      - Low, wrong diagnostic
      - The carried sequence is ``link_seq`` for a cell, ``seq`` for an Ack or
        Nak and 0 otherwise, with a worked example.
-     - Fixed in the specification (Detail words). The link units do not give
-       detail words yet, so no test reads this field.
+     - Fixed in the specification (Detail words) and given by the link
+       units. No test reads the carried sequence of an Ack or Nak.
    * - R5-2
      - Two merge lanes drop cells of contexts 300 and 12 in one cycle. INFO
        shows one context and the detail the other, so the capture mixes two
@@ -557,8 +557,10 @@ which test covers it.
        lanes write.
      - Fixed in the specification (Error injection). The reorder buffer
        gives lane 0 the injection when both lanes write, and an assertion in
-       ``aln_rob_buffer`` checks that one injection reaches one cell. Ring
-       injection is not built.
+       ``aln_rob_buffer`` checks that one injection reaches one cell, and
+       ``sim_irq_ecc_buffer`` and ``sim_irq_ecc_buffer_corrected`` raise both
+       buffer ECC classes from injections. The transmitters apply a ring
+       injection to data cells from the spray only.
    * - R5-5
      - Arming link 3 and then link 5 left open whether link 3's injection is
        still pending, and an injection armed for a link that stays down never
