@@ -2,25 +2,11 @@
 
 Cases where the design disagrees with the interface specification or misses a
 target, as found by aln_sim. Each case gives the stimulus, what is expected
-and what the design does. The 241-byte and reorder-timeout runs were built
-on commit 1af6c14, the error-burst and interrupt runs on cde789b,
-each with the uncommitted edits of the shared tree at build time. No run on
-either tree shows a Nak on a clean link, so the receive overruns of earlier
-builds are gone from this list.
-
-## 241-byte packets from every peer do not drain
-
-- Stimulus: 241-byte packets at 95% in both directions, every peer sending
-  (`aln_sim --seed 606 --load 0.95 --pkt-min 241 --pkt-max 241 --cycles
-  30000 --require-goodput 0.995`, test `sim_241_95`).
-- Expected: goodput of at least 99.5% in both directions, and a drain within
-  30,000 cycles. The VOQ-state cells of 63 sources are taken at their
-  worst-case rate (Egress, Control cells), so none is dropped and no credit
-  cell asks for a resend.
-- Seen: the goodput target is now met (ingress 100%, egress 99.513% of
-  772 Gb/s), but our credit cells carry 99 resend requests and 12 packets of
-  peer 14 are still waiting for credit at their source when the drain limit
-  ends the run. Their source sent them only in the last cycles of the drain.
+and what the design does. Every run below was built on commit cde789b with
+the uncommitted edits of the shared tree at build time. On that tree the
+241-byte run (100% goodput both ways, no resend request), the VOQ-state drop
+run, the kill series and every other interrupt run pass, and no run shows a
+Nak on a clean link.
 
 ## Capture detail word of the reorder timeout reads zero
 
@@ -33,11 +19,7 @@ builds are gone from this list.
 - Seen: index, kinds (timeout and packet lost), irq_o, the clear and both
   rounds are right, and PACKETS_LOST and TIMEOUTS count one loss in each
   context, but the detail reads zero. The specification lists this detail
-  under Not built yet. On the same tree the malformed-cell, link-kill and
-  damping runs also read zero. On cde789b, with the link units' details
-  added, `sim_irq_link_kill` (0x03e8_0031: penalty 1,000, state UP,
-  alignment lost), `sim_irq_damping` (penalty 2,000) and
-  `sim_irq_malformed_length` and `_type` pass with their detail words.
+  under Not built yet.
 
 ## Error burst: recovery and the missing retrain at the fabric end
 
