@@ -1,7 +1,7 @@
 # Mutants: deliberate faults in copies of the unit RTL, each to be caught by its unit tests
 
 MUTANT_SEED := 425
-MUTANT_CI_UNITS := reach reasm seg spray lib csr voq link
+MUTANT_CI_UNITS := reach reasm seg spray lib csr voq csched link
 MUTANT_ARGS := --root $(ROOT) --table dv/mutants/mutants.tsv --survivors dv/mutants/survivors.txt \
   --jobs $(JOBS)
 
