@@ -93,12 +93,6 @@ module aln_ltx
   aln_ecc_word_t inject_mask;
   aln_ecc_word_t inject_mask_q;
   logic inject_now;
-  logic ack_out_of_range_q;
-  logic nak_received_q;
-  logic nak_received_overrun_q;
-  logic replay_started_q;
-  logic replay_rollover_q;
-  aln_seq_detail_t ack_detail_q;
   logic cell_sent;
   logic word_sent;
   logic hold_expired;
@@ -350,33 +344,13 @@ module aln_ltx
   assign status_o.xoff = rx_to_tx_i.peer_xoff;
   assign status_o.queued_bytes = queued_bytes;
 
-  // Events of the peer's Acks and Naks leave through a register, with their
-  // detail, because the decisions behind them start at the receiver's
-  // registers and would otherwise run on into the register unit in the same
-  // cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ack_out_of_range_q     <= 1'b0;
-      nak_received_q         <= 1'b0;
-      nak_received_overrun_q <= 1'b0;
-      replay_started_q       <= 1'b0;
-      replay_rollover_q      <= 1'b0;
-    end else begin
-      ack_out_of_range_q     <= ack_out_of_range;
-      nak_received_q         <= nak_received;
-      nak_received_overrun_q <= nak_received && rx_to_tx_i.peer_nak_overrun;
-      replay_started_q       <= replay_started;
-      replay_rollover_q      <= retrain_event;
-    end
-  end
-
   always_comb begin
     events_o = '0;
-    events_o.ack_out_of_range = ack_out_of_range_q;
-    events_o.nak_received = nak_received_q;
-    events_o.nak_received_overrun = nak_received_overrun_q;
-    events_o.replay_started = replay_started_q;
-    events_o.replay_rollover = replay_rollover_q;
+    events_o.ack_out_of_range = ack_out_of_range;
+    events_o.nak_received = nak_received;
+    events_o.nak_received_overrun = nak_received && rx_to_tx_i.peer_nak_overrun;
+    events_o.replay_started = replay_started;
+    events_o.replay_rollover = retrain_event;
     events_o.ecc_corrected = ecc_corrected || (rescue_valid_q && rescue_single_err);
     events_o.ecc_uncorrectable = ecc_uncorrectable;
     events_o.cell_sent = cell_sent;
@@ -387,16 +361,12 @@ module aln_ltx
   // Error details
   // A rescue read never meets a transmit read, so the two ECC sources are
   // never valid together.
-  always_ff @(posedge clk_i) begin
-    ack_detail_q.unit <= rx_to_tx_i.peer_nak.valid ? UnitNak : UnitAck;
-    ack_detail_q.local_seq <= ackd;
-    ack_detail_q.carried <= rx_to_tx_i.peer_nak.valid ? rx_to_tx_i.peer_nak.seq :
-        rx_to_tx_i.peer_ack.seq;
-  end
-
   always_comb begin
     detail_o = '0;
-    detail_o.ack = ack_detail_q;
+    detail_o.ack.unit = rx_to_tx_i.peer_nak.valid ? UnitNak : UnitAck;
+    detail_o.ack.local_seq = ackd;
+    detail_o.ack.carried = rx_to_tx_i.peer_nak.valid ? rx_to_tx_i.peer_nak.seq :
+        rx_to_tx_i.peer_ack.seq;
     if (ecc_corrected || ecc_uncorrectable) begin
       detail_o.ecc.address  = 12'(ecc_slot);
       detail_o.ecc.word     = ecc_word;
