@@ -682,8 +682,8 @@ which test covers it.
        retrains again, so the link makes two futile retrains.
      - Medium, extra futile retrain
      - A retrain of any cause (rollover, error rate, joined) arms the rule.
-     - Fixed. ``link_tb_error_fail``, and ``sim_link_err_burst`` at the top
-       level.
+     - Fixed. ``link_tb_error_fail``. ``sim_link_err_burst`` still misses
+       the recovery target and is a known issue.
    * - R5-19
      - The drafted recovery rule charged a wait only to the disruptions
        during it, so a context stalled from 19,600 to 21,100 by a kill at
