@@ -5,8 +5,8 @@ target, as found by aln_sim. Each case gives the stimulus, what is expected
 and what the design does. Every run below was built on commit cde789b with
 the uncommitted edits of the shared tree at build time. On that tree the
 241-byte run (100% goodput both ways, no resend request), the VOQ-state drop
-run, the kill series and every other interrupt run pass, and no run shows a
-Nak on a clean link.
+run, the kill series, every other interrupt run and both 200,000-cycle
+target runs pass, and no run shows a Nak on a clean link.
 
 ## Capture detail word of the reorder timeout reads zero
 
