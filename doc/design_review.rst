@@ -507,6 +507,11 @@ on paper against the requirements and the changed plan only. Each row gives
 the case the reviewer worked through, and the status says what was built and
 which test covers it.
 
+Rows R5-22 to R5-24 are different. They cover the registered picks of the
+egress merge and the registered link state and masks of the spray, and they
+come from a review made after those changes had been built, again on paper
+against the requirements and the plan only.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 11 27 22
@@ -707,3 +712,41 @@ which test covers it.
      - It is the cycle the packet's first beat is accepted on the ingress
        stream.
      - Fixed in the specification.
+   * - R5-22
+     - Links 4 and 9 reach two held cells in cycle 0 with heads of card 1 and
+       card 9 in class 0, both in bank 1. Link 2 is in turn, has waited 8
+       cycles and also has its head in bank 1. In cycle 1, when the registered
+       heads first show the second bits, link 2 goes first and neither link
+       may pair with it. Bank 1 then gets a release in cycle 2, so link 4 goes
+       in cycle 3, link 9 in cycle 4 and is popped in cycle 5, against the
+       stated 3. At most three four-word cells are held, so nothing overruns.
+     - Low, wrong bound
+     - Count the override and one bank operation in the stated bound, or let
+       the override yield lane 1 while a second-bit link of its bank waits.
+     - Open. No test checks the bound under the override.
+   * - R5-23
+     - The rule that a link never overruns while its head is popped within
+       three arrival times does not hold for a run of waits. With four-word
+       cells completing every 4 cycles (a run of full strobes) and every head
+       popped 12 cycles after it reaches the head, cell 6 completes in cycle
+       20 with four cells held. The 13 cycles stated also uses the average
+       spacing of 4.35 cycles.
+     - Low, wrong rule for verification
+     - State a rate instead. From the cycle a link holds two cells its head is
+       popped within 12 cycles, and then at least once per arrival time of
+       its cells (4 cycles for four-word cells). The merge meets this while no
+       more than two links have the second bit.
+     - Open. In the specification, not yet changed.
+   * - R5-24
+     - The final spray stage now reads full as registered in the cycle before,
+       and the plan says only that it corrects occupancy for its own writes.
+       With 63 cells in link 6's ring, a write in cycle c fills it but the
+       registered flag shows that only in c + 2. A second write in c + 1 would
+       put a 65th cell into slot (ACKD_SEQ + 1) mod 64 and overwrite the
+       oldest unacknowledged cell, and its packet is lost.
+     - High, loss if the full test is not corrected
+     - The full test counts the writes of the previous cycle, or full is
+       raised at 63 cells. An assertion in ``aln_ltx`` checks that a write
+       never finds 64 cells held.
+     - Open. The plan does not say how far back the correction reaches, and
+       no test fills a ring to 63 cells under spray.
