@@ -336,7 +336,11 @@ does ``aln_lmgr`` read the ring for rescue. A write that still reaches a link
 that is no longer UP is turned back into the rescue path, so a cell is never
 caught between the two.
 
-The final stage reads the link state as registered in the cycle before. The
+The final stage reads the link state as registered in the cycle before.
+A ring therefore raises full while it has fewer than four free slots (61
+cells held), because up to four of our writes to one link can be on their way
+before the spray sees the flag, one a cycle. An assertion in the transmitter
+checks that no write ever finds all 64 slots held. The
 candidates of each lane are single links, so a clash between two lanes is a
 compare of two candidates, and all of these are made in parallel. Only a short
 chain of picks then runs through the three lanes. A link that leaves UP in the

@@ -748,5 +748,7 @@ against the requirements and the plan only.
      - The full test counts the writes of the previous cycle, or full is
        raised at 63 cells. An assertion in ``aln_ltx`` checks that a write
        never finds 64 cells held.
-     - Open. The plan does not say how far back the correction reaches, and
-       no test fills a ring to 63 cells under spray.
+     - Fixed in the plan (Spraying). The transmitter raises full with fewer
+       than four free slots, which covers the writes in flight, and the
+       assertion ``ring_not_overwritten`` checks every ring write in every
+       run. No test fills a ring to 61 cells under spray.
