@@ -3337,7 +3337,9 @@ NEXT_RCV_SEQ is 0x120, gives the LINK_CRC detail 0x1112_0123 for a data cell
    * - 10
      - ``CREDIT_ERROR``
      - [5:0] peer card, [11:8] session carried by the cell (0 where there is
-       none), [28:16] VOQ or flow (card, port, class) where the event names one
+       none), [28:16] VOQ or flow (card, port, class) where the event names one.
+       When several entry lanes find a stale entry (kind 2) in one cycle, the
+       word is that of the lowest lane.
    * - 11
      - ``CONTEXT_DROP``
      - [13:0] ``ctx_seq`` and [17:14] session of the dropped cell, [31:18] the
@@ -3411,7 +3413,7 @@ Not built yet
    * - Audit of pool bytes
      - Bytes of cells that were dequeued but never arrived stay in the pool
        until the source's next session
-   * - Detail words of classes 11, 12 and 16, and of class 10 kinds 2 to 6
-     - The reorder unit's merge, windows and timeout sweep, and the credit
-       scheduler do not give their detail words yet, so these captures show a
-       detail of zero. Every other class has its detail.
+   * - Detail words of classes 11, 12 and 16
+     - The reorder unit's merge, windows and timeout sweep do not give their
+       detail words yet, so these captures show a detail of zero. Every other
+       class has its detail.
