@@ -54,6 +54,7 @@ module aln_rob
   logic [1:0] lane_open;
   rob_lane_t [1:0] lanes;
   logic control_dropped;
+  aln_control_detail_t control_detail;
 
   aln_rob_merge u_merge (
       .clk_i              (clk_i),
@@ -72,7 +73,8 @@ module aln_rob
       .voq_state_cell_o   (voq_state_cell_o),
       .reach_cell_o       (reach_cell_o),
       .reach_ready_i      (reach_ready_i),
-      .control_dropped_o  (control_dropped)
+      .control_dropped_o  (control_dropped),
+      .control_detail_o   (control_detail)
   );
 
   // Inserts at B0
@@ -82,6 +84,7 @@ module aln_rob
   logic renew_valid;
   logic [CardIndexBits-1:0] renew_card;
   rob_insert_t [1:0] lane_insert;
+  aln_session_t [1:0] lane_session;
   aln_ctx_index_t [1:0] lane_ctx;
 
   always_comb begin
@@ -96,6 +99,7 @@ module aln_rob
       card = header.src_card[CardIndexBits-1:0];
       ctx = ctx_index('{card: header.src_card, tclass: header.tclass});
       lane_ctx[lane] = ctx;
+      lane_session[lane] = header.session;
       lane_insert[lane] = '{
           valid: lanes[lane].valid,
           lane: lane[0],
@@ -125,6 +129,7 @@ module aln_rob
   logic [RowBanks-1:0][1:0] accept;
   aln_rob_cell_e [RowBanks-1:0][1:0] cell_event;
   rob_entry_t [RowBanks-1:0] cell_entry;
+  aln_drop_detail_t [RowBanks-1:0][1:0] cell_detail;
   logic [RowBanks-1:0] window_valid;
   rob_entry_t [RowBanks-1:0] window_entry;
   aln_ctx_seq_t [RowBanks-1:0] window_point;
@@ -144,6 +149,7 @@ module aln_rob
   logic [RowBanks-1:0] timeout;
   logic [RowBanks-1:0] packet_lost;
   logic [RowBanks-1:0] tail_discard;
+  aln_timeout_detail_t [RowBanks-1:0] timeout_detail;
   logic [RowBanks-1:0] timeout_done;
   logic armed;
   logic [RowBanks-1:0][BankContexts-1:0] listed;
@@ -175,12 +181,14 @@ module aln_rob
         .renew_card_i     (renew_card),
         .init_done_o      (window_init_done[bank]),
         .insert_i         (insert),
+        .insert_session_i (lane_session),
         .op_i             (bank_op),
         .alloc_pointer_i  (alloc_pointer),
         .alloc_valid_i    (alloc_valid),
         .accept_o         (accept[bank]),
         .cell_event_o     (cell_event[bank]),
         .cell_entry_o     (cell_entry[bank]),
+        .cell_detail_o    (cell_detail[bank]),
         .window_valid_o   (window_valid[bank]),
         .window_entry_o   (window_entry[bank]),
         .window_point_o   (window_point[bank]),
@@ -200,6 +208,7 @@ module aln_rob
         .timeout_o        (timeout[bank]),
         .packet_lost_o    (packet_lost[bank]),
         .tail_discard_o   (tail_discard[bank]),
+        .timeout_detail_o (timeout_detail[bank]),
         .timeout_done_o   (timeout_done[bank]),
         .armed_i          (armed),
         .listed_o         (listed[bank]),
@@ -393,20 +402,26 @@ module aln_rob
     end
   end
 
-  // Events
+  // Events and their detail words
   aln_rob_events_t events_d;
+  aln_drop_detail_t [1:0] lane_drop_d;
+  aln_timeout_detail_t timeout_detail_d;
 
   always_comb begin
     events_d = '0;
+    lane_drop_d = '0;
+    timeout_detail_d = '0;
     for (int bank = 0; bank < RowBanks; bank++) begin
       for (int lane = 0; lane < 2; lane++) begin
         if (cell_event[bank][lane] != RobCellNone) begin
           events_d.lane_event[lane] = cell_event[bank][lane];
           events_d.lane_ctx[lane]   = ctx_of(rob_bank_t'(bank), cell_entry[bank]);
+          lane_drop_d[lane]         = cell_detail[bank][lane];
         end
       end
       if (timeout[bank] || tail_discard[bank]) begin
         events_d.timeout_ctx = ctx_of(rob_bank_t'(bank), restart_entry[bank]);
+        timeout_detail_d     = timeout_detail[bank];
       end
     end
     events_d.timeout = timeout != '0;
@@ -428,7 +443,6 @@ module aln_rob
     end
   end
 
-  // Detail words
   // The release stage registers its ECC flags from the read data it holds, so
   // the buffer's detail is registered in step with them.
   aln_ecc_detail_t [1:0] ecc_detail_q;
@@ -439,7 +453,12 @@ module aln_rob
       detail_o     <= '0;
     end else begin
       ecc_detail_q <= buffer_detail;
-      detail_o     <= '{lane_drop: '0, timeout: '0, control: '0, ecc: ecc_detail_q};
+      detail_o <= '{
+          lane_drop: lane_drop_d,
+          timeout: timeout_detail_d,
+          control: control_detail,
+          ecc: ecc_detail_q
+      };
     end
   end
 

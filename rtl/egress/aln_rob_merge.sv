@@ -32,7 +32,8 @@ module aln_rob_merge
     output aln_cell_t voq_state_cell_o,
     output aln_reach_cell_t reach_cell_o,
     input logic reach_ready_i,
-    output logic control_dropped_o
+    output logic control_dropped_o,
+    output aln_control_detail_t control_detail_o
 );
 
   // Route queues. The credit queue holds a burst of one cell from every peer.
@@ -426,13 +427,31 @@ module aln_rob_merge
     reach_cell_o.data[ReachWords-1:0] = reach_out.words;
   end
 
+  // Drops
+  // Only the type and source of the dropped header are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  aln_cell_hdr_t control_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign control_header = aln_cell_hdr_t'(control_data[0][HeaderBits-1:0]);
+
   // Unknown types were already counted by the link as malformed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       control_dropped_o <= 1'b0;
+      control_detail_o  <= '0;
     end else begin
       control_dropped_o <= control_pick_q && control_route_q != RouteDiscard &&
           !(credit_push || voq_state_push || reach_push);
+      if (control_pick_q) begin
+        control_detail_o <= '{
+            reserved_hi: '0,
+            src_card: control_header.src_card,
+            reserved: '0,
+            link: LinkIdBits'(control_index_q),
+            unit: control_header.unit
+        };
+      end
     end
   end
 

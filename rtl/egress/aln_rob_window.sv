@@ -22,6 +22,7 @@ module aln_rob_window
 
     // B0
     input rob_insert_t [1:0] insert_i,
+    input aln_session_t [1:0] insert_session_i,
     input rob_op_t op_i,
 
     // B1
@@ -30,6 +31,7 @@ module aln_rob_window
     output logic [1:0] accept_o,
     output aln_rob_cell_e [1:0] cell_event_o,
     output rob_entry_t cell_entry_o,
+    output aln_drop_detail_t [1:0] cell_detail_o,
     output logic window_valid_o,
     output rob_entry_t window_entry_o,
     output aln_ctx_seq_t window_point_o,
@@ -57,6 +59,7 @@ module aln_rob_window
     output logic timeout_o,
     output logic packet_lost_o,
     output logic tail_discard_o,
+    output aln_timeout_detail_t timeout_detail_o,
     output logic timeout_done_o,
     input logic armed_i,
     output logic [BankContexts-1:0] listed_o,
@@ -107,24 +110,27 @@ module aln_rob_window
   rob_op_e b1_kind_q;
   rob_entry_t b1_entry_q;
   rob_insert_t [1:0] b1_insert_q;
+  aln_session_t [1:0] b1_session_q;
   rob_op_t b1_op_q;
   rob_row_t b1_mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b1_valid_q  <= 1'b0;
-      b1_kind_q   <= OpNone;
-      b1_entry_q  <= '0;
-      b1_insert_q <= '0;
-      b1_op_q     <= '0;
-      b1_mask_q   <= '0;
+      b1_valid_q   <= 1'b0;
+      b1_kind_q    <= OpNone;
+      b1_entry_q   <= '0;
+      b1_insert_q  <= '0;
+      b1_session_q <= '0;
+      b1_op_q      <= '0;
+      b1_mask_q    <= '0;
     end else begin
-      b1_valid_q  <= b0_valid;
-      b1_kind_q   <= b0_valid ? b0_kind : OpNone;
-      b1_entry_q  <= b0_entry;
-      b1_insert_q <= insert_i;
-      b1_op_q     <= op_i;
-      b1_mask_q   <= b0_mask;
+      b1_valid_q   <= b0_valid;
+      b1_kind_q    <= b0_valid ? b0_kind : OpNone;
+      b1_entry_q   <= b0_entry;
+      b1_insert_q  <= insert_i;
+      b1_session_q <= insert_session_i;
+      b1_op_q      <= op_i;
+      b1_mask_q    <= b0_mask;
     end
   end
 
@@ -259,6 +265,17 @@ module aln_rob_window
   assign window_entry_o = b1_entry_q;
   assign window_point_o = next_state.receive_point;
 
+  // Judged cell and the E it was judged against
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      cell_detail_o[lane] = '{
+          receive_point: state.receive_point,
+          session: b1_session_q[lane],
+          ctx_seq: b1_insert_q[lane].seq
+      };
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q       <= 1'b0;
@@ -323,6 +340,7 @@ module aln_rob_window
     logic            renewed;
     logic            was_discarding;
     rob_version_t    version;
+    aln_ctx_seq_t    old_point;
     aln_ctx_seq_t    point;
     logic            discard;
     rob_generation_t generation;
@@ -342,6 +360,7 @@ module aln_rob_window
           renewed: renewed,
           was_discarding: state.discard,
           version: next_state.version,
+          old_point: state.receive_point,
           point: next_state.receive_point,
           discard: next_state.discard,
           generation: next_state.generation
@@ -505,6 +524,12 @@ module aln_rob_window
   end
 
   assign restart_entry_o = b4_entry;
+  assign timeout_detail_o = '{
+          reserved_hi: '0,
+          new_point: b4_info_q.point,
+          reserved: '0,
+          old_point: b4_info_q.old_point
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
