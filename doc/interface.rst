@@ -3413,7 +3413,3 @@ Not built yet
    * - Audit of pool bytes
      - Bytes of cells that were dequeued but never arrived stay in the pool
        until the source's next session
-   * - Detail words of classes 11, 12 and 16
-     - The reorder unit's merge, windows and timeout sweep do not give their
-       detail words yet, so these captures show a detail of zero. Every other
-       class has its detail.
