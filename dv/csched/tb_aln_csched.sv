@@ -38,6 +38,7 @@ module tb_aln_csched;
   aln_card_mask_t src_reachable = '1;
   logic init_done;
   aln_csched_events_t events;
+  aln_csched_detail_t detail;
 
   aln_csched u_dut (
       .clk_i            (clk),
@@ -55,7 +56,8 @@ module tb_aln_csched;
       .credit_cell_o    (credit_cell),
       .src_reachable_i  (src_reachable),
       .init_done_o      (init_done),
-      .events_o         (events)
+      .events_o         (events),
+      .detail_o         (detail)
   );
 
   initial forever #5 clk = ~clk;
@@ -369,6 +371,71 @@ module tb_aln_csched;
       count_state_dropped += int'(events.state_dropped);
     end
   end
+
+  // Detail words
+  // The word belongs to the lowest error kind firing in its cycle. The last
+  // word of each kind is kept for the tests to compare.
+  typedef enum int {
+    DetailStale,
+    DetailWrongSession,
+    DetailPoolFull,
+    DetailSourceLost,
+    DetailStateDropped,
+    DetailKinds
+  } detail_kind_e;
+
+  aln_credit_detail_t last_detail[DetailKinds];
+  int unsigned detail_seen[DetailKinds];
+
+  // A lost source can meet pool refusals of the other sources, which then
+  // take the word, so its own word is also taken inside the unit
+  aln_credit_detail_t lost_detail;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.source_lost) lost_detail = u_dut.source_lost_detail;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      detail_kind_e kind;
+      kind = DetailKinds;
+      if (events.state_dropped) kind = DetailStateDropped;
+      if (events.source_lost) kind = DetailSourceLost;
+      if (events.pool_full) kind = DetailPoolFull;
+      if (events.wrong_session) kind = DetailWrongSession;
+      if (events.stale_state) kind = DetailStale;
+      if (kind != DetailKinds) begin
+        last_detail[kind] = detail.credit;
+        detail_seen[kind]++;
+        if (detail.credit.reserved_hi != '0 || detail.credit.reserved != '0 ||
+            detail.credit.reserved_lo != '0) begin
+          fail($sformatf("reserved detail bits set: %08h", detail.credit));
+        end
+      end else if (detail.credit != '0) begin
+        fail($sformatf("detail %08h without an error", detail.credit));
+      end
+    end
+  end
+
+  // Expected detail of a flow event, and of a cell or source event
+  function automatic void check_detail(input detail_kind_e kind, input int source,
+                                       input aln_session_t session, input int row,
+                                       input bit names_flow);
+    aln_credit_detail_t expected;
+    expected = '0;
+    expected.card = aln_card_t'(source);
+    expected.session = session;
+    if (names_flow) begin
+      expected.voq.card   = aln_card_t'(source);
+      expected.voq.port   = aln_port_t'(row / NumClasses);
+      expected.voq.tclass = aln_class_t'(row % NumClasses);
+    end
+    if (detail_seen[kind] == 0) fail($sformatf("no detail word of kind %0d", kind));
+    if (last_detail[kind] != expected) begin
+      fail($sformatf("detail of kind %0d is %08h, expected %08h", kind, last_detail[kind], expected
+           ));
+    end
+  endfunction
 
   // ---------------------------------------------------------------------
   // Pool releases toward the unit
@@ -942,6 +1009,11 @@ module tb_aln_csched;
     end
     if (delivered != sources.size() * NumClasses * per_flow) fail("packets missing");
     if (count_pool_full == 0) fail("the pool never limited the grants");
+    if (!(int'(last_detail[DetailPoolFull].card) inside {sources}) ||
+        last_detail[DetailPoolFull].voq.card != last_detail[DetailPoolFull].card ||
+        last_detail[DetailPoolFull].session != '0) begin
+      fail($sformatf("detail of a pool refusal %08h", last_detail[DetailPoolFull]));
+    end
     $display("%s: %0d packets, pool refusals %0d", test_name, delivered, count_pool_full);
   endtask
 
@@ -964,6 +1036,7 @@ module tb_aln_csched;
     wait_input_idle();
     repeat (20) @(negedge clk);
     if (count_stale_state != 1) fail("older entry not counted as stale");
+    check_detail(DetailStale, source, session, row, 1'b1);
 
     // A repeated stamp and an older one asking for more change nothing
     send_entries(source, 1'b0, session, one(make_entry(row, LevelHigh, 30000, 16'd2, '0, '0)));
@@ -1304,6 +1377,7 @@ module tb_aln_csched;
       fail("announcement after a stale cell");
     end
     if (count_wrong_session != 1) fail("stale cell not counted");
+    check_detail(DetailWrongSession, source, 4'd1, 0, 1'b0);
 
     // A fresh cell while not yet synced repeats the answer, no new session
     cell_queue.push_back(state_cell(
@@ -1480,6 +1554,11 @@ module tb_aln_csched;
     credit_log[source].delete();
     repeat (10) @(negedge clk);
     if (count_source_lost != 1) fail("source lost not counted");
+    if (detail_seen[DetailSourceLost] != 0) begin
+      check_detail(DetailSourceLost, source, '0, 0, 1'b0);
+    end else if (lost_detail != aln_credit_detail_t'(aln_card_t'(source))) begin
+      fail($sformatf("detail of the lost source %08h", lost_detail));
+    end
     regs.credit_pack_timer = 16'd32;
     regs.credit_refresh = 16'd512;
 
@@ -1847,6 +1926,10 @@ module tb_aln_csched;
     $display("%s: %0d cells dropped, %0d resend requests", test_name, count_state_dropped,
              resend_requests);
     if (count_state_dropped == 0 || resend_requests == 0) fail("queue never overflowed");
+    if (!(int'(last_detail[DetailStateDropped].card) inside {sources}) ||
+        last_detail[DetailStateDropped].voq != '0) begin
+      fail($sformatf("detail of a dropped cell %08h", last_detail[DetailStateDropped]));
+    end
     if (resend_requests > cycle / regs.credit_refresh + 1) begin
       fail("more than one resend request per refresh interval");
     end

@@ -28,7 +28,8 @@ module aln_csched
     output aln_cell_t credit_cell_o,
     input aln_card_mask_t src_reachable_i,
     output logic init_done_o,
-    output aln_csched_events_t events_o
+    output aln_csched_events_t events_o,
+    output aln_csched_detail_t detail_o
 );
 
   // The tables are sized by the package, so the configuration must match it
@@ -79,6 +80,11 @@ module aln_csched
   pack_control_t pack_control;
   logic wrong_session;
   logic [EntryLanes-1:0] stale_state;
+  aln_credit_detail_t [EntryLanes-1:0] stale_detail;
+  aln_credit_detail_t wrong_session_detail;
+  aln_credit_detail_t pool_full_detail;
+  aln_credit_detail_t source_lost_detail;
+  aln_credit_detail_t state_dropped_detail;
   logic pool_full;
   logic session_opened;
   logic source_lost;
@@ -88,75 +94,80 @@ module aln_csched
   logic state_dropped;
 
   aln_csched_session u_session (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .regs_i           (regs_q),
-      .init_done_i      (init_done),
-      .voq_state_valid_i(voq_state_valid_i),
-      .voq_state_ready_o(voq_state_ready_o),
-      .voq_state_cell_i (voq_state_cell_i),
-      .src_reachable_i  (src_reachable_i),
-      .step_valid_o     (step_valid),
-      .step_o           (step),
-      .op_valid_o       (op_valid),
-      .op_o             (op),
-      .resend_o         (resend),
-      .wrong_session_o  (wrong_session),
-      .state_dropped_o  (state_dropped)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .regs_i                (regs_q),
+      .init_done_i           (init_done),
+      .voq_state_valid_i     (voq_state_valid_i),
+      .voq_state_ready_o     (voq_state_ready_o),
+      .voq_state_cell_i      (voq_state_cell_i),
+      .src_reachable_i       (src_reachable_i),
+      .step_valid_o          (step_valid),
+      .step_o                (step),
+      .op_valid_o            (op_valid),
+      .op_o                  (op),
+      .resend_o              (resend),
+      .wrong_session_o       (wrong_session),
+      .wrong_session_detail_o(wrong_session_detail),
+      .state_dropped_o       (state_dropped),
+      .state_dropped_detail_o(state_dropped_detail)
   );
 
   aln_csched_entry u_entry (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .regs_i             (regs_q),
-      .init_done_o        (init_done),
-      .step_valid_i       (step_valid),
-      .step_i             (step),
-      .op_valid_i         (op_valid),
-      .op_i               (op),
-      .issued_write_i     (issued_write),
-      .pick_read_flow_i   (read_flow),
-      .pick_demand_valid_o(demand_valid),
-      .pick_issued_valid_o(issued_valid),
-      .session_step_o     (session_step),
-      .demand_write_o     (demand_write),
-      .entry_update_o     (entry_update),
-      .returned_o         (returned),
-      .refund_o           (refund),
-      .tag_refund_o       (tag_refund),
-      .column_clear_o     (column_clear),
-      .share_clear_o      (share_clear),
-      .pack_control_o     (pack_control),
-      .session_open_o     (session_open_o),
-      .stale_state_o      (stale_state),
-      .credit_returned_o  (credit_returned),
-      .session_opened_o   (session_opened),
-      .source_lost_o      (source_lost)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .regs_i              (regs_q),
+      .init_done_o         (init_done),
+      .step_valid_i        (step_valid),
+      .step_i              (step),
+      .op_valid_i          (op_valid),
+      .op_i                (op),
+      .issued_write_i      (issued_write),
+      .pick_read_flow_i    (read_flow),
+      .pick_demand_valid_o (demand_valid),
+      .pick_issued_valid_o (issued_valid),
+      .session_step_o      (session_step),
+      .demand_write_o      (demand_write),
+      .entry_update_o      (entry_update),
+      .returned_o          (returned),
+      .refund_o            (refund),
+      .tag_refund_o        (tag_refund),
+      .column_clear_o      (column_clear),
+      .share_clear_o       (share_clear),
+      .pack_control_o      (pack_control),
+      .session_open_o      (session_open_o),
+      .stale_state_o       (stale_state),
+      .stale_detail_o      (stale_detail),
+      .credit_returned_o   (credit_returned),
+      .session_opened_o    (session_opened),
+      .source_lost_o       (source_lost),
+      .source_lost_detail_o(source_lost_detail)
   );
 
   aln_csched_flow u_flow (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .regs_i          (regs_q),
-      .init_done_i     (init_done),
-      .pick_valid_i    (pick_valid),
-      .pick_ready_o    (pick_ready),
-      .pick_flow_i     (pick_flow),
-      .room_i          (room),
-      .queue_room_i    (queue_room),
-      .session_step_i  (session_step),
-      .demand_write_i  (demand_write),
-      .entry_update_i  (entry_update),
-      .read_flow_o     (read_flow),
-      .demand_valid_i  (demand_valid),
-      .issued_valid_i  (issued_valid),
-      .issued_write_o  (issued_write),
-      .enable_o        (enable),
-      .bit_update_o    (bit_update),
-      .grant_o         (grant),
-      .push_o          (push),
-      .pool_full_o     (pool_full),
-      .audit_repaired_o(audit_repaired)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .regs_i            (regs_q),
+      .init_done_i       (init_done),
+      .pick_valid_i      (pick_valid),
+      .pick_ready_o      (pick_ready),
+      .pick_flow_i       (pick_flow),
+      .room_i            (room),
+      .queue_room_i      (queue_room),
+      .session_step_i    (session_step),
+      .demand_write_i    (demand_write),
+      .entry_update_i    (entry_update),
+      .read_flow_o       (read_flow),
+      .demand_valid_i    (demand_valid),
+      .issued_valid_i    (issued_valid),
+      .issued_write_o    (issued_write),
+      .enable_o          (enable),
+      .bit_update_o      (bit_update),
+      .grant_o           (grant),
+      .push_o            (push),
+      .pool_full_o       (pool_full),
+      .pool_full_detail_o(pool_full_detail),
+      .audit_repaired_o  (audit_repaired)
   );
 
   aln_csched_grant u_grant (
@@ -243,6 +254,36 @@ module aln_csched
       events_o.credit_returned <= returned_pending_q != '0 || credit_returned != '0;
       events_o.audit_repaired <= audit_repaired;
       events_o.state_dropped <= state_dropped;
+    end
+  end
+
+  // Detail word
+  // The word is that of the lowest kind firing, and of the lowest lane for a
+  // stale entry. A stale pulse given out later from the count repeats the
+  // last stale word, since only the first error of a class is captured.
+  aln_credit_detail_t stale_first;
+  aln_credit_detail_t stale_last_q;
+
+  always_comb begin
+    stale_first = '0;
+    for (int lane = EntryLanes - 1; lane >= 0; lane--) begin
+      if (stale_state[lane]) stale_first = stale_detail[lane];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_last_q <= '0;
+      detail_o <= '0;
+    end else begin
+      if (stale_state != '0) stale_last_q <= stale_first;
+      if (stale_state != '0) detail_o.credit <= stale_first;
+      else if (stale_pending_q != '0) detail_o.credit <= stale_last_q;
+      else if (wrong_session) detail_o.credit <= wrong_session_detail;
+      else if (pool_full) detail_o.credit <= pool_full_detail;
+      else if (source_lost) detail_o.credit <= source_lost_detail;
+      else if (state_dropped) detail_o.credit <= state_dropped_detail;
+      else detail_o.credit <= '0;
     end
   end
 

@@ -34,9 +34,11 @@ module aln_csched_entry
     output pack_control_t pack_control_o,
     output aln_session_open_t session_open_o,
     output logic [EntryLanes-1:0] stale_state_o,
+    output aln_credit_detail_t [EntryLanes-1:0] stale_detail_o,
     output logic [EntryLanes-1:0] credit_returned_o,
     output logic session_opened_o,
-    output logic source_lost_o
+    output logic source_lost_o,
+    output aln_credit_detail_t source_lost_detail_o
 );
 
   typedef logic [RowsPerSource-1:0] row_bits_t;
@@ -139,6 +141,7 @@ module aln_csched_entry
         .returned_o       (returned_o[lane]),
         .refund_o         (refund[lane]),
         .stale_o          (stale_state_o[lane]),
+        .stale_detail_o   (stale_detail_o[lane]),
         .credit_returned_o(credit_returned_o[lane])
     );
   end
@@ -223,6 +226,7 @@ module aln_csched_entry
       session_open_o <= '0;
       session_opened_o <= 1'b0;
       source_lost_o <= 1'b0;
+      source_lost_detail_o <= '0;
     end else begin
       column_clear_o.valid <= clear;
       column_clear_o.source <= clear_source;
@@ -243,6 +247,7 @@ module aln_csched_entry
       session_open_o.session <= step_op.session;
       session_opened_o <= session_step_o.valid && step_op.kind == OpOpen;
       source_lost_o <= session_step_o.valid && step_op.kind == OpLost;
+      source_lost_detail_o <= cell_detail(aln_card_t'(step_op.flow.source), '0);
     end
   end
 

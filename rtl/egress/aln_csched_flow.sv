@@ -37,6 +37,7 @@ module aln_csched_flow
     output grant_t grant_o,
     output credit_push_t push_o,
     output logic pool_full_o,
+    output aln_credit_detail_t pool_full_detail_o,
     output logic audit_repaired_o
 );
 
@@ -416,9 +417,11 @@ module aln_csched_flow
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pool_full_o <= 1'b0;
+      pool_full_detail_o <= '0;
       audit_repaired_o <= 1'b0;
     end else begin
       pool_full_o <= grant_considered && !(fits && claim_fits);
+      pool_full_detail_o <= flow_detail(f4_q.flow, '0);
       audit_repaired_o <= resend;
     end
   end

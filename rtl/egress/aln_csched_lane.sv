@@ -25,6 +25,7 @@ module aln_csched_lane
     output aln_pool_release_t returned_o,
     output grant_t refund_o,
     output logic stale_o,
+    output aln_credit_detail_t stale_detail_o,
     output logic credit_returned_o
 );
 
@@ -219,6 +220,7 @@ module aln_csched_lane
   typedef struct packed {
     logic                    valid;
     flow_t flow;
+    aln_session_t            session;
     logic                    newer;
     logic                    eligible;
     logic [ReturnedBits-1:0] returned_delta;
@@ -234,6 +236,7 @@ module aln_csched_lane
     end else begin
       e3_q.valid <= active;
       e3_q.flow <= e2_q.op.flow;
+      e3_q.session <= e2_q.op.session;
       e3_q.newer <= newer;
       e3_q.eligible <= eligible || e2_q.dirty || issued_hit_e2;
       e3_q.returned_delta <= returned_delta;
@@ -263,9 +266,11 @@ module aln_csched_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_o <= 1'b0;
+      stale_detail_o <= '0;
       credit_returned_o <= 1'b0;
     end else begin
       stale_o <= report && !e3_q.newer;
+      stale_detail_o <= flow_detail(e3_q.flow, e3_q.session);
       credit_returned_o <= release_bytes;
     end
   end

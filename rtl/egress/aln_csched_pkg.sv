@@ -82,6 +82,26 @@ package aln_csched_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Error detail words
+  function automatic aln_credit_detail_t flow_detail(flow_t flow, aln_session_t session);
+    aln_credit_detail_t detail;
+    detail = '0;
+    detail.card = aln_card_t'(flow.source);
+    detail.session = session;
+    detail.voq.card = aln_card_t'(flow.source);
+    detail.voq.port = aln_port_t'(flow.row[RowBits-1:ClassBits]);
+    detail.voq.tclass = flow.row[ClassBits-1:0];
+    return detail;
+  endfunction
+
+  function automatic aln_credit_detail_t cell_detail(aln_card_t card, aln_session_t session);
+    aln_credit_detail_t detail;
+    detail = '0;
+    detail.card = card;
+    detail.session = session;
+    return detail;
+  endfunction
+
   typedef struct packed {
     logic          valid;
     flow_t flow;

@@ -27,7 +27,9 @@ module aln_csched_session
     output op_t [EntryLanes-1:0] op_o,
     output source_event_t resend_o,
     output logic wrong_session_o,
-    output logic state_dropped_o
+    output aln_credit_detail_t wrong_session_detail_o,
+    output logic state_dropped_o,
+    output aln_credit_detail_t state_dropped_detail_o
 );
 
   localparam int unsigned EntriesPerCell = VoqStateEntriesPerCell;
@@ -74,7 +76,7 @@ module aln_csched_session
 
   assign voq_state_ready_o = init_done_i;
 
-  // Only the source of a dropped cell is read
+  // Only the source and session of a dropped cell are read
   /* verilator lint_off UNUSEDSIGNAL */
   aln_cell_hdr_t arriving_header;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -87,10 +89,12 @@ module aln_csched_session
     if (!rst_ni) begin
       resend_o <= '0;
       state_dropped_o <= 1'b0;
+      state_dropped_detail_o <= '0;
     end else begin
-      resend_o.valid  <= overflow && 32'(arriving_header.src_card) < Sources;
+      resend_o.valid <= overflow && 32'(arriving_header.src_card) < Sources;
       resend_o.source <= source_t'(arriving_header.src_card);
       state_dropped_o <= overflow;
+      state_dropped_detail_o <= cell_detail(arriving_header.src_card, arriving_header.session);
     end
   end
 
@@ -278,6 +282,7 @@ module aln_csched_session
 
   typedef struct packed {
     source_t                                      source;
+    aln_session_t                                 session;
     logic                                         blocked;
     entry_bits_t                                  pending;
     logic [EntriesPerCell-1:0][EntryLaneBits-1:0] lane;
@@ -329,6 +334,7 @@ module aln_csched_session
       op_o[lane].kind = OpEntry;
       op_o[lane].flow = flow_of(slot_q[lane_slot[lane]].source,
                                 slot_q[lane_slot[lane]].entries[lane_index[lane]]);
+      op_o[lane].session = slot_q[lane_slot[lane]].session;
       op_o[lane].level = slot_q[lane_slot[lane]].entries[lane_index[lane]].level;
       op_o[lane].need = slot_q[lane_slot[lane]].entries[lane_index[lane]].need;
       op_o[lane].stamp = slot_q[lane_slot[lane]].entries[lane_index[lane]].stamp;
@@ -382,6 +388,7 @@ module aln_csched_session
   always_comb begin
     arriving = '0;
     arriving.source = cell_source;
+    arriving.session = header.session;
     arriving.blocked = cell_needs_step;
     for (int index = 0; index < EntriesPerCell; index++) begin
       arriving.entries[index] = aln_voq_state_entry_t'(head_cell[index+1]);
@@ -474,8 +481,10 @@ module aln_csched_session
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wrong_session_o <= 1'b0;
+      wrong_session_detail_o <= '0;
     end else begin
       wrong_session_o <= cell_pop && action_counted;
+      wrong_session_detail_o <= cell_detail(header.src_card, header.session);
     end
   end
 

@@ -129,6 +129,7 @@ module aln_top
   aln_reasm_events_t reasm_events;
   aln_reasm_detail_t reasm_detail;
   aln_csched_events_t csched_events;
+  aln_csched_detail_t csched_detail;
   logic csr_init_done;
   logic [NumLinks-1:0][NumLinkCounters-1:0] link_counts;
   logic [NumLinks-1:0][NumLinkErrors-1:0][ErrorKindBits-1:0] link_errors;
@@ -322,6 +323,8 @@ module aln_top
     block_details[BlockErrorTmError] = voq_detail.tm;
     if (voq_events.credit_stale || voq_events.session_refused) begin
       block_details[BlockErrorCreditError] = voq_detail.credit;
+    end else begin
+      block_details[BlockErrorCreditError] = csched_detail.credit;
     end
     block_details[BlockErrorBufferEccCorrected] =
         rob_events.ecc_corrected[0] ? rob_detail.ecc[0] : rob_detail.ecc[1];
@@ -644,7 +647,8 @@ module aln_top
       .credit_cell_o    (credit_out_cell),
       .src_reachable_i  (dst_reachable),
       .init_done_o      (csched_init_done),
-      .events_o         (csched_events)
+      .events_o         (csched_events),
+      .detail_o         (csched_detail)
   );
 
   aln_reach #(
