@@ -83,6 +83,8 @@ module tb_aln_rob;
   aln_session_open_t session_open;
   logic init_done;
   aln_rob_events_t events;
+  aln_rob_detail_t detail;
+  int unsigned reported_point[int];
 
   aln_rob u_dut (
       .clk_i              (clk),
@@ -105,7 +107,8 @@ module tb_aln_rob;
       .pool_drop_o        (pool_drop),
       .session_open_i     (session_open),
       .init_done_o        (init_done),
-      .events_o           (events)
+      .events_o           (events),
+      .detail_o           (detail)
   );
 
   initial forever #5 clk = ~clk;
@@ -960,6 +963,8 @@ module tb_aln_rob;
       voq_state_ready <= !consumers_stalled && random_below(100) < 60;
       reach_ready <= !consumers_stalled && random_below(100) < 60;
       check_pool();
+      check_detail();
+      if (window.valid) reported_point[ctx_index(window.ctx)] = window.receive_point;
       for (int lane = 0; lane < 2; lane++) begin
         unique case (events.lane_event[lane])
           RobCellDuplicate: counted_duplicate++;
@@ -984,6 +989,45 @@ module tb_aln_rob;
       if (u_dut.free_count < min_free) min_free = u_dut.free_count;
     end
   end
+
+  // Detail words against their events
+  task automatic check_detail();
+    int unsigned window_cells = regs.window_cells > Window ? Window : int'(regs.window_cells);
+    for (int lane = 0; lane < 2; lane++) begin
+      aln_drop_detail_t drop = detail.lane_drop[lane];
+      aln_ctx_seq_t distance = drop.ctx_seq - drop.receive_point;
+      logic below = distance[CtxSeqBits-1];
+      if (events.lane_event[lane] == RobCellOutOfWindow && (below || distance < window_cells))
+        fail($sformatf(
+             "lane %0d: out-of-window detail with sequence %0d at E %0d",
+             lane,
+             drop.ctx_seq,
+             drop.receive_point
+             ));
+      if (events.lane_event[lane] == RobCellDuplicate && !below && distance >= window_cells)
+        fail($sformatf(
+             "lane %0d: duplicate detail with sequence %0d at E %0d",
+             lane,
+             drop.ctx_seq,
+             drop.receive_point
+             ));
+    end
+    if (events.control_dropped && !(detail.control.unit inside {UnitCredit, UnitVoqState, UnitReach}))
+      fail($sformatf("control drop detail with unit type 0x%02x", detail.control.unit));
+    if (events.timeout || events.tail_discard) begin
+      int ctx = int'(events.timeout_ctx);
+      if (detail.timeout.new_point == detail.timeout.old_point)
+        fail($sformatf("context %0d: timeout detail keeps E at %0d", ctx, detail.timeout.old_point
+             ));
+      if (reported_point.exists(ctx) && reported_point[ctx] != detail.timeout.new_point)
+        fail($sformatf(
+             "context %0d: timeout detail E after %0d, window reported %0d",
+             ctx,
+             detail.timeout.new_point,
+             reported_point[ctx]
+             ));
+    end
+  endtask
 
   // A paused context with every item taken waits for its timeout
   task automatic check_pauses();
