@@ -483,6 +483,13 @@ the link when it reaches the threshold within one window of its last retrain
 time across the fresh bring-up. Our fresh training words then fail the far
 end as well, both ends re-spray, and damping keeps the link out.
 
+A link that failed for any other reason during a burst (an alignment loss,
+say, before 16 errors were counted) comes back fresh into the same burst,
+takes new cells at both ends and holds them for another thousand cycles
+before it fails again. So for one window after any failure we act on half
+the threshold. With a threshold of 16 such a link retrains at its eighth
+error and fails at the next eighth.
+
 A link that fails again and again (a loose connector, a PCS that cannot hold
 lock) would otherwise go through rescue, training and spraying in a loop,
 and every pass costs replays and rescue traffic on the other links. We damp

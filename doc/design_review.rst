@@ -752,3 +752,15 @@ against the requirements and the plan only.
        than four free slots, which covers the writes in flight, and the
        assertion ``ring_not_overwritten`` checks every ring write in every
        run. No test fills a ring to 61 cells under spray.
+   * - R5-25
+     - A link that fails during an error burst for another cause (an
+       alignment loss before the threshold is counted) comes back fresh into
+       the same burst, takes new cells at both ends and holds them until it
+       fails again, about 1,000 cycles at a threshold of 16.
+     - Medium, recovery target missed
+     - For one ``ERR_WINDOW`` after any counted failure the error-rate check
+       acts on half of ``ERR_THRESHOLD``, rounded up. Retrain or failure
+       follows the existing rule.
+     - Added after this review and not reviewed. In the specification
+       (Error-rate retrain) and in ``aln_lmgr_errors``. Covered by
+       ``sim_link_err_burst`` and ``link_tb_error_fail``.

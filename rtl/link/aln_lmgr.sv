@@ -113,6 +113,7 @@ module aln_lmgr
         .threshold_i      (regs_i.err_threshold),
         .up_i             (link_up_o[link]),
         .retrain_started_i(events_o[link].retrain),
+        .failed_i         (counted_failure),
         .bad_word_i       (rx_i[link].bad_word),
         .error_nak_i      (tx_i[link].error_nak),
         .retrain_o        (error_retrain),

@@ -2,7 +2,9 @@
 // A crossing of the threshold retrains the link, but a crossing within one
 // window of the last retrain (whatever started it) or of the last failure for
 // the error rate fails it, because retraining did not help and every further
-// retrain would hold the cells of both ends again.
+// retrain would hold the cells of both ends again. Within one window of any
+// failure the link acts on half the threshold, so a link that comes back
+// while its errors go on gives up its cells sooner.
 module aln_lmgr_errors (
     input logic clk_i,
     input logic rst_ni,
@@ -11,6 +13,7 @@ module aln_lmgr_errors (
 
     input logic up_i,
     input logic retrain_started_i,
+    input logic failed_i,
     input logic bad_word_i,
     input logic error_nak_i,
 
@@ -23,11 +26,14 @@ module aln_lmgr_errors (
   logic retrain_q;
   logic recent_q;
   logic [23:0] since_q;
+  logic probation_q;
+  logic [23:0] probation_age_q;
 
   logic active;
   logic window_end;
   logic [16:0] count_sum;
   logic [15:0] count_next;
+  logic [15:0] limit;
 
   assign active = up_i && window_i != '0 && threshold_i != '0;
   assign window_end = age_q >= window_i - 1'b1;
@@ -35,6 +41,7 @@ module aln_lmgr_errors (
   // Count saturates, it only has to reach the threshold
   assign count_sum = {1'b0, count_q} + 17'(bad_word_i) + 17'(error_nak_i);
   assign count_next = count_sum[16] ? '1 : count_sum[15:0];
+  assign limit = probation_q ? (threshold_i >> 1) + 16'(threshold_i[0]) : threshold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -46,7 +53,7 @@ module aln_lmgr_errors (
       count_q   <= '0;
       retrain_q <= 1'b0;
     end else begin
-      retrain_q <= count_next >= threshold_i && !retrain_q;
+      retrain_q <= count_next >= limit && !retrain_q;
       if (window_end) begin
         age_q   <= '0;
         count_q <= '0;
@@ -72,6 +79,23 @@ module aln_lmgr_errors (
     end else if (recent_q) begin
       recent_q <= since_q < window_i - 1'b1;
       since_q  <= since_q + 1'b1;
+    end
+  end
+
+  // Time since the last failure of any cause
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probation_q     <= 1'b0;
+      probation_age_q <= '0;
+    end else if (window_i == '0 || threshold_i == '0) begin
+      probation_q     <= 1'b0;
+      probation_age_q <= '0;
+    end else if (failed_i) begin
+      probation_q     <= 1'b1;
+      probation_age_q <= '0;
+    end else if (probation_q) begin
+      probation_q     <= probation_age_q < window_i - 1'b1;
+      probation_age_q <= probation_age_q + 1'b1;
     end
   end
 
