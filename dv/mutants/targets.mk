@@ -2,8 +2,11 @@
 
 MUTANT_SEED := 425
 MUTANT_CI_UNITS := reach reasm seg spray lib csr voq csched link
+# A test that runs past the wall-clock limit is neither a kill nor a pass and
+# fails the target. The limit leaves room for a slow two-core machine.
+MUTANT_TIMEOUT := 2400
 MUTANT_ARGS := --root $(ROOT) --table dv/mutants/mutants.tsv --survivors dv/mutants/survivors.txt \
-  --jobs $(JOBS)
+  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
 .PHONY: mutants mutants-ci mutants-draw mutants-reanchor
 mutants:
