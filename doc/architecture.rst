@@ -486,9 +486,10 @@ end as well, both ends re-spray, and damping keeps the link out.
 A link that failed for any other reason during a burst (an alignment loss,
 say, before 16 errors were counted) comes back fresh into the same burst,
 takes new cells at both ends and holds them for another thousand cycles
-before it fails again. So for one window after any failure we act on half
-the threshold. With a threshold of 16 such a link retrains at its eighth
-error and fails at the next eighth.
+before it fails again. So for one window after any failure we act on a
+quarter of the threshold. With a threshold of 16 such a link retrains at its
+fourth error and fails at the next fourth. A link that comes back clean after
+a kill sees about one error per window, far below a quarter of the default 64.
 
 A link that fails again and again (a loose connector, a PCS that cannot hold
 lock) would otherwise go through rescue, training and spraying in a loop,

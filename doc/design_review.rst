@@ -759,7 +759,7 @@ against the requirements and the plan only.
        fails again, about 1,000 cycles at a threshold of 16.
      - Medium, recovery target missed
      - For one ``ERR_WINDOW`` after any counted failure the error-rate check
-       acts on half of ``ERR_THRESHOLD``, rounded up. Retrain or failure
+       acts on a quarter of ``ERR_THRESHOLD``, rounded up. Retrain or failure
        follows the existing rule.
      - Added after this review and not reviewed. In the specification
        (Error-rate retrain) and in ``aln_lmgr_errors``. Covered by

@@ -1084,7 +1084,7 @@ Retrain
 A retrain starts in UP for one of three causes, each counted apart:
 
 * a REPLAY_NUM rollover,
-* the error count reaching its limit, ``ERR_THRESHOLD`` or half of it
+* the error count reaching its limit, ``ERR_THRESHOLD`` or a quarter of it
   after a recent failure (see `Error-rate retrain`_),
 * a training word with ``fresh`` = 0 and a ``next_rcv_seq`` in our range. The
   peer has started a retrain and we join it, taking that word as the first
@@ -1134,19 +1134,20 @@ never reached and the rule never acts.
 For example, with ``ERR_THRESHOLD`` = 16 and the default window, a link that
 corrupts a fifth of its units retrains at its sixteenth error, comes back UP
 and reaches 16 errors again some 300 cycles later, so it fails. It comes back
-fresh while the errors go on, and its next sixteenth error fails it at once.
+fresh while the errors go on, and the rule below fails it again at its
+fourth error.
 
 A link that comes back after a failure of any cause is watched more closely.
 For ``ERR_WINDOW`` cycles after the failure, the count that retrains or fails
-the link is half of ``ERR_THRESHOLD``, rounded up, instead of
+the link is a quarter of ``ERR_THRESHOLD``, rounded up, instead of
 ``ERR_THRESHOLD`` itself. Which of the two happens follows the rule above. A
-failure disabled by clearing ``LINK_ENABLE`` does not count, and the time of
+failure caused by clearing ``LINK_ENABLE`` does not count, and the time of
 the last failure is kept across the fresh bring-up. The rule is there because
 the far end gives up its cells only when the link fails, and a link that went
 down during an error burst is likely to come back into the same burst and
 hold a new set of cells. For example, with ``ERR_THRESHOLD`` = 16, a link
-that lost alignment in a burst and came back UP retrains at its eighth
-error, and if it reaches eight errors again within the window of that
+that lost alignment in a burst and came back UP retrains at its fourth
+error, and if it reaches four errors again within the window of that
 retrain it fails.
 
 Cell age limit

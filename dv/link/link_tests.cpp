@@ -1638,17 +1638,14 @@ Result error_rate_fail(const std::string& seed) {
          "failure cause 8 in UP, detail " + std::to_string(bench.a->failure_detail));
   expect(bench, (bench.a->failure_detail >> 16) == 100u, "the failure counted for damping");
 
-  // Back fresh and still within the window of that failure, where half the
-  // threshold (two errors) is enough
+  // Back fresh and still within the window of that failure, where a quarter
+  // of the threshold, rounded up to one error, is enough
   bench.run_until([&]() { return bench.a->state() == kDown; }, 2000, "DOWN after the failure");
   bench.run_until([&]() { return bench.both_up(); }, 9000, "fresh bring-up");
   bench.run(100);
-  for (int i = 0; i < 2; ++i) {
-    bad_ack();
-    bench.run(40);
-  }
+  bad_ack();
   bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) == 2; }, 200,
-                  "a failure on the second error after the fresh bring-up");
+                  "a failure on the first error after the fresh bring-up");
   expect(bench, bench.a->lmgr_event(kMgrRetrainErrorRate) == 1 && cause() == 8, "again cause 8 without a retrain");
 
   // Once a whole window has passed, a crossing retrains again

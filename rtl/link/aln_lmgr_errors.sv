@@ -3,8 +3,8 @@
 // window of the last retrain (whatever started it) or of the last failure for
 // the error rate fails it, because retraining did not help and every further
 // retrain would hold the cells of both ends again. Within one window of any
-// failure the link acts on half the threshold, so a link that comes back
-// while its errors go on gives up its cells sooner.
+// failure the link acts on a quarter of the threshold, so a link that comes
+// back while its errors go on gives up its cells sooner.
 module aln_lmgr_errors (
     input logic clk_i,
     input logic rst_ni,
@@ -41,7 +41,7 @@ module aln_lmgr_errors (
   // Count saturates, it only has to reach the threshold
   assign count_sum = {1'b0, count_q} + 17'(bad_word_i) + 17'(error_nak_i);
   assign count_next = count_sum[16] ? '1 : count_sum[15:0];
-  assign limit = probation_q ? (threshold_i >> 1) + 16'(threshold_i[0]) : threshold_i;
+  assign limit = probation_q ? (threshold_i >> 2) + 16'(threshold_i[1:0] != '0) : threshold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
