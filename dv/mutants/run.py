@@ -176,9 +176,9 @@ def mutant(root, work, row, timeout, commit, base):
     line = apply(tree, row, shifted(root, base, commit, row["file"], int(row["line"])))
     if line is None:
         outcome = ("stale", "", 0.0)
-    elif line != int(row["line"]):
-        print(f"{row['id']}: old text found at line {line}, drawn at {row['line']}", flush=True)
     else:
+        if line != int(row["line"]):
+            print(f"{row['id']}: old text found at line {line}, drawn at {row['line']}", flush=True)
         failure = run_tests(tree, row["tests"].split(","), logs, timeout)
         outcome = failure if failure else ("survived", "", 0.0)
     shutil.rmtree(tree, ignore_errors=True)
