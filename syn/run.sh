@@ -43,11 +43,14 @@ main() {
 
   # One unit
   run_unit() {
-    local unit=$1 top=$1 filelist=rtl/aln_full.f
+    local unit=$1 top=$1 filelist=rtl/aln_full.f hierarchical=0
     if [ "$unit" = aln_top_reduced ]; then
       top=aln_top
       filelist=rtl/aln_reduced.f
     fi
+    case " $hierarchical_units " in
+      *" $unit "*) hierarchical=1 ;;
+    esac
     cd "$src"
     local out=$work/out/$unit
     local start=$(date +%s)
@@ -58,12 +61,20 @@ main() {
     rm -rf "$out"
     mkdir -p "$out"
     echo "$commit" > "$out/commit.txt"
+    if [ "$hierarchical" = 1 ]; then
+      echo hierarchical > "$out/mode.txt"
+    else
+      echo flat > "$out/mode.txt"
+    fi
+
     # The machine is shared, so a unit that outgrows its memory share fails on
     # its own instead of waking the kernel's out-of-memory killer.
-    ulimit -v $((${ALN_SYN_MEMORY_GB:-8} * 1024 * 1024))
-    ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SYN_DIR=$src/syn \
-      timeout 7200 yosys -q -l "$out/yosys.log" -c "$src/syn/synth_unit.tcl" \
-      > "$out/yosys.stdout" 2>&1 || { echo "$unit: yosys failed" > "$out/failed"; return 0; }
+    (
+      ulimit -v $((memory_gb * 1024 * 1024))
+      ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SYN_DIR=$src/syn \
+        ALN_HIERARCHICAL=$hierarchical \
+        exec timeout 7200 yosys -q -l "$out/yosys.log" -c "$src/syn/synth_unit.tcl"
+    ) > "$out/yosys.stdout" 2>&1 || { echo "$unit: yosys failed" > "$out/failed"; return 0; }
     echo $(( $(date +%s) - start )) > "$out/yosys_seconds"
     time_unit "$unit" "$top" "$out" "$start"
   }
@@ -75,14 +86,23 @@ main() {
     python3 "$src/syn/macros.py" "$top" "$out/$top.v" "$out/$top.macros.v" \
       "$out/$top.mapped.v" "$out/$top.macros.lib" "$out/$top.macros.lef" > "$out/macros.log" 2>&1 ||
       { echo "$unit: macro models failed" > "$out/failed"; return 0; }
-    ALN_TOP=$top ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SDC=$src/syn/constraint.sdc \
-      timeout 7200 openroad -no_init -exit "$src/syn/timing.tcl" \
-      > "$out/openroad.log" 2>&1 || { echo "$unit: openroad failed" > "$out/failed"; return 0; }
+    local timing_gb=$memory_gb
+    if [ "$unit" = aln_top_reduced ]; then
+      timing_gb=$top_timing_gb
+    fi
+    (
+      ulimit -v $((timing_gb * 1024 * 1024))
+      ALN_TOP=$top ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SDC=$src/syn/constraint.sdc \
+        exec timeout 7200 openroad -no_init -exit "$src/syn/timing.tcl"
+    ) > "$out/openroad.log" 2>&1 || { echo "$unit: openroad failed" > "$out/failed"; return 0; }
     echo $(( $(date +%s) - start )) > "$out/seconds"
     echo "$unit done in $(cat "$out/seconds") s"
   }
   export -f run_unit time_unit
   export work src commit timing_only
+  export hierarchical_units=${ALN_SYN_HIERARCHICAL:-}
+  export memory_gb=${ALN_SYN_MEMORY_GB:-8}
+  export top_timing_gb=${ALN_SYN_TOP_TIMING_GB:-16}
 
   printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
 

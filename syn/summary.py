@@ -10,10 +10,15 @@ class ReportError(Exception):
     pass
 
 
-def find(path, pattern, what):
+def find(path, pattern, what, after=None):
     if not os.path.exists(path):
         raise ReportError(f"{os.path.basename(path)} missing")
-    match = re.search(pattern, open(path, errors="replace").read(), re.M)
+    text = open(path, errors="replace").read()
+    if after is not None:
+        if after not in text:
+            raise ReportError(f"no {after} in {os.path.basename(path)}")
+        text = text[text.index(after):]
+    match = re.search(pattern, text, re.M)
     if not match:
         raise ReportError(f"no {what} in {os.path.basename(path)}")
     return match
@@ -35,9 +40,14 @@ def unit_row(out, unit):
     top = "aln_top" if unit == "aln_top_reduced" else unit
     if os.path.exists(os.path.join(folder, "failed")):
         raise ReportError(open(os.path.join(folder, "failed")).read().strip())
+    mode = find(os.path.join(folder, "mode.txt"), r"^(flat|hierarchical)$", "mode").group(1)
+
+    # The totals of a hierarchical netlist follow the modules
     stat = os.path.join(folder, f"{top}.stat.txt")
-    cells = int(find(stat, r"^\s*(\d+)\s+\S+\s+cells$", "cell count").group(1))
-    area = float(find(stat, r"Chip area for module .*: ([\d.]+)", "chip area").group(1))
+    totals = "=== design hierarchy ===" if mode == "hierarchical" else None
+    cells = int(find(stat, r"^\s*(\d+)\s+\S+\s+cells$", "cell count", totals).group(1))
+    area = float(find(stat, r"Chip area for (?:top )?module .*: ([\d.]+)", "chip area",
+                      totals).group(1))
     slack_rpt = os.path.join(folder, f"{top}.slack.rpt")
     worst = float(find(slack_rpt, r"^worst slack max (\S+)", "worst slack").group(1))
     tns = float(find(slack_rpt, r"^tns max (\S+)", "total negative slack").group(1))
@@ -47,13 +57,16 @@ def unit_row(out, unit):
                        r"^high-fanout nets: (\d+)", "fanout count").group(1))
     macros = int(find(os.path.join(folder, "macros.log"), r"(\d+) RAM macros",
                       "macro count").group(1))
-    script = find(os.path.join(folder, "abc_script.txt"), r"^(\S+)\.script", "ABC script").group(1)
+    find(os.path.join(folder, "abc_script.txt"), r"^\S+\.script", "ABC script")
+    scripts = re.findall(r"^(\S+)\.script", open(os.path.join(folder, "abc_script.txt")).read(),
+                         re.M)
+    script = "+".join(sorted(set(scripts)))
     seconds = find(os.path.join(folder, "seconds"), r"^(\d+)", "run time").group(1)
     commit = find(os.path.join(folder, "commit.txt"), r"^([0-9a-f]{7})", "commit").group(1)
     start, end, path_slack = first_path(os.path.join(folder, f"{top}.paths.rpt"))
     if path_slack is not None and abs(path_slack - worst) > 1.0:
         raise ReportError(f"worst path slack {path_slack} differs from worst slack {worst}")
-    return [unit, f"{worst:.0f}", f"{tns:.0f}", str(cells), f"{area:.0f}",
+    return [unit, mode, f"{worst:.0f}", f"{tns:.0f}", str(cells), f"{area:.0f}",
             f"{float(buffered):.0f}", str(macros), str(crowded), script, seconds, commit,
             start, end]
 
@@ -61,7 +74,7 @@ def unit_row(out, unit):
 def main():
     out = sys.argv[1]
     units = sys.argv[2:]
-    header = ["unit", "wns_ps", "tns_ps", "cells", "area_um2", "area_buffered_um2",
+    header = ["unit", "mode", "wns_ps", "tns_ps", "cells", "area_um2", "area_buffered_um2",
               "ram_macros", "fanout_over_32", "abc", "seconds", "commit", "worst_start",
               "worst_end"]
     rows = []

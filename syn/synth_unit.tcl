@@ -16,6 +16,14 @@ yosys read_slang -f $filelist --top $top -D SYNTHESIS --keep-hierarchy
 yosys hierarchy -top $top
 yosys blackbox aln_ram_1r1w*
 
+# Kept submodules
+# In the hierarchical mode every module instantiated by the top keeps its own
+# module and everything below it is flattened into it. read_slang names each
+# instance its own module, so no module is shared between two instances.
+if {$::env(ALN_HIERARCHICAL) == 1} {
+  yosys setattr -mod -set keep_hierarchy 1 $top/c:* %M
+}
+
 # Generic synthesis
 # Flops take the name of the register they drive before mapping, because the
 # mapped flop drives a private net through QN and would otherwise be reported
@@ -33,24 +41,44 @@ yosys rename -wire t:\$_*DFF*
 # scheduler.
 yosys tee -q -o $out/$top.generic.txt stat
 set generic_file [open $out/$top.generic.txt]
-regexp {(\d+) cells} [read $generic_file] -> generic_cells
-close $generic_file
-set abc_script abc.script
-if {$generic_cells > 200000} {
-  set abc_script abc_light.script
+set generic_cells {}
+set name {}
+foreach line [split [read $generic_file] \n] {
+  if {[regexp {^=== (.+) ===$} $line -> name]} {
+    continue
+  }
+  if {$name ne {} && $name ne "design hierarchy" && [regexp {^\s*(\d+) cells$} $line -> count]} {
+    lappend generic_cells $name $count
+    set name {}
+  }
 }
-set handle [open $out/abc_script.txt w]
-puts $handle "$abc_script $generic_cells"
-close $handle
+close $generic_file
+if {$generic_cells eq {}} {
+  error "no cell count in $top.generic.txt"
+}
 
 yosys dfflibmap -liberty $libdir/SEQ.lib
-yosys abc -script $::env(ALN_SYN_DIR)/$abc_script -D 2353 {*}$libs \
-  -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
+
+# ABC maps each module on its own, so the script is chosen per module.
+# Brackets in a module name are globbing classes to Yosys, so they are
+# matched by any character.
+set handle [open $out/abc_script.txt w]
+foreach {name count} $generic_cells {
+  set abc_script abc.script
+  if {$count > 200000} {
+    set abc_script abc_light.script
+  }
+  puts $handle "$abc_script $count $name"
+  yosys abc -script $::env(ALN_SYN_DIR)/$abc_script -D 2353 {*}$libs \
+    -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG* \
+    [string map {[ ? ] ?} $name]
+}
+close $handle
 
 yosys opt_clean
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 # Reports and netlists
-yosys tee -o $out/$top.stat.txt stat {*}$libs
+yosys tee -o $out/$top.stat.txt stat -top $top {*}$libs
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
 yosys write_verilog -noattr -blackboxes $out/$top.macros.v

@@ -2,14 +2,24 @@
 SYN_UNITS ?= aln_reach aln_reasm aln_csched aln_lmgr aln_voq aln_lrx aln_rob aln_ltx aln_seg \
   aln_spray aln_csr aln_top_reduced
 
+# Units whose direct submodules keep their own modules through mapping
+SYN_HIERARCHICAL ?= aln_voq aln_rob aln_top_reduced
+
+# Memory caps in GB, the second for OpenROAD on the reduced top alone
+SYN_MEMORY_GB ?= 8
+SYN_TOP_TIMING_GB ?= 16
+
+SYN_ENV = ALN_SYN_HIERARCHICAL="$(SYN_HIERARCHICAL)" ALN_SYN_MEMORY_GB=$(SYN_MEMORY_GB) \
+  ALN_SYN_TOP_TIMING_GB=$(SYN_TOP_TIMING_GB)
+
 .PHONY: synth
 synth:
-	bash syn/run.sh $(ROOT) $(BUILD)/syn $(JOBS) $(SYN_UNITS)
+	$(SYN_ENV) bash syn/run.sh $(ROOT) $(BUILD)/syn $(JOBS) $(SYN_UNITS)
 
 # Times the netlists of the last run again, after a change of constraints or scripts
 .PHONY: synth-timing
 synth-timing:
-	ALN_SYN_TIMING_ONLY=1 bash syn/run.sh $(ROOT) $(BUILD)/syn $(JOBS) $(SYN_UNITS)
+	$(SYN_ENV) ALN_SYN_TIMING_ONLY=1 bash syn/run.sh $(ROOT) $(BUILD)/syn $(JOBS) $(SYN_UNITS)
 
 # Table of the last run of every unit, whichever commit it was made from
 .PHONY: synth-summary
