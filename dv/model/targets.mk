@@ -1,4 +1,4 @@
-# Murphi models of the link retry protocol, run by make model (not in CI)
+# Murphi models of the link retry protocol, run by make model
 
 MODEL_DIR := $(BUILD)/model
 MODEL_THREADS ?= 2

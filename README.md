@@ -105,7 +105,7 @@ its own or in the top-level harness:
 
 The test command, run by CI, is
 
-    make lint elab mutants-ci test
+    make lint elab model mutants-ci test
 
 | Target | What it runs |
 | --- | --- |
@@ -118,7 +118,7 @@ The test command, run by CI, is
 | `make synth` | synthesis and pre-placement timing of every unit on ASAP7, outside CI (`syn/README.rst`) |
 | `make mutants` | every unit mutant of `dv/mutants/mutants.tsv`, outside CI |
 | `make link-planted` | each link-protocol counterexample test against a copy of the RTL without its fix, outside CI |
-| `make model` | the Murphi models of the link protocol (rumur, outside CI) |
+| `make model` | the Murphi models of the link protocol with rumur |
 
 Tools: Verilator 5, slang, Yosys with `read_slang`, a C++17 compiler and zlib
 (Debian package zlib1g-dev); `make mutants-ci` uses ccache when it is
@@ -183,8 +183,8 @@ the unit testbenches, which drive the unit alone.
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | longest wait 498 to 1,061 cycles | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 1,260 cycles | `sim_link_kill_series` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 647 cycles | `sim_link_err_burst` |
-| Murphi message model (three parts) | finish within 5 minutes, no error | 3,249,125 states, 150 s, no error (earlier run, not repeated) | `make model` |
-| Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 51 s, no error (earlier run, not repeated) | `make model` |
+| Murphi message model (three parts) | finish within 5 minutes, no error | 3,249,125 states, 168 s, no error | `make model` |
+| Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 
 Synthesis and pre-placement timing at 425 MHz, ASAP7 RVT cells at the slow
 corner, measured by `make synth` (RAMs as black-box macros, nets buffered
@@ -291,5 +291,3 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   run exercises it after a failure other than an error-rate one.
   `sim_link_kill_series` passes with little margin (1,260 of 1,275 cycles).
   The injection hook of the rings is exercised only at the top level.
-- **Models.** `make model` needs rumur, which is not installed by `.ci/run`;
-  the model figures above are from an earlier run and were not repeated.
