@@ -438,6 +438,18 @@ sprayed again on other links. They keep their headers, and so their context
 sequence, and get new link sequences. The destination drops any copy it
 already had as a context duplicate. One link is rescued at a time.
 
+Every unit port is registered at both ends, and the state machine decides
+from the received training word and the transmitter's sequences. So its
+events and their detail words leave through registers, one cycle after the
+decision, and the replay request that ends a retrain reaches the transmitter
+in the first cycle in UP. The transmitter still holds its retrain request in
+that cycle, because our replay request is what clears it, so the state
+machine ignores the request there. An Ack or Nak in that cycle joins the
+replay and cannot roll REPLAY_NUM over. For the same reason the ring
+registers the failing word and syndrome of a rescued cell, which come out of
+a find-first over all sixteen decoders, and reports them a cycle after the
+cell.
+
 Cell age limit
 ~~~~~~~~~~~~~~
 

@@ -764,3 +764,72 @@ against the requirements and the plan only.
      - Added after this review and not reviewed. In the specification
        (Error-rate retrain) and in ``aln_lmgr_errors``. Covered by
        ``sim_link_err_burst`` and ``link_tb_error_fail``.
+
+Review of the timing changes
+----------------------------
+
+Synthesis at 425 MHz showed paths that miss in the link transmitter, the link
+manager and the egress merge, and registers were added where a port was
+driven straight from a RAM or from another port. Every change that moves a
+latency stated in the specification was written into the plan first and
+reviewed on paper against the requirements and the changed plan only. The
+status says what was built and which test covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - R6-1
+     - A Nak reaches the transmitter in the first cycle in UP after a retrain,
+       in the cycle of the replay request that ends it, with REPLAY_NUM at 3
+       after a joined retrain. If the Nak rolled REPLAY_NUM over while the
+       link manager ignores the held retrain request in that cycle, the
+       rollover would be lost and the link would wait for the cell age limit.
+     - Medium, link stalls until the age limit
+     - No change to the design. The replay request takes precedence in the
+       transmitter. An Ack or Nak of that cycle frees the ring first, the
+       replay starts from the new ACKD_SEQ + 1, and the Nak starts no replay of
+       its own and does not count in REPLAY_NUM, so no rollover can start in
+       that cycle. The outcome is a new row of the specification's contention
+       table.
+     - In the specification (Contention) and asserted in ``aln_ltx_retry``.
+       ``link_retry`` also ends retrains without a rollover and requires Naks
+       at REPLAY_NUM 3 in the cycle of a replay request.
+   * - R6-2
+     - A failure decided in the cycle of a decay step, with P = 1,000. A FAIL
+       detail loaded from the penalty of that cycle reads 2,000, while the
+       penalty becomes 937 + 1,000 = 1,937 and no suppression follows.
+     - Low, wrong detail word
+     - The detail register is loaded from the next penalty value, with the
+       step of that cycle applied, which is the value the penalty adder uses
+       in the cycle of the event.
+     - Built so in ``aln_lmgr_damp``. An assertion compares the detail with
+       the new penalty at every failure. ``link_damp_step`` decides failures in,
+       before and after a step cycle and checks the detail and the
+       suppression against its penalty model.
+   * - R6-3
+     - ``LINK_ENABLE`` is cleared in the cycle the penalty is added or in the
+       cycle the suppression is decided. If the add won, the link would be
+       suppressed with its bit clear.
+     - Low, suppression that software cannot lift
+     - No change. A clear bit resets the penalty and the suppressed flag in
+       every cycle in which it is clear, ahead of the add and the
+       suppression.
+     - Built so in ``aln_lmgr_damp``. No test places the write in exactly
+       those cycles.
+   * - R6-4
+     - A rescue read and a transmit read of one ring report ECC errors in one
+       cycle, so two corrected errors give one pulse and one detail word.
+     - Low, one count and detail lost
+     - No change. Transmit reads report two cycles after the read, after
+       their decode stage, and rescue reads now do the same, so the single
+       read port keeps the reports apart. Before this change a rescue read
+       reported a cycle earlier and could meet the transmit read of the
+       cycle before it, which the drain time in FAILED prevented.
+     - An assertion in ``aln_ltx`` checks that the two never fire together.
+       ``link_tb_ecc`` checks the ECC detail of transmit and rescue errors.

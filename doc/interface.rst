@@ -1078,6 +1078,14 @@ A link fails when any of these happens:
 * the error count reaches its limit soon after a retrain or an error-rate
   failure (see `Error-rate retrain`_).
 
+The link manager reports a change of state in the first cycle in which
+``LINK_STATE_r`` shows the new state. A failure, a retrain (with its cause),
+the entry into UP and a loss of alignment are counted and captured from that
+cycle, and their detail words describe the cycle before it. The FAIL detail
+thus holds the state the link failed from, and the LINK_RETRAIN detail holds
+NTS and ACKD_SEQ as they were when the retrain was decided. A loss of
+alignment and the failure it causes are reported in the same cycle.
+
 Retrain
 ~~~~~~~
 
@@ -1183,13 +1191,15 @@ Flap damping
 Each link has a 16-bit penalty P, 0 after reset, and a suppressed flag.
 
 * When the link fails for any cause other than a cleared ``LINK_ENABLE`` bit,
-  P becomes the smaller of P + ``DAMP_PENALTY`` and ``DAMP_CEILING``. If P is
-  then ``DAMP_SUPPRESS`` or more and ``DAMP_PENALTY`` is not 0, the link is
-  suppressed.
+  P becomes the smaller of P + ``DAMP_PENALTY`` and ``DAMP_CEILING``. The
+  penalty is added at the end of the cycle in which the failure is reported
+  (see `Link states`_). If P is then ``DAMP_SUPPRESS`` or more and
+  ``DAMP_PENALTY`` is not 0, the link is suppressed in the next cycle.
 * A decay counter shared by all links, started at reset, makes a step every
   ``DAMP_DECAY`` cycles (never, when it is 0). At each step every link's P
-  loses P / 16 rounded up, so 16 becomes 15 and 1 becomes 0. A failure and a
-  step in the same cycle apply the failure first and the step one cycle later.
+  loses P / 16 rounded up, so 16 becomes 15 and 1 becomes 0. A step in the
+  cycle in which a failure is reported waits one cycle, so the failure is
+  applied first.
 * A suppressed link that has finished its rescue stays in DOWN, sending idle
   words, until P is below ``DAMP_REUSE``. Then the suppression ends and the
   link moves to ALIGN as usual.
@@ -2121,6 +2131,10 @@ Where requests meet
      - An Ack with progress wins
    * - Nak and REPLAY_TIMER expiry in one cycle
      - One replay, REPLAY_NUM increments once
+   * - Ack or Nak in the first cycle in UP after a retrain
+     - The ring is freed up to its sequence, and the replay that ends the
+       retrain starts from the new ACKD_SEQ + 1. A Nak in that cycle starts no
+       replay of its own and does not count in REPLAY_NUM.
    * - Spray write and failure of that link in one cycle
      - The cell is turned back into the rescue input
    * - Two spray lanes toward one link
@@ -3238,8 +3252,8 @@ overflow:
      - Link
      - 0 suppressed
 
-A suppression is a class of its own because it is decided two cycles after the
-failure that causes it. With the failure captured in ``LINK_FAILED``, the
+A suppression is a class of its own because it is decided one cycle after the
+failure that causes it is reported. With the failure captured in ``LINK_FAILED``, the
 suppression is still captured in ``LINK_DAMPED``, with the penalty that caused
 it.
 

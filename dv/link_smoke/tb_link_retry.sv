@@ -211,6 +211,7 @@ module tb_link_retry;
   int unsigned rollovers = 0;
   int unsigned out_of_range = 0;
   int unsigned progress_naks_at_three = 0;
+  int unsigned naks_at_request = 0;
 
   function automatic void check(string what, int unsigned got, int unsigned want);
     if (got != want && failure == "") begin
@@ -255,7 +256,14 @@ module tb_link_retry;
         peer_ack.seq   = seq;
       end
     end
-    replay_request = m_hold && next_random() % 30 == 0;
+    // Retrains that did not come from a rollover end with a replay request
+    // too, and some of them meet a Nak at REPLAY_NUM 3
+    if (m_hold) begin
+      replay_request = next_random() % 30 == 0;
+    end else begin
+      replay_request = next_random() % 500 == 0 ||
+          (peer_nak.valid && m_replay_num == 3 && next_random() % 4 == 0);
+    end
   endtask
 
   initial begin
@@ -274,6 +282,7 @@ module tb_link_retry;
           ) <= m_sent - m_ackd - 1) begin
         progress_naks_at_three++;
       end
+      if (replay_request && peer_nak.valid && m_replay_num == 3) naks_at_request++;
       // Same-cycle outputs
       #1;
       check("replay start", int'(replay_align), int'(m_replay_started_next()));
@@ -295,16 +304,18 @@ module tb_link_retry;
     end
 
     if (failure == "" && (replays < 100 || rollovers < 10 || out_of_range < 10 ||
-                          progress_naks_at_three == 0)) begin
+                          progress_naks_at_three == 0 || naks_at_request == 0)) begin
       failure = $sformatf(
-          "too few corner cases: %0d replays, %0d rollovers, %0d out of range",
+          "too few corner cases: %0d replays, %0d rollovers, %0d out of range, %0d Naks at a request",
           replays,
           rollovers,
-          out_of_range
+          out_of_range,
+          naks_at_request
       );
     end
-    $display("link_retry: %0d cycles, %0d replays, %0d rollovers, %0d answers out of range", cycle,
-             replays, rollovers, out_of_range);
+    $display(
+        "link_retry: %0d cycles, %0d replays, %0d rollovers, %0d answers out of range, %0d Naks at a replay request",
+        cycle, replays, rollovers, out_of_range, naks_at_request);
     if (failure == "") begin
       $display("PASS link_retry");
       $finish;

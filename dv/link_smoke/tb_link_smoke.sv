@@ -40,6 +40,7 @@ module tb_link_smoke;
   drive_t drive_b;
   logic rescue_ready_a = 1'b0;
   logic rescue_ready_b = 1'b0;
+  logic force_fail_b = 1'b0;
   logic corrupt_all_ab = 1'b0;
   logic blackout_ab = 1'b0;
   logic [3:0] drop_lm_ab = '0;
@@ -87,6 +88,7 @@ module tb_link_smoke;
   aln_ltx_events_t ltx_events_a;
   aln_lrx_events_t lrx_events_a;
   aln_lmgr_events_t [NumLinks-1:0] lmgr_events_a;
+  aln_lmgr_detail_t [NumLinks-1:0] lmgr_detail_a;
   aln_link_state_e [NumLinks-1:0] state_a;
   aln_link_mask_t up_a;
   aln_rx_cell_t cell_a;
@@ -108,6 +110,8 @@ module tb_link_smoke;
   aln_ltx_events_t ltx_events_b;
   aln_lrx_events_t lrx_events_b;
   aln_lmgr_events_t [NumLinks-1:0] lmgr_events_b;
+  aln_lmgr_detail_t [NumLinks-1:0] lmgr_detail_b;
+  aln_tx_to_lmgr_t [NumLinks-1:0] tx_seen_b;
   aln_link_state_e [NumLinks-1:0] state_b;
   aln_link_mask_t up_b;
   aln_rx_cell_t cell_b;
@@ -120,6 +124,13 @@ module tb_link_smoke;
     assign rx_to_lmgr_a[link] = '0;
     assign tx_to_lmgr_b[link] = '0;
     assign rx_to_lmgr_b[link] = '0;
+  end
+
+  // The testbench can fail B's link in a chosen cycle, as the cell age limit
+  // of its transmitter would
+  always_comb begin
+    tx_seen_b = tx_to_lmgr_b;
+    tx_seen_b[0].fail_request = tx_to_lmgr_b[0].fail_request || force_fail_b;
   end
 
   aln_ltx #(
@@ -170,7 +181,8 @@ module tb_link_smoke;
       .rescue_valid_o (rescue_valid_a),
       .rescue_ready_i (rescue_ready_a),
       .rescue_cell_o  (rescue_cell_a),
-      .events_o       (lmgr_events_a)
+      .events_o       (lmgr_events_a),
+      .detail_o       (lmgr_detail_a)
   );
 
   aln_ltx #(
@@ -211,7 +223,7 @@ module tb_link_smoke;
       .clk_i          (clk),
       .rst_ni         (rst_b_n),
       .regs_i         (regs_b),
-      .tx_i           (tx_to_lmgr_b),
+      .tx_i           (tx_seen_b),
       .tx_o           (lmgr_to_tx_b),
       .rx_i           (rx_to_lmgr_b),
       .rx_o           (lmgr_to_rx_b),
@@ -221,7 +233,8 @@ module tb_link_smoke;
       .rescue_valid_o (rescue_valid_b),
       .rescue_ready_i (rescue_ready_b),
       .rescue_cell_o  (rescue_cell_b),
-      .events_o       (lmgr_events_b)
+      .events_o       (lmgr_events_b),
+      .detail_o       (lmgr_detail_b)
   );
 
   // Channels
@@ -721,6 +734,15 @@ module tb_link_smoke;
   damp_model damp_b = new("B");
   string damp_error = "";
 
+  // The FAIL detail of a counted failure carries the penalty after it
+  function automatic void check_failure_penalty(string name, damp_model model,
+                                                aln_lmgr_detail_t detail);
+    if (int'(detail.failure.penalty) != model.level && damp_error == "") begin
+      damp_error = $sformatf("%s: failure detail penalty %0d, model %0d", name,
+                             detail.failure.penalty, model.level);
+    end
+  endfunction
+
   initial begin
     forever begin
       @(posedge clk);
@@ -728,6 +750,9 @@ module tb_link_smoke;
         damp_a.cycle_edge(regs_a, lmgr_events_a[0].link_failed && regs_a.link_enable[0],
                           lmgr_events_a[0].damp_suppressed, lmgr_events_a[0].damp_released,
                           damp_error);
+        if (lmgr_events_a[0].link_failed && regs_a.link_enable[0]) begin
+          check_failure_penalty("A", damp_a, lmgr_detail_a[0]);
+        end
         if (damp_a.suppressed && state_a[0] inside {LinkAlign, LinkHandshake, LinkUp, LinkRetrain})
           fail("A trains while suppressed");
       end
@@ -735,6 +760,9 @@ module tb_link_smoke;
         damp_b.cycle_edge(regs_b, lmgr_events_b[0].link_failed && regs_b.link_enable[0],
                           lmgr_events_b[0].damp_suppressed, lmgr_events_b[0].damp_released,
                           damp_error);
+        if (lmgr_events_b[0].link_failed && regs_b.link_enable[0]) begin
+          check_failure_penalty("B", damp_b, lmgr_detail_b[0]);
+        end
         if (damp_b.suppressed && state_b[0] inside {LinkAlign, LinkHandshake, LinkUp, LinkRetrain})
           fail("B trains while suppressed");
       end
@@ -767,6 +795,40 @@ module tb_link_smoke;
       fail("B was released too early");
     end
     drain();
+    if (suppressions_a != releases_a || suppressions_b != releases_b) begin
+      fail("a suppression was never released");
+    end
+    if (damp_error != "") fail(damp_error);
+  endtask
+
+  // B fails in a cycle chosen around the shared decay steps: one cycle
+  // before a step, in the step and one cycle after it. Each failure's detail
+  // and every suppression and release are checked against the penalty model.
+  task automatic run_damp_step();
+    int offsets[3] = '{-1, 0, 1};
+    int unsigned period;
+    int unsigned target;
+    int unsigned on_step = 0;
+    period = int'(regs_b.damp_decay_cycles);
+    for (int round = 0; round < 3; round++) begin
+      int unsigned failures_before;
+      wait_up();
+      repeat (200) @(negedge clk);
+      target = (period - 1 + period + offsets[round]) % period;
+      while (damp_b.count != target && cycle < WatchdogCycles) @(negedge clk);
+      if (offsets[round] == 0 && damp_b.level >= 16) on_step++;
+      failures_before = failures_b;
+      force_fail_b = 1'b1;
+      @(negedge clk);
+      force_fail_b = 1'b0;
+      while (failures_b == failures_before && cycle < WatchdogCycles) @(negedge clk);
+      $display("link_damp_step: failure %0d of B at offset %0d, penalty %0d", round + 1,
+               offsets[round], damp_b.level);
+    end
+    drain();
+    if (failures_b != 3) fail($sformatf("B failed %0d times, 3 expected", failures_b));
+    if (on_step == 0) fail("no failure met a decay step with a penalty to decay");
+    if (suppressions_b == 0) fail("B was never suppressed");
     if (suppressions_a != releases_a || suppressions_b != releases_b) begin
       fail("a suppression was never released");
     end
@@ -889,6 +951,10 @@ module tb_link_smoke;
       regs_a.damp_decay_cycles = 16'd128;
       regs_b.damp_decay_cycles = 16'd128;
     end
+    if (scenario == "damp_step") begin
+      regs_a.damp_decay_cycles = 16'd256;
+      regs_b.damp_decay_cycles = 16'd256;
+    end
     if (scenario == "error_rate") begin
       regs_a.err_window = 24'd4000;
       regs_a.err_threshold = 16'd4;
@@ -924,6 +990,7 @@ module tb_link_smoke;
       "reset": run_reset();
       "wrap": run_wrap();
       "damp": run_damp();
+      "damp_step": run_damp_step();
       "error_rate": run_error_rate();
       "xoff": run_xoff();
       "hold": run_hold();

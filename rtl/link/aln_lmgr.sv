@@ -63,10 +63,14 @@ module aln_lmgr
     logic suppressed;
     logic error_retrain;
     logic error_fail;
+    logic retrain_start;
     logic counted_failure;
+    logic penalty_failure;
     aln_fail_cause_e fail_cause;
+    aln_link_state_e prior_state;
     logic [15:0] penalty;
     logic [15:0] penalty_after;
+    aln_retrain_detail_t retrain_detail_q;
 
     aln_lmgr_link #(
         .LinkIndex(link)
@@ -98,12 +102,14 @@ module aln_lmgr
         .link_up_event_o           (events_o[link].link_up),
         .link_failed_event_o       (events_o[link].link_failed),
         .fail_cause_o              (fail_cause),
-        .counted_failure_o         (counted_failure),
+        .prior_state_o             (prior_state),
         .retrain_event_o           (events_o[link].retrain),
         .retrain_rollover_event_o  (events_o[link].retrain_rollover),
         .retrain_error_rate_event_o(events_o[link].retrain_error_rate),
         .retrain_peer_event_o      (events_o[link].retrain_peer),
-        .alignment_lost_event_o    (events_o[link].alignment_lost)
+        .alignment_lost_event_o    (events_o[link].alignment_lost),
+        .retrain_start_o           (retrain_start),
+        .counted_failure_o         (counted_failure)
     );
 
     aln_lmgr_errors u_errors (
@@ -112,7 +118,7 @@ module aln_lmgr
         .window_i         (regs_i.err_window),
         .threshold_i      (regs_i.err_threshold),
         .up_i             (link_up_o[link]),
-        .retrain_started_i(events_o[link].retrain),
+        .retrain_started_i(retrain_start),
         .failed_i         (counted_failure),
         .bad_word_i       (rx_i[link].bad_word),
         .error_nak_i      (tx_i[link].error_nak),
@@ -129,13 +135,16 @@ module aln_lmgr
         .reuse_i           (regs_i.damp_reuse),
         .ceiling_i         (regs_i.damp_ceiling),
         .decay_step_i      (decay_step),
-        .failure_i         (counted_failure),
+        .failure_i         (penalty_failure),
         .suppressed_o      (suppressed),
         .penalty_o         (penalty),
         .penalty_after_o   (penalty_after),
         .suppressed_event_o(events_o[link].damp_suppressed),
         .released_event_o  (events_o[link].damp_released)
     );
+
+    // A failure for a cleared LINK_ENABLE bit adds no penalty
+    assign penalty_failure = events_o[link].link_failed && fail_cause != FailDisabled;
 
     // The snapshot waits until no spray write can still reach the ring
     assign rescue_request[link] = request && spray_drained_i[link];
@@ -148,14 +157,23 @@ module aln_lmgr
       tx_o[link].rescue_seq = rescue_seq;
     end
 
+    // Sequences at the start of a retrain, reported with its event
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        retrain_detail_q <= '0;
+      end else begin
+        retrain_detail_q.next_transmit_seq <= tx_i[link].next_transmit_seq;
+        retrain_detail_q.acked_seq         <= tx_i[link].acked_seq;
+      end
+    end
+
     // Error details, each valid with its event
     always_comb begin
       detail_o[link] = '0;
-      detail_o[link].align_state = {1'b0, link_state_o[link]};
-      detail_o[link].retrain.next_transmit_seq = tx_i[link].next_transmit_seq;
-      detail_o[link].retrain.acked_seq = tx_i[link].acked_seq;
+      detail_o[link].align_state = {1'b0, prior_state};
+      detail_o[link].retrain = retrain_detail_q;
       detail_o[link].failure.penalty = penalty_after;
-      detail_o[link].failure.state = {1'b0, link_state_o[link]};
+      detail_o[link].failure.state = {1'b0, prior_state};
       detail_o[link].failure.cause = fail_cause;
       detail_o[link].damp.penalty = penalty;
       detail_o[link].rescue_ecc.address = tx_i[link].rescue_ecc_slot;

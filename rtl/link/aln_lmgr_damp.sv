@@ -1,8 +1,8 @@
 // Flap damping of one link.
-// Every counted failure adds a penalty up to a ceiling, and each shared decay
-// step takes a sixteenth of it away, rounded up. A failure that leaves the
-// penalty at or above the suppress level keeps the link in DOWN until the
-// penalty has decayed below the reuse level.
+// Every counted failure adds a penalty up to a ceiling in the cycle of its
+// event, and each shared decay step takes a sixteenth of it away, rounded up.
+// A failure that leaves the penalty at or above the suppress level keeps the
+// link in DOWN until the penalty has decayed below the reuse level.
 module aln_lmgr_damp (
     input logic clk_i,
     input logic rst_ni,
@@ -26,12 +26,15 @@ module aln_lmgr_damp (
   logic step_pending_q;
   logic added_q;
   logic suppressed_q;
+  logic [15:0] penalty_after_q;
 
   logic step;
   logic [11:0] sixteenth;
   logic [15:0] decayed;
   logic [16:0] raised;
   logic [15:0] capped;
+  logic [15:0] level_d;
+  logic [16:0] raised_next;
   logic suppress;
   logic release_now;
 
@@ -45,6 +48,13 @@ module aln_lmgr_damp (
   assign decayed = level_q - 16'(sixteenth);
   assign raised = {1'b0, level_q} + {1'b0, penalty_i};
   assign capped = (raised > {1'b0, ceiling_i}) ? ceiling_i : raised[15:0];
+  assign level_d = failure_i ? capped : step ? decayed : level_q;
+
+  // Penalty after a failure reported in the next cycle
+  // The failure detail leaves with the event, so the sum is formed a cycle
+  // ahead from the next level. Failures are never in consecutive cycles, so
+  // the next level holds no failure of its own.
+  assign raised_next = {1'b0, level_d} + {1'b0, penalty_i};
 
   // Suppression
   assign suppress = added_q && !suppressed_q && level_q >= suppress_i && penalty_i != '0;
@@ -52,23 +62,22 @@ module aln_lmgr_damp (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      level_q        <= '0;
-      step_pending_q <= 1'b0;
-      added_q        <= 1'b0;
-      suppressed_q   <= 1'b0;
+      level_q         <= '0;
+      step_pending_q  <= 1'b0;
+      added_q         <= 1'b0;
+      suppressed_q    <= 1'b0;
+      penalty_after_q <= '0;
     end else if (!enable_i) begin
-      level_q        <= '0;
-      step_pending_q <= 1'b0;
-      added_q        <= 1'b0;
-      suppressed_q   <= 1'b0;
+      level_q         <= '0;
+      step_pending_q  <= 1'b0;
+      added_q         <= 1'b0;
+      suppressed_q    <= 1'b0;
+      penalty_after_q <= '0;
     end else begin
-      step_pending_q <= decay_step_i && failure_i;
-      added_q        <= failure_i;
-      if (failure_i) begin
-        level_q <= capped;
-      end else if (step) begin
-        level_q <= decayed;
-      end
+      step_pending_q  <= decay_step_i && failure_i;
+      added_q         <= failure_i;
+      level_q         <= level_d;
+      penalty_after_q <= (raised_next > {1'b0, ceiling_i}) ? ceiling_i : raised_next[15:0];
       if (suppress) begin
         suppressed_q <= 1'b1;
       end else if (release_now) begin
@@ -79,7 +88,7 @@ module aln_lmgr_damp (
 
   assign suppressed_o = suppressed_q;
   assign penalty_o = level_q;
-  assign penalty_after_o = !enable_i ? '0 : failure_i ? capped : level_q;
+  assign penalty_after_o = penalty_after_q;
   assign suppressed_event_o = suppress && enable_i;
   assign released_event_o = release_now && enable_i;
 
@@ -89,6 +98,14 @@ module aln_lmgr_damp (
   failures_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) failure_i |=> !failure_i)
   else $error("aln_lmgr_damp: failures in consecutive cycles");
+
+  detail_matches_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) failure_i && $stable(
+      penalty_i
+  ) && $stable(
+      ceiling_i
+  ) |-> penalty_after_q == capped)
+  else $error("aln_lmgr_damp: failure detail %0d, penalty %0d", penalty_after_q, capped);
 
   level_under_ceiling :
   assert property (@(posedge clk_i) disable iff (!rst_ni) added_q |-> level_q <= $past(ceiling_i))

@@ -41,15 +41,20 @@ module aln_lmgr_link
     output logic rescue_request_o,
     input  logic rescue_done_i,
 
+    // Events leave a cycle after the decision, with the state it was taken in
     output logic link_up_event_o,
     output logic link_failed_event_o,
     output aln_fail_cause_e fail_cause_o,
-    output logic counted_failure_o,
+    output aln_link_state_e prior_state_o,
     output logic retrain_event_o,
     output logic retrain_rollover_event_o,
     output logic retrain_error_rate_event_o,
     output logic retrain_peer_event_o,
-    output logic alignment_lost_event_o
+    output logic alignment_lost_event_o,
+
+    // Decisions of this cycle for the error-rate watch
+    output logic retrain_start_o,
+    output logic counted_failure_o
 );
 
   typedef logic [7:0] train_id_t;
@@ -96,6 +101,19 @@ module aln_lmgr_link
   logic retrain_event;
   logic start_retrain;
   logic fail;
+  logic replay_request;
+  logic rollover_request;
+  aln_fail_cause_e fail_cause;
+
+  logic link_up_event_q;
+  logic link_failed_event_q;
+  logic retrain_event_q;
+  logic rollover_event_q;
+  logic error_rate_event_q;
+  logic peer_event_q;
+  logic alignment_lost_q;
+  aln_fail_cause_e fail_cause_q;
+  aln_link_state_e prior_state_q;
 
   assign peer = aln_lm_body_t'(lm_word_i[CtrlBodyBits+7:8]);
   assign training = state_q == LinkHandshake || state_q == LinkRetrain;
@@ -120,8 +138,15 @@ module aln_lmgr_link
   assign up_training_word = state_q == LinkUp && (heard_train || heard_train_ack) &&
       !(heard_train_ack && from_peer_attempt && answers_us);
   assign peer_retrain = up_training_word && !peer.fresh && nrs_in_range;
-  assign start_retrain = state_q == LinkUp && (retrain_request_i || error_retrain_i ||
-      peer_retrain);
+  assign start_retrain = state_q == LinkUp && (rollover_request || error_retrain_i || peer_retrain);
+
+  // Replay after a retrain
+  // The request goes out in the first cycle in UP. The transmitter still
+  // holds its retrain request in that cycle, because our replay request is
+  // what clears it, so we ignore it there instead of retraining again. An Ack
+  // or Nak of that cycle joins the replay, so no new rollover can start there.
+  assign replay_request = state_q == LinkUp && prior_state_q == LinkRetrain;
+  assign rollover_request = retrain_request_i && !replay_request;
   assign word_fails = (training && (heard_train || heard_train_ack) && !peer_consistent) ||
       (up_training_word && (peer.fresh || !nrs_in_range));
   assign word_completes = training && ((heard_train_ack && peer_consistent && answers_us) ||
@@ -261,7 +286,7 @@ module aln_lmgr_link
     tx_o.lm_pending = state_q == LinkAlign || training || (state_q == LinkUp && confirm_due_q);
     tx_o.lm_word = aln_word_t'(word);
     tx_o.reset_sequence = state_q == LinkDown;
-    tx_o.replay_request = state_q == LinkRetrain && state_d == LinkUp;
+    tx_o.replay_request = replay_request;
 
     rx_o.reset_sequence = state_q == LinkDown;
     rx_o.enable = enable_i && state_q == LinkUp;
@@ -281,36 +306,65 @@ module aln_lmgr_link
     end
   end
 
-  assign link_up_event_o = state_d == LinkUp && state_q != LinkUp;
-  assign link_failed_event_o = state_d == LinkFailed && state_q != LinkFailed;
-  assign counted_failure_o = link_failed_event_o && enable_i;
-
   // Failure cause, one per failure
   always_comb begin
-    fail_cause_o = FailNone;
+    fail_cause = FailNone;
     if (!enable_i) begin
-      fail_cause_o = FailDisabled;
+      fail_cause = FailDisabled;
     end else if (alignment_lost) begin
-      fail_cause_o = FailAlignment;
+      fail_cause = FailAlignment;
     end else if (handshake_expired) begin
-      fail_cause_o = (state_q == LinkRetrain) ? FailRetrainTimeout : FailHandshakeTimeout;
+      fail_cause = (state_q == LinkRetrain) ? FailRetrainTimeout : FailHandshakeTimeout;
     end else if (word_fails) begin
-      fail_cause_o = (state_q == LinkUp) ? FailTrainingInUp : FailInconsistent;
+      fail_cause = (state_q == LinkUp) ? FailTrainingInUp : FailInconsistent;
     end else if (fail_request_i) begin
-      fail_cause_o = FailHoldExpired;
+      fail_cause = FailHoldExpired;
     end else if (error_fail_i) begin
-      fail_cause_o = FailErrorRate;
+      fail_cause = FailErrorRate;
     end
   end
 
-  // Retrain cause, one per retrain
   assign retrain_event = state_d == LinkRetrain && state_q != LinkRetrain;
-  assign retrain_event_o = retrain_event;
-  assign retrain_rollover_event_o = start_retrain && !fail && retrain_request_i;
-  assign retrain_error_rate_event_o = start_retrain && !fail && !retrain_request_i &&
-      error_retrain_i;
-  assign retrain_peer_event_o = start_retrain && !fail && !retrain_request_i && !error_retrain_i;
-  assign alignment_lost_event_o = alignment_lost;
+  assign retrain_start_o = retrain_event;
+  assign counted_failure_o = state_d == LinkFailed && state_q != LinkFailed && enable_i;
+
+  // Events
+  // They are registered, because the decision behind them starts at the
+  // received word and the transmitter's sequences, and would otherwise run on
+  // into the register block in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_event_q     <= 1'b0;
+      link_failed_event_q <= 1'b0;
+      retrain_event_q     <= 1'b0;
+      rollover_event_q    <= 1'b0;
+      error_rate_event_q  <= 1'b0;
+      peer_event_q        <= 1'b0;
+      alignment_lost_q    <= 1'b0;
+      fail_cause_q        <= FailNone;
+      prior_state_q       <= LinkDown;
+    end else begin
+      link_up_event_q     <= state_d == LinkUp && state_q != LinkUp;
+      link_failed_event_q <= state_d == LinkFailed && state_q != LinkFailed;
+      retrain_event_q     <= retrain_event;
+      rollover_event_q    <= start_retrain && !fail && rollover_request;
+      error_rate_event_q  <= start_retrain && !fail && !rollover_request && error_retrain_i;
+      peer_event_q        <= start_retrain && !fail && !rollover_request && !error_retrain_i;
+      alignment_lost_q    <= alignment_lost;
+      fail_cause_q        <= fail_cause;
+      prior_state_q       <= state_q;
+    end
+  end
+
+  assign link_up_event_o = link_up_event_q;
+  assign link_failed_event_o = link_failed_event_q;
+  assign fail_cause_o = fail_cause_q;
+  assign prior_state_o = prior_state_q;
+  assign retrain_event_o = retrain_event_q;
+  assign retrain_rollover_event_o = rollover_event_q;
+  assign retrain_error_rate_event_o = error_rate_event_q;
+  assign retrain_peer_event_o = peer_event_q;
+  assign alignment_lost_event_o = alignment_lost_q;
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
@@ -337,11 +391,17 @@ module aln_lmgr_link
 
   one_retrain_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retrain_event == (retrain_rollover_event_o || retrain_error_rate_event_o ||
+      retrain_event_o == (retrain_rollover_event_o || retrain_error_rate_event_o ||
       retrain_peer_event_o) && $onehot0(
       {retrain_rollover_event_o, retrain_error_rate_event_o, retrain_peer_event_o}
   ))
   else $error("aln_lmgr_link: retrain of link %0d without exactly one cause", LinkIndex);
+
+  events_in_new_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!link_up_event_o || state_q == LinkUp) && (!link_failed_event_o || state_q == LinkFailed) &&
+      (!retrain_event_o || state_q == LinkRetrain))
+  else $error("aln_lmgr_link: event of link %0d out of step with its state", LinkIndex);
 
   up_remembers_answering_attempt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go_up && heard_train_ack |=> $past(

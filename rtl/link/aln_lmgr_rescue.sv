@@ -46,6 +46,8 @@ module aln_lmgr_rescue
   logic response_ecc;
   logic response_null;
   logic push;
+  aln_link_mask_t rescued_q;
+  aln_link_mask_t ecc_drop_q;
   logic fifo_ready;
   logic [CountBits-1:0] fifo_count;
 
@@ -110,12 +112,22 @@ module aln_lmgr_rescue
   assign response_null = response_cell[0][7:0] == UnitNull;
   assign push = response && !response_ecc && !response_null;
 
-  always_comb begin
-    rescued_o = '0;
-    ecc_drop_o = '0;
-    rescued_o[link_q] = push;
-    ecc_drop_o[link_q] = response && response_ecc;
+  // Events leave a cycle after the answer, when the ring's registered ECC
+  // detail of a dropped cell is valid
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rescued_q  <= '0;
+      ecc_drop_q <= '0;
+    end else begin
+      rescued_q          <= '0;
+      ecc_drop_q         <= '0;
+      rescued_q[link_q]  <= push;
+      ecc_drop_q[link_q] <= response && response_ecc;
+    end
   end
+
+  assign rescued_o  = rescued_q;
+  assign ecc_drop_o = ecc_drop_q;
 
   aln_fifo #(
       .data_t(aln_cell_t),

@@ -56,6 +56,10 @@ module aln_ltx
   logic rescue_valid_q;
   logic [SlotBits-1:0] rescue_slot_q;
   logic [LenWordsBits-1:0] rescue_len;
+  logic rescue_corrected_q;
+  logic [SlotBits-1:0] rescue_ecc_slot_q;
+  logic [WordIndexBits-1:0] rescue_ecc_word_q;
+  logic [EccBits-1:0] rescue_ecc_syndrome_q;
 
   aln_link_seq_t nts;
   aln_link_seq_t ackd;
@@ -228,6 +232,26 @@ module aln_ltx
     end
   end
 
+  // Rescue ECC report
+  // The failing word of a rescued cell comes out of a find-first over all 16
+  // decoders, so it is registered and reported a cycle after the cell. The
+  // link manager reports its ECC drops in that cycle as well.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rescue_corrected_q    <= 1'b0;
+      rescue_ecc_slot_q     <= '0;
+      rescue_ecc_word_q     <= '0;
+      rescue_ecc_syndrome_q <= '0;
+    end else begin
+      rescue_corrected_q <= rescue_valid_q && rescue_single_err;
+      if (rescue_valid_q) begin
+        rescue_ecc_slot_q     <= rescue_slot_q;
+        rescue_ecc_word_q     <= rescue_error_word;
+        rescue_ecc_syndrome_q <= rescue_syndrome;
+      end
+    end
+  end
+
   // Sequence and replay state
   aln_ltx_retry #(
       .Slots(Slots)
@@ -334,9 +358,9 @@ module aln_ltx
   assign lmgr_o.next_transmit_seq = nts;
   assign lmgr_o.rescue_valid = rescue_valid_q;
   assign lmgr_o.rescue_ecc_error = rescue_valid_q && rescue_double_err;
-  assign lmgr_o.rescue_ecc_slot = 12'(rescue_slot_q);
-  assign lmgr_o.rescue_ecc_word = rescue_error_word;
-  assign lmgr_o.rescue_ecc_syndrome = rescue_syndrome;
+  assign lmgr_o.rescue_ecc_slot = 12'(rescue_ecc_slot_q);
+  assign lmgr_o.rescue_ecc_word = rescue_ecc_word_q;
+  assign lmgr_o.rescue_ecc_syndrome = rescue_ecc_syndrome_q;
   assign lmgr_o.error_nak = nak_received && !rx_to_tx_i.peer_nak_overrun;
 
   // Spray view
@@ -351,7 +375,7 @@ module aln_ltx
     events_o.nak_received_overrun = nak_received && rx_to_tx_i.peer_nak_overrun;
     events_o.replay_started = replay_started;
     events_o.replay_rollover = retrain_event;
-    events_o.ecc_corrected = ecc_corrected || (rescue_valid_q && rescue_single_err);
+    events_o.ecc_corrected = ecc_corrected || rescue_corrected_q;
     events_o.ecc_uncorrectable = ecc_uncorrectable;
     events_o.cell_sent = cell_sent;
     events_o.word_sent = word_sent;
@@ -359,8 +383,8 @@ module aln_ltx
   end
 
   // Error details
-  // A rescue read never meets a transmit read, so the two ECC sources are
-  // never valid together.
+  // Rescue and transmit reads share the read port and both report two cycles
+  // after their read, so the two ECC sources are never valid together.
   always_comb begin
     detail_o = '0;
     detail_o.ack.unit = rx_to_tx_i.peer_nak.valid ? UnitNak : UnitAck;
@@ -372,9 +396,9 @@ module aln_ltx
       detail_o.ecc.word     = ecc_word;
       detail_o.ecc.syndrome = ecc_syndrome;
     end else begin
-      detail_o.ecc.address  = 12'(rescue_slot_q);
-      detail_o.ecc.word     = rescue_error_word;
-      detail_o.ecc.syndrome = rescue_syndrome;
+      detail_o.ecc.address  = 12'(rescue_ecc_slot_q);
+      detail_o.ecc.word     = rescue_ecc_word_q;
+      detail_o.ecc.syndrome = rescue_ecc_syndrome_q;
     end
   end
 
@@ -391,6 +415,11 @@ module aln_ltx
       stamped_header.len_words <= LenWordsBits'(CellWords))
   else
     $error("aln_ltx: cell of %0d words written to link %0d", stamped_header.len_words, LinkIndex);
+
+  one_ecc_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rescue_corrected_q && (ecc_corrected || ecc_uncorrectable)))
+  else $error("aln_ltx: rescue and transmit ECC reports of link %0d met", LinkIndex);
 
   no_rescue_while_sending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -267,6 +267,12 @@ module aln_ltx_retry
       new_seq_q - ackd_q - 1'b1 <= nts_q - ackd_q - 1'b1)
   else $error("aln_ltx_retry: a cell was sent before it was written");
 
+  // An Ack or Nak in the cycle of the replay request that ends a retrain
+  // joins that replay, so a held retrain request never meets a new rollover
+  no_rollover_at_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_request_i |-> !rollover)
+  else $error("aln_ltx_retry: REPLAY_NUM rolled over in the cycle of a replay request");
+
   start_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> replay_ready_o || new_ready_o)
   else $error("aln_ltx_retry: cell started with nothing to send");
