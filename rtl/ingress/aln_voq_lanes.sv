@@ -44,10 +44,10 @@ module aln_voq_lanes
     output aln_voq_depth_t                        report_write_data_o,
     output logic                                  credit_write_o,
     output aln_voq_index_t                        credit_write_voq_o,
-    output aln_voq_credit_t                       credit_write_data_o,
+    output aln_voq_credit_t                       credit_written_o,
     output logic                                  charge_write_o,
     output aln_voq_index_t                        charge_write_voq_o,
-    output aln_voq_charge_t                       charge_write_data_o,
+    output aln_voq_charge_t                       charge_written_o,
     output logic                                  close_valid_o,
     output aln_voq_close_t                        close_o,
     output logic                                  credit_stale_o,
@@ -501,15 +501,18 @@ module aln_voq_lanes
   assign mark_voq_o = {charge_voq_2_q, credit_voq_2_q, report_voq};
 
   // Writes of this cycle, which a read in the same cycle misses
+  // The credit and charge words are given a cycle late from their own
+  // registers, because the sums behind them leave no time for the table to
+  // capture them in the cycle of the write.
   assign report_write_o = report_valid_q;
   assign report_write_voq_o = report_voq;
   assign report_write_data_o = '{depth: report_q.depth, head_length: report_q.head_length};
   assign credit_write_o = credit_write;
   assign credit_write_voq_o = credit_voq_2_q;
-  assign credit_write_data_o = credit_written;
+  assign credit_written_o = credit_w1_q;
   assign charge_write_o = charge_write;
   assign charge_write_voq_o = charge_voq_2_q;
-  assign charge_write_data_o = charge_written;
+  assign charge_written_o = charge_w1_q;
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not

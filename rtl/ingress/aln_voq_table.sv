@@ -99,10 +99,10 @@ module aln_voq_table
   aln_voq_depth_t report_write_data;
   logic credit_write;
   aln_voq_index_t credit_write_voq;
-  aln_voq_credit_t credit_write_data;
+  aln_voq_credit_t credit_written;
   logic charge_write;
   aln_voq_index_t charge_write_voq;
-  aln_voq_charge_t charge_write_data;
+  aln_voq_charge_t charge_written;
   aln_voq_index_t [NumTableLanes-1:0] mark_voq;
 
   aln_voq_lanes u_lanes (
@@ -135,10 +135,10 @@ module aln_voq_table
       .report_write_data_o (report_write_data),
       .credit_write_o      (credit_write),
       .credit_write_voq_o  (credit_write_voq),
-      .credit_write_data_o (credit_write_data),
+      .credit_written_o    (credit_written),
       .charge_write_o      (charge_write),
       .charge_write_voq_o  (charge_write_voq),
-      .charge_write_data_o (charge_write_data),
+      .charge_written_o    (charge_written),
       .close_valid_o       (close_valid_o),
       .close_o             (close_o),
       .credit_stale_o      (credit_stale_o),
@@ -237,21 +237,18 @@ module aln_voq_table
 
   // Lane writes in the cycle of the read
   // The RAM returns the old word for an address written in the same cycle,
-  // so those writes are captured here and used instead.
+  // so those writes are used instead. The lanes hold the credit and charge
+  // words of such a write for one cycle in their own registers.
   logic depth_forward_1_q;
   logic credit_forward_1_q;
   logic charge_forward_1_q;
   aln_voq_depth_t depth_forwarded_q;
-  aln_voq_credit_t credit_forwarded_q;
-  aln_voq_charge_t charge_forwarded_q;
 
   always_ff @(posedge clk_i) begin
     depth_forward_1_q  <= report_write && report_write_voq == read_voq;
     credit_forward_1_q <= credit_write && credit_write_voq == read_voq;
     charge_forward_1_q <= charge_write && charge_write_voq == read_voq;
     depth_forwarded_q  <= report_write_data;
-    credit_forwarded_q <= credit_write_data;
-    charge_forwarded_q <= charge_write_data;
   end
 
   aln_voq_state_t state_read;
@@ -315,8 +312,8 @@ module aln_voq_table
   end
 
   assign read_depth = depth_forward_1_q ? depth_forwarded_q : ram_depth;
-  assign read_credit = credit_forward_1_q ? credit_forwarded_q : ram_credit;
-  assign read_charge = charge_forward_1_q ? charge_forwarded_q : ram_charge;
+  assign read_credit = credit_forward_1_q ? credit_written : ram_credit;
+  assign read_charge = charge_forward_1_q ? charge_written : ram_charge;
   assign card_1 = voq_card(voq_1_q);
   assign epoch_1 = epoch_i[card_1];
   assign credit_current_1 = read_credit.epoch == epoch_1;
