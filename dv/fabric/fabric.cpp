@@ -137,9 +137,9 @@ class Fabric : public FabricIf {
     last_event_[link] = now_;
   }
 
-  void corrupt_next_cell(int link, LinkDirection direction) override {
-    if (direction != LinkDirection::kToUs) from_us_[link].corrupt_next_cell();
-    if (direction != LinkDirection::kToFabric) to_us_[link].corrupt_next_cell();
+  void corrupt_next_cell(int link, LinkDirection direction, bool payload_only = false) override {
+    if (direction != LinkDirection::kToUs) from_us_[link].corrupt_next_cell(payload_only);
+    if (direction != LinkDirection::kToFabric) to_us_[link].corrupt_next_cell(payload_only);
     last_event_[link] = now_;
   }
 

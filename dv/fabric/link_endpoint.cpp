@@ -498,9 +498,11 @@ void WireLine::push(uint64_t arrival, Word word, Rng& rng, double unit_error_rat
     remaining_ = len;
     index_ = 0;
     bool cell = len > 1;
-    bool hit = word[0] != kUnitIdle && ((force_ && cell) || rng.chance(unit_error_rate));
+    bool forced = force_ && cell;
+    bool hit = word[0] != kUnitIdle && (forced || rng.chance(unit_error_rate));
+    int first = forced && force_payload_ ? 1 : 0;
     if (cell) force_ = false;
-    corrupt_at_ = hit ? rng.range(0, len - 1) : -1;
+    corrupt_at_ = hit ? rng.range(first, len - 1) : -1;
   }
   if (index_ == corrupt_at_) {
     int bit = rng.range(0, 127);

@@ -167,7 +167,12 @@ class LinkEndpoint {
 class WireLine {
  public:
   void push(uint64_t arrival, Word word, Rng& rng, double unit_error_rate);
-  void corrupt_next_cell() { force_ = true; }
+  // A payload-only corruption leaves word 0 alone, so the header and the
+  // framing survive and the receiver sees exactly one bad CRC-32.
+  void corrupt_next_cell(bool payload_only = false) {
+    force_ = true;
+    force_payload_ = payload_only;
+  }
   bool pop(uint64_t cycle, Word& word);
   void clear() {
     words_.clear();
@@ -182,6 +187,7 @@ class WireLine {
   int index_ = 0;
   int corrupt_at_ = -1;
   bool force_ = false;
+  bool force_payload_ = false;
   uint64_t corrupted_ = 0;
 };
 

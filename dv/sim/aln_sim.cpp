@@ -19,6 +19,7 @@
 #include "irq_check.h"
 #include "peer.h"
 #include "rng.h"
+#include "rx_watch.h"
 #include "scenario.h"
 #include "scoreboard.h"
 #include "tm_model.h"
@@ -341,6 +342,8 @@ class Harness {
   void note_fabric_loss(const LostData& lost);
   void inject(EccInjection& injection, uint64_t cycle);
   void set_detail_check();
+  void set_cause_check();
+  uint32_t reg_value(const char* name, uint32_t reset) const;
   uint64_t injections(bool ring, bool two_bits) const;
   bool quiescent(uint64_t cycle) const;
 
@@ -355,6 +358,7 @@ class Harness {
   std::unique_ptr<PeerSet> peers_;
   std::unique_ptr<TrafficSource> ingress_traffic_;
   std::unique_ptr<TrafficSource> peer_traffic_;
+  RxWatch rx_watch_;
   ApbMaster apb_;
   bool configured_ = false;
   uint64_t configured_at_ = 0;
@@ -384,6 +388,7 @@ class Harness {
 };
 
 void Harness::configure(bool first) {
+  o_.irq.set_time_origin(reset_release_);
   auto expect = [this](const char* what, uint32_t want, uint32_t mask) {
     return [this, what, want, mask](uint32_t data, bool slverr, uint64_t cycle) {
       if (slverr || (data & mask) != (want & mask)) {
@@ -732,6 +737,15 @@ void Harness::set_detail_check() {
       return "expected E before " + std::to_string(want.before) + " and E after " + std::to_string(want.after) +
              (want.after_alone != want.after ? " or " + std::to_string(want.after_alone) : "");
     });
+  } else if (bit == ALN_ERR_LINK_RETRAIN) {
+    // At most the 64 cells of the ring are outstanding when a retrain starts.
+    o_.irq.set_detail_check([](uint32_t detail, size_t) -> std::string {
+      uint32_t nts = (detail >> 16) & 0xfff;
+      uint32_t acked = detail & 0xfff;
+      if (detail & 0xf000f000u) return "reserved bits set";
+      if (((nts - 1 - acked) & 0xfff) > 64) return "more than 64 cells between ACKD_SEQ and NTS";
+      return "";
+    });
   } else if (bit == ALN_ERR_LINK_MALFORMED) {
     o_.irq.set_detail_check([this](uint32_t detail, size_t round) -> std::string {
       const std::vector<CellHeader>& sent = o_.scenario.malformed_headers();
@@ -763,6 +777,96 @@ void Harness::set_detail_check() {
   }
 }
 
+uint32_t Harness::reg_value(const char* name, uint32_t reset) const {
+  uint32_t value = reset;
+  for (const auto& setting : o_.regs) {
+    if (setting.first == name) value = setting.second;
+  }
+  return value;
+}
+
+// The specification gives no latency from a cause to its status bit, so the
+// upper bounds allow the receive pipeline and the event path 16 cycles.
+void Harness::set_cause_check() {
+  constexpr uint64_t kEventSlack = 16;
+  int bit = o_.irq.class_bit();
+  if (bit == ALN_ERR_LINK_FAILED) {
+    uint64_t align_loss = reg_value("ALIGN_LOSS", ALN_ALIGN_LOSS_RESET);
+    o_.irq.set_cause_check([this, align_loss](size_t, int link, uint32_t, uint32_t detail, uint64_t status, std::string& note) {
+      if ((detail & 0xf) != 1 || link < 0 || link >= kNumLinks) return std::string();
+      uint64_t last = rx_watch_.last_align(link);
+      uint64_t latency = status - last;
+      note = "alignment lost on link " + std::to_string(link) + ", status bit " + std::to_string(latency) +
+             " cycles after the last alignment word at cycle " + std::to_string(last) + " (ALIGN_LOSS " +
+             std::to_string(align_loss) + ")";
+      if (last == 0 || latency < align_loss || latency > align_loss + kEventSlack) {
+        return "of LINK_FAILED: " + note + ", expected " + std::to_string(align_loss) + " to " +
+               std::to_string(align_loss + kEventSlack);
+      }
+      return std::string();
+    });
+  } else if (bit == ALN_ERR_LINK_RETRAIN) {
+    // Only an error-rate retrain has a cause at the ports. The run must have
+    // no other errors on the link, so the count reaches the threshold with
+    // the bad cell of that number.
+    uint64_t threshold = reg_value("ERR_THRESHOLD", ALN_ERR_THRESHOLD_RESET);
+    o_.irq.set_cause_check([this, threshold](size_t, int link, uint32_t kinds, uint32_t, uint64_t status,
+                                             std::string& note) {
+      if (!(kinds & 2u) || link < 0 || link >= kNumLinks || threshold == 0) return std::string();
+      const std::vector<uint64_t>& bad = rx_watch_.bad_cells(link);
+      if (bad.size() < threshold) {
+        return "of LINK_RETRAIN: an error-rate retrain of link " + std::to_string(link) + " after " +
+               std::to_string(bad.size()) + " bad cells, ERR_THRESHOLD " + std::to_string(threshold);
+      }
+      uint64_t cause = bad[threshold - 1];
+      note = "error-rate retrain of link " + std::to_string(link) + ", status bit " + std::to_string(status - cause) +
+             " cycles after bad cell " + std::to_string(threshold) + " at cycle " + std::to_string(cause);
+      if (status < cause || status - cause > kEventSlack) {
+        return "of LINK_RETRAIN: " + note + ", expected 0 to " + std::to_string(kEventSlack);
+      }
+      return std::string();
+    });
+  } else if (bit == ALN_ERR_LINK_DAMPED) {
+    // The damping runs flap a link dark, so the failure behind each
+    // suppression is an alignment loss, and the suppression follows it.
+    uint64_t align_loss = reg_value("ALIGN_LOSS", ALN_ALIGN_LOSS_RESET);
+    o_.irq.set_cause_check([this, align_loss](size_t, int link, uint32_t, uint32_t, uint64_t status, std::string& note) {
+      if (link < 0 || link >= kNumLinks) return std::string("shows no link");
+      uint64_t last = rx_watch_.last_align(link);
+      uint64_t latency = status - last;
+      note = "link " + std::to_string(link) + " suppressed, status bit " + std::to_string(latency) +
+             " cycles after the last alignment word at cycle " + std::to_string(last) + " (ALIGN_LOSS " +
+             std::to_string(align_loss) + ")";
+      if (last == 0 || latency <= align_loss || latency > align_loss + kEventSlack) {
+        return "of LINK_DAMPED: " + note + ", expected " + std::to_string(align_loss + 1) + " to " +
+               std::to_string(align_loss + kEventSlack);
+      }
+      return std::string();
+    });
+  } else if (bit == ALN_ERR_CONTEXT_TIMEOUT) {
+    // A cell still in the receivers or the merge when the timer fires is not
+    // yet accepted, so the earliest-firing bound is taken from the cells that
+    // reached the ports kEventSlack cycles before the status bit. The latest
+    // firing adds one sweep of 512 contexts and the merge's head bound of 243
+    // cycles, since the cell may have waited that long to be accepted.
+    uint64_t timeout = reg_value("REORDER_TIMEOUT", ALN_REORDER_TIMEOUT_RESET);
+    o_.irq.set_cause_check([this, timeout](size_t, int context, uint32_t, uint32_t, uint64_t status, std::string& note) {
+      if (context < 0 || context >= kNumCards * kNumClasses) return std::string();
+      uint64_t last = rx_watch_.last_cell(context, status);
+      uint64_t settled = rx_watch_.last_cell(context, status - kEventSlack);
+      uint64_t latest = timeout + 512 + 243 + kEventSlack;
+      note = "reorder timeout of context " + std::to_string(context) + ", status bit " +
+             std::to_string(status - last) + " cycles after its last cell at the ports, cycle " + std::to_string(last) +
+             " (REORDER_TIMEOUT " + std::to_string(timeout) + ")";
+      if (last == 0 || status - settled < timeout || status - last > latest) {
+        return "of CONTEXT_TIMEOUT: " + note + ", expected " + std::to_string(timeout) + " to " +
+               std::to_string(latest);
+      }
+      return std::string();
+    });
+  }
+}
+
 int Harness::run() {
   context_ = std::make_unique<VerilatedContext>();
   context_->randReset(2);
@@ -783,6 +887,7 @@ int Harness::run() {
   }
   o_.scenario.apply(*fabric_);
   set_detail_check();
+  set_cause_check();
   size_t scenario_disruptions = 0;
 
   TmOptions tm_options;
@@ -955,6 +1060,7 @@ int Harness::run() {
     }
     LostData lost;
     while (fabric_->pop_lost_data(lost)) note_fabric_loss(lost);
+    rx_watch_.sample(cycle, rx_valid, rx_bytes);
     link_bytes_to_words(rx_bytes, rx_words);
     top_->pcs_rx_valid_i = rx_valid;
     top_->pcs_tx_strobe_i = tx_strobe;

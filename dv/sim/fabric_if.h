@@ -120,8 +120,8 @@ class FabricIf {
   // Cell error probability of one link, overriding the configured one; a
   // negative rate restores it
   virtual void set_error_rate(int link, LinkDirection direction, double rate) = 0;
-  // The next cell on the link is corrupted
-  virtual void corrupt_next_cell(int link, LinkDirection direction) = 0;
+  // The next cell on the link is corrupted, in a payload word only if asked
+  virtual void corrupt_next_cell(int link, LinkDirection direction, bool payload_only = false) = 0;
   // The fabric element holds the link off with XOFF, its receive buffers full
   virtual void hold_receive(int link, bool hold) = 0;
   // Control cells dropped inside the fabric, in both directions

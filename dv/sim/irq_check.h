@@ -85,10 +85,22 @@ class IrqCheck {
   void set_detail_check(DetailCheck check) { detail_check_ = std::move(check); }
   bool has_detail_check() const { return static_cast<bool>(detail_check_); }
 
+  // Judges the cycle in which the status bit of a round was set against the
+  // cause the harness saw at the ports. Returns the reason when it is out of
+  // bounds, and writes the measured latency to a line of the report.
+  using CauseCheck = std::function<std::string(size_t round, int index, uint32_t kinds, uint32_t detail,
+                                               uint64_t status_cycle, std::string& note)>;
+  void set_cause_check(CauseCheck check) { cause_check_ = std::move(check); }
+
+  // Cycle in which rst_ni was released, where CAPTURE_TIME counts from
+  void set_time_origin(uint64_t cycle) { time_origin_ = cycle; }
+
   // Every cycle after the clock edge, once the block is configured
   void tick(uint64_t cycle, bool irq, ApbMaster& apb) {
     if (!enabled()) return;
     now_ = cycle;
+    bool was_high = irq_before_;
+    irq_before_ = irq;
 
     // Arm
     if (state_ == kStart) {
@@ -123,6 +135,9 @@ class IrqCheck {
       state_ = kCaptured;
       ++rises_;
       uint64_t rise = cycle;
+      // A rise seen late, because the status bit was set again while the
+      // capture was being re-armed, gives no timing.
+      bool timed = !was_high;
       apb.read(ALN_INT_STATUS_OFFSET, expect_bit("INT_STATUS with irq_o high", true));
       apb.read(ALN_INT_PENDING_OFFSET, expect_bit("INT_PENDING with irq_o high", true));
       apb.read(ALN_CAPTURE_VALID_OFFSET, expect_bit("CAPTURE_VALID with irq_o high", true));
@@ -134,22 +149,46 @@ class IrqCheck {
         if (slverr) fail("CAPTURE_INFO read with PSLVERR");
         if (last_kinds_ == 0) fail("CAPTURE_INFO shows no kind");
       });
-      apb.read(time_offset(), [this, rise](uint32_t data, bool slverr, uint64_t) {
+      apb.read(time_offset(), [this, rise, timed](uint32_t data, bool slverr, uint64_t) {
         // The time register counts from the release of reset, the harness from time zero.
         if (slverr || data <= last_time_ || data > rise) {
           fail("CAPTURE_TIME reads " + std::to_string(data) + " for an error seen at cycle " + std::to_string(rise) +
                ", the capture before read " + std::to_string(last_time_));
         }
         last_time_ = data;
+
+        // irq_o rises one cycle after the status bit, which is set with the
+        // capture. Where the time count starts after the release of rst_ni
+        // is left to the design, so the distance from the time to the rise
+        // is not known, but it must be the same in every round.
+        if (!timed) return;
+        int64_t offset = static_cast<int64_t>(rise) - static_cast<int64_t>(time_origin_ + data);
+        std::printf("cycle %" PRIu64 ": CAPTURE_TIME %u, irq_o rose %" PRId64 " cycles after it\n", rise, data,
+                    offset);
+        if (time_offset_ >= 0 && offset != time_offset_) {
+          fail("irq_o rose " + std::to_string(offset) + " cycles after CAPTURE_TIME " + std::to_string(data) +
+               ", " + std::to_string(time_offset_) + " in the first round");
+        }
+        if (time_offset_ < 0) time_offset_ = offset;
       });
       apb.read(ALN_CAPTURE_OVERFLOW_OFFSET,
                [this](uint32_t data, bool, uint64_t) { last_overflow_ = (data & mask()) != 0; });
       size_t round = static_cast<size_t>(rises_ - 1);
-      apb.read(detail_offset(), [this, round](uint32_t data, bool slverr, uint64_t) {
+      apb.read(detail_offset(), [this, round, rise, timed](uint32_t data, bool slverr, uint64_t) {
         last_detail_ = data;
         if (slverr) fail("CAPTURE_DETAIL read with PSLVERR");
         std::string why = detail_check_ ? detail_check_(data, round) : "no expected detail word for this class";
         if (!why.empty()) fail("CAPTURE_DETAIL of capture " + std::to_string(round + 1) + " reads 0x" + hex(data) + ": " + why);
+        if (!cause_check_) return;
+        if (!timed) {
+          std::printf("capture %zu of %s: irq_o was already high, no cause latency\n", round + 1,
+                      class_name(class_bit_));
+          return;
+        }
+        std::string note;
+        std::string late = cause_check_(round, last_index_, last_kinds_, data, rise - 1, note);
+        if (!note.empty()) std::printf("capture %zu of %s: %s\n", round + 1, class_name(class_bit_), note.c_str());
+        if (!late.empty()) fail("capture " + std::to_string(round + 1) + " " + late);
       });
       std::printf("cycle %" PRIu64 ": irq_o rose for %s\n", cycle, class_name(class_bit_));
       return;
@@ -288,6 +327,10 @@ class IrqCheck {
   uint32_t last_kinds_ = 0;
   uint32_t last_detail_ = 0;
   DetailCheck detail_check_;
+  CauseCheck cause_check_;
+  uint64_t time_origin_ = 0;
+  int64_t time_offset_ = -1;
+  bool irq_before_ = false;
   bool last_overflow_ = false;
   std::string failure_;
 };

@@ -40,6 +40,8 @@ const char* Scenario::usage() {
          "  --link-xoff L@C:LEN             the fabric element holds the link off with XOFF for LEN cycles\n"
          "  --error-burst L@C:LEN:RATE[:both|in|out]  cell error probability RATE for LEN cycles\n"
          "  --kill-series L,L,...@C:GAP     kill the links one after another, GAP cycles apart\n"
+         "  --corrupt-cells L@C:N:GAP[:both|in|out]  corrupt a payload word of the next cell, N times,\n"
+         "                                  GAP cycles apart\n"
          "  --drop-cells credit|voq-state@C[:COUNT[:PERIOD[:SRC[:DST]]]]  drop control cells in the\n"
          "                                  fabric, every PERIOD-th match, at most COUNT (SRC, DST: card)\n"
          "  --malformed length|dest|type@C[:CARD]  a malformed cell from peer CARD toward us\n"
@@ -55,7 +57,7 @@ int Scenario::parse(int argc, char** argv, int i) {
   static const char* kOptions[] = {"--link-kill",   "--link-return", "--kill-in-replay", "--link-flap",
                                    "--link-xoff",   "--error-burst", "--kill-series",    "--drop-cells",
                                    "--malformed",   "--expect-damped", "--expect-retrain", "--expect-up",
-                                   "--lose-data"};
+                                   "--lose-data",   "--corrupt-cells"};
   bool known = false;
   for (const char* name : kOptions) known = known || option == name;
   if (!known) return 0;
@@ -158,6 +160,17 @@ int Scenario::parse(int argc, char** argv, int i) {
       event.disruption = true;
       add(event);
     }
+  } else if (option == "--corrupt-cells") {
+    if (tail.size() < 3) fail_parse(option, value);
+    uint64_t count = number(tail[1]);
+    uint64_t gap = number(tail[2]);
+    event.action = Action::kCorrupt;
+    event.direction = direction_of(3);
+    event.payload_only = true;
+    for (uint64_t n = 0; n < count; ++n) {
+      event.cycle = cycle + n * gap;
+      add(event);
+    }
   } else if (option == "--drop-cells") {
     DropRule rule;
     if (head == "credit") {
@@ -228,7 +241,7 @@ void Scenario::tick(uint64_t cycle, FabricIf& fabric) {
         fabric.hold_receive(event.link, false);
         break;
       case Action::kCorrupt:
-        fabric.corrupt_next_cell(event.link, event.direction);
+        fabric.corrupt_next_cell(event.link, event.direction, event.payload_only);
         break;
       case Action::kMalformed: {
         CellHeader header;

@@ -52,6 +52,7 @@ class Scenario {
     int kind = 0;  // malformed variant
     int card = 0;
     bool disruption = false;
+    bool payload_only = false;
   };
 
   // A kill timed into the replay that a corrupted cell causes

@@ -4,7 +4,7 @@
 
 SIM_IRQ_TESTS := sim_irq_malformed_length sim_irq_malformed_dest sim_irq_malformed_type \
   sim_irq_link_kill sim_irq_damping sim_irq_reorder_timeout sim_irq_ecc_buffer sim_irq_ecc_buffer_corrected \
-  sim_irq_ecc_ring
+  sim_irq_ecc_ring sim_irq_retrain
 TESTS += $(SIM_IRQ_TESTS)
 
 SIM_IRQ_COMMON := --load 0.2 --src-cards 1-4 --cycles 22000
@@ -47,6 +47,13 @@ SIM_ARGS_sim_irq_ecc_buffer_corrected := --seed 3108 --ecc-inject buffer@13000:s
 # in the reorder-timeout run.
 SIM_ARGS_sim_irq_ecc_ring := --seed 3109 --ecc-inject ring:4@13000:double --ecc-inject ring:6@17000:double \
   --reg REORDER_TIMEOUT=2048 --check-irq RING_ECC_UNCORRECTABLE:0:6 --irq-clear-at 15000
+
+# Four cells toward us with a bad payload word on link 6, later on link 10,
+# 150 cycles apart. With an error threshold of 4 the fourth bad cell starts
+# an error-rate retrain. Each round is on a link of its own, because a second
+# round on one link within the error window would fail it instead.
+SIM_ARGS_sim_irq_retrain := --seed 3110 --corrupt-cells 6@13000:4:150:in --corrupt-cells 10@17000:4:150:in \
+  --reg ERR_THRESHOLD=4 --check-irq LINK_RETRAIN:1:10 --irq-clear-at 15000
 
 define sim_irq_test
 .PHONY: test-$(1)
