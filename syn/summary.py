@@ -63,6 +63,9 @@ def unit_row(out, unit):
     script = "+".join(sorted(set(scripts)))
     seconds = find(os.path.join(folder, "seconds"), r"^(\d+)", "run time").group(1)
     commit = find(os.path.join(folder, "commit.txt"), r"^([0-9a-f]{7})", "commit").group(1)
+    if mode == "hierarchical":
+        find(os.path.join(folder, f"{top}.instances.rpt"), r"^Endpoints in \S+$",
+             "submodule paths")
     start, end, path_slack = first_path(os.path.join(folder, f"{top}.paths.rpt"))
     if path_slack is not None and abs(path_slack - worst) > 1.0:
         raise ReportError(f"worst path slack {path_slack} differs from worst slack {worst}")

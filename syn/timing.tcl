@@ -65,6 +65,30 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
 report_worst_slack -max -digits 1 > $out/$top.slack.rpt
 report_tns -digits 1 >> $out/$top.slack.rpt
 
+# Worst paths into each kept submodule
+# Only a hierarchical netlist names cells with a slash, after the instance of
+# the kept module they sit in. Outputs and flops of the top are a group too.
+set groups [dict create outputs [all_outputs]]
+foreach pin [all_registers -data_pins] {
+  set parts [split [get_full_name $pin] /]
+  set owner top
+  if {[llength $parts] > 2} {
+    set owner [lindex $parts 0]
+  }
+  dict lappend groups $owner $pin
+}
+set kept [lsearch -all -inline -not -regexp [dict keys $groups] {^(outputs|top)$}]
+if {$kept ne {}} {
+  file delete $out/$top.instances.rpt
+  foreach owner [lsort [dict keys $groups]] {
+    set handle [open $out/$top.instances.rpt a]
+    puts $handle "\nEndpoints in $owner"
+    close $handle
+    report_checks -path_delay max -to [dict get $groups $owner] -group_path_count 5 \
+      -endpoint_path_count 1 -format summary -digits 1 >> $out/$top.instances.rpt
+  }
+}
+
 # Cell area after buffering
 # The RAM abstracts carry a made-up outline, so their area is taken out.
 set block [ord::get_db_block]
