@@ -1,5 +1,8 @@
 // Top-level harness: aln_top with the TM models, the fabric and the peer adapters
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <algorithm>
 #include <cinttypes>
@@ -1359,6 +1362,10 @@ int Harness::run() {
   }
 
   top_->final();
+#if VM_COVERAGE
+  const char* coverage_file = std::getenv("ALN_COVERAGE_FILE");
+  context_->coveragep()->write(coverage_file ? coverage_file : "coverage.dat");
+#endif
   if (failure.empty()) {
     std::printf("PASS %s\n", o_.name.c_str());
     return 0;
