@@ -43,13 +43,16 @@ main() {
 
   # One unit
   run_unit() {
-    local unit=$1 top=$1 filelist=rtl/aln_full.f hierarchical=0
+    local unit=$1 top=$1 filelist=rtl/aln_full.f hierarchical=0 split=0
     if [ "$unit" = aln_top_reduced ]; then
       top=aln_top
       filelist=rtl/aln_reduced.f
     fi
     case " $hierarchical_units " in
       *" $unit "*) hierarchical=1 ;;
+    esac
+    case " $split_units " in
+      *" $unit "*) hierarchical=1 split=1 ;;
     esac
     cd "$src"
     local out=$work/out/$unit
@@ -61,22 +64,64 @@ main() {
     rm -rf "$out"
     mkdir -p "$out"
     echo "$commit" > "$out/commit.txt"
-    if [ "$hierarchical" = 1 ]; then
+    if [ "$split" = 1 ]; then
+      echo split > "$out/mode.txt"
+    elif [ "$hierarchical" = 1 ]; then
       echo hierarchical > "$out/mode.txt"
     else
       echo flat > "$out/mode.txt"
     fi
 
-    # The machine is shared, so a unit that outgrows its memory share fails on
-    # its own instead of waking the kernel's out-of-memory killer.
+    if [ "$split" = 0 ]; then
+      map_part "$out" "$top" "$filelist" "$hierarchical" "" yosys ||
+        { echo "$unit: yosys failed" > "$out/failed"; return 0; }
+    else
+      map_split "$out" "$top" "$filelist" ||
+        { echo "$unit: yosys failed" > "$out/failed"; return 0; }
+    fi
+    echo $(( $(date +%s) - start )) > "$out/yosys_seconds"
+    time_unit "$unit" "$top" "$out" "$start"
+  }
+
+  # One Yosys run
+  # The machine is shared, so a unit that outgrows its memory share fails on
+  # its own instead of waking the kernel's out-of-memory killer.
+  map_part() {
+    local out=$1 top=$2 filelist=$3 hierarchical=$4 part=$5 log=$6 name=${7:-}
     (
       ulimit -v $((memory_gb * 1024 * 1024))
       ALN_TOP=$top ALN_FILELIST=$filelist ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SYN_DIR=$src/syn \
-        ALN_HIERARCHICAL=$hierarchical \
-        exec timeout 7200 yosys -q -l "$out/yosys.log" -c "$src/syn/synth_unit.tcl"
-    ) > "$out/yosys.stdout" 2>&1 || { echo "$unit: yosys failed" > "$out/failed"; return 0; }
-    echo $(( $(date +%s) - start )) > "$out/yosys_seconds"
-    time_unit "$unit" "$top" "$out" "$start"
+        ALN_HIERARCHICAL=$hierarchical ALN_PART=$part ALN_PART_NAME=$name \
+        exec timeout 7200 yosys -q -l "$out/$log.log" -c "$src/syn/synth_unit.tcl"
+    ) > "$out/$log.stdout" 2>&1
+  }
+
+  # Kept submodules one at a time, then the top, then one netlist
+  map_split() {
+    local out=$1 top=$2 filelist=$3 index=0 module
+    mkdir -p "$out/parts"
+    map_part "$out" "$top" "$filelist" 1 list yosys || return 1
+    [ -s "$out/parts/list.txt" ] || return 1
+    while read -r module; do
+      [ -n "$module" ] || continue
+      echo "part$index $module" >> "$out/parts/names.txt"
+      map_part "$out" "$top" "$filelist" 1 "$module" "yosys.part$index" "part$index" || return 1
+      index=$((index + 1))
+    done < "$out/parts/list.txt"
+    map_part "$out" "$top" "$filelist" 1 top yosys.top top || return 1
+    local netlists=("$out/parts/top.v") macros=("$out/parts/top.macros.v") last
+    for ((last = 0; last < index; last++)); do
+      netlists+=("$out/parts/part$last.v")
+      macros+=("$out/parts/part$last.macros.v")
+    done
+    cat "${netlists[@]}" > "$out/$top.v" || return 1
+    cat "${macros[@]}" > "$out/$top.macros.v" || return 1
+    rm -f "$out/parts/elaborated.il"
+    (
+      ulimit -v $((memory_gb * 1024 * 1024))
+      ALN_TOP=$top ALN_LIBDIR=$work/lib ALN_OUT=$out \
+        exec timeout 3600 yosys -q -l "$out/yosys.stat.log" -c "$src/syn/synth_stat.tcl"
+    ) > "$out/yosys.stat.stdout" 2>&1
   }
 
   # Macro models and timing of one netlist
@@ -98,9 +143,10 @@ main() {
     echo $(( $(date +%s) - start )) > "$out/seconds"
     echo "$unit done in $(cat "$out/seconds") s"
   }
-  export -f run_unit time_unit
+  export -f run_unit map_part map_split time_unit
   export work src commit timing_only
   export hierarchical_units=${ALN_SYN_HIERARCHICAL:-}
+  export split_units=${ALN_SYN_SPLIT:-}
   export memory_gb=${ALN_SYN_MEMORY_GB:-8}
   export top_timing_gb=${ALN_SYN_TOP_TIMING_GB:-16}
 

@@ -40,11 +40,11 @@ def unit_row(out, unit):
     top = "aln_top" if unit == "aln_top_reduced" else unit
     if os.path.exists(os.path.join(folder, "failed")):
         raise ReportError(open(os.path.join(folder, "failed")).read().strip())
-    mode = find(os.path.join(folder, "mode.txt"), r"^(flat|hierarchical)$", "mode").group(1)
+    mode = find(os.path.join(folder, "mode.txt"), r"^(flat|hierarchical|split)$", "mode").group(1)
 
     # The totals of a hierarchical netlist follow the modules
     stat = os.path.join(folder, f"{top}.stat.txt")
-    totals = "=== design hierarchy ===" if mode == "hierarchical" else None
+    totals = "=== design hierarchy ===" if mode != "flat" else None
     cells = int(find(stat, r"^\s*(\d+)\s+\S+\s+cells$", "cell count", totals).group(1))
     area = float(find(stat, r"Chip area for (?:top )?module .*: ([\d.]+)", "chip area",
                       totals).group(1))
@@ -63,7 +63,7 @@ def unit_row(out, unit):
     script = "+".join(sorted(set(scripts)))
     seconds = find(os.path.join(folder, "seconds"), r"^(\d+)", "run time").group(1)
     commit = find(os.path.join(folder, "commit.txt"), r"^([0-9a-f]{7})", "commit").group(1)
-    if mode == "hierarchical":
+    if mode != "flat":
         find(os.path.join(folder, f"{top}.instances.rpt"), r"^Endpoints in \S+$",
              "submodule paths")
     start, end, path_slack = first_path(os.path.join(folder, f"{top}.paths.rpt"))

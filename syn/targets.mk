@@ -3,13 +3,17 @@ SYN_UNITS ?= aln_reach aln_reasm aln_csched aln_lmgr aln_voq aln_lrx aln_rob aln
   aln_spray aln_csr aln_top_reduced
 
 # Units whose direct submodules keep their own modules through mapping
-SYN_HIERARCHICAL ?= aln_voq aln_rob aln_top_reduced
+SYN_HIERARCHICAL ?= aln_rob aln_top_reduced
+
+# Hierarchical units whose kept submodules are mapped in Yosys runs of their own
+SYN_SPLIT ?= aln_voq
 
 # Memory caps in GB, the second for OpenROAD on the reduced top alone
 SYN_MEMORY_GB ?= 8
 SYN_TOP_TIMING_GB ?= 16
 
-SYN_ENV = ALN_SYN_HIERARCHICAL="$(SYN_HIERARCHICAL)" ALN_SYN_MEMORY_GB=$(SYN_MEMORY_GB) \
+SYN_ENV = ALN_SYN_HIERARCHICAL="$(SYN_HIERARCHICAL)" ALN_SYN_SPLIT="$(SYN_SPLIT)" \
+  ALN_SYN_MEMORY_GB=$(SYN_MEMORY_GB) \
   ALN_SYN_TOP_TIMING_GB=$(SYN_TOP_TIMING_GB)
 
 .PHONY: synth
