@@ -4,7 +4,7 @@ set -euo pipefail
 
 # The whole script is read before it runs, because bash reads a script as it
 # goes and an edit of this file during a run of an hour would be picked up
-# half way.
+# half way. The exit sits on the line of the call for the same reason.
 main() {
   root=$1
   work=$2
@@ -155,4 +155,4 @@ main() {
   python3 "$src/syn/summary.py" "$work/out" $units | tee "$work/summary.txt"
 }
 
-main "$@"
+main "$@"; exit
