@@ -57,6 +57,8 @@ module aln_ltx
   logic [SlotBits-1:0] rescue_slot_q;
   logic [LenWordsBits-1:0] rescue_len;
   logic rescue_corrected_q;
+  logic replay_started_q;
+  logic replay_rollover_q;
   logic [SlotBits-1:0] rescue_ecc_slot_q;
   logic [WordIndexBits-1:0] rescue_ecc_word_q;
   logic [EccBits-1:0] rescue_ecc_syndrome_q;
@@ -363,6 +365,20 @@ module aln_ltx
   assign lmgr_o.rescue_ecc_syndrome = rescue_ecc_syndrome_q;
   assign lmgr_o.error_nak = nak_received && !rx_to_tx_i.peer_nak_overrun;
 
+  // Replay counts
+  // A replay or rollover is decided from the peer's Ack or Nak in the cycle it
+  // arrives, so the two counter pulses are registered and follow a cycle
+  // later. Neither has an error class or a detail word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_started_q  <= 1'b0;
+      replay_rollover_q <= 1'b0;
+    end else begin
+      replay_started_q  <= replay_started;
+      replay_rollover_q <= retrain_event;
+    end
+  end
+
   // Spray view
   assign status_o.full = full;
   assign status_o.xoff = rx_to_tx_i.peer_xoff;
@@ -373,8 +389,8 @@ module aln_ltx
     events_o.ack_out_of_range = ack_out_of_range;
     events_o.nak_received = nak_received;
     events_o.nak_received_overrun = nak_received && rx_to_tx_i.peer_nak_overrun;
-    events_o.replay_started = replay_started;
-    events_o.replay_rollover = retrain_event;
+    events_o.replay_started = replay_started_q;
+    events_o.replay_rollover = replay_rollover_q;
     events_o.ecc_corrected = ecc_corrected || rescue_corrected_q;
     events_o.ecc_uncorrectable = ecc_uncorrectable;
     events_o.cell_sent = cell_sent;
