@@ -34,7 +34,8 @@ module aln_lmgr_damp (
   logic [16:0] raised;
   logic [15:0] capped;
   logic [15:0] level_d;
-  logic [16:0] raised_next;
+  logic [16:0] raised_decayed;
+  logic [15:0] capped_decayed;
   logic suppress;
   logic release_now;
 
@@ -52,9 +53,12 @@ module aln_lmgr_damp (
 
   // Penalty after a failure reported in the next cycle
   // The failure detail leaves with the event, so the sum is formed a cycle
-  // ahead from the next level. Failures are never in consecutive cycles, so
-  // the next level holds no failure of its own.
-  assign raised_next = {1'b0, level_d} + {1'b0, penalty_i};
+  // ahead, once from the level and once from the decayed level. The decay
+  // step only picks one of them, because it comes from a compare on a
+  // register input and has no time left for an add. Failures are never in
+  // consecutive cycles, so the next level holds no failure of its own.
+  assign raised_decayed = {1'b0, decayed} + {1'b0, penalty_i};
+  assign capped_decayed = (raised_decayed > {1'b0, ceiling_i}) ? ceiling_i : raised_decayed[15:0];
 
   // Suppression
   assign suppress = added_q && !suppressed_q && level_q >= suppress_i && penalty_i != '0;
@@ -77,7 +81,7 @@ module aln_lmgr_damp (
       step_pending_q  <= decay_step_i && failure_i;
       added_q         <= failure_i;
       level_q         <= level_d;
-      penalty_after_q <= (raised_next > {1'b0, ceiling_i}) ? ceiling_i : raised_next[15:0];
+      penalty_after_q <= step ? capped_decayed : capped;
       if (suppress) begin
         suppressed_q <= 1'b1;
       end else if (release_now) begin
