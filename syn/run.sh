@@ -131,16 +131,23 @@ main() {
     python3 "$src/syn/macros.py" "$top" "$out/$top.v" "$out/$top.macros.v" \
       "$out/$top.mapped.v" "$out/$top.macros.lib" "$out/$top.macros.lef" > "$out/macros.log" 2>&1 ||
       { echo "$unit: macro models failed" > "$out/failed"; return 0; }
-    local timing_gb=$memory_gb
-    if [ "$unit" = aln_top_reduced ]; then
-      timing_gb=$top_timing_gb
-    fi
+    local timing_gb=$memory_gb cap
+    for cap in $timing_caps; do
+      if [ "${cap%%=*}" = "$unit" ]; then
+        timing_gb=${cap#*=}
+      fi
+    done
     (
       ulimit -v $((timing_gb * 1024 * 1024))
       ALN_TOP=$top ALN_LIBDIR=$work/lib ALN_OUT=$out ALN_SDC=$src/syn/constraint.sdc \
         exec timeout 7200 openroad -no_init -exit "$src/syn/timing.tcl"
     ) > "$out/openroad.log" 2>&1 || { echo "$unit: openroad failed" > "$out/failed"; return 0; }
-    echo $(( $(date +%s) - start )) > "$out/seconds"
+    # A netlist timed again keeps the Yosys time of its own run
+    local yosys_seconds=0
+    if [ "$timing_only" = 1 ] && [ -f "$out/yosys_seconds" ]; then
+      yosys_seconds=$(cat "$out/yosys_seconds")
+    fi
+    echo $(( $(date +%s) - start + yosys_seconds )) > "$out/seconds"
     echo "$unit done in $(cat "$out/seconds") s"
   }
   export -f run_unit map_part map_split time_unit
@@ -148,7 +155,7 @@ main() {
   export hierarchical_units=${ALN_SYN_HIERARCHICAL:-}
   export split_units=${ALN_SYN_SPLIT:-}
   export memory_gb=${ALN_SYN_MEMORY_GB:-8}
-  export top_timing_gb=${ALN_SYN_TOP_TIMING_GB:-16}
+  export timing_caps=${ALN_SYN_TIMING_GB:-}
 
   printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
 

@@ -8,13 +8,13 @@ SYN_HIERARCHICAL ?= aln_rob aln_top_reduced
 # Hierarchical units whose kept submodules are mapped in Yosys runs of their own
 SYN_SPLIT ?= aln_voq
 
-# Memory caps in GB, the second for OpenROAD on the reduced top alone
+# Memory cap in GB of every Yosys and OpenROAD run, and the units whose
+# OpenROAD run may take more
 SYN_MEMORY_GB ?= 8
-SYN_TOP_TIMING_GB ?= 16
+SYN_TIMING_GB ?= aln_rob=12 aln_voq=12 aln_top_reduced=16
 
 SYN_ENV = ALN_SYN_HIERARCHICAL="$(SYN_HIERARCHICAL)" ALN_SYN_SPLIT="$(SYN_SPLIT)" \
-  ALN_SYN_MEMORY_GB=$(SYN_MEMORY_GB) \
-  ALN_SYN_TOP_TIMING_GB=$(SYN_TOP_TIMING_GB)
+  ALN_SYN_MEMORY_GB=$(SYN_MEMORY_GB) ALN_SYN_TIMING_GB="$(SYN_TIMING_GB)"
 
 .PHONY: synth
 synth:
