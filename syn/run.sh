@@ -98,16 +98,36 @@ main() {
 
   # Kept submodules one at a time, then the top, then one netlist
   map_split() {
-    local out=$1 top=$2 filelist=$3 index=0 module
+    local out=$1 top=$2 filelist=$3 index=0 size module
     mkdir -p "$out/parts"
     map_part "$out" "$top" "$filelist" 1 list yosys || return 1
     [ -s "$out/parts/list.txt" ] || return 1
-    while read -r module; do
-      [ -n "$module" ] || continue
+
+    # Largest parts first, so that the longest run starts at once when parts
+    # are mapped side by side. A part is measured in lines of RTLIL of its
+    # module and of every module below it, which read_slang names after the
+    # instance path.
+    awk 'NR == FNR {kept[$1] = 1; next}
+      /^module / {name = substr($2, 2)}
+      {lines[name]++}
+      END {
+        for (module in kept) {
+          path = module; sub(/^[^$]*\$/, "", path); total = 0
+          for (name in lines) {
+            below = name; sub(/^[^$]*\$/, "", below)
+            if (below == path || index(below, path ".") == 1) total += lines[name]
+          }
+          print total, module
+        }
+      }' "$out/parts/list.txt" "$out/parts/elaborated.il" | sort -rn > "$out/parts/sizes.txt"
+    while read -r size module; do
       echo "part$index $module" >> "$out/parts/names.txt"
-      map_part "$out" "$top" "$filelist" 1 "$module" "yosys.part$index" "part$index" || return 1
       index=$((index + 1))
-    done < "$out/parts/list.txt"
+    done < "$out/parts/sizes.txt"
+    [ "$index" = "$(grep -c . "$out/parts/list.txt")" ] || return 1
+    export out top filelist
+    xargs -P "$part_jobs" -L 1 bash -c 'map_part "$out" "$top" "$filelist" 1 "$2" "yosys.$1" "$1"' _ \
+      < "$out/parts/names.txt" || return 1
     map_part "$out" "$top" "$filelist" 1 top yosys.top top || return 1
     local netlists=("$out/parts/top.v") macros=("$out/parts/top.macros.v") last
     for ((last = 0; last < index; last++)); do
@@ -156,6 +176,7 @@ main() {
   export split_units=${ALN_SYN_SPLIT:-}
   export memory_gb=${ALN_SYN_MEMORY_GB:-8}
   export timing_caps=${ALN_SYN_TIMING_GB:-}
+  export part_jobs=${ALN_SYN_PART_JOBS:-1}
 
   printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
 
