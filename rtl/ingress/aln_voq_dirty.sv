@@ -130,20 +130,36 @@ module aln_voq_dirty
   end
 
   // Stage 3, the group row
+  // The forced bits of the row are registered with it, so the pick does not
+  // read the whole force bitmap. An adoption row written in this cycle is
+  // merged in, because the pick in the next cycle must see it. A bit cleared
+  // by this cycle's pick still shows, but that VOQ is masked as in flight.
 
   logic row_valid_q;
   group_index_t row_group_q;
   logic [GroupSize-1:0] row_q;
+  logic [GroupSize-1:0] force_row;
+  logic [GroupSize-1:0] force_row_q;
+
+  always_comb begin
+    for (int member = 0; member < GroupSize; member++) begin
+      automatic aln_voq_index_t voq = aln_voq_index_t'((32'(group_q) << GroupBits) | member);
+      force_row[member] = force_q[voq] ||
+          (rebase_valid_i && voq_card(voq) == rebase_card_i && rebase_row_i[voq[CardVoqBits-1:0]]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= 1'b0;
       row_group_q <= '0;
       row_q       <= '0;
+      force_row_q <= '0;
     end else begin
       row_valid_q <= group_valid_q;
       row_group_q <= group_q;
       row_q       <= dirty_q[32'(group_q)*GroupSize+:GroupSize];
+      force_row_q <= force_row;
     end
   end
 
@@ -216,7 +232,7 @@ module aln_voq_dirty
   assign waiting_o    = |summary_q;
   assign pick_valid_o = pick;
   assign pick_voq_o   = pick_voq;
-  assign pick_force_o = force_q[pick_voq];
+  assign pick_force_o = force_row_q[member];
 
 `ifndef SYNTHESIS
   initial begin
@@ -230,6 +246,10 @@ module aln_voq_dirty
   pick_is_dirty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick |-> dirty_q[pick_voq])
   else $error("aln_voq_dirty: VOQ %0d picked without a change", pick_voq);
+
+  force_row_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick |-> pick_force_o == force_q[pick_voq])
+  else $error("aln_voq_dirty: forced bit of VOQ %0d differs from the bitmap", pick_voq);
 
   pick_not_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
