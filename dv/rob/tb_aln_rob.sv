@@ -1527,6 +1527,115 @@ module tb_aln_rob;
     traffic_on = 1'b0;
   endtask
 
+  // A session opens around the dispatch of its context's timeout
+  // The packet at E is lost whole, so the timeout drops no cell. A timeout
+  // that reaches the word before the renew belongs to the old session and may
+  // be counted, and one that comes later must change nothing.
+  int race_ctx = -1;
+  int unsigned race_point = 0;
+  int unsigned timeout_chosen = 0;
+  int unsigned timeout_report = 0;
+
+  always @(posedge clk) begin
+    if (race_ctx >= 0 && u_dut.u_control.chosen.valid &&
+        u_dut.u_control.chosen.kind == aln_rob_pkg::OpTimeout &&
+        u_dut.u_control.chosen.bank == aln_rob_pkg::bank_of(aln_ctx_index_t'(race_ctx)) &&
+        u_dut.u_control.chosen.entry == aln_rob_pkg::entry_of(aln_ctx_index_t'(race_ctx)))
+      timeout_chosen = cycle;
+    if (race_ctx >= 0 && window.valid && ctx_index(window.ctx) == race_ctx &&
+        window.receive_point == aln_ctx_seq_t'(race_point))
+      timeout_report = cycle;
+  end
+
+  task automatic session_race_phase();
+    int card = 7 % NumCards;
+    int ctx = card * NumClasses + 5;
+    int unsigned start;
+    int unsigned delay = 0;
+    int unsigned opened_at;
+    logic covered[int];
+    int first_offset = 100;
+    int last_offset = -100;
+    int latest_report = -100;
+    timeout_cycles = 700;
+    regs.reorder_timeout = 24'(timeout_cycles);
+    use_contexts(ctx, 1);
+    race_ctx = ctx;
+    for (int round = 0; round < 14; round++) begin
+      Packet lost;
+      Packet next;
+      Packet fresh;
+      int offset = round - 7;
+      take_packet(ctx, 2 * MaxPayloadBytes, lost);
+      take_packet(ctx, 100, next);
+      while (cycle % SweepPeriod != 0) @(posedge clk);
+      start = cycle;
+      timeout_chosen = 0;
+      timeout_report = 0;
+      race_point = next.first_seq;
+      contexts[ctx].paused = 1'b1;
+      push_cell(next.cells[0], 3);
+      if (round == 0) begin
+        // First round learns when the timeout is dispatched for this phase
+        while (timeout_chosen == 0) @(posedge clk);
+        delay = timeout_chosen - start;
+        wait_idle(20000);
+        continue;
+      end
+      while (cycle < start + delay + offset) @(posedge clk);
+      opened_at = cycle;
+      open_session(card, session_of[card] + 4'd1);
+      session_open <= '0;
+      if (contexts[ctx].awaiting_timeout) begin
+        old_points[ctx].push_back(contexts[ctx].predicted_point);
+        contexts[ctx].awaiting_timeout = 1'b0;
+      end
+      contexts[ctx].paused = 1'b0;
+      contexts[ctx].next_seq = 0;
+      contexts[ctx].sent.delete();
+
+      // The new session starts at sequence 0
+      take_packet(ctx, 3 * MaxPayloadBytes, fresh);
+      foreach (fresh.cells[index]) push_cell(fresh.cells[index], 4 + index);
+      wait_idle(20000);
+      repeat (2 * aln_rob_pkg::BankCells) @(posedge clk);
+
+      // The E report of a timeout in the old session leaves by t + 2
+      if (counted_timeout != expected_timeout) begin
+        if (counted_timeout != expected_timeout + 1 || timeout_report == 0 ||
+            int'(timeout_report) > int'(opened_at) + 3)
+          fail($sformatf(
+               "session open at offset %0d: %0d timeouts, expected %0d, reported in cycle %0d",
+               offset,
+               counted_timeout,
+               expected_timeout,
+               timeout_report
+               ));
+        expected_timeout++;
+        expected_lost++;
+      end
+      if (timeout_report != 0 && int'(timeout_report) - int'(opened_at) > latest_report)
+        latest_report = int'(timeout_report) - int'(opened_at);
+      covered[int'(opened_at)-int'(timeout_chosen != 0 ? timeout_chosen : start + delay)] = 1'b1;
+      check_counts($sformatf("session open at offset %0d from the timeout", offset));
+    end
+    race_ctx = -1;
+    for (int offset = -1; offset <= 3; offset++) begin
+      if (!covered.exists(offset))
+        fail($sformatf("session open %0d cycles from the timeout never tested", offset));
+    end
+    foreach (covered[offset]) begin
+      if (offset < first_offset) first_offset = offset;
+      if (offset > last_offset) last_offset = offset;
+    end
+    $display("rob_reorder: sessions opened from %0d to %0d cycles around a timeout, %s",
+             first_offset, last_offset,
+             latest_report == -100 ? "no timeout after the open" :
+             $sformatf("the last timeout reported %0d cycles after the open", latest_report));
+    timeout_cycles = 3000;
+    regs.reorder_timeout = 24'(timeout_cycles);
+  endtask
+
   // Reassembly holds off long enough to fill the buffer
   task automatic pressure_phase();
     int unsigned filled_at;
@@ -1858,6 +1967,94 @@ module tb_aln_rob;
     exit(0);
   endtask
 
+  // Every cell of the buffer in use
+  // Reassembly holds off while exactly BufCells single-cell packets arrive, as
+  // credit allows. Victim contexts get their second packet in before the last
+  // fillers and their first one after them, so the buffer is at its last cells
+  // when the packet at E comes. A cell that cannot get in holds its context
+  // without a whole packet at E until it times out.
+  localparam int unsigned Victims = 16;
+  localparam int unsigned LateFillers = 64;
+  localparam int unsigned FillerContexts = 32;
+  localparam int unsigned LateGap = 8;
+
+  task automatic push_in_order(Cell items[$], int unsigned gap);
+    foreach (items[index]) begin
+      push_cell(items[index], random_below(NumLinks));
+      if (gap != 0) repeat (gap) @(posedge clk);
+      else if (index % 2 == 1) @(posedge clk);
+    end
+  endtask
+
+  function automatic logic links_empty();
+    for (int link = 0; link < NumLinks; link++) if (link_queue[link].size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic full_buffer_test();
+    int victims[$];
+    int fillers[$];
+    Cell early[$];
+    Cell late[$];
+    Cell second_packets[$];
+    Cell first_packets[$];
+    int unsigned filler_cells = BufCells - 2 * Victims;
+    int unsigned start;
+    for (int card = 0; card < NumCards; card++) begin
+      open_session(card, aln_session_t'(1 + random_below(15)));
+    end
+    session_open <= '0;
+    wait_flushes(6000);
+    timeout_cycles = 1500;
+    regs.reorder_timeout = 24'(timeout_cycles);
+    for (int index = 0; index < FillerContexts + Victims; index++) begin
+      int ctx = (index * 13) % NumContexts;
+      if (index < FillerContexts) fillers.push_back(ctx);
+      else victims.push_back(ctx);
+    end
+    active.delete();
+    foreach (fillers[index]) active.push_back(fillers[index]);
+    foreach (victims[index]) active.push_back(victims[index]);
+    for (int unsigned count = 0; count < filler_cells; count++) begin
+      Packet packet;
+      take_packet(fillers[count%FillerContexts], 64, packet);
+      if (count < filler_cells - LateFillers) early.push_back(packet.cells[0]);
+      else late.push_back(packet.cells[0]);
+    end
+    foreach (victims[index]) begin
+      Packet first;
+      Packet second;
+      take_packet(victims[index], 64, first);
+      take_packet(victims[index], 64, second);
+      first_packets.push_back(first.cells[0]);
+      second_packets.push_back(second.cells[0]);
+    end
+    ready_forced = 1'b1;
+    ready_value = 1'b0;
+    min_free = BufCells;
+    start = cycle;
+    // The last cells come one at a time, so that no pick is in flight when
+    // the last bank runs short
+    push_in_order(early, 0);
+    push_in_order(second_packets, 0);
+    push_in_order(late, LateGap);
+    push_in_order(first_packets, LateGap);
+    while (!links_empty() && cycle < start + 4 * BufCells) @(posedge clk);
+    if (!links_empty())
+      fail($sformatf("buffer full at %0d free cells with cells still on the links", min_free));
+    $display("rob_full_buffer: %0d cells in after %0d cycles, %0d cells free at the lowest",
+             BufCells, cycle - start, min_free);
+
+    // Whole packets wait at every E, so no timer may run out
+    repeat (2 * timeout_cycles + SweepPeriod) @(posedge clk);
+    if (counted_timeout != 0) fail($sformatf("%0d timeouts with the buffer full", counted_timeout));
+    ready_forced = 1'b0;
+    wait_idle(60000);
+    check_counts("every buffer cell in use");
+    $display("PASS rob_full_buffer");
+    exit(0);
+  endtask
+
   int unsigned init_cycle_count = 0;
 
   initial begin
@@ -1907,6 +2104,11 @@ module tb_aln_rob;
     if ($test$plusargs("drop_burst")) begin
       test_name = "rob_drop_burst";
       drop_burst_test();
+    end
+
+    if ($test$plusargs("full_buffer")) begin
+      test_name = "rob_full_buffer";
+      full_buffer_test();
     end
 
     // Sources without a session
@@ -1967,6 +2169,7 @@ module tb_aln_rob;
     flush_phase(11 % NumCards, 1'b0);
     flush_phase(13 % NumCards, 1'b1);
     check_counts("session flush");
+    session_race_phase();
     pressure_phase();
     check_counts("buffer pressure");
     // The reduced build holds too few cells to keep two a cycle flowing

@@ -47,3 +47,11 @@ TESTS += rob_drop_burst
 .PHONY: test-rob_drop_burst
 test-rob_drop_burst: $(BUILD)/rob_reorder/Vtb_aln_rob
 	$(BUILD)/rob_reorder/Vtb_aln_rob +drop_burst
+
+# Exactly the buffer's cells arrive while reassembly holds off, the packets at
+# E last
+TESTS += rob_full_buffer
+
+.PHONY: test-rob_full_buffer
+test-rob_full_buffer: $(BUILD)/rob_reorder/Vtb_aln_rob
+	$(BUILD)/rob_reorder/Vtb_aln_rob +full_buffer

@@ -443,21 +443,17 @@ module aln_rob
     end
   end
 
-  // The release stage registers its ECC flags from the read data it holds, so
-  // the buffer's detail is registered in step with them.
-  aln_ecc_detail_t [1:0] ecc_detail_q;
-
+  // The release stage registers its ECC flags from the read data it holds,
+  // and the buffer registers the detail in step with them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ecc_detail_q <= '0;
-      detail_o     <= '0;
+      detail_o <= '0;
     end else begin
-      ecc_detail_q <= buffer_detail;
       detail_o <= '{
           lane_drop: lane_drop_d,
           timeout: timeout_detail_d,
           control: control_detail,
-          ecc: ecc_detail_q
+          ecc: buffer_detail
       };
     end
   end

@@ -3,10 +3,11 @@
 // sequence when that half has a free cell, so neighbouring cells of a packet
 // sit in different banks and are read back as a pair. The two writes of a
 // cycle always use two different banks. Reads come back one cycle after the
-// request and stay there until the next read of that lane, decoded. Every cell
-// carries its context and generation, and a sweep returns the cells of
-// generations that have ended. An armed error injection flips bits of the next
-// cell written, after its encoding.
+// request and stay there until the next read of that lane, decoded, and the
+// detail of a failing word follows a cycle later. Every cell carries its
+// context and generation, and a sweep returns the cells of generations that
+// have ended. An armed error injection flips bits of the next cell written,
+// after its encoding.
 module aln_rob_buffer
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -45,9 +46,14 @@ module aln_rob_buffer
 
   localparam int unsigned CountBits = $clog2(BankCells + 1);
 
-  // A bank with this many free cells still has one after the three cycles of
-  // allocations that can follow the merge's look at the counts.
-  localparam int unsigned AdmitFree = 4;
+  // The lane room of one cycle lets the merge pick in the next, and that cell
+  // is allocated at B1 and seen in the counts this many cycles after the room.
+  localparam int unsigned PickCycles = 4;
+
+  // A bank with this many free cells still has one after every allocation
+  // that can follow the merge's look at the counts.
+  localparam int unsigned AdmitFree = PickCycles + 1;
+  localparam int unsigned PickCycleBits = $clog2(PickCycles + 1);
 
   typedef logic [BankCellBits-1:0] bank_index_t;
 
@@ -187,7 +193,27 @@ module aln_rob_buffer
     end
   end
 
-  assign lane_open_o[0] = roomy != '0;
+  // Last cells
+  // Without a roomy bank, lane 0 still opens for one cycle while any bank has
+  // a free cell, and stays shut until that pick has been counted. Otherwise
+  // up to AdmitFree - 1 cells a bank would never be used, and credit covers
+  // the whole buffer.
+  logic [PickCycleBits-1:0] shut_q;
+  logic trickle;
+
+  assign trickle = roomy == '0 && free_valid != '0 && shut_q == PickCycleBits'(PickCycles);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shut_q <= '0;
+    end else if (lane_open_o[0]) begin
+      shut_q <= '0;
+    end else if (shut_q != PickCycleBits'(PickCycles)) begin
+      shut_q <= shut_q + 1'b1;
+    end
+  end
+
+  assign lane_open_o[0] = roomy != '0 || trickle;
   assign lane_open_o[1] = $countones(roomy) >= 2;
   assign free_count_o   = total;
 
@@ -475,14 +501,26 @@ module aln_rob_buffer
     assign read_uncorrectable_o[lane] = (double & used) != '0;
 
     // Detail of the lowest failing word
+    // The detail leaves a cycle after its flags, through a register here,
+    // because the search over the words follows the whole decode.
+    aln_ecc_detail_t detail;
+
     always_comb begin
-      read_detail_o[lane] = '0;
-      read_detail_o[lane].address = 12'(read_pointer_q[lane]);
+      detail = '0;
+      detail.address = 12'(read_pointer_q[lane]);
       for (int word = CellWords - 1; word >= 0; word--) begin
         if ((single[word] || double[word]) && used[word]) begin
-          read_detail_o[lane].word = 4'(word);
-          read_detail_o[lane].syndrome = syndrome[word];
+          detail.word = 4'(word);
+          detail.syndrome = syndrome[word];
         end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_detail_o[lane] <= '0;
+      end else begin
+        read_detail_o[lane] <= detail;
       end
     end
   end
@@ -505,6 +543,22 @@ module aln_rob_buffer
   accept_has_cell :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (accept_i & ~alloc_valid_o) == '0)
   else $error("aln_rob_buffer: accept without a free cell");
+
+  // The window reports a cell without a free cell as accepted, so the lane
+  // room must leave one for every lane cell at B1.
+  logic [1:0] lane_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= '0;
+    end else begin
+      lane_valid_q <= {lanes_i[1].valid, lanes_i[0].valid};
+    end
+  end
+
+  lane_cell_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_valid_q & ~alloc_valid_o) == '0)
+  else $error("aln_rob_buffer: a lane cell found no free cell");
 
   frees_to_two_banks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

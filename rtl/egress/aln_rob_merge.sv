@@ -1,13 +1,14 @@
 // Egress merge from the link cell buffers.
 // Each cycle we pick up to two data cells for the context banks and one
-// control cell, from a registered copy of the heads' routing fields, and pop
-// the picked heads one cycle later. Links with a second cell waiting go first
-// on every lane, because their next cell would overrun the receiver. Otherwise
-// the first data lane serves the link in turn, which also goes first once it
-// has waited too long. The second lane takes a cell of another bank, or the
-// next cell of the same context when its sequence parity differs, which the
-// bank applies together. Control cells go into one queue per route and are
-// dropped when it is full, so no head ever waits for a consumer.
+// control cell, from a registered copy of the heads' routing fields and of the
+// unit's bank blocks and lane room, and pop the picked heads one cycle later.
+// Links with a second cell waiting go first on every lane, because their next
+// cell would overrun the receiver. Otherwise the first data lane serves the
+// link in turn, which also goes first once it has waited too long. The second
+// lane takes a cell of another bank, or the next cell of the same context when
+// its sequence parity differs, which the bank applies together. Control cells
+// go into one queue per route and are dropped when it is full, so no head ever
+// waits for a consumer.
 module aln_rob_merge
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -147,6 +148,25 @@ module aln_rob_merge
     end
   end
 
+  // Admission registers
+  // The bank blocks and the lane room are registered here, so no pick starts
+  // at a port. The dispatcher and the buffer account for the extra cycle.
+  logic enable_q;
+  logic [RowBanks-1:0] bank_block_q;
+  logic [1:0] lane_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q     <= 1'b0;
+      bank_block_q <= '0;
+      lane_open_q  <= '0;
+    end else begin
+      enable_q     <= enable_i;
+      bank_block_q <= bank_block_i;
+      lane_open_q  <= lane_open_i;
+    end
+  end
+
   // Head classification
   aln_link_mask_t data_head;
   aln_link_mask_t control_head;
@@ -155,12 +175,12 @@ module aln_rob_merge
 
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
-      bank_blocked[link] = (bank_hot_q[link] & bank_block_i) != '0;
+      bank_blocked[link] = (bank_hot_q[link] & bank_block_q) != '0;
     end
   end
 
-  assign data_head = {NumLinks{enable_i}} & head_data_q & ~popping_q & ~popped_q;
-  assign control_head = {NumLinks{enable_i}} & head_control_q & ~popping_q & ~popped_q;
+  assign data_head = {NumLinks{enable_q}} & head_data_q & ~popping_q & ~popped_q;
+  assign control_head = {NumLinks{enable_q}} & head_control_q & ~popping_q & ~popped_q;
   assign urgent = urgent_q;
 
   // Data picks
@@ -182,7 +202,7 @@ module aln_rob_merge
 
   assign data_request  = data_head & ~bank_blocked;
 
-  assign first_request = data_request & {NumLinks{lane_open_i[0]}};
+  assign first_request = data_request & {NumLinks{lane_open_q[0]}};
 
   // The turn moves past a link only once its head has been taken
   aln_rr_arb #(
@@ -239,7 +259,7 @@ module aln_rob_merge
       for (int first = 0; first < NumLinks; first++) begin
         pairs |= first_grant[first] && pair_ok_q[first][second];
       end
-      second_request[second] = data_request[second] && lane_open_i[1] && !first_grant[second] &&
+      second_request[second] = data_request[second] && lane_open_q[1] && !first_grant[second] &&
           (!first_valid || pairs);
     end
   end
@@ -497,7 +517,7 @@ module aln_rob_merge
       head_wait_q <= '0;
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
-        if (!enable_i || !lane_open_i[0] || !rx_cells_i[link].valid || rx_pop_o[link]) begin
+        if (!enable_q || !lane_open_q[0] || !rx_cells_i[link].valid || rx_pop_o[link]) begin
           head_wait_q[link] <= '0;
         end else if (32'(head_wait_q[link]) < HeadBound) begin
           head_wait_q[link] <= head_wait_q[link] + 1'b1;

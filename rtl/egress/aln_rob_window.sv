@@ -621,6 +621,11 @@ module aln_rob_window
       !stale_listed_q[b4_entry] && !b4_info_q.renewed |-> eval_ready)
   else $error("aln_rob_window: listed context lost its packet at E");
 
+  renewed_word_takes_no_operation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      renewed && b1_kind_q inside {OpRelease, OpTimeout, OpSkip} |-> !applied)
+  else $error("aln_rob_window: operation of an ended generation applied to a renewed word");
+
   skip_only_while_discarding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       owner_op_valid_o && owner_op_o.kind == OpSkip |-> b4_info_q.discard && eval_head_tail)
