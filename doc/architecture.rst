@@ -568,6 +568,15 @@ the next two cycles, because its head changes only in the cycle after the
 pop. One link can give a cell every third cycle, which is above the rate of
 four-word cells on one link (one every 4.3 cycles).
 
+The merge also registers the dispatcher's bank blocks and the buffer's lane
+room before it picks, so every pick path starts at a register of the merge.
+The dispatcher therefore chooses an operation three cycles before it reaches
+its bank, one cycle before the merge picks for the matching cycle, and the
+buffer counts one more cycle of picks in flight (see Buffer). The second
+lane's round-robin pointer still moves in the cycle of its grant. Moving it a
+cycle late would shorten the path, but the top-level run at 241-byte packets
+and 95% load then overran four receivers, so we kept it.
+
 The two data lanes are enough for the traffic mix of the targets, but not for
 a burst of small packets. A 64-byte packet is one five-word cell, so 24 links
 at 92% can bring 4.4 such cells a cycle, and grants of 235 bytes a cycle let
@@ -621,6 +630,16 @@ The buffer holds 4,096 cells of 256 bytes (1 MB) in 16 banks of 256 cells,
 each entry a whole cell of 16 words of 137 bits. Each bank has its own free
 list. The two writes of a cycle go to two banks with room, and two reads that
 fall in one bank take two cycles.
+
+The merge decides from lane room that is a few cycles old, so a bank opens a
+lane only while it has at least five free cells, enough for every pick still
+in flight. Below that, lane 0 opens for a single cycle whenever any bank has a
+free cell and then stays shut for four cycles, until that pick has been
+allocated and counted. The last cells of the buffer therefore fill at one
+every five cycles, and every one of the 4,096 cells that credit allows can be
+used. Without this, up to four cells a bank would stay out of reach, and a
+packet at E that waited on a link behind them would time out while egress was
+held.
 
 Each cell also has an owner tag (its context and the source's generation when
 it was written) and an allocated bit. A cell goes back to its free list in one
@@ -681,7 +700,11 @@ pointer. A release already under way reads no further pointer and ends the
 packet with an error cell, so reassembly drops it, or ends it with the error
 flag if beats have left. A release update of an ended generation changes no
 context word, but the owner stage still takes the context off the ready list
-and looks at it again.
+and looks at it again. Timeouts and tail skips apply only at the context
+version they were decided on, and a renew moves the version on, so one that
+meets a renewed word changes nothing either. One that reaches its word before
+the renew belongs to the old session and leaves with it, so E reports of the
+old session still end at t + 2, however long the dispatch takes.
 
 The cells of the old generation are freed by a sweep that visits one cell of
 every buffer bank each cycle, so a pass takes 256 cycles. A cell that is

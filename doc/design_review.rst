@@ -833,3 +833,40 @@ status says what was built and which test covers it.
        cycle before it, which the drain time in FAILED prevented.
      - An assertion in ``aln_ltx`` checks that the two never fire together.
        ``link_tb_ecc`` checks the ECC detail of transmit and rescue errors.
+   * - R6-5
+     - A merge lane opens only on a buffer bank with at least five free
+       cells, so up to 64 of the 4,096 cells (48 before the change) stay out
+       of reach while the pool lets every one of them be credited. With
+       egress held and the buffer at its last cells, a packet at E still on a
+       link waits behind them, its context times out and the packet is
+       counted lost with nothing wrong on any link.
+     - Medium, packets lost on clean links
+     - Without a bank of five free cells, lane 0 opens for one cycle while
+       any bank has a free cell and stays shut for the four cycles until that
+       pick is counted. Every cell of the buffer can then be used, and the
+       last ones fill at one every five cycles.
+     - Built in ``aln_rob_buffer``, with an assertion that every lane cell
+       at B1 finds a free cell. ``rob_full_buffer`` brings exactly 4,096
+       single-cell packets with egress held, the last 80 one at a time and
+       the packets at E of 16 contexts among them. It requires every cell to
+       leave the links and no timeout, and it fails on the design before the
+       change.
+   * - R6-6
+     - A session open in the cycles around the dispatch of a timeout, tail
+       skip or release update of one of the source's contexts, which now
+       reaches its context word a cycle later. Applied to the renewed word, a
+       timeout would set E of the new session to the old E (say 3,071), and
+       every cell of the new session would then be dropped as a duplicate.
+     - Low, context dead until the next session
+     - No change to the design. The renew at B1 moves the word's version on
+       and stamps the source's current generation. Timeouts and skips apply
+       only at their own version and release updates only in their own
+       generation, so an operation that meets a renewed word changes
+       nothing. One that lands before the renew belongs to the old session,
+       and its E report still leaves by t + 2.
+     - Asserted in ``aln_rob_window`` (``renewed_word_takes_no_operation``).
+       ``rob_reorder`` opens a session at every offset from 6 cycles before
+       to 6 cycles after the dispatch of a timeout. It checks that the new
+       session starts at sequence 0 and that the E report of a timeout in the
+       old session leaves by t + 2. Tail skips and release updates are not
+       raced by a test.
