@@ -104,18 +104,19 @@ main() {
     [ -s "$out/parts/list.txt" ] || return 1
 
     # Largest parts first, so that the longest run starts at once when parts
-    # are mapped side by side. A part is measured in lines of RTLIL of its
-    # module and of every module below it, which read_slang names after the
-    # instance path.
+    # are mapped side by side. A part is measured in wire bits of its module
+    # and of every module below it, which read_slang names after the instance
+    # path. Counting lines of RTLIL instead ranks a module of a few wide
+    # bitmaps (the scheduler of aln_voq) far too low.
     awk 'NR == FNR {kept[$1] = 1; next}
       /^module / {name = substr($2, 2)}
-      {lines[name]++}
+      /^  wire width / {bits[name] += $3}
       END {
         for (module in kept) {
           path = module; sub(/^[^$]*\$/, "", path); total = 0
-          for (name in lines) {
+          for (name in bits) {
             below = name; sub(/^[^$]*\$/, "", below)
-            if (below == path || index(below, path ".") == 1) total += lines[name]
+            if (below == path || index(below, path ".") == 1) total += bits[name]
           }
           print total, module
         }
