@@ -35,15 +35,35 @@ class IrqCheck {
            "                                  INDEX lost: the capture of every round shows the context of\n"
            "                                  the cell that the fabric lost in that round.\n"
            "  --irq-clear-at C,C,...          clear the status bit and re-arm the capture at each C\n"
-           "  --irq-detail VALUE[:MASK]       CAPTURE_DETAIL of every capture, under MASK (default all bits)\n";
+           "  --irq-detail VALUE[:MASK]       CAPTURE_DETAIL of every capture, under MASK (default all bits)\n"
+           "  --irq-companion CLASS:DELTA     every round must also hold a capture of CLASS for the same\n"
+           "                                  index, DELTA cycles after the checked one (negative: before).\n"
+           "                                  It is re-armed with the checked class.\n"
+           "  --rearm-capture CLASS@C         re-arm the capture of CLASS at cycle C\n";
   }
 
   // Returns how many arguments it used, 0 if none
   int parse(int argc, char** argv, int i) {
     std::string option = argv[i];
-    if (option != "--check-irq" && option != "--irq-clear-at" && option != "--irq-detail") return 0;
+    if (option != "--check-irq" && option != "--irq-clear-at" && option != "--irq-detail" &&
+        option != "--irq-companion" && option != "--rearm-capture") {
+      return 0;
+    }
     if (i + 1 >= argc) bad(option, "");
     std::string value = argv[i + 1];
+    if (option == "--irq-companion" || option == "--rearm-capture") {
+      char separator = option == "--irq-companion" ? ':' : '@';
+      std::vector<std::string> fields = split(value, separator);
+      int bit = fields.size() == 2 ? class_of(fields[0]) : -1;
+      if (bit < 0) bad(option, value);
+      if (option == "--irq-companion") {
+        companion_bit_ = bit;
+        companion_delta_ = std::strtoll(fields[1].c_str(), nullptr, 0);
+      } else {
+        rearms_.push_back({bit, std::strtoull(fields[1].c_str(), nullptr, 0)});
+      }
+      return 2;
+    }
     std::vector<std::string> parts = split(value, option == "--check-irq" ? ':' : ',');
     if (option == "--irq-detail") {
       std::vector<std::string> fields = split(value, ':');
@@ -60,9 +80,7 @@ class IrqCheck {
       return 2;
     }
     if (parts.size() < 2 || parts.size() > 3) bad(option, value);
-    for (int bit = 0; bit < kNumClasses; ++bit) {
-      if (parts[0] == class_name(bit)) class_bit_ = bit;
-    }
+    class_bit_ = class_of(parts[0]);
     if (class_bit_ < 0) bad(option, value);
     kind_ = std::atoi(parts[1].c_str());
     if (kind_ < 0 || kind_ > 7) bad(option, value);
@@ -117,13 +135,21 @@ class IrqCheck {
     }
     if (state_ == kArming) return;
 
+    // Scheduled re-arms of other classes
+    for (auto& rearm : rearms_) {
+      if (rearm.second == 0 || cycle < rearm.second) continue;
+      rearm.second = 0;
+      apb.write(ALN_CAPTURE_VALID_OFFSET, 1u << rearm.first);
+      std::printf("cycle %" PRIu64 ": capture of %s re-armed\n", cycle, class_name(rearm.first));
+    }
+
     if (state_ == kCleared && cycle >= cleared_at_ + 2) {
       if (irq) fail("irq_o still high two cycles after the INT_STATUS clear");
       state_ = kRearming;
       apb.read(ALN_INT_STATUS_OFFSET, expect_bit("INT_STATUS after its clear", false));
       apb.read(ALN_INT_PENDING_OFFSET, expect_bit("INT_PENDING after the clear", false));
       apb.read(ALN_CAPTURE_VALID_OFFSET, expect_bit("CAPTURE_VALID before the re-arm", true));
-      apb.write(ALN_CAPTURE_VALID_OFFSET, mask());
+      apb.write(ALN_CAPTURE_VALID_OFFSET, mask() | companion_mask());
       apb.read(ALN_CAPTURE_VALID_OFFSET, expect_bit("CAPTURE_VALID after the re-arm", false));
       apb.read(ALN_CAPTURE_OVERFLOW_OFFSET,
                expect_bit("CAPTURE_OVERFLOW after the re-arm", false, [this](uint64_t) { state_ = kWaiting; }));
@@ -190,6 +216,7 @@ class IrqCheck {
         if (!note.empty()) std::printf("capture %zu of %s: %s\n", round + 1, class_name(class_bit_), note.c_str());
         if (!late.empty()) fail("capture " + std::to_string(round + 1) + " " + late);
       });
+      if (companion_bit_ >= 0) read_companion(apb, round);
       std::printf("cycle %" PRIu64 ": irq_o rose for %s\n", cycle, class_name(class_bit_));
       return;
     }
@@ -255,6 +282,39 @@ class IrqCheck {
   enum State { kStart, kArming, kWaiting, kCaptured, kClearing, kCleared, kRearming };
 
   uint32_t mask() const { return 1u << class_bit_; }
+  uint32_t companion_mask() const { return companion_bit_ >= 0 ? 1u << companion_bit_ : 0u; }
+
+  static int class_of(const std::string& name) {
+    for (int bit = 0; bit < kNumClasses; ++bit) {
+      if (name == class_name(bit)) return bit;
+    }
+    return -1;
+  }
+
+  // The companion capture of a round: same index, its time a fixed distance
+  // from the checked class's time
+  void read_companion(ApbMaster& apb, size_t round) {
+    std::string what = std::string(class_name(companion_bit_)) + " beside capture " + std::to_string(round + 1);
+    apb.read(ALN_CAPTURE_VALID_OFFSET, [this, what](uint32_t data, bool, uint64_t) {
+      if (!(data & companion_mask())) fail("no capture of " + what);
+    });
+    uint32_t info = ALN_CAPTURE_LINK_CRC_INFO_OFFSET + 8u * companion_bit_;
+    apb.read(info, [this, what](uint32_t data, bool, uint64_t) {
+      int index = static_cast<int>((data & ALN_CAPTURE_LINK_CRC_INFO_INDEX_MASK) >> ALN_CAPTURE_LINK_CRC_INFO_INDEX_LSB);
+      if (index != last_index_) {
+        fail("capture of " + what + " shows index " + std::to_string(index) + ", expected " +
+             std::to_string(last_index_));
+      }
+    });
+    apb.read(info + 4u, [this, what](uint32_t data, bool, uint64_t) {
+      int64_t delta = static_cast<int64_t>(data) - static_cast<int64_t>(last_time_);
+      std::printf("capture of %s at CAPTURE_TIME %u, %" PRId64 " cycles from it\n", what.c_str(), data, delta);
+      if (delta != companion_delta_) {
+        fail("capture of " + what + " " + std::to_string(delta) + " cycles from it, expected " +
+             std::to_string(companion_delta_));
+      }
+    });
+  }
   uint32_t info_offset() const { return ALN_CAPTURE_LINK_CRC_INFO_OFFSET + 8u * class_bit_; }
   uint32_t time_offset() const { return ALN_CAPTURE_LINK_CRC_TIME_OFFSET + 8u * class_bit_; }
   uint32_t detail_offset() const { return ALN_CAPTURE_LINK_CRC_DETAIL_OFFSET + 4u * class_bit_; }
@@ -310,6 +370,9 @@ class IrqCheck {
   }
 
   int class_bit_ = -1;
+  int companion_bit_ = -1;
+  int64_t companion_delta_ = 0;
+  std::vector<std::pair<int, uint64_t>> rearms_;
   int kind_ = 0;
   int index_ = -1;
   bool index_from_losses_ = false;

@@ -16,15 +16,19 @@ SIM_ARGS_sim_irq_malformed_dest := --seed 3102 --malformed dest@13000:2 --malfor
 SIM_ARGS_sim_irq_malformed_type := --seed 3103 --malformed type@13000:2 --malformed type@17000:3 \
   --check-irq LINK_MALFORMED:2 --irq-clear-at 15000
 # Our receive side of link 7 goes dark, then that of link 9. Each failure is
-# an alignment loss in UP (cause 1, state 3).
+# an alignment loss in UP (cause 1, state 3), reported in the cycle of the
+# loss of alignment itself.
 SIM_ARGS_sim_irq_link_kill := --seed 3104 --link-kill 7@13000:in --link-kill 9@17000:in \
-  --check-irq LINK_FAILED:0:9 --irq-clear-at 15000 --irq-detail 0x31:0xff
+  --check-irq LINK_FAILED:0:9 --irq-clear-at 15000 --irq-detail 0x31:0xff --irq-companion LINK_FRAMING:0
 # Two outages 1,500 cycles apart without penalty decay. The first failure
 # brings the penalty to 1,000, the second to 2,000, which suppresses the link
-# for good, so there is one suppression and no second round.
+# for good, so there is one suppression and no second round. The failure
+# capture is re-armed between the outages, so it holds the second failure,
+# one cycle ahead of the suppression.
 SIM_ARGS_sim_irq_damping := --seed 3105 --link-flap 13@13000:500:1500:2 \
   --reg DAMP_PENALTY=1000 --reg DAMP_SUPPRESS=2000 --reg DAMP_REUSE=750 --reg DAMP_DECAY=0 \
-  --check-irq LINK_DAMPED:0:13 --irq-detail 2000:0xffff
+  --check-irq LINK_DAMPED:0:13 --irq-detail 2000:0xffff --rearm-capture LINK_FAILED@14000 \
+  --irq-companion LINK_FAILED:-1
 
 # A fabric element loses one data cell from peer 2 for good, and after the
 # clear one from peer 3. Each capture must name the context of its lost cell.
