@@ -1,0 +1,23 @@
+# Proofs of library units with SymbiYosys, outside CI
+# sby reads the paths of its [files] section from the folder it is started in.
+
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 600
+# The SECDED proof runs at 32 and 64 data bits. At the 128 bits of the
+# design ABC's PDR found no answer within 10 minutes.
+FORMAL_PROOFS := fv_fifo fv_rr_arb fv_secded32 fv_secded64
+
+.PHONY: formal
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%: dv/formal/%.sby
+	@command -v sby >/dev/null || { echo "FAIL $*: sby not found"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $(FORMAL_DIR)/$*
+	@cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$* $*.sby > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 124 ]; then echo "FAIL $*: no result within $(FORMAL_TIMEOUT) s"; exit 1; fi; \
+	if [ $$rc -ne 0 ] || ! grep -q 'DONE (PASS' $(FORMAL_DIR)/$*.log; then \
+	  grep -E 'summary|DONE' $(FORMAL_DIR)/$*.log | sed 's/^/  /'; \
+	  echo "FAIL $*: log in $(FORMAL_DIR)/$*.log"; exit 1; \
+	fi; \
+	echo "PASS $*"
