@@ -846,7 +846,8 @@ status says what was built and which test covers it.
        pick is counted. Every cell of the buffer can then be used, and the
        last ones fill at one every five cycles.
      - Built in ``aln_rob_buffer``, with an assertion that every lane cell
-       at B1 finds a free cell. ``rob_full_buffer`` brings exactly 4,096
+       at B1 finds a free cell, and in the specification (Link heads) as the
+       exception to the head bound. ``rob_full_buffer`` brings exactly 4,096
        single-cell packets with egress held, the last 80 one at a time and
        the packets at E of 16 contexts among them. It requires every cell to
        leave the links and no timeout, and it fails on the design before the
@@ -868,5 +869,5 @@ status says what was built and which test covers it.
        ``rob_reorder`` opens a session at every offset from 6 cycles before
        to 6 cycles after the dispatch of a timeout. It checks that the new
        session starts at sequence 0 and that the E report of a timeout in the
-       old session leaves by t + 2. Tail skips and release updates are not
-       raced by a test.
+       old session leaves by t + 2, which it does at the latest offset. Tail
+       skips and release updates are not raced by a test.

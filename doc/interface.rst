@@ -1978,8 +1978,10 @@ heads first, round-robin among them. A head with ``second`` set is popped
 within 3 cycles while no more than two links have ``second`` set at the same
 time. Any head is popped within 243 cycles of reaching the head, whatever the
 state of any source, context, session or control consumer. The only exception
-is a reorder buffer without a free cell, which credit prevents. Data heads
-then wait and hold the link with XOFF, while control heads are still taken.
+is a nearly full reorder buffer, in which every bank has fewer than five free
+cells. The merge then takes one data cell every five cycles while any cell is
+free, so every cell that credit allows still gets in. Data heads wait and hold
+the link with XOFF meanwhile, while control heads are still taken.
 
 **Control cells.** The merge takes at most one control cell a cycle and puts
 it in the queue of its route, in the order in which it took them. The queues
