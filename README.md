@@ -119,11 +119,14 @@ The test command, run by CI, is
 | `make mutants` | every unit mutant of `dv/mutants/mutants.tsv`, outside CI |
 | `make link-planted` | each link-protocol counterexample test against a copy of the RTL without its fix, outside CI |
 | `make model` | the Murphi models of the link protocol with rumur |
+| `make coverage` | line and branch coverage of the RTL over every top-level run, outside CI |
+| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter and the SECDED code, outside CI |
 
 Tools: Verilator 5, slang, Yosys with `read_slang`, a C++17 compiler and zlib
 (Debian package zlib1g-dev); `make mutants-ci` uses ccache when it is
 installed; `make synth` also needs OpenROAD and the ASAP7 platform of the
-OpenROAD flow; `make model` needs rumur. `.ci/run` installs the Debian
+OpenROAD flow; `make model` needs rumur; `make formal` needs SymbiYosys with
+the ABC engine. `.ci/run` installs the Debian
 packages it needs.
 
 A typical top-level run:
@@ -214,6 +217,24 @@ through both data-lane arbiters. The whole `aln_voq` ran out of memory at
 6.6 GB on the shared machine (its 8,192-bit bitmaps dominate the netlist),
 and the whole `aln_rob` did not finish within 80 minutes, so neither has a
 figure. The reduced top (`aln_top_reduced`) has no finished run.
+
+## Formal proofs
+
+`make formal` runs SymbiYosys with ABC's PDR engine, so every proof is
+unbounded. The wrappers in `dv/formal` drive the unit from free inputs.
+
+| Proof | Unit and size | Property |
+| --- | --- | --- |
+| `fv_fifo` | `aln_fifo`, 4 entries of 8 bits | order, count, valid and ready against a reference queue, flush |
+| `fv_rr_arb` | `aln_rr_arb`, 5 requesters | one-hot grant to a requester only, grant whenever a request is up, index matches, a waiting requester sees at most 4 grants to others |
+| `fv_secded32`, `fv_secded64` | `aln_secded_enc` and `aln_secded_dec`, 32 and 64 data bits | no error, any single flipped code bit corrected and flagged, any two flagged as uncorrectable |
+
+All four pass. At the 128 data bits the design uses, PDR found no answer
+within 10 minutes, so that instance is checked only by simulation
+(`lib_secded`). Each proof was also run once against a copy of its unit with a
+planted bug (a count that also rises on a push with a pop, an arbiter pointer
+that never moves, a double-error flag raised on single errors), and each gave
+a counterexample.
 
 ## Mutants
 
