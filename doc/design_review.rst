@@ -820,8 +820,9 @@ status says what was built and which test covers it.
      - No change. A clear bit resets the penalty and the suppressed flag in
        every cycle in which it is clear, ahead of the add and the
        suppression.
-     - Built so in ``aln_lmgr_damp``. No test places the write in exactly
-       those cycles.
+     - Built so in ``aln_lmgr_damp``. ``link_damp_enable`` clears the bit
+       for one cycle in each of the two cycles and checks the penalty model
+       and that no suppression follows.
    * - R6-4
      - A rescue read and a transmit read of one ring report ECC errors in one
        cycle, so two corrected errors give one pulse and one detail word.

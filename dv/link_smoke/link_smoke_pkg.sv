@@ -271,8 +271,26 @@ package link_smoke_pkg;
       logic step;
       logic suppress;
       logic release_now;
-      step = regs.damp_decay_cycles != 0 && count >= int'(regs.damp_decay_cycles) - 1;
+      step  = regs.damp_decay_cycles != 0 && count >= int'(regs.damp_decay_cycles) - 1;
       count = (step || regs.damp_decay_cycles == 0) ? 0 : count + 1;
+
+      // A clear LINK_ENABLE bit of link 0 holds the penalty at 0 and leaves
+      // the link unsuppressed
+      if (!regs.link_enable[0]) begin
+        if ((suppress_seen || release_seen) && error == "") begin
+          error = $sformatf(
+              "%s: suppress %0d release %0d seen with LINK_ENABLE clear",
+              name,
+              suppress_seen,
+              release_seen
+          );
+        end
+        level = 0;
+        added = 1'b0;
+        suppressed = 1'b0;
+        step_pending = 1'b0;
+        return;
+      end
       suppress = added && !suppressed && level >= int'(regs.damp_suppress) &&
           regs.damp_penalty != 0;
       release_now = suppressed && level < int'(regs.damp_reuse);

@@ -835,6 +835,36 @@ module tb_link_smoke;
     if (damp_error != "") fail(damp_error);
   endtask
 
+  // B fails four times. LINK_ENABLE of B is cleared for one cycle, the cycle
+  // its second failure is reported, and the cycle after its fourth, when the
+  // penalty has just been added and the suppression would be decided. Either
+  // clear must leave the penalty at 0 with no suppression, where the failure
+  // alone would have suppressed B.
+  task automatic run_damp_enable();
+    int clear_after[4] = '{-1, 1, -1, 2};
+    for (int round = 0; round < 4; round++) begin
+      int unsigned failures_before;
+      wait_up();
+      repeat (200) @(negedge clk);
+      failures_before = failures_b;
+      force_fail_b = 1'b1;
+      @(negedge clk);
+      force_fail_b = 1'b0;
+      if (clear_after[round] > 0) begin
+        repeat (clear_after[round] - 1) @(negedge clk);
+        regs_b.link_enable[0] = 1'b0;
+        @(negedge clk);
+        regs_b.link_enable[0] = 1'b1;
+      end
+      while (failures_b == failures_before && cycle < WatchdogCycles) @(negedge clk);
+      $display("link_damp_enable: failure %0d of B, penalty %0d", round + 1, damp_b.level);
+    end
+    drain();
+    if (failures_b != 4) fail($sformatf("B failed %0d times, 4 expected", failures_b));
+    if (suppressions_b != 0) fail("B was suppressed although LINK_ENABLE was cleared");
+    if (damp_error != "") fail(damp_error);
+  endtask
+
   // Bad cells from A to B make B send error Naks. Three in one window of A
   // leave the link alone, four in one window make A retrain, and B joins.
   task automatic corrupt_cells(int unsigned count);
@@ -951,6 +981,12 @@ module tb_link_smoke;
       regs_a.damp_decay_cycles = 16'd128;
       regs_b.damp_decay_cycles = 16'd128;
     end
+    // Suppression at 1,800, so a second failure within a step of the first
+    // suppresses B, and no penalty at A, which fails with B every time
+    if (scenario == "damp_enable") begin
+      regs_b.damp_suppress = 16'd1800;
+      regs_a.damp_penalty  = 16'd0;
+    end
     if (scenario == "damp_step") begin
       regs_a.damp_decay_cycles = 16'd256;
       regs_b.damp_decay_cycles = 16'd256;
@@ -991,6 +1027,7 @@ module tb_link_smoke;
       "wrap": run_wrap();
       "damp": run_damp();
       "damp_step": run_damp_step();
+      "damp_enable": run_damp_enable();
       "error_rate": run_error_rate();
       "xoff": run_xoff();
       "hold": run_hold();

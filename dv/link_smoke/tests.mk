@@ -1,7 +1,7 @@
 # Link layer smoke tests: two ends back to back, one binary, one scenario each
 
 LINK_SMOKE_TESTS := link_smoke link_retrain link_kill link_reset link_wrap link_rejoin \
-  link_rejoin_ack link_damp link_damp_step link_error_rate link_xoff link_hold
+  link_rejoin_ack link_damp link_damp_step link_damp_enable link_error_rate link_xoff link_hold
 TESTS += $(LINK_SMOKE_TESTS)
 
 LINK_RTL_SRCS := $(sort $(wildcard rtl/link/*.sv))
