@@ -177,17 +177,8 @@ module aln_rob_buffer
       .grant_index_o(lane1_index)
   );
 
-  // The free cell is muxed by the one-hot grant, which is ready before the index
-  always_comb begin
-    bank_index_t [1:0] head;
-    head = '0;
-    for (int bank = 0; bank < BufBanks; bank++) begin
-      head[0] |= lane0_grant[bank] ? free_head[bank] : '0;
-      head[1] |= lane1_grant[bank] ? free_head[bank] : '0;
-    end
-    alloc_pointer_o[0] = {lane0_index, head[0]};
-    alloc_pointer_o[1] = {lane1_index, head[1]};
-  end
+  assign alloc_pointer_o[0] = {lane0_index, free_head[lane0_index]};
+  assign alloc_pointer_o[1] = {lane1_index, free_head[lane1_index]};
   assign free_pop = (accept_i[0] ? lane0_grant : '0) | (accept_i[1] ? lane1_grant : '0);
 
   // Admission at the merge
@@ -506,45 +497,8 @@ module aln_rob_buffer
       end
     end
 
-    // Flags over the words in use
-    // The corrected length waits for the syndrome of word 0, so we count the
-    // flags against the raw length and against every length one corrected bit
-    // away, and let the correction of the length pick at the end. Only the
-    // length field of the raw header is read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    aln_cell_hdr_t raw_header;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [LenWordsBits-1:0] length_flip;
-    logic [LenWordsBits:0] corrected_by_length;
-    logic [LenWordsBits:0] uncorrectable_by_length;
-
-    assign raw_header  = aln_cell_hdr_t'(selected[HeaderBits-1:0]);
-    assign length_flip = raw_header.len_words ^ header.len_words;
-
-    always_comb begin
-      for (int variant = 0; variant <= LenWordsBits; variant++) begin
-        logic [LenWordsBits-1:0] length;
-        logic [CellWords-1:0] in_cell;
-        length = raw_header.len_words;
-        if (variant < LenWordsBits) begin
-          length[variant] = !length[variant];
-        end
-        for (int word = 0; word < CellWords; word++) begin
-          in_cell[word] = word == 0 || LenWordsBits'(word) < length;
-        end
-        corrected_by_length[variant] = (single & in_cell) != '0;
-        uncorrectable_by_length[variant] = (double & in_cell) != '0;
-      end
-    end
-
-    always_comb begin
-      read_corrected_o[lane] = length_flip == '0 && corrected_by_length[LenWordsBits];
-      read_uncorrectable_o[lane] = length_flip == '0 && uncorrectable_by_length[LenWordsBits];
-      for (int flip = 0; flip < LenWordsBits; flip++) begin
-        read_corrected_o[lane] |= length_flip[flip] && corrected_by_length[flip];
-        read_uncorrectable_o[lane] |= length_flip[flip] && uncorrectable_by_length[flip];
-      end
-    end
+    assign read_corrected_o[lane] = (single & used) != '0;
+    assign read_uncorrectable_o[lane] = (double & used) != '0;
 
     // Detail of the lowest failing word
     // The detail leaves a cycle after its flags, through a register here,
