@@ -413,7 +413,8 @@ package aln_pkg;
     aln_link_seq_t      next_transmit_seq;
     logic               rescue_valid;
     logic               rescue_ecc_error;
-    // Ring slot, lowest failing word and its syndrome of a rescued cell
+    // Ring slot, lowest failing word and its syndrome of a rescued cell, valid
+    // the cycle after rescue_valid
     logic [11:0]        rescue_ecc_slot;
     logic [3:0]         rescue_ecc_word;
     logic [EccBits-1:0] rescue_ecc_syndrome;
