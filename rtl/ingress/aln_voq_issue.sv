@@ -257,16 +257,28 @@ module aln_voq_issue
   assign card_5 = voq_card(voq_5_q);
   assign pending_voq_o = voq_5_q;
 
+  // Free slots
+  // We choose from a registered copy of the free slots, less the slot taken
+  // in that cycle, so the choice does not wait on the slot table. A slot
+  // freed in one cycle can be taken from the next but one.
+  logic [CommandSlots-1:0] free_q;
+  logic [CommandSlots-1:0] slot_onehot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '0;
+    end else begin
+      free_q <= slot_free_i & ~(slot_onehot &{CommandSlots{commit}});
+    end
+  end
+
   aln_ffs #(
       .Width(CommandSlots)
   ) u_slot_ffs (
-      .vec_i   (slot_free_i),
+      .vec_i   (free_q),
       .valid_o (slot_valid),
       .index_o (slot_index),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Only the index of the free slot is used
-      .onehot_o()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .onehot_o(slot_onehot)
   );
 
   assign commit = valid_5_q && !abort_5_q && !pending_i
@@ -347,6 +359,10 @@ module aln_voq_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit |-> allowance_5 >= aln_bytes_t'(head_5_q) && head_5_q != '0)
   else $error("aln_voq_issue: allowance %0d below head packet %0d", allowance_5, head_5_q);
+
+  chosen_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> slot_free_i[slot_index])
+  else $error("aln_voq_issue: slot %0d chosen while it is held", slot_index);
 
   worst_case_fits_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
