@@ -346,6 +346,13 @@ void PeerSet::dest_open_session(Peer& peer, int session, bool answer, uint64_t c
 }
 
 void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cycle) {
+  for (const auto& e : state.entries) {
+    if (voq_number(peer.card, e.port, e.tclass) != g_trace_voq) continue;
+    std::printf("trace %llu: entry at card %d, stamp %u, session %d%s, destination session %d%s%s\n",
+                static_cast<unsigned long long>(cycle), peer.card, e.stamp, state.session,
+                state.fresh ? " fresh" : "", peer.session, peer.known ? "" : " unknown",
+                peer.synced ? "" : " not synchronized");
+  }
   if (state.fresh) {
     if (peer.synced && peer.opened && cycle - peer.last_open < params_.reorder_timeout) {
       // A new session for a synchronized source waits out the hold-off.
@@ -377,6 +384,10 @@ void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cyc
     DestFlow& flow = peer.flows[e.port * kNumClasses + e.tclass];
     if (flow.has_stamp && !newer_stamp(e.stamp, flow.stamp)) {
       ++counters_.stale_entries;
+      if (voq_number(peer.card, e.port, e.tclass) == g_trace_voq) {
+        std::printf("trace %llu: entry stale at card %d, stamp %u after %u\n", static_cast<unsigned long long>(cycle),
+                    peer.card, e.stamp, flow.stamp);
+      }
       continue;
     }
     if (((flow.issued - e.received) & kQuantaMask) >= kHalfQuanta) {

@@ -325,6 +325,18 @@ std::string Scoreboard::waiting_contexts(size_t limit) const {
     text += line;
     ++listed;
   }
+
+  // Packets still held by their source, which a stall with no waiting
+  // context leaves as the only trace
+  for (size_t id = 1; id < records_.size() && listed < limit; ++id) {
+    const PacketRecord& record = records_[id];
+    if (record.state != kCreated) continue;
+    std::snprintf(line, sizeof line, "held at source: %2d->%2d c%d, packet %zu (port %d, %d bytes) created at cycle %llu\n",
+                  record.src, record.dst, record.tclass, id, record.port, record.length,
+                  static_cast<unsigned long long>(record.created));
+    text += line;
+    ++listed;
+  }
   return text;
 }
 

@@ -4,7 +4,7 @@
 SIM_TESTS := sim_loopback sim_ingress_95 sim_both_50_4src sim_reset_4src \
   sim_backpressure_4src sim_both_50 \
   sim_both_95 sim_backpressure sim_cell_err sim_241_95 sim_pool_9216 sim_reset sim_kill_link \
-  sim_long_latency sim_wfq_share
+  sim_long_latency sim_wfq_share sim_err_burst_2202
 TESTS += $(SIM_TESTS)
 
 SIM_DIR ?= $(ROOT)/obj_dir
@@ -57,6 +57,11 @@ SIM_ARGS_sim_wfq_share := --seed 1616 --load 0 --src-cards 0-4,6-16 --peer-load 
   --reg SOURCE_WEIGHT_2=0x03020104 --reg SOURCE_WEIGHT_3=0x03020104 \
   --reg SOURCE_WEIGHT_4=0x01010104 --warmup 5000 --window 40000 --end-after-window \
   --share-port 0 --require-share-error 0.03
+
+# The error-burst scenario of the link runs on another seed, without its
+# recovery bound, so that only delivery and the end checks apply
+SIM_ARGS_sim_err_burst_2202 := --seed 2202 --load 0.95 --cell-err 1e-4 \
+  --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 --cycles 34000
 
 define sim_test
 .PHONY: test-$(1)
