@@ -1,7 +1,7 @@
 // Egress merge from the link cell buffers.
 // Each cycle we pick up to two data cells for the context banks and one
 // control cell, from a registered copy of the heads' routing fields and of the
-// unit's bank blocks and lane room, and pop the picked heads one cycle later.
+// buffer's lane room, and pop the picked heads one cycle later.
 // Links with a second cell waiting go first on every lane, because their next
 // cell would overrun the receiver. Otherwise the first data lane serves the
 // link in turn, which also goes first once it has waited too long. The second
@@ -149,21 +149,20 @@ module aln_rob_merge
   end
 
   // Admission registers
-  // The bank blocks and the lane room are registered here, so no pick starts
-  // at a port. The dispatcher and the buffer account for the extra cycle.
+  // The lane room is registered here, and the buffer counts the extra cycle
+  // of picks in flight. The bank blocks are used in the cycle they arrive,
+  // because a dispatch one cycle earlier moved link recovery in the error
+  // burst run past its target.
   logic enable_q;
-  logic [RowBanks-1:0] bank_block_q;
   logic [1:0] lane_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q     <= 1'b0;
-      bank_block_q <= '0;
-      lane_open_q  <= '0;
+      enable_q    <= 1'b0;
+      lane_open_q <= '0;
     end else begin
-      enable_q     <= enable_i;
-      bank_block_q <= bank_block_i;
-      lane_open_q  <= lane_open_i;
+      enable_q    <= enable_i;
+      lane_open_q <= lane_open_i;
     end
   end
 
@@ -175,7 +174,7 @@ module aln_rob_merge
 
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
-      bank_blocked[link] = (bank_hot_q[link] & bank_block_q) != '0;
+      bank_blocked[link] = (bank_hot_q[link] & bank_block_i) != '0;
     end
   end
 
