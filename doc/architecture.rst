@@ -568,14 +568,14 @@ the next two cycles, because its head changes only in the cycle after the
 pop. One link can give a cell every third cycle, which is above the rate of
 four-word cells on one link (one every 4.3 cycles).
 
-The merge also registers the dispatcher's bank blocks and the buffer's lane
-room before it picks, so every pick path starts at a register of the merge.
-The dispatcher therefore chooses an operation three cycles before it reaches
-its bank, one cycle before the merge picks for the matching cycle, and the
-buffer counts one more cycle of picks in flight (see Buffer). The second
-lane's round-robin pointer still moves in the cycle of its grant. Moving it a
-cycle late would shorten the path, but the top-level run at 241-byte packets
-and 95% load then overran four receivers, so we kept it.
+The merge also registers the buffer's lane room before it picks, and the
+buffer counts one more cycle of picks in flight (see Buffer). The
+dispatcher's bank blocks still reach the picks in the cycle they are made,
+because a dispatch one cycle earlier moved the recovery of the error-burst run
+past its target. The second lane's round-robin pointer also still moves in
+the cycle of its grant. Moving it a cycle late would shorten the path, but
+the top-level run at 241-byte packets and 95% load then overran four
+receivers.
 
 The two data lanes are enough for the traffic mix of the targets, but not for
 a burst of small packets. A 64-byte packet is one five-word cell, so 24 links
@@ -704,7 +704,7 @@ and looks at it again. Timeouts and tail skips apply only at the context
 version they were decided on, and a renew moves the version on, so one that
 meets a renewed word changes nothing either. One that reaches its word before
 the renew belongs to the old session and leaves with it, so E reports of the
-old session still end at t + 2, however long the dispatch takes.
+old session end at t + 2.
 
 The cells of the old generation are freed by a sweep that visits one cell of
 every buffer bank each cycle, so a pass takes 256 cycles. A cell that is

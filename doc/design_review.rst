@@ -855,12 +855,14 @@ status says what was built and which test covers it.
        change.
    * - R6-6
      - A session open in the cycles around the dispatch of a timeout, tail
-       skip or release update of one of the source's contexts, which now
-       reaches its context word a cycle later. Applied to the renewed word, a
+       skip or release update of one of the source's contexts, with the
+       dispatch a cycle longer as drafted. Applied to the renewed word, a
        timeout would set E of the new session to the old E (say 3,071), and
        every cell of the new session would then be dropped as a duplicate.
      - Low, context dead until the next session
-     - No change to the design. The renew at B1 moves the word's version on
+     - No change to the design, and the dispatch stayed at two cycles
+       because the longer one moved the error-burst recovery past its target.
+       The renew at B1 moves the word's version on
        and stamps the source's current generation. Timeouts and skips apply
        only at their own version and release updates only in their own
        generation, so an operation that meets a renewed word changes
