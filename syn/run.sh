@@ -96,7 +96,7 @@ main() {
     ) > "$out/$log.stdout" 2>&1
   }
 
-  # Kept submodules one at a time, then the top, then one netlist
+  # Kept submodules, then the top, then one netlist
   map_split() {
     local out=$1 top=$2 filelist=$3 index=0 size module
     mkdir -p "$out/parts"

@@ -38,8 +38,8 @@ if {$::env(ALN_HIERARCHICAL) == 1 && $part eq {}} {
 
 # Parts of a split unit
 # A split unit maps every kept submodule in a Yosys run of its own and then
-# the top with the submodules as black boxes, so that the peak memory is the
-# one of the largest part and not of the whole unit.
+# the top with the submodules as black boxes, so that the peak memory is set
+# by the largest parts and not by the whole unit.
 if {$part eq "list"} {
   yosys write_rtlil $out/parts/elaborated.il
   yosys tee -q -o $out/parts/list.txt select -list-mod $top/c:* %M A:blackbox %d
