@@ -21,10 +21,13 @@ make -C "$root" --no-print-directory BUILD="$work" SIM_DIR="$sim_dir" SIM_VFLAGS
   JOBS="$jobs" sim || { echo "coverage: aln_sim did not build" >&2; exit 1; }
 
 # Runs
+# The runs never rebuild the harness, so an edit made meanwhile cannot start
+# parallel builds into one folder.
 run_one() {
   local name=$1
   if ALN_COVERAGE_FILE="$work/dat/$name.dat" make -C "$root" --no-print-directory BUILD="$work" \
-    SIM_DIR="$sim_dir" SIM_VFLAGS="$sim_vflags" "test-$name" > "$work/logs/$name.log" 2>&1; then
+    SIM_DIR="$sim_dir" SIM_VFLAGS="$sim_vflags" -o "$sim_dir/aln_sim" "test-$name" \
+    > "$work/logs/$name.log" 2>&1; then
     echo PASS > "$work/logs/$name.result"
   else
     echo FAIL > "$work/logs/$name.result"
