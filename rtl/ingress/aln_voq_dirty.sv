@@ -42,6 +42,20 @@ module aln_voq_dirty
   logic [NumVoqs-1:0] force_q;
   logic pick;
   aln_voq_index_t pick_voq;
+  logic [VoqsPerCardCount-1:0] rebase_row;
+
+  // Rebase row
+  // A decision in flight at an adoption carries the old epoch, so its entry
+  // will be dropped, and its VOQ may not show in the non-empty row yet. We
+  // mark such VOQs of the card as well, so they are announced again.
+  always_comb begin
+    rebase_row = rebase_row_i;
+    for (int stage = 0; stage < TableBusyStages - 1; stage++) begin
+      if (exclude_valid_i[stage] && voq_card(exclude_voq_i[stage]) == rebase_card_i) begin
+        rebase_row[exclude_voq_i[stage][CardVoqBits-1:0]] = 1'b1;
+      end
+    end
+  end
 
   // Bitmap
   // A mark in the cycle of a pick wins, because the decision that was just
@@ -61,7 +75,7 @@ module aln_voq_dirty
       end
       if (rebase_valid_i) begin
         dirty_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] <=
-            dirty_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] | rebase_row_i;
+            dirty_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] | rebase_row;
       end
     end
   end
@@ -78,7 +92,7 @@ module aln_voq_dirty
       end
       if (rebase_valid_i) begin
         force_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] <=
-            force_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] | rebase_row_i;
+            force_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] | rebase_row;
       end
     end
   end
@@ -145,7 +159,7 @@ module aln_voq_dirty
     for (int member = 0; member < GroupSize; member++) begin
       automatic aln_voq_index_t voq = aln_voq_index_t'((32'(group_q) << GroupBits) | member);
       force_row[member] = force_q[voq] ||
-          (rebase_valid_i && voq_card(voq) == rebase_card_i && rebase_row_i[voq[CardVoqBits-1:0]]);
+          (rebase_valid_i && voq_card(voq) == rebase_card_i && rebase_row[voq[CardVoqBits-1:0]]);
     end
   end
 
