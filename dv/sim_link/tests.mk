@@ -5,7 +5,8 @@
 
 SIM_LINK_TESTS := sim_link_kill_both sim_link_kill_in sim_link_kill_out sim_link_kill_replay \
   sim_link_xoff sim_link_return sim_link_flap sim_link_err_burst sim_link_kill_series \
-  sim_drop_credit sim_drop_voq_state
+  sim_drop_credit sim_drop_voq_state sim_link_err_burst_2203 sim_link_err_burst_2204 \
+  sim_link_err_burst_2206
 TESTS += $(SIM_LINK_TESTS)
 
 SIM_LINK_COMMON := --load 0.95 --cell-err 1e-4 --require-kill-recovery 1275
@@ -28,6 +29,14 @@ SIM_ARGS_sim_link_flap := --seed 2107 --link-flap 13@18000:500:1500:3 \
 # One link corrupts a fifth of its units for 3,000 cycles, enough for the
 # error-rate retrain at a threshold of 16 per window
 SIM_ARGS_sim_link_err_burst := --seed 2108 --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 \
+  --expect-retrain 15 --cycles 34000
+# The same burst on other seeds. Which of them meet the recovery bound
+# depends on when in the burst link 15 retrains or fails.
+SIM_ARGS_sim_link_err_burst_2203 := --seed 2203 --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 \
+  --expect-retrain 15 --cycles 34000
+SIM_ARGS_sim_link_err_burst_2204 := --seed 2204 --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 \
+  --expect-retrain 15 --cycles 34000
+SIM_ARGS_sim_link_err_burst_2206 := --seed 2206 --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 \
   --expect-retrain 15 --cycles 34000
 # One link of each of seven fabric elements, down to the 17 links that still
 # carry the offered load

@@ -2,23 +2,27 @@
 
 Cases where the design disagrees with the interface specification or misses a
 target, as found by aln_sim. Each case gives the stimulus, what is expected
-and what the design does. The runs below were built on commit 1657bba. On
-that tree the target runs, the error burst of `sim_link_err_burst` and every
-link-kill run pass with the same figures as before the timing changes.
+and what the design does. The runs below were built on commit fd7ed96.
 
-## A VOQ that never gets a VOQ-state entry
+## Error burst on other seeds
 
-- Stimulus: the error-burst scenario on seed 2202 (`aln_sim --seed 2202
-  --load 0.95 --cell-err 1e-4 --error-burst 15@20000:3000:0.2 --reg
-  ERR_THRESHOLD=16 --cycles 34000`, test `sim_err_burst_2202`). Adding
-  `--trace-voq 3,13,0 --watchdog 12000` shows the case in the first 12,000
-  cycles.
-- Expected: our TM's report of VOQ 3/13/0 (depth 3,176, accepted at cycle
-  9,029) is followed by a VOQ-state entry toward card 3, a grant and a
-  dequeue command (VOQ-state entries). Without the burst option the same
-  seed applies the entry at card 3 about 200 cycles after the report.
-- Seen: no VOQ-state cell that carries VOQ 3/13/0 reaches card 3, fresh or
-  not, and no command comes. The packet stays at the TM and the run stops on
-  a 20,000-cycle stall with 2,443 of 2,444 packets delivered. The burst only
-  starts at cycle 20,000, so it is not the cause. The refresh sweep, every
-  65,536 cycles at the defaults, comes after the stall limit.
+- Stimulus: the scenario of `sim_link_err_burst` (one link corrupts a fifth
+  of its units both ways for 3,000 cycles from cycle 20,000 at 95% load,
+  `ERR_THRESHOLD` = 16) on seeds 2203, 2204 and 2206, tests
+  `sim_link_err_burst_2203`, `_2204` and `_2206`.
+- Expected: every context delivers in order again within 1,275 cycles of the
+  start of the burst (Fabric and test conditions), and the fabric end of
+  link 15 joins our error-rate retrain.
+- Seen: on 2203 link 15 retrains at 21,137 and fails at 21,873 and 22,614, and
+  the longest wait is 1,949 cycles. On 2206 the fabric end fails at 21,149 and
+  21,924 without joining a retrain, and the longest wait is 1,541 cycles. On
+  2204 the fabric end fails at 20,326 and 21,002 without joining a retrain,
+  and the longest wait, 885 cycles, meets the bound. Nothing is lost or
+  duplicated and no clean link sees a Nak. Seed 2108 (`sim_link_err_burst`)
+  passes with 647 cycles and seed 2205 passed with 1,030 at 12e01c8, so the
+  recovery of a burst depends on when in the burst the link retrains or
+  fails.
+
+A VOQ whose first decision was in flight when its card was adopted got no
+VOQ-state entry on seed 2202 (`sim_err_burst_2202`); fixed in fd7ed96, where
+the adoption also marks the card's VOQs whose decisions are in flight.
