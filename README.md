@@ -148,9 +148,10 @@ the protocol models' counterexamples. The top-level tests are in `dv/sim`
 bursts, kill series and control-cell drops, each with no loss or duplicate and
 a 1,275-cycle recovery limit) and `dv/sim_irq` (one error class raised from its
 real cause, with capture, detail word, status, write-one-to-clear, re-arm and
-`irq_o`: malformed cells of each kind, link failure, damping, a data cell lost
-for good inside a fabric element, and single and double bit errors injected
-into the reorder buffer and a replay ring).
+`irq_o`: malformed cells of each kind, link failure, damping, an error-rate
+retrain, a data cell lost for good inside a fabric element, and single and
+double bit errors injected into the reorder buffer and a replay ring). Each
+interrupt round is also timed against its cause at the ports.
 
 Recovery is measured as the specification defines it (Fabric and test
 conditions): every cycle that a busy context waits is charged to the latest
@@ -173,6 +174,7 @@ the unit testbenches, which drive the unit alone.
 | Link throughput, full cells, no errors | 99% of strobe rate less alignment | 99.16% | `link_tb_throughput` |
 | VOQ table, depth reports on one VOQ | one a cycle | 0.998 a cycle, 2.04 table operations a cycle in all | `voq_table_rate` |
 | Reorder unit accept and release, full cells | two in, 1.9 out a cycle | 2.000 in, 1.998 out | `rob_reorder` |
+| Every reorder-buffer cell usable with egress held | all 4,096 cells taken, no timeout | 4,096 taken, no timeout | `rob_full_buffer` |
 | Longest wait of a link head at the egress merge | bound of 243 cycles | 64 cycles | `rob_link_hold` |
 | Reassembly output | one beat a cycle | 1.000 beats a cycle | `reasm_stream` |
 | Four peers, 9,216-byte packets, one 100 Gb/s port | at least 97% | 100.3% (unit), 100.2 Gb/s by hand at the top level | `csched_wfq_refund` |
@@ -184,6 +186,7 @@ the unit testbenches, which drive the unit alone.
 | Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 863 cycles | `make sim-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained | `sim_241_95` |
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | longest wait 498 to 1,061 cycles | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
+| Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 325 cycles after the last alignment word (`ALIGN_LOSS` 320), suppression one cycle later, error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 1,260 cycles | `sim_link_kill_series` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 647 cycles | `sim_link_err_burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 3,249,125 states, 168 s, no error | `make model` |
@@ -191,32 +194,51 @@ the unit testbenches, which drive the unit alone.
 
 Synthesis and pre-placement timing at 425 MHz, ASAP7 RVT cells at the slow
 corner, measured by `make synth` (RAMs as black-box macros, nets buffered
-before timing, details and the commit of each run in `syn/README.rst`). Each
-row is from a snapshot of the commit named, so some predate the last RTL
-changes:
+before timing, details, modes and the commit of each run in
+`syn/README.rst`). Each row is from a snapshot of the commit named, so some
+predate the last RTL changes. A flat unit is mapped as one netlist. The
+hierarchical and split modes keep the unit's direct submodules apart through
+mapping (split maps each in a Yosys run of its own) and time the whole unit as
+one netlist:
 
-| Unit | Commit | Worst slack | Total negative slack | Cells | Area (um2, without RAMs) |
-| --- | --- | --- | --- | --- | --- |
-| `aln_reach` | dc53fa6 | +970 ps | 0 | 23,442 | 3,745 |
-| `aln_reasm` | 20f6c41 | +811 ps | 0 | 117,605 | 14,997 |
-| `aln_csr` | 20f6c41 | +753 ps | 0 | 94,146 | 16,489 |
-| `aln_seg` | b3ea1cc | +832 ps | 0 | 70,311 | 10,140 |
-| `aln_lrx` | b3ea1cc | +282 ps | 0 | 49,730 | 7,587 |
-| `aln_spray` | f366f10 | +297 ps | 0 | 244,130 | 33,566 |
-| `aln_ltx` | 2d5c8f8 | -268 ps | -6,569 ps | 40,614 | 5,425 |
-| `aln_lmgr` | df006c2 | -180 ps | -2,804 ps | 87,928 | 11,676 |
-| `aln_csched` | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
-| `aln_voq_sched` (alone) | d90707d | +76 ps | 0 | 340,542 | 40,381 |
-| `aln_rob_merge` (alone) | b681ffa | -366 ps | -13,900 ps | 211,255 | 26,521 |
+| Unit | Mode | Commit | Worst slack | Total negative slack | Cells | Area (um2, without RAMs) |
+| --- | --- | --- | --- | --- | --- | --- |
+| `aln_reach` | flat | dc53fa6 | +970 ps | 0 | 23,442 | 3,745 |
+| `aln_reasm` | flat | 20f6c41 | +811 ps | 0 | 117,605 | 14,997 |
+| `aln_csr` | flat | 20f6c41 | +753 ps | 0 | 94,146 | 16,489 |
+| `aln_seg` | flat | b3ea1cc | +832 ps | 0 | 70,311 | 10,140 |
+| `aln_lrx` | flat | 0041ac2 | +204 ps | 0 | 49,710 | 7,607 |
+| `aln_ltx` | flat | 4e9c27a | +36 ps | 0 | 40,609 | 5,455 |
+| `aln_lmgr` | flat | 3ce54b1 | +164 ps | 0 | 104,228 | 13,987 |
+| `aln_spray` | flat | f366f10 | +297 ps | 0 | 244,130 | 33,566 |
+| `aln_csched` | flat | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
+| `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
+| `aln_rob` | hierarchical | 0041ac2 | -1,032 ps | -64,367 ps | 976,456 | 111,544 |
+| `aln_rob_buffer` (alone) | flat | 029262e | -72 ps | -626 ps | 369,607 | 37,939 |
+| `aln_rob_merge` (alone) | flat | 029262e | +297 ps | 0 | 211,099 | 26,527 |
+| `aln_top_reduced` | flat | f366f10 | +43 ps | 0 | 1,862,188 | 235,189 |
 
-`aln_ltx` misses from the ring read through the SECDED decoder to its detail
-output, and `aln_lmgr` from its link inputs through the next state to its
-event and transmit outputs. Registering them moves events by a cycle that the
-link testbench reads, and is not done. The merge misses from `enable_i`
-through both data-lane arbiters. The whole `aln_voq` ran out of memory at
-6.6 GB on the shared machine (its 8,192-bit bitmaps dominate the netlist),
-and the whole `aln_rob` did not finish within 80 minutes, so neither has a
-figure. The reduced top (`aln_top_reduced`) has no finished run.
+The link transmitter and manager meet since their events, detail words and
+counter pulses leave through registers (one cycle later at the registers,
+as the specification now states). The whole `aln_voq` meets with its worst
+path on the segmenter's old-command query (`seg_old_voq_i` to `seg_old_o`).
+
+The reorder unit does not meet. Its worst path runs from a timeout stamp RAM
+through the dispatcher of `aln_rob_control` and both data-lane arbiters of
+the merge to the second arbiter's pointer, 1,032 ps over. Registering the
+bank blocks at the merge's input cut it (the merge alone then met by 297 ps,
+row above), but it moved the error-burst recovery of `sim_link_err_burst`
+from 647 to 1,846 cycles against the 1,275-cycle target, so it was taken back
+out (two attempts). The merge row above is of that code, not of HEAD. The
+buffer alone misses by 72 ps on its SECDED flags and the second lane's
+allocation, after two attempts. `aln_csched` and `aln_spray` were not run
+again after their detail-word registers. The reduced top (`aln_top_reduced`)
+meets at f366f10, flat, with its worst path from a reorder-buffer bank to the
+release unit's byte count. That netlist was mapped in 2,114 s of Yosys and
+timed in about 30 minutes of OpenROAD with 16 GB allowed, so it predates the
+timing changes of the link and reorder units. A hierarchical run at 4e9c27a
+was stopped after 70 minutes of generic optimization to make room for the
+whole units.
 
 ## Formal proofs
 
@@ -292,11 +314,17 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   not built; the wait of a changed VOQ is bounded in the specification
   instead. R5-22 and R5-23 (the merge's stated bounds under the bank
   override) are open in the specification.
-- **Timing.** `aln_ltx`, `aln_lmgr` and the egress merge miss 425 MHz before
-  placement (see the table above), the whole `aln_voq` and `aln_rob` and the
-  reduced top have no figure, and the detail-word registers added last are
-  not timed. `make
-  pnr`, `coverage` and `formal` are not written. Hold is not reported.
+- **Timing.** The reorder unit misses 425 MHz before placement by 1,032 ps
+  and its buffer alone by 72 ps (see the synthesis table), the reduced top's
+  figure is of an older commit, and `aln_csched` and `aln_spray` were not
+  timed again after their detail-word registers. `aln_ltx` meets by 36 ps only. Each unit's
+  ports are assumed to be registered at both ends, so a path from one unit's
+  port to another's is timed only in the whole-unit runs. `make pnr` is not
+  written and hold is not reported.
+- **Coverage and proofs.** `make coverage` counts lines and branches of the
+  top-level runs only (no toggle coverage and no cover properties), and lines
+  inside functions that run only at elaboration count as missed. `make
+  formal` proves library units only.
 - **Detail words.** Every error class gives its detail word, but the
   credit-error, context-drop and dropped-control-cell details are checked only
   in the unit testbenches (the reorder unit's only for consistency with their
@@ -309,6 +337,13 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 - **Link layer.** For one `ERR_WINDOW` after a failure the error-rate check
   acts on a quarter of `ERR_THRESHOLD`. That fraction was chosen on the one
   error-burst run (half was tried first and gave 2,268 cycles), and only that
-  run exercises it after a failure other than an error-rate one.
-  `sim_link_kill_series` passes with little margin (1,260 of 1,275 cycles).
+  run exercises it after a failure other than an error-rate one. The
+  recovery of a burst depends on when in the burst the link retrains or
+  fails. `sim_link_err_burst` passes (647 cycles), but the same burst on
+  seeds 2203 and 2206 waits 1,949 and 1,541 cycles, and on 2204 and 2206 the
+  fabric end fails instead of joining our retrain (known issues
+  `sim_link_err_burst_2203`, `_2204`, `_2206`). A timing change of the
+  reorder unit that left the link layer alone moved seed 2108 from 647 to
+  1,846 cycles. `sim_link_kill_series` passes with little margin (1,260 of
+  1,275 cycles).
   The injection hook of the rings is exercised only at the top level.
