@@ -38,13 +38,19 @@ export root work sim_dir sim_vflags
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
 # Every run must pass and leave its counts
+# A test listed as a known issue may fail, as in make test, but its counts
+# must still be there.
 status=0
+known="$root/dv/tests/known_issues.txt"
 for name in "$@"; do
   result=$(cat "$work/logs/$name.result" 2> /dev/null || echo MISSING)
-  if [ "$result" != PASS ]; then
+  if [ "$result" = FAIL ] && grep -q "^$name " "$known"; then
+    echo "coverage: $name fails, listed in known_issues.txt"
+  elif [ "$result" != PASS ]; then
     echo "coverage: $name $result (log $work/logs/$name.log)"
     status=1
-  elif [ ! -s "$work/dat/$name.dat" ]; then
+  fi
+  if [ ! -s "$work/dat/$name.dat" ]; then
     echo "coverage: $name wrote no coverage data"
     status=1
   fi

@@ -188,7 +188,7 @@ the unit testbenches, which drive the unit alone.
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | longest wait 498 to 1,061 cycles | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 325 cycles after the last alignment word (`ALIGN_LOSS` 320), suppression one cycle later, error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 1,260 cycles | `sim_link_kill_series` |
-| Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 647 cycles | `sim_link_err_burst` |
+| Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | not met: 1,900 cycles on seed 2108 (647 before the VOQ adoption fix), 1,949 and 1,541 on seeds 2203 and 2206, 885 on 2204; no loss or duplicate | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` (known issues) |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 3,249,125 states, 168 s, no error | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 
@@ -257,6 +257,14 @@ within 10 minutes, so that instance is checked only by simulation
 planted bug (a count that also rises on a push with a pop, an arbiter pointer
 that never moves, a double-error flag raised on single errors), and each gave
 a counterexample.
+
+## Coverage
+
+`make coverage` builds `aln_sim` with Verilator line coverage and runs every
+top-level test with it. At fd7ed96 the runs hit 5,035 of 5,218 lines (96.5%)
+and 2,326 of 2,444 branches (95.2%) of the RTL. The summary per file and the
+annotated sources are written to `build/coverage`. Toggle coverage is not
+collected, and the RTL has no cover properties.
 
 ## Mutants
 
@@ -337,13 +345,15 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 - **Link layer.** For one `ERR_WINDOW` after a failure the error-rate check
   acts on a quarter of `ERR_THRESHOLD`. That fraction was chosen on the one
   error-burst run (half was tried first and gave 2,268 cycles), and only that
-  run exercises it after a failure other than an error-rate one. The
-  recovery of a burst depends on when in the burst the link retrains or
-  fails. `sim_link_err_burst` passes (647 cycles), but the same burst on
-  seeds 2203 and 2206 waits 1,949 and 1,541 cycles, and on 2204 and 2206 the
-  fabric end fails instead of joining our retrain (known issues
-  `sim_link_err_burst_2203`, `_2204`, `_2206`). A timing change of the
-  reorder unit that left the link layer alone moved seed 2108 from 647 to
-  1,846 cycles. `sim_link_kill_series` passes with little margin (1,260 of
-  1,275 cycles).
+  run exercises it after a failure other than an error-rate one.
+- **Error-burst recovery.** The 1,275-cycle recovery target is not met for
+  an error burst. The recovery depends on when in the burst the link
+  retrains or fails, so small changes elsewhere move it: the fix of the VOQ
+  adoption race moved `sim_link_err_burst` (seed 2108) from 647 to 1,900
+  cycles, and a timing change of the reorder unit had moved it to 1,846
+  before that change was taken out. Seeds 2203 and 2206 wait 1,949 and 1,541
+  cycles, and on 2204 and 2206 the fabric end fails instead of joining our
+  retrain. All four runs are known issues; none loses or duplicates a
+  packet. `sim_link_kill_series` passes with little margin (1,260 of 1,275
+  cycles).
   The injection hook of the rings is exercised only at the top level.
