@@ -21,18 +21,61 @@ constexpr uint64_t kCleanWindow = 1000;
 class Fabric : public FabricIf {
  public:
   explicit Fabric(const FabricConfig& config)
-      : config_(config), rng_(config.seed), to_peer_(kNumCards), lost_(kNumCards, 0) {
+      : config_(config),
+        rng_(config.seed),
+        loss_rng_(config.seed * 7919 + 3),
+        to_peer_(kNumCards),
+        lost_(kNumCards, 0) {
     to_fe_delay_ = std::max(1, config_.latency / 2);
     to_us_delay_ = std::max(1, config_.latency - to_fe_delay_);
     LinkTimers timers;
+    timers.ack_latency = config_.ack_latency;
+    timers.replay_timeout = config_.replay_timeout;
+    timers.align_interval = config_.align_interval;
+    timers.align_loss = config_.align_loss;
+    timers.flow_refresh = config_.flow_refresh;
+    timers.handshake_timeout = config_.handshake_timeout;
+    timers.err_window = config_.err_window;
+    timers.err_threshold = config_.err_threshold;
     for (int link = 0; link < kNumLinks; ++link) {
       // The fabric element numbers its links toward us by our link index
       auto endpoint = std::make_unique<LinkEndpoint>(link / 2, link, timers);
       endpoint->pull_cell = [this, link](WireCell& cell) { return pull(link, cell); };
-      endpoint->deliver = [this, link](const WireCell& cell) { route(link, cell); };
-      endpoint->rescue = [this, link](std::vector<WireCell>& cells) { respray(link, cells); };
-      endpoint->on_ack = [this, link](bool nak, bool) {
+      endpoint->deliver = [this, link](const WireCell& cell) {
+        if (trace_.cell_accepted && cell.bytes[0] == kUnitData) {
+          bool looped = decode_header(cell).dst_card == config_.own_card;
+          trace_.cell_accepted(now_, link, cell, looped ? 0 : now_ + static_cast<uint64_t>(to_us_delay_));
+        }
+        route(link, cell);
+      };
+      endpoint->rescue = [this, link](std::vector<WireCell>& cells) {
+        if (trace_.cell_rescued) {
+          for (const WireCell& cell : cells) trace_.cell_rescued(now_, link, cell, false);
+        }
+        respray(link, cells, true);
+      };
+      endpoint->copy = [this, link](std::vector<WireCell>& cells) {
+        if (!endpoints_[static_cast<size_t>(link ^ 1)]->up()) {
+          dropped_copies_ += cells.size();
+          return;
+        }
+        if (trace_.cell_rescued) {
+          for (const WireCell& cell : cells) trace_.cell_rescued(now_, link, cell, true);
+        }
+        respray(link, cells, false);
+      };
+      endpoint->on_cell_sent = [this, link](const WireCell& cell, bool replay) {
+        if (trace_.cell_sent) trace_.cell_sent(now_, link, cell, replay);
+      };
+      endpoint->on_state = [this, link](LinkState state, const char* cause) {
+        if (trace_.state_changed) trace_.state_changed(now_, link, link_state_name(state), cause);
+        if (state == LinkState::kDown) drop_handed(link);
+      };
+      endpoint->on_ack = [this, link](bool nak, bool overrun) {
         if (nak && now_ > quiet_until(link)) ++clean_naks_[link];
+        if (nak && overrun && now_ > wire_loss_[link] + static_cast<uint64_t>(config_.latency) + kCleanWindow) {
+          ++xoff_overruns_[link];
+        }
       };
       endpoints_.push_back(std::move(endpoint));
       error_rate_[link][0] = error_rate_[link][1] = config_.cell_error_rate;
@@ -82,7 +125,11 @@ class Fabric : public FabricIf {
       std::copy(tx_words[link], tx_words[link] + kWordBytes, word.begin());
       check_unit_start(link, word);
       if (dark_to_fabric_[link]) continue;
+      // A corrupted unit toward the element can be, or can hide by a framing
+      // loss, a flow-control word, which is not retried
+      uint64_t corrupted = from_us_[link].corrupted();
       from_us_[link].push(cycle + to_fe_delay_, word, rng_, error_rate_[link][0]);
+      if (from_us_[link].corrupted() != corrupted) note_wire_loss(link);
     }
   }
 
@@ -111,6 +158,7 @@ class Fabric : public FabricIf {
   size_t in_flight() const override {
     size_t count = from_peers_.size();
     for (const auto& queue : fe_queue_) count += queue.size();
+    for (const auto& queue : handed_) count += queue.size();
     for (const auto& queue : to_peer_) count += queue.size();
     for (int link = 0; link < kNumLinks; ++link) {
       if (!dark_to_us_[link]) count += endpoints_[link]->unacked();
@@ -121,6 +169,7 @@ class Fabric : public FabricIf {
   void set_dark(int link, LinkDirection direction, bool dark) override {
     if (direction != LinkDirection::kToUs) {
       if (dark && !dark_to_fabric_[link]) from_us_[link].clear();
+      if (dark || dark_to_fabric_[link]) note_wire_loss(link);
       dark_to_fabric_[link] = dark;
     }
     if (direction != LinkDirection::kToFabric) {
@@ -160,7 +209,20 @@ class Fabric : public FabricIf {
   uint64_t last_drop_cycle(int rule) const override { return drop_last_[static_cast<size_t>(rule)]; }
 
   void lose_data(int src_card, uint64_t from, uint64_t count) override {
-    lose_rules_.push_back(LoseRule{src_card, from, count});
+    LoseRule rule;
+    rule.src_card = src_card;
+    rule.from = from;
+    rule.count = count;
+    lose_rules_.push_back(rule);
+  }
+
+  void lose_data_rate(int src_card, uint64_t from, uint64_t until, double probability) override {
+    LoseRule rule;
+    rule.src_card = src_card;
+    rule.from = from;
+    rule.until = until;
+    rule.probability = probability;
+    lose_rules_.push_back(rule);
   }
 
   bool pop_lost_data(LostData& lost) override {
@@ -169,6 +231,8 @@ class Fabric : public FabricIf {
     lost_data_.pop_front();
     return true;
   }
+
+  void set_trace(const FabricTrace& trace) override { trace_ = trace; }
 
   FabricLinkStatus link_status(int link) const override {
     const LinkEndpoint& endpoint = *endpoints_[link];
@@ -185,10 +249,15 @@ class Fabric : public FabricIf {
     status.overrun_naks_received = c.overrun_naks_received;
     status.cells_replayed = c.cells_replayed;
     status.cells_received = c.cells_received;
+    status.cells_copied = c.cells_copied;
     return status;
   }
 
   uint64_t clean_link_naks(int link) const override { return clean_naks_[link]; }
+
+  uint64_t xoff_overrun_naks(int link) const override { return xoff_overruns_[link]; }
+
+  bool overrun_excusable(int link) const override { return wire_loss_seen_[link]; }
 
   int own_card() const override { return config_.own_card; }
 
@@ -208,11 +277,13 @@ class Fabric : public FabricIf {
           << " dups " << c.duplicates << " naks " << c.naks_sent << "/" << c.naks_received
           << " replays " << c.replays << " retrains " << c.retrains << " corrupted "
           << from_us_[link].corrupted() << "/" << to_us_[link].corrupted() << " overrun naks "
-          << c.overrun_naks_received << " clean-link naks " << clean_naks_[link];
+          << c.overrun_naks_received << " clean-link naks " << clean_naks_[link] << " overruns under XOFF "
+          << xoff_overruns_[link] << " copies " << c.copies << " (" << c.cells_copied << " cells)";
       if (!endpoints_[link]->last_failure().empty()) {
         out << " last failure: " << endpoints_[link]->last_failure();
       }
     }
+    out << "\n  copies dropped for an other link not UP: " << dropped_copies_;
     for (const auto& text : error_texts_) out << "\n  protocol error: " << text;
     return out.str();
   }
@@ -224,6 +295,11 @@ class Fabric : public FabricIf {
     for (const auto& kill : kills_) {
       if (kill.second == now_) set_dark(kill.first, LinkDirection::kBoth, true);
     }
+  }
+
+  void note_wire_loss(int link) {
+    wire_loss_[link] = now_;
+    wire_loss_seen_[link] = true;
   }
 
   uint64_t quiet_until(int link) const {
@@ -287,8 +363,9 @@ class Fabric : public FabricIf {
       last_sop_seq_[context] = header.ctx_seq;
     }
     for (LoseRule& rule : lose_rules_) {
-      if (rule.count == 0 || now_ < rule.from) continue;
+      if (rule.count == 0 || now_ < rule.from || now_ >= rule.until) continue;
       if (rule.src_card >= 0 && rule.src_card != header.src_card) continue;
+      if (rule.probability < 1.0 && !loss_rng_.chance(rule.probability)) continue;
       --rule.count;
       LostData lost;
       lost.packet_id = last_sop_[context];
@@ -296,6 +373,8 @@ class Fabric : public FabricIf {
       lost.tclass = header.tclass;
       lost.ctx_seq = header.ctx_seq;
       lost.sop_seq = last_sop_seq_[context];
+      lost.payload_bytes = header.payload_bytes;
+      lost.session = header.session;
       lost.sop = header.sop;
       lost.eop = header.eop;
       lost.cycle = now_;
@@ -306,6 +385,11 @@ class Fabric : public FabricIf {
   }
 
   bool pull(int link, WireCell& cell) {
+    if (!handed_[link].empty()) {
+      cell = handed_[link].front().first;
+      handed_[link].pop_front();
+      return true;
+    }
     if (!link_queue_[link].empty()) {
       cell = link_queue_[link].front();
       link_queue_[link].pop_front();
@@ -339,23 +423,38 @@ class Fabric : public FabricIf {
     }
   }
 
-  // Unacknowledged cells of a failed link go out on the other link of the
-  // same fabric element, ahead of newer cells. They must not wait in the
-  // element's shared queue, because a link that failed for errors can come
-  // back and take them again.
-  void respray(int link, std::vector<WireCell>& cells) {
+  // Rescued and copied cells of a link go out on the other link of the same
+  // fabric element, ahead of every new cell and behind earlier rescues and
+  // copies. They must not wait in the element's shared queue, because a
+  // link that failed for errors can come back and take them again. When the
+  // other link is not UP, copies are dropped and rescued cells wait at the
+  // head of the element's queue toward us.
+  void respray(int link, std::vector<WireCell>& cells, bool rescued) {
     int element = link / 2;
-    bool other_alive = !dark_to_us_[link ^ 1];
+    if (endpoints_[static_cast<size_t>(link ^ 1)]->up()) {
+      for (const WireCell& cell : cells) {
+        if (cell.bytes[0] != kUnitReach) handed_[link ^ 1].emplace_back(cell, rescued);
+      }
+      return;
+    }
     for (auto cell = cells.rbegin(); cell != cells.rend(); ++cell) {
-      if (cell->bytes[0] == kUnitReach) continue;
-      if (other_alive) {
-        link_queue_[link ^ 1].push_front(*cell);
-      } else if (!dark_to_us_[link]) {
-        fe_queue_[element].push_front(*cell);
-      } else {
+      if (cell->bytes[0] == kUnitReach || !rescued) continue;
+      if (dark_to_us_[link] && dark_to_us_[link ^ 1]) {
         ++lost_[config_.own_card];
+      } else {
+        fe_queue_[element].push_front(*cell);
       }
     }
+  }
+
+  // A link that fails drops the copies it had not started, and its rescued
+  // cells go back to the head of the element's queue
+  void drop_handed(int link) {
+    auto& queue = handed_[link];
+    for (auto entry = queue.rbegin(); entry != queue.rend(); ++entry) {
+      if (entry->second) fe_queue_[link / 2].push_front(entry->first);
+    }
+    queue.clear();
   }
 
   WireCell reach_cell(int link) const {
@@ -409,12 +508,14 @@ class Fabric : public FabricIf {
 
   FabricConfig config_;
   Rng rng_;
+  Rng loss_rng_;
   int to_fe_delay_ = 50;
   int to_us_delay_ = 50;
   uint64_t now_ = 0;
   uint32_t strobe_mask_ = 0;
   int next_fe_ = 0;
   std::vector<std::unique_ptr<LinkEndpoint>> endpoints_;
+  FabricTrace trace_;
   WireLine from_us_[kNumLinks];
   WireLine to_us_[kNumLinks];
   int tx_remaining_[kNumLinks] = {};
@@ -423,6 +524,9 @@ class Fabric : public FabricIf {
   double error_rate_[kNumLinks][2] = {};  // toward the fabric, toward us
   uint64_t last_event_[kNumLinks] = {};
   uint64_t clean_naks_[kNumLinks] = {};
+  uint64_t wire_loss_[kNumLinks] = {};
+  bool wire_loss_seen_[kNumLinks] = {};
+  uint64_t xoff_overruns_[kNumLinks] = {};
   std::vector<DropRule> drop_rules_;
   std::vector<uint64_t> drop_seen_;
   std::vector<uint64_t> drop_done_;
@@ -430,13 +534,17 @@ class Fabric : public FabricIf {
   struct LoseRule {
     int src_card = -1;
     uint64_t from = 0;
-    uint64_t count = 0;
+    uint64_t until = ~0ull;
+    uint64_t count = ~0ull;
+    double probability = 1.0;
   };
   std::vector<LoseRule> lose_rules_;
   std::deque<LostData> lost_data_;
   uint64_t last_sop_[kNumCards * kNumClasses] = {};
   int last_sop_seq_[kNumCards * kNumClasses] = {};
   std::deque<WireCell> link_queue_[kNumLinks];
+  std::deque<std::pair<WireCell, bool>> handed_[kNumLinks];
+  uint64_t dropped_copies_ = 0;
   std::deque<WireCell> fe_queue_[kNumFabricElements];
   std::vector<std::deque<std::pair<uint64_t, WireCell>>> to_peer_;
   std::deque<std::pair<uint64_t, WireCell>> from_peers_;

@@ -37,12 +37,36 @@ Word make_align_word() {
 
 bool is_align_word(const Word& word) { return word == make_align_word(); }
 
+const char* link_state_name(LinkState state) {
+  switch (state) {
+    case LinkState::kDown:
+      return "DOWN";
+    case LinkState::kAlign:
+      return "ALIGN";
+    case LinkState::kHandshake:
+      return "HANDSHAKE";
+    case LinkState::kUp:
+      return "UP";
+    case LinkState::kRetrain:
+      return "RETRAIN";
+  }
+  return "?";
+}
+
 LinkEndpoint::LinkEndpoint(int card, int link_id, const LinkTimers& timers)
-    : card_(card), link_id_(link_id), timers_(timers) {}
+    : card_(card),
+      link_id_(link_id),
+      timers_(timers),
+      hold_limit_(static_cast<uint64_t>((timers.replay_timeout + timers.ack_latency) / 2 + 64)) {}
 
 size_t LinkEndpoint::unacked() const { return static_cast<size_t>(seq_diff(nts_, ackd_ + 1)); }
 
 // Link states
+
+void LinkEndpoint::set_state(LinkState state, const char* cause) {
+  state_ = state;
+  if (on_state) on_state(state, cause);
+}
 
 void LinkEndpoint::bring_up_fresh() {
   nts_ = 0;
@@ -58,6 +82,7 @@ void LinkEndpoint::bring_up_fresh() {
   replay_pending_ = false;
   replay_timer_on_ = false;
   align_before_replay_ = false;
+  copy_mark_ = false;
   peer_xoff_ = false;
   aligned_ = false;
   rx_cell_.clear();
@@ -67,12 +92,14 @@ void LinkEndpoint::bring_up_fresh() {
   step_ = 1;
   training_start_ = cycle_;
   last_align_ = cycle_;
-  state_ = LinkState::kAlign;
+  set_state(LinkState::kAlign, "");
 }
 
 void LinkEndpoint::enter_up() {
   bool from_retrain = state_ == LinkState::kRetrain;
-  state_ = LinkState::kUp;
+  set_state(LinkState::kUp, "");
+  errors_ = 0;
+  error_window_start_ = cycle_;
   confirm_pending_ = true;
   ++counters_.link_ups;
   if (from_retrain && seq_diff(sent_end_, ackd_ + 1) != 0) {
@@ -83,9 +110,11 @@ void LinkEndpoint::enter_up() {
   }
 }
 
-void LinkEndpoint::start_retrain(bool joined, int peer_id) {
+void LinkEndpoint::start_retrain(bool joined, int peer_id, const char* cause) {
   ++counters_.retrains;
-  state_ = LinkState::kRetrain;
+  retrained_ = true;
+  last_retrain_ = cycle_;
+  set_state(LinkState::kRetrain, cause);
   fresh_ = false;
   my_id_ = (my_id_ % 255) + 1;
   peer_id_ = joined ? peer_id : -1;
@@ -97,20 +126,67 @@ void LinkEndpoint::start_retrain(bool joined, int peer_id) {
   ack_pending_ = false;
   ack_timer_on_ = false;
   nak_scheduled_ = false;
+  copy_uncopied();
+}
+
+// Copies
+
+int LinkEndpoint::first_uncopied() const { return copy_mark_ ? copy_seq_ : (ackd_ + 1) & 0xfff; }
+
+// The copy is handed over at once, so the link never waits for a readout.
+// Reachability cells belong to their link and are never copied.
+void LinkEndpoint::copy_uncopied() {
+  int from = first_uncopied();
+  if (from == nts_) return;
+  std::vector<WireCell> cells;
+  for (int seq = from; seq != nts_; seq = (seq + 1) & 0xfff) {
+    const WireCell& cell = ring_[seq & 63];
+    if (cell.bytes[0] != kUnitReach && cell.bytes[0] != kUnitNull) cells.push_back(cell);
+  }
+  copy_mark_ = true;
+  copy_seq_ = nts_;
+  ++counters_.copies;
+  counters_.cells_copied += cells.size();
+  if (copy && !cells.empty()) copy(cells);
+}
+
+// Error rate
+
+bool LinkEndpoint::within_window(bool valid, uint64_t since) const {
+  return valid && cycle_ - since < static_cast<uint64_t>(timers_.err_window);
+}
+
+// A threshold reached soon after a retrain or an error-rate failure fails the
+// link instead of retraining it again
+void LinkEndpoint::count_error() {
+  if (state_ != LinkState::kUp || timers_.err_window == 0 || timers_.err_threshold == 0) return;
+  if (++errors_ < static_cast<uint64_t>(timers_.err_threshold)) return;
+  if (within_window(retrained_, last_retrain_) || within_window(error_failed_, last_error_failure_)) {
+    ++counters_.error_rate_failures;
+    error_failed_ = true;
+    last_error_failure_ = cycle_;
+    fail("error rate soon after a retrain");
+    return;
+  }
+  ++counters_.error_rate_retrains;
+  start_retrain(false, -1, "error rate");
 }
 
 void LinkEndpoint::fail(const char* reason) {
   if (state_ == LinkState::kDown) return;
   ++counters_.failures;
   last_failure_ = reason;
+  failed_ = true;
+  last_failure_cycle_ = cycle_;
   std::vector<WireCell> cells;
-  for (int seq = (ackd_ + 1) & 0xfff; seq != nts_; seq = (seq + 1) & 0xfff) {
+  for (int seq = first_uncopied(); seq != nts_; seq = (seq + 1) & 0xfff) {
     const WireCell& cell = ring_[seq & 63];
     if (cell.bytes[0] != kUnitNull) cells.push_back(cell);
   }
   unit_words_.clear();
   unit_index_ = 0;
-  state_ = LinkState::kDown;
+  copy_mark_ = false;
+  set_state(LinkState::kDown, reason);
   if (rescue && !cells.empty()) rescue(cells);
 }
 
@@ -161,7 +237,7 @@ void LinkEndpoint::handle_lm(const LmWord& word) {
         fail("training word in UP");
         return;
       }
-      start_retrain(true, word.id);
+      start_retrain(true, word.id, "peer retrain");
       if (word.step == kStepTrainAck && word.echo == my_id_) enter_up();
       return;
     default:
@@ -174,7 +250,7 @@ void LinkEndpoint::handle_lm(const LmWord& word) {
 void LinkEndpoint::request_replay() {
   if (replay_num_ == 3) {
     // The fourth replay without progress becomes a retrain
-    start_retrain(false, -1);
+    start_retrain(false, -1, "replay rollover");
     return;
   }
   ++replay_num_;
@@ -193,11 +269,13 @@ void LinkEndpoint::handle_ack(int seq, bool nak, bool overrun) {
   int offset = seq_diff(seq, ackd_);
   if (offset > span) {
     ++counters_.acks_out_of_range;
+    if (nak && !overrun) count_error();
     return;
   }
   if (offset > 0) {
     // Cells the replay had not reached yet are freed too
     if (seq_diff(send_seq_, ackd_ + 1) < offset) send_seq_ = (seq + 1) & 0xfff;
+    if (copy_mark_ && seq_diff(copy_seq_ - 1, ackd_) <= static_cast<int>(offset)) copy_mark_ = false;
     ackd_ = seq;
     replay_num_ = 0;
     bool outstanding = seq_diff(sent_end_, ackd_ + 1) != 0;
@@ -208,6 +286,7 @@ void LinkEndpoint::handle_ack(int seq, bool nak, bool overrun) {
     ++counters_.naks_received;
     if (overrun) ++counters_.overrun_naks_received;
     if (seq_diff(sent_end_, ackd_ + 1) != 0) request_replay();
+    if (!overrun) count_error();
   }
 }
 
@@ -269,7 +348,35 @@ void LinkEndpoint::tick(uint64_t cycle) {
     fail("handshake timeout");
     return;
   }
+  // Cell age limit, every cycle counting
+  bool holding = seq_diff(nts_, ackd_ + 1) != 0;
+  uint64_t age_limit = 8 * static_cast<uint64_t>(timers_.replay_timeout);
+  if (state_ != LinkState::kAlign && holding && cycle_ - written_[(ackd_ + 1) & 63] > age_limit) {
+    fail("cell age limit");
+    return;
+  }
   if (state_ != LinkState::kUp) return;
+
+  // Error windows restart every ERR_WINDOW cycles after the entry into UP
+  if (timers_.err_window > 0 && cycle_ - error_window_start_ >= static_cast<uint64_t>(timers_.err_window)) {
+    errors_ = 0;
+    error_window_start_ = cycle_;
+  }
+
+  // Hold limit of the oldest uncopied cell, XOFF cycles included. On
+  // probation after a failure the held cell retrains the link, and the
+  // retrain copies.
+  int oldest = first_uncopied();
+  if (oldest != nts_ && cycle_ - written_[oldest & 63] > hold_limit_) {
+    bool probation = timers_.err_threshold > 0 && within_window(failed_, last_failure_cycle_);
+    if (probation) {
+      ++counters_.probation_retrains;
+      start_retrain(false, -1, "held cell on probation");
+      return;
+    }
+    copy_uncopied();
+  }
+
   // REPLAY_TIMER holds its value while the peer signals XOFF
   if (replay_timer_on_ && peer_xoff_) ++replay_timer_start_;
   if (replay_timer_on_ && cycle_ - replay_timer_start_ >= static_cast<uint64_t>(timers_.replay_timeout)) {
@@ -352,6 +459,7 @@ Word LinkEndpoint::transmit() {
   if (send_seq_ != sent_end_) {
     ++counters_.cells_replayed;
     begin_cell(ring_[send_seq_ & 63]);
+    if (on_cell_sent) on_cell_sent(ring_[send_seq_ & 63], true);
     send_seq_ = (send_seq_ + 1) & 0xfff;
     return unit_words_[unit_index_++];
   }
@@ -361,11 +469,13 @@ Word LinkEndpoint::transmit() {
       put_bits(cell.bytes.data(), 16, 12, static_cast<uint64_t>(nts_));
       seal_cell(cell);
       ring_[nts_ & 63] = cell;
+      written_[nts_ & 63] = cycle_;
       nts_ = (nts_ + 1) & 0xfff;
       send_seq_ = nts_;
       sent_end_ = nts_;
       ++counters_.cells_sent;
       begin_cell(cell);
+      if (on_cell_sent) on_cell_sent(cell, false);
       return unit_words_[unit_index_++];
     }
   }
@@ -387,6 +497,7 @@ void LinkEndpoint::handle_cell(const WireCell& cell) {
   if (state_ != LinkState::kUp) return;
   if (!crc_ok(cell)) {
     ++counters_.crc32_errors;
+    count_error();
     nak_cause();
     return;
   }
@@ -424,7 +535,7 @@ void LinkEndpoint::unit_start(const Word& word) {
   if (is_align_word(word)) {
     last_align_ = cycle_;
     if (state_ == LinkState::kAlign) {
-      state_ = LinkState::kHandshake;
+      set_state(LinkState::kHandshake, "");
       training_start_ = cycle_;
     }
     return;
@@ -441,6 +552,7 @@ void LinkEndpoint::unit_start(const Word& word) {
     uint16_t crc = crc16_ibm3740(word.data(), 14);
     if (word[14] != (crc & 0xff) || word[15] != (crc >> 8)) {
       ++counters_.crc16_errors;
+      count_error();
       nak_cause();
       return;
     }
@@ -461,6 +573,7 @@ void LinkEndpoint::unit_start(const Word& word) {
   }
   ++counters_.framing_errors;
   aligned_ = false;
+  count_error();
   nak_cause();
 }
 

@@ -22,6 +22,8 @@ struct LinkTimers {
   int align_loss = 320;
   int flow_refresh = 256;
   int handshake_timeout = 1536;
+  int err_window = 65536;
+  int err_threshold = 64;
 };
 
 struct EndpointCounters {
@@ -43,9 +45,15 @@ struct EndpointCounters {
   uint64_t retrains = 0;
   uint64_t link_ups = 0;
   uint64_t failures = 0;
+  uint64_t copies = 0;
+  uint64_t cells_copied = 0;
+  uint64_t error_rate_retrains = 0;
+  uint64_t error_rate_failures = 0;
+  uint64_t probation_retrains = 0;
 };
 
 enum class LinkState { kDown, kAlign, kHandshake, kUp, kRetrain };
+const char* link_state_name(LinkState state);
 
 // Control-word helpers shared by the fabric and its self-test
 uint16_t crc16_ibm3740(const uint8_t* bytes, int count);
@@ -61,6 +69,9 @@ class LinkEndpoint {
   std::function<bool(WireCell&)> pull_cell;
   std::function<void(const WireCell&)> deliver;
   std::function<void(std::vector<WireCell>&)> rescue;
+  // Copies of cells the link keeps, handed over at a retrain or at the hold
+  // limit. The link still holds, sends and frees them.
+  std::function<void(std::vector<WireCell>&)> copy;
 
   // Once per cycle, in this order: tick, receive (when a word arrived),
   // transmit (when the strobe allows a word).
@@ -80,6 +91,12 @@ class LinkEndpoint {
   // Called for every Ack or Nak taken while UP, with the Nak's overrun flag
   std::function<void(bool nak, bool overrun)> on_ack;
 
+  // Observers for the recovery printout: a cell starting on the wire (sent
+  // again from the ring when replay is set) and every change of state, with
+  // the cause of a failure or retrain
+  std::function<void(const WireCell& cell, bool replay)> on_cell_sent;
+  std::function<void(LinkState state, const char* cause)> on_state;
+
   bool up() const { return state_ == LinkState::kUp; }
   LinkState state() const { return state_; }
   size_t unacked() const;
@@ -97,9 +114,10 @@ class LinkEndpoint {
 
   static int seq_diff(int a, int b) { return (a - b) & 0xfff; }
 
+  void set_state(LinkState state, const char* cause);
   void bring_up_fresh();
   void enter_up();
-  void start_retrain(bool joined, int peer_id);
+  void start_retrain(bool joined, int peer_id, const char* cause);
   bool consistent(const LmWord& word) const;
   bool seq_in_our_range(int seq) const;
   void handle_lm(const LmWord& word);
@@ -111,6 +129,10 @@ class LinkEndpoint {
   Word control_word(uint8_t unit, int seq_or_flag) const;
   Word lm_word(int step) const;
   void begin_cell(const WireCell& cell);
+  int first_uncopied() const;
+  void copy_uncopied();
+  void count_error();
+  bool within_window(bool valid, uint64_t since) const;
 
   int card_;
   int link_id_;
@@ -132,6 +154,20 @@ class LinkEndpoint {
 
   // Sender
   std::array<WireCell, 64> ring_{};
+  std::array<uint64_t, 64> written_{};
+  uint64_t hold_limit_ = 0;
+  bool copy_mark_ = false;
+  int copy_seq_ = 0;
+
+  // Error rate and probation. The last events are kept across a fresh bring-up.
+  uint64_t errors_ = 0;
+  uint64_t error_window_start_ = 0;
+  bool retrained_ = false;
+  uint64_t last_retrain_ = 0;
+  bool error_failed_ = false;
+  uint64_t last_error_failure_ = 0;
+  bool failed_ = false;
+  uint64_t last_failure_cycle_ = 0;
   int nts_ = 0;
   int ackd_ = 4095;
   int send_seq_ = 0;

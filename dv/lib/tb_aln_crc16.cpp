@@ -93,6 +93,9 @@ int main(int argc, char** argv) {
   }
 
   dut.final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   std::printf("%d control words\n", kControlWords);
   std::printf("PASS lib_crc16\n");
   return 0;

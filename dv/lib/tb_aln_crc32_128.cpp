@@ -124,6 +124,9 @@ int main(int argc, char** argv) {
   }
 
   dut.final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   std::printf("%d single words, %d messages\n", 16 * kWordsPerCount, kMessages);
   std::printf("PASS lib_crc32\n");
   return 0;

@@ -3,6 +3,7 @@
 
 #include <cstdio>
 #include <cstdlib>
+#include <string>
 
 #include "Vtb_link_wrap.h"
 #include "verilated.h"
@@ -208,7 +209,13 @@ Bench::Bench(const BenchConfig& bench_config)
   reset_b = false;
 }
 
-Bench::~Bench() {}
+Bench::~Bench() {
+#if VM_COVERAGE
+  // A test may run several benches, so each writes a file of its own
+  static int written = 0;
+  context->coveragep()->write("coverage_" + std::to_string(written++) + ".dat");
+#endif
+}
 
 void Bench::fail(const std::string& text) {
   if (failures_.size() < 20) {
@@ -244,7 +251,12 @@ void Bench::step_end(int index) {
   bool rx_valid = in.receive(cycle, rx_word);
   if (rx_valid && on_rx) on_rx(index, cycle, rx_word);
   if (rx_valid && check_xoff) track_flow(index, rx_word);
-  if (reset) flow_[index] = FlowTracker{};
+  // After a reset the end takes its peer as XOFF until the first flow word
+  if (reset) {
+    flow_[index] = FlowTracker{};
+    flow_[index].xoff = true;
+    flow_[index].xoff_since = cycle;
+  }
   bool strobe = rng.chance(config.strobe_rate);
   bool pop = pop_now(pop_pattern);
   end->top()->spray_drained_i = since_write_[index] >= 3;
@@ -292,28 +304,36 @@ void Bench::step_end(int index) {
     }
     received.deliver(end->cell_out);
   }
+  // A rescued cell is written again, because its link gave it up. A copy is
+  // kept until the link fails, because the link still delivers the cell, and
+  // on the one link of this bench the copy would only come back to its ring.
   if (end->rescue_taken) {
     SentCell again;
-    if (sent.rescue(end->rescue_out, again)) source.rescued.push_back(again);
+    bool rescued = end->state() == kFailed || end->state() == kDown;
+    if (sent.rescue(end->rescue_out, again)) {
+      if (rescued) {
+        source.rescued.push_back(again);
+      } else {
+        copies_[index].push_back(again);
+      }
+    }
   }
 
   // Life changes: a fresh start at every entry to DOWN
   int state = end->state();
   if (state == kDown && prev_state_[index] != kDown) {
-    // A fresh bring-up forgets the peer's XOFF, which the specification
-    // does not state
-    flow_[index] = FlowTracker{};
+    // The peer's flow state outlives the failure, only the parser resyncs
+    flow_[index].synced = false;
+    flow_[index].remaining = 0;
+    // Copied cells go out again ahead of the rescued ones, which are younger
+    source.rescued.insert(source.rescued.begin(), copies_[index].begin(), copies_[index].end());
+    copies_[index].clear();
     sent.sender_fresh(reset);
     received.receiver_fresh(reset);
     writes_in_life_[index] = 0;
     turnback_check_[index] = -1;
   }
   if (state != kUp && prev_state_[index] == kUp && !reset) turnback_check_[index] = static_cast<int64_t>(cycle) + 4;
-  // Every entry to UP takes the peer as XON
-  if (state == kUp && prev_state_[index] != kUp && flow_[index].xoff) {
-    flow_[index].xoff_spans.emplace_back(flow_[index].xoff_since, cycle);
-    flow_[index].xoff = false;
-  }
   prev_state_[index] = state;
 
   end->rising_edge();
@@ -377,11 +397,12 @@ void Bench::check_end(int index) {
   }
 
   // Freed only once the far end has the cell: ACKD_SEQ may not pass what the
-  // far receiver has accepted (passed up, or held in its four cell buffers).
+  // far receiver has accepted (passed up, held in its four cell slots, or
+  // waiting in its FIFO of 256 words, at most 64 cells of four words).
   if (check_ack_limit) {
     long limit = sent.acked_limit();
     if (limit >= 0) {
-      int slack = (index == 0 && endpoint) ? 0 : 4;
+      int slack = (index == 0 && endpoint) ? 0 : 4 + 64;
       int allowed = static_cast<int>((limit - 1 + slack) & kSeqMask);
       int ahead = seq_diff(acked, allowed);
       if (ahead >= 1 && ahead < 2048) {
@@ -444,6 +465,7 @@ void Bench::step() {
       a_sent.receiver_fresh(false);
     }
   }
+  if (after_step) after_step();
   context->timeInc(1);
   ++cycle;
 }

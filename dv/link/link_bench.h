@@ -114,6 +114,8 @@ class Bench {
   bool check_xoff = false;
   // Words as they reach an RTL receiver (0 is A, 1 is B)
   std::function<void(int end, uint64_t cycle, const Word& word)> on_rx;
+  // Called at the end of every cycle, before the cycle count moves on
+  std::function<void()> after_step;
 
  private:
   void step_end(int index);
@@ -140,6 +142,8 @@ class Bench {
   double write_rate_[2] = {1.0, 1.0};
   uint64_t write_phase_end_[2] = {0, 0};
   uint64_t endpoint_failures_ = 0;
+  // Cells copied in the current life of each RTL end
+  std::vector<SentCell> copies_[2];
 };
 
 }  // namespace linktb

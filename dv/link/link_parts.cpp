@@ -1,6 +1,7 @@
 // Wire helpers, the faulty channel and the scoreboard
 #include <zlib.h>
 
+#include <algorithm>
 #include <cstdio>
 
 #include "link_tb.h"
@@ -197,10 +198,11 @@ void Scoreboard::sender_fresh(bool lost_allowed_before) {
 
 void Scoreboard::receiver_fresh(bool lost_allowed_before) {
   if (lost_allowed_before && paired_ >= 0) lives_[static_cast<size_t>(paired_)].acked_loss_allowed = true;
-  // A receiver that failed may still hold up to two accepted cells, which
-  // leave after the failure. A reset empties its buffers.
+  // A receiver that failed may still hold accepted cells, four in its slots
+  // and up to 64 in its FIFO, which leave after the failure. A reset empties
+  // its buffers.
   previous_ = lost_allowed_before ? -1 : paired_;
-  previous_left_ = 2;
+  previous_left_ = 4 + 64;
   paired_ = -1;
 }
 
@@ -312,9 +314,18 @@ bool Scoreboard::rescue(const WireCell& cell, SentCell& again) {
   size_t target = lives_.size() - 1;
   if (target > 0 && lives_[target].cells.empty() && lives_[target].rescue_start < 0) --target;
   Life& life = lives_[target];
-  if (life.rescue_start < 0) {
+  if (life.handed.size() < life.cells.size()) life.handed.resize(life.cells.size(), false);
+
+  // A copy or rescue hands back cells in sequence order. It goes on from the
+  // cell after the last one handed back, or starts a new run further on,
+  // after cells that were acknowledged in between.
+  size_t next = life.rescue_next;
+  while (next < life.cells.size() && life.cells[next].rescue_drop) ++next;
+  bool continues = life.rescue_start >= 0 && next < life.cells.size() && same_content(cell, life.cells[next].image, false);
+  if (!continues) {
     int seq = static_cast<int>(aln::get_bits(cell.bytes.data(), 16, 12));
     size_t from = life.cells.size() > kRingSlots ? life.cells.size() - kRingSlots : 0;
+    from = std::max(from, life.rescue_next);
     long found = -1;
     for (size_t i = from; i < life.cells.size(); ++i) {
       if (static_cast<int>(i & kSeqMask) == seq && same_content(cell, life.cells[i].image, false)) {
@@ -323,22 +334,18 @@ bool Scoreboard::rescue(const WireCell& cell, SentCell& again) {
       }
     }
     if (found < 0) {
-      fail("rescued cell matches none of the last 64 written (link_seq " + std::to_string(seq) + ")\n  " +
-           aln::hex_cell(cell));
+      fail("handed-back cell matches none of the last 64 written after index " + std::to_string(life.rescue_next) +
+           " (link_seq " + std::to_string(seq) + ")\n  " + aln::hex_cell(cell));
       return false;
     }
     life.rescue_start = found;
-    life.rescue_next = static_cast<size_t>(found);
+    next = static_cast<size_t>(found);
+    ++runs_;
   }
-  while (life.rescue_next < life.cells.size() && life.cells[life.rescue_next].rescue_drop) ++life.rescue_next;
-  if (life.rescue_next >= life.cells.size() || !same_content(cell, life.cells[life.rescue_next].image, false)) {
-    fail("rescued cell out of order, expected index " + std::to_string(life.rescue_next) + "\n  " +
-         aln::hex_cell(cell));
-    return false;
-  }
-  again = life.cells[life.rescue_next];
+  again = life.cells[next];
   again.image = cell;
-  ++life.rescue_next;
+  life.handed[next] = true;
+  life.rescue_next = next + 1;
   ++rescued_;
   ++rescued_count_[again.uid];
   return true;
@@ -350,7 +357,7 @@ void Scoreboard::check_drained(bool require_all) {
     bool last = index + 1 == lives_.size();
     for (size_t i = 0; i < life.cells.size(); ++i) {
       if (life.cells[i].skip || i < life.delivered) continue;
-      bool rescued = life.rescue_start >= 0 && static_cast<long>(i) >= life.rescue_start && i < life.rescue_next;
+      bool rescued = i < life.handed.size() && life.handed[i];
       if (rescued || life.lost_allowed) continue;
       if (life.acked_loss_allowed && (life.rescue_start < 0 || static_cast<long>(i) < life.rescue_start)) continue;
       if (last && !require_all) continue;

@@ -173,6 +173,8 @@ class Scoreboard {
   uint64_t delivered() const { return delivered_; }
   uint64_t written() const { return written_; }
   uint64_t rescued() const { return rescued_; }
+  // Runs of cells handed back, each a copy or a rescue
+  uint64_t runs() const { return runs_; }
   size_t life() const { return lives_.size() - 1; }
   // Cells written in the current life and not yet delivered
   size_t outstanding() const;
@@ -186,8 +188,9 @@ class Scoreboard {
   struct Life {
     std::vector<SentCell> cells;
     size_t delivered = 0;  // cells before this index reached the receiver or were skipped
-    long rescue_start = -1;
+    long rescue_start = -1;  // first cell of the latest run handed back
     size_t rescue_next = 0;
+    std::vector<bool> handed;  // cells handed back by a copy or a rescue
     bool lost_allowed = false;        // the sender was reset, its ring is gone
     bool acked_loss_allowed = false;  // the receiver was reset with acknowledged cells inside
   };
@@ -205,6 +208,7 @@ class Scoreboard {
   uint64_t delivered_ = 0;
   uint64_t written_ = 0;
   uint64_t rescued_ = 0;
+  uint64_t runs_ = 0;
 };
 
 // A unit seen leaving a transmitter

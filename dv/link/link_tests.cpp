@@ -3,6 +3,8 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <deque>
+#include <map>
 
 #include "link_bench.h"
 
@@ -821,8 +823,9 @@ Result overrun(const std::string& seed) {
   bench.run(1000);
   bench.drain(20000);
 
-  // With all four buffers full a malformed or null cell in sequence is still
-  // taken, because it needs no buffer, and the good cell behind it overruns
+  // With the four slots and the 256-word FIFO full a malformed or null cell in
+  // sequence is still taken, because it needs no room, and the good cell
+  // behind it overruns
   bench.far_source.generate = false;
   bench.a_source.generate = false;
   bench.a_pop.hold = true;
@@ -841,20 +844,176 @@ Result overrun(const std::string& seed) {
   uint64_t malformed_count = bench.a->lrx_event(kRxMalformed);
   uint64_t null_count = bench.a->lrx_event(kRxNullCell);
   uint64_t overruns = bench.a->lrx_event(kRxOverrun);
-  queue_cells(bench, bench.far_source, 4, good);
+  queue_cells(bench, bench.far_source, 4 + 64, good);
   queue_cells(bench, bench.far_source, 1, malformed);
   queue_cells(bench, bench.far_source, 1, null_only);
   queue_cells(bench, bench.far_source, 1, good);
-  bench.run(300);
+  bench.run(1200);
   expect(bench, bench.a->lrx_event(kRxMalformed) == malformed_count + 1, "the malformed cell taken with full buffers");
   expect(bench, bench.a->lrx_event(kRxNullCell) == null_count + 1, "the null cell taken with full buffers");
-  expect(bench, bench.a->next_rcv_seq() == ((nrs + 6) & kSeqMask), "NEXT_RCV_SEQ past the four buffered cells and both "
-         "dropped ones");
+  expect(bench, bench.a->next_rcv_seq() == ((nrs + 4 + 64 + 2) & kSeqMask),
+         "NEXT_RCV_SEQ past the four held cells, the 64 in the FIFO and both dropped ones");
   expect(bench, bench.a->lrx_event(kRxOverrun) > overruns, "the good cell behind them to overrun");
   bench.a_pop.hold = false;
   bench.a_to_far.filter = nullptr;
   bench.drain(20000);
   return finish(bench);
+}
+
+// Short cells at the full link rate while A's head is held. The receive FIFO
+// covers the XOFF round trip up to the largest fabric latency of the
+// specification, so a far end that honours XOFF never overruns it.
+
+// Words of cells A has accepted and not yet passed up, beyond the four held
+// ones, followed from NEXT_RCV_SEQ and the cells delivered
+struct WaitingWords {
+  std::deque<int> lengths;
+  int last_nrs = 0;
+  size_t accepted = 0;
+  uint64_t delivered = 0;
+  int peak = 0;
+  void start(Bench& bench) {
+    const std::vector<SentCell>& cells = bench.far_sent.life_cells();
+    lengths.clear();
+    last_nrs = bench.a->next_rcv_seq();
+    accepted = cells.size() - static_cast<size_t>(seq_diff(static_cast<int>(cells.size()), last_nrs));
+    long first = bench.far_sent.acked_limit();
+    for (size_t index = first < 0 ? accepted : static_cast<size_t>(first); index < accepted; ++index) {
+      if (!cells[index].skip) lengths.push_back(cells[index].image.len_words);
+    }
+    delivered = bench.far_sent.delivered();
+  }
+  void update(Bench& bench) {
+    int nrs = bench.a->next_rcv_seq();
+    const std::vector<SentCell>& cells = bench.far_sent.life_cells();
+    for (int step = seq_diff(nrs, last_nrs); step > 0; --step, ++accepted) {
+      if (accepted < cells.size() && !cells[accepted].skip) lengths.push_back(cells[accepted].image.len_words);
+    }
+    last_nrs = nrs;
+    for (; delivered < bench.far_sent.delivered(); ++delivered) {
+      if (!lengths.empty()) lengths.pop_front();
+    }
+    int words = 0;
+    for (size_t index = 4; index < lengths.size(); ++index) words += lengths[index];
+    peak = std::max(peak, words);
+  }
+};
+
+Result xoff_round_trip(const std::string& seed, int fabric_latency, bool far_is_rtl) {
+  BenchConfig config = base_config("xoff_round_trip", seed, far_is_rtl);
+  config.latency = fabric_latency / 2;
+  Bench bench(config);
+  // A fabric element may start a cell up to 16 cycles after our XOFF word
+  // reached it, which a later arrival of every word from A stands for
+  bench.a_to_far.latency = config.latency + 16;
+  follow_xoff(bench);
+  bench.far_source.mix = CellMix{};
+  bench.far_source.mix.small_only = true;
+  bench.a_source.mix = CellMix{};
+  bench.a_source.mix.full_only = true;
+  int xoff_words = 0;
+  bench.a->on_unit = [&](const TxUnit& unit) {
+    if (unit.type == aln::kUnitFlow && (unit.first[1] & 1)) ++xoff_words;
+  };
+  if (!bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up")) return finish(bench);
+  bench.run(500);
+
+  WaitingWords waiting;
+  waiting.start(bench);
+  auto run = [&](uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && !bench.failed(); ++i) {
+      bench.step();
+      waiting.update(bench);
+    }
+  };
+  auto counts = [&]() {
+    uint64_t far_naks = far_is_rtl ? bench.b->lrx_event(kRxNakSent) : bench.endpoint->counters().naks_sent;
+    return bench.a->lrx_event(kRxOverrun) + bench.a->lrx_event(kRxNakSent) + far_naks;
+  };
+
+  // Long holds of A's head, short cells from the far end
+  for (int round = 0; round < 4; ++round) {
+    bench.a_pop.hold = true;
+    run(3000);
+    bench.a_pop.hold = false;
+    run(1500);
+  }
+  int short_peak = waiting.peak;
+
+  // A merge slower than the arrivals: the FIFO swings between XON and XOFF
+  bench.a_pop.rate = 0.05;
+  run(8000);
+  bench.a_pop.rate = 1.0;
+
+  // Full cells from the far end, so the unit in progress there is long. A
+  // full ring of them already waits about 1,100 cycles at the link rate, so
+  // these holds are shorter to stay clear of the cell age limit.
+  bench.far_source.mix.small_only = false;
+  bench.far_source.mix.full_only = true;
+  for (int round = 0; round < 2; ++round) {
+    bench.a_pop.hold = true;
+    run(2000);
+    bench.a_pop.hold = false;
+    run(1500);
+  }
+
+  // At F = 100 the FIFO also covers one lost XOFF word, which the repeat
+  // under XOFF replaces
+  int dropped_xoff = 0;
+  if (fabric_latency <= 100) {
+    bench.far_source.mix.full_only = false;
+    bench.far_source.mix.small_only = true;
+    for (int round = 0; round < 3; ++round) {
+      bool armed = true;
+      bench.a_to_far.filter = [&armed, &dropped_xoff](const Word& first, int) {
+        UnitFault fault;
+        if (armed && first[0] == aln::kUnitFlow && (first[1] & 1)) {
+          fault.fault = Fault::kDropUnit;
+          armed = false;
+          ++dropped_xoff;
+        }
+        return fault;
+      };
+      bench.a_pop.hold = true;
+      run(3000);
+      bench.a_to_far.filter = nullptr;
+      bench.a_pop.hold = false;
+      run(1500);
+    }
+  }
+
+  printf("F = %d: %d XOFF words, %d of them dropped, waiting words peak %d with short cells, %d overall, of 256\n",
+         fabric_latency, xoff_words, dropped_xoff, short_peak, waiting.peak);
+  expect(bench, xoff_words >= 8, "XOFF at every hold, seen " + std::to_string(xoff_words));
+  expect(bench, bench.a->lrx_event(kRxOverrun) == 0,
+         "no overrun, counted " + std::to_string(bench.a->lrx_event(kRxOverrun)));
+  expect(bench, counts() == 0, "no Nak in either direction");
+  expect(bench, bench.a->lmgr_event(kMgrRetrain) == 0 && bench.a->lmgr_event(kMgrLinkFailed) == 0,
+         "no retrain and no failure");
+  if (!bench.drain(30000)) return finish(bench);
+
+  // The link goes dark in the middle of a cell while the FIFO is in use. The
+  // cell still arriving is taken back when A restarts, and every accepted
+  // cell still leaves once the head is released.
+  bench.a_pop.hold = true;
+  bench.far_source.generate = true;
+  bench.a_source.generate = true;
+  run(400);
+  bench.far_to_a.blackout = true;
+  run(50);
+  bench.a_pop.hold = false;
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > 0; }, 2000, "A to fail on the dark link");
+  bench.far_to_a.blackout = false;
+  bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the dark link");
+  bench.run(2000);
+  bench.drain(30000);
+  return finish(bench);
+}
+
+Result xoff_round_trip_both(const std::string& seed, int fabric_latency) {
+  Result result = xoff_round_trip(seed, fabric_latency, false);
+  if (!result.pass) return result;
+  return xoff_round_trip(seed + "/rtl", fabric_latency, true);
 }
 
 // Double-bit ECC errors in each word of a leaving cell
@@ -878,8 +1037,13 @@ Result ring_ecc(const std::string& seed) {
   bench.far_to_a.filter = drop_types({aln::kUnitFlow});
   bench.run(2 * config.latency + 20);
 
-  // Holds a cell in the ring under XOFF and flips bits of one of its words
+  // Holds a cell in the ring under XOFF and flips bits of one of its words.
+  // Rescued cells written again go out first, because a ring with more than
+  // a full cell unsent shows full and takes no further write.
   auto hold_and_flip = [&](int word, int bits, bool skip) {
+    bench.run_until([&]() { return bench.a_source.rescued.empty() && bench.a_source.queued.empty(); }, 2000,
+                    "the rescued cells written again");
+    bench.run(40);
     inject_to_a(bench, flow_word(true));
     bench.run_until([&]() { return bench.a->xoff(); }, 40, "XOFF");
     size_t before = bench.a_sent.life_cells().size();
@@ -1638,14 +1802,19 @@ Result error_rate_fail(const std::string& seed) {
          "failure cause 8 in UP, detail " + std::to_string(bench.a->failure_detail));
   expect(bench, (bench.a->failure_detail >> 16) == 100u, "the failure counted for damping");
 
-  // Back fresh and still within the window of that failure, where a quarter
-  // of the threshold, rounded up to one error, is enough
+  // Back fresh and still within the window of that failure. The threshold is
+  // the same as before the failure, and its crossing fails the link again.
   bench.run_until([&]() { return bench.a->state() == kDown; }, 2000, "DOWN after the failure");
   bench.run_until([&]() { return bench.both_up(); }, 9000, "fresh bring-up");
   bench.run(100);
   bad_ack();
+  bench.run(40);
+  bad_ack();
+  bench.run(100);
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 1 && bench.a->up(), "no failure below the threshold");
+  bad_ack();
   bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) == 2; }, 200,
-                  "a failure on the first error after the fresh bring-up");
+                  "a failure on the third error after the fresh bring-up");
   expect(bench, bench.a->lmgr_event(kMgrRetrainErrorRate) == 1 && cause() == 8, "again cause 8 without a retrain");
 
   // Once a whole window has passed, a crossing retrains again
@@ -1656,6 +1825,316 @@ Result error_rate_fail(const std::string& seed) {
   expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 2, "no failure after the window");
   bench.run_until([&]() { return bench.both_up(); }, 9000, "UP after the last retrain");
   bench.drain(20000);
+  return finish(bench);
+}
+
+// Hold limit and copies. HoldWatch follows every cell of one RTL end from its
+// write to its Ack or to its hand-back by a copy or a rescue.
+
+uint64_t hold_limit(const aln::LinkTimers& timers) {
+  return static_cast<uint64_t>((timers.replay_timeout + timers.ack_latency) / 2 + 64);
+}
+
+// From the write to the start of the copy (8-cycle steps and the registers),
+// the wait for the unit being sent, then 64 cells read one a cycle with the
+// reader's pipeline
+uint64_t hold_bound(const aln::LinkTimers& timers) { return hold_limit(timers) + 16 + 3 + 32 + 70; }
+
+struct HoldWatch {
+  Bench& bench;
+  RtlEnd& end;
+  uint64_t bound;
+  std::map<int, uint64_t> waiting;  // uncopied and unacknowledged cells by sequence
+  std::map<int, uint64_t> written;  // write cycle of every cell of the life
+  int nts = 0;
+  int acked = kSeqMask;
+  int last_handed = -1;
+  uint64_t last_handed_cycle = 0;
+  std::vector<int> run_starts;
+  std::vector<uint64_t> run_cycles;
+  std::vector<int> handed;
+  uint64_t worst = 0;
+  uint64_t held_since = 0;  // first cycle in UP showing full to the spray
+  uint64_t retrain_at = 0;  // last entry to RETRAIN
+  int last_state = kDown;
+  bool reported = false;
+
+  HoldWatch(Bench& b, RtlEnd& e, uint64_t limit) : bench(b), end(e), bound(limit) {}
+
+  void settle(int seq, uint64_t cycle) {
+    auto it = waiting.find(seq);
+    if (it == waiting.end()) return;
+    worst = std::max(worst, cycle - it->second);
+    waiting.erase(it);
+  }
+  uint64_t write_cycle(int seq) const {
+    auto it = written.find(seq & kSeqMask);
+    return it == written.end() ? 0 : it->second;
+  }
+  void step() {
+    uint64_t cycle = bench.cycle;
+    if (end.state() == kRetrain && last_state != kRetrain) retrain_at = cycle;
+    last_state = end.state();
+    if (end.rescue_taken) {
+      int seq = static_cast<int>(aln::get_bits(end.rescue_out.bytes.data(), 16, 12));
+      // A run ends at a gap in sequence or in time
+      if (last_handed < 0 || seq != ((last_handed + 1) & kSeqMask) || cycle > last_handed_cycle + 64) {
+        run_starts.push_back(seq);
+        run_cycles.push_back(cycle);
+      }
+      last_handed = seq;
+      last_handed_cycle = cycle;
+      handed.push_back(seq);
+      settle(seq, cycle);
+    }
+    if (end.state() == kDown) {
+      // The rescue has read every cell of the life, and the last two may
+      // still wait in the reader's output
+      for (auto& entry : waiting) worst = std::max(worst, cycle - entry.second);
+      waiting.clear();
+      written.clear();
+      nts = 0;
+      acked = kSeqMask;
+      last_handed = -1;
+      return;
+    }
+    for (int n = end.next_transmit_seq(); nts != n; nts = (nts + 1) & kSeqMask) {
+      waiting[nts] = cycle;
+      written[nts] = cycle;
+    }
+    for (int a = end.acked_seq(); acked != a;) {
+      acked = (acked + 1) & kSeqMask;
+      settle(acked, cycle);
+    }
+    if (end.up() && end.full()) {
+      if (held_since == 0) held_since = cycle;
+    } else {
+      held_since = 0;
+    }
+    for (const auto& entry : waiting) {
+      if (cycle - entry.second > bound && !reported) {
+        reported = true;
+        bench.fail(end.name() + ": cell " + std::to_string(entry.first) + " written at cycle " +
+                   std::to_string(entry.second) + " neither acknowledged nor handed back after " +
+                   std::to_string(bound) + " cycles");
+      }
+    }
+  }
+};
+
+// A cell left unacknowledged is copied at the hold limit while the link
+// stays UP, and the next copy starts at the copy mark
+Result hold_copy(const std::string& seed) {
+  BenchConfig config = base_config("hold_copy", seed, false);
+  config.latency = 20;
+  config.rescue_ready_rate = 1.0;
+  Bench bench(config);
+  follow_xoff(bench);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  CellMix full;
+  full.full_only = true;
+  UnitLog log;
+  log.attach(*bench.a);
+  const uint64_t limit = hold_limit(config.timers);
+  HoldWatch watch(bench, *bench.a, hold_bound(config.timers));
+  uint64_t down_at = 0;
+  bench.after_step = [&]() {
+    watch.step();
+    if (watch.held_since != 0 && down_at == 0) down_at = watch.held_since;
+  };
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  queue_cells(bench, bench.a_source, 4, full);
+  bench.drain(5000);
+  uint64_t retrains = bench.a->lmgr_event(kMgrRetrain);
+  uint64_t failures = bench.a->lmgr_event(kMgrLinkFailed);
+
+  // Ten cells out and no Ack or Nak back
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  int first = (bench.a->acked_seq() + 1) & kSeqMask;
+  int last = (first + 9) & kSeqMask;
+  log.units.clear();
+  queue_cells(bench, bench.a_source, 10, full);
+  bench.run_until([&]() { return log.count(aln::kUnitData, last) > 0; }, 600, "ten cells sent");
+  uint64_t written = watch.write_cycle(first);
+  down_at = 0;
+  bench.run_until([&]() { return watch.run_starts.size() >= 1; }, limit + 200, "the first copy");
+  if (bench.failed()) return finish(bench);
+  uint64_t handed = watch.run_cycles[0] - written;
+  expect(bench, watch.run_starts[0] == first, "the copy to start at ACKD_SEQ + 1 (" + std::to_string(first) +
+                                                  "), started at " + std::to_string(watch.run_starts[0]));
+  expect(bench, down_at >= written + limit - 8 && down_at <= written + limit + 19,
+         "the link full to the spray between HOLD_LIMIT - 8 and + 19 cycles after the write, came " +
+             std::to_string(down_at - written) + " cycles after it");
+  expect(bench, handed >= limit - 8 + 32 && handed <= limit + 19 + 32 + 6,
+         "the first copied cell handed back 32 cycles after the hold, came " + std::to_string(handed) +
+             " cycles after the write");
+  uint64_t copy_start = watch.run_cycles[0];
+  bench.run_until([&]() { return watch.handed.size() >= 10; }, 200, "ten cells copied");
+  uint64_t copy_end = bench.cycle;
+  for (int i = 0; i < 10 && i < static_cast<int>(watch.handed.size()); ++i) {
+    expect(bench, watch.handed[static_cast<size_t>(i)] == ((first + i) & kSeqMask), "the copy in sequence order");
+  }
+  // The spray takes every copied cell at once here, so the read-out ends
+  // with the last hand-back
+  const TxUnit* early = log.first_cell_after(down_at + 8);
+  expect(bench, early == nullptr || early->cycle + 3 >= copy_end,
+         "no cell started while the copy was read, one started " +
+             std::to_string(early ? static_cast<long long>(early->cycle) - static_cast<long long>(copy_start) : 0) +
+             " cycles after the copy began");
+  expect(bench, bench.a->up() && bench.a->lmgr_event(kMgrRetrain) == retrains, "A to stay UP without a retrain");
+
+  // Five more cells, not acknowledged either. Only they are copied next,
+  // from the copy mark on.
+  int mark = (first + 10) & kSeqMask;
+  queue_cells(bench, bench.a_source, 5, full);
+  bench.run_until([&]() { return watch.run_starts.size() >= 2; }, limit + 400, "a second copy");
+  if (!bench.failed()) {
+    expect(bench, watch.run_starts[1] == mark, "the second copy to start at the copy mark " + std::to_string(mark) +
+                                                   ", started at " + std::to_string(watch.run_starts[1]));
+  }
+
+  // A spray that takes no copied cell ends the copy early, and the link
+  // starts cells again. At most the reader's output of two cells and one
+  // read in flight leave once the spray takes cells again.
+  bench.run_until([&]() { return !bench.a->full(); }, 400, "the second copy to end");
+  bench.config.rescue_ready_rate = 0.0;
+  int third = (mark + 5) & kSeqMask;
+  queue_cells(bench, bench.a_source, 5, full);
+  bench.run_until([&]() { return log.count(aln::kUnitData, (third + 4) & kSeqMask) > 0; }, 600, "five more cells sent");
+  size_t handed_before = watch.handed.size();
+  bench.run_until([&]() { return bench.a->full(); }, limit + 100, "a third copy");
+  uint64_t stalled = bench.cycle;
+  bench.run_until([&]() { return !bench.a->full(); }, 32 + 16 + 40, "the stalled copy to end early");
+  expect(bench, watch.handed.size() == handed_before, "no hand-back while the spray takes none");
+  printf("hold: a copy the spray did not take ended %llu cycles after it began\n",
+         static_cast<unsigned long long>(bench.cycle - stalled));
+  bench.config.rescue_ready_rate = 1.0;
+  bench.run(20);
+  expect(bench, watch.handed.size() - handed_before <= 3,
+         "at most three cells of the early-ended copy handed back, saw " +
+             std::to_string(watch.handed.size() - handed_before));
+  bench.far_to_a.filter = nullptr;
+  bench.drain(20000);
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == failures, "no failure");
+  printf("hold: first copy %llu cycles after the write, longest wait of a cell %llu cycles\n",
+         static_cast<unsigned long long>(handed), static_cast<unsigned long long>(watch.worst));
+  return finish(bench);
+}
+
+// Every retrain copies the uncopied cells at once. A retrain that completes
+// before its copy has been read keeps the cells held and the link out of the
+// spray until the copy ends.
+Result retrain_copy(const std::string& seed) {
+  BenchConfig config = base_config("retrain_copy", seed, false);
+  config.latency = 20;
+  // Slow enough that the retrain completes first, and never 16 cycles without
+  // a take, which would end the copy early
+  config.rescue_ready_rate = 0.4;
+  Bench bench(config);
+  follow_xoff(bench);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  DampConfig damp;
+  damp.err_window = 100000;
+  damp.err_threshold = 3;
+  bench.a->set_damping(damp);
+  CellMix small;
+  small.small_only = true;
+  UnitLog log;
+  log.attach(*bench.a);
+  HoldWatch watch(bench, *bench.a, 100000);
+  bench.after_step = [&]() { watch.step(); };
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  queue_cells(bench, bench.a_source, 4, small);
+  bench.drain(5000);
+
+  // Thirty short cells out without Acks, then three bad Acks retrain A for
+  // the error rate well before the hold limit
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  int first = (bench.a->acked_seq() + 1) & kSeqMask;
+  int last = (first + 29) & kSeqMask;
+  log.units.clear();
+  queue_cells(bench, bench.a_source, 30, small);
+  bench.run_until([&]() { return log.count(aln::kUnitData, last) > 0; }, 600, "thirty cells sent");
+  for (int i = 0; i < 3; ++i) {
+    inject_to_a(bench, flip_bit(ack_word(bench.a->next_rcv_seq()), 40));
+    bench.run(10);
+  }
+  bench.run_until([&]() { return bench.a->state() == kRetrain; }, 100, "the error-rate retrain");
+  uint64_t entered = watch.retrain_at;
+  expect(bench, entered - watch.write_cycle(first) < hold_limit(config.timers) - 8,
+         "the retrain before the hold limit");
+  bench.run_until([&]() { return watch.run_starts.size() >= 1; }, 400, "the copy of the retrain");
+  if (bench.failed()) return finish(bench);
+  expect(bench, watch.run_starts[0] == first, "the copy to start at ACKD_SEQ + 1");
+  expect(bench, watch.run_cycles[0] >= entered + 32,
+         "the copy read after the 32-cycle wait, read " + std::to_string(watch.run_cycles[0] - entered) +
+             " cycles after the retrain");
+
+  // The endpoint joins and the retrain completes while the copy is slow
+  bench.run_until([&]() { return bench.a->up(); }, 3000, "A in UP after the retrain");
+  uint64_t up_at = bench.cycle;
+  expect(bench, watch.handed.size() < 30, "the retrain to complete before the copy ends");
+  // The reader ends when it has read the last cell, and its output holds two
+  // cells, so no cell may start before the 28th hand-back
+  bench.run_until([&]() { return watch.handed.size() >= 28; }, 3000, "the copy to be read");
+  uint64_t read_end = bench.cycle;
+  bench.run_until([&]() { return watch.handed.size() >= 30; }, 3000, "the copy to end");
+  const TxUnit* early = log.first_cell_after(entered + 8);
+  expect(bench, early == nullptr || early->cycle + 3 >= read_end,
+         "no cell started before the copy was read, one started " +
+             std::to_string(early ? static_cast<long long>(read_end) - static_cast<long long>(early->cycle) : 0) +
+             " cycles before its 28th cell was handed back");
+  expect(bench, up_at < read_end, "A in UP while the copy is read");
+  for (int i = 0; i < 30 && i < static_cast<int>(watch.handed.size()); ++i) {
+    expect(bench, watch.handed[static_cast<size_t>(i)] == ((first + i) & kSeqMask), "the copy in sequence order");
+  }
+
+  // The replay after the retrain then sends the same cells again, and the
+  // receiver takes them as the link's own
+  bench.run_until([&]() { return log.first_cell_after(up_at) != nullptr; }, 400, "the replay after the copy");
+  const TxUnit* replay = log.first_cell_after(up_at);
+  if (replay) expect(bench, replay->seq == first, "the replay to start at ACKD_SEQ + 1");
+  bench.far_to_a.filter = nullptr;
+  bench.drain(20000);
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0, "no failure");
+  return finish(bench);
+}
+
+// Two RTL ends through a burst that corrupts a fifth of the units both ways.
+// Every cell of either end is acknowledged or handed back within the hold
+// bound of its write, whether its link retrains, fails or keeps Nak'ing.
+Result hold_burst(const std::string& seed) {
+  BenchConfig config = base_config("hold_burst", seed, true);
+  config.latency = 50;
+  config.rescue_ready_rate = 1.0;
+  Bench bench(config);
+  DampConfig damp;
+  damp.penalty = 0;
+  damp.err_threshold = 16;
+  bench.a->set_damping(damp);
+  bench.b->set_damping(damp);
+  const uint64_t bound = hold_bound(config.timers);
+  HoldWatch watch_a(bench, *bench.a, bound);
+  HoldWatch watch_b(bench, *bench.b, bound);
+  bench.after_step = [&]() {
+    watch_a.step();
+    watch_b.step();
+  };
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(3000);
+  bench.a_to_far.unit_error_rate = 0.2;
+  bench.far_to_a.unit_error_rate = 0.2;
+  bench.run(3000);
+  bench.a_to_far.unit_error_rate = 0.0;
+  bench.far_to_a.unit_error_rate = 0.0;
+  bench.run_until([&]() { return bench.both_up(); }, 20000, "both ends UP after the burst");
+  bench.run(2000);
+  bench.drain(30000);
+  printf("hold burst: longest wait of a cell %llu (A) and %llu (B) cycles against %llu, copies %zu and %zu\n",
+         static_cast<unsigned long long>(watch_a.worst), static_cast<unsigned long long>(watch_b.worst),
+         static_cast<unsigned long long>(bound), watch_a.run_starts.size(), watch_b.run_starts.size());
   return finish(bench);
 }
 
@@ -1733,6 +2212,9 @@ Result model_stale_train_ack(const std::string& seed) {
   inject_to_a(bench, train_ack(true, kPeerId, first_id));
   b.until([&]() { return bench.a->up(); }, 200, "A in UP on B's LmTrainAck");
   b.until([&]() { return b.last_training(2) != nullptr; }, 100, "A's LmConfirm");
+  // B enters UP on that LmConfirm and sends its flow state, which A waits
+  // for after its reset
+  inject_to_a(bench, flow_word(false));
 
   // Step 5: cell 0
   CellMix small;
@@ -1792,6 +2274,8 @@ Result model_id_after_reset(const std::string& seed) {
   inject_to_a(bench, aln::make_align_word());
   inject_to_a(bench, train_ack(true, kPeerId, first_id));
   b.until([&]() { return bench.a->up(); }, 200, "A in UP on B's LmTrainAck");
+  b.until([&]() { return b.last_training(2) != nullptr; }, 100, "A's LmConfirm");
+  inject_to_a(bench, flow_word(false));
   CellMix small;
   small.small_only = true;
   queue_cells(bench, bench.a_source, 1, small);
@@ -1855,8 +2339,15 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_enable", {"switch", link_enable}},
       {"link_tb_training", {"dance-card", training_words}},
       {"link_tb_xoff_hold", {"red-light", xoff_hold}},
+      {"link_tb_xoff_f100",
+       {"long-queue", [](const std::string& seed) { return xoff_round_trip_both(seed, 100); }}},
+      {"link_tb_xoff_f157",
+       {"far-shore", [](const std::string& seed) { return xoff_round_trip_both(seed, 157); }}},
       {"link_tb_damping", {"shock-absorber", flap_damping}},
       {"link_tb_error_rate", {"static-burst", error_rate}},
+      {"link_tb_hold_copy", {"long-wait", hold_copy}},
+      {"link_tb_retrain_copy", {"carbon-copy", retrain_copy}},
+      {"link_tb_hold_burst", {"hailstorm", hold_burst}},
       {"link_tb_model_stale_ack", {"echo-chamber", model_stale_train_ack}},
       {"link_tb_model_id_reset", {"short-memory", model_id_after_reset}},
   };

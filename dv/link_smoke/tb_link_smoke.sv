@@ -914,7 +914,8 @@ module tb_link_smoke;
 
   // The merge behind B stops for far longer than four replay timeouts. A
   // must hold new and replayed cells alike and neither replay by timer nor
-  // retrain, and the overrun Naks of B must say so.
+  // retrain. B's receive FIFO covers the XOFF round trip, so nothing overruns
+  // and no Nak is sent.
   task automatic run_xoff();
     int unsigned replays_before;
     int unsigned overrun_naks_before;
@@ -930,11 +931,8 @@ module tb_link_smoke;
     end
     stall_b = 1'b0;
     drain();
-    if (nak_sent_overrun_b == 0) fail("no overrun happened, the case was not reached");
-    if (nak_sent_b != nak_sent_overrun_b) fail("B sent a Nak without the overrun flag");
-    if (nak_received_overrun_a != nak_sent_overrun_b) begin
-      fail("A counted a different number of overrun Naks than B sent");
-    end
+    if (overruns_b != 0) fail($sformatf("%0d overruns at B under XOFF", overruns_b));
+    if (nak_sent_b != 0) fail($sformatf("B sent %0d Naks on a clean link", nak_sent_b));
     if (retrains_a + retrains_b != 0) fail("a retrain was started");
     if (failures_a + failures_b != 0) fail("a link failed");
   endtask

@@ -28,16 +28,14 @@ SIM_ARGS_sim_link_flap := --seed 2107 --link-flap 13@18000:500:1500:3 \
   --expect-damped 13@23000:34000 --cycles 34000
 # One link corrupts a fifth of its units for 3,000 cycles, enough for the
 # error-rate retrain at a threshold of 16 per window
-SIM_ARGS_sim_link_err_burst := --seed 2108 --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 \
-  --expect-retrain 15 --cycles 34000
+SIM_ERR_BURST_ARGS := --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 --expect-retrain 15 \
+  --cycles 34000
+SIM_ARGS_sim_link_err_burst := --seed 2108 $(SIM_ERR_BURST_ARGS)
 # The same burst on other seeds. Which of them meet the recovery bound
 # depends on when in the burst link 15 retrains or fails.
-SIM_ARGS_sim_link_err_burst_2203 := --seed 2203 --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 \
-  --expect-retrain 15 --cycles 34000
-SIM_ARGS_sim_link_err_burst_2204 := --seed 2204 --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 \
-  --expect-retrain 15 --cycles 34000
-SIM_ARGS_sim_link_err_burst_2206 := --seed 2206 --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 \
-  --expect-retrain 15 --cycles 34000
+SIM_ARGS_sim_link_err_burst_2203 := --seed 2203 $(SIM_ERR_BURST_ARGS)
+SIM_ARGS_sim_link_err_burst_2204 := --seed 2204 $(SIM_ERR_BURST_ARGS)
+SIM_ARGS_sim_link_err_burst_2206 := --seed 2206 $(SIM_ERR_BURST_ARGS)
 # One link of each of seven fabric elements, down to the 17 links that still
 # carry the offered load
 SIM_ARGS_sim_link_kill_series := --seed 2109 --kill-series 1,3,5,7,9,11,13@18000:1500 --cycles 36000

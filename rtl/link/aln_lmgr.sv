@@ -1,6 +1,7 @@
 // Link manager: one state machine per link with its error-rate watch and
 // flap damping, and the rescue engine that hands the unacknowledged cells of
-// failed links back to the spray.
+// failed links, and copies of the cells of held or retraining ones, back to
+// the spray.
 module aln_lmgr
   import aln_pkg::*;
 #(
@@ -33,12 +34,13 @@ module aln_lmgr
 );
 
   aln_link_mask_t rescue_request;
+  aln_link_mask_t copy_request;
   aln_link_mask_t rescue_read;
   aln_link_seq_t rescue_seq;
   aln_link_mask_t rescue_done;
   aln_link_mask_t rescued;
   aln_link_mask_t ecc_drop;
-  aln_link_seq_t [NumLinks-1:0] acked_seq;
+  aln_link_seq_t [NumLinks-1:0] first_uncopied;
   aln_link_seq_t [NumLinks-1:0] next_transmit_seq;
   aln_lmgr_to_tx_t [NumLinks-1:0] link_tx;
   logic [15:0] decay_count_q;
@@ -60,11 +62,13 @@ module aln_lmgr
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     logic request;
+    logic drained_q;
     logic suppressed;
     logic error_retrain;
     logic error_fail;
     logic retrain_start;
     logic counted_failure;
+    logic probation;
     logic penalty_failure;
     aln_fail_cause_e fail_cause;
     aln_link_state_e prior_state;
@@ -87,6 +91,9 @@ module aln_lmgr
         .lm_sent_i                 (tx_i[link].lm_sent),
         .retrain_request_i         (tx_i[link].retrain_request),
         .fail_request_i            (tx_i[link].fail_request),
+        .hold_i                    (tx_i[link].hold),
+        .probation_i               (probation),
+        .cell_busy_i               (tx_i[link].cell_busy),
         .acked_seq_i               (tx_i[link].acked_seq),
         .next_transmit_seq_i       (tx_i[link].next_transmit_seq),
         .tx_o                      (link_tx[link]),
@@ -123,7 +130,8 @@ module aln_lmgr
         .bad_word_i       (rx_i[link].bad_word),
         .error_nak_i      (tx_i[link].error_nak),
         .retrain_o        (error_retrain),
-        .fail_o           (error_fail)
+        .fail_o           (error_fail),
+        .probation_o      (probation)
     );
 
     aln_lmgr_damp u_damp (
@@ -146,9 +154,24 @@ module aln_lmgr
     // A failure for a cleared LINK_ENABLE bit adds no penalty
     assign penalty_failure = events_o[link].link_failed && fail_cause != FailDisabled;
 
-    // The snapshot waits until no spray write can still reach the ring
-    assign rescue_request[link] = request && spray_drained_i[link];
-    assign acked_seq[link] = tx_i[link].acked_seq;
+    // The snapshot waits until no spray write can still reach the ring. A
+    // link copying in UP stays in the spray's view but shows full, and its
+    // 32-cycle wait outlasts every write the spray had already decided. Once
+    // met, the condition holds until the request ends, because a link that
+    // fails or retrains during its copy leaves UP a cycle before the spray
+    // reports it drained.
+    assign rescue_request[link] = request &&
+        (drained_q || spray_drained_i[link] || link_up_o[link]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drained_q <= 1'b0;
+      end else begin
+        drained_q <= rescue_request[link];
+      end
+    end
+    assign first_uncopied[link] = tx_i[link].first_uncopied;
+    assign copy_request[link] = link_state_o[link] != LinkFailed;
     assign next_transmit_seq[link] = tx_i[link].next_transmit_seq;
 
     always_comb begin
@@ -189,7 +212,8 @@ module aln_lmgr
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .request_i          (rescue_request),
-      .acked_seq_i        (acked_seq),
+      .copy_i             (copy_request),
+      .first_seq_i        (first_uncopied),
       .next_transmit_seq_i(next_transmit_seq),
       .tx_i               (tx_i),
       .read_o             (rescue_read),

@@ -1,10 +1,9 @@
 // Error-rate watch of one link: errors counted in fixed windows while UP.
 // A crossing of the threshold retrains the link, but a crossing within one
 // window of the last retrain (whatever started it) or of the last failure for
-// the error rate fails it, because retraining did not help and every further
-// retrain would hold the cells of both ends again. Within one window of any
-// failure the link acts on a quarter of the threshold, so a link that comes
-// back while its errors go on gives up its cells sooner.
+// the error rate fails it, because retraining did not help. For one window
+// after any failure the link is on probation, and a held cell then retrains
+// it.
 module aln_lmgr_errors (
     input logic clk_i,
     input logic rst_ni,
@@ -18,7 +17,8 @@ module aln_lmgr_errors (
     input logic error_nak_i,
 
     output logic retrain_o,
-    output logic fail_o
+    output logic fail_o,
+    output logic probation_o
 );
 
   logic [23:0] age_q;
@@ -33,7 +33,6 @@ module aln_lmgr_errors (
   logic window_end;
   logic [16:0] count_sum;
   logic [15:0] count_next;
-  logic [15:0] limit;
 
   assign active = up_i && window_i != '0 && threshold_i != '0;
   assign window_end = age_q >= window_i - 1'b1;
@@ -41,7 +40,6 @@ module aln_lmgr_errors (
   // Count saturates, it only has to reach the threshold
   assign count_sum = {1'b0, count_q} + 17'(bad_word_i) + 17'(error_nak_i);
   assign count_next = count_sum[16] ? '1 : count_sum[15:0];
-  assign limit = probation_q ? (threshold_i >> 2) + 16'(threshold_i[1:0] != '0) : threshold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,7 +51,7 @@ module aln_lmgr_errors (
       count_q   <= '0;
       retrain_q <= 1'b0;
     end else begin
-      retrain_q <= count_next >= limit && !retrain_q;
+      retrain_q <= count_next >= threshold_i && !retrain_q;
       if (window_end) begin
         age_q   <= '0;
         count_q <= '0;
@@ -82,7 +80,7 @@ module aln_lmgr_errors (
     end
   end
 
-  // Time since the last failure of any cause
+  // Time since the last failure of any cause, kept across a fresh bring-up
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       probation_q     <= 1'b0;
@@ -99,6 +97,7 @@ module aln_lmgr_errors (
     end
   end
 
+  assign probation_o = probation_q;
   assign retrain_o = retrain_q && up_i && !recent_q;
   assign fail_o = retrain_q && up_i && recent_q;
 

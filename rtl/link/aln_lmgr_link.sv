@@ -3,7 +3,9 @@
 // and HANDSHAKE (exchange of link-management words) to UP, with fresh
 // sequence state. A retrain repeats the handshake with ring and sequences
 // kept and then replays. Any failure goes to FAILED, where the ring is handed
-// to the rescue engine, and then back to DOWN for a fresh bring-up.
+// to the rescue engine, and then back to DOWN for a fresh bring-up. Every
+// retrain, and a cell held past the hold limit in UP, also has the engine
+// copy the uncopied cells while the ring keeps them.
 module aln_lmgr_link
   import aln_pkg::*;
 #(
@@ -22,6 +24,9 @@ module aln_lmgr_link
     input  logic            lm_sent_i,
     input  logic            retrain_request_i,
     input  logic            fail_request_i,
+    input  logic            hold_i,
+    input  logic            probation_i,
+    input  logic            cell_busy_i,
     input  aln_link_seq_t   acked_seq_i,
     input  aln_link_seq_t   next_transmit_seq_i,
     output aln_lmgr_to_tx_t tx_o,
@@ -68,6 +73,9 @@ module aln_lmgr_link
   aln_link_state_e state_q;
   aln_link_state_e state_d;
   logic [DrainBits-1:0] drain_count_q;
+  logic copy_pending_q;
+  logic copy_done;
+  logic reading;
   train_id_t id_q;
   train_id_t peer_id_q;
   logic heard_q;
@@ -103,6 +111,8 @@ module aln_lmgr_link
   logic fail;
   logic replay_request;
   logic rollover_request;
+  logic hold_retrain;
+  logic rollover_cause;
   aln_fail_cause_e fail_cause;
 
   logic link_up_event_q;
@@ -138,7 +148,12 @@ module aln_lmgr_link
   assign up_training_word = state_q == LinkUp && (heard_train || heard_train_ack) &&
       !(heard_train_ack && from_peer_attempt && answers_us);
   assign peer_retrain = up_training_word && !peer.fresh && nrs_in_range;
-  assign start_retrain = state_q == LinkUp && (rollover_request || error_retrain_i || peer_retrain);
+  // A held cell retrains a link on probation after a failure, because the
+  // link is likely still in the disturbance that failed it. Elsewhere a held
+  // cell only copies.
+  assign hold_retrain = state_q == LinkUp && hold_i && probation_i && !copy_pending_q;
+  assign start_retrain = state_q == LinkUp &&
+      (rollover_request || hold_retrain || error_retrain_i || peer_retrain);
 
   // Replay after a retrain
   // The request goes out in the first cycle in UP. The transmitter still
@@ -287,6 +302,8 @@ module aln_lmgr_link
     tx_o.lm_word = aln_word_t'(word);
     tx_o.reset_sequence = state_q == LinkDown;
     tx_o.replay_request = replay_request;
+    tx_o.copy_hold = copy_pending_q;
+    tx_o.copy_done = copy_done;
 
     rx_o.reset_sequence = state_q == LinkDown;
     rx_o.enable = enable_i && state_q == LinkUp;
@@ -294,14 +311,35 @@ module aln_lmgr_link
 
   assign state_o = state_q;
   assign up_o = state_q == LinkUp;
-  assign rescue_request_o = state_q == LinkFailed && 32'(drain_count_q) == FailDrainCycles;
+
+  // Copies and rescue
+  // A copy starts on every entry to RETRAIN and on a held cell in UP. The
+  // engine reads for a copy and for a rescue alike. A link that fails during
+  // its copy keeps the request up, so the copy under way serves as its
+  // rescue, because the link has taken no write since the copy began. The
+  // wait ends only once no cell is being read from the ring, and no cell
+  // starts after that while the link copies or is FAILED.
+  assign reading = state_q == LinkFailed || copy_pending_q;
+  assign rescue_request_o = reading && 32'(drain_count_q) == FailDrainCycles;
+  assign copy_done = rescue_done_i && state_q != LinkFailed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_pending_q <= 1'b0;
+    end else if (state_d == LinkFailed || state_q == LinkFailed || copy_done) begin
+      copy_pending_q <= 1'b0;
+    end else if (retrain_event || (state_q == LinkUp && hold_i)) begin
+      copy_pending_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_count_q <= '0;
-    end else if (state_q != LinkFailed) begin
+    end else if (!reading) begin
       drain_count_q <= '0;
-    end else if (32'(drain_count_q) != FailDrainCycles) begin
+    end else if (32'(drain_count_q) + 1 < FailDrainCycles ||
+                 (32'(drain_count_q) + 1 == FailDrainCycles && !cell_busy_i)) begin
       drain_count_q <= drain_count_q + 1'b1;
     end
   end
@@ -332,6 +370,8 @@ module aln_lmgr_link
   // They are registered, because the decision behind them starts at the
   // received word and the transmitter's sequences, and would otherwise run on
   // into the register block in the same cycle.
+  assign rollover_cause = rollover_request || hold_retrain;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_up_event_q     <= 1'b0;
@@ -347,9 +387,9 @@ module aln_lmgr_link
       link_up_event_q     <= state_d == LinkUp && state_q != LinkUp;
       link_failed_event_q <= state_d == LinkFailed && state_q != LinkFailed;
       retrain_event_q     <= retrain_event;
-      rollover_event_q    <= start_retrain && !fail && rollover_request;
-      error_rate_event_q  <= start_retrain && !fail && !rollover_request && error_retrain_i;
-      peer_event_q        <= start_retrain && !fail && !rollover_request && !error_retrain_i;
+      rollover_event_q    <= start_retrain && !fail && rollover_cause;
+      error_rate_event_q  <= start_retrain && !fail && !rollover_cause && error_retrain_i;
+      peer_event_q        <= start_retrain && !fail && !rollover_cause && !error_retrain_i;
       alignment_lost_q    <= alignment_lost;
       fail_cause_q        <= fail_cause;
       prior_state_q       <= state_q;
@@ -402,6 +442,15 @@ module aln_lmgr_link
       (!link_up_event_o || state_q == LinkUp) && (!link_failed_event_o || state_q == LinkFailed) &&
       (!retrain_event_o || state_q == LinkRetrain))
   else $error("aln_lmgr_link: event of link %0d out of step with its state", LinkIndex);
+
+  copy_at_every_retrain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retrain_event && !copy_done |=> copy_pending_q)
+  else $error("aln_lmgr_link: link %0d entered RETRAIN without a copy", LinkIndex);
+
+  copy_only_when_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      copy_pending_q |-> state_q == LinkUp || state_q == LinkRetrain)
+  else $error("aln_lmgr_link: copy pending on link %0d outside UP and RETRAIN", LinkIndex);
 
   up_remembers_answering_attempt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go_up && heard_train_ack |=> $past(

@@ -1,8 +1,9 @@
-// Rescue of failed links, one link at a time.
-// Once the spray has drained a failed link, its unacknowledged cells (ACKD_SEQ
-// + 1 up to the written pointer) are read from its ring one cell a cycle and
-// handed to the spray for another link. Cells with an uncorrectable ECC error
-// and null cells are dropped here.
+// Rescue of failed links and copies of held or retraining ones, one link at a
+// time. Once the spray has drained the link, its uncopied cells (from the
+// copy mark or ACKD_SEQ + 1 up to the written pointer) are read from its ring
+// one cell a cycle and handed to the spray for another link. Cells with an
+// uncorrectable ECC error and null cells are dropped here. A copy that the
+// spray stops taking ends early, because the ring keeps the cells.
 module aln_lmgr_rescue
   import aln_pkg::*;
 (
@@ -10,7 +11,9 @@ module aln_lmgr_rescue
     input logic rst_ni,
 
     input  aln_link_mask_t                 request_i,
-    input  aln_link_seq_t   [NumLinks-1:0] acked_seq_i,
+    // The request is a copy and may end early
+    input  aln_link_mask_t                 copy_i,
+    input  aln_link_seq_t   [NumLinks-1:0] first_seq_i,
     input  aln_link_seq_t   [NumLinks-1:0] next_transmit_seq_i,
     input  aln_tx_to_lmgr_t [NumLinks-1:0] tx_i,
     output aln_link_mask_t                 read_o,
@@ -27,12 +30,17 @@ module aln_lmgr_rescue
 
   localparam int unsigned OutDepth = 2;
   localparam int unsigned CountBits = $clog2(OutDepth + 1);
+  localparam int unsigned StallLimit = 16;
+  localparam int unsigned StallBits = $clog2(StallLimit + 1);
 
   logic busy_q;
   logic [LinkIndexBits-1:0] link_q;
   aln_link_seq_t next_q;
   aln_link_seq_t end_q;
   logic inflight_q;
+  logic [StallBits-1:0] stall_q;
+  logic give_up;
+
 
   logic grant_valid;
   logic [LinkIndexBits-1:0] grant_index;
@@ -71,8 +79,23 @@ module aln_lmgr_rescue
   // that leaves in this cycle counts as free, so a spray that takes a cell
   // every cycle gets one every cycle.
   assign room = 32'(fifo_count) + 32'(inflight_q) < OutDepth + 32'(rescue_valid_o && rescue_ready_i);
-  assign read = busy_q && next_q != end_q && room;
-  assign finish = busy_q && next_q == end_q && !inflight_q;
+  assign read = busy_q && next_q != end_q && room && !give_up;
+  assign finish = busy_q && ((next_q == end_q && !inflight_q) || give_up);
+
+  // A copy whose cells the spray has not taken for a while ends at the next
+  // unread cell. The link may be the only usable one of their destination,
+  // and it shows full while it copies.
+  assign give_up = busy_q && copy_i[link_q] && !inflight_q && 32'(stall_q) == StallLimit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+    end else if (!busy_q || !rescue_valid_o || rescue_ready_i) begin
+      stall_q <= '0;
+    end else if (32'(stall_q) != StallLimit) begin
+      stall_q <= stall_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,7 +109,7 @@ module aln_lmgr_rescue
       if (start) begin
         busy_q <= 1'b1;
         link_q <= grant_index;
-        next_q <= acked_seq_i[grant_index] + 1'b1;
+        next_q <= first_seq_i[grant_index];
         end_q  <= next_transmit_seq_i[grant_index];
       end else if (finish) begin
         busy_q <= 1'b0;
@@ -156,9 +179,9 @@ module aln_lmgr_rescue
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> fifo_ready)
   else $error("aln_lmgr_rescue: rescued cell found the FIFO full");
 
-  link_stays_failed :
+  link_keeps_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q && !finish |-> request_i[link_q])
-  else $error("aln_lmgr_rescue: link %0d left FAILED during its rescue", link_q);
+  else $error("aln_lmgr_rescue: link %0d dropped its request during its read-out", link_q);
 
   grant_matches_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid |-> grant[grant_index])

@@ -1,14 +1,15 @@
 // Link receiver: framing, CRC and sequence checks, Ack/Nak scheduling and
 // control-word decode of one fabric link.
-// Good cells in sequence order land in four cell buffers toward the egress
-// merge. The receiver asks its own transmitter for Acks, Naks and flow-control
-// words, and hands the peer's Acks, Naks and flow control to it.
+// Good cells in sequence order land in four held cells toward the egress
+// merge, with a receive FIFO behind them that covers the XOFF round trip. The
+// receiver asks its own transmitter for Acks, Naks and flow-control words, and
+// hands the peer's Acks, Naks and flow control to it.
 module aln_lrx
   import aln_pkg::*;
 #(
-    // Every link unit takes the same parameters, the receiver needs neither
-    /* verilator lint_off UNUSEDPARAM */
     parameter aln_cfg_t Cfg = AlnCfg,
+    // Every link unit takes the same parameters, the receiver needs no index
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned LinkIndex = 0
     /* verilator lint_on UNUSEDPARAM */
 ) (
@@ -49,7 +50,7 @@ module aln_lrx
   logic framing_error;
   logic crc16_error;
   logic accept;
-  logic buffers_full;
+  logic overrun;
   logic buffers_xoff;
   logic peer_xoff_q;
   aln_seq_msg_t peer_ack;
@@ -100,7 +101,7 @@ module aln_lrx
       .cell_seq_i        (cell_seq),
       .cell_malformed_i  (cell_malformed),
       .cell_null_i       (cell_null),
-      .buffers_full_i    (buffers_full),
+      .overrun_i         (overrun),
       .xoff_i            (buffers_xoff),
       .framing_error_i   (framing_error),
       .crc16_error_i     (crc16_error),
@@ -126,26 +127,30 @@ module aln_lrx
       .nak_sent_overrun_o(events_o.nak_sent_overrun)
   );
 
-  aln_lrx_buf u_buf (
+  aln_lrx_buf #(
+      .Cfg(Cfg)
+  ) u_buf (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .restart_i   (lmgr_i.reset_sequence),
       .word_valid_i(word_valid),
       .word_index_i(word_index),
       .word_i      (word),
+      .cell_done_i (cell_done),
       .accept_i    (accept),
+      .overrun_o   (overrun),
       .cell_o      (cell_o),
       .pop_i       (cell_pop_i),
-      .full_o      (buffers_full),
       .xoff_o      (buffers_xoff)
   );
 
   // Peer's flow control
-  // A fresh bring-up starts from XON, the peer refreshes its state anyway.
+  // The peer's receive buffer keeps its cells through a retrain or a failure,
+  // so its last state stays in force. After a reset we know nothing of it and
+  // wait for its first flow-control word, which follows its LmConfirm.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      peer_xoff_q <= 1'b0;
-    end else if (lmgr_i.reset_sequence || !lmgr_i.enable) begin
-      peer_xoff_q <= 1'b0;
+      peer_xoff_q <= 1'b1;
     end else if (flow_valid) begin
       peer_xoff_q <= flow_xoff;
     end
@@ -184,5 +189,57 @@ module aln_lrx
     end
     detail_o.header = received_header;
   end
+
+`ifndef SYNTHESIS
+  // Formal properties, also proved by fv_lrx. Verdicts that advance
+  // NEXT_RCV_SEQ carry it, and cells leave in the order they were passed up.
+  aln_link_seq_t expected_seq_q;
+  aln_link_seq_t passed_up_q[$];
+  /* verilator lint_off UNUSEDSIGNAL */
+  aln_cell_hdr_t head_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic advance;
+  logic head_pop;
+
+  assign advance = events_o.cell_received || events_o.malformed || events_o.null_cell;
+  assign head_header = aln_cell_hdr_t'(cell_o.data[0][HeaderBits-1:0]);
+  assign head_pop = cell_pop_i && cell_o.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_seq_q <= '0;
+      passed_up_q.delete();
+    end else begin
+      if (lmgr_i.reset_sequence) begin
+        expected_seq_q <= '0;
+      end else if (advance) begin
+        expected_seq_q <= expected_seq_q + 1'b1;
+      end
+      if (head_pop && passed_up_q.size() != 0) begin
+        void'(passed_up_q.pop_front());
+      end
+      if (events_o.cell_received) begin
+        passed_up_q.push_back(detail_o.receive.carried);
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  rx_verdicts_in_sequence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance |-> detail_o.receive.carried == expected_seq_q)
+  else
+    $error("aln_lrx: verdict on %0d at NEXT_RCV_SEQ %0d", detail_o.receive.carried, expected_seq_q);
+
+  rx_cells_leave_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_pop |-> passed_up_q.size() != 0)
+  else $error("aln_lrx: a cell left that was not passed up");
+
+  rx_cells_leave_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_pop && passed_up_q.size() != 0 |-> head_header.link_seq == passed_up_q[0])
+  else $error("aln_lrx: cell %0d left, cell %0d was next", head_header.link_seq, passed_up_q[0]);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

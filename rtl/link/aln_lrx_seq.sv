@@ -20,7 +20,7 @@ module aln_lrx_seq
     input  aln_link_seq_t cell_seq_i,
     input  logic          cell_malformed_i,
     input  logic          cell_null_i,
-    input  logic          buffers_full_i,
+    input  logic          overrun_i,
     input  logic          xoff_i,
     input  logic          framing_error_i,
     input  logic          crc16_error_i,
@@ -80,7 +80,7 @@ module aln_lrx_seq
   assign duplicate = !in_order && behind <= DuplicateWindow;
 
   assign advance = verdict && cell_crc_ok_i && in_order && (cell_malformed_i || cell_null_i ||
-      !buffers_full_i);
+      !overrun_i);
   assign accept_o = advance && !cell_malformed_i && !cell_null_i;
 
   assign cell_received_o = accept_o;
@@ -88,7 +88,7 @@ module aln_lrx_seq
   assign sequence_gap_o = verdict && cell_crc_ok_i && !in_order && !duplicate;
   assign duplicate_o = verdict && cell_crc_ok_i && duplicate;
   assign overrun_o = verdict && cell_crc_ok_i && in_order && !cell_malformed_i && !cell_null_i &&
-      buffers_full_i;
+      overrun_i;
   assign malformed_o = advance && cell_malformed_i && !cell_null_i;
   assign null_cell_o = advance && cell_null_i;
 
@@ -158,11 +158,14 @@ module aln_lrx_seq
   end
 
   // Flow control
-  // XOFF as the cell buffers ask. The state is sent when it changes
-  // and again every flow_refresh cycles, because flow words are not retried.
-  // The peer takes XON on every entry to UP, so the state also goes out
-  // right after we enter UP.
-  assign flow_expired = flow_timer_q >= flow_refresh_i;
+  // XOFF as the receive FIFO asks. The state is sent when it changes, again
+  // every flow_refresh cycles and right after we enter UP, because flow words
+  // are not retried. XOFF is repeated every XoffRepeat cycles, so a lost XOFF
+  // word still stops the peer before the FIFO fills.
+  localparam int unsigned XoffRepeat = AlnCfg.rx_xoff_repeat;
+
+  assign flow_expired = flow_timer_q >= ((xoff_i && 32'(flow_refresh_i) > XoffRepeat) ?
+      16'(XoffRepeat) : flow_refresh_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,9 +210,9 @@ module aln_lrx_seq
   ))
   else $error("aln_lrx_seq: a cell got two verdicts");
 
-  no_accept_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_o |-> !buffers_full_i)
-  else $error("aln_lrx_seq: cell accepted with both buffers full");
+  no_accept_on_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_o |-> !overrun_i)
+  else $error("aln_lrx_seq: cell accepted after a word of it was lost");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -31,6 +31,8 @@ module aln_ltx
   localparam int unsigned Slots = Cfg.ring_slots;
   localparam int unsigned SlotBits = $clog2(Slots);
   localparam int unsigned WordIndexBits = $clog2(CellWords);
+  localparam logic [15:0] UnsentLimit = 16'(CellWords * WordBits / 8);
+
 
   logic [SprayLanes-1:0] lane_hits;
   logic spray_write;
@@ -102,6 +104,7 @@ module aln_ltx
   logic cell_sent;
   logic word_sent;
   logic hold_expired;
+  logic cell_hold;
 
   // Spray lanes
   // At most one lane selects this link in a cycle, so the lanes are ORed.
@@ -304,6 +307,29 @@ module aln_ltx
       .expired_event_o (hold_expired)
   );
 
+  // Copy mark and hold limit
+  aln_ltx_hold #(
+      .Slots(Slots)
+  ) u_hold (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .replay_timeout_i   (regs_i.replay_timeout),
+      .ack_latency_i      (regs_i.ack_latency),
+      .reset_sequence_i   (lmgr_i.reset_sequence),
+      .live_i             (lmgr_i.mode != TxModeIdle),
+      .write_i            (spray_write && !lmgr_i.reset_sequence),
+      .acked_seq_i        (ackd),
+      .next_transmit_seq_i(nts),
+      .copy_hold_i        (lmgr_i.copy_hold),
+      .copy_done_i        (lmgr_i.copy_done),
+      .copy_end_i         (lmgr_i.rescue_seq),
+      .first_uncopied_o   (lmgr_o.first_uncopied),
+      .hold_o             (lmgr_o.hold)
+  );
+
+  // A copy holds cells as XOFF does, so no cell is read while the copy is
+  assign cell_hold = rx_to_tx_i.peer_xoff || lmgr_i.copy_hold;
+
   // Word sequencer
   aln_ltx_tx #(
       .Slots(Slots)
@@ -312,7 +338,6 @@ module aln_ltx
       .rst_ni             (rst_ni),
       .mode_i             (lmgr_i.mode),
       .align_interval_i   (regs_i.align_interval),
-      .hold_i             (lmgr_i.rescue_read),
       .strobe_i           (pcs_tx_strobe_i),
       .word_o             (pcs_tx_word_o),
       .nak_pending_i      (rx_to_tx_i.nak_pending),
@@ -329,7 +354,7 @@ module aln_ltx
       .lm_sent_o          (lmgr_o.lm_sent),
       .replay_ready_i     (replay_ready),
       .new_ready_i        (new_ready),
-      .peer_xoff_i        (rx_to_tx_i.peer_xoff),
+      .cell_hold_i        (cell_hold),
       .replay_align_i     (replay_align),
       .send_seq_i         (send_seq),
       .send_len_i         (send_len),
@@ -358,6 +383,7 @@ module aln_ltx
   // Link manager view
   assign lmgr_o.acked_seq = ackd;
   assign lmgr_o.next_transmit_seq = nts;
+  assign lmgr_o.cell_busy = busy;
   assign lmgr_o.rescue_valid = rescue_valid_q;
   assign lmgr_o.rescue_ecc_error = rescue_valid_q && rescue_double_err;
   assign lmgr_o.rescue_ecc_slot = 12'(rescue_ecc_slot_q);
@@ -380,7 +406,11 @@ module aln_ltx
   end
 
   // Spray view
-  assign status_o.full = full;
+  // The ring also shows full with more than a full cell of bytes not yet sent,
+  // so a cell never queues long enough behind others to reach the hold limit
+  // on a clean link. A copy shows it full as well, so the spray stops
+  // choosing the link while the link stays UP and keeps its reachability.
+  assign status_o.full = full || queued_bytes > UnsentLimit || lmgr_i.copy_hold;
   assign status_o.xoff = rx_to_tx_i.peer_xoff;
   assign status_o.queued_bytes = queued_bytes;
 
@@ -439,8 +469,16 @@ module aln_ltx
 
   no_rescue_while_sending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lmgr_i.rescue_read |-> lmgr_i.mode == TxModeIdle)
-  else $error("aln_ltx: rescue read while the link transmits");
+      lmgr_i.rescue_read |-> !busy && (lmgr_i.mode == TxModeIdle || lmgr_i.copy_hold))
+  else $error("aln_ltx: rescue read of link %0d while a cell is read", LinkIndex);
+
+  no_cell_during_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lmgr_i.copy_hold |-> !start)
+  else $error("aln_ltx: cell started on link %0d during a copy", LinkIndex);
+
+  no_write_during_copy_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lmgr_i.rescue_read |-> !spray_write)
+  else $error("aln_ltx: spray write to link %0d while its ring is read out", LinkIndex);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -278,4 +278,41 @@ module aln_ltx_retry
   else $error("aln_ltx_retry: cell started with nothing to send");
 `endif
 
+`ifndef SYNTHESIS
+  // Formal properties, also proved by fv_ltx. Apart from a fresh bring-up,
+  // ACKD_SEQ moves only to the sequence of the Ack or Nak just received,
+  // forward and inside the sent range.
+  aln_link_seq_t ackd_last_q;
+  aln_link_seq_t new_seq_last_q;
+  aln_seq_msg_t answer_last_q;
+  logic restart_last_q;
+  logic ackd_moved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ackd_last_q    <= SeqMax;
+      new_seq_last_q <= '0;
+      answer_last_q  <= '0;
+      restart_last_q <= 1'b0;
+    end else begin
+      ackd_last_q    <= ackd_q;
+      new_seq_last_q <= new_seq_q;
+      answer_last_q  <= answer;
+      restart_last_q <= reset_sequence_i;
+    end
+  end
+
+  assign ackd_moved = ackd_q != ackd_last_q && !restart_last_q;
+
+  tx_frees_only_acknowledged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ackd_moved |-> answer_last_q.valid && ackd_q == answer_last_q.seq)
+  else $error("aln_ltx_retry: ACKD_SEQ moved to %0d without an answer of that sequence", ackd_q);
+
+  tx_ackd_forward_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ackd_moved |-> ackd_q - ackd_last_q <= new_seq_last_q - 1'b1 - ackd_last_q)
+  else $error("aln_ltx_retry: ACKD_SEQ moved to %0d, outside the sent range", ackd_q);
+`endif
+
 endmodule

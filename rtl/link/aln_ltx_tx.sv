@@ -17,7 +17,7 @@ module aln_ltx_tx
     input logic rst_ni,
     input aln_tx_mode_e mode_i,
     input logic [15:0] align_interval_i,
-    input logic hold_i,
+
 
     // PCS
     input  logic      strobe_i,
@@ -40,7 +40,7 @@ module aln_ltx_tx
     // Cells
     input  logic                             replay_ready_i,
     input  logic                             new_ready_i,
-    input  logic                             peer_xoff_i,
+    input  logic                             cell_hold_i,
     input  logic                             replay_align_i,
     input  aln_link_seq_t                    send_seq_i,
     input  logic          [LenWordsBits-1:0] send_len_i,
@@ -141,15 +141,16 @@ module aln_ltx_tx
   // Unit choice
   // Every issued word has an output FIFO entry waiting for it, so issue only
   // stops between words when the FIFO and the pipeline hold OutDepth words.
-  // A cell that has started is finished in every mode, and a rescue read of
-  // the ring holds issue for its cycle. XOFF holds replayed cells as well as
-  // new ones, and the alignment word that leads a replay waits with them.
+  // A cell that has started is finished in every mode. XOFF, and a copy of
+  // the ring, hold replayed cells as well as new ones, and the alignment word
+  // that leads a replay waits with them. Rescue and copy reads come only
+  // while no cell is being read, so they never stop issue.
   assign room = 32'(fifo_count) + 32'(stage_b_q.valid) + 32'(stage_c_q.valid) < OutDepth;
 
   always_comb begin
     choice = IssueNone;
-    if (!idle_mode && room && !hold_i && !unit_active_q) begin
-      if (replay_align_q && !peer_xoff_i) begin
+    if (!idle_mode && room && !unit_active_q) begin
+      if (replay_align_q && !cell_hold_i) begin
         choice = IssueAlign;
       end else if (mode_i == TxModeUp && nak_pending_i) begin
         choice = IssueNak;
@@ -157,7 +158,7 @@ module aln_ltx_tx
         choice = IssueAck;
       end else if (mode_i == TxModeUp && flow_pending_i) begin
         choice = IssueFlow;
-      end else if (mode_i == TxModeUp && (replay_ready_i || new_ready_i) && !peer_xoff_i) begin
+      end else if (mode_i == TxModeUp && (replay_ready_i || new_ready_i) && !cell_hold_i) begin
         choice = IssueCell;
       end else if (lm_pending_i) begin
         choice = IssueLinkMgmt;
@@ -198,7 +199,7 @@ module aln_ltx_tx
   end
 
   // Word issue
-  assign issue_word  = room && !hold_i && (unit_active_q || choice != IssueNone);
+  assign issue_word  = room && (unit_active_q || choice != IssueNone);
   assign issue_first = !unit_active_q && choice == IssueCell;
   assign issue_last  = unit_active_q && 32'(word_index_q) + 1 == 32'(cell_len_q);
 
@@ -410,9 +411,9 @@ module aln_ltx_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i && wire_open_q |-> fifo_valid)
   else $error("aln_ltx_tx: idle word inside a cell");
 
-  no_cell_under_xoff :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_first |-> !peer_xoff_i)
-  else $error("aln_ltx_tx: cell started while the peer signals XOFF");
+  no_cell_under_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_first |-> !cell_hold_i)
+  else $error("aln_ltx_tx: cell started under XOFF or during a copy");
 
   cell_length_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
