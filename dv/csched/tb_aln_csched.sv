@@ -31,6 +31,8 @@ module tb_aln_csched;
   aln_rob_window_t window = '0;
   aln_pool_release_t pool_release = '0;
   aln_pool_release_t pool_drop = '0;
+  aln_rob_seen_t seen = '0;
+  aln_seen_query_t seen_query;
   aln_session_open_t session_open;
   logic credit_valid;
   logic credit_ready = 1'b1;
@@ -50,6 +52,8 @@ module tb_aln_csched;
       .window_i         (window),
       .pool_release_i   (pool_release),
       .pool_drop_i      (pool_drop),
+      .seen_i           (seen),
+      .seen_query_o     (seen_query),
       .session_open_o   (session_open),
       .credit_valid_o   (credit_valid),
       .credit_ready_i   (credit_ready),
@@ -2235,6 +2239,794 @@ module tb_aln_csched;
   endtask
 
   // ---------------------------------------------------------------------
+  // Pool-byte audit
+  // ---------------------------------------------------------------------
+
+  // The testbench plays the source's segmenter and the reorder unit of one
+  // context each. The reference model applies the audit rule of the
+  // specification in the order the testbench makes things happen, so every
+  // step is given time to pass through the unit before the next one.
+  localparam int unsigned AuditSettle = 40;
+  localparam longint unsigned CountMask = (1 << 24) - 1;
+
+  typedef struct {
+    aln_ctx_seq_t start;
+    int unsigned cells;
+    int unsigned bytes;
+    int unsigned lost_cell;
+    bit lost;
+  } audit_packet_t;
+
+  class AuditContext;
+    int source;
+    int tclass;
+    aln_session_t session;
+    // Source
+    aln_ctx_seq_t next_seq;
+    longint unsigned sent;
+    audit_packet_t packets[$];
+    // Reorder
+    aln_ctx_seq_t point;
+    longint unsigned seen;
+    longint unsigned pending;
+    longint unsigned lost;
+    // Reference model of the audit
+    bit report_valid;
+    aln_ctx_seq_t start;
+    longint unsigned since;
+    longint unsigned report_sent;
+    aln_ctx_seq_t model_point;
+    longint unsigned released;
+    longint unsigned expected;
+  endclass
+
+  AuditContext audit_contexts[NumCards][NumClasses];
+  longint unsigned audit_released[NumCards];
+  int unsigned audit_releases = 0;
+  int unsigned audit_queries = 0;
+  int unsigned model_queries = 0;
+  aln_rob_seen_t seen_drive[$];
+  int unsigned answer_delay = 2;
+
+  function automatic AuditContext audit_context(input int source, input int tclass);
+    if (audit_contexts[source][tclass] == null) begin
+      audit_contexts[source][tclass] = new();
+      audit_contexts[source][tclass].source = source;
+      audit_contexts[source][tclass].tclass = tclass;
+    end
+    return audit_contexts[source][tclass];
+  endfunction
+
+  // Releases the unit makes
+  always @(posedge clk) begin
+    if (rst_n && u_dut.audit_release.valid) begin
+      audit_released[u_dut.audit_release.src_card] += u_dut.audit_release.bytes;
+      audit_releases++;
+    end
+  end
+
+  // Reference model of the rule
+  // A start is old a reorder timeout after it was first reported. The unit
+  // counts in steps of 256 cycles, so the tests keep clear of the last 512
+  // cycles before that.
+  function automatic bit audit_old(input AuditContext context_model);
+    longint unsigned age;
+    age = cycle - context_model.since;
+    if (age >= longint'(regs.reorder_timeout) + 512) return 1'b1;
+    if (age < longint'(regs.reorder_timeout)) return 1'b0;
+    fail($sformatf("report age %0d too close to the reorder timeout", age));
+    return 1'b0;
+  endfunction
+
+  function automatic bit audit_late(input AuditContext context_model);
+    aln_ctx_seq_t short_by;
+    short_by = context_model.start - context_model.model_point;
+    return context_model.report_valid && short_by != '0 &&
+        32'(short_by) <= 32'(regs.window_cells) && audit_old(context_model);
+  endfunction
+
+  function automatic void model_audit_report(input AuditContext context_model, input aln_ctx_seq_t start,
+                                             input longint unsigned sent);
+    aln_ctx_seq_t ahead;
+    ahead = start - context_model.model_point;
+    if (32'(ahead) > 32'(regs.window_cells)) return;
+    if (!(context_model.report_valid && context_model.start == start)) context_model.since = cycle;
+    context_model.report_valid = 1'b1;
+    context_model.start = start;
+    context_model.report_sent = sent;
+    if (start == context_model.model_point || audit_late(context_model)) model_queries++;
+  endfunction
+
+  function automatic void model_audit_seen(input AuditContext context_model, input bit answer,
+                                           input aln_ctx_seq_t point, input bit quiet,
+                                           input longint unsigned seen_bytes);
+    aln_ctx_seq_t behind;
+    if (!answer) context_model.model_point = point;
+    if (!context_model.report_valid) return;
+    behind = context_model.model_point - context_model.start;
+    if ((behind == '0 || (answer && point == context_model.model_point && audit_late(context_model)))
+        && quiet) begin
+      longint unsigned amount;
+      amount = (context_model.report_sent - seen_bytes - context_model.released) & CountMask;
+      context_model.report_valid = 1'b0;
+      // At most W full cells at once, and nothing for a negative difference
+      if (amount != 0 && amount < (1 << 23)) begin
+        if (amount > 240 * longint'(regs.window_cells)) amount = 240 * longint'(regs.window_cells);
+        context_model.expected += amount;
+        context_model.released = (context_model.released + amount) & CountMask;
+        tb_share[context_model.source] -= longint'(amount);
+      end
+    end else if (behind != '0 && !behind[CtxSeqBits-1]) begin
+      context_model.report_valid = 1'b0;
+    end
+  endfunction
+
+  // Seen reports and answers toward the unit, one a cycle
+  function automatic aln_rob_seen_t seen_of(input AuditContext context_model, input bit answer,
+                                            input aln_ctx_seq_t point);
+    aln_rob_seen_t value;
+    value.valid = 1'b1;
+    value.answer = answer;
+    value.ctx.card = aln_card_t'(context_model.source);
+    value.ctx.tclass = aln_class_t'(context_model.tclass);
+    value.receive_point = point;
+    value.quiet = context_model.pending == 0;
+    value.seen_bytes = aln_bytes_t'(context_model.seen);
+    return value;
+  endfunction
+
+  // The window report goes with each seen report, as reorder sends both
+  bit audit_window = 1'b0;
+
+  always @(negedge clk) begin
+    seen = '0;
+    if (audit_window) begin
+      window = '0;
+      audit_window = 1'b0;
+    end
+    if (rst_n && seen_drive.size() != 0) begin
+      seen = seen_drive.pop_front();
+      if (!seen.answer) begin
+        window.valid = 1'b1;
+        window.ctx = seen.ctx;
+        window.receive_point = seen.receive_point;
+        audit_window = 1'b1;
+      end
+    end
+  end
+
+  // Queries are answered from the reorder model a few cycles later
+  always @(posedge clk) begin
+    if (rst_n && seen_query.valid) begin
+      automatic aln_seen_query_t query = seen_query;
+      audit_queries++;
+      fork
+        begin
+          AuditContext context_model;
+          repeat (answer_delay) @(negedge clk);
+          context_model = audit_context(int'(query.ctx.card), int'(query.ctx.tclass));
+          model_audit_seen(context_model, 1'b1, query.receive_point, context_model.pending == 0,
+                           context_model.seen);
+          seen_drive.push_back(seen_of(context_model, 1'b1, query.receive_point));
+        end
+      join_none
+    end
+  end
+
+  // A context report in the spare bytes of a VOQ-state cell
+  function automatic aln_cell_t with_report(input aln_cell_t message, input int tclass,
+                                            input aln_ctx_seq_t start, input longint unsigned sent,
+                                            input bit valid);
+    aln_context_report_t report;
+    aln_cell_hdr_t header;
+    header = cell_header(message[0]);
+    report = '0;
+    report.valid = valid;
+    report.tclass = aln_class_t'(tclass);
+    report.ctx_seq = start;
+    report.bytes = 32'(sent);
+    message[header.len_words-1][$bits(aln_context_report_t)-1:0] = report;
+    return message;
+  endfunction
+
+  // A VOQ-state cell of our session with a context report and no entries
+  function automatic aln_cell_t report_cell(input AuditContext context_model,
+                                            input aln_ctx_seq_t start,
+                                            input longint unsigned sent);
+    aln_voq_state_entry_t none[$];
+    return with_report(state_cell(context_model.source, 1'b0, context_model.session, none),
+                       context_model.tclass, start, sent, 1'b1);
+  endfunction
+
+  task automatic send_report(input AuditContext context_model, input aln_ctx_seq_t start,
+                             input longint unsigned sent);
+    cell_queue.push_back(report_cell(context_model, start, sent));
+    wait_input_idle();
+    model_audit_report(context_model, start, sent);
+    repeat (AuditSettle) @(negedge clk);
+    repeat (AuditSettle) @(negedge clk);
+  endtask
+
+  task automatic report_now(input AuditContext context_model);
+    send_report(context_model, context_model.next_seq, context_model.sent);
+  endtask
+
+  // A synchronized source with a grant that covers everything it sends
+  task automatic audit_source(input int source, input longint unsigned need,
+                              output aln_session_t session);
+    CreditCell message;
+    longint unsigned granted;
+    raw_sync(source, session);
+    send_entries(source, 1'b0, session, one(make_entry(0, LevelHigh, need, 16'd1, '0, '0)));
+    next_grant(source, 2000, message);
+    granted = longint'(granted_for(message, 0, 1'b1)) << regs.credit_quantum_log2;
+    tb_share[source] += longint'(granted);
+    repeat (AuditSettle) @(negedge clk);
+  endtask
+
+  // Source side: a packet, with one lost cell when asked
+  function automatic void audit_send(input AuditContext context_model, input int unsigned bytes,
+                                     input int lost_cell);
+    audit_packet_t packet;
+    packet.start = context_model.next_seq;
+    packet.cells = (bytes + 239) / 240;
+    packet.bytes = bytes;
+    packet.lost = lost_cell >= 0;
+    packet.lost_cell = (lost_cell >= 0) ? lost_cell : 0;
+    context_model.packets.push_back(packet);
+    context_model.next_seq += aln_ctx_seq_t'(packet.cells);
+    context_model.sent += bytes;
+  endfunction
+
+  function automatic int unsigned cell_bytes(input audit_packet_t packet, input int unsigned index);
+    return (index + 1 < packet.cells) ? 240 : packet.bytes - 240 * (packet.cells - 1);
+  endfunction
+
+  // Reorder side: the oldest packet is released whole, or dropped at a
+  // timeout without its lost cell. With early set the window report leaves
+  // before the pool release, as the release engine can make it.
+  task automatic audit_deliver(input AuditContext context_model, input bit early);
+    audit_packet_t packet;
+    int unsigned present;
+    packet = context_model.packets.pop_front();
+    present = packet.bytes;
+    if (packet.lost) begin
+      present -= cell_bytes(packet, packet.lost_cell);
+      context_model.lost += cell_bytes(packet, packet.lost_cell);
+    end
+    context_model.pending += present;
+    context_model.point = packet.start + aln_ctx_seq_t'(packet.cells);
+    if (early) begin
+      model_audit_seen(context_model, 1'b0, context_model.point, 1'b0, context_model.seen);
+      seen_drive.push_back(seen_of(context_model, 1'b0, context_model.point));
+      repeat (AuditSettle) @(negedge clk);
+    end
+    if (present != 0) queue_release(context_model.source, present, packet.lost);
+    context_model.pending -= present;
+    context_model.seen += present;
+    if (!early) begin
+      model_audit_seen(context_model, 1'b0, context_model.point, 1'b1, context_model.seen);
+      seen_drive.push_back(seen_of(context_model, 1'b0, context_model.point));
+    end
+    repeat (AuditSettle) @(negedge clk);
+  endtask
+
+  function automatic AuditContext audit_start(input int source, input int tclass,
+                                              input aln_session_t session);
+    AuditContext context_model;
+    audit_contexts[source][tclass] = null;
+    context_model = audit_context(source, tclass);
+    context_model.session = session;
+    audit_released[source] = 0;
+    return context_model;
+  endfunction
+
+  // The unit released what the model expects, and its share of the pool
+  // holds what was granted less every release
+  task automatic check_audit(input int source, input longint unsigned lost_bytes);
+    longint unsigned expected;
+    expected = 0;
+    for (int tclass = 0; tclass < NumClasses; tclass++) begin
+      if (audit_contexts[source][tclass] != null) expected += audit_contexts[source][tclass].expected;
+    end
+    repeat (AuditSettle) @(negedge clk);
+    if (expected != lost_bytes) begin
+      fail($sformatf("model releases %0d bytes of source %0d, %0d were lost", expected, source,
+                     lost_bytes));
+    end
+    if (audit_queries != model_queries) begin
+      fail($sformatf("%0d queries of the seen count, the model expects %0d", audit_queries,
+                     model_queries));
+    end
+    if (audit_released[source] != expected) begin
+      fail($sformatf("audit released %0d bytes of source %0d, expected %0d",
+                     audit_released[source], source, expected));
+    end
+    if (longint'(u_dut.u_pool.share_q[source]) != tb_share[source]) begin
+      fail($sformatf("share of source %0d is %0d, expected %0d", source,
+                     u_dut.u_pool.share_q[source], tb_share[source]));
+    end
+  endtask
+
+  // One lost cell is released once, when E reaches the reported start
+  task automatic test_audit_single();
+    aln_session_t session;
+    AuditContext context_model;
+    regs.pool_bytes = 24'(MaxPool);
+    audit_source(21, 100000, session);
+    context_model = audit_start(21, 2, session);
+    audit_send(context_model, 1000, -1);
+    audit_send(context_model, 700, 1);
+    audit_send(context_model, 300, -1);
+    report_now(context_model);
+    repeat (3) audit_deliver(context_model, 1'b0);
+    check_audit(21, 240);
+    if (audit_releases != 1) fail($sformatf("%0d releases for one loss", audit_releases));
+
+    // Nothing more is released for a second report at the same start
+    report_now(context_model);
+    check_audit(21, 240);
+    if (audit_releases != 1 || audit_queries != 1) begin
+      fail($sformatf("%0d releases and %0d queries after a repeated report", audit_releases,
+                     audit_queries));
+    end
+    $display("%s: released %0d bytes in %0d release", test_name, audit_released[21],
+             audit_releases);
+  endtask
+
+  // R5-7: the same loss reported again and again, and E passing several
+  // reported starts, releases it once
+  task automatic test_audit_repeat();
+    aln_session_t session;
+    AuditContext context_model;
+    regs.pool_bytes = 24'(MaxPool);
+    audit_source(22, 100000, session);
+    context_model = audit_start(22, 5, session);
+    audit_send(context_model, 2000, 3);
+    audit_deliver(context_model, 1'b0);
+    for (int round = 0; round < 6; round++) begin
+      report_now(context_model);
+      audit_send(context_model, 64 + 100 * round, -1);
+      audit_deliver(context_model, 1'b0);
+    end
+    repeat (4) report_now(context_model);
+    check_audit(22, 240);
+    if (audit_releases != 1) fail($sformatf("%0d releases for one loss", audit_releases));
+    $display("%s: %0d queries, %0d release", test_name, audit_queries, audit_releases);
+  endtask
+
+  // R5-8: a timeout leaves E inside the lost packet, the late cell after it
+  // is skipped and released by reorder, and only the cell that never came
+  // is released by the audit
+  task automatic test_audit_late_tail();
+    aln_session_t session;
+    AuditContext context_model;
+    regs.pool_bytes = 24'(MaxPool);
+    audit_source(23, 100000, session);
+    context_model = audit_start(23, 0, session);
+
+    // Cells 0 (SOP) and 1 present, 2 late, 3 (EOP, 100 bytes) never
+    audit_send(context_model, 820, 3);
+    void'(context_model.packets.pop_front());
+    context_model.lost += 100;
+    queue_release(23, 480, 1'b1);
+    context_model.seen += 480;
+    context_model.point = 2;
+    model_audit_seen(context_model, 1'b0, 2, 1'b1, context_model.seen);
+    seen_drive.push_back(seen_of(context_model, 1'b0, 2));
+    repeat (AuditSettle) @(negedge clk);
+    report_now(context_model);
+
+    // The late cell is skipped (E = 3)
+    queue_release(23, 240, 1'b1);
+    context_model.seen += 240;
+    context_model.point = 3;
+    model_audit_seen(context_model, 1'b0, 3, 1'b1, context_model.seen);
+    seen_drive.push_back(seen_of(context_model, 1'b0, 3));
+    repeat (AuditSettle) @(negedge clk);
+    if (audit_releases != 0) fail("released before E reached the reported start");
+
+    // The next packet's cells time out the lost EOP, E moves to 4 and on
+    audit_send(context_model, 500, -1);
+    context_model.point = 4;
+    model_audit_seen(context_model, 1'b0, 4, 1'b1, context_model.seen);
+    seen_drive.push_back(seen_of(context_model, 1'b0, 4));
+    repeat (AuditSettle) @(negedge clk);
+    audit_deliver(context_model, 1'b0);
+    report_now(context_model);
+    check_audit(23, 100);
+    if (audit_releases != 1) fail($sformatf("%0d releases", audit_releases));
+    $display("%s: released %0d bytes", test_name, audit_released[23]);
+  endtask
+
+  // R5-9: reports that pair an old session's counts with the new session
+  // release nothing, and the new session's own reports still work
+  task automatic test_audit_session();
+    aln_session_t session;
+    CreditCell message;
+    aln_voq_state_entry_t none[$];
+    AuditContext context_model;
+    regs.pool_bytes = 24'(MaxPool);
+    // A short hold-off lets the source restart soon after its first session
+    regs.reorder_timeout = 24'd100;
+    audit_source(24, 100000, session);
+    context_model = audit_start(24, 6, session);
+    for (int packet = 0; packet < 40; packet++) audit_send(context_model, 1500, -1);
+    repeat (40) audit_deliver(context_model, 1'b0);
+
+    // A report of the old session still queued when the source restarts
+    cell_queue.push_back(report_cell(context_model, context_model.next_seq + 14'd8, 1000000));
+    cell_queue.push_back(state_cell(24, 1'b1, '0, none));
+    next_credit(24, 2000, message);
+    while (!message.answer) next_credit(24, 2000, message);
+    session = message.session;
+    cell_queue.push_back(state_cell(24, 1'b0, session, none));
+    wait_input_idle();
+    repeat (Rows + 80) @(negedge clk);
+    tb_share[24] = 0;
+    audit_send_grant(24, session);
+
+    context_model = audit_start(24, 6, session);
+    // Old counts in a new-session cell: far ahead of E, then inside the
+    // window with a negative difference
+    send_report(context_model, 14'd280, 67200);
+    send_report(context_model, 14'd0, CountMask);
+    send_report(context_model, 14'd10, CountMask - 300000);
+    if (audit_releases != 0) fail("released on an old report");
+
+    audit_send(context_model, 2400, 4);
+    audit_send(context_model, 240, -1);
+    audit_deliver(context_model, 1'b0);
+    audit_deliver(context_model, 1'b0);
+    if (audit_releases != 0) fail("released at an old start");
+    report_now(context_model);
+    check_audit(24, 240);
+    $display("%s: released %0d bytes, %0d queries", test_name, audit_released[24], audit_queries);
+  endtask
+
+  // A report with valid = 0 is ignored, whatever its other fields hold
+  task automatic test_audit_invalid();
+    aln_session_t session;
+    AuditContext context_model;
+    aln_voq_state_entry_t none[$];
+    regs.pool_bytes = 24'(MaxPool);
+    audit_source(27, 100000, session);
+    context_model = audit_start(27, 3, session);
+    audit_send(context_model, 1000, 2);
+    audit_send(context_model, 300, -1);
+    repeat (2) audit_deliver(context_model, 1'b0);
+
+    // E = s and the bytes of the lost cell, but not valid
+    cell_queue.push_back(with_report(state_cell(27, 1'b0, session, none), 3,
+                                     context_model.next_seq, context_model.sent, 1'b0));
+    cell_queue.push_back(with_report(state_cell(27, 1'b0, session, none), 0, '0, 0, 1'b0));
+    wait_input_idle();
+    repeat (2 * AuditSettle) @(negedge clk);
+    if (audit_releases != 0 || audit_queries != 0) fail("an invalid report was used");
+
+    report_now(context_model);
+    check_audit(27, 240);
+    if (audit_releases != 1) fail($sformatf("%0d releases", audit_releases));
+    $display("%s: released %0d bytes, %0d queries", test_name, audit_released[27], audit_queries);
+  endtask
+
+  // A loss of more than W full cells between two decisions is released W
+  // cells at a time, by the reports that follow
+  task automatic test_audit_cap();
+    aln_session_t session;
+    AuditContext context_model;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.window_cells = 9'd64;
+    audit_source(29, 100000, session);
+    context_model = audit_start(29, 5, session);
+    for (int packet = 0; packet < 70; packet++) audit_send(context_model, 480, 1);
+    audit_send(context_model, 300, -1);
+    repeat (71) audit_deliver(context_model, 1'b0);
+    report_now(context_model);
+    if (audit_releases != 1 || audit_released[29] != 15360) begin
+      fail($sformatf("first decision released %0d bytes in %0d", audit_released[29],
+                     audit_releases));
+    end
+    report_now(context_model);
+    report_now(context_model);
+    check_audit(29, 70 * 240);
+    if (audit_releases != 2) fail($sformatf("%0d releases", audit_releases));
+    $display("%s: released %0d bytes in %0d releases", test_name, audit_released[29],
+             audit_releases);
+  endtask
+
+  // The cell that synchronizes a new session carries a report, which is not
+  // used, and the first applied cell's report is
+  task automatic test_audit_sync_report();
+    aln_session_t session;
+    CreditCell message;
+    aln_voq_state_entry_t none[$];
+    AuditContext context_model;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.reorder_timeout = 24'd100;
+    audit_source(28, 100000, session);
+    repeat (1000) @(negedge clk);
+
+    cell_queue.push_back(state_cell(28, 1'b1, '0, none));
+    next_credit(28, 2000, message);
+    while (!message.answer) next_credit(28, 2000, message);
+    session = message.session;
+    cell_queue.push_back(with_report(state_cell(28, 1'b0, session, none), 4, 14'd2, 480, 1'b1));
+    wait_input_idle();
+    repeat (Rows + 80) @(negedge clk);
+    tb_share[28] = 0;
+    audit_send_grant(28, session);
+
+    context_model = audit_start(28, 4, session);
+    audit_send(context_model, 240, 0);
+    audit_send(context_model, 240, -1);
+    repeat (2) audit_deliver(context_model, 1'b0);
+    if (audit_releases != 0 || audit_queries != 0) begin
+      fail("the report of the synchronizing cell was used");
+    end
+    report_now(context_model);
+    check_audit(28, 240);
+    if (audit_releases != 1) fail($sformatf("%0d releases", audit_releases));
+    $display("%s: released %0d bytes, %0d queries", test_name, audit_released[28], audit_queries);
+  endtask
+
+  task automatic audit_send_grant(input int source, input aln_session_t session);
+    CreditCell message;
+    longint unsigned granted;
+    send_entries(source, 1'b0, session, one(make_entry(1, LevelHigh, 100000, 16'd1, '0, '0)));
+    next_grant(source, 2000, message);
+    granted = longint'(granted_for(message, 1, 1'b1)) << regs.credit_quantum_log2;
+    tb_share[source] += longint'(granted);
+    repeat (AuditSettle) @(negedge clk);
+  endtask
+
+  // A report whose start is behind E or beyond E + W is ignored, and one at
+  // the far edge of the window is kept
+  task automatic test_audit_range();
+    aln_session_t session;
+    AuditContext context_model;
+    longint unsigned lost_before;
+    regs.pool_bytes = 24'(MaxPool);
+    audit_source(25, 150000, session);
+    context_model = audit_start(25, 1, session);
+    for (int packet = 0; packet < 20; packet++) audit_send(context_model, 240, -1);
+    audit_send(context_model, 240, 0);
+    for (int packet = 0; packet < 300; packet++) audit_send(context_model, 240, -1);
+
+    // Behind E after the first 21 packets
+    repeat (21) audit_deliver(context_model, 1'b0);
+    send_report(context_model, 14'd20, 4800);
+    // Beyond E + W
+    send_report(context_model, context_model.point + 14'd257, 240 * (21 + 257));
+    lost_before = context_model.lost;
+    repeat (257) audit_deliver(context_model, 1'b0);
+    if (audit_releases != 0) fail("released on a report outside the window");
+
+    // Exactly E + W is kept
+    send_report(context_model, context_model.point + 14'd256, 240 * (278 + 256));
+    repeat (22) audit_deliver(context_model, 1'b0);
+    if (audit_releases != 0) fail("released before E reached the report");
+    check_audit(25, 0);
+    while (context_model.packets.size() != 0) audit_deliver(context_model, 1'b0);
+    report_now(context_model);
+    check_audit(25, lost_before);
+    $display("%s: released %0d bytes", test_name, audit_released[25]);
+  endtask
+
+  // The last cell of a context's last packet is lost, so E stays on it. The
+  // bytes are released once the reported start is a reorder timeout old, and
+  // not before.
+  task automatic test_audit_idle_tail();
+    aln_session_t session;
+    AuditContext context_model;
+    audit_packet_t packet;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.reorder_timeout = 24'd3000;
+    audit_source(26, 100000, session);
+    context_model = audit_start(26, 7, session);
+    audit_send(context_model, 1000, -1);
+    audit_send(context_model, 600, 2);
+    audit_deliver(context_model, 1'b0);
+
+    // Cells 5 and 6 arrive, 7 (EOP) is lost, and the timeout leaves E on it
+    packet = context_model.packets.pop_front();
+    context_model.lost += 120;
+    queue_release(26, 480, 1'b1);
+    context_model.seen += 480;
+    context_model.point = 7;
+    model_audit_seen(context_model, 1'b0, 7, 1'b1, context_model.seen);
+    seen_drive.push_back(seen_of(context_model, 1'b0, 7));
+    repeat (AuditSettle) @(negedge clk);
+
+    report_now(context_model);
+    repeat (2000) @(negedge clk);
+    report_now(context_model);
+    if (audit_releases != 0 || audit_queries != 0) fail("released before the start was old");
+    repeat (1800) @(negedge clk);
+    report_now(context_model);
+    check_audit(26, 120);
+    if (audit_releases != 1) fail($sformatf("%0d releases", audit_releases));
+
+    // Once released, an old start releases nothing more
+    repeat (3600) @(negedge clk);
+    report_now(context_model);
+    check_audit(26, 120);
+    if (audit_releases != 1) fail($sformatf("%0d releases after a second old report",
+                                            audit_releases));
+    $display("%s: released %0d bytes, %0d queries", test_name, audit_released[26], audit_queries);
+  endtask
+
+  // Sessions of one source open while window reports of another stream
+  // through the table, one a cycle. Every round the other source's reported
+  // start sits one step further into the stream, so that one round puts the
+  // report's E = s exactly on the opening. Each opening must leave the
+  // first source's contexts empty and take nothing of the other's.
+  task automatic test_audit_session_traffic();
+    aln_session_t session_a;
+    aln_session_t session_b;
+    CreditCell message;
+    aln_voq_state_entry_t none[$];
+    AuditContext context_a;
+    AuditContext context_b;
+    longint unsigned lost_b = 0;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    regs.reorder_timeout = 24'd100;
+    audit_source(27, 100000, session_a);
+    audit_source(28, 400000, session_b);
+    context_b = audit_start(28, 3, session_b);
+    for (int round = 0; round < 24; round++) begin
+      aln_ctx_seq_t first;
+      longint unsigned sent_before;
+      context_a = audit_start(27, 3, session_a);
+      audit_send(context_a, 500, -1);
+      audit_deliver(context_a, 1'b0);
+      send_report(context_a, context_a.point + 14'd5, context_a.sent + 1000);
+
+      // One lost cell, then a stream of whole one-cell packets
+      first = context_b.next_seq;
+      sent_before = context_b.sent;
+      audit_send(context_b, 240, 0);
+      repeat (39) audit_send(context_b, 240, -1);
+      send_report(context_b, first + aln_ctx_seq_t'(1 + round), sent_before + 240 * (1 + round));
+
+      cell_queue.push_back(state_cell(27, 1'b1, '0, none));
+      repeat (2) @(negedge clk);
+      while (context_b.packets.size() != 0) begin
+        audit_packet_t packet;
+        packet = context_b.packets.pop_front();
+        if (packet.lost) begin
+          context_b.lost += 240;
+          lost_b += 240;
+        end else begin
+          queue_release(28, 240, 1'b0);
+          context_b.seen += 240;
+        end
+        context_b.point = packet.start + 1'b1;
+        model_audit_seen(context_b, 1'b0, context_b.point, 1'b1, context_b.seen);
+        seen_drive.push_back(seen_of(context_b, 1'b0, context_b.point));
+      end
+
+      next_credit(27, 2000, message);
+      while (!message.answer) next_credit(27, 2000, message);
+      session_a = message.session;
+      cell_queue.push_back(state_cell(27, 1'b0, session_a, none));
+      wait_input_idle();
+      repeat (Rows + 80) @(negedge clk);
+      tb_share[27] = 0;
+      audit_send_grant(27, session_a);
+
+      // The new session starts from E = 0 with no report
+      context_a = audit_start(27, 3, session_a);
+      send_report(context_a, 14'd0, 0);
+      audit_send(context_a, 300, 0);
+      audit_deliver(context_a, 1'b0);
+      report_now(context_a);
+      check_audit(27, 240);
+
+      // A missed release would be made up at the next one, so the other
+      // source is checked every round
+      check_audit(28, lost_b);
+    end
+    $display("%s: %0d bytes of the other source released, %0d queries", test_name,
+             audit_released[28], audit_queries);
+  endtask
+
+  // Lost, repeated and late reports over eight contexts of two sources,
+  // with losses, window reports ahead of their releases and slow answers.
+  // The audit may never release a lost cell's bytes before reorder has
+  // passed the cell, and it releases every lost byte once the contexts end
+  // on a whole packet and report.
+  task automatic test_audit_reports();
+    int sources[$] = '{30, 47};
+    aln_session_t sessions[NumCards];
+    AuditContext contexts[$];
+    aln_cell_t late_cells[$];
+    longint unsigned lost_total[NumCards];
+    int unsigned reports_sent = 0;
+    int unsigned reports_lost = 0;
+    int unsigned reports_repeated = 0;
+    int unsigned reports_late = 0;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    foreach (sources[index]) begin
+      audit_source(sources[index], 400000, sessions[sources[index]]);
+      for (int tclass = 0; tclass < 4; tclass++) begin
+        contexts.push_back(audit_start(sources[index], tclass, sessions[sources[index]]));
+      end
+      lost_total[sources[index]] = 0;
+    end
+    for (int step = 0; step < 600; step++) begin
+      AuditContext context_model;
+      context_model = contexts[random_range(0, contexts.size() - 1)];
+      answer_delay = random_range(1, 30);
+      case (random_range(0, 5))
+        0, 1: begin
+          int unsigned bytes;
+          bytes = random_range(64, 4000);
+          audit_send(context_model, bytes, chance(150) ? int'(random_range(0, (bytes + 239) / 240 - 1)) : -1);
+        end
+        2, 3: if (context_model.packets.size() > 1) audit_deliver(context_model, chance(300));
+        default: begin
+          aln_cell_t message;
+          reports_sent++;
+          message = report_cell(context_model, context_model.next_seq, context_model.sent);
+          if (chance(200)) begin
+            reports_lost++;
+          end else if (chance(200)) begin
+            late_cells.push_back(message);
+            reports_late++;
+          end else begin
+            send_report(context_model, context_model.next_seq, context_model.sent);
+            if (chance(300)) begin
+              send_report(context_model, context_model.next_seq, context_model.sent);
+              reports_repeated++;
+            end
+          end
+          if (late_cells.size() != 0 && chance(300)) begin
+            aln_cell_t late;
+            aln_context_report_t report;
+            aln_cell_hdr_t header;
+            AuditContext owner;
+            late = late_cells.pop_front();
+            header = cell_header(late[0]);
+            report = aln_context_report_t'(late[header.len_words-1][$bits(aln_context_report_t)-1:0]);
+            owner = audit_context(int'(header.src_card), int'(report.tclass));
+            send_report(owner, report.ctx_seq, longint'(report.bytes));
+          end
+        end
+      endcase
+
+      // Never more than the bytes of lost cells that reorder has passed
+      foreach (sources[index]) begin
+        longint unsigned passed = 0;
+        foreach (contexts[position]) begin
+          if (contexts[position].source == sources[index]) passed += contexts[position].lost;
+        end
+        if (audit_released[sources[index]] > passed) begin
+          fail($sformatf("source %0d: %0d bytes released, only %0d lost behind E",
+                         sources[index], audit_released[sources[index]], passed));
+        end
+      end
+    end
+
+    // Every context ends on a whole packet and reports
+    foreach (contexts[position]) begin
+      audit_send(contexts[position], 500, -1);
+      while (contexts[position].packets.size() != 0) audit_deliver(contexts[position], 1'b0);
+      report_now(contexts[position]);
+      lost_total[contexts[position].source] += contexts[position].lost;
+    end
+    foreach (sources[index]) check_audit(sources[index], lost_total[sources[index]]);
+    $display("%s: %0d reports (%0d lost, %0d repeated, %0d late), %0d queries, %0d releases",
+             test_name, reports_sent, reports_lost, reports_repeated, reports_late, audit_queries,
+             audit_releases);
+    if (audit_releases < 10 || reports_late == 0 || reports_lost == 0) fail("weak run");
+  endtask
+
+  // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
 
@@ -2263,7 +3055,7 @@ module tb_aln_csched;
   // every process small enough to compile quickly
   function automatic void finish_test();
     $display("PASS %s", test_name);
-    exit(0);
+    $finish;
   endfunction
 
   initial begin
@@ -2431,7 +3223,7 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_audit_single", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap"}))
       fail("unknown test");
   end
 
@@ -2458,6 +3250,105 @@ module tb_aln_csched;
     if (test_name == "csched_tag_refunds") begin
       watchdog_limit = 200000;
       test_tag_refunds();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_single") begin
+      watchdog_limit = 400000;
+      test_audit_single();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_repeat") begin
+      watchdog_limit = 400000;
+      test_audit_repeat();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_late_tail") begin
+      watchdog_limit = 400000;
+      test_audit_late_tail();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_session") begin
+      watchdog_limit = 400000;
+      test_audit_session();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_range") begin
+      watchdog_limit = 400000;
+      test_audit_range();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_reports") begin
+      watchdog_limit = 400000;
+      test_audit_reports();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_idle_tail") begin
+      watchdog_limit = 400000;
+      test_audit_idle_tail();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_invalid") begin
+      watchdog_limit = 400000;
+      test_audit_invalid();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_cap") begin
+      watchdog_limit = 400000;
+      test_audit_cap();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_sync_report") begin
+      watchdog_limit = 400000;
+      test_audit_sync_report();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_session_traffic") begin
+      watchdog_limit = 400000;
+      test_audit_session_traffic();
       finish_test();
     end
   end

@@ -70,7 +70,7 @@ module tb_aln_csched_grant;
 
   function automatic void finish_test();
     $display("PASS %s", test_name);
-    exit(0);
+    $finish;
   endfunction
 
   // Random source with named seeds
@@ -165,6 +165,9 @@ module tb_aln_csched_grant;
   int unsigned round_trip = 300;
   int unsigned delivery = 100;
   int unsigned pick_stall_per_mille = 0;
+  // Periodic holds of pick_ready, hold cycles out of every period
+  int unsigned pick_hold_cycles = 0;
+  int unsigned pick_hold_period = 0;
 
   typedef struct {
     longint unsigned due;
@@ -349,7 +352,8 @@ module tb_aln_csched_grant;
         decide_pick(picks.pop_front().flow);
       end
     end
-    pick_ready = rst_n && !took_last && !chance(pick_stall_per_mille);
+    pick_ready = rst_n && !took_last && !chance(pick_stall_per_mille) &&
+        !(pick_hold_period != 0 && cycle % pick_hold_period < pick_hold_cycles);
   end
 
   // ---------------------------------------------------------------------
@@ -785,6 +789,26 @@ module tb_aln_csched_grant;
   endtask
 
   // Many flows, random weights and rates, backpressure and session changes
+  // A pick that waits for pick_ready longer than the lock limit keeps its
+  // port locked, because the lock only ages once its pick is taken
+  task automatic test_pick_hold();
+    int unsigned held = 0;
+    int unsigned longest = 0;
+    for (int source = 0; source < 4; source++) begin
+      start_flow(flow_id(source, 0, 0), 1024, 0);
+    end
+    pick_hold_period = 600;
+    pick_hold_cycles = 150;
+    repeat (20000) begin
+      @(negedge clk);
+      if (pick_valid && !pick_ready) held++;
+      else held = 0;
+      if (held > longest) longest = held;
+    end
+    $display("  longest wait of a pick %0d cycles", longest);
+    if (longest < 100) fail($sformatf("longest wait of a pick %0d cycles, want 100 or more", longest));
+  endtask
+
   task automatic test_random();
     int flows[$];
     longint unsigned root_total;
@@ -950,6 +974,14 @@ module tb_aln_csched_grant;
 
   initial begin
     wait (setup_done);
+    if (test_name == "csched_wfq_pick_hold") begin
+      test_pick_hold();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
     if (test_name == "csched_wfq_random") begin
       test_random();
       finish_test();
@@ -963,7 +995,7 @@ module tb_aln_csched_grant;
                             "csched_wfq_class_shares", "csched_wfq_weight_change",
                             "csched_wfq_starve", "csched_wfq_refund", "csched_wfq_refund_shares",
                             "csched_wfq_queue_full", "csched_wfq_wrap",
-                            "csched_wfq_ports",
+                            "csched_wfq_ports", "csched_wfq_pick_hold",
                             "csched_wfq_random"}))
       fail("unknown test");
   end

@@ -105,6 +105,8 @@ module tb_aln_rob;
       .window_o           (window),
       .pool_release_o     (pool_release),
       .pool_drop_o        (pool_drop),
+      .seen_query_i       ('0),
+      .seen_o             (),
       .session_open_i     (session_open),
       .init_done_o        (init_done),
       .events_o           (events),
@@ -720,7 +722,7 @@ module tb_aln_rob;
         aln_cell_hdr_t header;
         int ctx;
         Cell item;
-        int unsigned pointer = u_dut.u_buffer.alloc_pointer_o[lane];
+        int unsigned pointer = u_dut.u_buffer.alloc_pointer[lane];
         int unsigned words;
         int unsigned word;
         int unsigned first_bit;
@@ -856,12 +858,20 @@ module tb_aln_rob;
     end
   endtask
 
-  // Arrivals paced like the receivers: every link takes a word in 92 cycles of
-  // 100 and completes a cell every paced_words words. A receiver holds four
-  // cells, so a cell that completes on a fuller link is an overrun. It is
-  // Nak'ed, so we send it again at the link's next cell time, ahead of new
-  // cells.
+  // Link ends as the specification has them. Every link takes a word in 92
+  // cycles of 100 and completes a cell every paced_words words. The receiver
+  // holds four cells for the merge and puts a cell that starts while four are
+  // held, or while its FIFO is not empty, into a FIFO of 256 words, from which
+  // waiting cells move to the held ones a word a cycle. It signals XOFF from
+  // 32 waiting words and XON below 16. The far end starts no cell that would
+  // reach us more than RoundTrip cycles after XOFF was raised, the round trip
+  // at F = 100 without the cell itself. A word that finds the FIFO full is an
+  // overrun, which the far end replays.
   localparam int unsigned ReceiveCells = 4;
+  localparam int unsigned FifoWords = 256;
+  localparam int unsigned XoffWords = 32;
+  localparam int unsigned XonWords = 16;
+  localparam int unsigned RoundTrip = 152;
   logic paced_on = 1'b0;
   int unsigned paced_words = 5;
   int unsigned link_words[NumLinks];
@@ -871,11 +881,28 @@ module tb_aln_rob;
   int unsigned overruns = 0;
   int unsigned first_overrun = 0;
   int unsigned overrun_links[NumLinks];
+  int unsigned xoff_raised = 0;
+  int unsigned peak_waiting = 0;
   Cell replay_queue[NumLinks][$];
+  Cell fifo_cells[NumLinks][$];
+  logic link_xoff[NumLinks];
+  logic xoff_history[NumLinks][RoundTrip];
+  logic in_cell[NumLinks];
+  logic via_fifo[NumLinks];
+  logic lost_word[NumLinks];
+  int unsigned move_words[NumLinks];
 
   function automatic int replays_pending();
     int count = 0;
     for (int link = 0; link < NumLinks; link++) count += replay_queue[link].size();
+    return count;
+  endfunction
+
+  function automatic int fifo_pending();
+    int count = 0;
+    for (int link = 0; link < NumLinks; link++) begin
+      count += fifo_cells[link].size() + (move_words[link] != 0 ? 1 : 0);
+    end
     return count;
   endfunction
 
@@ -885,18 +912,59 @@ module tb_aln_rob;
     overrun_links[link]++;
   endtask
 
+  // A cell has landed at the far end of a link, the newest in link_queue
+  task automatic land_cell(int link);
+    if (lost_word[link]) begin
+      replay_queue[link].push_back(link_queue[link].pop_back());
+      note_overrun(link);
+    end else if (via_fifo[link]) begin
+      fifo_cells[link].push_back(link_queue[link].pop_back());
+    end
+  endtask
+
   task automatic paced_arrivals();
     for (int link = 0; link < NumLinks; link++) begin
+      int unsigned waiting = fifo_cells[link].size() * paced_words;
+      int unsigned written = waiting + (in_cell[link] && via_fifo[link] ? link_words[link] : 0);
+      logic far_xoff = xoff_history[link][cycle%RoundTrip];
+
+      // Waiting cells move to the held ones a word a cycle
+      if (move_words[link] != 0) begin
+        move_words[link]--;
+        if (move_words[link] == 0) link_queue[link].push_back(fifo_cells[link].pop_front());
+      end else if (fifo_cells[link].size() != 0 && link_queue[link].size() < ReceiveCells) begin
+        move_words[link] = paced_words;
+      end
+
+      // XOFF from the waiting words, seen by the far end a round trip later
+      if (waiting >= XoffWords && !link_xoff[link]) begin
+        link_xoff[link] = 1'b1;
+        xoff_raised++;
+      end else if (waiting < XonWords) begin
+        link_xoff[link] = 1'b0;
+      end
+      xoff_history[link][cycle%RoundTrip] = link_xoff[link];
+      if (waiting > peak_waiting) peak_waiting = waiting;
+
       if (random_below(100) >= 92) continue;
+      if (!in_cell[link]) begin
+        if (far_xoff) continue;
+        in_cell[link] = 1'b1;
+        via_fifo[link] = link_queue[link].size() >= ReceiveCells || fifo_cells[link].size() != 0 ||
+            move_words[link] != 0;
+        lost_word[link] = 1'b0;
+      end
+      if (via_fifo[link] && written >= FifoWords) lost_word[link] = 1'b1;
       link_words[link]++;
       if (link_words[link] < paced_words) continue;
       link_words[link] = 0;
+      in_cell[link] = 1'b0;
       cell_times++;
 
       // Replay first
       if (replay_queue[link].size() != 0) begin
-        if (link_queue[link].size() >= ReceiveCells) note_overrun(link);
-        else link_queue[link].push_back(replay_queue[link].pop_front());
+        link_queue[link].push_back(replay_queue[link].pop_front());
+        land_cell(link);
         continue;
       end
 
@@ -908,10 +976,7 @@ module tb_aln_rob;
         send_from(ctx, link);
         if (contexts[ctx].in_flight != sent_before) begin
           paced_cells++;
-          if (link_queue[link].size() > ReceiveCells) begin
-            replay_queue[link].push_back(link_queue[link].pop_back());
-            note_overrun(link);
-          end
+          land_cell(link);
           break;
         end
       end
@@ -1871,11 +1936,13 @@ module tb_aln_rob;
     session_storm_phase();
     check_counts("session storm");
     $display("PASS rob_link_hold");
-    exit(0);
+    $finish;
+    @(posedge clk);
   endtask
 
   // Single-cell 64-byte packets (five words) on every link at the full link
-  // rate, 4.4 cells a cycle in all, against the merge's two data lanes
+  // rate, 4.4 cells a cycle in all, against the merge's two data lanes. The
+  // link ends honour XOFF, so the receive FIFOs must never overrun.
   task automatic small_cells_test();
     int unsigned start;
     int unsigned offered;
@@ -1893,13 +1960,23 @@ module tb_aln_rob;
       total += 40;
     end
     ready_forced = 1'b1;
-    ready_value = 1'b1;
-    paced_words = 5;
+    ready_value  = 1'b1;
+    paced_words  = 5;
+    for (int link = 0; link < NumLinks; link++) begin
+      link_xoff[link] = 1'b0;
+      in_cell[link] = 1'b0;
+      via_fifo[link] = 1'b0;
+      lost_word[link] = 1'b0;
+      move_words[link] = 0;
+      link_words[link] = 0;
+      for (int slot = 0; slot < RoundTrip; slot++) xoff_history[link][slot] = 1'b0;
+    end
     measure_pops = 0;
     measuring = 1'b1;
     paced_on = 1'b1;
     start = cycle;
-    while ((paced_cells < total || replays_pending() != 0) && cycle < start + 4 * total)
+    while ((paced_cells < total || replays_pending() != 0 || fifo_pending() != 0) &&
+           cycle < start + 4 * total)
       @(posedge clk);
     paced_on = 1'b0;
     measuring = 1'b0;
@@ -1907,6 +1984,8 @@ module tb_aln_rob;
     accept_rate = real'(measure_pops) / real'(cycle - start);
     $display("rob_small_cells: %0d cells in %0d cycles, %0.2f cell times and %0.2f merged a cycle",
              offered, cycle - start, real'(cell_times) / real'(cycle - start), accept_rate);
+    $display("rob_small_cells: XOFF raised %0d times, at most %0d words waiting in a FIFO of %0d",
+             xoff_raised, peak_waiting, FifoWords);
     if (overruns != 0)
       $display(
           "rob_small_cells: %0d overruns, the first %0d cycles after the start",
@@ -1921,7 +2000,8 @@ module tb_aln_rob;
     check_counts("small cells at the link rate");
     if (overruns != 0) fail($sformatf("%0d overruns for %0d cells", overruns, offered));
     $display("PASS rob_small_cells");
-    exit(0);
+    $finish;
+    @(posedge clk);
   endtask
 
   // Timeout burst
@@ -1964,7 +2044,8 @@ module tb_aln_rob;
              drops_peak);
     if (drops_peak < 4) fail($sformatf("only %0d drop jobs were ever outstanding", drops_peak));
     $display("PASS rob_drop_burst");
-    exit(0);
+    $finish;
+    @(posedge clk);
   endtask
 
   // Every cell of the buffer in use
@@ -2052,7 +2133,133 @@ module tb_aln_rob;
     wait_idle(60000);
     check_counts("every buffer cell in use");
     $display("PASS rob_full_buffer");
-    exit(0);
+    $finish;
+    @(posedge clk);
+  endtask
+
+  // Merge rate
+  // Short packets of many contexts keep the dispatcher busy with release
+  // updates, so the picks meet bank blocks, while the fed links hold two or
+  // more cells. The floors are the lowest rates this test measured on the
+  // merge that still took the bank blocks straight from the dispatcher, over
+  // the default traffic seed and the seeds 1234abcd, 5eed0002 and 5eed0003,
+  // so registering the blocks may cost no rate.
+  localparam int unsigned RateCycles = 10000;
+  logic rate_on = 1'b0;
+  int unsigned rate_cycles = 0;
+  int unsigned rate_offered = 0;
+  int unsigned rate_taken = 0;
+  int unsigned rate_urgent_cycles = 0;
+  int unsigned rate_blocked_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_on) begin
+      int urgent_links;
+      urgent_links = 0;
+      rate_cycles++;
+      for (int link = 0; link < NumLinks; link++) begin
+        aln_cell_hdr_t header;
+        logic data_head;
+        header = aln_cell_hdr_t'(rx_cells[link].data[0][HeaderBits-1:0]);
+        data_head = rx_cells[link].valid && header.unit == UnitData;
+        if (data_head) rate_offered++;
+        if (data_head && rx_pop[link]) rate_taken++;
+        if (rx_cells[link].valid && rx_cells[link].second) urgent_links++;
+      end
+      if (urgent_links >= 2) rate_urgent_cycles++;
+      if (u_dut.bank_block != '0) rate_blocked_cycles++;
+    end
+  end
+
+  logic rate_refill = 1'b0;
+
+  task automatic rate_feed(int unsigned first_link, int unsigned deep_links,
+                           int unsigned shallow_links);
+    for (int link = first_link; link < first_link + deep_links + shallow_links; link++) begin
+      int unsigned depth = link < first_link + deep_links ? LinkQueueDepth : 1;
+      for (int tries = 0; tries < 4 && link_queue[link].size() < depth; tries++) begin
+        int ctx = active[random_below(active.size())];
+        if (rate_refill && contexts[ctx].backlog.size() < 2)
+          add_packet(ctx, 64 + random_below(657));
+        send_from(ctx, link);
+      end
+    end
+  endtask
+
+  task automatic rate_phase(string name, int unsigned deep_links, int unsigned shallow_links,
+                            real floor);
+    real taken_rate;
+    real offered_rate;
+    real urgent_share;
+    real blocked_share;
+    logic backlog_left;
+    rate_refill = 1'b1;
+    repeat (300) begin
+      @(posedge clk);
+      rate_feed(0, deep_links, shallow_links);
+    end
+    rate_cycles = 0;
+    rate_offered = 0;
+    rate_taken = 0;
+    rate_urgent_cycles = 0;
+    rate_blocked_cycles = 0;
+    min_free = BufCells;
+    rate_on = 1'b1;
+    repeat (RateCycles) begin
+      @(posedge clk);
+      rate_feed(0, deep_links, shallow_links);
+    end
+    rate_on = 1'b0;
+    taken_rate = real'(rate_taken) / real'(rate_cycles);
+    offered_rate = real'(rate_offered) / real'(rate_cycles);
+    urgent_share = real'(rate_urgent_cycles) / real'(rate_cycles);
+    blocked_share = real'(rate_blocked_cycles) / real'(rate_cycles);
+    $display(
+        "rob_merge_rate: %s, %0.4f data cells taken a cycle, %0.2f heads offered, %0.1f%% of cycles with a bank block, %0.1f%% with two or more links urgent, %0d buffer cells free at the lowest",
+        name, taken_rate, offered_rate, 100.0 * blocked_share, 100.0 * urgent_share, min_free);
+    // A sweep over seeds by hand reports without the floors
+    if ($test$plusargs("no_floor")) floor = 0.0;
+    if (blocked_share < 0.3 || urgent_share < 0.9)
+      fail($sformatf("%s: too few bank blocks or urgent links to measure", name));
+    if (taken_rate < floor - 0.0001)
+      fail($sformatf("%s: %0.4f data cells taken a cycle, floor %0.4f", name, taken_rate, floor));
+    rate_refill = 1'b0;
+    do begin
+      @(posedge clk);
+      rate_feed(0, deep_links, shallow_links);
+      backlog_left = 1'b0;
+      foreach (active[index]) if (contexts[active[index]].backlog.size() != 0) backlog_left = 1'b1;
+    end while (backlog_left);
+    wait_idle(60000);
+    check_counts(name);
+  endtask
+
+  task automatic merge_rate_test();
+    for (int card = 0; card < NumCards; card++) begin
+      open_session(card, aln_session_t'(1 + random_below(15)));
+    end
+    session_open <= '0;
+    wait_flushes(6000);
+    ready_forced = 1'b1;
+    ready_value = 1'b1;
+    junk_percent = 0;
+    duplicate_percent = 0;
+    random_phase_setup(0, 64, 1'b1);
+    rate_phase("every link deep", NumLinks, 0, 1.9185);
+    rate_phase("six links deep", 6, 0, 1.7777);
+    rate_phase("three links deep", 3, 0, 0.9646);
+    rate_phase("two links deep, 22 shallow", 2, NumLinks - 2, 1.9243);
+
+    // Two context banks take every cell, so each pick depends on the blocks
+    active.delete();
+    for (int ctx = 0; ctx < NumContexts && active.size() < 32; ctx++) begin
+      if (aln_rob_pkg::bank_of(aln_ctx_index_t'(ctx)) < 2) active.push_back(ctx);
+    end
+    rate_phase("every link deep, two context banks", NumLinks, 0, 1.5337);
+    rate_phase("two links deep, 22 shallow, two context banks", 2, NumLinks - 2, 1.5541);
+    $display("PASS rob_merge_rate");
+    $finish;
+    @(posedge clk);
   endtask
 
   int unsigned init_cycle_count = 0;
@@ -2085,11 +2292,15 @@ module tb_aln_rob;
       opened_of[card]  = 1'b0;
     end
     void'($value$plusargs("trace=%d", trace_ctx));
+    // Another traffic seed, for sweeps by hand
+    void'($value$plusargs("seed=%h", random_state));
     show_phases = $test$plusargs("phases");
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
-    while (!init_done) @(posedge clk);
-    if (cycle > 400) fail("initialization took too long");
+    while (!init_done) begin
+      @(posedge clk);
+      if (cycle > 400) fail("initialization took too long");
+    end
 
     if ($test$plusargs("link_hold")) begin
       test_name = "rob_link_hold";
@@ -2104,6 +2315,11 @@ module tb_aln_rob;
     if ($test$plusargs("drop_burst")) begin
       test_name = "rob_drop_burst";
       drop_burst_test();
+    end
+
+    if ($test$plusargs("merge_rate")) begin
+      test_name = "rob_merge_rate";
+      merge_rate_test();
     end
 
     if ($test$plusargs("full_buffer")) begin
@@ -2182,7 +2398,8 @@ module tb_aln_rob;
     $display("rob_reorder: reset in mid-traffic, %0d packets after it", packets_released);
 
     $display("PASS rob_reorder");
-    exit(0);
+    $finish;
+    @(posedge clk);
   end
 
 endmodule

@@ -3,7 +3,7 @@ TESTS += rob_reorder rob_link_hold rob_small_cells
 ROB_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_rob_pkg.sv rtl/egress/aln_rob_queue.sv \
   rtl/egress/aln_rob_merge.sv rtl/egress/aln_rob_ready.sv rtl/egress/aln_rob_window.sv \
   rtl/egress/aln_rob_buffer.sv rtl/egress/aln_rob_release.sv rtl/egress/aln_rob_control.sv \
-  rtl/egress/aln_rob_timeout.sv rtl/egress/aln_rob.sv
+  rtl/egress/aln_rob_timeout.sv rtl/egress/aln_rob_seen.sv rtl/egress/aln_rob.sv
 
 # The wide datapaths make large C++, which builds four times faster unoptimized
 # and still runs in under a minute.
@@ -55,3 +55,28 @@ TESTS += rob_full_buffer
 .PHONY: test-rob_full_buffer
 test-rob_full_buffer: $(BUILD)/rob_reorder/Vtb_aln_rob
 	$(BUILD)/rob_reorder/Vtb_aln_rob +full_buffer
+
+# Data cells taken a cycle against heads offered, under bank blocks and with
+# two or more links urgent
+TESTS += rob_merge_rate
+
+.PHONY: test-rob_merge_rate
+test-rob_merge_rate: $(BUILD)/rob_reorder/Vtb_aln_rob
+	$(BUILD)/rob_reorder/Vtb_aln_rob +merge_rate
+
+# The merge alone against its stated head bounds, with the link in turn going
+# first and busy banks
+TESTS += rob_merge_bound
+
+ROB_MERGE_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_rob_pkg.sv rtl/egress/aln_rob_queue.sv \
+  rtl/egress/aln_rob_merge.sv
+
+$(BUILD)/rob_merge/Vtb_aln_rob_merge: $(ROB_MERGE_SRCS) dv/rob/tb_aln_rob_merge.sv
+	mkdir -p $(BUILD)/rob_merge
+	$(VERILATOR) $(VFLAGS_TB) $(ROB_CFLAGS) --top-module tb_aln_rob_merge -Mdir $(BUILD)/rob_merge \
+	  $(ROB_MERGE_SRCS) dv/rob/tb_aln_rob_merge.sv > $(BUILD)/rob_merge/build.log 2>&1 || \
+	  { cat $(BUILD)/rob_merge/build.log; exit 1; }
+
+.PHONY: test-rob_merge_bound
+test-rob_merge_bound: $(BUILD)/rob_merge/Vtb_aln_rob_merge
+	$(BUILD)/rob_merge/Vtb_aln_rob_merge

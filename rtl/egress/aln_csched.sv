@@ -22,12 +22,15 @@ module aln_csched
     input aln_rob_window_t window_i,
     input aln_pool_release_t pool_release_i,
     input aln_pool_release_t pool_drop_i,
+    input aln_rob_seen_t seen_i,
+    output aln_seen_query_t seen_query_o,
     output aln_session_open_t session_open_o,
     output logic credit_valid_o,
     input logic credit_ready_i,
     output aln_cell_t credit_cell_o,
     input aln_card_mask_t src_reachable_i,
     output logic init_done_o,
+    output aln_bytes_t pool_held_o,
     output aln_csched_events_t events_o,
     output aln_csched_detail_t detail_o
 );
@@ -92,6 +95,10 @@ module aln_csched
   logic audit_repaired;
   source_event_t resend;
   logic state_dropped;
+  logic report_valid;
+  source_t report_source;
+  aln_context_report_t report;
+  aln_pool_release_t audit_release;
 
   aln_csched_session u_session (
       .clk_i                 (clk_i),
@@ -110,7 +117,10 @@ module aln_csched
       .wrong_session_o       (wrong_session),
       .wrong_session_detail_o(wrong_session_detail),
       .state_dropped_o       (state_dropped),
-      .state_dropped_detail_o(state_dropped_detail)
+      .state_dropped_detail_o(state_dropped_detail),
+      .report_valid_o        (report_valid),
+      .report_source_o       (report_source),
+      .report_o              (report)
   );
 
   aln_csched_entry u_entry (
@@ -187,6 +197,19 @@ module aln_csched
       .pick_flow_o   (pick_flow)
   );
 
+  aln_csched_audit u_audit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .regs_i         (regs_q),
+      .report_valid_i (report_valid),
+      .report_source_i(report_source),
+      .report_i       (report),
+      .seen_i         (seen_i),
+      .clear_i        (share_clear),
+      .query_o        (seen_query_o),
+      .release_o      (audit_release)
+  );
+
   aln_csched_pool u_pool (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -196,7 +219,9 @@ module aln_csched
       .clear_i   (share_clear),
       .release_i (pool_release_i),
       .drop_i    (pool_drop_i),
-      .room_o    (room)
+      .audit_i   (audit_release),
+      .room_o    (room),
+      .held_o    (pool_held_o)
   );
 
   aln_csched_pack u_pack (

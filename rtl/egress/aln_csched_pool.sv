@@ -20,7 +20,9 @@ module aln_csched_pool
     input source_event_t clear_i,
     input aln_pool_release_t release_i,
     input aln_pool_release_t drop_i,
-    output aln_bytes_t room_o
+    input aln_pool_release_t audit_i,
+    output aln_bytes_t room_o,
+    output aln_bytes_t held_o
 );
 
   localparam int unsigned ShareBits = ByteCountBits;
@@ -63,6 +65,7 @@ module aln_csched_pool
   event_t [EntryLanes-1:0] returned_q;
   event_t release_q;
   event_t drop_q;
+  event_t audit_q;
   source_event_t clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -71,6 +74,7 @@ module aln_csched_pool
       returned_q <= '0;
       release_q  <= '0;
       drop_q     <= '0;
+      audit_q    <= '0;
       clear_q    <= '0;
     end else begin
       charge_q.valid  <= grant_i.valid;
@@ -81,6 +85,7 @@ module aln_csched_pool
       end
       release_q <= from_release(release_i);
       drop_q <= from_release(drop_i);
+      audit_q <= from_release(audit_i);
       clear_q <= clear_i;
     end
   end
@@ -100,7 +105,8 @@ module aln_csched_pool
 
   // Releases per share
   // The entry lanes can return bytes of one source in the same cycle, so
-  // their amounts are added per share in a stage of their own. Every share
+  // their amounts and the audit's release are added per share in a stage of
+  // their own. Every share
   // then adds a packet release, a drop and those returned bytes, and the
   // share update below stays one three-input add.
   sum_t [Sources-1:0] lane_returned_q;
@@ -116,7 +122,8 @@ module aln_csched_pool
       clear_merged_q <= '0;
     end else begin
       for (int source = 0; source < Sources; source++) begin
-        lane_returned_q[source] <= returned_for(returned_q, source_t'(source));
+        lane_returned_q[source] <= returned_for(returned_q, source_t'(source)) +
+            bytes_for(audit_q, source_t'(source));
         released_q[source] <= bytes_for(
             release_q, source_t'(source)
         ) + bytes_for(
@@ -235,6 +242,15 @@ module aln_csched_pool
   );
   assign room_o = room_q;
 
+  // Bytes held, for the register block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_o <= '0;
+    end else begin
+      held_o <= (total > total_t'({ShareBits{1'b1}})) ? '1 : aln_bytes_t'(total);
+    end
+  end
+
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
@@ -246,6 +262,54 @@ module aln_csched_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_i.valid |-> grant_i.bytes <= grant_bytes_t'(room_o))
   else $error("aln_csched_pool: grant of %0d bytes with room %0d", grant_i.bytes, room_o);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+`ifndef SYNTHESIS
+  // Formal properties, also proved by fv_pool. The total is the sum of the
+  // shares, and no share holds more than was charged to it since its last
+  // clear, which a share that went below zero would.
+  localparam int unsigned CheckBits = ShareBits + 8;
+
+  logic [CheckBits-1:0] share_sum;
+  logic [CheckBits-1:0] charged_q [Sources];
+
+  always_comb begin
+    share_sum = '0;
+    for (int source = 0; source < Sources; source++) begin
+      share_sum = share_sum + CheckBits'(share_q[source]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int source = 0; source < Sources; source++) begin
+        charged_q[source] <= '0;
+      end
+    end else begin
+      for (int source = 0; source < Sources; source++) begin
+        if (clear_merged_q.valid && clear_merged_q.source == source_t'(source)) begin
+          charged_q[source] <= '0;
+        end else if (charge_merged_q.valid && charge_merged_q.source == source_t'(source)) begin
+          charged_q[source] <= charged_q[source] + CheckBits'(charge_merged_q.bytes);
+        end
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  pool_is_sum_of_shares :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) CheckBits'(total) == $past(
+      share_sum, TreeStages
+  ))
+  else $error("aln_csched_pool: total %0d is not the sum of the shares", total);
+
+  for (genvar source = 0; source < Sources; source++) begin : g_share_check
+    pool_share_not_below_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        CheckBits'(share_q[source]) <= charged_q[source])
+    else $error("aln_csched_pool: share %0d holds more than was charged to it", source);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

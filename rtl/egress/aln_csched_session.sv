@@ -29,7 +29,10 @@ module aln_csched_session
     output logic wrong_session_o,
     output aln_credit_detail_t wrong_session_detail_o,
     output logic state_dropped_o,
-    output aln_credit_detail_t state_dropped_detail_o
+    output aln_credit_detail_t state_dropped_detail_o,
+    output logic report_valid_o,
+    output source_t report_source_o,
+    output aln_context_report_t report_o
 );
 
   localparam int unsigned EntriesPerCell = VoqStateEntriesPerCell;
@@ -478,6 +481,28 @@ module aln_csched_session
     end
   end
 
+  // Context report
+  // Only a cell applied in our session from a synchronized source carries a
+  // report we can use, never one that opens, synchronizes or is dropped. It
+  // sits in the spare bytes of the cell's last word.
+  logic [LenWordsBits-1:0] last_word;
+
+  assign last_word = (header.len_words > LenWordsBits'(CellWords) ||
+                      header.len_words == '0) ? LenWordsBits'(CellWords - 1) :
+      header.len_words - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_o  <= 1'b0;
+      report_source_o <= '0;
+      report_o        <= '0;
+    end else begin
+      report_valid_o  <= cell_pop && action == ActionApply;
+      report_source_o <= cell_source;
+      report_o        <= aln_context_report_t'(head_cell[last_word][$bits(aln_context_report_t)-1:0]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wrong_session_o <= 1'b0;
@@ -508,6 +533,12 @@ module aln_csched_session
   no_input_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i |-> !voq_state_ready_o)
   else $error("aln_csched_session: ready before the flow table was cleared");
+
+  report_from_applied_cell :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cell_pop && action == ActionApply |-> !flags.fresh && cell_known && cell_synced &&
+      header.session == cell_session)
+  else $error("aln_csched_session: context report taken from a cell that was not applied");
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

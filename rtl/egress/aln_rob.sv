@@ -28,6 +28,8 @@ module aln_rob
     output aln_rob_window_t window_o,
     output aln_pool_release_t pool_release_o,
     output aln_pool_release_t pool_drop_o,
+    input aln_seen_query_t seen_query_i,
+    output aln_rob_seen_t seen_o,
     input aln_session_open_t session_open_i,
     output logic init_done_o,
     output aln_rob_events_t events_o,
@@ -218,6 +220,7 @@ module aln_rob
 
   // Cell buffer
   logic [1:0] lane_accept;
+  logic buffer_hold;
   logic [1:0] buffer_read;
   rob_pointer_t [1:0] buffer_read_pointer;
   aln_cell_t [1:0] buffer_read_data;
@@ -261,6 +264,7 @@ module aln_rob
       .alloc_pointer_o     (alloc_pointer),
       .accept_i            (lane_accept),
       .accept_tag_i        (accept_tag),
+      .hold_i              (buffer_hold),
       .read_i              (buffer_read),
       .read_pointer_i      (buffer_read_pointer),
       .read_data_o         (buffer_read_data),
@@ -303,6 +307,7 @@ module aln_rob
       .pointer_data_i      (pointer_data),
       .claim_o             (buffer_claim),
       .claim_pointer_o     (buffer_claim_pointer),
+      .read_hold_o         (buffer_hold),
       .read_o              (buffer_read),
       .read_pointer_o      (buffer_read_pointer),
       .read_data_i         (buffer_read_data),
@@ -402,6 +407,35 @@ module aln_rob
     end
   end
 
+  // Seen bytes for the pool audit
+  logic [1:0][7:0] lane_bytes;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      // Only the payload count is read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      aln_cell_hdr_t header;
+      /* verilator lint_on UNUSEDSIGNAL */
+      header = aln_cell_hdr_t'(lanes[lane].data[0][HeaderBits-1:0]);
+      lane_bytes[lane] = header.payload_bytes;
+    end
+  end
+
+  aln_rob_seen u_seen (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .generation_i  (generation),
+      .insert_ctx_i  (lane_ctx),
+      .insert_bytes_i(lane_bytes),
+      .accept_i      (lane_accept),
+      .pool_release_i(pool_release_o),
+      .pool_drop_i   (pool_drop_o),
+      .pool_ctx_i    (released_ctx),
+      .window_i      (window_o),
+      .query_i       (seen_query_i),
+      .seen_o        (seen_o)
+  );
+
   // Events and their detail words
   aln_rob_events_t events_d;
   aln_drop_detail_t [1:0] lane_drop_d;
@@ -475,6 +509,13 @@ module aln_rob
   one_owner_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(timeout | tail_discard))
   else $error("aln_rob: two timeouts or skips in one cycle");
+
+  // The dispatcher picks three cycles ahead and the merge keeps off that bank
+  op_meets_no_insert :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op.valid |-> !(lanes[0].valid && lanes[0].bank == op.bank) &&
+      !(lanes[1].valid && lanes[1].bank == op.bank))
+  else $error("aln_rob: an operation and an insert met in one bank");
 
   one_window_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(window_valid))

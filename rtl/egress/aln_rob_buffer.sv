@@ -2,9 +2,10 @@
 // A cell goes to a bank in the half chosen by the parity of its context
 // sequence when that half has a free cell, so neighbouring cells of a packet
 // sit in different banks and are read back as a pair. The two writes of a
-// cycle always use two different banks. Reads come back one cycle after the
-// request and stay there until the next read of that lane, decoded, and the
-// detail of a failing word follows a cycle later. Every cell carries its
+// cycle always use two different banks. A read is registered after the bank
+// select one cycle after the request and decoded from that register in the
+// next, holding while hold_i is set, and the detail of a failing word follows
+// a cycle later. Every cell carries its
 // context and generation, and a sweep returns the cells of generations that
 // have ended. An armed error injection flips bits of the next cell written,
 // after its encoding.
@@ -17,7 +18,7 @@ module aln_rob_buffer
     output logic init_done_o,
     input rob_generation_t [NumCards-1:0] generation_i,
 
-    // Writes: lane data at B0, allocation and accept at B1
+    // Writes: lane data at B0, allocation and accept at B1, pointer at B2
     input rob_lane_t [1:0] lanes_i,
     output logic [1:0] lane_open_o,
     output logic [1:0] alloc_valid_o,
@@ -26,6 +27,7 @@ module aln_rob_buffer
     input rob_tag_t [1:0] accept_tag_i,
 
     // Reads, never two in one bank
+    input logic hold_i,
     input logic [1:0] read_i,
     input rob_pointer_t [1:0] read_pointer_i,
     output aln_cell_t [1:0] read_data_o,
@@ -177,8 +179,16 @@ module aln_rob_buffer
       .grant_index_o(lane1_index)
   );
 
-  assign alloc_pointer_o[0] = {lane0_index, free_head[lane0_index]};
-  assign alloc_pointer_o[1] = {lane1_index, free_head[lane1_index]};
+  rob_pointer_t [1:0] alloc_pointer;
+
+  assign alloc_pointer[0] = {lane0_index, free_head[lane0_index]};
+  assign alloc_pointer[1] = {lane1_index, free_head[lane1_index]};
+
+  // The context banks write the pointer one cycle after the accept, so the
+  // second lane's allocation ends in a register.
+  always_ff @(posedge clk_i) begin
+    alloc_pointer_o <= alloc_pointer;
+  end
   assign free_pop = (accept_i[0] ? lane0_grant : '0) | (accept_i[1] ? lane1_grant : '0);
 
   // Admission at the merge
@@ -312,10 +322,10 @@ module aln_rob_buffer
       tag_write_index[bank] = '0;
       tag_write_data[bank] = '0;
       for (int lane = 0; lane < 2; lane++) begin
-        if (accept_i[lane] && alloc_pointer_o[lane][BufPointerBits-1-:BufBankBits] ==
+        if (accept_i[lane] && alloc_pointer[lane][BufPointerBits-1-:BufBankBits] ==
             rob_buf_bank_t'(bank)) begin
           tag_write[bank] = 1'b1;
-          tag_write_index[bank] = alloc_pointer_o[lane][BankCellBits-1:0];
+          tag_write_index[bank] = alloc_pointer[lane][BankCellBits-1:0];
           tag_write_data[bank] = accept_tag_i[lane];
         end
       end
@@ -423,7 +433,7 @@ module aln_rob_buffer
       read = 1'b0;
       read_lane = 1'b0;
       for (int lane = 0; lane < 2; lane++) begin
-        if (accept_i[lane] && alloc_pointer_o[lane][BufPointerBits-1-:BufBankBits] ==
+        if (accept_i[lane] && alloc_pointer[lane][BufPointerBits-1-:BufBankBits] ==
             rob_buf_bank_t'(bank)) begin
           write = 1'b1;
           write_lane = lane[0];
@@ -442,7 +452,7 @@ module aln_rob_buffer
     ) u_cells (
         .clk_i    (clk_i),
         .wr_en_i  (write),
-        .wr_addr_i(alloc_pointer_o[write_lane][BankCellBits-1:0]),
+        .wr_addr_i(alloc_pointer[write_lane][BankCellBits-1:0]),
         .wr_data_i(stored[write_lane]),
         .rd_en_i  (read),
         .rd_addr_i(read_pointer_i[read_lane][BankCellBits-1:0]),
@@ -450,10 +460,13 @@ module aln_rob_buffer
     );
   end
 
+  rob_pointer_t [1:0] selected_pointer_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_bank_q    <= '0;
-      read_pointer_q <= '0;
+      read_bank_q        <= '0;
+      read_pointer_q     <= '0;
+      selected_pointer_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         if (read_i[lane]) begin
@@ -461,12 +474,19 @@ module aln_rob_buffer
           read_pointer_q[lane] <= read_pointer_i[lane];
         end
       end
+      if (!hold_i) begin
+        selected_pointer_q <= read_pointer_q;
+      end
     end
   end
 
   // Decode
+  // The selected code word is registered first, because the bank read, the
+  // select, the decode and the release stage's byte count do not fit in one
+  // cycle. No read is made while hold_i is set, so the register holds the
+  // cell that its reader holds.
   for (genvar lane = 0; lane < 2; lane++) begin : g_decode
-    rob_ecc_cell_t selected;
+    rob_ecc_cell_t selected_q;
     logic [CellWords-1:0] single;
     logic [CellWords-1:0] double;
     logic [CellWords-1:0][EccBits-1:0] syndrome;
@@ -476,11 +496,15 @@ module aln_rob_buffer
     /* verilator lint_on UNUSEDSIGNAL */
     logic [CellWords-1:0] used;
 
-    assign selected = bank_data[read_bank_q[lane]];
+    always_ff @(posedge clk_i) begin
+      if (!hold_i) begin
+        selected_q <= bank_data[read_bank_q[lane]];
+      end
+    end
 
     for (genvar word = 0; word < CellWords; word++) begin : g_word
       aln_secded_dec u_dec (
-          .code_i      (selected[word*EccWordBits+:EccWordBits]),
+          .code_i      (selected_q[word*EccWordBits+:EccWordBits]),
           .data_o      (read_data_o[lane][word]),
           .single_err_o(single[word]),
           .double_err_o(double[word]),
@@ -507,7 +531,7 @@ module aln_rob_buffer
 
     always_comb begin
       detail = '0;
-      detail.address = 12'(read_pointer_q[lane]);
+      detail.address = 12'(selected_pointer_q[lane]);
       for (int word = CellWords - 1; word >= 0; word--) begin
         if ((single[word] || double[word]) && used[word]) begin
           detail.word = 4'(word);
@@ -530,8 +554,8 @@ module aln_rob_buffer
   /* verilator lint_off SYNCASYNCNET */
   writes_to_two_banks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept_i == 2'b11 |-> alloc_pointer_o[0][BufPointerBits-1-:BufBankBits] !=
-      alloc_pointer_o[1][BufPointerBits-1-:BufBankBits])
+      accept_i == 2'b11 |-> alloc_pointer[0][BufPointerBits-1-:BufBankBits] !=
+      alloc_pointer[1][BufPointerBits-1-:BufBankBits])
   else $error("aln_rob_buffer: two writes to one bank");
 
   reads_from_two_banks :
@@ -589,6 +613,10 @@ module aln_rob_buffer
   inject_one_cell :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inject_lane != 2'b11)
   else $error("aln_rob_buffer: one injection applied to two cells");
+
+  no_read_while_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> read_i == '0)
+  else $error("aln_rob_buffer: read while the decode register holds");
 
   no_free_during_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> free_i == '0 && accept_i == '0)

@@ -1,6 +1,7 @@
 // Operation dispatch and sessions of the reorder unit.
 // One operation other than an insert enters the context banks per cycle, picked
-// two cycles ahead so that the merge keeps off that bank in the matching cycle.
+// three cycles ahead so that the merge keeps off that bank in the matching
+// cycle.
 // No bank gets operations in two consecutive cycles, so inserts always find
 // their bank free at least every other cycle. A session open changes the
 // admission check in the next cycle and the source's generation one cycle later.
@@ -183,18 +184,23 @@ module aln_rob_control
     bank_block_o[chosen.bank] = chosen.valid;
   end
 
+  // The merge registers the bank blocks before its picks, and its lanes reach
+  // the banks two cycles after a pick, so the operation waits three cycles.
   rob_op_t chosen_q;
+  rob_op_t chosen_qq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chosen_q     <= '0;
+      chosen_qq    <= '0;
       op_o         <= '0;
       drops_q      <= '0;
       last_valid_q <= 1'b0;
       last_bank_q  <= '0;
     end else begin
       chosen_q     <= chosen;
-      op_o         <= chosen_q;
+      chosen_qq    <= chosen_q;
+      op_o         <= chosen_qq;
       drops_q      <= drops_q + DropCountBits'(owner_pop != '0) - DropCountBits'(drop_done_i);
       last_valid_q <= chosen.valid;
       last_bank_q  <= chosen.bank;

@@ -1,7 +1,7 @@
 // Egress merge from the link cell buffers.
 // Each cycle we pick up to two data cells for the context banks and one
 // control cell, from a registered copy of the heads' routing fields and of the
-// buffer's lane room, and pop the picked heads one cycle later.
+// unit's bank blocks and lane room, and pop the picked heads one cycle later.
 // Links with a second cell waiting go first on every lane, because their next
 // cell would overrun the receiver. Otherwise the first data lane serves the
 // link in turn, which also goes first once it has waited too long. The second
@@ -149,20 +149,21 @@ module aln_rob_merge
   end
 
   // Admission registers
-  // The lane room is registered here, and the buffer counts the extra cycle
-  // of picks in flight. The bank blocks are used in the cycle they arrive,
-  // because a dispatch one cycle earlier moved link recovery in the error
-  // burst run past its target.
+  // The bank blocks and the lane room are registered here, so no pick starts
+  // at a port. The dispatcher and the buffer account for the extra cycle.
   logic enable_q;
+  logic [RowBanks-1:0] bank_block_q;
   logic [1:0] lane_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q    <= 1'b0;
-      lane_open_q <= '0;
+      enable_q     <= 1'b0;
+      bank_block_q <= '0;
+      lane_open_q  <= '0;
     end else begin
-      enable_q    <= enable_i;
-      lane_open_q <= lane_open_i;
+      enable_q     <= enable_i;
+      bank_block_q <= bank_block_i;
+      lane_open_q  <= lane_open_i;
     end
   end
 
@@ -174,7 +175,7 @@ module aln_rob_merge
 
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
-      bank_blocked[link] = (bank_hot_q[link] & bank_block_i) != '0;
+      bank_blocked[link] = (bank_hot_q[link] & bank_block_q) != '0;
     end
   end
 
@@ -525,7 +526,57 @@ module aln_rob_merge
     end
   end
 
+  // Waits of heads with the second bit while no more than two links have it.
+  // A head whose wait leaves that condition, or the buffer's room, is not
+  // checked again until its pop.
+  localparam int unsigned SecondBound = 9;
+  localparam int unsigned SecondWaitBits = $clog2(SecondBound + 2);
+
+  logic [NumLinks-1:0][SecondWaitBits-1:0] second_wait_q;
+  aln_link_mask_t second_exempt_q;
+  aln_link_mask_t second_offered;
+  logic few_second;
+
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      second_offered[link] = rx_cells_i[link].valid && rx_cells_i[link].second;
+    end
+  end
+
+  assign few_second = $countones(second_offered) <= 2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_wait_q   <= '0;
+      second_exempt_q <= '0;
+    end else begin
+      for (int link = 0; link < NumLinks; link++) begin
+        if (!second_offered[link] || rx_pop_o[link]) begin
+          second_wait_q[link]   <= '0;
+          second_exempt_q[link] <= 1'b0;
+        end else begin
+          if (!enable_q || !lane_open_q[0] || !few_second) begin
+            second_exempt_q[link] <= 1'b1;
+          end
+          if (32'(second_wait_q[link]) <= SecondBound) begin
+            second_wait_q[link] <= second_wait_q[link] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar link = 0; link < NumLinks; link++) begin : g_pop_check
+    second_head_taken_in_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        second_offered[link] && !second_exempt_q[link] |-> 32'(second_wait_q[link]) <= SecondBound)
+    else
+      $error(
+          "aln_rob_merge: head of link %0d with the second bit waited past %0d cycles",
+          link,
+          SecondBound
+      );
+
     head_taken_in_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(head_wait_q[link]) < HeadBound)
     else $error("aln_rob_merge: head of link %0d waited %0d cycles", link, HeadBound);

@@ -29,6 +29,7 @@ module aln_rob_release
     output rob_pointer_t [1:0] claim_pointer_o,
 
     // Cell buffer
+    output logic read_hold_o,
     output logic [1:0] read_o,
     output rob_pointer_t [1:0] read_pointer_o,
     input aln_cell_t [1:0] read_data_i,
@@ -307,18 +308,29 @@ module aln_rob_release
   assign free_o = read_o;
   assign free_pointer_o = read_pointer_o;
 
+  // The buffer registers the read data before its decode, so each cell spends
+  // a cycle in reading and one in decoding. A cut entry passes the same stages
+  // without a read, so its error cell follows the cells read before it.
   pending_t [1:0] reading_q;
   logic [1:0] reading_valid_q;
+  pending_t [1:0] decoding_q;
+  logic [1:0] decoding_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reading_q       <= '0;
-      reading_valid_q <= '0;
+      reading_q        <= '0;
+      reading_valid_q  <= '0;
+      decoding_q       <= '0;
+      decoding_valid_q <= '0;
     end else if (!stall) begin
-      reading_q       <= {head1, head0};
-      reading_valid_q <= {take1, take0};
+      reading_q        <= {head1, head0};
+      reading_valid_q  <= {take1, take0};
+      decoding_q       <= reading_q;
+      decoding_valid_q <= reading_valid_q;
     end
   end
+
+  assign read_hold_o = stall;
 
   // Decoded cells to the output register
   aln_cell_t [1:0] out_data;
@@ -333,13 +345,13 @@ module aln_rob_release
       out_error[lane] = read_uncorrectable_i[lane];
       out_corrected[lane] = read_corrected_i[lane];
       header = aln_cell_hdr_t'(read_data_i[lane][0][HeaderBits-1:0]);
-      if (reading_q[lane].cut) begin
+      if (decoding_q[lane].cut) begin
         // End of a packet cut short by a session change
         header = '0;
         header.unit = UnitData;
         header.len_words = LenWordsBits'(MinCellWords);
-        header.src_card = aln_card_t'(reading_q[lane].ctx[CtxIndexBits-1:ClassBits]);
-        header.tclass = reading_q[lane].ctx[ClassBits-1:0];
+        header.src_card = aln_card_t'(decoding_q[lane].ctx[CtxIndexBits-1:ClassBits]);
+        header.tclass = decoding_q[lane].ctx[ClassBits-1:0];
         header.eop = 1'b1;
         out_data[lane] = '0;
         out_data[lane][0][HeaderBits-1:0] = header;
@@ -348,15 +360,15 @@ module aln_rob_release
         out_corrected[lane] = 1'b0;
       end else if (read_uncorrectable_i[lane]) begin
         // The header may be damaged, so SOP and EOP come from the packet position
-        header.sop = reading_q[lane].first;
-        header.eop = reading_q[lane].last;
+        header.sop = decoding_q[lane].first;
+        header.eop = decoding_q[lane].last;
         out_data[lane][0][HeaderBits-1:0] = header;
         out_bytes[lane] = '0;
       end else begin
         out_bytes[lane] = 9'(header.payload_bytes > FullPayload ? FullPayload :
             header.payload_bytes);
       end
-      if (!reading_q[lane].drop && !reading_q[lane].last) begin
+      if (!decoding_q[lane].drop && !decoding_q[lane].last) begin
         out_bytes[lane] = 9'(FullPayload);
       end
     end
@@ -367,10 +379,10 @@ module aln_rob_release
   logic [1:0] lane_last;
   logic last_cut;
 
-  assign lane_last = reading_valid_q & {reading_q[1].last, reading_q[0].last};
-  assign last_cut = (lane_last[0] && reading_q[0].cut) || (lane_last[1] && reading_q[1].cut);
-  assign bytes_sum = bytes_q + ByteCountBits'(reading_valid_q[0] ? out_bytes[0] : '0) +
-      ByteCountBits'(reading_valid_q[1] ? out_bytes[1] : '0);
+  assign lane_last = decoding_valid_q & {decoding_q[1].last, decoding_q[0].last};
+  assign last_cut = (lane_last[0] && decoding_q[0].cut) || (lane_last[1] && decoding_q[1].cut);
+  assign bytes_sum = bytes_q + ByteCountBits'(decoding_valid_q[0] ? out_bytes[0] : '0) +
+      ByteCountBits'(decoding_valid_q[1] ? out_bytes[1] : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -388,30 +400,30 @@ module aln_rob_release
       ecc_uncorrectable_o <= '0;
       if (!stall) begin
         for (int lane = 0; lane < 2; lane++) begin
-          release_o[lane].valid <= reading_valid_q[lane] && !reading_q[lane].drop;
+          release_o[lane].valid <= decoding_valid_q[lane] && !decoding_q[lane].drop;
           release_o[lane].ecc_error <= out_error[lane];
-          if (reading_valid_q[lane] && !reading_q[lane].drop) begin
+          if (decoding_valid_q[lane] && !decoding_q[lane].drop) begin
             release_o[lane].data <= out_data[lane];
           end
         end
-        ecc_corrected_o <= reading_valid_q & out_corrected & ~{reading_q[1].cut, reading_q[0].cut};
-        ecc_uncorrectable_o <= reading_valid_q & read_uncorrectable_i &
-            ~{reading_q[1].cut, reading_q[0].cut};
-        if (reading_valid_q != '0) begin
+        ecc_corrected_o <= decoding_valid_q & out_corrected & ~{decoding_q[1].cut, decoding_q[0].cut};
+        ecc_uncorrectable_o <= decoding_valid_q & read_uncorrectable_i &
+            ~{decoding_q[1].cut, decoding_q[0].cut};
+        if (decoding_valid_q != '0) begin
           bytes_q <= (lane_last != '0) ? '0 : bytes_sum;
         end
         if (lane_last != '0 && !last_cut) begin
-          if (!reading_q[0].drop) begin
+          released_ctx_o <= decoding_q[0].ctx;
+          if (!decoding_q[0].drop) begin
             pool_release_o <= '{
                 valid: 1'b1,
-                src_card: aln_card_t'(reading_q[0].ctx[CtxIndexBits-1:ClassBits]),
+                src_card: aln_card_t'(decoding_q[0].ctx[CtxIndexBits-1:ClassBits]),
                 bytes: bytes_sum
             };
-            released_ctx_o <= reading_q[0].ctx;
           end else begin
             pool_drop_o <= '{
                 valid: 1'b1,
-                src_card: aln_card_t'(reading_q[0].ctx[CtxIndexBits-1:ClassBits]),
+                src_card: aln_card_t'(decoding_q[0].ctx[CtxIndexBits-1:ClassBits]),
                 bytes: bytes_sum
             };
           end

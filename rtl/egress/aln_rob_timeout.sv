@@ -1,8 +1,10 @@
 // Reorder timeout sweep.
 // Each context keeps the cycle its timer last restarted in a stamp RAM per
-// bank. The sweep visits one context a cycle, and a context that holds cells
-// without a whole packet at E for the timeout gets a probe. Only one probe or
-// timeout is in flight at a time, and a restart of that context disarms it.
+// bank. The sweep visits one context a cycle, compares its age in the cycle
+// after the stamp read and judges it in the next, and a context that holds
+// cells without a whole packet at E for the timeout gets a probe. Only one
+// probe or timeout is in flight at a time, and a restart of that context
+// disarms it.
 module aln_rob_timeout
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -65,47 +67,73 @@ module aln_rob_timeout
   end
 
   // Visit stage
+  // The stamp read last cycle is compared with the timeout here, and the
+  // judge stage below decides on the registered result.
   logic visit_q;
   rob_bank_t visit_bank_q;
   rob_entry_t visit_entry_q;
   logic touched_q;
   logic touched_now;
+  rob_time_t elapsed;
+  logic late;
+
+  assign touched_now = restart_i[visit_bank_q] && restart_entry_i[visit_bank_q] == visit_entry_q;
+  assign elapsed = now_q - stamp[visit_bank_q];
+  assign late = elapsed >= rob_time_t'(timeout_i);
+
+  // Judge stage
+  logic judge_q;
+  rob_bank_t judge_bank_q;
+  rob_entry_t judge_entry_q;
+  logic late_q;
+  logic judge_touched_q;
+  logic judge_touched_now;
   logic expired;
   logic fire;
   logic busy_q;
   logic armed_q;
   rob_bank_t armed_bank_q;
   rob_entry_t armed_entry_q;
-  rob_time_t elapsed;
 
-  assign touched_now = restart_i[visit_bank_q] && restart_entry_i[visit_bank_q] == visit_entry_q;
-  assign elapsed = now_q - stamp[visit_bank_q];
-  assign expired = visit_q && !touched_q && !touched_now && nonempty_i[visit_bank_q][visit_entry_q]
-      && !listed_i[visit_bank_q][visit_entry_q] && elapsed >= rob_time_t'(timeout_i);
+  assign judge_touched_now = restart_i[judge_bank_q] &&
+      restart_entry_i[judge_bank_q] == judge_entry_q;
+  assign expired = judge_q && late_q && !judge_touched_q && !judge_touched_now &&
+      nonempty_i[judge_bank_q][judge_entry_q] && !listed_i[judge_bank_q][judge_entry_q];
   assign fire = expired && !busy_q;
 
   // An expired context holds the sweep until its probe goes out
   assign advance = enable_i && (!expired || (fire && probe_ready_i));
 
   assign probe_valid_o = fire;
-  assign probe_bank_o = visit_bank_q;
-  assign probe_entry_o = visit_entry_q;
+  assign probe_bank_o = judge_bank_q;
+  assign probe_entry_o = judge_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q       <= '0;
-      visit_q       <= 1'b0;
-      visit_bank_q  <= '0;
-      visit_entry_q <= '0;
-      touched_q     <= 1'b0;
+      sweep_q         <= '0;
+      visit_q         <= 1'b0;
+      visit_bank_q    <= '0;
+      visit_entry_q   <= '0;
+      touched_q       <= 1'b0;
+      judge_q         <= 1'b0;
+      judge_bank_q    <= '0;
+      judge_entry_q   <= '0;
+      late_q          <= 1'b0;
+      judge_touched_q <= 1'b0;
     end else if (advance) begin
-      sweep_q       <= sweep_q + 1'b1;
-      visit_q       <= 1'b1;
-      visit_bank_q  <= sweep_bank;
-      visit_entry_q <= sweep_entry;
-      touched_q     <= restart_i[sweep_bank] && restart_entry_i[sweep_bank] == sweep_entry;
+      sweep_q         <= sweep_q + 1'b1;
+      visit_q         <= 1'b1;
+      visit_bank_q    <= sweep_bank;
+      visit_entry_q   <= sweep_entry;
+      touched_q       <= restart_i[sweep_bank] && restart_entry_i[sweep_bank] == sweep_entry;
+      judge_q         <= visit_q;
+      judge_bank_q    <= visit_bank_q;
+      judge_entry_q   <= visit_entry_q;
+      late_q          <= late;
+      judge_touched_q <= touched_q || touched_now;
     end else begin
-      touched_q <= touched_q || touched_now;
+      touched_q       <= touched_q || touched_now;
+      judge_touched_q <= judge_touched_q || judge_touched_now;
     end
   end
 
@@ -120,8 +148,8 @@ module aln_rob_timeout
       if (fire && probe_ready_i) begin
         busy_q        <= 1'b1;
         armed_q       <= 1'b1;
-        armed_bank_q  <= visit_bank_q;
-        armed_entry_q <= visit_entry_q;
+        armed_bank_q  <= judge_bank_q;
+        armed_entry_q <= judge_entry_q;
       end else begin
         if (timeout_done_i != '0) begin
           busy_q <= 1'b0;
@@ -141,6 +169,12 @@ module aln_rob_timeout
   one_resolution :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(timeout_done_i))
   else $error("aln_rob_timeout: two probes resolved in one cycle");
+
+  // A context restarted after its stamp was read is never probed on that read
+  probe_not_touched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      probe_valid_o |-> !judge_touched_q && !judge_touched_now)
+  else $error("aln_rob_timeout: probe of a context restarted since its stamp read");
 
   resolution_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_done_i != '0 |-> busy_q)

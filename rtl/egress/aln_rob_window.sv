@@ -25,7 +25,7 @@ module aln_rob_window
     input aln_session_t [1:0] insert_session_i,
     input rob_op_t op_i,
 
-    // B1
+    // B1, and the pointers of B1's cells at B2
     input rob_pointer_t [1:0] alloc_pointer_i,
     input logic [1:0] alloc_valid_i,
     output logic [1:0] accept_o,
@@ -311,24 +311,57 @@ module aln_rob_window
   end
 
   // Slot pointers
+  // The buffer's pointer for a cell accepted at B1 arrives registered, so the
+  // write waits for it at B2. The release engine reads a slot pointer only for
+  // a whole packet off the ready list or a drop job, which are later.
   for (genvar parity = 0; parity < 2; parity++) begin : g_pointers
     logic write_lane;
+    logic pointer_write;
     logic [PairBits-1:0] write_address;
+    logic pointer_write_q;
+    logic write_lane_q;
+    logic [PairBits-1:0] write_address_q;
+
     assign write_lane = accept[1] && slot[1][0] == parity[0];
+    assign pointer_write = (accept[0] && slot[0][0] == parity[0]) || write_lane;
     assign write_address = {b1_entry_q, slot[write_lane][SlotBits-1:1]};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pointer_write_q <= 1'b0;
+        write_lane_q    <= 1'b0;
+        write_address_q <= '0;
+      end else begin
+        pointer_write_q <= pointer_write;
+        write_lane_q    <= write_lane;
+        write_address_q <= write_address;
+      end
+    end
 
     aln_ram_1r1w #(
         .Depth (PointerDepth),
         .data_t(rob_pointer_t)
     ) u_pointer_ram (
         .clk_i    (clk_i),
-        .wr_en_i  ((accept[0] && slot[0][0] == parity[0]) || write_lane),
-        .wr_addr_i(write_address),
-        .wr_data_i(alloc_pointer_i[write_lane]),
+        .wr_en_i  (pointer_write_q),
+        .wr_addr_i(write_address_q),
+        .wr_data_i(alloc_pointer_i[write_lane_q]),
         .rd_en_i  (pointer_read_i[parity]),
         .rd_addr_i(pointer_address_i[parity]),
         .rd_data_o(pointer_data_o[parity])
     );
+
+`ifndef SYNTHESIS
+    // Lint reads disable iff as a synchronous use of the reset, which it is not
+    /* verilator lint_off SYNCASYNCNET */
+    pointer_read_after_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pointer_read_i[parity] |->
+        !(pointer_write_q && write_address_q == pointer_address_i[parity]) &&
+        !(pointer_write && write_address == pointer_address_i[parity]))
+    else $error("aln_rob_window: slot pointer read before its write");
+    /* verilator lint_on SYNCASYNCNET */
+`endif
   end
 
   // B2 to B4 carry what the owner needs besides the readiness search

@@ -1,0 +1,416 @@
+// aln_rob_seen unit testbench: the seen and pending counts of the pool audit
+module tb_aln_rob_seen;
+  import aln_pkg::*;
+  import aln_rob_pkg::*;
+
+  import "DPI-C" function void exit(input int status);
+
+  localparam longint unsigned CountMask = (1 << ByteCountBits) - 1;
+  localparam int unsigned Busy = 24;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  string test_name;
+
+  rob_generation_t [NumCards-1:0] generation = '0;
+  aln_ctx_index_t [1:0] insert_ctx = '0;
+  logic [1:0][7:0] insert_bytes = '0;
+  logic [1:0] accept = '0;
+  aln_pool_release_t pool_release = '0;
+  aln_pool_release_t pool_drop = '0;
+  aln_ctx_index_t pool_ctx = '0;
+  aln_rob_window_t window = '0;
+  aln_seen_query_t query = '0;
+  aln_rob_seen_t seen;
+
+  aln_rob_seen u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .generation_i  (generation),
+      .insert_ctx_i  (insert_ctx),
+      .insert_bytes_i(insert_bytes),
+      .accept_i      (accept),
+      .pool_release_i(pool_release),
+      .pool_drop_i   (pool_drop),
+      .pool_ctx_i    (pool_ctx),
+      .window_i      (window),
+      .query_i       (query),
+      .seen_o        (seen)
+  );
+
+  initial forever #5 clk = ~clk;
+
+  always @(posedge clk) cycle++;
+
+  function automatic void fail(input string reason);
+    $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle);
+    exit(1);
+  endfunction
+
+  // Random numbers, seeded by the test name
+  logic [31:0] random_state;
+
+  function automatic logic [31:0] random32();
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 17);
+    random_state = random_state ^ (random_state << 5);
+    return random_state;
+  endfunction
+
+  function automatic int unsigned random_range(input int unsigned low, input int unsigned high);
+    return low + random32() % (high - low + 1);
+  endfunction
+
+  function automatic bit chance(input int unsigned per_mille);
+    return random32() % 1000 < per_mille;
+  endfunction
+
+  // Reference model
+  // Counts per context, taken two cycles after an event enters, with the
+  // generation of the cycle in which the unit writes them.
+  typedef struct {
+    longint unsigned at;
+    int ctx;
+    int unsigned bytes;
+    bit accepted;
+  } event_t;
+
+  typedef struct {
+    aln_ctx_index_t ctx;
+    logic [23:0] seen_bytes;
+    bit quiet;
+    aln_ctx_seq_t point;
+    bit answer;
+  } answer_t;
+
+  rob_generation_t model_generation[NumContexts];
+  longint unsigned model_accepted[NumContexts];
+  longint unsigned model_seen[NumContexts];
+  int unsigned waiting[NumContexts][$];
+  event_t events[$];
+  answer_t expected[$];
+  int unsigned answers = 0;
+  int unsigned quiet_answers = 0;
+  int unsigned busy_answers = 0;
+  int unsigned strays = 0;
+
+  function automatic int card_of_ctx(input int ctx);
+    return ctx / NumClasses;
+  endfunction
+
+  function automatic void model_apply(input event_t item);
+    int card;
+    card = card_of_ctx(item.ctx);
+    if (model_generation[item.ctx] != generation[card]) begin
+      model_generation[item.ctx] = generation[card];
+      model_accepted[item.ctx] = 0;
+      model_seen[item.ctx] = 0;
+    end
+    if (item.accepted) model_accepted[item.ctx] += item.bytes;
+    else model_seen[item.ctx] += item.bytes;
+  endfunction
+
+  function automatic answer_t model_answer(input int ctx, input aln_ctx_seq_t point,
+                                           input bit answer);
+    answer_t result;
+    logic [23:0] pending;
+    result.ctx = aln_ctx_index_t'(ctx);
+    result.point = point;
+    result.answer = answer;
+    if (model_generation[ctx] != generation[card_of_ctx(ctx)]) begin
+      result.seen_bytes = '0;
+      result.quiet = 1'b1;
+    end else begin
+      pending = 24'((model_accepted[ctx] - model_seen[ctx]) & CountMask);
+      result.seen_bytes = 24'(model_seen[ctx] & CountMask);
+      result.quiet = pending == '0 || pending[23];
+    end
+    return result;
+  endfunction
+
+  // Answers
+  always @(negedge clk) begin
+    if (rst_n && seen.valid) begin
+      answer_t want;
+      if (expected.size() == 0) fail("answer nobody asked for");
+      want = expected.pop_front();
+      if (ctx_index(seen.ctx) != want.ctx || seen.answer != want.answer ||
+          seen.receive_point != want.point || seen.seen_bytes != want.seen_bytes ||
+          seen.quiet != want.quiet) begin
+        fail($sformatf(
+             "context %0d answered seen %0d quiet %0d answer %0d point %0d, expected context %0d seen %0d quiet %0d answer %0d point %0d",
+             ctx_index(seen.ctx), seen.seen_bytes, seen.quiet, seen.answer, seen.receive_point,
+             want.ctx, want.seen_bytes, want.quiet, want.answer, want.point));
+      end
+      answers++;
+      if (seen.quiet) quiet_answers++;
+      else busy_answers++;
+    end
+  end
+
+  // Stimulus
+  // A few busy contexts meet often on both lanes and the pool port. A
+  // generation change of a card leaves some cells waiting, whose releases
+  // then reach the new generation as strays.
+  int busy[Busy];
+  bit insert_live[2];
+  int insert_ctx_q[2];
+  int unsigned insert_bytes_q[2];
+  bit query_waiting = 1'b0;
+  longint unsigned query_cycle = 0;
+  int query_ctx = 0;
+  aln_ctx_seq_t query_point = '0;
+
+  function automatic aln_ctx_id_t ctx_id(input int ctx);
+    aln_ctx_id_t id;
+    id.card = aln_card_t'(ctx / NumClasses);
+    id.tclass = aln_class_t'(ctx % NumClasses);
+    return id;
+  endfunction
+
+  task automatic run(input int unsigned cycles, input int unsigned event_per_mille,
+                     input int unsigned change_per_mille);
+    repeat (cycles) begin
+      @(negedge clk);
+
+      // Events that the unit has written by now
+      while (events.size() != 0 && events[0].at + 2 <= cycle + 1) model_apply(events.pop_front());
+
+      // Generation changes take effect in this cycle
+      if (chance(change_per_mille)) begin
+        int card;
+        card = card_of_ctx(busy[random_range(0, Busy - 1)]);
+        generation[card] = generation[card] + 1'b1;
+        if (waiting[card*NumClasses].size() != 0 || waiting[card*NumClasses+1].size() != 0) strays++;
+      end
+
+      // Accepts of last cycle's inserts
+      accept = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (insert_live[lane] && chance(800)) begin
+          accept[lane] = 1'b1;
+          waiting[insert_ctx_q[lane]].push_back(insert_bytes_q[lane] > 240 ? 240 :
+                                                insert_bytes_q[lane]);
+          events.push_back('{at: cycle + 1, ctx: insert_ctx_q[lane],
+                             bytes: insert_bytes_q[lane] > 240 ? 240 : insert_bytes_q[lane],
+                             accepted: 1'b1});
+        end
+      end
+
+      // New inserts on two contexts, or a pair of cells of one
+      insert_live = '{1'b0, 1'b0};
+      insert_ctx = '0;
+      insert_bytes = '0;
+      if (chance(event_per_mille)) begin
+        insert_ctx_q[0] = busy[random_range(0, Busy - 1)];
+        if (chance(300)) insert_ctx_q[1] = insert_ctx_q[0];
+        else insert_ctx_q[1] = busy[random_range(0, Busy - 1)];
+        for (int lane = 0; lane < 2; lane++) begin
+          insert_live[lane] = chance(700);
+          insert_bytes_q[lane] = random_range(1, 255);
+          insert_ctx[lane] = aln_ctx_index_t'(insert_ctx_q[lane]);
+          insert_bytes[lane] = 8'(insert_bytes_q[lane]);
+        end
+      end
+
+      // A release or a drop of one to three waiting cells
+      pool_release = '0;
+      pool_drop = '0;
+      if (chance(event_per_mille)) begin
+        int ctx;
+        ctx = busy[random_range(0, Busy - 1)];
+        if (waiting[ctx].size() != 0) begin
+          int unsigned bytes = 0;
+          int unsigned cells;
+          cells = random_range(1, 3);
+          while (cells != 0 && waiting[ctx].size() != 0) begin
+            bytes += waiting[ctx].pop_front();
+            cells--;
+          end
+          if (chance(500)) begin
+            pool_release = '{valid: 1'b1, src_card: aln_card_t'(card_of_ctx(ctx)),
+                             bytes: aln_bytes_t'(bytes)};
+          end else begin
+            pool_drop = '{valid: 1'b1, src_card: aln_card_t'(card_of_ctx(ctx)),
+                          bytes: aln_bytes_t'(bytes)};
+          end
+          pool_ctx = aln_ctx_index_t'(ctx);
+          events.push_back('{at: cycle + 1, ctx: ctx, bytes: bytes, accepted: 1'b0});
+        end
+      end
+
+      // Window reports, and queries in cycles the next one leaves free
+      window = '0;
+      if (chance(300)) begin
+        int ctx;
+        ctx = busy[random_range(0, Busy - 1)];
+        window = '{valid: 1'b1, ctx: ctx_id(ctx), receive_point: aln_ctx_seq_t'(random32())};
+        expected.push_back(model_answer(ctx, window.receive_point, 1'b0));
+      end
+      if (query_waiting && !window.valid) begin
+        expected.push_back(model_answer(query_ctx, query_point, 1'b1));
+        query_waiting = 1'b0;
+      end
+      query = '0;
+      if (!query_waiting && chance(200)) begin
+        query_ctx = busy[random_range(0, Busy - 1)];
+        query_point = aln_ctx_seq_t'(random32());
+        query = '{valid: 1'b1, ctx: ctx_id(query_ctx), receive_point: query_point};
+        query_waiting = 1'b1;
+      end
+    end
+  endtask
+
+  // The drives of the last cycle are taken, then every input goes idle. A
+  // query still waiting is asked in this cycle.
+  task automatic quiet_inputs();
+    @(negedge clk);
+    while (events.size() != 0 && events[0].at + 2 <= cycle + 1) model_apply(events.pop_front());
+    accept = '0;
+    insert_live = '{1'b0, 1'b0};
+    insert_ctx = '0;
+    insert_bytes = '0;
+    pool_release = '0;
+    pool_drop = '0;
+    window = '0;
+    query = '0;
+    if (query_waiting) begin
+      expected.push_back(model_answer(query_ctx, query_point, 1'b1));
+      query_waiting = 1'b0;
+    end
+  endtask
+
+  // Nothing moves, so every count is final and every context can be asked
+  task automatic settle_and_ask();
+    quiet_inputs();
+    repeat (4) @(negedge clk);
+    while (events.size() != 0) model_apply(events.pop_front());
+    for (int index = 0; index < Busy; index++) begin
+      window = '{valid: 1'b1, ctx: ctx_id(busy[index]), receive_point: aln_ctx_seq_t'(index)};
+      expected.push_back(model_answer(busy[index], window.receive_point, 1'b0));
+      @(negedge clk);
+    end
+    window = '0;
+    repeat (4) @(negedge clk);
+    if (expected.size() != 0) fail($sformatf("%0d answers missing", expected.size()));
+  endtask
+
+  // Every accepted cell released, then each busy context must read quiet
+  task automatic drain();
+    quiet_inputs();
+    foreach (busy[index]) begin
+      int ctx = busy[index];
+      while (waiting[ctx].size() != 0) begin
+        @(negedge clk);
+        while (events.size() != 0 && events[0].at + 2 <= cycle + 1) model_apply(events.pop_front());
+        pool_release = '{valid: 1'b1, src_card: aln_card_t'(card_of_ctx(ctx)),
+                         bytes: aln_bytes_t'(waiting[ctx].pop_front())};
+        pool_ctx = aln_ctx_index_t'(ctx);
+        events.push_back('{at: cycle + 1, ctx: ctx, bytes: pool_release.bytes, accepted: 1'b0});
+      end
+    end
+    @(negedge clk);
+    pool_release = '0;
+    settle_and_ask();
+  endtask
+
+  // The first cycles after reset: a one-byte cell of the last context is
+  // waiting, then released
+  task automatic first_cell();
+    int ctx = NumContexts - 1;
+    window = '{valid: 1'b1, ctx: ctx_id(ctx), receive_point: '0};
+    expected.push_back(model_answer(ctx, '0, 1'b0));
+    insert_ctx = '0;
+    insert_bytes = '0;
+    insert_ctx[0] = aln_ctx_index_t'(ctx);
+    insert_bytes[0] = 8'd1;
+    @(negedge clk);
+    window = '0;
+    insert_ctx = '0;
+    insert_bytes = '0;
+    accept = 2'b01;
+    events.push_back('{at: cycle + 1, ctx: ctx, bytes: 1, accepted: 1'b1});
+    @(negedge clk);
+    accept = '0;
+    repeat (3) @(negedge clk);
+    while (events.size() != 0) model_apply(events.pop_front());
+    window = '{valid: 1'b1, ctx: ctx_id(ctx), receive_point: 14'd1};
+    expected.push_back(model_answer(ctx, 14'd1, 1'b0));
+    if (expected[$].quiet) fail("model reads a waiting cell as quiet");
+    @(negedge clk);
+    window = '0;
+    pool_release = '{valid: 1'b1, src_card: aln_card_t'(card_of_ctx(ctx)), bytes: 24'd1};
+    pool_ctx = aln_ctx_index_t'(ctx);
+    events.push_back('{at: cycle + 1, ctx: ctx, bytes: 1, accepted: 1'b0});
+    @(negedge clk);
+    pool_release = '0;
+    repeat (3) @(negedge clk);
+    while (events.size() != 0) model_apply(events.pop_front());
+    window = '{valid: 1'b1, ctx: ctx_id(ctx), receive_point: 14'd2};
+    expected.push_back(model_answer(ctx, 14'd2, 1'b0));
+    @(negedge clk);
+    window = '0;
+    repeat (3) @(negedge clk);
+    if (expected.size() != 0) fail("answers missing after the first cell");
+  endtask
+
+  task automatic test_counts();
+    first_cell();
+    for (int index = 0; index < Busy; index++) begin
+      // Contexts of six cards, with two contexts of a card in one bank pair
+      busy[index] = (index % 6) * 64 + (index / 6) * 3;
+    end
+    for (int round = 0; round < 20; round++) begin
+      run(2000, 600, 0);
+      settle_and_ask();
+    end
+    drain();
+    foreach (busy[index]) begin
+      answer_t final_answer;
+      final_answer = model_answer(busy[index], '0, 1'b0);
+      if (!final_answer.quiet) fail($sformatf("context %0d still busy after the drain", busy[index]));
+    end
+    $display("%s: %0d answers, %0d quiet, %0d busy", test_name, answers, quiet_answers,
+             busy_answers);
+    if (quiet_answers < 100 || busy_answers < 100) fail("weak run");
+  endtask
+
+  task automatic test_generation();
+    for (int index = 0; index < Busy; index++) busy[index] = (index % 4) * 128 + (index / 4);
+    for (int round = 0; round < 20; round++) begin
+      run(2000, 600, 4);
+      settle_and_ask();
+    end
+    $display("%s: %0d answers, %0d generation changes with waiting cells", test_name, answers,
+             strays);
+    if (strays < 10) fail("weak run");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "csched_seen_counts";
+    random_state = 32'h5EE0_0001 ^ test_name.len();
+    foreach (test_name[index]) random_state = (random_state << 5) ^ random_state ^ test_name[index];
+    if (random_state == '0) random_state = 32'h1;
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      model_generation[ctx] = '0;
+      model_accepted[ctx] = 0;
+      model_seen[ctx] = 0;
+    end
+    repeat (3) @(negedge clk);
+    if (seen.valid !== 1'b0) fail("answer in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (test_name == "csched_seen_counts") test_counts();
+    else if (test_name == "csched_seen_generation") test_generation();
+    else fail("unknown test");
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+  initial begin
+    #5000000000;
+    fail("watchdog");
+  end
+
+endmodule
