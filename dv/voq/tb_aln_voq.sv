@@ -40,6 +40,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedHotVoq = 64'h0407_0000_0000_0010;
   localparam longint unsigned SeedRefreshShare = 64'h4EF4_5A4E_0000_0011;
   localparam longint unsigned SeedChargePacket = 64'h0C4A_4E9E_0000_0012;
+  localparam longint unsigned SeedReceivedEntry = 64'h4ECE_17ED_0000_0013;
 
   // Clock, reset and test bookkeeping
 
@@ -505,6 +506,80 @@ module tb_aln_voq;
   aln_voq_state_entry_t last_entry[NumVoqs];
   int unsigned last_entry_cycle[NumVoqs];
 
+  // Context reports
+  // Every packet boundary of a context in the current session, as the
+  // segmenter model numbered it, and those of the session before for cells
+  // built across an adoption. A report must name one of them.
+  typedef struct {
+    int unsigned start;
+    longint unsigned bytes;
+  } boundary_t;
+
+  boundary_t boundaries[NumContexts][$];
+  boundary_t previous_boundaries[NumContexts][$];
+  longint unsigned context_bytes[NumContexts];
+  int unsigned reports_checked = 0;
+
+  // The cells to a card report its classes in turn, so between two valid
+  // reports the class moves on by the number of cells. An adoption can drop
+  // a cell that was read, so it restarts the count.
+  bit rotation_known[NumCards];
+  int unsigned rotation_class[NumCards];
+  int unsigned rotation_cells[NumCards];
+  longint unsigned rotation_since[NumCards];
+  int unsigned rotations_checked = 0;
+
+  function automatic void check_report(aln_cell_t cell_data, aln_cell_hdr_t header, int unsigned card);
+    aln_context_report_t report;
+    int unsigned context_index;
+    bit found;
+    bit current;
+    report = aln_context_report_t'(cell_data[header.len_words-1][$bits(aln_context_report_t)-1:0]);
+    if (report.reserved_hi != '0 || report.reserved_mid != '0 || report.reserved_lo != '0) begin
+      fail("context report with reserved bits set");
+    end
+    rotation_cells[card]++;
+    if (rotation_since[card] != dut_state_change[card]) begin
+      rotation_known[card] = 1'b0;
+      rotation_since[card] = dut_state_change[card];
+    end
+    if (!report.valid) begin
+      if (report != '0) fail("context report fields without its valid bit");
+      return;
+    end
+    if (rotation_known[card]) begin
+      if (int'(report.tclass) != (rotation_class[card] + rotation_cells[card]) % NumClasses) begin
+        fail($sformatf("card %0d reports class %0d after class %0d and %0d cells", card,
+                       report.tclass, rotation_class[card], rotation_cells[card]));
+      end
+      rotations_checked++;
+    end
+    rotation_known[card] = 1'b1;
+    rotation_class[card] = report.tclass;
+    rotation_cells[card] = 0;
+    context_index = card * NumClasses + int'(report.tclass);
+    current = header.session == aln_session_t'(dut_session[card]);
+    found = 1'b0;
+    if (current) begin
+      foreach (boundaries[context_index][index]) begin
+        if (boundaries[context_index][index].start == int'(report.ctx_seq) &&
+            boundaries[context_index][index].bytes == longint'(report.bytes)) found = 1'b1;
+      end
+    end
+    if (!found && cycle - dut_state_change[card] < 16 &&
+        header.session == aln_session_t'(dut_previous_session[card])) begin
+      foreach (previous_boundaries[context_index][index]) begin
+        if (previous_boundaries[context_index][index].start == int'(report.ctx_seq) &&
+            previous_boundaries[context_index][index].bytes == longint'(report.bytes)) found = 1'b1;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("context %0d reports start %0d after %0d bytes, no packet of session %0d ends there",
+                     context_index, report.ctx_seq, report.bytes, header.session));
+    end
+    reports_checked++;
+  endfunction
+
   function automatic void receive_voq_state(aln_cell_t cell_data);
     aln_cell_hdr_t header;
     aln_voq_state_flags_t flags;
@@ -526,10 +601,15 @@ module tb_aln_voq;
                      header.payload_bytes));
     end
     for (int unsigned word = count + 1; word < CellWords; word++) begin
-      if (cell_data[word] != '0) begin
-        fail("VOQ-state cell not zero past its entries");
+      automatic aln_word_t expected_zero = cell_data[word];
+      if (word == int'(header.len_words) - 1) begin
+        expected_zero[$bits(aln_context_report_t)-1:0] = '0;
+      end
+      if (expected_zero != '0) begin
+        fail("VOQ-state cell not zero past its entries and report");
       end
     end
+    check_report(cell_data, header, card);
 
     // Fresh flag and session follow the adoptions seen on seg_restart
     state_ok = (flags.fresh == !dut_adopted[card])
@@ -850,6 +930,13 @@ module tb_aln_voq;
         seg_emit_report = work.report;
         last_seg_cycle[voq] = cycle;
         seg_next[context_index] += work.report.cells;
+        if (!work.report.discarded && dut_adopted[card] &&
+            work.report.session == aln_session_t'(dut_session[card])) begin
+          context_bytes[context_index] += work.report.bytes;
+          boundaries[context_index].push_back('{start: seg_next[context_index] & 16'h3FFF,
+                                                bytes: context_bytes[context_index] & 32'hFFFFFFFF});
+          if (boundaries[context_index].size() > 64) void'(boundaries[context_index].pop_front());
+        end
         if (((seg_next[context_index] - known_receive_point(context_index)) & 16'h3FFF)
             > regs.window_cells) begin
           fail($sformatf("context %0d sends cell %0d with receive point %0d", context_index,
@@ -891,6 +978,9 @@ module tb_aln_voq;
         seg_session[card] = seg_restart.session;
         for (int unsigned class_index = 0; class_index < NumClasses; class_index++) begin
           seg_next[card*NumClasses+class_index] = 0;
+          previous_boundaries[card*NumClasses+class_index] = boundaries[card*NumClasses+class_index];
+          boundaries[card*NumClasses+class_index].delete();
+          context_bytes[card*NumClasses+class_index] = 0;
         end
         for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
           last_entry_valid[card*VoqsPerCard+offset] = 1'b0;
@@ -1031,6 +1121,10 @@ module tb_aln_voq;
     end
     for (int unsigned context_index = 0; context_index < NumContexts; context_index++) begin
       seg_next[context_index] = 0;
+      rotation_known[context_index/NumClasses] = 1'b0;
+      boundaries[context_index].delete();
+      previous_boundaries[context_index].delete();
+      context_bytes[context_index] = 0;
       known_point[context_index] = 0;
       known_point_session[context_index] = 0;
     end
@@ -2217,6 +2311,42 @@ module tb_aln_voq;
   // A command of many packets whose closing report comes late. Each packet
   // is charged as the segmenter reports it, so the need asks for the rest of
   // the backlog before the command retires.
+  // Credit and new packets merged into one decision
+  // We hold the decisions by filling the entry path of card 6 while its
+  // cells cannot leave, so the grant and the new packets meet in one
+  // decision. The need keeps its quantum count, and only the change of
+  // received tells the destination that its quantum has arrived.
+  task automatic test_received_entry();
+    int unsigned cards[$] = '{6};
+    int unsigned voq = voq_number(6, 13, 5);
+    rng_state = seed_for(SeedReceivedEntry);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    repeat (2) tm_enqueue(voq, 128);
+    wait_entry(voq, 256, 0, 2000);
+
+    state_ready_permille = 0;
+    for (int unsigned index = 0; index < 40; index++) begin
+      tm_enqueue(voq_number(6, index % NumPorts, (index / NumPorts) % NumClasses), 64);
+    end
+    step(500);
+    grant(voq, 1);
+    repeat (3) tm_enqueue(voq, 128);
+    step(500);
+    if (command_count[voq] != 0) fail("decisions were not held");
+
+    state_ready_permille = 1000;
+    wait_commands(voq, 1, 4000);
+    expect_allowance(voq, 0, 512);
+    wait_entry(voq, 128, 0, 4000);
+    if (flow_received[voq] != 1) begin
+      fail($sformatf("VOQ %0d echoes %0d quanta received, expected 1", voq, flow_received[voq]));
+    end
+    auto_grant = 1'b1;
+    drain_and_check(40000);
+  endtask
+
   task automatic test_charge_per_packet();
     int unsigned cards[$] = '{9};
     int unsigned voq = voq_number(9, 4, 2);
@@ -2405,9 +2535,16 @@ module tb_aln_voq;
       else if (test_name == "voq_hot_voq") test_hot_voq();
       else if (test_name == "voq_refresh_share") test_refresh_share();
       else if (test_name == "voq_charge_per_packet") test_charge_per_packet();
+      else if (test_name == "voq_received_entry") test_received_entry();
       else fail("unknown test");
       check_events();
     end
+    $display("%s: %0d context reports and %0d class turns checked", test_name, reports_checked,
+             rotations_checked);
+    if (test_name inside {"voq_random", "voq_session", "voq_adopt_inflight"} && reports_checked == 0) begin
+      fail("no context report was checked");
+    end
+    if (test_name == "voq_random" && rotations_checked == 0) fail("no class turn was checked");
     $display("PASS %s", test_name);
     $finish;
   end

@@ -302,6 +302,24 @@ module aln_voq
       .refused_detail_o(refused_detail)
   );
 
+  logic report_read;
+  aln_card_index_t report_card;
+  aln_context_report_t context_report;
+
+  aln_voq_report u_report (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .seg_valid_i  (seg_report_valid_i),
+      .seg_i        (seg_report_i),
+      .session_i    (session),
+      .adopted_i    (adopted),
+      .adopt_valid_i(row_valid && row_restart),
+      .adopt_card_i (row_card),
+      .read_i       (report_read),
+      .read_card_i  (report_card),
+      .report_o     (context_report)
+  );
+
   aln_voq_state u_state (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -314,6 +332,9 @@ module aln_voq
       .epoch_i      (epoch),
       .adopt_valid_i(row_valid && row_restart),
       .adopt_card_i (row_card),
+      .report_read_o(report_read),
+      .report_card_o(report_card),
+      .report_i     (context_report),
       .cell_valid_o (voq_state_valid_o),
       .cell_ready_i (voq_state_ready_i),
       .cell_o       (voq_state_cell_o)

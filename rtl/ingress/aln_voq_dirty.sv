@@ -17,6 +17,8 @@ module aln_voq_dirty
     input  aln_card_index_t                        rebase_card_i,
     input  logic            [VoqsPerCardCount-1:0] rebase_row_i,
     input  logic                                   hold_i,
+    input  logic                                   pause_i,
+    input  logic                                   skip_i,
     input  logic                                   keep_i,
     input  logic            [ TableBusyStages-2:0] exclude_valid_i,
     input  aln_voq_index_t  [ TableBusyStages-2:0] exclude_voq_i,
@@ -123,7 +125,7 @@ module aln_voq_dirty
   ) u_group_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (summary_q & {NumGroups{!hold_i}}),
+      .req_i        (summary_q & {NumGroups{!hold_i && !pause_i}}),
       .advance_i    (group_grant_valid),
       .grant_valid_o(group_grant_valid),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -230,7 +232,9 @@ module aln_voq_dirty
   );
 
   assign member = upper_valid ? upper_index : any_index;
-  assign pick = row_valid_q && any_valid && !hold_i;
+  // A pick that meets a sweep decision is skipped. The table pauses the
+  // group turns two cycles ahead of its sweep decisions, so this is rare.
+  assign pick = row_valid_q && any_valid && !hold_i && !skip_i;
   assign pick_voq = aln_voq_index_t'((32'(row_group_q) << GroupBits) | 32'(member));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

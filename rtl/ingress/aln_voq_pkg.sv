@@ -87,6 +87,7 @@ package aln_voq_pkg;
     logic         retired_seen;
     aln_level_e   level;
     aln_bytes_t   need_sent;
+    aln_quanta_t  received_sent;
     aln_stamp_t   stamp;
   } aln_voq_state_t;
 

@@ -24,6 +24,9 @@ module aln_voq_state
     input  aln_epoch_t          [NumCards-1:0] epoch_i,
     input  logic                               adopt_valid_i,
     input  aln_card_index_t                    adopt_card_i,
+    output logic                               report_read_o,
+    output aln_card_index_t                    report_card_o,
+    input  aln_context_report_t                report_i,
     output logic                               cell_valid_o,
     input  logic                               cell_ready_i,
     output aln_cell_t                          cell_o
@@ -77,6 +80,10 @@ module aln_voq_state
   // One cell is built at a time
   assign flush = flush_grant_valid && !build_valid_q && !cell_valid_o
       && !(adopt_valid_i && adopt_card_i == flush_card);
+
+  // The context report is read beside the entry banks
+  assign report_read_o = flush;
+  assign report_card_o = flush_card;
 
   // Entry intake
 
@@ -192,6 +199,7 @@ module aln_voq_state
         built_cell[bank+1] = bank_data[bank];
       end
     end
+    built_cell[header.len_words-1'b1][$bits(aln_context_report_t)-1:0] = report_i;
   end
 
   // A session adopted while the cell was read makes its entries stale

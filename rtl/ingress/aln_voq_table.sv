@@ -157,6 +157,8 @@ module aln_voq_table
   logic refresh_taken;
   logic changes_waiting;
   logic refresh_slot_q;
+  logic refresh_soon;
+  logic refresh_ahead;
 
   // The card is the fastest-changing part of the sweep, so every destination
   // gets an entry every NumCards steps and its session is kept alive.
@@ -212,7 +214,9 @@ module aln_voq_table
       .rebase_valid_i (rebase_valid_i),
       .rebase_card_i  (rebase_card_i),
       .rebase_row_i   (rebase_row_i),
-      .hold_i         (hold || refresh_taken),
+      .hold_i         (hold),
+      .pause_i        (refresh_ahead),
+      .skip_i         (refresh_taken),
       .keep_i         (1'b0),
       .exclude_valid_i({valid_3_q, valid_2_q, valid_1_q}),
       .exclude_voq_i  ({voq_3_q, voq_2_q, voq_1_q}),
@@ -227,10 +231,18 @@ module aln_voq_table
   // The sweep goes first, so every destination hears from us on time however
   // many changes wait. While changed VOQs wait it keeps to every second
   // cycle, because at a step of 1 it would otherwise take every decision and
-  // a change would wait for the sweep. The picker's grant and pick are two
-  // cycles apart, so the fixed parity leaves its picks in the other cycles.
+  // a change would wait for the sweep.
   assign refresh_taken = !hold && refresh_pending_q && !refresh_busy
       && (!changes_waiting || refresh_slot_q);
+
+  // Sweep two cycles ahead
+  // The picker's group turn and its pick are two cycles apart, and the sweep
+  // keeps to one cycle parity while changes wait. So we pause the group turn
+  // of a cycle of that parity when the sweep will be due two cycles later,
+  // and the pick of the sweep's own cycle is not lost as well.
+  assign refresh_soon = regs_i.voq_refresh_step != '0
+      && 32'(refresh_timer_q) + 2 >= 32'(regs_i.voq_refresh_step);
+  assign refresh_ahead = refresh_slot_q && ((refresh_pending_q && !refresh_taken) || refresh_soon);
 
   assign read_valid = pick_valid || refresh_taken;
   assign read_voq = refresh_taken ? refresh_voq : pick_voq;
@@ -334,6 +346,7 @@ module aln_voq_table
       base_1.written_off = '0;
       base_1.retired_seen = 1'b0;
       base_1.need_sent = '0;
+      base_1.received_sent = '0;
       base_1.stamp = '0;
     end
   end
@@ -509,11 +522,13 @@ module aln_voq_table
 
   // Entry triggers
   // A return also queues an entry so the destination frees its pool share
-  // without waiting for the refresh sweep.
+  // without waiting for the refresh sweep. New credit queues one too, even
+  // when the need stays in the same quantum count, because the destination
+  // counts a grant as in flight until it sees it echoed in received.
   assign announce_3 = decided_q.refresh
       || ((decided_q.rebase || decided_q.forced) && decided_q.level != LevelEmpty);
   assign changed_3 = announce_3 || decided_q.returned || decided_q.level != decided_q.old.level
-      || need_quanta_3 != sent_quanta_3;
+      || need_quanta_3 != sent_quanta_3 || decided_q.received != decided_q.old.received_sent;
 
   assign state_write = valid_3_q;
 
@@ -521,6 +536,7 @@ module aln_voq_table
     state_written = decided_q.old;
     state_written.level = decided_q.level;
     state_written.need_sent = decided_q.need;
+    state_written.received_sent = decided_q.received;
     state_written.retired_seen = decided_q.retired;
     state_written.stamp = decided_q.old.stamp + aln_stamp_t'(changed_3);
     if (decided_q.returned) begin
