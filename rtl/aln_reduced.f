@@ -26,6 +26,7 @@ rtl/ingress/aln_voq_issue.sv
 rtl/ingress/aln_voq_slots.sv
 rtl/ingress/aln_voq_window.sv
 rtl/ingress/aln_voq_credit.sv
+rtl/ingress/aln_voq_report.sv
 rtl/ingress/aln_voq_state.sv
 rtl/ingress/aln_voq.sv
 rtl/ingress/aln_spray_rank.sv
@@ -35,10 +36,12 @@ rtl/ingress/aln_spray.sv
 rtl/link/aln_ltx_ring.sv
 rtl/link/aln_ltx_retry.sv
 rtl/link/aln_ltx_age.sv
+rtl/link/aln_ltx_hold.sv
 rtl/link/aln_ltx_tx.sv
 rtl/link/aln_ltx.sv
 rtl/link/aln_lrx_frame.sv
 rtl/link/aln_lrx_seq.sv
+rtl/link/aln_lrx_fifo.sv
 rtl/link/aln_lrx_buf.sv
 rtl/link/aln_lrx.sv
 rtl/link/aln_lmgr_link.sv
@@ -55,6 +58,7 @@ rtl/egress/aln_rob_buffer.sv
 rtl/egress/aln_rob_release.sv
 rtl/egress/aln_rob_control.sv
 rtl/egress/aln_rob_timeout.sv
+rtl/egress/aln_rob_seen.sv
 rtl/egress/aln_rob.sv
 rtl/egress/aln_reasm.sv
 rtl/egress/aln_csched_pkg.sv
@@ -69,6 +73,7 @@ rtl/egress/aln_csched_wfq_tags.sv
 rtl/egress/aln_csched_grant.sv
 rtl/egress/aln_csched_pack.sv
 rtl/egress/aln_csched_pool.sv
+rtl/egress/aln_csched_audit.sv
 rtl/egress/aln_csched_session.sv
 rtl/egress/aln_csched.sv
 rtl/egress/aln_reach.sv

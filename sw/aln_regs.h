@@ -682,6 +682,12 @@
 #define ALN_LINK_STATE_2_STATES_MASK 0xffffffffu
 #define ALN_LINK_STATE_2_RESET 0x00000000u
 
+/* Bytes the reservation pool holds, granted and not yet released */
+#define ALN_POOL_HELD_OFFSET 0x52cu
+#define ALN_POOL_HELD_BYTES_LSB 0u
+#define ALN_POOL_HELD_BYTES_MASK 0x00ffffffu
+#define ALN_POOL_HELD_RESET 0x00000000u
+
 /* Malformed cells with a bad length, all links, bits 31 to 0 */
 #define ALN_BLOCK_MALFORMED_LENGTH_LO_OFFSET 0x600u
 #define ALN_BLOCK_MALFORMED_LENGTH_LO_VALUE_LSB 0u
@@ -1574,6 +1580,7 @@
   X(LINK_STATE_0, 0x520u, 0xffffffffu, 0x00000000u, RO) \
   X(LINK_STATE_1, 0x524u, 0xffffffffu, 0x00000000u, RO) \
   X(LINK_STATE_2, 0x528u, 0xffffffffu, 0x00000000u, RO) \
+  X(POOL_HELD, 0x52cu, 0x00ffffffu, 0x00000000u, RO) \
   X(BLOCK_MALFORMED_LENGTH_LO, 0x600u, 0xffffffffu, 0x00000000u, RO) \
   X(BLOCK_MALFORMED_LENGTH_HI, 0x604u, 0xffffffffu, 0x00000000u, RO) \
   X(BLOCK_MALFORMED_DESTINATION_LO, 0x608u, 0xffffffffu, 0x00000000u, RO) \

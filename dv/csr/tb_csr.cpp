@@ -718,6 +718,9 @@ int main(int argc, char** argv) {
         0x304, 1, 0);
 
   dut->final();
+#if VM_COVERAGE
+  context.coveragep()->write();
+#endif
   if (errors) {
     std::printf("FAIL csr: %d mismatches\n", errors);
     return 1;

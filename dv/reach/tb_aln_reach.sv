@@ -269,7 +269,7 @@ module tb_aln_reach;
     $display("reach_table: %0d cells, %0d table changes, %0d multi-row swaps, %0d aged out",
              cells_sent, table_changes, wide_swaps, aged_out);
     $display("PASS reach_table");
-    exit(0);
+    $finish;
   end
 
 endmodule

@@ -461,7 +461,7 @@ module tb_aln_reasm;
     $display("reasm_stream: %0d packets, %0d beats, %0d ecc drops, %0d error ends, %0d malformed",
              packets.size(), beats_out, expected_ecc_drop, expected_error_end, expected_malformed);
     $display("PASS reasm_stream");
-    exit(0);
+    $finish;
   end
 
 endmodule

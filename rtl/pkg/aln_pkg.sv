@@ -15,7 +15,11 @@ package aln_pkg;
     int unsigned min_packet_bytes;
     int unsigned max_packet_bytes;
     int unsigned spray_lanes;
-    int unsigned rx_cell_buffers;
+    int unsigned rx_held_cells;
+    int unsigned rx_fifo_words;
+    int unsigned rx_xoff_words;
+    int unsigned rx_xon_words;
+    int unsigned rx_xoff_repeat;
   } aln_cfg_t;
 
   localparam aln_cfg_t AlnCfgFull = '{
@@ -30,7 +34,11 @@ package aln_pkg;
       min_packet_bytes: 64,
       max_packet_bytes: 9216,
       spray_lanes: 3,
-      rx_cell_buffers: 2
+      rx_held_cells: 4,
+      rx_fifo_words: 256,
+      rx_xoff_words: 32,
+      rx_xon_words: 16,
+      rx_xoff_repeat: 24
   };
 
   // Only the table sizes shrink for place and route. Header fields keep
@@ -47,7 +55,11 @@ package aln_pkg;
       min_packet_bytes: 64,
       max_packet_bytes: 9216,
       spray_lanes: 3,
-      rx_cell_buffers: 2
+      rx_held_cells: 4,
+      rx_fifo_words: 256,
+      rx_xoff_words: 32,
+      rx_xon_words: 16,
+      rx_xoff_repeat: 24
   };
 
 `ifdef ALN_REDUCED
@@ -283,6 +295,19 @@ package aln_pkg;
     logic        fresh;
   } aln_voq_state_flags_t;
 
+  // Context report of a VOQ-state cell, in word L-1 bits [95:0]. The bytes
+  // are the payload bytes segmented into context (dst_card, tclass) in the
+  // cell's session before sequence ctx_seq, which starts a packet.
+  typedef struct packed {
+    logic [31:0]  reserved_hi;
+    logic         valid;
+    logic [11:0]  reserved_mid;
+    aln_class_t   tclass;
+    logic [1:0]   reserved_lo;
+    aln_ctx_seq_t ctx_seq;
+    logic [31:0]  bytes;
+  } aln_context_report_t;
+
   // Reachability cell payload. Word 1 bits [63:0] carry the card mask of the
   // fabric element named by the header's source card field.
   typedef logic [63:0] aln_reach_mask_t;
@@ -399,6 +424,9 @@ package aln_pkg;
     aln_word_t     lm_word;
     logic          reset_sequence;
     logic          replay_request;
+    // A copy is under way: no cell starts and no spray write arrives
+    logic          copy_hold;
+    logic          copy_done;
     logic          rescue_read;
     aln_link_seq_t rescue_seq;
   } aln_lmgr_to_tx_t;
@@ -409,8 +437,13 @@ package aln_pkg;
     logic               retrain_request;
     logic               fail_request;
     logic               error_nak;
+    // The oldest uncopied cell is past the hold limit
+    logic               hold;
+    // A cell is being read from the ring for transmit
+    logic               cell_busy;
     aln_link_seq_t      acked_seq;
     aln_link_seq_t      next_transmit_seq;
+    aln_link_seq_t      first_uncopied;
     logic               rescue_valid;
     logic               rescue_ecc_error;
     // Ring slot, lowest failing word and its syndrome of a rescued cell, valid
@@ -471,6 +504,26 @@ package aln_pkg;
     aln_card_t  src_card;
     aln_bytes_t bytes;
   } aln_pool_release_t;
+
+  // Credit scheduler to reorder unit: ask for the seen count of a context
+  typedef struct packed {
+    logic         valid;
+    aln_ctx_id_t  ctx;
+    aln_ctx_seq_t receive_point;
+  } aln_seen_query_t;
+
+  // Reorder unit to credit scheduler: the pool bytes reorder has released
+  // for a context in this session, sent for every window report and every
+  // query. Quiet means no accepted cell of the context is still waiting for
+  // its release to the pool.
+  typedef struct packed {
+    logic                     valid;
+    logic                     answer;
+    aln_ctx_id_t              ctx;
+    aln_ctx_seq_t             receive_point;
+    logic                     quiet;
+    logic [ByteCountBits-1:0] seen_bytes;
+  } aln_rob_seen_t;
 
   // Credit scheduler to reorder unit: start a new session with one source
   typedef struct packed {

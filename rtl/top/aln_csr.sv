@@ -47,6 +47,7 @@ module aln_csr
     input logic [ErrorDetailBits-1:0] ctx_timeout_detail_i,
     input logic [NumBlockErrors-1:0][ErrorDetailBits-1:0] block_details_i,
     input aln_link_state_e [NumLinks-1:0] link_state_i,
+    input aln_bytes_t pool_held_i,
 
     output logic init_done_o
 );
@@ -490,6 +491,7 @@ module aln_csr
     for (int link = 0; link < NumLinks; link++) begin
       reg_value[LinkState0Index+link/8][4*(link%8)+:4] = {1'b0, link_state_i[link]};
     end
+    reg_value[PoolHeldIndex] = 32'(pool_held_i);
 
     for (int counter = 0; counter < NumBlockCounters; counter++) begin
       reg_value[BlockMalformedLengthLoIndex+2*counter] = block_count_q[counter][31:0];

@@ -106,6 +106,9 @@ module aln_top
   aln_rob_window_t rob_window;
   aln_pool_release_t pool_release;
   aln_pool_release_t pool_drop;
+  aln_rob_seen_t rob_seen;
+  aln_seen_query_t seen_query;
+  aln_bytes_t pool_held;
   aln_session_open_t session_open;
   logic credit_out_valid;
   logic credit_out_ready;
@@ -205,6 +208,7 @@ module aln_top
       .ctx_timeout_detail_i(ctx_timeout_detail),
       .block_details_i     (block_details),
       .link_state_i        (link_state),
+      .pool_held_i         (pool_held),
       .init_done_o         (csr_init_done)
   );
 
@@ -605,6 +609,8 @@ module aln_top
       .window_o           (rob_window),
       .pool_release_o     (pool_release),
       .pool_drop_o        (pool_drop),
+      .seen_query_i       (seen_query),
+      .seen_o             (rob_seen),
       .session_open_i     (session_open),
       .init_done_o        (rob_init_done),
       .events_o           (rob_events),
@@ -641,12 +647,15 @@ module aln_top
       .window_i         (rob_window),
       .pool_release_i   (pool_release),
       .pool_drop_i      (pool_drop),
+      .seen_i           (rob_seen),
+      .seen_query_o     (seen_query),
       .session_open_o   (session_open),
       .credit_valid_o   (credit_out_valid),
       .credit_ready_i   (credit_out_ready),
       .credit_cell_o    (credit_out_cell),
       .src_reachable_i  (dst_reachable),
       .init_done_o      (csched_init_done),
+      .pool_held_o      (pool_held),
       .events_o         (csched_events),
       .detail_o         (csched_detail)
   );
