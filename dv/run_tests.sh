@@ -4,11 +4,19 @@
 # it is still run and reported.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
-logs="$root/build/logs"
-results="$root/build/results"
+build=${BUILD:-$root/build}
+coverage=${COVERAGE:-0}
+logs="$build/logs"
+results="$build/results"
 mkdir -p "$logs" "$results"
 known="$root/dv/tests/known_issues.txt"
 jobs=${TEST_JOBS:-$(nproc)}
+
+# The commit the results belong to, for the mutant runner's baseline
+{
+  git -C "$root" rev-parse HEAD 2> /dev/null || echo unknown
+  [ -z "$(git -C "$root" status --porcelain -- rtl dv Makefile 2> /dev/null)" ] || echo modified
+} > "$results/COMMIT"
 
 # Binaries first, in one make run, so that tests sharing a binary never
 # build it twice at the same time.
@@ -28,25 +36,55 @@ mapfile -t prerequisites < <(
 )
 if [ "${#prerequisites[@]}" -gt 0 ]; then
   echo "building ${#prerequisites[@]} test binaries with $jobs jobs"
+  build_start=$(date +%s)
   if ! make -C "$root" --no-print-directory -j "$jobs" -k "${prerequisites[@]}" \
     > "$logs/build.log" 2>&1; then
-    echo "some test binaries did not build (build/logs/build.log); their tests fail below"
+    echo "some test binaries did not build ($logs/build.log); their tests fail below"
   fi
+  echo "binaries built in $(($(date +%s) - build_start)) s"
 fi
+
+# Instrumented runs
+# Every test binary writes its coverage data to its working folder (the voq
+# scenarios to their own build folder), so each test runs in a folder of its
+# own that links to the sources. The binaries are never remade there, so an
+# edit made meanwhile cannot start parallel builds into one folder.
+keep=()
+for binary in "${prerequisites[@]+"${prerequisites[@]}"}"; do
+  keep+=(-o "$binary")
+done
 
 run_one() {
   local name=$1
   local start
+  local status=0
   start=$(date +%s)
-  if make -C "$root" --no-print-directory "test-$name" > "$logs/$name.log" 2>&1; then
+  if [ "$coverage" = 1 ]; then
+    local folder="$build/run/$name"
+    rm -rf "$folder" "$build/dat/$name" "$build/$name"/coverage*.dat
+    mkdir -p "$folder" "$build/dat/$name"
+    for entry in Makefile dv rtl sw syn; do
+      ln -s "$root/$entry" "$folder/$entry"
+    done
+    env -u ALN_COVERAGE_FILE make -C "$folder" --no-print-directory ROOT="$root" "${keep[@]}" \
+      "test-$name" > "$logs/$name.log" 2>&1 || status=1
+    for data in "$folder"/coverage*.dat "$build/$name"/coverage*.dat; do
+      [ -f "$data" ] && mv "$data" "$build/dat/$name/$(basename "$data")"
+    done
+    rm -rf "$folder"
+  else
+    make -C "$root" --no-print-directory "test-$name" > "$logs/$name.log" 2>&1 || status=1
+  fi
+  if [ "$status" -eq 0 ]; then
     echo "PASS $(($(date +%s) - start))" > "$results/$name"
   else
     echo "FAIL $(($(date +%s) - start))" > "$results/$name"
   fi
 }
 export -f run_one
-export root logs results
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+export root build coverage logs results
+export keep_list="${keep[*]+"${keep[*]}"}"
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'read -r -a keep <<< "$keep_list"; run_one "$1"' _ {}
 
 passed=0
 failed=0
@@ -70,7 +108,7 @@ for name in "$@"; do
     echo "KNOWN $name (${secs}s) fails as listed in dv/tests/known_issues.txt"
   else
     failed=$((failed + 1))
-    echo "FAIL  $name (${secs}s), log build/logs/$name.log"
+    echo "FAIL  $name (${secs}s), log $logs/$name.log"
     tail -n 20 "$logs/$name.log" | sed 's/^/      /'
   fi
 done

@@ -21,6 +21,7 @@
 #include "fabric_if.h"
 #include "irq_check.h"
 #include "peer.h"
+#include "recovery_trace.h"
 #include "rng.h"
 #include "rx_watch.h"
 #include "scenario.h"
@@ -79,6 +80,27 @@ const uint32_t kMalformedOffsets[3] = {ALN_BLOCK_MALFORMED_LENGTH_LO_OFFSET,
 const char* const kMalformedNames[3] = {"BLOCK_MALFORMED_LENGTH", "BLOCK_MALFORMED_DESTINATION",
                                         "BLOCK_MALFORMED_TYPE"};
 
+// Least-squares slope of a backlog sampled inside the measure window, so
+// that the packets in flight at the two ends of the window do not count
+struct BacklogFit {
+  double samples = 0.0;
+  double sum_t = 0.0;
+  double sum_tt = 0.0;
+  double sum_y = 0.0;
+  double sum_ty = 0.0;
+  void add(double t, double y) {
+    samples += 1.0;
+    sum_t += t;
+    sum_tt += t * t;
+    sum_y += y;
+    sum_ty += t * y;
+  }
+  double slope() const {
+    double det = samples * sum_tt - sum_t * sum_t;
+    return det > 0.0 ? (samples * sum_ty - sum_t * sum_y) / det : 0.0;
+  }
+};
+
 // A bad code word stored through ECC_INJECT
 struct EccInjection {
   bool ring = false;
@@ -122,6 +144,10 @@ struct Options {
   uint64_t stall_limit = 20000;
   uint64_t watchdog = 0;
   double require_goodput = 0.0;
+  double require_throughput = 0.0;
+  bool require_control_kept = false;
+  bool require_pool_return = false;
+  std::vector<std::pair<int, uint64_t>> peer_restarts;
   uint64_t require_kill_recovery = 0;
   uint64_t require_port_bytes = 0;
   int require_port = -1;
@@ -145,7 +171,9 @@ struct Options {
                "  [--require-kill-recovery N] [--require-port-gbps PORT@GBPS] [--progress N]\n"
                "  [--trace-voq CARD,PORT,CLASS] [--peer-refresh CYCLES]\n"
                "  [--window N] [--end-after-window] [--share-port P] [--require-share-error F]\n"
-               "  [--ecc-inject buffer|ring:LINK@CYCLE:single|double] [--name NAME]\n%s%s",
+               "  [--ecc-inject buffer|ring:LINK@CYCLE:single|double] [--name NAME]\n"
+               "  [--require-throughput F] [--require-control-kept] [--require-pool-return]\n"
+               "  [--peer-restart CARD@CYCLE]\n%s%s",
                Scenario::usage(), IrqCheck::usage());
   std::exit(2);
 }
@@ -225,6 +253,17 @@ Options parse(int argc, char** argv) {
     else if (arg == "--stall-limit") o.stall_limit = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--watchdog") o.watchdog = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--require-goodput") o.require_goodput = std::atof(value().c_str());
+    else if (arg == "--require-throughput") o.require_throughput = std::atof(value().c_str());
+    else if (arg == "--require-control-kept") o.require_control_kept = true;
+    else if (arg == "--require-pool-return") o.require_pool_return = true;
+    else if (arg == "--peer-restart") {
+      std::string text = value();
+      size_t at = text.find('@');
+      if (at == std::string::npos) usage("--peer-restart wants CARD@CYCLE");
+      int card = std::atoi(text.substr(0, at).c_str());
+      if (card < 0 || card >= kNumCards) usage("--peer-restart card out of range");
+      o.peer_restarts.push_back({card, std::strtoull(text.substr(at + 1).c_str(), nullptr, 0)});
+    }
     else if (arg == "--require-kill-recovery") o.require_kill_recovery = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--require-port-gbps") require_port_text = value();
     else if (arg == "--progress") o.progress = std::strtoull(value().c_str(), nullptr, 0);
@@ -289,6 +328,11 @@ Options parse(int argc, char** argv) {
     o.src_cards = sources;
     if (o.peer_load < 0.0) o.peer_load = o.load;
   }
+  for (const auto& restart : o.peer_restarts) {
+    if (std::find(o.src_cards.begin(), o.src_cards.end(), restart.first) == o.src_cards.end()) {
+      usage("--peer-restart needs a card that sends toward us");
+    }
+  }
   if (!require_port_text.empty()) {
     size_t at = require_port_text.find('@');
     if (at == std::string::npos) usage("--require-port-gbps wants PORT@GBPS");
@@ -330,7 +374,8 @@ class Harness {
   explicit Harness(const Options& options)
       : o_(options),
         measure_{0, 0},
-        scoreboard_(options.own_card, Window{0, 0}) {}
+        scoreboard_(options.own_card, Window{0, 0}),
+        trace_(options.own_card) {}
 
   int run();
 
@@ -341,12 +386,16 @@ class Harness {
   void read_table_counter(int table, int entry, unsigned counter, std::function<void(uint64_t)> done);
   void read_block_counter(uint32_t offset, std::function<void(uint64_t)> done);
   void compare_count(const std::string& what, uint64_t seen, uint64_t expected, bool at_most = false);
+  void note_count(const std::string& what, uint64_t seen, const std::string& why);
   void check_reset_outputs(uint64_t cycle);
   void note_fabric_loss(const LostData& lost);
   void inject(EccInjection& injection, uint64_t cycle);
   void set_detail_check();
   void set_cause_check();
   uint32_t reg_value(const char* name, uint32_t reset) const;
+  uint64_t pool_lost_bytes() const;
+  uint64_t pool_release_bound() const;
+  void poll_pool();
   uint64_t injections(bool ring, bool two_bits) const;
   bool quiescent(uint64_t cycle) const;
 
@@ -362,6 +411,10 @@ class Harness {
   std::unique_ptr<TrafficSource> ingress_traffic_;
   std::unique_ptr<TrafficSource> peer_traffic_;
   RxWatch rx_watch_;
+  RecoveryTrace trace_;
+  bool tracing_ = false;
+  bool poll_states_ = false;
+  int next_state_reg_ = 0;
   ApbMaster apb_;
   bool configured_ = false;
   uint64_t configured_at_ = 0;
@@ -380,6 +433,7 @@ class Harness {
   uint64_t fabric_failures_[kNumLinks] = {};
   uint64_t fabric_retrains_[kNumLinks] = {};
   std::vector<std::string> disruption_causes_;
+  std::vector<int> disruption_links_;
   // CONTEXT_TIMEOUT detail of each lost cell: E before, E after, E after
   // when the timeout found no later packet
   struct TimeoutDetail {
@@ -388,6 +442,14 @@ class Harness {
     uint32_t after_alone = 0;
   };
   std::vector<TimeoutDetail> timeout_details_;
+  // Cells lost in the fabric, for the pool's expected bytes held
+  std::vector<LostData> fabric_losses_;
+  BacklogFit ingress_backlog_;
+  BacklogFit egress_backlog_;
+  // POOL_HELD readings after the last loss: the first of the current run of zeros
+  uint64_t pool_zero_since_ = 0;
+  uint64_t pool_reads_ = 0;
+  uint64_t pool_last_held_ = 0;
 };
 
 void Harness::configure(bool first) {
@@ -507,6 +569,13 @@ void Harness::compare_count(const std::string& what, uint64_t seen, uint64_t exp
   if (!good && counter_failure_.empty()) counter_failure_ = line;
 }
 
+void Harness::note_count(const std::string& what, uint64_t seen, const std::string& why) {
+  char line[200];
+  std::snprintf(line, sizeof line, "counter %-44s %10" PRIu64 "  (not compared%s%s)", what.c_str(), seen,
+                why.empty() ? "" : ", ", why.c_str());
+  counter_lines_.push_back(line);
+}
+
 // The harness's own counts since the last reset against the block's counters.
 // Runs that end without a drain still have packets on their way, so they only
 // get the checks that hold at any time.
@@ -557,10 +626,69 @@ void Harness::read_counters(bool drained) {
     });
   }
 
-  // Per-link counters. An overrun is legitimate only after a lost XOFF word,
-  // so in a run without cell errors or disruptions no link may show one. In
-  // other runs the fabric's count of Naks on clean links covers them.
-  bool clean_run = o_.cell_err == 0.0 && scoreboard_.disruptions().empty();
+  // Credit counters against the credit seen at the ports. Our VOQs' counts
+  // are exact while every destination kept one session with us since our
+  // reset, because an adoption drops balances without returning them.
+  if (drained) {
+    read_block_counter(ALN_BLOCK_CREDIT_RECEIVED_BYTES_LO_OFFSET, [this](uint64_t seen) {
+      CreditTotals totals = peers_->credit_totals();
+      if (totals.one_session) {
+        compare_count("BLOCK_CREDIT_RECEIVED_BYTES", seen, totals.received_bytes);
+      } else {
+        note_count("BLOCK_CREDIT_RECEIVED_BYTES", seen, "a destination changed session");
+      }
+    });
+    read_block_counter(ALN_BLOCK_CREDIT_RETURN_BYTES_LO_OFFSET, [this](uint64_t seen) {
+      CreditTotals totals = peers_->credit_totals();
+      if (totals.one_session) {
+        compare_count("BLOCK_CREDIT_RETURN_BYTES", seen, totals.returned_bytes);
+      } else {
+        note_count("BLOCK_CREDIT_RETURN_BYTES", seen, "a destination changed session");
+      }
+    });
+    // Every raise of a source's count seen at the ports is a grant of its
+    // own, and a grant is at least one quantum. The upper bound needs every
+    // credit cell delivered, so no control-cell drops, resets or restarts.
+    bool every_credit_cell = !o_.scenario.drops_control() && !did_reset_ && o_.peer_restarts.empty();
+    read_block_counter(ALN_BLOCK_CREDIT_ISSUED_LO_OFFSET, [this, every_credit_cell](uint64_t seen) {
+      CreditTotals totals = peers_->credit_totals();
+      if (seen < totals.grant_updates) {
+        compare_count("BLOCK_CREDIT_ISSUED at least", seen, totals.grant_updates);
+      } else {
+        compare_count("BLOCK_CREDIT_ISSUED", seen, every_credit_cell ? totals.quanta : ~0ull, true);
+      }
+    });
+  }
+  // The pool holds nothing at the end of a drained run but the bytes of lost
+  // cells the audit has not released yet, and a two-bit error in the reorder
+  // buffer can keep up to a cell's bytes until the next session.
+  if (drained) {
+    apb_.read(ALN_POOL_HELD_OFFSET, [this](uint32_t data, bool, uint64_t) {
+      uint64_t held = data & ALN_POOL_HELD_BYTES_MASK;
+      if (o_.require_pool_return) {
+        compare_count("POOL_HELD", held, 0);
+      } else if (o_.scenario.drops_voq_state()) {
+        note_count("POOL_HELD", held, "returns in dropped VOQ-state cells wait for the refresh");
+      } else {
+        uint64_t damaged = 240 * (injections(false, true) + injections(true, true));
+        compare_count("POOL_HELD", held, pool_lost_bytes() + damaged, true);
+      }
+    });
+  }
+  for (uint32_t offset : {ALN_BLOCK_CONTROL_DROPPED_LO_OFFSET, ALN_BLOCK_STATE_DROPPED_LO_OFFSET}) {
+    std::string name = offset == ALN_BLOCK_CONTROL_DROPPED_LO_OFFSET ? "BLOCK_CONTROL_DROPPED" : "BLOCK_STATE_DROPPED";
+    read_block_counter(offset, [this, name](uint64_t seen) {
+      if (o_.require_control_kept) {
+        compare_count(name, seen, 0);
+      } else {
+        note_count(name, seen, "");
+      }
+    });
+  }
+
+  // Per-link counters. A receiver overruns a peer that honours XOFF only when
+  // a flow-control word toward it was lost, so a link on which the fabric saw
+  // no such loss must show no overrun and no overrun Nak.
   for (int link = 0; link < kNumLinks; ++link) {
     std::string prefix = "link " + std::to_string(link) + " ";
     // The links together must count what the block counts by reason.
@@ -570,9 +698,11 @@ void Harness::read_counters(bool drained) {
       uint64_t base = malformed_base_[0] + malformed_base_[1] + malformed_base_[2];
       compare_count("MALFORMED of every link since configuration", link_malformed_ - base, *malformed_total);
     });
-    if (!clean_run) continue;
+    if (fabric_->overrun_excusable(link)) continue;
     read_table_counter(kLinkTable, link, ALN_LINK_CNT_NAKS_SENT_OVERRUN,
                        [this, prefix](uint64_t seen) { compare_count(prefix + "NAKS_SENT_OVERRUN", seen, 0); });
+    read_table_counter(kLinkTable, link, ALN_LINK_CNT_OVERRUNS,
+                       [this, prefix](uint64_t seen) { compare_count(prefix + "OVERRUNS", seen, 0); });
   }
   // Link events of the links a scenario watches, printed for the record
   for (int link : o_.scenario.watched_links()) {
@@ -599,7 +729,10 @@ void Harness::read_counters(bool drained) {
   // read takes about 30 cycles a counter, so a run with many sources reads our
   // own contexts, those of the lowest four sending peers and every context
   // with a loss.
+  // Copies the fabric end made toward us reach our reorder unit twice
   bool no_disruption = scoreboard_.disruptions().empty();
+  uint64_t copied = 0;
+  for (int link = 0; link < kNumLinks; ++link) copied += fabric_->link_status(link).cells_copied;
   int peers_read = 0;
   for (int src = 0; src < kNumCards; ++src) {
     bool any = false;
@@ -624,11 +757,14 @@ void Harness::read_counters(bool drained) {
       // or dropped for their session, so the count is only bounded. A packet
       // that lost a cell in the fabric is declared lost by the destination
       // whether or not a later packet has passed it yet.
-      uint64_t declared = counts.fabric_lost - counts.fabric_lost_silent;
+      // A restart of the source flushes its contexts, so a doomed packet of
+      // the old session may never time out.
+      bool flushed = did_reset_ || peers_->restarted(src);
+      uint64_t declared = flushed ? 0 : counts.fabric_lost - counts.fabric_lost_silent;
       read_table_counter(kContextTable, entry, ALN_CTX_CNT_PACKETS_LOST,
-                         [this, prefix, counts, declared](uint64_t seen) {
+                         [this, prefix, counts, declared, flushed](uint64_t seen) {
                            uint64_t most = counts.lost + counts.fabric_lost;
-                           if (did_reset_) {
+                           if (flushed) {
                              compare_count(prefix + "PACKETS_LOST", seen, counts.lost_any + counts.fabric_lost, true);
                            } else if (seen < counts.lost + declared || counts.fabric_lost_silent == 0) {
                              compare_count(prefix + "PACKETS_LOST", seen, counts.lost + declared);
@@ -646,8 +782,9 @@ void Harness::read_counters(bool drained) {
         }
       });
       if (no_disruption) {
-        read_table_counter(kContextTable, entry, ALN_CTX_CNT_DUPLICATES,
-                           [this, prefix](uint64_t seen) { compare_count(prefix + "DUPLICATES", seen, 0); });
+        read_table_counter(kContextTable, entry, ALN_CTX_CNT_DUPLICATES, [this, prefix, copied](uint64_t seen) {
+          compare_count(prefix + "DUPLICATES", seen, copied, copied > 0);
+        });
       }
     }
   }
@@ -680,6 +817,7 @@ void Harness::note_fabric_loss(const LostData& lost) {
   std::printf("cycle %" PRIu64 ": the fabric lost cell %d%s%s of packet %" PRIu64 " from card %d class %d\n",
               lost.cycle, lost.ctx_seq, lost.sop ? " (SOP)" : "", lost.eop ? " (EOP)" : "", lost.packet_id,
               lost.src_card, lost.tclass);
+  fabric_losses_.push_back(lost);
   if (!scoreboard_.lose_in_fabric(lost.packet_id)) {
     scoreboard_.fail("cycle " + std::to_string(lost.cycle) + ": the fabric lost a cell of packet " +
                      std::to_string(lost.packet_id) + ", which is not on its way");
@@ -788,6 +926,42 @@ uint32_t Harness::reg_value(const char* name, uint32_t reset) const {
   return value;
 }
 
+// Bytes the pool still holds for cells lost in the fabric in their source's
+// current session, when the audit has not yet released them
+uint64_t Harness::pool_lost_bytes() const {
+  uint64_t bytes = 0;
+  for (const LostData& lost : fabric_losses_) {
+    if (lost.session == peers_->source_session(lost.src_card)) bytes += static_cast<uint64_t>(lost.payload_bytes);
+  }
+  return bytes;
+}
+
+// Release bound of the audit after the last data cell a context accepts:
+// REORDER_TIMEOUT + 1,024 + 2P, with P the time a context's report takes to
+// reach us. The peers refresh a VOQ every peer_refresh cycles and pack for 64,
+// and our own card, a source of its own, refreshes every 64 x VOQ_REFRESH_STEP.
+uint64_t Harness::pool_release_bound() const {
+  uint64_t timeout = reg_value("REORDER_TIMEOUT", ALN_REORDER_TIMEOUT_RESET);
+  uint64_t refresh = std::max<uint64_t>(o_.peer_refresh, 64 * reg_value("VOQ_REFRESH_STEP", ALN_VOQ_REFRESH_STEP_RESET));
+  uint64_t pack = std::max<uint64_t>(64, reg_value("VOQ_STATE_PACK", ALN_VOQ_STATE_PACK_RESET));
+  uint64_t report = 8 * (refresh + pack) + static_cast<uint64_t>(o_.latency) + 100;
+  return timeout + 1024 + 2 * report;
+}
+
+void Harness::poll_pool() {
+  apb_.read(ALN_POOL_HELD_OFFSET, [this](uint32_t data, bool, uint64_t at) {
+    uint64_t held = data & ALN_POOL_HELD_BYTES_MASK;
+    ++pool_reads_;
+    pool_last_held_ = held;
+    uint64_t last_loss = fabric_losses_.empty() ? 0 : fabric_losses_.back().cycle;
+    if (held != 0 || at < last_loss) {
+      pool_zero_since_ = 0;
+    } else if (pool_zero_since_ == 0) {
+      pool_zero_since_ = at;
+    }
+  });
+}
+
 // The specification gives no latency from a cause to its status bit, so the
 // upper bounds allow the receive pipeline and the event path 16 cycles.
 void Harness::set_cause_check() {
@@ -882,13 +1056,29 @@ int Harness::run() {
   fabric_config.seed = o_.seed * 1000003 + 17;
   fabric_config.latency = o_.latency;
   fabric_config.cell_error_rate = o_.cell_err;
+  fabric_config.ack_latency = static_cast<int>(reg_value("ACK_LATENCY", ALN_ACK_LATENCY_RESET));
+  fabric_config.replay_timeout = static_cast<int>(reg_value("REPLAY_TIMEOUT", ALN_REPLAY_TIMEOUT_RESET));
+  fabric_config.align_interval = static_cast<int>(reg_value("ALIGN_INTERVAL", ALN_ALIGN_INTERVAL_RESET));
+  fabric_config.align_loss = static_cast<int>(reg_value("ALIGN_LOSS", ALN_ALIGN_LOSS_RESET));
+  fabric_config.flow_refresh = static_cast<int>(reg_value("FLOW_REFRESH", ALN_FLOW_REFRESH_RESET));
+  fabric_config.handshake_timeout = static_cast<int>(reg_value("HANDSHAKE_TIMEOUT", ALN_HANDSHAKE_TIMEOUT_RESET));
+  fabric_config.err_window = static_cast<int>(reg_value("ERR_WINDOW", ALN_ERR_WINDOW_RESET));
+  fabric_config.err_threshold = static_cast<int>(reg_value("ERR_THRESHOLD", ALN_ERR_THRESHOLD_RESET));
   fabric_ = make_fabric(fabric_config);
   for (const auto& kill : o_.kills) {
     fabric_->kill_link(kill.first, kill.second);
     scoreboard_.add_disruption(kill.second);
     disruption_causes_.push_back("kill of link " + std::to_string(kill.first));
+    disruption_links_.push_back(kill.first);
   }
   o_.scenario.apply(*fabric_);
+
+  // Runs with a disruption follow the cells and link states for the stage
+  // printout. LINK_STATE is read over APB whenever the bus is free, except in
+  // runs whose own APB accesses are timed (interrupt rounds, ECC injection).
+  tracing_ = !o_.kills.empty() || o_.scenario.disrupts();
+  poll_states_ = tracing_ && !o_.irq.enabled() && o_.injections.empty();
+  if (tracing_) fabric_->set_trace(trace_.fabric_hooks());
   set_detail_check();
   set_cause_check();
   size_t scenario_disruptions = 0;
@@ -938,7 +1128,9 @@ int Harness::run() {
   const uint64_t power_on_reset = 8;
   uint64_t traffic_start = 0;
   uint64_t traffic_end = o_.cycles;
-  uint64_t watchdog = o_.watchdog ? o_.watchdog : o_.cycles + o_.drain + o_.settle + 20000;
+  // A run that checks the pool waits the audit's release bound once quiet
+  uint64_t settle = o_.require_pool_return ? std::max(o_.settle, pool_release_bound()) : o_.settle;
+  uint64_t watchdog = o_.watchdog ? o_.watchdog : o_.cycles + o_.drain + settle + 20000;
   uint32_t tx_words[kNumLinks * 4];
   uint32_t rx_words[kNumLinks * 4];
   LinkWords rx_bytes;
@@ -983,7 +1175,7 @@ int Harness::run() {
       uint64_t from = cycle + o_.warmup;
       if (o_.window > 0) {
         traffic_end = from + o_.window;
-        if (!o_.watchdog) watchdog = traffic_end + o_.drain + o_.settle + 20000;
+        if (!o_.watchdog) watchdog = traffic_end + o_.drain + settle + 20000;
       } else if (from >= traffic_end) {
         from = cycle;
       }
@@ -1000,6 +1192,11 @@ int Harness::run() {
         draining = true;
         drain_start = cycle;
       }
+    }
+    for (const auto& restart : o_.peer_restarts) {
+      if (restart.second != cycle) continue;
+      std::printf("cycle %" PRIu64 ": peer %d restarts its source side\n", cycle, restart.first);
+      peers_->restart_source(restart.first, cycle);
     }
     if (traffic_on) {
       ingress_traffic_->tick([&](int card, int port, int tclass, int length) {
@@ -1029,6 +1226,12 @@ int Harness::run() {
     top_->s_axis_tuser_i = static_cast<uint16_t>(tm_out.tuser);
     bool egress_ready = sink_->tready(cycle);
     top_->m_axis_tready_i = egress_ready;
+    if (poll_states_ && configured_ && !reading && !stopping && apb_.idle()) {
+      int reg = next_state_reg_;
+      next_state_reg_ = (next_state_reg_ + 1) % 3;
+      apb_.read(ALN_LINK_STATE_0_OFFSET + 4u * static_cast<uint32_t>(reg),
+                [this, reg](uint32_t data, bool, uint64_t at) { trace_.link_states(at, reg, data); });
+    }
     apb_.drive(pins, cycle);
     top_->psel_i = pins.psel;
     top_->penable_i = pins.penable;
@@ -1044,9 +1247,11 @@ int Harness::run() {
     std::vector<uint64_t> disruptions = o_.scenario.disruption_cycles();
     for (; scenario_disruptions < disruptions.size(); ++scenario_disruptions) {
       scoreboard_.add_disruption(disruptions[scenario_disruptions]);
-      disruption_causes_.push_back("fabric scenario");
+      disruption_causes_.push_back(o_.scenario.disruption_notes()[scenario_disruptions]);
+      disruption_links_.push_back(o_.scenario.disruption_links()[scenario_disruptions]);
     }
     fabric_->drive(cycle, &rx_valid, rx_bytes, &tx_strobe);
+    if (tracing_) trace_.sample_rx(cycle, rx_valid, rx_bytes);
     // Failures and retrains at the fabric end are printed for the record
     for (int link = 0; link < kNumLinks; ++link) {
       FabricLinkStatus status = fabric_->link_status(link);
@@ -1080,6 +1285,9 @@ int Harness::run() {
       if (cycle - reset_release_ > 10000) {
         scoreboard_.fail("initialization took more than 10,000 cycles");
       }
+      // Credit cells sent before a reset have all arrived by now, and the
+      // block sends none before it is initialized.
+      if (did_reset_) peers_->start_epoch();
     }
     if (initializing_) check_reset_outputs(cycle);
     tm_in.report_ready = top_->tm_report_ready_o;
@@ -1099,6 +1307,7 @@ int Harness::run() {
     bool pslverr = top_->pslverr_o;
     for (int w = 0; w < kNumLinks * 4; ++w) tx_words[w] = top_->pcs_tx_word_o[w];
     words_to_link_bytes(tx_words, tx_bytes);
+    if (tracing_) trace_.sample_tx(cycle, tx_strobe, tx_bytes);
 
     // Edge
     top_->clk_i = 1;
@@ -1109,6 +1318,7 @@ int Harness::run() {
     if (!in_reset_) {
       if (configured_) tm_->edge(tm_in, cycle);
       sink_->edge(egress_in, egress_ready, cycle);
+      if (tracing_) trace_.sample_egress(cycle, egress_in.tvalid && egress_ready);
       // A counter window read may wait for its snapshot, up to 28 cycles.
       bool window_read = pins.paddr == ALN_CNT_VALUE_LO_OFFSET || pins.paddr == ALN_CNT_VALUE_HI_OFFSET;
       uint64_t allowed_wait = window_read ? 28 : 0;
@@ -1124,6 +1334,15 @@ int Harness::run() {
       }
     }
     fabric_->sample(cycle, tx_bytes);
+    if (o_.require_pool_return && configured_ && !reading && !fabric_losses_.empty() && cycle % 512 == 0 &&
+        apb_.idle()) {
+      poll_pool();
+    }
+    if (measure_.contains(cycle) && cycle % 16 == 0) {
+      double t = static_cast<double>(cycle - measure_.from);
+      ingress_backlog_.add(t, static_cast<double>(scoreboard_.ingress_backlog()));
+      egress_backlog_.add(t, static_cast<double>(scoreboard_.egress_backlog()));
+    }
 
     if (o_.progress > 0 && cycle % o_.progress == 0) {
       std::printf("cycle %" PRIu64 ": %" PRIu64 " delivered, %" PRIu64 " outstanding, TM holds %" PRIu64
@@ -1158,7 +1377,9 @@ int Harness::run() {
     }
     if (traffic_on || draining) {
       uint64_t last = std::max(scoreboard_.last_progress(), configured_at_);
-      if (scoreboard_.outstanding() > 0 && cycle > last + o_.stall_limit && !in_reset_) {
+      // Packets that lost a cell in the fabric are never delivered
+      uint64_t excused = scoreboard_.doomed() + scoreboard_.unnamed_allowance_left();
+      if (scoreboard_.outstanding() > excused && cycle > last + o_.stall_limit && !in_reset_) {
         failure = "no packet delivered for " + std::to_string(o_.stall_limit) + " cycles with " +
                   std::to_string(scoreboard_.outstanding()) + " outstanding";
         break;
@@ -1184,7 +1405,7 @@ int Harness::run() {
           quiet = true;
           quiet_since = cycle;
         }
-        if (cycle >= quiet_since + o_.settle && finished(true)) break;
+        if (cycle >= quiet_since + settle && finished(true)) break;
       } else {
         quiet = false;
       }
@@ -1206,8 +1427,43 @@ int Harness::run() {
   if (failure.empty() && never_sent > 0) {
     failure = std::to_string(never_sent) + " packets never left their source";
   }
+  std::string flow_summary = "credit invariant of the flows toward us not checked";
   if (failure.empty() && drained) {
     if (!peers_->check_credit_invariant(*tm_, credit_summary)) failure = "credit invariant: " + scoreboard_.first_error();
+  }
+  if (failure.empty() && drained) {
+    if (!peers_->check_source_flows(flow_summary)) failure = "credit invariant: " + scoreboard_.first_error();
+  }
+  std::string report_summary = "context reports not checked";
+  if (failure.empty() && drained) {
+    if (!peers_->check_context_reports(report_summary)) failure = scoreboard_.first_error();
+  }
+
+  // Pool bytes still held at the end: the payload of cells lost in the
+  // fabric in their source's current session. Nothing else is in flight or
+  // buffered once the run has drained.
+  char pool_summary[400];
+  uint64_t last_loss = fabric_losses_.empty() ? 0 : fabric_losses_.back().cycle;
+  if (o_.require_pool_return && pool_zero_since_ > 0) {
+    std::snprintf(pool_summary, sizeof pool_summary,
+                  "pool: %zu cells lost in the fabric (%" PRIu64 " bytes in their source's current session), "
+                  "POOL_HELD 0 from cycle %" PRIu64 ", %" PRIu64 " cycles after the last loss (bound %" PRIu64
+                  " after the last cell a context accepts)",
+                  fabric_losses_.size(), pool_lost_bytes(), pool_zero_since_, pool_zero_since_ - last_loss,
+                  pool_release_bound());
+  } else if (pool_reads_ > 0) {
+    std::snprintf(pool_summary, sizeof pool_summary,
+                  "pool: %zu cells lost in the fabric (%" PRIu64 " bytes in their source's current session), "
+                  "POOL_HELD %" PRIu64 " at the last of %" PRIu64 " readings after the first loss",
+                  fabric_losses_.size(), pool_lost_bytes(), pool_last_held_, pool_reads_);
+  } else {
+    std::snprintf(pool_summary, sizeof pool_summary,
+                  "pool: %zu cells lost in the fabric (%" PRIu64 " bytes in their source's current session), "
+                  "POOL_HELD not read while the run went on",
+                  fabric_losses_.size(), pool_lost_bytes());
+  }
+  if (failure.empty() && o_.require_pool_return && fabric_losses_.empty()) {
+    failure = "the pool check asked for needs a loss in the fabric, and none happened";
   }
   uint64_t fabric_lost = 0;
   for (int card = 0; card < kNumCards; ++card) fabric_lost += fabric_->lost_cells(card);
@@ -1234,6 +1490,18 @@ int Harness::run() {
   if (failure.empty() && clean_naks > 0) {
     failure = "our receivers sent " + std::to_string(clean_naks) + " Naks on clean links (link:Naks" +
               clean_nak_links + ")";
+  }
+  uint64_t xoff_overruns = 0;
+  std::string xoff_overrun_links;
+  for (int link = 0; link < kNumLinks; ++link) {
+    uint64_t naks = fabric_->xoff_overrun_naks(link);
+    if (naks == 0) continue;
+    xoff_overruns += naks;
+    xoff_overrun_links += " " + std::to_string(link) + ":" + std::to_string(naks);
+  }
+  if (failure.empty() && xoff_overruns > 0) {
+    failure = "our receivers sent " + std::to_string(xoff_overruns) +
+              " overrun Naks to a fabric end that honoured XOFF (link:Naks" + xoff_overrun_links + ")";
   }
   if (failure.empty() && !counter_failure_.empty()) failure = counter_failure_;
   std::string scenario_failure = o_.scenario.check(*fabric_);
@@ -1277,6 +1545,25 @@ int Harness::run() {
   } else {
     std::printf("goodput not measured, the run was not drained\n");
   }
+  // Carried rate: the offer less the growth of the backlog over the window
+  auto throughput = [&](const BacklogFit& fit, uint64_t offered) {
+    if (offered == 0 || window == 0) return 0.0;
+    return 1.0 - fit.slope() * static_cast<double>(window) / static_cast<double>(offered);
+  };
+  double ingress_throughput = throughput(ingress_backlog_, scoreboard_.ingress_offered_bytes());
+  double egress_throughput = throughput(egress_backlog_, scoreboard_.egress_offered_bytes());
+  auto print_throughput = [&](const char* direction, const BacklogFit& fit, double carried, uint64_t delivered,
+                              uint64_t offered) {
+    if (offered == 0) return;
+    std::printf("%s throughput: %.1f of %.1f Gb/s offered in the window, backlog growing %.2f bytes a cycle, "
+                "%.3f%% (%" PRIu64 " bytes delivered inside the window)\n",
+                direction, carried * gbps(offered, window), gbps(offered, window), fit.slope(), 100.0 * carried,
+                delivered);
+  };
+  print_throughput("ingress", ingress_backlog_, ingress_throughput, scoreboard_.ingress_window_bytes(),
+                   scoreboard_.ingress_offered_bytes());
+  print_throughput("egress", egress_backlog_, egress_throughput, scoreboard_.egress_window_bytes(),
+                   scoreboard_.egress_offered_bytes());
   for (int port = 0; port < kNumPorts; ++port) {
     if (scoreboard_.port_delivered_bytes(port) == 0) continue;
     std::printf("egress port %2d: %.1f Gb/s delivered in the window\n", port,
@@ -1314,11 +1601,22 @@ int Harness::run() {
   if (!disruptions.empty()) {
     std::printf("target kill-link recovery: %" PRIu64 " cycles, worst of %zu disruptions (target 1275)\n",
                 scoreboard_.worst_recovery(), disruptions.size());
+    size_t worst = scoreboard_.worst_disruption();
+    const RecoveryCharge& charge = scoreboard_.recovery_charge(worst);
+    if (charge.wait > 0) {
+      std::printf("%s", trace_.stages(charge, scoreboard_.record(charge.packet).length, disruptions[worst],
+                                      disruption_links_[worst], disruption_causes_[worst], cycle)
+                            .c_str());
+    }
   }
   for (const auto& line : counter_lines_) std::printf("%s\n", line.c_str());
   std::printf("counters: %" PRIu64 " compared with the harness's counts\n", counter_checks_);
   std::printf("Naks on clean links: %" PRIu64 "%s\n", clean_naks, clean_nak_links.c_str());
+  std::printf("overrun Naks under XOFF: %" PRIu64 "%s\n", xoff_overruns, xoff_overrun_links.c_str());
   std::printf("%s\n", credit_summary.c_str());
+  std::printf("%s\n", flow_summary.c_str());
+  std::printf("%s\n", report_summary.c_str());
+  std::printf("%s\n", pool_summary);
   std::printf("ingress TM: %" PRIu64 " commands, %" PRIu64 " reports, deepest VOQ %" PRIu64
               " bytes, %" PRIu64 " beats, %" PRIu64 " cycles with a beat waiting for tready, "
               "%.1f commands open on average, %" PRIu64 " cycles with a report waiting for ready, "
@@ -1343,6 +1641,12 @@ int Harness::run() {
       failure = "ingress goodput below the target";
     else if (scoreboard_.egress_offered_bytes() > 0 && egress_goodput < o_.require_goodput)
       failure = "egress goodput below the target";
+  }
+  if (failure.empty() && o_.require_throughput > 0.0) {
+    if (scoreboard_.ingress_offered_bytes() > 0 && ingress_throughput < o_.require_throughput)
+      failure = "ingress throughput below the target";
+    else if (scoreboard_.egress_offered_bytes() > 0 && egress_throughput < o_.require_throughput)
+      failure = "egress throughput below the target";
   }
   if (failure.empty() && o_.require_kill_recovery > 0) {
     if (disruptions.empty())

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstddef>
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <string>
 
@@ -30,6 +31,15 @@ struct FabricConfig {
   double cell_error_rate = 0.0;   // per cell, on our links in both directions
   double strobe_rate = 0.92;      // pcs_tx_strobe and pcs_rx_valid duty
   int reach_interval = 2048;      // cycles between reachability cells per link
+  // Link registers of the run, which the fabric element's link ends share
+  int ack_latency = 213;
+  int replay_timeout = 639;
+  int align_interval = 128;
+  int align_loss = 320;
+  int flow_refresh = 256;
+  int handshake_timeout = 1536;
+  int err_window = 65536;
+  int err_threshold = 64;
 };
 
 enum class LinkDirection { kBoth, kToFabric, kToUs };
@@ -53,6 +63,8 @@ struct LostData {
   int tclass = 0;
   int ctx_seq = 0;
   int sop_seq = 0;  // ctx_seq of the packet's SOP cell
+  int payload_bytes = 0;
+  int session = 0;
   bool sop = false;
   bool eop = false;
   uint64_t cycle = 0;
@@ -71,6 +83,23 @@ struct FabricLinkStatus {
   uint64_t overrun_naks_received = 0;
   uint64_t cells_replayed = 0;
   uint64_t cells_received = 0;
+  uint64_t cells_copied = 0;
+};
+
+// What the fabric element's end of each link does with data cells and with
+// its link state, for the recovery printout. Any member may be left empty.
+struct FabricTrace {
+  // A cell starts toward us, sent again from the link's ring when replay is set
+  std::function<void(uint64_t cycle, int link, const WireCell& cell, bool replay)> cell_sent;
+  // A cell from us passed the link's checks. It reaches its destination
+  // card's receiver at arrival, or 0 when it is looped back toward us.
+  std::function<void(uint64_t cycle, int link, const WireCell& cell, uint64_t arrival)> cell_accepted;
+  // An unacknowledged cell of a failed link is handed back for re-spray, or
+  // a copy of a cell the link keeps is handed over (copy set)
+  std::function<void(uint64_t cycle, int link, const WireCell& cell, bool copy)> cell_rescued;
+  // The link enters a state (DOWN, ALIGN, HANDSHAKE, UP or RETRAIN), with
+  // the cause of a failure or retrain
+  std::function<void(uint64_t cycle, int link, const char* state, const char* cause)> state_changed;
 };
 
 class FabricIf {
@@ -132,8 +161,13 @@ class FabricIf {
   // reach a fabric element from the given cycle on are lost there. Their
   // source link has acknowledged them, so nothing sends them again.
   virtual void lose_data(int src_card, uint64_t from, uint64_t count) = 0;
+  // Every data cell toward us from src_card (-1 for any peer) that reaches a
+  // fabric element in [from, until) is lost there with the given probability
+  virtual void lose_data_rate(int src_card, uint64_t from, uint64_t until, double probability) = 0;
   // Data cells lost that way, oldest first, each reported once
   virtual bool pop_lost_data(LostData& lost) = 0;
+
+  virtual void set_trace(const FabricTrace& trace) = 0;
 
   virtual FabricLinkStatus link_status(int link) const = 0;
   virtual int own_card() const = 0;
@@ -142,6 +176,15 @@ class FabricIf {
   // the fabric had corrupted nothing toward us on that link, and the link had
   // no dark, hold or retrain event, within the preceding clean window
   virtual uint64_t clean_link_naks(int link) const = 0;
+
+  // Overrun Naks our receiver sent on link l (received by the fabric element)
+  // while the element honoured XOFF: no flow-control word toward it was lost
+  // and the link had no dark or state event within the preceding clean window
+  virtual uint64_t xoff_overrun_naks(int link) const = 0;
+  // True when link l had, at any time in the run, an event that can excuse an
+  // overrun: a flow-control word toward the fabric lost, a dark direction, or
+  // a state change of the fabric end after its first entry into UP
+  virtual bool overrun_excusable(int link) const = 0;
 };
 
 // Implemented by the fabric model (dv/fabric)

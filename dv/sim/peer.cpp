@@ -57,6 +57,10 @@ struct DestContext {
   bool reported = false;
   int session = 0;
   std::vector<Slot> slots;
+  // Payload of each data cell that arrived in the session, by context
+  // sequence (-1 while none has), and our context reports of the session
+  std::vector<int16_t> seq_payload;
+  std::vector<std::pair<uint32_t, uint32_t>> reports;
   int held = 0;
   uint64_t timer_start = 0;
 };
@@ -73,6 +77,7 @@ struct SrcVoq {
   uint32_t last_seen = 0;
   uint32_t received = 0;
   uint32_t returned = 0;
+  uint64_t charged = 0;
   uint32_t stamp = 0;
   int level = kLevelEmpty;
   int reported_level = kLevelEmpty;
@@ -110,6 +115,7 @@ struct PeerSet::Peer {
   bool opened = false;
   uint64_t last_open = 0;
   uint64_t sync_cycle = 0;
+  int epoch_sessions = 0;
   bool open_waiting = false;
   int audit_next = 0;
 
@@ -120,6 +126,11 @@ struct PeerSet::Peer {
   uint32_t next_seq[kNumClasses] = {};
   uint32_t known_receive_point[kNumClasses] = {};
   SrcVoq voqs[kFlows];
+  bool restarted = false;
+  // Context reports: bytes numbered in each context in the session
+  uint64_t context_bytes[kNumClasses] = {};
+  bool context_numbered[kNumClasses] = {};
+  int report_next = 0;
   std::deque<int> state_pending;
   uint64_t state_first = 0;
   uint64_t last_state_cell = 0;
@@ -134,6 +145,9 @@ struct PeerSet::Peer {
 void LoopbackMonitor::block_reset() {
   credit_session_ = -1;
   synced_ = false;
+  sessions_ = 0;
+  grant_updates_ = 0;
+  quanta_ = 0;
   for (auto& flow : flows_) flow = Flow();
 }
 
@@ -155,6 +169,7 @@ void LoopbackMonitor::observe(const WireCell& cell, uint64_t cycle) {
     if (credit_session_ < 0 || (ahead >= 1 && ahead <= 7)) {
       credit_session_ = session;
       synced_ = false;
+      ++sessions_;
       for (auto& flow : flows_) flow = Flow();
       return true;
     }
@@ -171,7 +186,11 @@ void LoopbackMonitor::observe(const WireCell& cell, uint64_t cycle) {
     for (const auto& e : credit.entries) {
       Flow& flow = flows_[e.port * kNumClasses + e.tclass];
       uint32_t delta = (e.granted - flow.issued) & kQuantaMask;
-      if (delta >= 1 && delta < kHalfQuanta) flow.issued = e.granted;
+      if (delta >= 1 && delta < kHalfQuanta) {
+        flow.issued = e.granted;
+        ++grant_updates_;
+        quanta_ += delta;
+      }
     }
     return;
   }
@@ -216,6 +235,47 @@ PeerSet::PeerSet(const PeerParams& params, FabricIf& fabric, Scoreboard& scorebo
 PeerSet::~PeerSet() = default;
 
 void PeerSet::block_reset() { loopback_.block_reset(); }
+
+void PeerSet::start_epoch() {
+  for (auto& peer : peers_) peer->epoch_sessions = 0;
+  grant_updates_ = 0;
+  quanta_in_ = 0;
+}
+
+void PeerSet::restart_source(int card, uint64_t cycle) {
+  Peer& peer = *peers_[static_cast<size_t>(card)];
+  now_ = cycle;
+  scoreboard_.allow_loss_ordered_before(cycle + 1, card, params_.own_card);
+  peer.adopted = false;
+  peer.src_session = 0;
+  peer.restarted = true;
+  for (int c = 0; c < kNumClasses; ++c) {
+    peer.context_bytes[c] = 0;
+    peer.context_numbered[c] = false;
+  }
+  peer.state_pending.clear();
+  for (int index = 0; index < kFlows; ++index) {
+    SrcVoq& voq = peer.voqs[index];
+    voq.balance = 0;
+    voq.last_seen = 0;
+    voq.received = 0;
+    voq.returned = 0;
+    voq.charged = 0;
+    voq.stamp = 0;
+    voq.reported_level = kLevelEmpty;
+    voq.reported_need = 0;
+    voq.reported_returned = 0;
+    voq.queued = false;
+    if (voq.depth > 0) src_update_state(peer, index, true);
+  }
+}
+
+bool PeerSet::restarted(int card) const { return peers_[static_cast<size_t>(card)]->restarted; }
+
+int PeerSet::source_session(int card) const {
+  const Peer& peer = *peers_[static_cast<size_t>(card)];
+  return peer.adopted ? peer.src_session : -1;
+}
 
 void PeerSet::add_packet(int src, int port, int tclass, int length, uint64_t cycle) {
   now_ = cycle;
@@ -336,12 +396,15 @@ void PeerSet::dest_open_session(Peer& peer, int session, bool answer, uint64_t c
     context.receive_point = 0;
     context.reported = false;
     context.session = peer.session;
+    context.seq_payload.clear();
+    context.reports.clear();
   }
   peer.announce = true;
   peer.announce_answer = answer;
   peer.opened = true;
   peer.last_open = cycle;
   peer.open_waiting = false;
+  ++peer.epoch_sessions;
   ++counters_.sessions_opened;
 }
 
@@ -380,6 +443,9 @@ void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cyc
   }
   if (!peer.synced) peer.sync_cycle = cycle;
   peer.synced = true;
+  if (state.report.valid) {
+    peer.contexts[state.report.tclass].reports.emplace_back(state.report.ctx_seq, state.report.bytes);
+  }
   for (const auto& e : state.entries) {
     DestFlow& flow = peer.flows[e.port * kNumClasses + e.tclass];
     if (flow.has_stamp && !newer_stamp(e.stamp, flow.stamp)) {
@@ -565,6 +631,8 @@ void PeerSet::dest_data(Peer& peer, const WireCell& cell, uint64_t cycle) {
     return;
   }
   if (context.slots.empty()) context.slots.resize(256);
+  if (context.seq_payload.empty()) context.seq_payload.assign(kCtxSeqMask + 1, -1);
+  context.seq_payload[static_cast<size_t>(h.ctx_seq)] = static_cast<int16_t>(h.payload_bytes);
   Slot& slot = context.slots[static_cast<size_t>(h.ctx_seq & 255)];
   if (slot.present) {
     ++counters_.context_duplicates;
@@ -675,6 +743,8 @@ void PeerSet::src_adopt(Peer& peer, int session, uint64_t cycle) {
   for (int c = 0; c < kNumClasses; ++c) {
     peer.next_seq[c] = 0;
     peer.known_receive_point[c] = 0;
+    peer.context_bytes[c] = 0;
+    peer.context_numbered[c] = false;
   }
   for (int index = 0; index < kFlows; ++index) {
     SrcVoq& voq = peer.voqs[index];
@@ -682,6 +752,7 @@ void PeerSet::src_adopt(Peer& peer, int session, uint64_t cycle) {
     voq.last_seen = 0;
     voq.received = 0;
     voq.returned = 0;
+    voq.charged = 0;
     voq.stamp = 0;
     voq.reported_returned = 0;
     if (voq.depth > 0 && !voq.queued) {
@@ -735,6 +806,8 @@ void PeerSet::src_credit(Peer& peer, const CreditCell& credit, uint64_t cycle) {
     }
     voq.last_seen = e.granted;
     voq.received = (voq.received + delta) & kQuantaMask;
+    ++grant_updates_;
+    quanta_in_ += delta;
     voq.balance += static_cast<uint64_t>(delta) << params_.quantum_log2;
     counters_.credit_bytes_in += static_cast<uint64_t>(delta) << params_.quantum_log2;
     if (voq.depth == 0) {
@@ -799,6 +872,9 @@ void PeerSet::src_send(Peer& peer, uint64_t cycle) {
       voq.packets.pop_front();
       voq.depth -= static_cast<uint64_t>(packet.length);
       voq.balance -= static_cast<uint64_t>(packet.length);
+      voq.charged += static_cast<uint64_t>(packet.length);
+      peer.context_bytes[tclass] += static_cast<uint64_t>(packet.length);
+      peer.context_numbered[tclass] = true;
       --peer.queued_packets;
       sent = true;
       scoreboard_.order(packet.id, cycle);
@@ -851,6 +927,16 @@ void PeerSet::src_emit_state(Peer& peer, uint64_t cycle) {
   state.dst_card = params_.own_card;
   state.session = peer.adopted ? peer.src_session : 0;
   state.fresh = !peer.adopted;
+  // One context a cell, the classes in turn. A context reports nothing
+  // until it has numbered a packet in the adopted session.
+  int report_class = peer.report_next;
+  peer.report_next = (peer.report_next + 1) % kNumClasses;
+  if (peer.adopted && peer.context_numbered[report_class]) {
+    state.report.valid = true;
+    state.report.tclass = report_class;
+    state.report.ctx_seq = peer.next_seq[report_class];
+    state.report.bytes = static_cast<uint32_t>(peer.context_bytes[report_class]);
+  }
   while (!peer.state_pending.empty() &&
          state.entries.size() < static_cast<size_t>(kVoqStateEntriesPerCell)) {
     int index = peer.state_pending.front();
@@ -899,7 +985,9 @@ PeerCounters PeerSet::totals() const { return counters_; }
 
 int PeerSet::max_adoptions() const {
   int most = 0;
-  for (const auto& peer : peers_) most = std::max(most, peer->adoptions);
+  for (const auto& peer : peers_) {
+    if (!peer->restarted) most = std::max(most, peer->adoptions);
+  }
   return most;
 }
 
@@ -973,6 +1061,105 @@ bool PeerSet::check_credit_invariant(const IngressTm& tm, std::string& summary) 
   summary = text;
   if (issued_total != dequeued_total + returned_total + after_total) ok = false;
   return ok;
+}
+
+bool PeerSet::check_source_flows(std::string& summary) {
+  uint64_t received_total = 0;
+  uint64_t charged_total = 0;
+  uint64_t returned_total = 0;
+  uint64_t checked = 0;
+  bool ok = true;
+  char text[256];
+  for (const auto& holder : peers_) {
+    const Peer& peer = *holder;
+    if (peer.card == params_.own_card || !((params_.source_mask >> peer.card) & 1)) continue;
+    for (int index = 0; index < kFlows; ++index) {
+      const SrcVoq& voq = peer.voqs[index];
+      uint64_t received = static_cast<uint64_t>(voq.received) << params_.quantum_log2;
+      if (received == 0 && voq.depth == 0) continue;
+      ++checked;
+      if (voq.depth != 0 || voq.balance != 0 || received != voq.charged + voq.returned) {
+        std::snprintf(text, sizeof text,
+                      "credit invariant, flow %d/%d/%d toward us: depth %llu B, balance %llu B, received %llu B, "
+                      "charged %llu B + returned %u B",
+                      peer.card, index / kNumClasses, index % kNumClasses, static_cast<unsigned long long>(voq.depth),
+                      static_cast<unsigned long long>(voq.balance), static_cast<unsigned long long>(received),
+                      static_cast<unsigned long long>(voq.charged), voq.returned);
+        fail(text);
+        ok = false;
+        continue;
+      }
+      received_total += received;
+      charged_total += voq.charged;
+      returned_total += voq.returned;
+    }
+  }
+  std::snprintf(text, sizeof text,
+                "credit from us to the peers' VOQs %llu B = charged %llu B + returned %llu B, balances 0 (%llu flows)",
+                static_cast<unsigned long long>(received_total), static_cast<unsigned long long>(charged_total),
+                static_cast<unsigned long long>(returned_total), static_cast<unsigned long long>(checked));
+  summary = text;
+  return ok;
+}
+
+bool PeerSet::check_context_reports(std::string& summary) {
+  uint64_t checked = 0;
+  uint64_t open = 0;
+  bool ok = true;
+  for (const auto& holder : peers_) {
+    const Peer& peer = *holder;
+    if (peer.card == params_.own_card) continue;
+    for (int tclass = 0; tclass < kNumClasses; ++tclass) {
+      const DestContext& context = peer.contexts[tclass];
+      for (const auto& report : context.reports) {
+        uint64_t bytes = 0;
+        bool known = !context.seq_payload.empty();
+        for (uint32_t seq = 0; known && seq < report.first; ++seq) {
+          if (context.seq_payload[seq] < 0) known = false;
+          else bytes += static_cast<uint64_t>(context.seq_payload[seq]);
+        }
+        if (!known) {
+          ++open;
+          continue;
+        }
+        ++checked;
+        if (static_cast<uint32_t>(bytes) != report.second) {
+          char text[200];
+          std::snprintf(text, sizeof text,
+                        "our context report to card %d class %d: start %u with %u bytes, the cells before it carry %llu",
+                        peer.card, tclass, report.first, report.second, static_cast<unsigned long long>(bytes));
+          fail(text);
+          ok = false;
+        }
+      }
+    }
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "context reports from us: %llu checked against the cells before their start, %llu "
+                "with a cell missing", static_cast<unsigned long long>(checked), static_cast<unsigned long long>(open));
+  summary = text;
+  return ok;
+}
+
+CreditTotals PeerSet::credit_totals() const {
+  CreditTotals totals;
+  for (int card = 0; card < kNumCards; ++card) {
+    const Peer& peer = *peers_[static_cast<size_t>(card)];
+    bool own = card == params_.own_card;
+    if (own ? loopback_.sessions() > 1 : peer.epoch_sessions > 1) totals.one_session = false;
+    for (int index = 0; index < kFlows; ++index) {
+      int port = index / kNumClasses;
+      int tclass = index % kNumClasses;
+      bool has_entry = own ? loopback_.has_entry(port, tclass) : peer.flows[index].has_entry;
+      if (!has_entry) continue;
+      const VoqStateEntry& entry = own ? loopback_.entry(port, tclass) : peer.flows[index].entry;
+      totals.received_bytes += static_cast<uint64_t>(entry.received) << params_.quantum_log2;
+      totals.returned_bytes += entry.returned_bytes;
+    }
+  }
+  totals.grant_updates = grant_updates_ + loopback_.grant_updates();
+  totals.quanta = quanta_in_ + loopback_.quanta();
+  return totals;
 }
 
 std::string PeerSet::stats() const {

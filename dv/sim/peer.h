@@ -68,6 +68,18 @@ struct PeerCounters {
 
 // Credit and VOQ-state cells of our own card to itself, seen through the
 // fabric's loopback copies, for the credit invariant of the loopback pair
+// Credit seen at the ports since our last block reset, for the block's credit counters
+struct CreditTotals {
+  // Our VOQs: the destinations' last applied VOQ-state entries in the current session
+  uint64_t received_bytes = 0;
+  uint64_t returned_bytes = 0;
+  // Every destination opened exactly one session for us since our last reset
+  bool one_session = true;
+  // Our flows: credit entries that raised a source's count, and the quanta they added
+  uint64_t grant_updates = 0;
+  uint64_t quanta = 0;
+};
+
 class LoopbackMonitor {
  public:
   LoopbackMonitor(int own_card, Scoreboard& scoreboard) : own_card_(own_card), scoreboard_(scoreboard) {}
@@ -78,6 +90,9 @@ class LoopbackMonitor {
   uint32_t issued(int port, int tclass) const { return flows_[port * kNumClasses + tclass].issued; }
   // First non-fresh VOQ-state cell of the current session
   uint64_t sync_cycle() const { return sync_cycle_; }
+  int sessions() const { return sessions_; }
+  uint64_t grant_updates() const { return grant_updates_; }
+  uint64_t quanta() const { return quanta_; }
 
  private:
   struct Flow {
@@ -90,6 +105,9 @@ class LoopbackMonitor {
   int credit_session_ = -1;
   bool synced_ = false;
   uint64_t sync_cycle_ = 0;
+  int sessions_ = 0;
+  uint64_t grant_updates_ = 0;
+  uint64_t quanta_ = 0;
   Flow flows_[kNumPorts * kNumClasses];
 };
 
@@ -103,6 +121,14 @@ class PeerSet {
   void tick(uint64_t cycle);
   // Our block was reset; loopback accounting restarts
   void block_reset();
+  // Counts compared with the block's counters restart with its reset
+  void start_epoch();
+  // The source side of peer card restarts: it forgets its session and its
+  // balances and asks for a new session with fresh VOQ-state cells
+  void restart_source(int card, uint64_t cycle);
+  bool restarted(int card) const;
+  // Session of peer card's source side toward us, -1 while fresh
+  int source_session(int card) const;
 
   bool sources_idle() const;
   uint64_t queued_packets() const;
@@ -115,6 +141,14 @@ class PeerSet {
   // count the commands accepted after D synchronized the current session,
   // because credit of that session cannot reach us any earlier.
   bool check_credit_invariant(const IngressTm& tm, std::string& summary);
+  // Every VOQ of every peer toward us, at the end of a drained run: empty,
+  // no balance, and received x quantum = charged + returned in its session
+  bool check_source_flows(std::string& summary);
+  CreditTotals credit_totals() const;
+  // Our context reports (s, bytes) of each context in its current session
+  // against the payload of the data cells before s that reached the peer;
+  // reports with a cell before s still missing are left open
+  bool check_context_reports(std::string& summary);
   std::string stats() const;
 
  private:
@@ -144,6 +178,8 @@ class PeerSet {
   PeerCounters counters_;
   std::vector<uint8_t> packet_;
   uint64_t now_ = 0;
+  uint64_t grant_updates_ = 0;
+  uint64_t quanta_in_ = 0;
 };
 
 }  // namespace aln

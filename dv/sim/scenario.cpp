@@ -47,6 +47,8 @@ const char* Scenario::usage() {
          "  --malformed length|dest|type@C[:CARD]  a malformed cell from peer CARD toward us\n"
          "  --lose-data N@C[:CARD]          a fabric element loses for good the next N data cells\n"
          "                                  toward us from C on (from peer CARD only, if given)\n"
+         "  --lose-data-rate P@FROM:UNTIL[:CARD]  a fabric element loses for good each data cell toward\n"
+         "                                  us that reaches it in [FROM, UNTIL) with probability P\n"
          "  --expect-damped L@FROM:UNTIL    link L stays out of UP at the fabric end in that span\n"
          "  --expect-retrain L              the fabric end of L joins at least one retrain\n"
          "  --expect-up L@C                 link L is UP again by C and carries cells after C\n";
@@ -57,7 +59,7 @@ int Scenario::parse(int argc, char** argv, int i) {
   static const char* kOptions[] = {"--link-kill",   "--link-return", "--kill-in-replay", "--link-flap",
                                    "--link-xoff",   "--error-burst", "--kill-series",    "--drop-cells",
                                    "--malformed",   "--expect-damped", "--expect-retrain", "--expect-up",
-                                   "--lose-data",   "--corrupt-cells"};
+                                   "--lose-data",   "--corrupt-cells", "--lose-data-rate"};
   bool known = false;
   for (const char* name : kOptions) known = known || option == name;
   if (!known) return 0;
@@ -93,6 +95,19 @@ int Scenario::parse(int argc, char** argv, int i) {
     rule.from = cycle;
     if (tail.size() > 1) rule.src_card = static_cast<int>(number(tail[1]));
     if (rule.count == 0 || rule.src_card >= kNumCards) fail_parse(option, value);
+    loses_.push_back(rule);
+    return 2;
+  }
+  if (option == "--lose-data-rate") {
+    LoseRule rule;
+    rule.probability = std::strtod(head.c_str(), nullptr);
+    rule.from = cycle;
+    if (tail.size() < 2) fail_parse(option, value);
+    rule.until = number(tail[1]);
+    if (tail.size() > 2) rule.src_card = static_cast<int>(number(tail[2]));
+    if (rule.probability <= 0.0 || rule.probability > 1.0 || rule.until <= rule.from || rule.src_card >= kNumCards) {
+      fail_parse(option, value);
+    }
     loses_.push_back(rule);
     return 2;
   }
@@ -133,6 +148,7 @@ int Scenario::parse(int argc, char** argv, int i) {
     if (tail.size() < 2) fail_parse(option, value);
     event.action = Action::kHold;
     event.disruption = true;
+    event.length = number(tail[1]);
     add(event);
     event.cycle = cycle + number(tail[1]);
     event.action = Action::kRelease;
@@ -144,6 +160,7 @@ int Scenario::parse(int argc, char** argv, int i) {
     event.rate = std::strtod(tail[2].c_str(), nullptr);
     event.direction = direction_of(3);
     event.disruption = true;
+    event.length = number(tail[1]);
     add(event);
     event.cycle = cycle + number(tail[1]);
     event.rate = -1.0;
@@ -216,14 +233,20 @@ int Scenario::parse(int argc, char** argv, int i) {
 void Scenario::apply(FabricIf& fabric) {
   own_card_ = fabric.own_card();
   for (const DropRule& rule : drops_) fabric.add_drop_rule(rule);
-  for (const LoseRule& rule : loses_) fabric.lose_data(rule.src_card, rule.from, rule.count);
+  for (const LoseRule& rule : loses_) {
+    if (rule.probability > 0.0) {
+      fabric.lose_data_rate(rule.src_card, rule.from, rule.until, rule.probability);
+    } else {
+      fabric.lose_data(rule.src_card, rule.from, rule.count);
+    }
+  }
   watches_.assign(expectations_.size(), Watch{});
 }
 
 void Scenario::tick(uint64_t cycle, FabricIf& fabric) {
   for (const Event& event : events_) {
     if (event.cycle != cycle) continue;
-    if (event.disruption) disruptions_.push_back(cycle);
+    if (event.disruption) note_disruption(cycle, event.link, describe(event));
     switch (event.action) {
       case Action::kDark:
         fabric.set_dark(event.link, event.direction, true);
@@ -277,7 +300,8 @@ void Scenario::tick(uint64_t cycle, FabricIf& fabric) {
       kill.kill_at = cycle + kill.delay;
     } else if (kill.kill_at != 0 && cycle == kill.kill_at) {
       fabric.set_dark(kill.link, LinkDirection::kBoth, true);
-      disruptions_.push_back(cycle);
+      note_disruption(cycle, kill.link,
+                      "link " + std::to_string(kill.link) + " dark both ways inside a replay");
       kill.done = true;
     }
   }
@@ -309,6 +333,40 @@ void Scenario::tick(uint64_t cycle, FabricIf& fabric) {
 }
 
 std::vector<uint64_t> Scenario::disruption_cycles() const { return disruptions_; }
+
+bool Scenario::disrupts() const {
+  for (const Event& event : events_) {
+    if (event.disruption) return true;
+  }
+  return !replay_kills_.empty();
+}
+
+void Scenario::note_disruption(uint64_t cycle, int link, const std::string& note) {
+  disruptions_.push_back(cycle);
+  disruption_notes_.push_back(note);
+  disruption_links_.push_back(link);
+}
+
+std::string Scenario::describe(const Event& event) {
+  static const char* const kDirections[] = {"both ways", "toward the fabric", "toward us"};
+  std::string link = "link " + std::to_string(event.link);
+  const char* direction = kDirections[static_cast<int>(event.direction)];
+  char rate[32];
+  std::snprintf(rate, sizeof rate, "%g", event.rate);
+  switch (event.action) {
+    case Action::kDark:
+      return link + " dark " + direction;
+    case Action::kLight:
+      return link + " carries words again";
+    case Action::kErrorRate:
+      return "error burst on " + link + ", cell error probability " + rate + " " + direction + " for " +
+             std::to_string(event.length) + " cycles";
+    case Action::kHold:
+      return "XOFF hold of " + link + " for " + std::to_string(event.length) + " cycles";
+    default:
+      return link;
+  }
+}
 
 std::vector<int> Scenario::watched_links() const {
   std::vector<int> links;

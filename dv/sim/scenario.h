@@ -26,6 +26,11 @@ class Scenario {
 
   // Cycles at which a link left service, for the recovery measure
   std::vector<uint64_t> disruption_cycles() const;
+  // What each of those disruptions was, and its link
+  const std::vector<std::string>& disruption_notes() const { return disruption_notes_; }
+  const std::vector<int>& disruption_links() const { return disruption_links_; }
+  // The scenario has at least one disruption
+  bool disrupts() const;
   // Links named in an expectation, whose block counters the run prints
   std::vector<int> watched_links() const;
 
@@ -34,6 +39,15 @@ class Scenario {
 
   // Lines for the run summary
   std::string report(const FabricIf& fabric) const;
+
+  // Control cells are dropped inside the fabric
+  bool drops_control() const { return !drops_.empty(); }
+  bool drops_voq_state() const {
+    for (const DropRule& rule : drops_) {
+      if (rule.unit == kUnitVoqState) return true;
+    }
+    return false;
+  }
 
   // Malformed cells sent toward us, by kind: 0 length, 1 destination, 2 type
   uint64_t malformed_sent(int kind) const { return malformed_sent_[kind]; }
@@ -53,6 +67,7 @@ class Scenario {
     int card = 0;
     bool disruption = false;
     bool payload_only = false;
+    uint64_t length = 0;
   };
 
   // A kill timed into the replay that a corrupted cell causes
@@ -83,11 +98,18 @@ class Scenario {
     int src_card = -1;
     uint64_t from = 0;
     uint64_t count = 0;
+    uint64_t until = 0;
+    double probability = 0.0;
   };
 
   std::vector<DropRule> drops_;
   std::vector<LoseRule> loses_;
+  void note_disruption(uint64_t cycle, int link, const std::string& note);
+  static std::string describe(const Event& event);
+
   std::vector<uint64_t> disruptions_;
+  std::vector<std::string> disruption_notes_;
+  std::vector<int> disruption_links_;
   int own_card_ = 5;
   uint64_t malformed_sent_[3] = {};
   std::vector<CellHeader> malformed_headers_;

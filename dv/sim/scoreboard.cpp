@@ -32,6 +32,8 @@ uint64_t Scoreboard::create(int src, int dst, int port, int tclass, int length, 
   record.created = cycle;
   records_.push_back(record);
   ++outstanding_;
+  if (src == own_card_) ingress_backlog_ += length;
+  if (dst == own_card_) egress_backlog_ += length;
   if (measure_.contains(cycle)) {
     if (src == own_card_) ingress_offered_ += static_cast<uint64_t>(length);
     if (dst == own_card_) egress_offered_ += static_cast<uint64_t>(length);
@@ -60,6 +62,8 @@ void Scoreboard::mark_lost(uint64_t id, ContextStats& context) {
   ++context.lost;
   ++lost_;
   --outstanding_;
+  if (record.src == own_card_) ingress_backlog_ -= record.length;
+  if (record.dst == own_card_) egress_backlog_ -= record.length;
   if (record.fabric_lost) --doomed_;
   for (auto& allowance : unnamed_allowance_) {
     if (record.may_lose || allowance.second == 0) continue;
@@ -190,14 +194,18 @@ void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
     uint64_t until = n + 1 < by_time.size() ? std::min(cycle, disruptions_[by_time[n + 1]]) : cycle;
     if (until <= from) continue;
     uint64_t wait = until - from;
-    if (wait <= recovery_[i] && !recovery_worst_[i].empty()) continue;
-    recovery_[i] = wait;
-    char worst[160];
-    std::snprintf(worst, sizeof worst, "%d->%d c%d packet %llu ordered at %llu, waiting since %llu, delivered at %llu",
-                  src, at_card, tclass, static_cast<unsigned long long>(id),
-                  static_cast<unsigned long long>(record.ordered), static_cast<unsigned long long>(waiting_since),
-                  static_cast<unsigned long long>(cycle));
-    recovery_worst_[i] = worst;
+    if (wait <= recovery_[i].wait && charged_[i]) continue;
+    charged_[i] = true;
+    RecoveryCharge& charge = recovery_[i];
+    charge.wait = wait;
+    charge.packet = id;
+    charge.src = src;
+    charge.dst = at_card;
+    charge.tclass = tclass;
+    charge.ordered = record.ordered;
+    charge.waiting_since = waiting_since;
+    charge.from = from;
+    charge.delivered = cycle;
   }
   context.max_latency = std::max(context.max_latency, cycle - record.ordered);
   record.state = kDelivered;
@@ -206,11 +214,17 @@ void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
   context.last_delivery = cycle;
   ++delivered_;
   --outstanding_;
+  if (src == own_card_) ingress_backlog_ -= length;
+  if (at_card == own_card_) egress_backlog_ -= length;
   last_progress_ = cycle;
   if (at_card == own_card_) egress_total_ += static_cast<uint64_t>(length);
   if (measure_.contains(record.created)) {
     if (src == own_card_) ingress_delivered_ += static_cast<uint64_t>(length);
     if (at_card == own_card_) egress_delivered_ += static_cast<uint64_t>(length);
+  }
+  if (measure_.contains(cycle)) {
+    if (src == own_card_) ingress_window_ += static_cast<uint64_t>(length);
+    if (at_card == own_card_) egress_window_ += static_cast<uint64_t>(length);
   }
   if (at_card == own_card_ && measure_.contains(cycle)) {
     port_delivered_[port] += static_cast<uint64_t>(length);
@@ -299,13 +313,33 @@ uint64_t Scoreboard::finish() {
 
 void Scoreboard::add_disruption(uint64_t cycle) {
   disruptions_.push_back(cycle);
-  recovery_.push_back(0);
-  recovery_worst_.emplace_back();
+  recovery_.emplace_back();
+  charged_.push_back(false);
+}
+
+std::string Scoreboard::recovery_worst(size_t index) const {
+  const RecoveryCharge& charge = recovery_[index];
+  if (!charged_[index]) return std::string();
+  char text[160];
+  std::snprintf(text, sizeof text, "%d->%d c%d packet %llu ordered at %llu, waiting since %llu, delivered at %llu",
+                charge.src, charge.dst, charge.tclass, static_cast<unsigned long long>(charge.packet),
+                static_cast<unsigned long long>(charge.ordered),
+                static_cast<unsigned long long>(charge.waiting_since),
+                static_cast<unsigned long long>(charge.delivered));
+  return text;
 }
 
 uint64_t Scoreboard::worst_recovery() const {
   uint64_t worst = 0;
-  for (uint64_t value : recovery_) worst = std::max(worst, value);
+  for (const RecoveryCharge& charge : recovery_) worst = std::max(worst, charge.wait);
+  return worst;
+}
+
+size_t Scoreboard::worst_disruption() const {
+  size_t worst = 0;
+  for (size_t i = 1; i < recovery_.size(); ++i) {
+    if (recovery_[i].wait > recovery_[worst].wait) worst = i;
+  }
   return worst;
 }
 

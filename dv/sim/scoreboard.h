@@ -57,6 +57,20 @@ struct Window {
   bool contains(uint64_t cycle) const { return cycle >= from && cycle < to; }
 };
 
+// The delivery behind the longest charge of a disruption. The charged
+// stretch runs from 'from' to the delivery or the next disruption.
+struct RecoveryCharge {
+  uint64_t wait = 0;
+  uint64_t packet = 0;
+  int src = 0;
+  int dst = 0;
+  int tclass = 0;
+  uint64_t ordered = 0;
+  uint64_t waiting_since = 0;
+  uint64_t from = 0;
+  uint64_t delivered = 0;
+};
+
 class Scoreboard {
  public:
   Scoreboard(int own_card, Window measure);
@@ -110,15 +124,24 @@ class Scoreboard {
   // Outstanding packets with a cell lost in the fabric
   uint64_t doomed() const { return doomed_; }
   const std::vector<uint64_t>& disruptions() const { return disruptions_; }
-  uint64_t recovery(size_t index) const { return recovery_[index]; }
+  uint64_t recovery(size_t index) const { return recovery_[index].wait; }
+  const RecoveryCharge& recovery_charge(size_t index) const { return recovery_[index]; }
   // The delivery behind the longest wait of a disruption
-  const std::string& recovery_worst(size_t index) const { return recovery_worst_[index]; }
+  std::string recovery_worst(size_t index) const;
   uint64_t worst_recovery() const;
+  // The disruption with the longest charge, the earliest of equals
+  size_t worst_disruption() const;
   // Bytes of the packets created inside the measure window, offered and delivered
   uint64_t ingress_offered_bytes() const { return ingress_offered_; }
   uint64_t ingress_delivered_bytes() const { return ingress_delivered_; }
   uint64_t egress_offered_bytes() const { return egress_offered_; }
   uint64_t egress_delivered_bytes() const { return egress_delivered_; }
+  // Bytes delivered inside the measure window, whenever created, per direction
+  uint64_t ingress_window_bytes() const { return ingress_window_; }
+  uint64_t egress_window_bytes() const { return egress_window_; }
+  // Bytes created and neither delivered nor lost yet, per direction
+  int64_t ingress_backlog() const { return ingress_backlog_; }
+  int64_t egress_backlog() const { return egress_backlog_; }
   // Bytes delivered at our egress inside the measure window, whenever created
   uint64_t port_delivered_bytes(int port) const { return port_delivered_[port]; }
   uint64_t source_port_bytes(int src, int port) const {
@@ -155,12 +178,16 @@ class Scoreboard {
   uint64_t unnamed_error_ended_ = 0;
   uint64_t last_progress_ = 0;
   std::vector<uint64_t> disruptions_;
-  std::vector<uint64_t> recovery_;
-  std::vector<std::string> recovery_worst_;
+  std::vector<RecoveryCharge> recovery_;
+  std::vector<bool> charged_;
   uint64_t ingress_offered_ = 0;
   uint64_t ingress_delivered_ = 0;
   uint64_t egress_offered_ = 0;
   uint64_t egress_delivered_ = 0;
+  uint64_t ingress_window_ = 0;
+  uint64_t egress_window_ = 0;
+  int64_t ingress_backlog_ = 0;
+  int64_t egress_backlog_ = 0;
   uint64_t port_delivered_[kNumPorts] = {};
   std::vector<uint64_t> source_port_delivered_;
   uint64_t own_ordered_ = 0;

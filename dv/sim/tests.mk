@@ -51,17 +51,64 @@ SIM_ARGS_sim_long_latency := --seed 1010 --load 0.95 --latency 552 --cycles 3000
 # at 2,048 bytes, because a grant is a whole need and a weight-1 source only
 # gets about 29 KB in the window. The run stops when the 40,000-cycle window
 # closes, since the backlog would take three windows to drain.
-SIM_ARGS_sim_wfq_share := --seed 1616 --load 0 --src-cards 0-4,6-16 --peer-load 0.5 \
+SIM_WFQ_SHARE_ARGS := --load 0 --src-cards 0-4,6-16 --peer-load 0.5 \
   --peer-ports 0 --classes 0 --pkt-min 256 --pkt-max 256 --reg NEED_CAP=2048 \
   --reg SOURCE_WEIGHT_0=0x04030201 --reg SOURCE_WEIGHT_1=0x03020101 \
   --reg SOURCE_WEIGHT_2=0x03020104 --reg SOURCE_WEIGHT_3=0x03020104 \
   --reg SOURCE_WEIGHT_4=0x01010104 --warmup 5000 --window 40000 --end-after-window \
   --share-port 0 --require-share-error 0.03
+SIM_ARGS_sim_wfq_share := --seed 1616 $(SIM_WFQ_SHARE_ARGS)
 
 # The error-burst scenario of the link runs on another seed, without its
 # recovery bound, so that only delivery and the end checks apply
 SIM_ARGS_sim_err_burst_2202 := --seed 2202 --load 0.95 --cell-err 1e-4 \
   --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 --cycles 34000
+
+# Packet sizes, every peer toward us and us toward every peer at 95% of the
+# lesser of 800 Gb/s and one packet a beat (64 to 128 bytes are below
+# 235.3 bytes, the size at which a packet a beat is 800 Gb/s), 1e-4 cell
+# errors. Each size runs alone, and the offered bytes of the window must be
+# delivered by the end of the run and also carried inside the window.
+SIM_SIZES := 64 65 127 128 240 241 256 257 1500 9216
+SIM_SIZE_TESTS := $(addprefix sim_size_,$(SIM_SIZES))
+SIM_TESTS += $(SIM_SIZE_TESTS)
+TESTS += $(SIM_SIZE_TESTS)
+SIM_SIZE_LOAD_64 := 0.2584
+SIM_SIZE_LOAD_65 := 0.2624
+SIM_SIZE_LOAD_127 := 0.5128
+SIM_SIZE_LOAD_128 := 0.5168
+SIM_SIZE_CHECKS := --cell-err 1e-4 --require-goodput 0.995 --require-throughput 0.995 --require-control-kept
+sim_size_args = --seed $(1)0$(2) --load $(or $(SIM_SIZE_LOAD_$(2)),0.95) --pkt-min $(2) --pkt-max $(2) \
+  $(SIM_SIZE_CHECKS)
+$(foreach size,$(SIM_SIZES),$(eval SIM_ARGS_sim_size_$(size) := $(call sim_size_args,3,$(size)) --cycles 30000))
+
+# Receivers held off with XOFF: 64-byte packets from every peer into an
+# egress held 6,000 cycles in every 14,000, with the pool at 1 MB so that
+# credit lets the reorder buffer fill. The merge then slows to one data cell
+# every five cycles and every link is held with XOFF. A fabric element that
+# honours XOFF must never see an overrun Nak.
+SIM_TESTS += sim_xoff_fill
+TESTS += sim_xoff_fill
+SIM_ARGS_sim_xoff_fill := --seed 4301 --load 0.05 --peer-load 0.25 --pkt-min 64 --pkt-max 64 \
+  --egress-hold 6000@14000 --reg POOL_BYTES=1048576 --cycles 30000
+
+# Losses inside the fabric elements: 1e-4 of the data cells toward us are
+# lost for good from cycle 12,000 to 42,000 at 95% load both ways, and the
+# run then goes idle. Every packet with a lost cell must be declared lost and
+# nothing else lost, and the pool must return to POOL_BYTES. The second run
+# also drops every tenth VOQ-state cell toward us, 1,000 in all, which covers
+# the loss window. A dropped entry is only repaired by the next change of its
+# VOQ or by the refresh, so the peers refresh every VOQ once per 8,192 cycles
+# (VOQ_REFRESH_STEP = 1 on our side). The third run restarts the source side
+# of card 9 in the middle of the losses.
+SIM_LOSS_TESTS := sim_loss_95 sim_loss_reports sim_loss_restart
+SIM_TESTS += $(SIM_LOSS_TESTS)
+TESTS += $(SIM_LOSS_TESTS)
+SIM_LOSS_COMMON := --load 0.95 --lose-data-rate 1e-4@12000:42000 --require-pool-return --cycles 42000
+SIM_ARGS_sim_loss_95 := --seed 4101 $(SIM_LOSS_COMMON)
+SIM_ARGS_sim_loss_reports := --seed 4102 $(SIM_LOSS_COMMON) --drop-cells voq-state@12000:1000:10:-1:5 \
+  --peer-refresh 64 --reg VOQ_REFRESH_STEP=1
+SIM_ARGS_sim_loss_restart := --seed 4103 $(SIM_LOSS_COMMON) --peer-restart 9@27000
 
 define sim_test
 .PHONY: test-$(1)
@@ -72,11 +119,24 @@ endef
 $(foreach name,$(SIM_TESTS),$(eval $(call sim_test,$(name))))
 
 # Target runs, outside CI because of their length
-.PHONY: sim-target sim-target-kill
+SIM_TARGET_ARGS := --load 0.95 --cell-err 1e-4 --require-goodput 0.995
+SIM_TARGET_KILL_ARGS := $(SIM_TARGET_ARGS) --kill-link 7@20000 --require-kill-recovery 1275
+
+.PHONY: sim-target sim-target-kill sim-sizes-long sim-loss-long
 sim-target: $(SIM_BIN)
-	$(SIM_BIN) --name sim_target_95 --seed 3 --load 0.95 --cell-err 1e-4 --cycles 200000 \
-	  --require-goodput 0.995
+	$(SIM_BIN) --name sim_target_95 --seed 3 $(SIM_TARGET_ARGS) --cycles 200000
 
 sim-target-kill: $(SIM_BIN)
-	$(SIM_BIN) --name sim_target_kill --seed 3 --load 0.95 --cell-err 1e-4 \
-	  --kill-link 7@20000 --cycles 200000 --require-goodput 0.995 --require-kill-recovery 1275
+	$(SIM_BIN) --name sim_target_kill --seed 3 $(SIM_TARGET_KILL_ARGS) --cycles 200000
+
+# The size sweep over 200,000 cycles, one run per size (make -j3 sim-sizes-long)
+SIM_SIZE_LONG := $(addprefix sim-size-long-,$(SIM_SIZES))
+.PHONY: $(SIM_SIZE_LONG)
+sim-sizes-long: $(SIM_SIZE_LONG)
+$(foreach size,$(SIM_SIZES),$(eval sim-size-long-$(size): $(SIM_BIN) ; \
+  $(SIM_BIN) --name sim_size_long_$(size) $(call sim_size_args,5,$(size)) --cycles 200000 --drain 100000))
+
+# Losses for 100,000 cycles, then idle
+sim-loss-long: $(SIM_BIN)
+	$(SIM_BIN) --name sim_loss_long --seed 4201 --load 0.95 --lose-data-rate 1e-4@12000:112000 \
+	  --require-pool-return --cycles 112000

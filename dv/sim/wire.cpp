@@ -189,7 +189,20 @@ std::string check_cell(const WireCell& cell, int expected_dst) {
       }
     }
   }
+  // A VOQ-state cell carries its context report in word L-1 bits [95:0]
+  int report_byte = 16 * (cell.len_words - 1);
+  if (h.unit == kUnitVoqState) {
+    int lsb = 8 * report_byte;
+    bool valid = get_bits(b, lsb + 63, 1) != 0;
+    if (get_bits(b, lsb + 46, 2) || get_bits(b, lsb + 51, 12) || get_bits(b, lsb + 64, 32)) {
+      return "reserved context report bits set";
+    }
+    if (!valid && (get_bits(b, lsb, 32) || get_bits(b, lsb + 32, 14) || get_bits(b, lsb + 48, 3))) {
+      return "context report fields without its valid bit";
+    }
+  }
   for (int i = kHeaderBytes + h.payload_bytes; i < 16 * cell.len_words - 4; ++i) {
+    if (h.unit == kUnitVoqState && i >= report_byte) continue;
     if (cell.bytes[i] != 0) {
       std::snprintf(text, sizeof text, "nonzero padding byte %d", i);
       return text;
@@ -288,6 +301,13 @@ WireCell build_voq_state_cell(const VoqStateCell& state) {
     put_bits(b, lsb + 64, 24, e.received & kQuantaMask);
     put_bits(b, lsb + 96, 32, e.returned_bytes);
   }
+  if (state.report.valid) {
+    int lsb = 128 * (h.len_words - 1);
+    put_bits(b, lsb, 32, state.report.bytes);
+    put_bits(b, lsb + 32, 14, state.report.ctx_seq & kCtxSeqMask);
+    put_bits(b, lsb + 48, 3, static_cast<uint64_t>(state.report.tclass));
+    put_bits(b, lsb + 63, 1, 1);
+  }
   seal_cell(cell);
   return cell;
 }
@@ -320,6 +340,11 @@ std::string parse_voq_state_cell(const WireCell& cell, VoqStateCell& state) {
     if (e.level > kLevelHigh) return "VOQ-state entry with level 3";
     state.entries.push_back(e);
   }
+  int lsb = 128 * (h.len_words - 1);
+  state.report.valid = get_bits(b, lsb + 63, 1) != 0;
+  state.report.bytes = static_cast<uint32_t>(get_bits(b, lsb, 32));
+  state.report.ctx_seq = static_cast<uint32_t>(get_bits(b, lsb + 32, 14));
+  state.report.tclass = static_cast<int>(get_bits(b, lsb + 48, 3));
   return "";
 }
 

@@ -96,12 +96,21 @@ struct VoqStateEntry {
 
 enum Level { kLevelEmpty = 0, kLevelLow = 1, kLevelHigh = 2 };
 
+// Context report in word L-1 bits [95:0] of a VOQ-state cell
+struct ContextReport {
+  bool valid = false;
+  int tclass = 0;
+  uint32_t ctx_seq = 0;
+  uint32_t bytes = 0;
+};
+
 struct VoqStateCell {
   int src_card = 0;
   int dst_card = 0;
   int session = 0;
   bool fresh = false;
   std::vector<VoqStateEntry> entries;
+  ContextReport report;
 };
 
 WireCell build_credit_cell(const CreditCell& credit);

@@ -2,28 +2,85 @@
 
 Cases where the design disagrees with the interface specification or misses a
 target, as found by aln_sim. Each case gives the stimulus, what is expected
-and what the design does. The runs below were built on commit fd7ed96.
+and what the design does, and the commit it was seen on. The error-burst
+runs and the VOQ that waited for the refresh sweep pass since the hold limit
+and copies and the VOQ-state entry on new credit, so their cases are gone.
 
-## Error burst on other seeds
+## Egress release after a stall
 
-- Stimulus: the scenario of `sim_link_err_burst` (one link corrupts a fifth
-  of its units both ways for 3,000 cycles from cycle 20,000 at 95% load,
-  `ERR_THRESHOLD` = 16) on seeds 2108, 2203, 2204 and 2206, tests
-  `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204` and `_2206`.
-- Expected: every context delivers in order again within 1,275 cycles of the
-  start of the burst (Fabric and test conditions), and the fabric end of
-  link 15 joins our error-rate retrain.
-- Seen: on 2108 link 15 retrains at the fabric end at 21,203 and fails at
-  21,506, and the longest wait is 1,900 cycles (647 before the VOQ adoption
-  fix of fd7ed96, which changed no link logic). On 2203 link 15 retrains at 21,137 and fails at 21,873 and 22,614, and
-  the longest wait is 1,949 cycles. On 2206 the fabric end fails at 21,149 and
-  21,924 without joining a retrain, and the longest wait is 1,541 cycles. On
-  2204 the fabric end fails at 20,326 and 21,002 without joining a retrain,
-  and the longest wait, 885 cycles, meets the bound. Nothing is lost or
-  duplicated and no clean link sees a Nak. Seed 2205 passed with 1,030
-  cycles at 12e01c8, so the recovery of a burst depends on when in the burst
-  the link retrains or fails.
+- Stimulus: the runs above, `sim_link_kill_series`, and the kill of link 7
+  at cycle 20,000 under the conditions of `make sim-target-kill` (seed 3 and
+  the 16 seeds of `make sim-sweep-kill`).
+- Expected: every context delivers in order again within 1,275 cycles of a
+  disruption (Fabric and test conditions). The specification lets packets of
+  different contexts leave in any order (Reassembly) and states no bound on
+  how long a whole packet waits for its release.
+- Seen: from the arrival of the waiting cell at our receiver to the last
+  beat of its packet takes 733 cycles on 2108, 428 on 2203, 544 on 2206, 706
+  on `sim_link_kill_series` (seed 2109), 441 on the seed-3 kill, and 573 on
+  the worst kill seed (9102, 1,154 cycles in all), 399 on 2204, and the egress stream
+  carries a beat in every one of those cycles. At 95% load the stream is
+  busy in about nine cycles of ten, so a packet that completes after a stall
+  queues behind the release of the packets that built up meanwhile. This is
+  the largest single term of every charge above 1,000 cycles, and a recovery
+  budget that counts only the packet's own release (a few tens of cycles)
+  misses it.
 
 A VOQ whose first decision was in flight when its card was adopted got no
 VOQ-state entry on seed 2202 (`sim_err_burst_2202`); fixed in fd7ed96, where
 the adoption also marks the card's VOQs whose decisions are in flight.
+
+## Small packets
+
+- Stimulus: `make test-sim_size_N` for N = 64, 65, 127, 128, 240, 241, 256
+  and 257 (packets of N bytes only, every peer toward us and us toward every
+  peer at 95% of the lesser of 800 Gb/s and one packet a beat, 1e-4 cell
+  errors, 30,000 cycles).
+- Expected: goodput and throughput of at least 99.5% both ways, no control
+  cell dropped, the run drained.
+- Seen at the integrated commit: throughput toward the fabric 69% to 71% at
+  64 to 128 bytes and 62% to 64% at 240 to 256 bytes, from the fabric 73% to
+  77%. The backlog grows from the start of the window (cycle 13,400).
+  Commands trail their credit by 6,000 to 8,000 cycles, because the VOQ unit
+  decides one changed VOQ a cycle against two to three table writes a
+  packet.
+
+## Kill target on seed 9407
+
+- Stimulus: `make sim-sweep-target-kill`, seed 9407 (the conditions of
+  `make sim-target-kill`, link 7 killed at cycle 20,000).
+- Expected: every context delivers in order again within 1,275 cycles of the
+  kill (Fabric and test conditions).
+- Seen: 1,388 cycles for packet 1210 from card 22, class 5, ordered at
+  21,293. Its last cell never touched link 7. The fabric end sent it on link
+  23 at 21,360 and a good copy reached our receiver at 21,427, but no Ack of
+  ours covers that copy, so our link did not take it. The fabric end's
+  replay sent it again at 21,877, our link took that copy at 21,943, and the
+  packet left at 22,681 after 738 cycles in which the egress stream carried
+  a beat every cycle. Goodput was 100.000% both ways and no packet was lost.
+  The run was built on the RTL of 25ebbdb, before the hold limit was built.
+
+## Weighted shares on other seeds
+
+- Stimulus: `make sim-sweep-share`, the conditions of `sim_wfq_share` on
+  seeds 9501 to 9508.
+- Expected: each source within 3% of its weighted share over the 40,000-cycle
+  window (Fabric and test conditions).
+- Seen: seeds 9501, 9503, 9504 and 9507 miss, with a worst error of 4.53%
+  (9501, 4.46, 4.53 and 4.37%). Each time a weight-1 source is off by
+  exactly one 2,048-byte grant: on 9501 card 4 delivers 30,720 bytes against
+  28,672 for the other weight-1 cards and 2.61% of the port against 2.50%.
+  With `NEED_CAP` = 2048 one grant is about 7% of a weight-1 source's bytes
+  in the window, so where the window's edges fall in the grant sequence
+  decides the figure. `sim_wfq_share` (seed 1616) meets it with 2.50%.
+
+## Copies dropped by a fabric element (found by reading, not run)
+
+- Case: a fabric element's link to us copies its waiting cells while the
+  element's other link to us is not UP, so the copies are dropped (Fabric
+  and test conditions), and the copying link fails afterwards.
+- Expected: one link failure loses nothing in either direction.
+- Read: the copy set the mark, so the rescue takes only the cells after it
+  (Rescue, Hold limit and copies), and the dropped copies are in neither
+  path. The fabric model follows the text, so such a run would report the
+  cells as lost. No test has both links of one element out at once.
