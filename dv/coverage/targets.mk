@@ -1,8 +1,14 @@
-# Line coverage of the RTL over the top-level runs, outside CI
+# Coverage of the RTL over every unit and top-level test
 
-COV_BUILD := $(BUILD)/coverage
-COV_TESTS ?= $(SIM_TESTS) $(SIM_LINK_TESTS) $(SIM_IRQ_TESTS)
+COVERAGE_DIR := $(ROOT)/build/coverage
+# Tests that run no RTL and so write no coverage data
+COVERAGE_NO_RTL := fabric_endpoint_selftest
 
-.PHONY: coverage
+.PHONY: coverage coverage-report
+# The instrumented run is make test itself, so in CI it stands for make test
 coverage:
-	bash dv/coverage/run.sh $(COV_BUILD) $(JOBS) $(COV_TESTS)
+	$(MAKE) --no-print-directory COVERAGE=1 test
+	$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	bash dv/coverage/run.sh $(COVERAGE_DIR) "$(COVERAGE_NO_RTL)" $(TESTS)

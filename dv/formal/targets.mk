@@ -1,13 +1,13 @@
-# Proofs of library units with SymbiYosys, outside CI
+# Proofs with SymbiYosys
 # sby reads the paths of its [files] section from the folder it is started in.
 
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 # The SECDED proof runs at 32 and 64 data bits. At the 128 bits of the
 # design ABC's PDR found no answer within 10 minutes.
-FORMAL_PROOFS := fv_fifo fv_rr_arb fv_secded32 fv_secded64
+FORMAL_PROOFS := fv_fifo fv_rr_arb fv_secded32 fv_secded64 fv_pool fv_ltx fv_lrx
 
-.PHONY: formal
+.PHONY: formal formal-planted
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-%: dv/formal/%.sby
@@ -21,3 +21,9 @@ formal-%: dv/formal/%.sby
 	  echo "FAIL $*: log in $(FORMAL_DIR)/$*.log"; exit 1; \
 	fi; \
 	echo "PASS $*"
+
+# Each proof of dv/formal/planted.tsv against a copy of the RTL with its
+# deliberate bug, which must give a counterexample (PLANTED_PROOFS selects)
+formal-planted:
+	@command -v sby >/dev/null || { echo "FAIL formal-planted: sby not found"; exit 1; }
+	python3 dv/formal/planted.py $(ROOT) $(BUILD)/formal_planted $(FORMAL_TIMEOUT) "$(PLANTED_PROOFS)"

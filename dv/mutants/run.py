@@ -167,6 +167,26 @@ def baseline(root, work, unit, timeout, commit):
     return unit, failure, time.time() - start
 
 
+def same_commit(folder, commit):
+    try:
+        lines = open(os.path.join(folder, "COMMIT")).read().split()
+    except OSError:
+        return False
+    return lines == [commit]
+
+
+def recorded(folder, unit):
+    """First test of the unit that did not pass in a finished test run, or None."""
+    for test in UNITS[unit]["tests"]:
+        try:
+            status = open(os.path.join(folder, test)).read().split()[0]
+        except (OSError, IndexError):
+            return ("missing", test, 0.0)
+        if status != "PASS":
+            return ("fail", test, 0.0)
+    return None
+
+
 def mutant(root, work, row, timeout, commit, base):
     tree = os.path.join(work, row["id"])
     copy_tree(root, tree, commit)
@@ -197,6 +217,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--skip-listed", action="store_true",
                         help="leave out rows that survivors.txt lists as equivalent")
+    parser.add_argument("--baseline-results", metavar="DIR",
+                        help="take the unmutated outcome of each test from a test run's"
+                             " results folder of the same commit instead of running it again")
     args = parser.parse_args()
 
     for tool in ("make", "git", "verilator"):
@@ -223,15 +246,26 @@ def main():
     # Unmutated tests first
     # A unit whose own tests fail has no meaningful mutants, so it is left out.
     passing = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for unit, failure, seconds in pool.map(
-                lambda unit: baseline(args.root, args.work, unit, args.timeout, commit), units):
-            if failure:
-                print(f"unit {unit}: {failure[1]} fails without a mutant ({failure[0]}),"
-                      f" its mutants are not run")
-            else:
-                print(f"unit {unit}: tests pass ({seconds:.0f} s)")
-                passing.append(unit)
+    if args.baseline_results and not same_commit(args.baseline_results, commit):
+        print(f"{args.baseline_results} is not a test run of {commit[:10]} with a clean tree,"
+              f" so the unmutated tests run here")
+        args.baseline_results = None
+    if args.baseline_results:
+        outcomes = [(unit, recorded(args.baseline_results, unit), 0.0) for unit in units]
+    else:
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            outcomes = list(pool.map(
+                lambda unit: baseline(args.root, args.work, unit, args.timeout, commit), units))
+    for unit, failure, seconds in outcomes:
+        if failure:
+            print(f"unit {unit}: {failure[1]} fails without a mutant ({failure[0]}),"
+                  f" its mutants are not run")
+        elif args.baseline_results:
+            print(f"unit {unit}: tests passed in {args.baseline_results}")
+            passing.append(unit)
+        else:
+            print(f"unit {unit}: tests pass ({seconds:.0f} s)")
+            passing.append(unit)
 
     # Mutants
     chosen = [row for row in rows if row["unit"] in passing]

@@ -1,0 +1,25 @@
+# aln_rob_merge at the reduced configuration (4 links, 8 context banks),
+# bound 4 x 10 + 3 = 43 cycles, with the buffer's lanes open throughout.
+# Each link is modelled as a receiver of four held cells that completes at
+# most one cell every fourth cycle. Unbounded (PDR), with no answer yet, so
+# it is not one of the proofs of make formal.
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -D ALN_REDUCED aln_pkg.sv aln_rob_pkg.sv aln_ffs.sv aln_fifo.sv aln_rr_arb.sv aln_ram_1r1w.sv aln_rob_queue.sv aln_rob_merge.sv fv_merge.sv --top fv_merge
+prep -top fv_merge
+
+[files]
+../../rtl/pkg/aln_pkg.sv
+../../rtl/egress/aln_rob_pkg.sv
+../../rtl/lib/aln_ffs.sv
+../../rtl/lib/aln_fifo.sv
+../../rtl/lib/aln_rr_arb.sv
+../../rtl/lib/aln_ram_1r1w.sv
+../../rtl/egress/aln_rob_queue.sv
+../../rtl/egress/aln_rob_merge.sv
+fv_merge.sv
