@@ -1,21 +1,53 @@
-# OpenROAD flow configuration for the reduced build of aln_top on ASAP7
-export PLATFORM = asap7
-export DESIGN_NAME = aln_top
-export DESIGN_NICKNAME = aln_top_reduced
+# OpenROAD flow configuration of one layout block on ASAP7
+# The block comes from the environment (set by make pnr). Without it the
+# configuration is the reduced build of aln_top.
+ALN_PNR_TOP ?= aln_top
+ALN_PNR_NAME ?= aln_top_reduced
+ALN_PNR_FILELIST ?= rtl/aln_reduced.f
+ALN_PNR_DEFINES ?= -DALN_REDUCED
+ALN_PNR_PARAMS ?=
 
+export PLATFORM = asap7
+export DESIGN_NAME = $(ALN_PNR_TOP)
+export DESIGN_NICKNAME = $(ALN_PNR_NAME)
+
+# Sources
+# The RAM wrapper is swapped for its layout build, which places large RAMs
+# as register-file macros.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export VERILOG_DEFINES = -DALN_REDUCED
-export VERILOG_FILES = $(shell sed -e '/^+define/d' -e 's#^#$(ALN_ROOT)/#' $(ALN_ROOT)/rtl/aln_reduced.f)
+export VERILOG_DEFINES = $(ALN_PNR_DEFINES)
+export VERILOG_TOP_PARAMS = $(ALN_PNR_PARAMS)
+export VERILOG_FILES = $(shell sed -e '/^+define/d' -e '/aln_ram_1r1w\.sv/d' \
+  -e 's#^#$(ALN_ROOT)/#' $(ALN_ROOT)/$(ALN_PNR_FILELIST)) \
+  $(ALN_ROOT)/syn/layout/aln_ram_1r1w.sv $(ALN_ROOT)/syn/layout/fakeregfile_128x64.v
 export SDC_FILE = $(ALN_ROOT)/syn/constraint.sdc
 
+# Macros
+# Arrays written outside the RAM wrapper stay flops, as they are in synthesis
+# (the five 2,048-bit cell buffers of aln_lrx at full size, for example).
+export SYNTH_MEMORY_MAX_BITS = 65536
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
+# Floorplan
+# make pnr sets the utilization of each block from its pin count.
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+
+# Hold repair aims 20 ps past zero, because the first aln_reach layout
+# repaired to zero on estimated wires and ended at -2.4 ps at the fast corner
+# after extraction. The value is a round margin, not derived.
+export HOLD_SLACK_MARGIN ?= 20
+
+# Reports
+export POST_FINAL_REPORT_TCL = $(ALN_ROOT)/syn/layout/corners.tcl

@@ -13,11 +13,18 @@ set io_min 20
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
 
-# Inputs get a path delay limit instead of an input delay, because OpenSTA
-# hashes all input delays into one bucket and a unit with 50,000 input bits
-# did not finish repair_design in 15 minutes. The limit leaves out the clock
-# uncertainty, which the path delay check subtracts on its own.
-set_max_delay [expr {$clk_period - $io_max}] -from $data_inputs
+# Synthesis timing gives inputs a path delay limit instead of an input delay,
+# because OpenSTA hashes all input delays into one bucket and a unit with
+# 50,000 input bits did not finish repair_design in 15 minutes. The limit
+# leaves out the clock uncertainty, which the path delay check subtracts on
+# its own. Layout blocks are small enough for input delays, which also give
+# the hold check its minimum (ALN_INPUT_DELAYS=1, set by make pnr).
+if {[info exists ::env(ALN_INPUT_DELAYS)] && $::env(ALN_INPUT_DELAYS)} {
+  set_input_delay -max $io_max -clock core_clock $data_inputs
+  set_input_delay -min $io_min -clock core_clock $data_inputs
+} else {
+  set_max_delay [expr {$clk_period - $io_max}] -from $data_inputs
+}
 set_output_delay -max $io_max -clock core_clock [all_outputs]
 set_output_delay -min $io_min -clock core_clock [all_outputs]
 

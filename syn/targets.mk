@@ -32,3 +32,59 @@ synth-timing:
 .PHONY: synth-summary
 synth-summary:
 	python3 syn/summary.py $(BUILD)/syn/out $(SYN_UNITS)
+
+# Layout with the OpenROAD flow, one block after another, outside CI
+# A block named UNIT_reduced is the unit at the reduced configuration, any
+# other name is the module of that name at full size.
+ORFS_FLOW ?= $(if $(FLOW_HOME),$(FLOW_HOME)/Makefile)
+PNR_BLOCKS ?= aln_ltx aln_lrx aln_reach_reduced aln_lmgr_reduced aln_csr_cells_reduced \
+  aln_csr_timeouts_reduced aln_csr_releases_reduced aln_csr_links_reduced
+PNR_WORK ?= $(BUILD)/pnr
+PNR_THREADS ?= 3
+
+# Largest synthesized block that goes on to placement
+PNR_MAX_CELLS ?= 40000
+PNR_MAX_CELLS_aln_ltx ?= 60000
+PNR_MAX_CELLS_aln_lrx ?= 60000
+PNR_MAX_CELLS_aln_lmgr_reduced ?= 45000
+
+# A submodule laid out on its own is named after its instance and gets the
+# module and the parameters of that instance.
+PNR_TOP_aln_csr_cells_reduced ?= aln_csr_lane
+PNR_PARAMS_aln_csr_cells_reduced ?= Entries 32 Columns 4 CountBits 48
+PNR_TOP_aln_csr_timeouts_reduced ?= aln_csr_lane
+PNR_PARAMS_aln_csr_timeouts_reduced ?= Entries 32 Columns 3 CountBits 48
+PNR_TOP_aln_csr_releases_reduced ?= aln_csr_lane
+PNR_PARAMS_aln_csr_releases_reduced ?= Entries 32 Columns 1 CountBits 48
+PNR_TOP_aln_csr_links_reduced ?= aln_csr_sweep
+PNR_PARAMS_aln_csr_links_reduced ?= Entries 4 Counters 32 CountBits 48
+
+pnr_top = $(or $(PNR_TOP_$(1)),$(patsubst %_reduced,%,$(1)))
+pnr_filelist = $(if $(filter %_reduced,$(1)),$(REDUCED_F),$(FULL_F))
+pnr_defines = $(if $(filter %_reduced,$(1)),-DALN_REDUCED)
+pnr_limit = $(or $(PNR_MAX_CELLS_$(1)),$(PNR_MAX_CELLS))
+pnr_env = ALN_ROOT=$(ROOT) ALN_INPUT_DELAYS=1 ALN_PNR_NAME=$(1) \
+  ALN_PNR_TOP=$(call pnr_top,$(1)) ALN_PNR_FILELIST=$(call pnr_filelist,$(1)) \
+  ALN_PNR_DEFINES="$(call pnr_defines,$(1))" ALN_PNR_PARAMS="$(PNR_PARAMS_$(1))" \
+  NUM_CORES=$(PNR_THREADS)
+pnr_make = $(call pnr_env,$(1)) $(MAKE) --no-print-directory -C $(dir $(ORFS_FLOW)) \
+  DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK)
+
+.PHONY: pnr pnr-synth pnr-report
+pnr:
+	@test -n "$(ORFS_FLOW)" && test -f "$(ORFS_FLOW)" || \
+	  { echo "pnr: no OpenROAD flow found, set ORFS_FLOW to its flow/Makefile"; exit 1; }
+	$(foreach block,$(PNR_BLOCKS),$(call pnr_make,$(block)) synth && \
+	  python3 syn/layout/pnr_report.py --max-cells $(call pnr_limit,$(block)) \
+	    $(PNR_WORK) $(block) && \
+	  utilization=$$(python3 syn/layout/pnr_report.py --utilization $(PNR_WORK) $(block)) && \
+	  $(call pnr_make,$(block)) CORE_UTILIZATION=$$utilization finish && ) true
+	python3 syn/layout/pnr_report.py $(PNR_WORK) $(PNR_BLOCKS)
+
+pnr-report:
+	python3 syn/layout/pnr_report.py $(PNR_WORK) $(PNR_BLOCKS)
+
+# Cell count of every block after the flow's synthesis, to choose the blocks
+pnr-synth:
+	$(foreach block,$(PNR_BLOCKS),$(call pnr_make,$(block)) synth && ) true
+	python3 syn/layout/pnr_report.py --synth $(PNR_WORK) $(PNR_BLOCKS)

@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Layout figures of every block from the OpenROAD flow's reports."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+
+def fail(message):
+    sys.exit(f"pnr_report: {message}")
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    return path.read_text()
+
+
+def find(text, pattern, path):
+    match = re.search(pattern, text, re.MULTILINE)
+    if not match:
+        fail(f"no '{pattern}' in {path}")
+    return match.group(1)
+
+
+def metric(path, key):
+    data = json.loads(read(path))
+    if key not in data:
+        fail(f"no {key} in {path}")
+    return data[key]
+
+
+def synth_cells(work, block):
+    path = work / "reports/asap7" / block / "base/synth_stat.txt"
+    return int(find(read(path), r"^\s+(\d+)\s+[\d.E+-]+\s+cells$", path))
+
+
+def utilization(work, block):
+    """Core utilization at which the pins of the block fit on its edge.
+
+    The pin placer puts a pin every two tracks on M4 and M5, 9.68 pins per
+    micron of die edge in ASAP7 (824 positions on an 85.16 um edge). The edge
+    gets a quarter more than that, and the core is taken as square.
+    """
+    path = work / "reports/asap7" / block / "base/synth_stat.txt"
+    text = read(path)
+    pins = int(find(text, r"^\s+(\d+)\s+- port bits$", path))
+    area = float(find(text, r"^\s+Chip area for module .*: ([\d.]+)$", path))
+    side = 1.25 * pins / 9.68 / 4
+    return round(max(0.5, min(40.0, 100 * area / side**2)), 1)
+
+
+def figures(work, block):
+    reports = work / "reports/asap7" / block / "base"
+    logs = work / "logs/asap7" / block / "base"
+    corners = reports / "6_corners.rpt"
+    text = read(corners)
+
+    def slack(corner, check, kind):
+        pattern = rf"^slack {corner} {check} wns (\S+) tns (\S+)$"
+        match = re.search(pattern, text, re.MULTILINE)
+        if not match:
+            fail(f"no {corner} {check} slack in {corners}")
+        return float(match.group(1 if kind == "wns" else 2))
+
+    return {
+        "setup_wns": slack("WC", "setup", "wns"),
+        "setup_tns": slack("WC", "setup", "tns"),
+        "hold_wns": slack("BC", "hold", "wns"),
+        "cells": int(find(text, r"^cells (\d+)$", corners)),
+        "area": metric(logs / "6_report.json", "finish__design__instance__area"),
+        "utilization": metric(logs / "6_report.json", "finish__design__instance__utilization"),
+        "drc": metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"),
+        "unrouted": int(find(text, r"^unrouted nets (\d+)$", corners)),
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--max-cells", type=int)
+    parser.add_argument("--synth", action="store_true")
+    parser.add_argument("--utilization", action="store_true")
+    parser.add_argument("work", type=Path)
+    parser.add_argument("blocks", nargs="+")
+    args = parser.parse_args()
+
+    if args.utilization:
+        print(utilization(args.work, args.blocks[0]))
+        return
+
+    # Size check after synthesis
+    if args.synth or args.max_cells is not None:
+        for block in args.blocks:
+            cells = synth_cells(args.work, block)
+            print(f"{block}: {cells} cells after synthesis")
+            if args.max_cells is not None and cells > args.max_cells:
+                fail(f"{block} is above the limit, split it into its kept submodules")
+        return
+
+    header = ("Block", "Setup WNS WC", "Setup TNS WC", "Hold WNS BC", "Cells",
+              "Area (um2)", "Util %", "DRC", "Unrouted")
+    print("{:<24}{:>14}{:>14}{:>13}{:>9}{:>12}{:>8}{:>6}{:>10}".format(*header))
+    met = True
+    for block in args.blocks:
+        row = figures(args.work, block)
+        print(f"{block:<24}{row['setup_wns']:>14.1f}{row['setup_tns']:>14.1f}"
+              f"{row['hold_wns']:>13.1f}{row['cells']:>9}{row['area']:>12.1f}"
+              f"{100 * row['utilization']:>8.1f}{row['drc']:>6}{row['unrouted']:>10}")
+        met &= (row["setup_wns"] >= 0 and row["hold_wns"] >= 0
+                and row["drc"] == 0 and row["unrouted"] == 0)
+    sys.exit(0 if met else 1)
+
+
+if __name__ == "__main__":
+    main()
