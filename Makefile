@@ -5,6 +5,13 @@ ROOT := $(abspath .)
 BUILD := $(ROOT)/build
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
+COVERAGE ?= 0
+
+# With COVERAGE=1 every test binary is built with coverage counters and cover
+# points, in a build folder of its own (see make coverage)
+ifeq ($(COVERAGE),1)
+include dv/coverage/instrument.mk
+endif
 
 VFLAGS_COMMON := -Wall --assert -Wno-fatal --x-assign unique --x-initial unique -O2
 VFLAGS_TB := $(VFLAGS_COMMON) --binary --timing -j $(JOBS)
@@ -47,7 +54,7 @@ tests-list:
 
 # Each test-NAME target builds and runs one test; the runner counts results.
 test:
-	@bash dv/run_tests.sh $(TESTS)
+	@BUILD=$(BUILD) COVERAGE=$(COVERAGE) bash dv/run_tests.sh $(TESTS)
 
 include $(sort $(wildcard dv/*/targets.mk))
 include syn/targets.mk

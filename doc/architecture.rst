@@ -129,7 +129,8 @@ because a cell is always a single transfer.
    * - PCS to ``aln_lrx``
      - One word when valid
    * - ``aln_lrx`` to ``aln_rob``
-     - Each link offers the oldest cell of its two receive buffers
+     - Each link offers the oldest of its four held cells, with the
+       ``second`` bit set while it holds two or more
    * - ``aln_rob`` to ``aln_voq``, ``aln_csched``, ``aln_reach``
      - Credit, VOQ-state and reachability cells, sorted by type in the merge
    * - ``aln_rob`` to ``aln_reasm``
@@ -212,7 +213,8 @@ of its own:
      - the charge lane, one retirement a cycle, stray-packet and partial
        charges in the other cycles
    * - State
-     - epoch, returned bytes, written-off bytes, level, need, stamp
+     - epoch, returned bytes, written-off bytes, level, need, received
+       quanta, stamp
      - the decision pipeline
    * - Dequeue copy
      - epoch, ready, balance, head length
@@ -239,9 +241,10 @@ that write from the lane instead. The refresh sweep goes ahead of the bitmap,
 one VOQ every ``VOQ_REFRESH_STEP`` cycles, but while changed VOQs wait it
 takes decisions only in every second cycle. At a step of 1 it would otherwise
 take every decision, and a changed VOQ would wait for the sweep to come round
-to it (8,192 decisions). The picker's group grant and its pick are two cycles
-apart, so we fix the sweep to one cycle parity and the picks land in the
-other.
+to it (8,192 decisions). A sweep decision takes the read port in its own
+cycle only. The picker keeps granting groups meanwhile, so the pick two
+cycles later still goes ahead, and a sweep decision costs one decision of
+the changed VOQs, not two.
 
 After a retirement the VOQ's command stays pending until the decision that
 follows it is written. That decision returns a leftover below the next head
@@ -298,10 +301,15 @@ VOQ-state cells
 
 Each VOQ tells its destination its level (empty, low or high, with
 hysteresis), its need and its cumulative counts. An entry goes out when the
-level, the returned bytes or the need in whole quanta changes, because the
-destination grants whole quanta and a need that moves inside one quantum
-count changes no grant. For example, a VOQ whose need grows from 241 to 482
-bytes sends nothing new at the default quantum. A slow sweep refreshes every
+level, the returned bytes, the received quanta or the need in whole quanta
+changes, because the destination grants whole quanta and a need that moves
+inside one quantum count changes no grant. For example, a VOQ whose need
+grows from 241 to 482 bytes sends nothing new at the default quantum. New
+credit always goes out, because the destination counts its grant as in
+flight until it sees the received count grow, and a need that kept its
+quantum count would otherwise get nothing more until the refresh sweep. The
+state row keeps the received count of the last decision for this. A slow
+sweep refreshes every
 VOQ, empty ones included. Entries to one destination are packed up to 14 a cell, with a
 packing timer so a lone entry does not wait long. Because VOQ-state cells are
 sprayed and can overtake each other, every entry carries a per-VOQ stamp and
@@ -339,7 +347,11 @@ caught between the two.
 The final stage reads the link state as registered in the cycle before.
 A ring therefore raises full while it has fewer than four free slots (61
 cells held), because up to four of our writes to one link can be on their way
-before the spray sees the flag, one a cycle. An assertion in the transmitter
+before the spray sees the flag, one a cycle. A ring also raises full while it
+holds 256 bytes or more that have not been sent, so a new cell waits for at
+most a few cell times in the ring. Without that, a link that the spray keeps
+busy would queue cells until queueing alone brought them to the hold limit,
+and every copy would add to the load. An assertion in the transmitter
 checks that no write ever finds all 64 slots held. The
 candidates of each lane are single links, so a clash between two lanes is a
 compare of two candidates, and all of these are made in parallel. Only a short
@@ -391,24 +403,49 @@ Flow control and framing
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each receiver holds up to four cells toward the egress merge and assembles the
-next one in a fifth buffer. From two held cells on it asks the far end for
-XOFF. Flow-control words are not retried, so the state is sent on every
-change, repeated every 256 cycles and sent again as soon as the link enters
-UP. A sender under XOFF starts no cell at all, new or replayed, and its replay
-timer stands still, so a long XOFF never turns into replays and a retrain.
-Acks, Naks and the other control words keep going, and the link leaves the
-spray while it is held off.
+next one in a fifth slot. Behind the slots sits a FIFO of 256 words in a 1R1W
+RAM. A cell goes to the FIFO when it starts while four cells are held or while
+the FIFO is not empty, and otherwise straight into the fifth slot, so at normal
+load a cell takes the same path and time as before. A move from the FIFO
+still in flight counts as a FIFO that is not empty. The verdict comes with
+the last word, and the FIFO write pointer moves back to the last accepted
+cell when a cell fails it or when the receiver restarts in the middle of a
+cell, so only whole accepted cells wait there. The read side moves a waiting cell into the
+fifth slot a word a cycle once fewer than four cells are held, taking the cell
+length from the header word as it comes out of the RAM.
 
-XOFF takes about 135 cycles to stop the far end at F = 100 (our unit in
-progress, the trip to the fabric element, its unit in progress and the trip
-back), which is eight full cells or thirty short ones, so XOFF cannot prevent
-an overrun. The merge's service does that. A link whose head is taken within
-three arrival times of its cells never fills all four buffers, and the two
-buffers above the XOFF level are there to cover that wait. A cell that
-completes while all four buffers are full is treated as not received and
-Nak'ed, so an overrun costs a replay and never a cell. The Nak carries an
-overrun flag. Both ends count overrun Naks apart from error Naks, and only
-error Naks count toward the error-rate retrain below.
+Link flow control is lossless. The receiver asks the far end for XOFF once the
+waiting cells in its FIFO hold 32 words and for XON once they hold fewer than
+16, and it repeats XOFF every 24 cycles while it lasts, because flow-control
+words are not retried. The FIFO is sized from the XOFF round trip: our
+flow-control word waits behind the unit we are sending, travels F/2 to the
+fabric element, waits for the unit in progress there, and the cells already
+sent travel F/2 back. At F = 100 that is about 170 cycles and 157 words. With
+the XOFF level and the part of the last accepted cell above it, 204 words are
+needed, and the FIFO has 256. That covers F up to 157, one lost XOFF word at
+F = 100, and a receive valid high in every cycle at F = 100. So a peer that
+honours XOFF never overruns us, whatever the cell size and however long the
+merge holds the head. The interface specification gives the derivation.
+
+Flow-control words are not retried, so the state is sent on every change,
+repeated every 256 cycles and sent again as soon as the link enters UP. A
+sender under XOFF starts no cell at all, new or replayed, and its replay timer
+stands still, so a long XOFF never turns into replays and a retrain. Acks,
+Naks and the other control words keep going, and the link leaves the spray
+while it is held off. A sender keeps the peer's XOFF through a retrain and a
+failure, because the peer's FIFO keeps its cells through both, and after a
+reset it waits for the peer's first flow-control word. Taking the peer as XON
+on entry to UP would let a peer that comes back from a retrain replay into a
+full FIFO for a whole round trip. An XOFF that had not left the peer when the
+link left UP is the one case this does not cover.
+
+An overrun is left for a peer that ignores XOFF, a fabric slower than the
+FIFO covers, XOFF words lost in a row, and the case above. Note that the FIFO
+words carry no ECC, unlike the reorder buffer and the replay rings, so a soft
+error in the FIFO reaches the egress as a wrong cell. A cell of which a word found the FIFO full is treated as not
+received and Nak'ed, so an overrun costs a replay and never a cell. The Nak
+carries an overrun flag. Both ends count overrun Naks apart from error Naks,
+and only error Naks count toward the error-rate retrain below.
 
 Units are parsed back to back by their first byte and the cell length. After a
 framing error the receiver throws words away until the next alignment word.
@@ -437,6 +474,10 @@ On failure the unacknowledged cells are read out of the ring one a cycle and
 sprayed again on other links. They keep their headers, and so their context
 sequence, and get new link sequences. The destination drops any copy it
 already had as a context duplicate. One link is rescued at a time.
+
+A retrain copies the ring the same way at its start, but keeps the cells and
+replays them afterwards, so a retrain never holds a cell up. The next sections
+say why, and when else a link copies.
 
 Every unit port is registered at both ends, and the state machine decides
 from the received training word and the transmitter's sequences. So its
@@ -470,6 +511,65 @@ counts every cycle, XOFF included, because a far end that holds a link off
 that long is as bad for the cells on it as a dead link. The reorder timeout
 is then set above this limit plus the rescue and a round trip of the fabric.
 
+Hold limit and copies
+~~~~~~~~~~~~~~~~~~~~~
+
+A link that retrains or keeps Nak'ing used to hold its cells until it either
+recovered or failed, and the far end gave its cells up only at a failure. In
+an error burst that took anywhere from a few hundred to nearly two thousand
+cycles, depending on when in the burst the link happened to retrain or fail,
+so the recovery figure moved by hundreds of cycles with any change in timing.
+The wait of a cell on a troubled link now has a bound of its own, enforced at
+both ends of every link.
+
+A link copies its waiting cells into the spray's third lane at every
+retrain, and whenever its oldest waiting cell has been in the ring for longer
+than the hold limit, (``REPLAY_TIMEOUT`` + ``ACK_LATENCY``) / 2 + 64 or 490
+cycles at the defaults. A copy is read out exactly like a rescue, but the
+ring keeps the cells, so the link's own retry goes on, and the destination
+drops whichever copy arrives second by its context sequence. While the copy
+is read the link stays out of the spray and starts no cell, because the copy
+and the transmitter share the ring's read port. Control words still go out,
+and a link in UP stays UP.
+
+The hold limit sits just above the Ack time of a clean link at the largest
+fabric latency the timer rule allows, so a clean link never reaches it, and
+it scales with the timers at long latencies. It is below the replay timer,
+so a cell that has not moved for a whole replay timeout has always been
+copied first. We made the hold a copy and not a retrain for that reason: a
+single corrupted cell at F = 100 reaches the limit, and a copy costs that
+link a pause of about 50 cycles, where a retrain would cost a handshake and
+would pre-empt the replay timer and the rollover on every such link.
+
+A copy is optional, because the ring keeps the cells. So a copy that the
+spray stops taking for 16 cycles ends at the next unread cell. This matters
+when the copying link is the only usable one of a destination: it shows full
+while it copies, so without the give-up the reader would wait for it for
+ever.
+
+A link that fails in a burst comes back into it, and we want it to retrain
+soon, so that both ends relock, without a count that was tuned on one run.
+For one error window after a failure a held cell therefore retrains the link
+instead of only copying. That replaces the quarter-threshold rule, which
+made the same retrain happen at a quarter of the error threshold, a fraction
+that nothing in the budget gave.
+
+A copy mark per ring remembers how far the last copy went. A rescue reads
+only the cells after it, and the hold limit looks only at them, so a cell is
+handed to the spray once per link and a copied cell never starts another
+copy. A second stamp RAM beside the ring, on a clock of 8-cycle steps, gives
+the age of the oldest uncopied cell, while the coarse one still serves the
+cell age limit.
+
+With these rules every cell on a troubled link has a copy on its way within
+about 510 cycles of its write, and the rest of the wait is the rescue path,
+the fabric and the destination's merge and release. The interface
+specification adds the terms up (Fabric and test conditions, Recovery
+budget). A cell can now reach the destination twice in normal operation, so
+the reorder buffer's duplicate check carries real traffic. A late arrival is
+at most about 7,500 cycles behind the first at F = 100, and its context
+cannot have moved on by the 8,192 sequences that would make it look new.
+
 Error-rate retrain and flap damping
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -487,21 +587,18 @@ that is really sick retrains.
 
 Retraining does not cure every sick link. Say a link corrupts a fifth of its
 units. The retrain succeeds after about 200 cycles, the count starts again at
-UP, and 16 errors later the link retrains again. Each round holds the cells
-of both ends, and the far end gives its cells up only when the link fails,
-so in our error-burst run one context waited 2,206 cycles. We therefore fail
+UP, and 16 errors later the link retrains again, every round costing
+bandwidth at both ends. We therefore fail
 the link when it reaches the threshold within one window of its last retrain
 (whatever started it) or of its last error-rate failure, and we keep that
 time across the fresh bring-up. Our fresh training words then fail the far
 end as well, both ends re-spray, and damping keeps the link out.
 
-A link that failed for any other reason during a burst (an alignment loss,
-say, before 16 errors were counted) comes back fresh into the same burst,
-takes new cells at both ends and holds them for another thousand cycles
-before it fails again. So for one window after any failure we act on a
-quarter of the threshold. With a threshold of 16 such a link retrains at its
-fourth error and fails at the next fourth. A link that comes back clean after
-a kill sees about one error per window, far below a quarter of the default 64.
+A link that fails during a burst for another reason (an alignment loss,
+say) comes back fresh into the same burst and takes new cells at both ends.
+Its cells are copied by the hold limit like any others, so the error count
+only decides when the link is taken out, and the threshold is the same after
+a failure as before it.
 
 A link that fails again and again (a loose connector, a PCS that cannot hold
 lock) would otherwise go through rescue, training and spraying in a loop,
@@ -528,18 +625,20 @@ Merge
 buffers, up to two data cells and one control cell a cycle. A head only ever
 waits for its turn. Nothing that belongs to a source, a context, a session or
 a control consumer can hold it, because a held head stops every other cell
-behind it on that link, the receive buffer fills, and the receiver
-then Naks cells on a clean link.
+behind it on that link, and the receive FIFO fills and holds the link off with
+XOFF.
 
-A receiver's XOFF reaches the fabric element too late to stop the cells
-already on their way, so a receiver that fills up overruns. Each receiver marks
-its head with a ``second`` bit while it holds two or more cells (its XOFF
-level), and every lane serves such links first, round-robin among them, so a
-link that starts to back up is drained before its buffers fill.
+Each receiver marks its head with a ``second`` bit while it holds two or more
+cells, and every lane serves such links first, round-robin among them, so a
+link that starts to back up is drained before its cells spill into the
+receive FIFO. The merge's service bound sets latency, not correctness: a link
+that the merge cannot keep up with fills its FIFO and is held off with XOFF,
+and no cell is lost (see Flow control and framing).
 
 Among the other links, the first data lane works from a turn pointer. The
 link in turn is taken as soon as its head is a data cell whose context bank is
-free and no link with a second cell waits, and the pointer moves past a link
+free and either it has the ``second`` bit itself or no link with the bit
+waits, and the pointer moves past a link
 only when its head has been taken or when it has no data head. While the link
 in turn waits, the first lane serves the next eligible link round-robin, so
 the lane loses no cycle. Once the link in turn has waited 8 cycles it goes
@@ -554,35 +653,76 @@ half the merge's rate.
 
 A bank is busy in a cycle when a release update, a timeout probe, a timeout or
 a tail skip uses it, and the dispatcher never gives one bank operations in two
-consecutive cycles. A link with the ``second`` bit is therefore taken within
-three cycles while no more than two such links wait at once, and any data
-head within 10 cycles for each link ahead of it, 243 cycles at most. Control
-heads are taken by the third lane, second-cell links first, and it waits for
-nothing else.
+consecutive cycles. Any data head is therefore taken within 10 cycles for each
+link ahead of it in turn, 243 cycles at most. Control heads are taken by the
+third lane, second-cell links first, and it waits for nothing else.
+
+A link with the ``second`` bit usually goes in the first cycle its head is
+seen, but with another such link in the same bank and a busy bank it can wait
+longer. Say links L and M both have the bit and heads of two contexts in bank
+1, and bank 1 is busy in every second cycle. L's head is offered in cycle 0
+and registered in cycle 1. Seen from L, the worst run is: bank 1 is busy in
+1, M wins the rotation in 2, bank 1 is busy in 3, the link in turn has waited
+its 8 cycles and goes first in 4, bank 1 is busy in 5, M is now the link in
+turn and, having the bit, goes first in 6, bank 1 is busy in 7, and L is
+picked in 8 and popped in 9. M cannot win the rotation twice in a row, a new
+link in turn needs another 8 cycles before it may go first, and M sits out two
+cycles after each pick, so no further loss fits in. The specification states
+that bound, which also gives the rate of such a link, one pop in every 10
+cycles. An assertion in ``aln_rob_merge`` checks it in every run, and
+``rob_merge_bound`` drives the merge alone through such runs.
+
+That rate is below the arrival rate of short cells. Two links that bring
+four-word cells (one every 4.35 cycles at 92% strobes) to one busy bank get
+about one pop in five cycles each, because the bank takes at most one cell
+every other cycle for both. Their receivers then fill and hold the far
+transmitters with XOFF, and the receiver's buffer must cover the XOFF round
+trip for that hold to be lossless. The merge does not hold a bank's
+operations back for such links, because the dispatcher serves the release
+updates of every bank from one queue, and a bank held for a burst of arrivals
+would stall the release of every other bank behind it.
 
 The picks do not read the heads directly. The unit, context, bank and
 ``second`` bit of every head are registered first, together with a 24 by 24
 table of which heads may go on the second lane beside which first-lane head.
 A pick therefore sees a new head one cycle late, and a picked link sits out
 the next two cycles, because its head changes only in the cycle after the
-pop. One link can give a cell every third cycle, which is above the rate of
-four-word cells on one link (one every 4.3 cycles).
+pop. One link can give a cell every third cycle at most.
 
-The merge also registers the buffer's lane room before it picks, and the
-buffer counts one more cycle of picks in flight (see Buffer). The
-dispatcher's bank blocks still reach the picks in the cycle they are made,
-because a dispatch one cycle earlier moved the recovery of the error-burst run
-past its target. The second lane's round-robin pointer also still moves in
-the cycle of its grant. Moving it a cycle late would shorten the path, but
-the top-level run at 241-byte packets and 95% load then overran four
+The merge also registers the buffer's lane room and the dispatcher's bank
+blocks before it picks, so no pick starts at another submodule's logic. The
+dispatcher therefore chooses its operation three cycles before it reaches the
+bank: the block is registered in the merge, the pick is made in the next
+cycle, and the lanes reach the banks two cycles after the pick. The blocks a
+pick sees are the same as when they came straight from the dispatcher, so the
+picks, the bounds above and the merge's rate do not change, and
+``rob_merge_rate`` measures the rate against the floors taken before the
+change. What changes is that a release update, a timeout or a skip reaches
+its bank one cycle later than before. With the read register and the stamp
+compare (see Buffer and Timeouts), a packet reaches reassembly one cycle
+later, the next packet of a context can start one cycle later, and a timeout
+fires two cycles later. These add a few cycles to the egress terms of a
+recovery. The top-level kill runs still moved by hundreds of cycles in both
+directions with them (``sim_link_kill_both`` from 767 to 1,005 cycles,
+``sim_link_kill_in`` from 1,061 to 783), and the error-burst run moved from
+1,900 to 2,641 because link 15 retrained and failed at other times in the
+burst. Such a figure follows the link's state in the disruption, and the
+bound on it has to come from the link manager's rules, with the merge's
+bounds as one term. The buffer counts the cycle of the lane room register among its
+picks in flight (see Buffer). The second lane's round-robin pointer still
+moves in the cycle of its grant. Moving it a cycle late would shorten the
+path, but the top-level run at 241-byte packets and 95% load then overran four
 receivers.
 
 The two data lanes are enough for the traffic mix of the targets, but not for
 a burst of small packets. A 64-byte packet is one five-word cell, so 24 links
 at 92% can bring 4.4 such cells a cycle, and grants of 235 bytes a cycle let
-a burst of up to 4,096 of them arrive at 3.7 a cycle. The merge then takes 2 a
-cycle and the receive buffers overrun within about 30 cycles. The
-``rob_small_cells`` test shows this, and it is listed as a known issue.
+a burst of up to 4,096 of them arrive at 3.7 a cycle. The merge takes 2 a
+cycle, the receive FIFOs fill and the links are held off with XOFF until the
+burst has drained. ``rob_small_cells`` runs this burst with link ends that
+honour XOFF and measures 1.87 cells merged a cycle, a little below the two
+lanes, because a link that has sent XON gets new cells only a round trip
+later.
 
 Each control route (credit cells to ``aln_voq``, VOQ-state cells to
 ``aln_csched``, reachability cells to ``aln_reach``) has a queue in
@@ -616,6 +756,43 @@ removes them, and it looks again after every insert and every release, so a
 context is never listed twice and never left off the list with a packet
 waiting.
 
+A data cell goes through these stages, counted from the cycle p in which the
+merge picks it. The cycles are the shortest, with the release engine idle and
+reassembly ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Stage
+   * - p
+     - Pick from the registered heads, bank blocks and lane room
+   * - p + 1
+     - Pop, lane data registered
+   * - p + 2
+     - B0: the lane reaches its context bank and the read of the context word
+   * - p + 3
+     - B1: read-modify-write of the context word, buffer cell allocated and
+       written
+   * - p + 4
+     - B2: slot pointer written, readiness search
+   * - p + 6
+     - B4: owner stage, timer restart, ready list
+   * - p + 8
+     - First slot pointer read of a whole packet
+   * - p + 10
+     - Buffer read
+   * - p + 11
+     - Code word registered after the bank select
+   * - p + 12
+     - Decode, byte count, release register
+
+A drop job leaves the bank a cycle after its timeout or skip at B1 and reads
+its first pointer two cycles later, so it also finds every pointer of its
+cells written. An assertion in ``aln_rob_window`` checks that no pointer read
+meets a pointer write, pending or in progress, to the same entry.
+
 The contexts sit in eight banks by class xor the low three card bits, so the
 eight classes of a card, and one class of eight neighbouring cards, use
 different banks. A bank takes one insert or one other operation a cycle. At
@@ -641,6 +818,23 @@ used. Without this, up to four cells a bank would stay out of reach, and a
 packet at E that waited on a link behind them would time out while egress was
 held.
 
+The two lanes are given their cells at B1, lane 1 after lane 0 so that they
+never share a bank. The buffer writes the cell in that cycle, but the slot
+pointer leaves for the context banks through a register, and the banks write
+it into their pointer RAM one cycle after the accept (B2). Nothing reads a
+slot pointer that early: the release engine reads it only for a whole packet
+from the ready list or for a drop job, both of which leave the bank at B2 at
+the earliest and reach the pointer RAM several cycles later.
+
+A read returns the stored code word of the cell one cycle after the request.
+It is registered after the bank select, and the SECDED decode, the error flags
+and the release stage's byte count work on that register in the next cycle,
+so a cell reaches reassembly three cycles after its read instead of two. The
+register holds while reassembly holds the release stage, in step with the
+cells the release stage holds. The error cell that ends a packet cut by a
+session change goes through the same two stages without a read, so it always
+follows the cells read before it.
+
 Each cell also has an owner tag (its context and the source's generation when
 it was written) and an allocated bit. A cell goes back to its free list in one
 of two ways. The release engine reads a cell's slot pointer to release or drop
@@ -659,6 +853,18 @@ dropped whole, E jumps to the next packet start, and the loss is counted. The
 timer runs whenever the context holds cells and no whole packet sits at E,
 which covers a lost cell at the start, inside or at the end of a packet. A
 cell that arrives in the very cycle of its timeout wins.
+
+The sweep reads a context's timer stamp from a RAM and compares its age with
+the timeout in the next cycle, and the result is registered before it asks
+the dispatcher for a probe. An accepted cell restarts its context's timer at
+the owner stage (B4), in the same cycle that marks the context as holding
+cells, so a context that was empty is never probed on an old stamp. A restart
+in the cycle of the stamp read or in any later cycle up to the probe cancels
+the probe, and one after the probe disarms it until the owner stage decides.
+A timeout or skip then applies only at the version of the context word it was
+decided on, and every accepted insert, release, timeout, skip and renew moves
+the version on, so a cell that arrives between the probe and the timeout
+always wins.
 
 When no later packet start is present, the timeout moves E to one past the
 highest present cell, and E can then land inside the lost packet, whose last
@@ -872,9 +1078,8 @@ released or dropped, when sources return credit, and when a source's session
 is replaced. ``POOL_BYTES`` can be written at any time. Reservations already
 held are never cut: after a reduction below the bytes held the room is 0 until
 releases bring them under the new size, and an increase is usable within
-three cycles. The bytes of a cell that was dequeued but never arrived stay
-held until the source's next session, because the audit does not reconcile
-bytes yet.
+three cycles. The bytes of a cell that was dequeued but never arrived are
+released by the audit below.
 
 Sessions
 ~~~~~~~~
@@ -919,24 +1124,62 @@ synchronized source that is behind. A flow still marked and behind at the
 next visit, with no grant between them, gets its unchanged ``issued`` count
 queued again, and the repair is counted. The source applies only the
 difference to its own ``received``, so a re-sent count can never add credit.
-The audit does not yet release pool bytes of cells that never arrived.
 
-The repair we plan for those bytes compares cumulative byte counts per
-context on both sides. The source adds to each VOQ-state cell a context
-report in the spare bytes of its last word: a class, the context sequence s
-of the next packet start in that class, and the payload bytes it has
-segmented into the context in this session up to s. It sends a report only
-once its segmenter has applied the session's restart, so both numbers belong
-to the session in the header. Reorder counts, per context, the payload bytes
-of every cell whose pool bytes it has already released (released with its
-packet, dropped at a timeout or skipped late). The scheduler keeps the
-latest report per context, ignores one whose s is not between E and E + W
-when it arrives, and when E reaches exactly s it releases sent minus seen
-minus what it has already released for that context, if that lies between 1
-and W x 240 bytes, and adds it to the released amount. If E jumps past s the
-report is dropped and the next one used. The repair needs the report field
-at the source, the count in reorder and the table of 512 reports here, and
-none of the three is built yet.
+Pool bytes of cells that never arrived are repaired by comparing cumulative
+byte counts per context on both sides, in three parts.
+
+The source (``aln_voq_report``) counts, per context, the cells and payload
+bytes its segmenter numbered in the adopted session, from the segmenter's
+packet reports. Each VOQ-state cell carries one context's pair in the spare
+bytes of its last word, the classes of a destination in turn. The table is a
+RAM with a copy for the cell builder, so the packet reports and the cell
+reads never meet on one port. A context reports nothing after an adoption
+until its first packet of the new session is counted, so a report never pairs
+counts of two sessions.
+
+Reorder (``aln_rob_seen``) keeps two counts per context in flops: *seen*,
+the bytes of every pool release and drop of the context (released packets,
+timeout drops and skipped tails), and *pending*, the bytes of accepted cells
+less seen. It answers every window report and every query of the scheduler
+with seen and whether pending is zero or below. The counts start again when
+the source's generation moves on. A release of the old generation that
+reaches the pool after the change lands in the new one and takes pending
+below zero, which only makes the scheduler release less.
+
+The scheduler (``aln_csched_audit``) keeps a row per context in one RAM: the
+latest report, E, the bytes it has released for the context and the time the
+reported start first arrived. Reports and reorder's answers share one
+three-stage read-modify-write pipeline, answers first, with the writes of the
+two ops ahead forwarded. Reports wait in a queue of four and are dropped when
+it is full, which costs only time. When E reaches the reported start s, the
+scheduler releases sent less seen less what it has released, up to W x 240
+bytes at once, and leaves the rest to the next decision. A difference of 2^23
+or more counts as negative and releases nothing. A report that arrives with s
+already equal to E sends a query to reorder, and the answer decides the same
+way.
+
+Every row and every op in the pipeline carries the generation of its source,
+a 2-bit count that moves at each session step. An op whose generation is no
+longer the source's is not written and decides nothing, and a row of an older
+generation reads as empty. Reports come only from cells applied with the
+source synchronized, so the report in a cell that opens or synchronizes a
+session never reaches the audit. We keep the size of a release bounded by W
+cells because one decision can follow a long run of losses, and the
+generation, not the size, keeps out counts of another session.
+
+We changed the plan in two places. The plan compared at the window report
+alone, but the release engine sends the update that moves E before the pool
+hears the packet's bytes, and under egress backpressure the gap has no
+bound. So reorder also counts pending bytes, and the audit releases only
+when nothing accepted is still waiting. Cells at or beyond s cannot be in
+seen while E is at s, but while they wait they hold the release back too, so
+a release needs a moment in which the context is empty. The second change covers the last cells of a context that never arrive. A
+timeout that finds no later packet leaves E on the first lost cell, so E
+never reaches the source's last start. A start that E stays below, unchanged,
+for a whole ``REORDER_TIMEOUT`` after it was first reported is treated as
+reached, since every cell before it left the source before the report and
+the reorder timeout is set above the cell age limit, the rescue and a round
+trip of the fabric. A repeated report of that start then sends the query.
 
 Reachability
 ~~~~~~~~~~~~
@@ -1027,7 +1270,7 @@ is registered before it is used.
      - Charge lane read-modify-write, second copy read by the decision
        pipeline
    * - VOQ state table
-     - 8,192 x 111 bits
+     - 8,192 x 135 bits
      - Decision pipeline read-modify-write
    * - VOQ dequeue copy
      - 8,192 x 43 bits
@@ -1063,12 +1306,17 @@ Rules at full load
 ------------------
 
 The first build stalled once every peer sent toward us, and three rules came
-out of it. Every unit keeps them.
+out of it. A fourth came with the burst of small cells. Every unit keeps
+them.
 
 * The egress merge never holds a link. The head of every receive buffer is
   taken within the bound given under Merge, whatever the state of a source, a
   context or a control consumer. An overrun on a clean link is a design fault,
   not a retry case.
+* Link flow control is lossless. Each receiver's FIFO covers the XOFF round
+  trip at F = 100 plus the cell in assembly, so a peer that honours XOFF never
+  overruns it, whatever the cell size and however long the merge holds the
+  link. The merge's service bound then sets latency, not correctness.
 * A session open or close costs a few cycles. Old per-source state reads as
   empty at once (a generation in ``aln_rob``, valid bits in ``aln_csched``),
   and the old session's buffer cells go back to the free lists in the
@@ -1159,12 +1407,69 @@ two cells and the second carries a single byte. That is why control cells have
 a lane of their own.
 
 The kill-link target allows 1,275 cycles for every context to deliver in
-order again. Counting from the kill, alignment loss takes about 350 cycles,
-the rescue readout up to 64, queueing on the new links about 50, transmission
-and the fabric F + 30, and the release about 20. At F = 100 that is about 600
-cycles, in both directions, because the FE re-sprays onto its other link to
-us. A run at a 2.6 us round trip must still show no loss or duplicate, and
-its throughput is reported.
+order again after any disruption. The interface specification's recovery
+budget (Fabric and test conditions) bounds each term of the longest wait by a
+timer or a rule. At the defaults and F = 100:
+
+.. list-table:: Recovery
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Term
+     - Kill
+     - Error burst
+     - Enforced by
+   * - Ingress
+     - 0
+     - 56
+     - segmenter and spray
+   * - Detection
+     - 389
+     - 509
+     - ``ALIGN_LOSS``, hold limit
+   * - Leaving the link
+     - 32
+     - 32
+     - fixed wait in FAILED and copies
+   * - Reader behind one other link
+     - 68
+     - 68
+     - round-robin reader
+   * - Read-out
+     - 68
+     - 4
+     - one cell a cycle
+   * - Re-spray queueing
+     - 108
+     - 108
+     - unsent limit of 256 bytes
+   * - Transit
+     - 157
+     - 157
+     - F + 57
+   * - Merge wait
+     - 270
+     - 270
+     - head bounds of the merge
+   * - Reorder release
+     - 60
+     - 60
+     - two cells a cycle
+   * - Sum
+     - 1,152
+     - 1,264
+     -
+
+The merge wait is the merge's own stated bound (243 cycles at the head, three
+cells ahead at 9 cycles each), so a change to the merge moves the sum only
+by what it moves that bound. The sum is not closed yet: the merge gives no
+per-cell bound when more than two links hold two cells, nothing orders the
+release of held packets against those that became ready meanwhile, a
+rescued cell corrupted on its new path costs a Nak round, and an FE sends
+into a dark link at full rate until its alignment loss, so its rescue after a
+kill can take about 1,400 cycles to leave on its one remaining link to us.
+The interface specification lists these with the budget. A run at a 2.6 us round trip must still show
+no loss or duplicate, and its throughput is reported.
 
 Timing
 ------

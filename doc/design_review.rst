@@ -591,14 +591,20 @@ against the requirements and the plan only.
      - High, over-grant
      - The scheduler keeps the bytes it has already released per context and
        releases only sent minus seen minus that amount.
-     - Open. The plan carries the fix, and the pool-byte audit is not built.
+     - Fixed. ``csched_audit_repeat`` reports one loss ten times with E
+       meeting the start each time and sees one release,
+       ``csched_audit_single`` and ``csched_audit_idle_tail`` repeat the
+       report after the release, ``csched_audit_reports`` repeats reports at
+       random.
    * - R5-8
      - Cells skipped as late tails release their bytes but were not in the
        reorder count, so their bytes would leave the pool twice.
      - Medium, over-grant
      - The reorder count covers every cell whose bytes the pool already
        released: released, dropped at a timeout and skipped.
-     - Open. In the plan, not built.
+     - Fixed. ``aln_rob_seen`` counts every pool release and drop of the
+       context. ``csched_audit_late_tail`` skips a late cell after a timeout
+       and releases only the cell that never came.
    * - R5-9
      - A report sent right after a session adoption can pair the old
        context's sequence with the old byte count, and the new session's
@@ -606,7 +612,13 @@ against the requirements and the plan only.
      - Medium, over-grant
      - A report is sent only once the segmenter has applied the restart, and
        one whose sequence is outside E to E + W on arrival is ignored.
-     - Open. In the plan, not built.
+     - Fixed. A context reports nothing after an adoption until its first
+       packet of the new session is counted, which every VOQ test checks on
+       every VOQ-state cell (``voq_session``, ``voq_adopt_inflight``).
+       ``csched_audit_session`` sends old counts in new-session cells and a
+       report queued across the opening, ``csched_audit_session_traffic``
+       opens sessions of one source while another's window reports stream,
+       ``csched_audit_range`` reports behind E and beyond E + W.
    * - R5-10
      - Lanes keyed by card number modulo 4 put sixteen busy sources of
        cards 0, 4, ..., 60 into one lane, which again sees about 1.9 entries
@@ -721,9 +733,16 @@ against the requirements and the plan only.
        in cycle 3, link 9 in cycle 4 and is popped in cycle 5, against the
        stated 3. At most three four-word cells are held, so nothing overruns.
      - Low, wrong bound
-     - Count the override and one bank operation in the stated bound, or let
-       the override yield lane 1 while a second-bit link of its bank waits.
-     - Open. No test checks the bound under the override.
+     - The stated bound counts the override, a bank operation in every second
+       cycle and the other second-bit link taken once by the rotation and
+       once as the link in turn. It is 9 cycles from the head's first offer
+       with the bit to its pop.
+     - Fixed in the specification (Link heads). The assertion
+       ``second_head_taken_in_bound`` checks it in every run.
+       ``rob_merge_bound`` builds the case with the merge alone (two
+       second-bit links and six single cells in one bank busy every second
+       cycle, the link in turn going first) and measures 7 cycles, which the
+       earlier bound of 3 did not allow.
    * - R5-23
      - The rule that a link never overruns while its head is popped within
        three arrival times does not hold for a run of waits. With four-word
@@ -732,11 +751,15 @@ against the requirements and the plan only.
        20 with four cells held. The 13 cycles stated also uses the average
        spacing of 4.35 cycles.
      - Low, wrong rule for verification
-     - State a rate instead. From the cycle a link holds two cells its head is
-       popped within 12 cycles, and then at least once per arrival time of
-       its cells (4 cycles for four-word cells). The merge meets this while no
-       more than two links have the second bit.
-     - Open. In the specification, not yet changed.
+     - State a rate instead, one the merge meets whatever the bank operations.
+       While no more than two links have the second bit, each head with the
+       bit is popped within 9 cycles of its first offer with it, so such a
+       link is popped at least once in every 10 cycles. The rate of four-word
+       cells (one every 4 cycles) is not promised, because a bank busy in
+       every second cycle takes only one cell in two cycles for both links.
+     - Fixed in the specification (Link heads). ``rob_merge_bound`` checks
+       the gap between consecutive pops of a link that keeps the second bit
+       and measures at most 8 cycles against the 10 allowed.
    * - R5-24
      - The final spray stage now reads full as registered in the cycle before,
        and the plan says only that it corrects occupancy for its own writes.
@@ -761,9 +784,11 @@ against the requirements and the plan only.
      - For one ``ERR_WINDOW`` after any counted failure the error-rate check
        acts on a quarter of ``ERR_THRESHOLD``, rounded up. Retrain or failure
        follows the existing rule.
-     - Added after this review and not reviewed. In the specification
-       (Error-rate retrain) and in ``aln_lmgr_errors``. Covered by
-       ``sim_link_err_burst`` and ``link_tb_error_fail``.
+     - Replaced. The hold limit and copies bound the wait of the cells of a
+       link that comes back into a burst, whatever the error count, and the
+       quarter-threshold rule is gone (see Review of the recovery budget,
+       where its removal was checked, and RB-15). ``link_tb_error_fail``
+       checks the full threshold after a failure.
 
 Review of the timing changes
 ----------------------------
@@ -860,8 +885,8 @@ status says what was built and which test covers it.
        timeout would set E of the new session to the old E (say 3,071), and
        every cell of the new session would then be dropped as a duplicate.
      - Low, context dead until the next session
-     - No change to the design, and the dispatch stayed at two cycles
-       because the longer one moved the error-burst recovery past its target.
+     - No change to the design. The dispatch is now three cycles ahead, as
+       drafted then (see the review of the pipelined reorder unit below).
        The renew at B1 moves the word's version on
        and stamps the source's current generation. Timeouts and skips apply
        only at their own version and release updates only in their own
@@ -874,3 +899,596 @@ status says what was built and which test covers it.
        session starts at sequence 0 and that the E report of a timeout in the
        old session leaves by t + 2, which it does at the latest offset. Tail
        skips and release updates are not raced by a test.
+
+Review of the recovery budget
+-----------------------------
+
+The recovery budget, the hold limit with its copies and the unsent limit of
+the spray view were written into the plan first and reviewed on paper
+against the requirements and the changed plan only. Rows RB-1 to RB-14 are
+that review's findings. Row RB-15 is a change made after it, from the
+top-level runs, and it has not been reviewed on paper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status and test
+   * - RB-1
+     - Link 2e is killed at 95% load. FE e sends into the dark link at the
+       full rate until its alignment loss at 322 (389 for one dark
+       direction), and its rescue of about 500 cycles of traffic leaves one
+       cell after another on link 2e+1, so the last rescued cell is
+       delivered about 1,415 cycles after the kill. A capacity shortfall of
+       FE e toward us would add an unbounded queue.
+     - High, target missed on paper
+     - The FE's admission is stated: cells from the peers enter the FE with
+       the fewest queued cells, so an FE with one link left receives less.
+       The dark-link exposure is stated in the budget as not covered. A
+       faster dark-link rule, or an FE that stops sending on a link whose
+       Acks are late, would close it.
+     - Open. In the specification (Fabric and test conditions, Recovery
+       budget). ``sim_link_kill_series`` and the kill sweep measure it.
+   * - RB-2
+     - Only link 0 reaches card D. Its hold limit starts a copy, the link
+       shows full, the first copied cell finds no usable link, the reader
+       stalls and the link never sends again until its cell age limit.
+     - High, hang then loss
+     - A copy is optional. It ends at the next unread cell when the spray
+       has taken none of its cells for 16 cycles, the mark stays at that
+       cell, and a copy ends when its last cell has been read, not taken.
+       The next hold-limit copy then waits one more hold limit, so the link
+       sends most of the time.
+     - Built in ``aln_lmgr_rescue`` and ``aln_ltx_hold``.
+       ``link_tb_hold_copy`` strands a copy with a spray that takes nothing
+       and checks that it ends early and hands back at most three cells.
+   * - RB-3
+     - Packets of 9,216 bytes at 95% load, a kill at 0. About 392 beats of
+       held packets and the packets that became ready meanwhile share the
+       egress stream, so the worst held packet is delivered about 1,415
+       cycles after the kill.
+     - High, term missing
+     - The egress backlog is listed in the budget as not covered. It needs a
+       release order that serves the longest-held contexts first, which is
+       the reorder unit's.
+     - Open, with the reorder unit.
+   * - RB-4
+     - At 95% load of 241-byte packets a rescue would get about 40 bytes a
+       cycle if the data lanes picked their links first, so a read-out of 64
+       cells would take 250 to 400 cycles.
+     - Medium, bound not stated
+     - The third lane already picks first in every cycle. The specification
+       now says so (Spraying).
+     - Fixed in the specification. The kill runs measure the read-out at
+       95% load.
+   * - RB-5
+     - After a kill many links hold two cells at once, and the merge states
+       a per-cell bound only while no more than two have ``second`` set. By
+       the written bounds a cell fourth in its buffer can wait 972 cycles.
+     - Medium, term without a bound
+     - The budget states the condition of its 270-cycle term and lists the
+       case as not covered. A bound for any number of such links is the
+       merge's.
+     - Open, with the reorder unit.
+   * - RB-6
+     - The re-spray term left out the unit in progress on the new link and
+       the control words, the transit term the FE's unit in progress, and a
+       rescued cell corrupted on its new path costs a Nak round of about
+       156 cycles.
+     - Medium, sum too low
+     - "Not yet sent" is defined (from the write to the first word). The
+       unit in progress (17), control words (4) and the FE's unit in
+       progress (17) are terms now, and the Nak round is listed as not
+       covered.
+     - Fixed in the specification, except the error on the rescue path.
+   * - RB-7
+     - A packet ordered after a burst starts waits from its first beat, and
+       its last cell reaches the ring 36 beats and a pipeline later. In an
+       XOFF hold the spray writes to the held link until the flow word
+       arrives, 67 cycles after the FE asked for it.
+     - Medium, sum too low
+     - An ingress term of 56 cycles for the burst, and the 67 cycles of
+       notice for an XOFF hold. The burst column is 1,264 cycles, 11 below
+       the target, so the budget no longer shows a margin there.
+     - Fixed in the specification. The margin is an open weakness.
+   * - RB-8
+     - A clean Ack takes 348 cycles and a copy can start at 482, so the
+       margin is 134, not 137, and 31 at the largest F. In the 2.6 us run a
+       cell that waits more than 68 cycles in a clean ring is copied.
+     - Low, wrong figures
+     - Figures corrected, and the copies of the 2.6 us run are stated.
+     - Fixed in the specification.
+   * - RB-9
+     - The reader order was stated as round-robin in the budget and as not
+       specified among the requests that meet.
+     - Low, inconsistent
+     - Round-robin over the links, at most 64 cells for one link in a turn,
+       in both places.
+     - Fixed in the specification.
+   * - RB-10
+     - A failure or retrain between a copy's start and its first read left
+       open whether the copy becomes the rescue and whether a second wait
+       follows.
+     - Low, ambiguous
+     - A failure or retrain at any stage joins the copy without a second
+       wait.
+     - Fixed in the specification, built so in ``aln_lmgr_link`` (the wait
+       runs on while the link copies or is FAILED) and asserted in
+       ``aln_lmgr_rescue`` (``link_keeps_request``).
+   * - RB-11
+     - A copied cell with an uncorrectable error counted once or twice
+       depending on whether an Ack freed it before it was sent again.
+     - Low, counts not predictable
+     - Both counts and when each occurs are stated.
+     - Fixed in the specification. No test injects an error into a copied
+       cell.
+   * - RB-12
+     - Seventeen links cannot carry 95% of 241-byte packets, an FE with no
+       link left to us had no place for its copies, and "ahead of every cell
+       that link has not started" conflicted with the transmit order.
+     - Low, conditions missing
+     - The seven killed links sit on seven FEs. An FE whose other link is
+       not UP drops its copies and keeps its rescued cells in its queue, and
+       copies go ahead of every new cell. The run uses the default packet
+       mix, not 241-byte packets.
+     - Fixed in the specification.
+   * - RB-13
+     - Packets ordered in the last third of a 3,000-cycle burst are never
+       charged.
+     - Low, measurement gap
+     - None. The disruption list and the charging rule stay as the
+       specification has them. The budget says that later packets are
+       bounded by the same terms but not charged.
+     - Stated in the specification.
+   * - RB-14
+     - With the defaults a second failure before any decay step already
+       suppresses the link.
+     - Low, wrong sentence
+     - "By its third failure at the latest".
+     - Fixed in the specification.
+   * - RB-15
+     - Without the quarter-threshold rule, seeds 2108 and 2206 of the error
+       burst lost alignment before their first error-rate retrain and came
+       back into the burst, and the FE end joined no retrain at all.
+     - Medium, expected retrain missing
+     - For one ``ERR_WINDOW`` after a failure a held cell retrains the link
+       instead of only copying. The rule replaces the quarter threshold with
+       the hold limit of the budget.
+     - Built in ``aln_lmgr_link`` and ``aln_lmgr_errors``. Not reviewed on
+       paper. Covered by ``sim_link_err_burst`` and its seeds.
+
+Review of the lossless link flow control
+----------------------------------------
+
+The receive buffer of every link grew a FIFO of 256 words behind the four
+held cells, with XOFF raised from the FIFO's level, so that a peer that
+honours XOFF never overruns a receiver. The changed plan was reviewed on
+paper against the requirements and the plan only. The status says what was
+built and which test covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - LF-1
+     - The link goes dark after the sixth word of a 16-word cell that is
+       being written to the FIFO. The cell never gets a verdict, so as
+       drafted it would never be taken back. After the failure and a fresh
+       bring-up the next cell lands behind its six words, and the read side
+       moves six old and ten new words out as one cell.
+     - High, corrupted cell and a link out of frame
+     - A cell still arriving when the receiver stops parsing (on entry to
+       DOWN) is taken back like a failed verdict, with the write pointer at
+       the end of the last accepted cell. Every other exit from UP lets the
+       cell end on the wire, and a cell that ends outside UP fails its
+       verdict.
+     - Built in ``aln_lrx_fifo``. ``link_tb_xoff_f100`` and
+       ``link_tb_xoff_f157`` darken the link in mid-cell during a hold, let
+       it fail and come back, and require every cell once and in order.
+   * - LF-2
+     - (a) A waiting cell's last word is still on its way from the RAM when
+       the first word of the next cell arrives, with three cells held and
+       the read pointer caught up, so the new cell would be assembled on top
+       of it. (b) If a verdict came a cycle after the last word, the next
+       cell's first word could reach the fifth slot or the FIFO before a
+       failed cell was taken back, and the rollback would drop it.
+     - High, an accepted cell lost and the FIFO out of frame
+     - A move still in flight counts as a FIFO that is not empty, so a new
+       cell then goes through the FIFO. The verdict is given in the cycle the
+       cell's last word is written, which the specification now states, so
+       the next cell's words always come after the rollback.
+     - Built in ``aln_lrx_buf`` and ``aln_lrx_fifo``, with assertions that
+       the wire and the FIFO never write the fifth slot together and that no
+       cell is counted in with four held. ``link_tb_xoff_f100`` runs a merge
+       that pops one cycle in twenty, which moves cells into the slot
+       continually.
+   * - LF-3
+     - One XOFF word is lost on the wire while the merge holds the head at
+       F = 100. The next copy is the refresh, up to 256 cycles later, and the
+       peer brings about 340 words against 209 of room. An XOFF that was
+       still queued in our transmitter when the link left UP leaves the peer
+       at XON after the next entry to UP, and it then sends into a FIFO above
+       the level for a round trip.
+     - Medium, overrun with a peer that honours XOFF
+     - While XOFF holds, the state is repeated every 24 cycles. One lost XOFF
+       word then needs 0.92 x (169.7 + 53.1) + 47 = 252 of the 256 words at
+       F = 100. No fix for an XOFF that had not left when the link left UP:
+       taking the peer as XOFF after every training exchange would delay
+       one direction by a round trip on every retrain, and it needs every
+       peer to send its flow state right after its ``LmConfirm``. The case
+       is written into the specification as an overrun cause, and it costs a
+       replay, never a cell.
+     - Built in ``aln_lrx_seq``. ``link_tb_xoff_f100`` loses the first XOFF
+       word of three holds and requires no overrun. The XOFF queued at the
+       exit from UP is not tested.
+   * - LF-4
+     - The ports allow strobes and valids at about 92% in any pattern. With
+       the receive valid high in every cycle of the round trip, F = 160
+       needs 274 words. The sender's "no cell starts later than 16 cycles
+       after XOFF" cannot be kept for a cell already in its output pipeline.
+     - Medium, stated coverage wrong
+     - The fabric element's part now counts the 3 words of its output
+       pipeline (F + 69.7 cycles in all), and the sender rule says that the
+       XOFF word stops the start of cells within 16 cycles and that a cell
+       started by then may follow behind 3 words. The specification gives the
+       coverage at 92% (F up to 157) and at one word a cycle (F up to 139,
+       217 words at F = 100).
+     - In the specification. The link tests run random strobes at 92%. A
+       receive valid held high through a whole round trip is not tested.
+   * - LF-5
+     - The run at a 2.6 us round trip (F = 553) is far outside the FIFO's
+       cover, yet the plan did not say whether its overruns fail it.
+     - Low, ambiguity
+     - Lossless flow control is required for F up to 157. A run beyond it
+       counts overrun Naks apart and does not fail on them.
+     - In the specification (Timers and defaults).
+
+Review of the pipelined reorder unit
+------------------------------------
+
+The reorder unit was pipelined so that it meets 425 MHz as a whole: the merge
+registers the dispatcher's bank blocks, the dispatcher decides three cycles
+ahead, the timeout sweep compares stamps a stage before it judges, buffer read
+data is registered before its decode, and slot pointers are written a cycle
+after the accept. The merge's head bounds were restated at the same time.
+The changed plan was reviewed on paper against the requirements and the plan
+only, and nothing was run for the review. The test or run column names what
+was run afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 29 9 25 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+     - Status
+   * - R7-1
+     - Links L and M bring four-word cells of two contexts in bank 1, which
+       is busy in every second cycle. With a pop of each only every 9 to 10
+       cycles, L's sixth cell completes while four are held, so a clean link
+       overruns and replays, at the cost of a round trip.
+     - Medium, replays on a clean link
+     - The picks are the same as before the change, so the case exists on
+       the earlier design too, whose stated 3 cycles hid it. The bounds are
+       now the true worst case, and the plan says that two such links get
+       about one pop in five cycles each. A lossless hold then needs the
+       receiver's buffer to cover the XOFF round trip. Holding the bank's
+       operations back for such links was not taken, because every bank's
+       release updates share one queue.
+     - ``rob_merge_bound`` drives the merge alone through the case and
+       measures second-bit waits of 7 cycles and gaps of 8 between pops. No
+       overrun test was run, because the receiver is not part of this change.
+     - Open. The receiver's buffer and its text in the specification
+       (Receiver) belong to the receiver change.
+   * - R7-2
+     - The plan dropped its own record that a dispatch one cycle longer had
+       moved the error-burst recovery past its target, and gave no reason.
+     - Medium, recovery target
+     - The top-level link runs were repeated on the pipelined unit. The
+       error-burst run misses as before, now by more: link 15 retrains at the
+       fabric end at 21,811 instead of 21,203 and fails twice (22,053 and
+       22,409) instead of once, and its held cells wait until the rescue.
+       The kill runs move by hundreds of cycles in both directions although
+       the egress path is only a few cycles longer. The earlier observation
+       was therefore right, and its mechanism is the link's state in the
+       burst, not the merge. The plan now says so and gives the egress
+       latencies that changed.
+     - ``sim_link_err_burst`` 1,900 cycles before, 2,641 after (known
+       issue). Longest waits of ``sim_link_kill_both``, ``_in``, ``_out``,
+       ``_replay`` and ``_series`` 767, 1,061, 613, 498 and 1,260 cycles
+       before, 1,005, 783, 628, 901 and 1,160 after. ``sim_ingress_95`` 375
+       both times. No overrun or clean-link Nak in any run.
+     - Open. The recovery sum belongs to the link manager's budget, which
+       takes the merge's bounds as one term.
+   * - R7-3
+     - Every bank has 3 free cells and the merge takes one data cell every
+       five cycles, while the bounds were said to hold whenever the buffer
+       has room, so a checker written from the text fires.
+     - Low, wrong condition
+     - Both bounds now hold while some bank has five or more free cells
+       throughout the wait, and neither holds otherwise.
+     - The assertions in ``aln_rob_merge`` count only while lane 0 is open.
+     - Fixed in the specification (Link heads).
+   * - R7-4
+     - The worked worst case needed a link in turn with the second bit to go
+       ahead of the rotation, which the plan did not state, and as written
+       it gave 8 cycles, not 9.
+     - Low, model differs from the RTL
+     - The rule is stated (it is how the merge was built), and the worked
+       run starts with a busy cycle and ends with the pop in cycle 9.
+     - ``rob_merge_bound`` and the assertion ``second_head_taken_in_bound``.
+     - Fixed in the specification (Link heads) and the plan (Merge).
+   * - R7-5
+     - A cell accepted in the cycle of its context's stamp read, or between
+       a probe and its timeout, could lose its packet if the cancel windows
+       were shorter than the plan implies.
+     - Low, packet lost if built as read
+     - No change. The timer restarts at the owner stage in the cycle that
+       marks the context as holding cells, so an empty context is never
+       probed. A restart from the stamp read to the probe cancels it, and one
+       after the probe disarms it. Every insert, release, timeout, skip and
+       renew moves the version, and timeouts apply only at their own.
+     - Assertion ``probe_not_touched`` in ``aln_rob_timeout``.
+       ``rob_reorder`` races timeouts against late cells (timeout race
+       phase).
+     - Fixed in the plan (Timeouts).
+   * - R7-6
+     - The stages B1 and B2 were not placed, so the margin between the
+       pointer write at B2 and its first read could not be checked.
+     - Low, unverifiable margin
+     - A stage table of an insert from the pick to the release register is
+       in the plan. The first pointer read of a whole packet comes four
+       cycles after its write, and that of a drop job three cycles after the
+       write of the last cell it can drop.
+     - Assertion ``pointer_read_after_write`` in ``aln_rob_window`` runs in
+       every reorder and top-level test.
+     - Fixed in the plan (Reorder).
+   * - R7-7
+     - An error cell that ends a packet cut by a session change could
+       overtake the cells read before it if it skipped the new register.
+     - Low, broken packet at reassembly
+     - No change. The cut entry passes the reading and decoding stages of
+       the release engine like a read.
+     - ``rob_reorder`` (session flush with packets under way).
+     - Fixed in the plan (Buffer).
+   * - R7-8
+     - The receive buffer depth was stated as four cells held in one place
+       and as two buffers in the table of what passes between units.
+     - Low, inconsistent text
+     - The unit table now states only what the merge sees, the oldest cell
+       and the second bit.
+     - None needed.
+     - Fixed in the plan (What passes between units).
+
+Changes for small packets
+-------------------------
+
+Two changes to the VOQ unit came from the small-packet runs. They were built
+and tested first and reviewed on paper afterwards, against the requirements
+and the changed plan only. Rows SP-1 and SP-2 are the changes, rows SR-1 to
+SR-5 that review's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - SP-1
+     - 128-byte packets. A VOQ asks for 256 bytes and is granted one
+       quantum. By the time the credit is applied the VOQ holds 640 bytes,
+       so its need is 128 bytes, still one quantum, and no entry goes out.
+       The destination counts the quantum as in flight against a need of
+       one quantum and grants nothing until the refresh sweep, up to 65,536
+       cycles later.
+     - High, throughput and latency
+     - A change of ``received`` queues a VOQ-state entry (VOQ-state
+       entries). The state row keeps the received count of the last
+       decision.
+     - Built in ``aln_voq_table``. Not reviewed on paper. ``sim_size_128``
+       traces the case with ``--trace-voq 4,13,5``.
+   * - SP-2
+     - Sweep decisions at the default step of 8 cycles while changed VOQs
+       wait. The picker's group turn was paused in the cycle of each sweep
+       decision, so the pick two cycles later was lost as well, and a sweep
+       cost two of every eight decisions.
+     - Medium, decision rate
+     - The group turn is paused two cycles ahead of a sweep decision, in the
+       sweep's cycle parity, and a pick that still meets a sweep decision is
+       skipped.
+     - Built in ``aln_voq_table`` and ``aln_voq_dirty``. Not reviewed on
+       paper. ``voq_refresh_share`` (sweep step 1) and ``voq_table_rate``
+       pass.
+   * - SR-1
+     - 64-byte packets at 95% spread over 63 destinations. Every packet finds
+       its VOQ empty and costs three to four entries (depth report, the
+       grant's ``received``, the closing report and the return), so a
+       destination is offered about 2.85 entries a cycle, 0.71 a lane,
+       against the third of a lane that the plan states.
+     - Medium, stated rate wrong
+     - State the bound per packet and re-measure the lane load. Four lanes
+       still cover it.
+     - Open. The specification still gives the earlier figure.
+   * - SR-2
+     - The control lane of the egress merge is stated to carry VOQ-state,
+       credit and reachability cells of 0.98, 0.58 and 0.012 cells a cycle,
+       1.57 in all, on one lane. With the added entries about 1.1 cells a
+       cycle arrive at small packets.
+     - Medium, VOQ-state cells dropped at the merge
+     - Restate the route table with sustained rates and bound the peers'
+       cell rate, or widen the lane. Say what a dropped VOQ-state cell
+       triggers.
+     - Open. ``sim_size_128`` and ``sim_size_241`` drop 6 and 4 VOQ-state
+       cells.
+   * - SR-3
+     - A sweep decision reads a VOQ whose pick follows in the next cycle, and
+       a credit entry lands between them, so two entries with one stamp go
+       out and the second is dropped as stale. Nothing triggers again until
+       the refresh sweep.
+     - Low, stall if built as the plan reads
+     - State that a sweep never takes a VOQ that is in the pipeline and that
+       the picker excludes the sweep's VOQ from its read cycle on.
+     - Open. Not checked against the RTL.
+   * - SR-4
+     - Entries decided before a session adoption can leave in the first cell
+       of the new session and carry old stamps and counts into the cleared
+       flow, which then drops every new entry as older.
+     - Low, hang if built as the plan reads
+     - Drop the packed entries at an adoption, or tag entries with their
+       epoch.
+     - Open. ``sim_reset`` and ``sim_reset_4src`` pass, and no test places
+       an adoption between a decision and its cell.
+   * - SR-5
+     - The specification listed the pool-byte audit as not built in one
+       section and as built in another.
+     - Low, inconsistent text
+     - Remove the stale sentence.
+     - Fixed in the specification.
+
+Review of the pool-byte audit changes
+-------------------------------------
+
+The pool-byte audit changed after its first review (a pending count in
+reorder, the release of an aged start, the report queue). The changed plan
+was reviewed on paper against the requirements and the plan only. Findings
+PA-2, PA-6, PA-9 and PA-11 are fixed. PA-2 is fixed inside the scheduler
+only, and the rest are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - PA-1
+     - At ``REORDER_TIMEOUT`` = 7,488, the least the Timers rule allows at
+       F = 100, a cell rescued onto another link waits up to 243 cycles at
+       the egress merge and is accepted after the aged start of its context
+       has already released its bytes, so they leave the pool twice.
+     - High, over-grant
+     - None yet. The proposed fix lets an aged start move E in reorder, with
+       the release decided on reorder's answer, and adds the merge wait and
+       one Nak retry to the Timers rule. It changes reorder's owner stage
+       and the Timers rule.
+     - Open. The release bound in the specification says it does not cover
+       this case. No test.
+   * - PA-2
+     - A report read in the pipeline just before its source's session opens
+       writes its row back after the opening, and the report of a cell that
+       opens or synchronizes the new session follows the step into the
+       audit. An old start with an old time then ages at once in the new
+       session and releases bytes still on their way.
+     - High, over-grant
+     - Every row and op of the audit carries a 2-bit generation of its
+       source, moved at each session step, and a write or decision whose
+       generation differs is dropped. Reports come only from cells applied
+       with the source synchronized. Queries and answers carry no generation
+       between the units, because the query and answer structs are shared
+       with reorder. Answers are tagged on arrival and ignored for 63 cycles
+       after a step.
+     - Fixed in ``aln_csched_audit`` and ``aln_csched_session``, with
+       assertions. ``csched_audit_sync_report`` puts a report in the
+       synchronizing cell and sees it ignored (it fails on a copy that takes
+       that report). The generation on queries and
+       answers is open, so an answer later than 63 cycles after a step is
+       not covered, and no test hits a report in the pipeline at the exact
+       step.
+   * - PA-3
+     - In a context that keeps receiving, the window report that moves E to
+       s is always sent before the pool hears the bytes, so the decision at
+       E = s always finds a cell waiting. A busy context's lost bytes stay
+       held while it runs.
+     - Medium, pool bytes held
+     - None yet. The proposed fix counts seen and E from one ordered stream
+       of reorder's pool messages, which removes the pending count.
+     - Open. The specification states that a context which never empties
+       keeps its bytes.
+   * - PA-4
+     - At 241-byte packets and 95% load, reorder's answers take about 0.93 of
+       the audit pipeline's cycles, so about six reports in seven are
+       dropped from the queue of four.
+     - Medium, release delayed
+     - None yet. The proposed fix keeps a flag of stored reports and lets
+       other answers pass by, or serves reports first.
+     - Open. Not measured.
+   * - PA-5
+     - The release bound leaves out egress backpressure (a context that
+       cannot empty), reports lost in the queue or on the way, and a report
+       replayed after a Nak or queued behind other sources' cells, each of
+       which adds hundreds of cycles or more.
+     - Medium, stated bound wrong
+     - The bound is kept for an error-free fabric and a free-running egress,
+       and the specification now says what it does not cover.
+     - Open. Stated in the specification (Audit). No test measures the
+       bound.
+   * - PA-6
+     - With W = 64, 70 full cells lost between two decisions give D =
+       16,800 bytes, beyond the limit of 15,360, so nothing is released and
+       the context's audit stays off for the rest of the session.
+     - Medium, pool bytes held
+     - A decision releases min(D, W x 240) and adds that to R, so the next
+       decision releases the rest. D of 2^23 or more is negative and
+       releases nothing.
+     - Fixed in ``aln_csched_audit``, with an assertion that R grows by
+       exactly the release. ``csched_audit_cap`` loses 70 cells at W = 64
+       and sees 15,360 and then 1,440 bytes released.
+       ``csched_audit_session`` now sends its old counts with a negative
+       difference.
+   * - PA-7
+     - A cell shortened by an uncorrectable ECC error leaves pending above
+       zero for good, so the context never gets another release in its
+       session.
+     - Medium, pool bytes held
+     - None yet. The proposed fix counts pending in cells.
+     - Open. Stated in the specification (Audit).
+   * - PA-8
+     - A release of an ended generation counted in the new seen holds back
+       up to that many lost bytes for the whole new session.
+     - Medium, pool bytes held
+     - None yet. The proposed fix tags ``aln_rob_seen``'s updates with the
+       generation of the release job.
+     - Open. Never an over-grant.
+   * - PA-9
+     - An invalid report (``valid`` = 0, every field zero) reads as a class 0
+       report at s = 0, which after a wrap of E can release an arbitrary
+       amount.
+     - Low, over-grant
+     - A report with ``valid`` = 0 is ignored, as the specification now
+       says. The scheduler already took only valid reports.
+     - Fixed. ``csched_audit_invalid`` sends invalid reports at E = s with
+       the lost bytes in them and sees no query and no release.
+   * - PA-10
+     - The update rate of ``aln_rob_seen`` (two accepts, a release, a drop
+       and a query of one context in a cycle) and the cycle that an answer's
+       seen and pending come from are not stated.
+     - Low, ambiguity
+     - None yet. The proposed fix states both and adds an assertion that
+       accepted bytes equal seen plus held bytes.
+     - Open. ``csched_seen_counts`` checks the counts against the
+       testbench's model, but the rule is not in the specification.
+   * - PA-11
+     - The second worked example keeps seen at 1,760 while cells 10 and 11
+       lose 100 bytes between them, which no packet sizes allow, and E stays
+       at 10, so it would be the aged-start case.
+     - Low, specification error
+     - One lost packet of 100 bytes in cell 10 with s = 11, released once
+       s = 11 has aged.
+     - Fixed in the specification (Audit).

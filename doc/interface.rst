@@ -424,7 +424,8 @@ A cell of L words (``len_words``, 4 to 16) is 16L bytes:
 * bytes 0 to 11 are the header,
 * bytes 12 to 12+P-1 are the payload, where P is the header's
   ``payload_bytes``,
-* the bytes after the payload up to byte 16L-5 are zero padding,
+* the bytes after the payload up to byte 16L-5 are zero padding, except in a
+  VOQ-state cell, whose word L-1 bits [95:0] carry its context report,
 * bytes 16L-4 to 16L-1 hold the CRC-32, so word L-1 bits [127:96].
 
 L is always the smallest length that holds the payload,
@@ -618,9 +619,42 @@ A credit cell without entries is 4 words long and one with 52 entries is 16.
    * - entry k
      - word 1 + k
      - ``aln_voq_state_entry_t``, one VOQ toward D
+   * - context report
+     - word L-1 [95:0]
+     - ``aln_context_report_t``, one context of S toward D (see `Context
+       reports`_)
    * - ``payload_bytes``
      - header
      - 4 + 16 x ``num_entries``
+
+The context report sits in padding, after the payload and before the CRC-32,
+in every VOQ-state cell whatever its length. For example a cell of 3 entries
+is 5 words long and carries its report in word 4 bits [95:0].
+
+.. list-table:: Context report (``aln_context_report_t``)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``bytes``
+     - [31:0]
+     - Payload bytes of the context's data cells before ``ctx_seq`` in the
+       cell's session, modulo 2^32
+   * - ``ctx_seq``
+     - [45:32]
+     - Context sequence s of a packet start
+   * - ``tclass``
+     - [50:48]
+     - Class of the context (S to D, ``tclass``)
+   * - ``valid``
+     - [63]
+     - The report holds counts. When clear every other field is zero and
+       the audit ignores the report.
+   * - reserved
+     - [47:46], [62:51], [95:64]
+     - Zero
 
 .. list-table:: VOQ-state entry (``aln_voq_state_entry_t``)
    :header-rows: 1
@@ -849,10 +883,16 @@ the fabric in cycles:
   2,048 cycles, and the new link delivers it within 2F. The defaults give
   7,288 + 2F against the default ``REORDER_TIMEOUT`` of 8,192, so they hold
   for F up to 452.
+* The receive FIFO of 256 words covers the XOFF round trip for F up to 157
+  (see `Receiver`_). This is a fixed size, not a register.
 
 The test conditions (F = 100) fit the defaults. The run at a 2.6 us round
 trip (F = 553) uses ``ACK_LATENCY`` = 600, ``REPLAY_TIMEOUT`` = 1800 and
-``REORDER_TIMEOUT`` = 18432, which obey all three rules.
+``REORDER_TIMEOUT`` = 18432, which obey all three rules. At that latency the
+receive FIFO does not cover the XOFF round trip, so a receiver whose head is
+held for long can overrun there. Lossless flow control is required for F up
+to 157, and a run beyond it counts overrun Naks apart and does not fail on
+them.
 
 Transmit order
 ~~~~~~~~~~~~~~
@@ -911,10 +951,22 @@ The sender keeps NEXT_TRANSMIT_SEQ (NTS, reset 0), ACKD_SEQ (reset 4095), the
   replay from ACKD_SEQ + 1 follows the retrain without counting toward
   REPLAY_NUM.
 * While the peer signals XOFF no cell starts, neither a new one nor a
-  replayed one. A Nak received under XOFF frees the ring and rewinds the send
-  pointer at once, and the replay starts at the first unit boundary after
-  XON. Acks, Naks and flow-control words are not held. On every entry to UP
-  the sender takes the peer as XON.
+  replayed one. The XOFF word stops the start of cells within 16 cycles of
+  its arrival. A cell started by then may still reach the wire later, behind
+  at most 3 words already in the output pipeline. A Nak received under XOFF
+  frees the ring and rewinds the send pointer at once, and the replay starts
+  at the first unit boundary after XON. Acks, Naks and flow-control words are
+  not held.
+* The sender takes the peer's flow-control words in every state in which it
+  parses units and keeps the last state through a retrain or a failure,
+  because the peer's receive buffer keeps its cells through both. After a
+  reset it takes the peer as XOFF until the peer's first flow-control word,
+  which comes right after the peer's ``LmConfirm``. A stale XOFF lasts at
+  most until that word or one ``FLOW_REFRESH`` interval. A stale XON is safe
+  when the peer had sent its latest state before the link left UP, because
+  the peer's buffer only drains while the link is not UP. An XOFF that the
+  peer decided in its last 30 or so cycles in UP may not have left it, and
+  the peer's cells after the next entry to UP can then overrun it.
 * A Nak is handled the same whatever its ``overrun`` bit. The bit only
   decides how the Nak is counted and whether it counts toward the error-rate
   retrain.
@@ -946,7 +998,8 @@ A complete cell gets exactly one verdict:
      - Action
    * - Bad CRC-32
      - Dropped and counted, *Nak cause*
-   * - Good, ``link_seq`` = NRS, four cells held, not malformed or null
+   * - Good, ``link_seq`` = NRS, not malformed or null, and a word of it
+       found the receive FIFO full
      - Dropped and counted as an overrun, *Nak cause*
    * - Good, ``link_seq`` = NRS, malformed or null
      - NRS increments, NAK_SCHEDULED clears, dropped and counted
@@ -969,27 +1022,105 @@ timer reaches ``ACK_LATENCY`` an Ack is sent, so one Ack covers every cell
 accepted since the last Ack or Nak. Sending either word stops the timer, and
 the next accepted cell starts it again.
 
-Each receiver holds up to four complete cells toward the egress merge and
-assembles the next one in a fifth buffer. It signals XOFF to the far
-transmitter while two or more cells are held and XON otherwise, in a flow
-control word sent when the state changes, again every ``FLOW_REFRESH``
-cycles, and at the first chance after the link enters UP (right after its
-``LmConfirm``), because flow-control words are not retried. A head popped in
-the cycle a cell completes frees its buffer for that cell. A cell that
-completes while four cells are held is the overrun above, so an overrun costs
-a replay and never a cell.
+Each receiver holds up to four complete cells toward the egress merge, the
+*held* cells, and assembles the next one in a fifth slot. Behind these slots
+sits a FIFO of 256 words. A cell whose first word arrives while four cells
+are held, while the FIFO holds any word, or while a waiting cell is still on
+its way to the fifth slot, is written to the FIFO. Any other cell is
+assembled directly in the fifth slot, which is then free until that cell
+ends. A cell gets its verdict in the cycle its last word is written. One that
+fails it leaves the FIFO in that cycle, so taking it back never touches a word
+of the next cell. A cell still arriving when the receiver stops parsing (on
+entry to DOWN) is taken back in the same way. The FIFO therefore holds whole
+accepted cells, the *waiting* cells, and at most one cell still arriving.
+Waiting cells move to the fifth slot in arrival order, one word a cycle,
+while fewer than four cells are held. A word that arrives while the FIFO
+holds 256 words is lost, and its cell becomes an overrun if its verdict would
+otherwise have passed it to the egress. With the head never popped, a
+receiver therefore takes four held cells and 256 words of waiting cells
+before it overruns. Malformed and null cells need no room and are taken at
+any fill.
 
-XOFF cannot prevent an overrun. From the cycle the receiver asks for XOFF
-until the far transmitter stops, the flow-control word waits for the unit we
-are sending, travels F/2 cycles to the fabric element, waits there for the
-unit in progress, and the cells already sent travel F/2 cycles back. At
-F = 100 that is about 135 cycles, 124 words, or eight full cells. Overruns are
-therefore avoided by the merge's service (see `Reorder`_, **Link heads**).
-With four cells held, a link never overruns while its head is popped within
-three arrival times of its cells, which is 13 cycles for four-word cells and
-52 cycles for full cells at 92% strobes. XOFF holds a link only when the merge
-stops taking its head for longer, for example when the reorder buffer has no
-free cell.
+The receiver signals XOFF to the far transmitter once its waiting cells
+hold 32 words or more, and XON again once they hold fewer than 16. The words
+of a cell still arriving do not count toward these levels. The state goes
+out in a flow-control word when it changes, again every ``FLOW_REFRESH``
+cycles, every 24 cycles while it is XOFF, and at the first chance after the
+link enters UP (right after its ``LmConfirm``), because flow-control words are
+not retried. The gap of 16 words between the two levels is the most that one
+accepted cell adds, so a link whose waiting cells sit near a level does not
+change its state with every cell. The repeat of XOFF costs one word in 24 of
+our transmitter while we hold the peer off.
+
+The FIFO covers the XOFF round trip, so a peer that honours XOFF never
+overruns us, whatever the cell size and however long the merge holds the
+head. The round trip runs from the last word of the cell that takes the
+waiting cells to the XOFF level until the last word the far transmitter
+sends before it stops. With F the one-way latency of the fabric and the
+strobes and valids at 92%, its parts are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part
+     - Cycles
+     - At F = 100
+   * - The input register, the level, the XOFF register and the flow
+       request
+     - 4
+     - 4
+   * - Our transmitter: up to 23 words ahead of the flow-control word (3 in
+       its output pipeline, a 16-word cell in progress, the alignment word
+       of a replay, a Nak, an Ack and a periodic alignment word), the word
+       itself, and 3 cycles of pipeline
+     - 24 / 0.92 + 3
+     - 29.1
+   * - To the fabric element
+     - F/2
+     - 50
+   * - At the fabric element: it starts no cell later than 16 cycles after
+       the XOFF word has arrived, and the last cell (16 words) may follow 3
+       words already in its output pipeline
+     - 16 + 19 / 0.92
+     - 36.7
+   * - Back to us
+     - F/2
+     - 50
+   * - Round trip
+     - F + 69.7
+     - 169.7
+
+At 0.92 words a cycle the round trip brings 0.92 x (F + 69.7) words, which
+is 156.2 at F = 100. On top of it come the XOFF level (32 words) and the
+cell in assembly: the accepted cell that reaches the level can take the
+waiting cells from 31 words to 47, because a cell counts only once it is
+whole, so 15 words of it lie above the level. The FIFO needs 32 + 15 + 157 =
+204 words at F = 100, and we round this up to 256 words, a power of two. The
+margin covers two further cases at F = 100:
+
+* one XOFF word lost on the wire. The repeat leaves at most 24 cycles after
+  it and then waits like the first (29.1 cycles), so the FIFO needs
+  0.92 x (169.7 + 53.1) + 47 = 252 words.
+* a receive valid high in every cycle of the round trip, which the "about
+  92%, in any pattern" of the ports allows. The FIFO then needs 169.7 + 47 =
+  217 words.
+
+At the defaults the FIFO covers every F with 0.92 x (F + 69.7) + 47 <= 256,
+that is F up to 157, and F up to 139 when every cycle of the round trip
+brings a word.
+
+An overrun therefore needs a peer that ignores XOFF, a fabric beyond this
+latency, XOFF words lost on the wire beyond the case above, or an XOFF that
+has not left our transmitter when the link leaves UP (see `Sender`_). It
+stays a Nak cause, its Nak carries the ``overrun`` bit, it is counted in
+``OVERRUNS`` apart from the errors, and it costs a replay, never a cell.
+
+The merge's service bound (see `Reorder`_, **Link heads**) does not decide
+whether a link overruns. It sets how long a cell waits in the receiver and
+how often a link is held off. A link whose head the merge takes about as fast
+as its cells arrive seldom writes to the FIFO, and a link that it serves more
+slowly is held off with XOFF at the level above, however long the wait.
 
 Link states
 ~~~~~~~~~~~
@@ -1012,9 +1143,12 @@ Each link has a state machine in ``aln_lmgr`` at both ends.
    * - HANDSHAKE
      - The three-way exchange below
    * - UP
-     - Normal operation. The link is offered to the spray only in this state.
+     - Normal operation. The link is offered to the spray only in this state,
+       and not while a copy of its cells is under way (see `Hold limit and
+       copies`_).
    * - RETRAIN
-     - Alignment and handshake are repeated with ring and sequences kept
+     - Alignment and handshake are repeated with ring and sequences kept, and
+       the waiting cells are copied to other links
    * - FAILED
      - The ring is handed to rescue, then the link goes to DOWN
 
@@ -1091,9 +1225,9 @@ Retrain
 
 A retrain starts in UP for one of three causes, each counted apart:
 
-* a REPLAY_NUM rollover,
-* the error count reaching its limit, ``ERR_THRESHOLD`` or a quarter of it
-  after a recent failure (see `Error-rate retrain`_),
+* a REPLAY_NUM rollover, or a held cell on probation after a failure (see
+  `Error-rate retrain`_), counted together,
+* the error count reaching ``ERR_THRESHOLD`` (see `Error-rate retrain`_),
 * a training word with ``fresh`` = 0 and a ``next_rcv_seq`` in our range. The
   peer has started a retrain and we join it, taking that word as the first
   one heard.
@@ -1102,9 +1236,11 @@ A unit on its way out is finished first, as at every change of state. A
 retrain keeps the ring and every sequence counter, takes a new training id
 and runs the handshake with ``fresh`` = 0, so it completes only if neither end
 is fresh and each end's NRS lies in the other's range ACKD_SEQ + 1 to NTS.
-Entering RETRAIN stops REPLAY_TIMER and clears the peer's XOFF. When the
-retrain completes the link returns to UP and replays from ACKD_SEQ + 1, and
-REPLAY_TIMER starts again when the first cell of that replay leaves. An end
+Entering RETRAIN stops REPLAY_TIMER, keeps the peer's flow-control state
+(see `Sender`_) and starts a copy of the uncopied cells. When the retrain
+completes the link returns to UP and replays from ACKD_SEQ + 1, once its copy
+has been read out, and REPLAY_TIMER starts again when the first cell of that
+replay leaves. An end
 that finds the peer inconsistent fails, comes up fresh, and so fails the
 other end as well. A retrain that does not complete within
 ``HANDSHAKE_TIMEOUT`` fails the link.
@@ -1142,21 +1278,27 @@ never reached and the rule never acts.
 For example, with ``ERR_THRESHOLD`` = 16 and the default window, a link that
 corrupts a fifth of its units retrains at its sixteenth error, comes back UP
 and reaches 16 errors again some 300 cycles later, so it fails. It comes back
-fresh while the errors go on, and the rule below fails it again at its
-fourth error.
+fresh while the errors go on and fails again at its sixteenth error.
 
-A link that comes back after a failure of any cause is watched more closely.
-For ``ERR_WINDOW`` cycles after the failure, the count that retrains or fails
-the link is a quarter of ``ERR_THRESHOLD``, rounded up, instead of
-``ERR_THRESHOLD`` itself. Which of the two happens follows the rule above. A
-failure caused by clearing ``LINK_ENABLE`` does not count, and the time of
-the last failure is kept across the fresh bring-up. The rule is there because
-the far end gives up its cells only when the link fails, and a link that went
-down during an error burst is likely to come back into the same burst and
-hold a new set of cells. For example, with ``ERR_THRESHOLD`` = 16, a link
-that lost alignment in a burst and came back UP retrains at its fourth
-error, and if it reaches four errors again within the window of that
-retrain it fails.
+The error count decides only when a sick link is taken out of service. How
+long its cells wait does not depend on it, because the hold limit copies
+every cell that a link keeps too long, whatever the count (see `Hold limit
+and copies`_). The threshold is therefore the same after a failure as
+before it.
+
+A link that comes back after a failure is on probation for ``ERR_WINDOW``
+cycles from the failure, whatever its cause except a cleared
+``LINK_ENABLE``. The time is kept across the fresh bring-up, and either
+register at 0 ends the probation. On probation, a held cell (the oldest
+uncopied cell past the hold limit, see `Hold limit and copies`_) retrains
+the link in UP instead of only copying, because a link that failed in a
+disturbance and holds a cell again is most likely still in it, and a retrain
+relocks both ends. The retrain is counted in ``RETRAINS_ROLLOVER`` (kind 0
+of ``LINK_RETRAIN``), and it is a retrain for the rule above, so an error
+count that reaches the threshold within ``ERR_WINDOW`` of it fails the link.
+For example, a link that lost alignment in a burst and came back UP into it
+retrains at its first held cell, some 500 cycles later, and fails at the
+next threshold crossing within the window.
 
 Cell age limit
 ~~~~~~~~~~~~~~
@@ -1168,11 +1310,106 @@ cycle counts, including cycles under XOFF. The age is kept in steps of 64
 cycles, so the failure comes between 8 x ``REPLAY_TIMEOUT`` - 64 and
 8 x ``REPLAY_TIMEOUT`` + 128 cycles after the cell was written.
 
+Hold limit and copies
+~~~~~~~~~~~~~~~~~~~~~
+
+A retrain, or a run of replays on a link that corrupts many units, can keep a
+cell on its link for far longer than its context can wait. So a link hands
+copies of its waiting cells to the spray at every retrain, and whenever it
+has held a cell too long. No cell then waits on a link for longer than the
+hold limit before a copy of it is on its way over another link. The link
+keeps its own cells, and its retry goes on as before.
+
+The hold limit is not a register. It is derived from the two link timers:
+
+   HOLD_LIMIT = (``REPLAY_TIMEOUT`` + ``ACK_LATENCY``) / 2 + 64, rounded down
+
+which is 490 cycles at the defaults. The timer rule ``REPLAY_TIMEOUT`` >
+``ACK_LATENCY`` + 2F + 20 (see `Timers and defaults`_) allows F up to
+(``REPLAY_TIMEOUT`` - ``ACK_LATENCY`` - 20) / 2. A clean link acknowledges a
+cell within ``ACK_LATENCY`` + F + 35 cycles of the start of its transmission
+(the cell itself, the trip to the FE, the AckNak timer, the unit in progress
+there and the trip back), which is 348 cycles at F = 100 and
+(``REPLAY_TIMEOUT`` + ``ACK_LATENCY``) / 2 + 25 at that largest F. A copy can
+start 8 cycles before the limit (see below), so the limit leaves 134 cycles
+for the cell's wait in the ring at F = 100, which covers the longest wait
+that the limit of unsent bytes allows (87 cycles, see `Spraying`_), and 31
+cycles at the largest F. In the run at a 2.6 us round trip HOLD_LIMIT is
+1,264 against a clean Ack of 1,188, so a cell that waited more than 68 cycles
+in a clean ring is copied there. Such copies cost bandwidth only. A cell that
+needs one Nak round is acknowledged about 504 cycles after it starts to leave
+at F = 100, so it is usually copied as well, which costs a short pause of
+the link's cells. At a cell error probability of 1e-4 this happens a few
+times per link in 200,000 cycles, so a destination counts some context
+``DUPLICATES`` in a run without any disruption.
+
+Each end keeps a copy mark COPY_SEQ. While a mark is held, the cells
+ACKD_SEQ + 1 to COPY_SEQ - 1 have been copied, and the *uncopied* cells are
+COPY_SEQ to NTS - 1. Without a mark, every cell from ACKD_SEQ + 1 to NTS - 1
+is uncopied. A copy sets the mark to the first cell it did not read, which
+is the NTS at its first read unless it ended early. The mark is dropped once
+ACKD_SEQ reaches or passes COPY_SEQ - 1, and in DOWN.
+
+A copy of the uncopied cells starts:
+
+* on every entry to RETRAIN, whatever its cause,
+* in UP, when the oldest uncopied cell has been in the ring for more than
+  HOLD_LIMIT cycles. Every cycle counts toward the age, including cycles
+  under XOFF. The age is kept in steps of 8 cycles from the cell's write, so
+  the copy starts between HOLD_LIMIT - 8 and HOLD_LIMIT + 16 cycles after
+  the write (482 to 506 at the defaults), and the link shows full to the
+  spray at most 3 cycles later. Within one ``ERR_WINDOW`` after a failure
+  the held cell retrains the link instead (see `Error-rate retrain`_), and
+  the retrain copies.
+
+From the start of a copy until it has been read, the link shows full to the
+spray, so the spray stops choosing it, and the link starts no cell, new or
+replayed, as under XOFF. Every other unit goes out as usual, the link stays
+in its state, and REPLAY_TIMER runs as usual, so a replay that falls due
+meanwhile starts after the copy. Once no cell is being read from the ring
+for transmit and no spray write toward the link can still be in the
+pipeline (32 cycles at least, as in FAILED), the uncopied cells are read from
+the ring one a cycle, in sequence order, and handed to the spray exactly as
+rescued cells are (see `Rescue`_). The copy ends when its last cell has been
+read, whether or not the spray has taken it. The ring keeps every cell. The
+link acknowledges, replays and frees them as before, so a copied cell can
+reach its destination twice, and the destination drops the later arrival as
+a context duplicate.
+
+Copies and rescues share one reader, which serves the links round-robin and
+reads at most 64 cells for one link in a turn. A copy ends early, at the
+next unread cell, when the spray has taken none of its cells for 16 cycles,
+for example because the copying link is the only usable link of their
+destination. A copied cell that the spray still holds then may land on its
+own link again, as a new cell, which only makes another duplicate. After a
+copy that ended early the hold limit starts no copy for one more
+HOLD_LIMIT, so that such a link still sends most of the time. A rescue never
+ends early.
+
+A failure or a retrain at any stage of a copy joins it. The copy goes on
+without a second 32-cycle wait, and once the link has failed it serves as
+the rescue, because the link has taken no write since the copy began. A copy
+started in RETRAIN that has not been read when the retrain completes keeps
+the link full to the spray, and its cells held, in UP until it ends.
+
+A copied cell with an uncorrectable ECC error is dropped from the copy and
+counted in ``RESCUE_ECC_DROPS``. It stays in the ring, and if the
+transmitter sends it later, before an Ack frees it, the same error is
+counted again in ``RING_ECC_UNCORRECTABLE`` and handled as in `Sender`_.
+
+A late arrival comes at most 8 x ``REPLAY_TIMEOUT`` + 2,176 + 2F cycles after
+the first one (see `Timers and defaults`_), 7,488 cycles at F = 100. One
+context releases at most 256 cells per window loop of 2F + 200 cycles, so its
+receive point moves by less than 4,800 sequences in that time, well short of
+the 8,192 at which the reorder rule would stop treating the late arrival as a
+duplicate (see `Reorder`_).
+
 Rescue
 ~~~~~~
 
 When a link fails, it leaves the spray at once. Once no write toward it can
-still be in the spray pipeline, the cells ACKD_SEQ + 1 to NTS - 1 are read from
+still be in the spray pipeline, its uncopied cells (ACKD_SEQ + 1 to NTS - 1
+less those already copied, see `Hold limit and copies`_) are read from
 its ring one a cycle, in sequence order, and handed back to the spray, which
 sends them on other usable links toward the same destination ahead of data
 and control cells. A rescued cell keeps its header and payload and gets a new link
@@ -1250,10 +1487,14 @@ Corner cases
        rewinds. Nothing is sent until XON, then the alignment word and the
        replay. REPLAY_TIMER holds meanwhile.
    * - Link leaves the spray while cells are queued for it
-     - If it failed, every written and unacknowledged cell is rescued, and a
+     - If it failed, every written, unacknowledged and uncopied cell is
+       rescued, and a
        cell the spray was still writing to it is turned back into the rescue
-       input and counted. If it only went XOFF, full or into RETRAIN, its
-       queued cells wait in its ring and leave when it can send again.
+       input and counted. If it went into RETRAIN, its uncopied cells are
+       copied to other links and also stay in its ring. If it only went XOFF
+       or full, its queued cells wait in its ring and leave when it can send
+       again, and they are copied once the oldest of them reaches the hold
+       limit.
    * - Reorder timeout in the same cycle as the late cell
      - The cell is accepted and the timeout is cancelled (see `Reorder`_).
 
@@ -1268,6 +1509,16 @@ one of its links to an adapter it re-sprays its unacknowledged cells toward
 that adapter onto its other link, so one link failure loses nothing in either
 direction. Every FE sends a reachability cell on each of its links every 2,048
 cycles.
+
+The FE end of each of our links follows the link layer of this specification
+with the timer values of the run, the copies of `Hold limit and copies`_
+and the probation of `Error-rate retrain`_ included. An FE writes a cell into
+the ring of one of its links only when that link starts to send it. The
+cells that an FE copies or rescues from one link go out on its other link to
+the same adapter, ahead of every new cell. When that other link is not UP,
+the FE drops the copies and keeps the rescued cells in its queue toward the
+adapter. Cells from the peers enter the FE with the fewest queued cells, so
+an FE that has lost a link toward us receives less.
 
 The testbench fabric has a one-way latency F of 100 cycles by default, counted
 from our transmitter to the destination card's receiver through the FE. Its
@@ -1307,6 +1558,136 @@ misses it.
    * - 16 sources weighted 1 to 4 oversubscribing one 100 Gb/s port four to
        one, 40,000 cycles after a 5,000-cycle warmup
      - Each source within 3% of its weighted share
+
+Recovery budget
+~~~~~~~~~~~~~~~
+
+The longest wait of a context after a disruption is the sum of the terms
+below, taken at the defaults and F = 100. The worst cell is one that sits on
+the disrupted link and holds up the packet at the head of its context. Every
+term but the last two is a bound that a timer or a rule of the link layer
+enforces.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 10 58
+
+   * - Term
+     - Kill
+     - Error burst
+     - Bound and what enforces it
+   * - Ingress
+     - 0
+     - 56
+     - A packet ordered after a burst starts waits from its first beat, and
+       the last cell of a 9,216-byte packet is written 36 beats and about 20
+       cycles of pipeline later. After a kill the detection below counts from
+       the kill, so a later packet waits less.
+   * - Detection
+     - 389
+     - 509
+     - A dark link fails at the end that stops receiving after
+       ``ALIGN_LOSS`` (320 cycles, plus 2 for the registers), and that end's
+       fresh training word fails the other end F/2 + 17 cycles later. On a
+       link that still carries words the hold limit starts a copy at most
+       HOLD_LIMIT + 16 + 3 cycles after the cell was written. A retrain, for
+       any cause, can only start it earlier.
+   * - Leaving the link
+     - 32
+     - 32
+     - A failure or a copy waits 32 cycles, for the unit being sent and the
+       spray pipeline, before the ring is read.
+   * - Reader behind one other link
+     - 68
+     - 68
+     - One reader serves copies and rescues, round-robin over the links, and
+       reads at most 64 cells for one link in a turn. Each further link being
+       read at the same time adds 68 cycles.
+   * - Read-out
+     - 68
+     - 4
+     - One cell a cycle, at most 64 cells, plus 4 cycles of the reader's
+       pipeline, with the third lane picking its link first. A copy or a
+       rescue in a burst comes at most 509 cycles after the write of its
+       oldest uncopied cell, and the spray writes a link at most one cell a
+       cycle, so a cell read k cycles into the read-out was written at least
+       k cycles after the oldest one. Its detection is shorter by as much.
+   * - Re-spray queueing
+     - 108
+     - 108
+     - The spray puts the cell on a link that is not full. That link has at
+       most 256 bytes not yet sent, up to four writes that the spray had
+       decided before it saw the flag can land ahead of the cell (1,280
+       bytes, 87 cycles at 14.7 bytes a cycle), the unit in progress takes up
+       to 17 cycles and alignment and control words about 4.
+   * - Transit at F = 100
+     - 157
+     - 157
+     - F, plus 17 cycles for the cell to leave the sender, 17 for it to be
+       received whole at the FE, 17 for the FE's unit in progress toward the
+       destination and 6 cycles of receiver checks
+   * - Merge wait
+     - 270
+     - 270
+     - The **Link heads** bounds of `Reorder`_: 243 cycles at the head, after
+       at most three cells ahead of it, each popped within 9 cycles while no
+       more than two links have ``second`` set
+   * - Reorder release
+     - 60
+     - 60
+     - Release of up to two cells a cycle (the 39 cells of a 9,216-byte
+       packet in 20 cycles), its pipeline and the 36 beats of the packet
+   * - **Sum**
+     - **1,152**
+     - **1,264**
+     -
+   * - **Margin to 1,275**
+     - **123**
+     - **11**
+     -
+
+The sum leaves out four things, and for these the budget is not yet closed:
+
+* The merge states no per-cell bound while more than two links have
+  ``second`` set, which is likely after a kill, when rescued cells and the
+  FE's cells arrive together. At 243 cycles per cell ahead the merge term
+  would be 972.
+* Packets that were not held keep becoming ready while a held one waits,
+  and the egress stream carries one beat a cycle against about 0.87 at the
+  target load. Release between contexts may go in any order, so no rule
+  bounds the beats released ahead of the held packet once it is ready.
+* A rescued or copied cell corrupted on its new path costs one Nak round,
+  about 156 cycles. At 1e-4 this happens in a few percent of disruptions.
+* The FE sends cells into a dark link at the full link rate until its
+  ``ALIGN_LOSS`` expires, so after a kill its rescue holds up to about 500
+  cycles of traffic, which leaves one after another on its other link. That
+  path can reach about 1,400 cycles at full rate. The cells that the FE
+  holds in a burst are covered by the hold limit: the FE writes a cell into
+  a ring only when it sends it and sends its copies ahead of newer cells, so
+  a copy waits behind older copies for no longer than its own shorter
+  detection, and that path sums to 56 + 526 + 32 + 68 + 4 + 73 + 270 + 60
+  = 1,089 cycles.
+
+The other disruptions fit the same terms:
+
+* A return brings the link back through a fresh handshake, and the spray
+  uses it only in UP. Cells written to it then are covered by the hold limit
+  like any others, so a return costs at most the error-burst column, and
+  nothing on a clean return.
+* In an XOFF hold the spray writes nothing to the held link once the flow
+  word arrives, F/2 + 17 cycles after the FE asked for it, and the cells in
+  its ring keep ageing, because the hold limit counts cycles under XOFF. A
+  hold longer than the limit copies them, so an XOFF hold costs at most the
+  error-burst column plus those 67 cycles.
+* A flap is a series of kills and returns, each charged on its own, and
+  damping with the defaults keeps the link down by its third failure at the
+  latest.
+
+An egress stream that holds the egress TM's ready low adds its hold to the
+wait, and the targets are measured without such holds. A burst is charged
+for the packets ordered up to 2,000 cycles after its start, as for every
+disruption. The packets ordered later in a longer burst are bounded by the
+same terms but are not charged.
 
 Traffic manager protocol
 ------------------------
@@ -1502,9 +1883,16 @@ depth of at least ``LEVEL_HIGH_ON`` and returns to low only below
 ``LEVEL_HIGH_OFF``. The 16-bit stamp increments with every entry sent for the
 VOQ.
 
-An entry is queued when the level, ``returned_bytes`` or the need in quanta,
-ceil(need / 2^q), changes. The destination grants whole quanta, so a need that
-moves inside one quantum count changes no grant. Changes of one VOQ that reach
+An entry is queued when the level, ``returned_bytes``, ``received`` or the
+need in quanta, ceil(need / 2^q), changes. The destination grants whole
+quanta, so a need that moves inside one quantum count changes no grant. New
+credit is reported even when the need keeps its quantum count, because the
+destination counts a grant as in flight until ``received`` shows it. For
+example, a VOQ that asks for 256 bytes, gets one quantum and by then holds
+640 bytes still needs one quantum (128 bytes). Without the entry for
+``received`` the destination would see one quantum in flight against a need
+of one quantum and grant nothing until the refresh sweep. Changes of one
+VOQ that reach
 it before its entry is decided are merged into one entry. A
 background sweep also queues one VOQ every ``VOQ_REFRESH_STEP`` cycles, empty
 VOQs included, so at the defaults every VOQ is refreshed every 65,536 cycles
@@ -1527,6 +1915,25 @@ without a decision. For example, a VOQ one position behind its group's
 pointer, with changed VOQs in 20 groups, is decided within 20 x 64 = 1,280
 turns. Changes that reach the VOQ while it waits are merged into its one
 decision, so the wait adds latency but no entries.
+
+Context reports
+~~~~~~~~~~~~~~~
+
+Every VOQ-state cell toward D carries the report of one of S's eight contexts
+toward D, the classes taken in turn (0, 1, ..., 7, 0, ...) over the cells to
+D. The report gives the context sequence s that the segmenter will give the
+next packet start of the context and the payload bytes of all data cells it
+has numbered in the context before s, in the cell's session. Both count only
+packets numbered in the adopted session and are taken together per packet,
+so s is always a packet start and the bytes are exactly those of the cells
+0 to s - 1. The pair may lag the segmenter by a few packets. For example,
+after packets of 1,000 and 700 bytes in class 2, a report of class 2 gives
+s = 8 (5 and 3 cells) and 1,700 bytes.
+
+After an adoption a context sends reports with ``valid`` = 0 until the
+segmenter has numbered its first packet of that context in the new session.
+A report therefore never pairs a sequence or a count of one session with
+another, even while the segmenter finishes a packet of the old session.
 
 Destination side
 ~~~~~~~~~~~~~~~~
@@ -1710,14 +2117,17 @@ released:
 * when a packet is released to reassembly (its payload bytes),
 * when reorder drops cells at a timeout (the bytes of the dropped cells),
 * when a source's ``returned_bytes`` grows,
+* when the audit finds bytes of cells that will never reach reorder (see
+  `Audit`_),
 * when a session of a source opens or closes (the source's whole share).
 
-Neither the total nor a share goes below zero. A release of a source that
-arrives after its session step finds the share cleared and takes nothing,
-because the total is the sum of the shares and a new session holds no grant
-until its source is synchronized. The bytes of a cell lost on the
-way stay counted until the source's next session, because the audit does not
-release bytes yet.
+So every byte granted leaves the pool once. ``POOL_HELD`` shows the total
+held, at most eight cycles after the grants and releases it reflects, and it
+reads 0 once every grant has been released. Neither the total nor a share
+goes below zero. A release of a source that arrives after its session step
+finds the share cleared and takes nothing, because the total is the sum of
+the shares and a new session holds no grant until its source is
+synchronized.
 
 ``POOL_BYTES`` may be written at any time. The room is the new size less the
 bytes held, and is used by decisions from the fourth cycle after the write.
@@ -1813,7 +2223,8 @@ source that really restarted keeps sending fresh cells, and the first one
 after the hold-off opens its session.
 
 Opening a session counts ``session_opened``. D releases S's pool share, clears
-S's flows (``issued`` 0, no stamp, level empty, need 0), and flushes S's eight
+S's flows (``issued`` 0, no stamp, level empty, need 0) and the audit state of
+S's eight contexts (no report, E = 0, nothing released), and flushes S's eight
 reorder contexts (cells freed, E = 0, context session set to the new number).
 D grants nothing to S, and accepts no data from S, until S is synchronized.
 The opening takes one cycle of the entry path. Operations on S's flows still
@@ -1860,8 +2271,107 @@ is left to the next visit. So a lost credit cell is repaired within two
 of the flow. A re-sent count equals one already issued, and the source adds
 only the difference to its ``received``, so the audit never adds credit and
 the credit invariant below is kept. A lost VOQ-state echo makes the audit send
-a count the source already has, which the source counts as stale. Releasing
-pool bytes of cells that were dequeued but never arrived is not built.
+a count the source already has, which the source counts as stale.
+
+**Pool bytes.** A data cell that is lost for good (dropped inside a fabric
+element, or a null cell after an uncorrectable ring error) was granted from
+the pool, but reorder never releases its bytes. The audit releases them from
+the context reports. For each context of S, D keeps the latest report that
+arrived (s and its bytes B) with the time s was first reported, E, and R, the
+bytes the audit has released for the context in this session. Reorder counts
+*seen*, the payload bytes of the context's cells whose pool bytes it has
+released in this session: released packets, cells dropped at a timeout and
+late cells skipped. A report is stored only if (s - E) mod 2^14 is at most
+``WINDOW_CELLS`` when it arrives, and is otherwise ignored. A report that
+repeats the stored s keeps the stored time. The stored report is dropped
+when E moves past s. A report with ``valid`` = 0 is ignored.
+
+Every row and every report and answer in the audit carries the generation of
+S, which moves at each session step of S. A write or decision whose
+generation differs from S's current one is dropped, so nothing read before a
+step is written or decided after it. Queries and answers carry no generation
+between the units. An answer takes S's generation when it arrives, and
+answers of S are ignored for 63 cycles after its session step, like window
+reports. Reports are taken only from VOQ-state cells that D applies in its
+current session with S synchronized, never from a cell that opens or
+synchronizes a session or is dropped.
+
+The audit decides when E reaches s, when a report arrives with s equal to E,
+and when a report with the stored s arrives while E is below it. It releases
+
+``D = (B - seen - R) mod 2^24``
+
+bytes from S's share, at most ``WINDOW_CELLS`` x 240 at once, and adds what
+it released to R when all of these hold:
+
+* E equals s, or E is below s ((s - E) mod 2^14 from 1 to ``WINDOW_CELLS``)
+  and s was first reported at least ``REORDER_TIMEOUT`` cycles before,
+* no cell of the context that reorder accepted still waits for its release,
+* D is from 1 to 2^23 - 1. A larger D is negative and releases nothing.
+
+When the first two hold the report is used up, whether bytes are released or
+not. A D above ``WINDOW_CELLS`` x 240 leaves the rest to the next decision of
+the context. Reports wait in a queue of four in front of the audit. One that
+finds the queue full, or that waits there while any source's session opens
+or closes, is lost like a report lost on the way, and the next report of the
+context repeats it. At E = s, B - seen are exactly the bytes of the cells before s that
+reorder never accepted. Such a cell is behind E, and if it still arrives it is
+dropped as a duplicate and releases nothing, so its bytes leave the pool once.
+R makes a repeated, duplicated or late report of the same loss release
+nothing more. Counts of another session are kept out by the generation, not
+by the size of D.
+
+For example, a context receives packets of 1,000 bytes (cells 0 to 4), 700
+bytes (cells 5 to 7, of which cell 6 is lost) and 300 bytes (cells 8 and 9).
+The timeout drops cells 5 and 7 (460 bytes) and the third packet is released,
+so seen is 1,760 and E = 10. A report s = 10, B = 2,000 releases
+2,000 - 1,760 - 0 = 240 bytes and R becomes 240. Any later report at s = 10
+gives D = 0. If the context's next packet is 100 bytes in cell 10 and that
+cell is lost, E stays at 10. A report s = 11, B = 2,100 is stored, and once
+s = 11 has aged by ``REORDER_TIMEOUT`` a repeat of it releases
+2,100 - 1,760 - 240 = 100 bytes by the second case below.
+
+The second case of the first rule covers a context whose last cells never
+arrive. A timeout that finds no later packet leaves E on the first lost cell
+(see `Reorder`_), so E never reaches the source's last s. Every cell before s
+left the source before the report, and ``REORDER_TIMEOUT`` is set above the
+cell age limit, the rescue and a round trip of the fabric (Cell age limit,
+Rescue), so such a cell arrives within ``REORDER_TIMEOUT`` of the report or
+never. If that setting is broken and the cell still arrives, reorder releases
+its bytes too, and the context's next release is smaller by the same amount.
+
+**Release bound.** A context reports at least every 8 VOQ-state cells to D.
+The refresh sweep sends D an entry at least every 64 x ``VOQ_REFRESH_STEP``
+cycles and a cell leaves within ``VOQ_STATE_PACK`` cycles, so the report of
+every context reaches D within P = 8 x (64 x ``VOQ_REFRESH_STEP`` +
+``VOQ_STATE_PACK``) + F + 100 cycles, 4,808 cycles at the defaults and
+F = 100. A timeout moves E past a lost cell within ``REORDER_TIMEOUT`` +
+1,024 cycles of the last cell the context accepted, 512 for the timeout sweep
+and 512 for contexts that expire together. The bytes of a lost cell of a
+context that then receives no more data leave the pool within
+
+``REORDER_TIMEOUT + 1,024 + 2 x P``
+
+cycles after the last data cell that context accepts, 18,832 cycles at the
+defaults. The second P covers a lost last cell, whose start must first be
+reported and then age by ``REORDER_TIMEOUT`` (up to 768 cycles more, since the
+age is kept in steps of 256 cycles). While a context keeps
+receiving, a release waits for a report whose start E reaches at a moment
+when the context holds no cell. A context that never empties keeps the bytes
+until it does. A cell with an uncorrectable ECC error in the reorder buffer
+can release fewer pool bytes than it carried, so its context never counts as
+empty again, and the audit releases nothing for it until its next session.
+
+The bound does not cover everything. It assumes that every cell before s
+reaches reorder within ``REORDER_TIMEOUT`` of the report, which leaves out
+the wait at the egress merge and a retry on the rescue link, so at the
+smallest ``REORDER_TIMEOUT`` the Timers rule allows a late cell can have its
+bytes released twice. It also assumes an egress that accepts packets freely
+and a report path without errors. Every report lost on the way or dropped in
+the audit's queue adds up to P, a report replayed after a Nak or queued
+behind other sources' VOQ-state cells can take longer than F + 100 cycles,
+and a context kept from emptying by egress backpressure releases nothing
+until it empties.
 
 Credit invariant
 ~~~~~~~~~~~~~~~~
@@ -1973,15 +2483,40 @@ the source's share. No E report of S's old session is made after t + 2, and
 no E = 0 report follows the change. Each change counts ``SESSION_RESETS``.
 
 **Link heads.** Each receiver offers its head cell with a ``second`` bit that
-is set while it holds two or more cells, its XOFF level. The merge takes such
-heads first, round-robin among them. A head with ``second`` set is popped
-within 3 cycles while no more than two links have ``second`` set at the same
-time. Any head is popped within 243 cycles of reaching the head, whatever the
-state of any source, context, session or control consumer. The only exception
-is a nearly full reorder buffer, in which every bank has fewer than five free
-cells. The merge then takes one data cell every five cycles while any cell is
-free, so every cell that credit allows still gets in. Data heads wait and hold
-the link with XOFF meanwhile, while control heads are still taken.
+is set while it holds two or more cells. The merge takes such
+heads first, round-robin among them, and a link in turn that has ``second``
+set goes ahead of the rotation. Waits are counted from the first cycle in
+which a head is offered (for the second bound, offered with ``second`` set)
+to the cycle of its pop on ``rx_pop_o``. The merge gives these bounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Head
+     - Popped within
+     - Condition
+   * - Any head
+     - 243 cycles
+     - some bank of the reorder buffer has five or more free cells throughout
+       the wait, whatever the state of any source, context, session or
+       control consumer
+   * - Head with ``second`` set
+     - 9 cycles
+     - some bank has five or more free cells, and no more than two links
+       have ``second`` set, throughout the wait
+
+A link that keeps ``second`` set under the second condition is therefore
+popped at least once in every 10 cycles. The 9 cycles cover the link in turn
+going first after its patience, an operation on the context bank of the
+head in every second cycle and another link with ``second`` set in the same
+bank, taken once by its turn and once by the rotation. Without these, such a
+head is popped in the second or third cycle.
+
+When every bank has fewer than five free cells, neither bound holds. The
+merge then takes one data cell every five cycles while any cell is free, so
+every cell that credit allows still gets in. Data heads wait and hold the
+link with XOFF meanwhile, while control heads are still taken.
 
 **Control cells.** The merge takes at most one control cell a cycle and puts
 it in the queue of its route, in the order in which it took them. The queues
@@ -2051,13 +2586,20 @@ Spraying
 --------
 
 A cell toward card D may use a link that is UP, has D in its reachability
-mask, and is neither under XOFF from the far end nor full. The block prefers
+mask, and is neither under XOFF from the far end nor full. A link is full
+while its ring has fewer than four free slots, while it holds 256 bytes or
+more of cells not yet sent, and while a copy of its cells is under way (see
+`Hold limit and copies`_). The byte limit keeps the wait of a new cell in
+the ring to a few cell times, so that queueing alone never brings a cell on
+a clean link to the hold limit. The block prefers
 the usable links with the fewest bytes queued and not yet sent, but the exact
-choice is not specified. The cells of one packet may take different links. Up
+choice is not specified. A cell counts as not yet sent from its write until
+its first word leaves. The third lane picks its link first in every cycle,
+and the two data lanes take links from the rest. The cells of one packet may take different links. Up
 to three cells are written in a cycle, always to three different links, which
-are two data cells in packet order and one rescued or control cell. On that third
-lane cells turned back from a failing link go first, then rescued cells, then
-VOQ-state and credit cells in turn.
+are two data cells in packet order and one rescued, copied or control cell. On
+that third lane cells turned back from a failing link go first, then rescued
+and copied cells, then VOQ-state and credit cells in turn.
 
 A cell whose destination has no link in its mask is dropped and counted
 (``unreachable_drop``). A cell whose usable links are only full or under XOFF
@@ -2144,8 +2686,9 @@ Where requests meet
    * - Null-cell rewrite and a new cell for the same ring slot
      - Cannot meet, because a slot is reused only after its cell is
        acknowledged, and the rewrite is abandoned once the cell is acknowledged
-   * - Several links failing together
-     - Rescued one link at a time, in an order that is not specified
+   * - Several links failing or copying together
+     - Read one link at a time, round-robin over the links, at most 64 cells
+       for one link in a turn
    * - Session restart toward D while a packet toward D is being segmented
      - Applied at the end of that packet
    * - VOQ-state entry and grant decision on one flow within four cycles
@@ -2253,9 +2796,13 @@ with differences between two reads.
      - ``RESCUE_ECC_DROPS``
      - ``RING_ECC_UNCORRECTABLE``
    * - REPLAY_NUM rollover, error-rate threshold, peer retrain
-     - Retrain
+     - Retrain, copy of the uncopied cells
      - ``RETRAINS_*``
      - ``LINK_RETRAIN``
+   * - Oldest uncopied cell past the hold limit
+     - Copy of the uncopied cells
+     - ``RESCUED_CELLS``
+     -
    * - Link failure, oldest cell outlived its replays
      - Rescue
      - ``FAILURES``, ``HOLD_EXPIRED``
@@ -2722,8 +3269,8 @@ for the reorder buffer and one for all rings together, and a later arm
 replaces the pending one. An injection whose ``bit0`` is above 136 and whose
 ``double`` is clear flips nothing, so arming one cancels a pending injection.
 When both merge lanes write a cell into the reorder buffer in one cycle, the
-cell of lane 0 takes the injection. Control cells, rescued cells and null
-cells never take one.
+cell of lane 0 takes the injection. Control cells, rescued and copied cells
+and null cells never take one.
 
 The stored cell keeps its bad bits until its slot is written again. A flip in a
 word at or beyond the cell's ``len_words`` is never seen, so tests use word 1,
@@ -2847,7 +3394,7 @@ For example, to read the Naks sent for a full buffer on link 7, software writes
      - Duplicate cells dropped
    * - 9
      - ``OVERRUNS``
-     - Cells dropped because all four cell buffers were full
+     - Cells dropped because a word of theirs found the receive FIFO full
    * - 10
      - ``MALFORMED``
      - Malformed cells dropped
@@ -2892,7 +3439,7 @@ For example, to read the Naks sent for a full buffer on link 7, software writes
      - Failures because the oldest unacknowledged cell outlived its replays
    * - 24
      - ``RETRAINS_ROLLOVER``
-     - Retrains after a REPLAY_NUM rollover
+     - Retrains after a REPLAY_NUM rollover or a held cell on probation
    * - 25
      - ``RETRAINS_ERROR_RATE``
      - Retrains after the error-rate threshold
@@ -2910,7 +3457,7 @@ For example, to read the Naks sent for a full buffer on link 7, software writes
      - Suppressed links allowed to train again
    * - 30
      - ``RESCUED_CELLS``
-     - Cells read out of the ring after a failure
+     - Cells read out of the ring after a failure or for a copy
    * - 31
      - ``RESCUE_ECC_DROPS``
      - Cells dropped at rescue for an uncorrectable ECC error
@@ -3172,6 +3719,13 @@ overflow:
      - States of links 8r to 8r + 7 (r = 0 to 2), four bits each, in the
        encoding of ``aln_link_state_e`` (0 DOWN, 1 ALIGN, 2 HANDSHAKE, 3 UP,
        4 RETRAIN, 5 FAILED)
+   * - 0x52C
+     - ``POOL_HELD``
+     - [23:0]
+     - RO
+     - 0
+     - Bytes the reservation pool holds over all sources, granted and not yet
+       released (see `Reservation pool`_)
 
 .. list-table:: Error classes
    :header-rows: 1
@@ -3208,7 +3762,7 @@ overflow:
    * - 6
      - ``LINK_RETRAIN``
      - Link
-     - 0 rollover, 1 error rate, 2 peer
+     - 0 rollover or held cell on probation, 1 error rate, 2 peer
    * - 7
      - ``LINK_FAILED``
      - Link
@@ -3431,16 +3985,3 @@ the second clock edge after it is seen at the ``aln_csr`` ports.
    * - ``ECC_INJECT_ARM`` write and a cell written into the chosen buffer
      - A cell written in the cycle after the access phase or later takes the
        injection. A cell written earlier does not.
-
-Not built yet
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Feature
-     - State today
-   * - Audit of pool bytes
-     - Bytes of cells that were dequeued but never arrived stay in the pool
-       until the source's next session
