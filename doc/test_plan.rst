@@ -12,8 +12,9 @@ packet. Every test runs on a fixed, named seed with assertions on, and
 On top of the tests, ``make coverage`` measures how much of the RTL the tests
 reach and counts the cover points below, ``make mutants-ci`` plants one-line
 faults in copies of the RTL that the unit tests must catch, ``make formal``
-proves the library units, and ``make model`` checks the link protocol in
-Murphi.
+proves the library units, the reservation pool, the link transmitter and
+receiver, the merge's head bound and the release order of a reorder context
+at small sizes, and ``make model`` checks the link protocol in Murphi.
 
 Features and their checks
 -------------------------

@@ -14,13 +14,16 @@ module fv_lrx
     input logic watch_i
 );
 
-  // A receive FIFO of 32 words
+  // A receive FIFO of 32 words, and two held cells for the order checks
   function automatic aln_cfg_t formal_cfg();
     aln_cfg_t cfg;
     cfg = AlnCfg;
     cfg.rx_fifo_words = 32;
     cfg.rx_xoff_words = 16;
     cfg.rx_xon_words = 8;
+`ifdef LRX_ORDER
+    cfg.rx_held_cells = 2;
+`endif
     return cfg;
   endfunction
 

@@ -1,8 +1,6 @@
-# aln_rob_merge at the reduced configuration (4 links, 8 context banks),
-# bound 4 x 10 + 3 = 43 cycles, with the buffer's lanes open throughout.
-# Each link is modelled as a receiver of four held cells that completes at
-# most one cell every fourth cycle. Unbounded (PDR), with no answer yet, so
-# it is not one of the proofs of make formal.
+# aln_rob_merge at two links with the buffer's lanes open, bound
+# 2 x 10 + 3 = 23 cycles. Each link is modelled as a receiver of four held
+# cells that completes at most one cell every fourth cycle. Unbounded (PDR).
 [options]
 mode prove
 
@@ -10,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -D ALN_REDUCED aln_pkg.sv aln_rob_pkg.sv aln_ffs.sv aln_fifo.sv aln_rr_arb.sv aln_ram_1r1w.sv aln_rob_queue.sv aln_rob_merge.sv fv_merge.sv --top fv_merge
+read_slang -D SYNTHESIS -D ALN_FORMAL aln_pkg.sv aln_rob_pkg.sv aln_ffs.sv aln_fifo.sv aln_rr_arb.sv aln_ram_1r1w.sv aln_rob_queue.sv aln_rob_merge.sv fv_merge.sv --top fv_merge
 prep -top fv_merge
 
 [files]

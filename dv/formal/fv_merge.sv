@@ -145,6 +145,6 @@ module fv_merge
 
   // Checks
   merge_head_within_bound :
-  assert property (@(posedge clk_i) !(started && rst_ni) || 32'(wait_q) <= Bound);
+  assert property (@(posedge clk_i) !(started && rst_ni) || 32'(wait_q) < Bound);
 
 endmodule

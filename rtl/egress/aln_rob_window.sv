@@ -667,6 +667,104 @@ module aln_rob_window
   no_drop_while_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> !b0_valid)
   else $error("aln_rob_window: operation during the initialization sweep");
+
+  // Release order, also proved by fv_rob
+  // The cells each context holds are tracked from their accepts, apart from
+  // the rows. A release off the ready list in the current generation must
+  // take held cells from E on and leave none behind it.
+  logic held_cell_q[BankContexts][WindowSlots];
+  aln_ctx_seq_t held_seq_q[BankContexts][WindowSlots];
+  logic release_current;
+  logic drop_applied;
+  logic release_missing;
+  logic release_behind;
+  logic [1:0] accept_over_held;
+  logic [BankContexts-1:0] renewing;
+
+  always_comb begin
+    aln_ctx_seq_t offset;
+    release_current = ready_pop_i && ready_valid_o &&
+        ready_o.generation == generation_i[card_of(ready_o.entry)];
+    drop_applied = applied && (b1_kind_q == OpTimeout || b1_kind_q == OpSkip);
+    release_missing = 1'b0;
+    release_behind = 1'b0;
+    for (int position = 0; position < WindowSlots && release_current; position++) begin
+      offset = aln_ctx_seq_t'(position);
+      if (rob_span_t'(position) < ready_o.cells &&
+          !(held_cell_q[ready_o.entry][rob_slot_t'(ready_o.receive_point + offset)] &&
+            held_seq_q[ready_o.entry][rob_slot_t'(ready_o.receive_point + offset)] ==
+            ready_o.receive_point + offset)) begin
+        release_missing = 1'b1;
+      end
+      offset = ready_o.receive_point - held_seq_q[ready_o.entry][position];
+      if (held_cell_q[ready_o.entry][position] && offset != '0 && !offset[CtxSeqBits-1]) begin
+        release_behind = 1'b1;
+      end
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      accept_over_held[lane] = accept[lane] && held_cell_q[b1_entry_q][slot[lane]];
+    end
+    renewing = '0;
+    if (renew_valid_i) begin
+      for (int index = 0; index < CardEntries; index++) begin
+        renewing[rob_entry_t'(32'(renew_card_i)*CardEntries+index)] = 1'b1;
+      end
+    end
+  end
+
+  // Later writes win, so a renew clears even an accept of its own cycle,
+  // which lands in the old generation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < BankContexts; entry++) begin
+        for (int position = 0; position < WindowSlots; position++) begin
+          held_cell_q[entry][position] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int position = 0; position < WindowSlots && release_current; position++) begin
+        if (held_seq_q[ready_o.entry][position] - ready_o.receive_point <
+            aln_ctx_seq_t'(ready_o.cells)) begin
+          held_cell_q[ready_o.entry][position] <= 1'b0;
+        end
+      end
+      for (int position = 0; position < WindowSlots && drop_applied; position++) begin
+        if (held_seq_q[b1_entry_q][position] - b1_op_q.from < b1_op_q.to - b1_op_q.from) begin
+          held_cell_q[b1_entry_q][position] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (accept[lane]) begin
+          held_cell_q[b1_entry_q][slot[lane]] <= 1'b1;
+          held_seq_q[b1_entry_q][slot[lane]]  <= b1_insert_q[lane].seq;
+        end
+      end
+      for (int entry = 0; entry < BankContexts; entry++) begin
+        if (renewing[entry]) begin
+          for (int position = 0; position < WindowSlots; position++) begin
+            held_cell_q[entry][position] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  rob_release_held_cells :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_current |-> !release_missing)
+  else
+    $error(
+        "aln_rob_window: release of %0d cells at %0d takes a cell not held",
+        ready_o.cells,
+        ready_o.receive_point
+    );
+
+  rob_release_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_current |-> !release_behind)
+  else $error("aln_rob_window: release at %0d leaves a held cell behind", ready_o.receive_point);
+
+  rob_accept_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_over_held == '0)
+  else $error("aln_rob_window: cell accepted over a held one");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -62,7 +62,30 @@ package aln_pkg;
       rx_xoff_repeat: 24
   };
 
-`ifdef ALN_REDUCED
+  // Proofs only. Two cards, two links and a window of eight sequences keep
+  // the reorder and merge state small enough for the model checker.
+  localparam aln_cfg_t AlnCfgFormal = '{
+      num_cards: 2,
+      num_ports: 2,
+      num_classes: 8,
+      num_links: 2,
+      ring_slots: 8,
+      buf_cells: 64,
+      buf_banks: 4,
+      rob_window: 8,
+      min_packet_bytes: 64,
+      max_packet_bytes: 9216,
+      spray_lanes: 3,
+      rx_held_cells: 4,
+      rx_fifo_words: 32,
+      rx_xoff_words: 16,
+      rx_xon_words: 8,
+      rx_xoff_repeat: 24
+  };
+
+`ifdef ALN_FORMAL
+  localparam aln_cfg_t AlnCfg = AlnCfgFormal;
+`elsif ALN_REDUCED
   localparam aln_cfg_t AlnCfg = AlnCfgReduced;
 `else
   localparam aln_cfg_t AlnCfg = AlnCfgFull;

@@ -119,7 +119,7 @@ unmutated outcome of each unit test from that run.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
 | `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter and the SECDED code |
+| `make formal` | SymbiYosys proofs of the library units, the reservation pool, the link transmitter and receiver, the egress merge and the reorder window (see Formal proofs) |
 | `make test` | every unit and top-level test in `dv/*/tests.mk`, in parallel, closing with `N passed, N failed` |
 | `make coverage` | `make test` with `COVERAGE=1`, then line, branch and cover point figures (see Coverage) |
 | `make mutants-ci` | every row of the mutant table, and eqy proofs of the rows listed as equivalent (see Mutants) |
@@ -133,7 +133,6 @@ unmutated outcome of each unit test from that run.
 | `make mutants-eqy` | the eqy proofs alone |
 | `make link-planted` | each link-protocol counterexample test against a copy of the RTL without its fix, outside CI |
 | `make model` | the Murphi models of the link protocol with rumur |
-| `make formal` | SymbiYosys proofs of the library units, the reservation pool, the link transmitter and the link receiver |
 
 The CI run must stay well under 120 minutes on two cores. The pieces were
 timed in one run of 57bab68 on the 8-core machine, with other jobs running
@@ -333,9 +332,12 @@ whole units.
 drives its unit from free inputs, assumes only what the specification
 guarantees about them, and checks the unit's outputs, naming an internal
 signal only where the property is about internal state. Sizes are cut down
-through the configuration struct or module parameters, and every proof is
-unbounded. A proof without an answer (time-out or unknown) fails the target.
-The whole target took 38 s of CPU on the last run.
+through the configuration struct or module parameters, or for the reorder
+units, which read their sizes from the package, through the proof
+configuration `AlnCfgFormal` that `ALN_FORMAL` selects (two cards, two
+links, a window of eight sequences). Header fields keep their full widths in
+every proof. Every proof in the target is unbounded, and a proof without an
+answer (time-out or unknown) fails the target.
 
 | Proof | Unit and size | Engine | Property |
 | --- | --- | --- | --- |
@@ -345,6 +347,8 @@ The whole target took 38 s of CPU on the last run.
 | `fv_pool` | `aln_csched_pool`, 4 sources and 4 entry lanes, any pool size | k-induction, depth 6 | the bytes held (`held_o`, read as `POOL_HELD`) are the sum of the shares, and no share holds more than was charged to it since it was last cleared, so none goes below zero |
 | `fv_ltx` | `aln_ltx`, 8 ring slots, 12-bit sequences | k-induction, depth 8 | apart from a fresh bring-up, ACKD_SEQ moves only to the sequence of the Ack or Nak just received, so no slot is freed that is not acknowledged, and only forward inside the sent range |
 | `fv_lrx` | `aln_lrx`, four held cells and a receive FIFO of 32 words | k-induction, depth 10 | every verdict that advances NEXT_RCV_SEQ (a cell passed up, a malformed or a null cell) carries NEXT_RCV_SEQ, and the sequence reported to the link manager follows those verdicts, under any words from the wire |
+| `fv_merge` | `aln_rob_merge`, 2 links | PDR | every head is popped before it has waited 2 x 10 + 3 = 23 cycles |
+| `fv_rob` | `aln_rob_window`, one bank of 2 contexts, a window of 8, 14-bit sequences | k-induction, depth 8 | a context's cells leave the ready list only while accepted and not yet released or dropped, never with an older accepted cell left behind, and no cell is accepted twice |
 
 The assumptions are these. The pool gets grants only within its room and at
 most every second cycle (Credit scheduling in the architecture document).
@@ -359,11 +363,50 @@ and clear registers, and the transmitter's pointer past
 the highest cell sent. ACKD_SEQ and NEXT_RCV_SEQ are read at the link
 manager ports.
 
-Each property is also a concurrent assertion at the end of its module
-(`aln_csched_pool`, `aln_ltx_retry`, `aln_lrx`), so every simulation with
-that module checks it. The assertions of `aln_lrx` also check that cells
-leave toward the merge in the order they were passed up, through a queue of
-the sequences passed up.
+The merge proof keeps the buffer's lanes open, never blocks one bank in two
+cycles in a row, and models each link as a receiver of four held cells that
+completes at most one cell every fourth cycle (a cell is at least four
+words). Only the header word of a head is held until its pop, the other
+words are free. The bound is the specification's 243 cycles at 24 links
+scaled by its ten cycles a link. At three links PDR had no answer after 20
+minutes and at four links after 8, so the bound is proved for two links
+only. Without the receiver model, with heads that come back faster than the
+wire allows, PDR found at four links a control head on link 0 passed over
+for 44 cycles while links 1 to 3 kept control heads and link 1 its second
+bit, because the control lane serves second-bit links first and its
+round-robin pointer then always lands past link 0.
+
+The reorder proof runs one context bank with models of what surrounds it.
+The dispatcher sends at most one operation every second cycle and never
+beside an insert, and takes a timeout or skip that the bank asks for within
+16 cycles. The release engine takes a whole packet off the ready list, and
+its release update waits for the dispatcher while the engine may already
+take the next packet. Sessions open in any cycle, but a card's generation
+never wraps. Inserts are free apart from the merge's pairing rule, so cells
+arrive in any order, twice, outside the window or with the wrong session.
+One context and one sequence are watched, and the checks follow that cell
+from its accept to the release or drop that covers it. For the induction the
+wrapper also asserts what ties the context word to the ready list, the
+release engine and the dispatcher: a listed packet starts at E with every
+cell present, a context has one entry at most and is listed while it has
+one, a pending timeout or skip whose version still matches starts at E, and
+the bank's pipeline trails the word by its writes. Those read the context
+RAM, the ready list and the bank registers by name.
+
+Each property is also a concurrent assertion in its module
+(`aln_csched_pool`, `aln_ltx_retry`, `aln_lrx`, `aln_rob_merge`,
+`aln_rob_window`), so every simulation with that module checks it.
+`aln_rob_window` tracks the cells of every context from their accepts,
+apart from the rows, and checks each release off the ready list against
+them. The assertions of `aln_lrx` also check that cells leave toward the
+merge in the order they were passed up, through a queue of the sequences
+passed up.
+
+That order has a wrapper but no proof yet. `make formal-fv_lrx_order` runs
+the order checks of `fv_lrx`, which watch one cell passed up from its
+verdict to its pop, at two held cells. PDR had no answer after 25 minutes at
+four held cells and after 10 minutes at two, and a bounded run reached only
+12 cycles in 2 minutes, so the proof is left out of `make formal`.
 
 Every proof was run once against a copy of the RTL with a planted bug, a
 deliberate test bug listed in `dv/formal/planted.tsv` and applied under
@@ -374,26 +417,9 @@ deliberate test bug listed in `dv/formal/planted.tsv` and applied under
 | `fv_pool` | the share update no longer stops at zero | a share above its charges, step 5 |
 | `fv_ltx` | an Ack is taken in range up to the written pointer, not the highest cell sent | ACKD_SEQ beyond the sent range, step 4 |
 | `fv_lrx` | a cell one behind NEXT_RCV_SEQ counts as in order | a verdict out of sequence, step 7 |
-
-The merge's head bound has a wrapper, `fv_merge`, but no answer yet, so it is
-left out of `make formal` and runs alone as `make formal-fv_merge`. It takes
-`aln_rob_merge` at 4 links with the buffer's lanes open, bank blocks never
-in two cycles in a row, and each link modelled as a receiver of four held
-cells that completes at most one cell every fourth cycle (a cell is at least
-four words). It requires every head to be popped within 4 x 10 + 3 = 43
-cycles of its first offer, the specification's bound of 243 cycles at 24
-links scaled by its ten cycles a link. Only the header word of a head is
-held until its pop, the other words are free. PDR stopped gaining at frame
-31 and was ended after 8 minutes without an answer. A bounded run of 56
-cycles from reset, with whole cells held until their pop, found no violation
-in 17 minutes, but it covers only heads offered in the first cycles after
-reset, so the bound is not proved. Watching only data heads, whose bound
-the link in turn gives, PDR reached frame 43 in 12 minutes without an answer.
-Without the receiver model, with heads that come back faster than the wire
-allows, PDR found a control head on link 0 passed over for 44 cycles while
-links 1 to 3 kept control heads and link 1 its second bit, because the
-control lane serves second-bit links first and its round-robin pointer then
-always lands past link 0.
+| `fv_merge` | the control lane serves only links with the second bit | a head past its bound, step 27 |
+| `fv_rob` | a cell on a slot already taken is accepted again | the watched cell accepted twice, step 6 |
+| `fv_lrx_order` | a cell goes straight to the held cells while the FIFO still holds cells | LRX_ORDER_RESULT |
 
 The library proofs were checked the same way by hand (a count that also
 rises on a push with a pop, an arbiter pointer that never moves, a
@@ -553,11 +579,14 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 - **Coverage and proofs.** Four cover points of the test plan are hit by
   no test (`RING_ECC_CORRECTED`, `TM_ERROR` and `CONTROL_DROPPED` raised
   inside the whole block, and a link leaving ALIGN for FAILED; see
-  Coverage). Toggle coverage is not collected. `make formal` has no proof
-  yet that a reorder context releases each sequence once and in order, nor
-  of the merge's head bound (see Formal proofs). The receiver's proof covers
-  its verdicts, and the order in which its cells leave toward the merge is
-  checked only by the assertion in simulation. Two mutant survivors are
+  Coverage). Toggle coverage is not collected. `make formal` proves the merge's
+  head bound at two links only, and the reorder proof runs one bank with
+  models of the dispatcher and the release engine, in which a pending
+  timeout or skip is dispatched within 16 cycles. The real dispatcher has no
+  such bound, and a wait long enough for the context's version to wrap is
+  listed as a known issue (see Formal proofs). The receiver's proof covers
+  its verdicts, and the order in which its cells leave toward the merge has
+  no proof and is checked only by the assertion in simulation. Two mutant survivors are
   waived without a proof (m033, m037), and seven more have no passing eqy
   proof yet (see Mutants).
 - **Detail words.** Every error class gives its detail word, but the
