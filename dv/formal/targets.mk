@@ -10,8 +10,12 @@ FORMAL_PROOFS := fv_fifo fv_rr_arb fv_secded32 fv_secded64 fv_pool fv_ltx fv_lrx
 .PHONY: formal formal-planted
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
+FORMAL_TOOLS := sby yosys-abc yices-smt2 bitwuzla
+
 formal-%: dv/formal/%.sby
-	@command -v sby >/dev/null || { echo "FAIL $*: sby not found"; exit 1; }
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "FAIL $*: $$tool not found"; exit 1; }; \
+	done
 	@mkdir -p $(FORMAL_DIR)
 	@rm -rf $(FORMAL_DIR)/$*
 	@cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$* $*.sby > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \

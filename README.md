@@ -150,12 +150,12 @@ That is about 9,000 CPU seconds. Lint, elab and the models run mostly on one
 core, so two cores would take about 80 minutes and eight about 40.
 
 Tools: Verilator 5 with `verilator_coverage`, slang, Yosys with
-`read_slang`, SymbiYosys and eqy with the ABC engine, git, Python 3, a C++17
-compiler and zlib (Debian package zlib1g-dev); the mutant runs use ccache
-when it is installed; `make synth` also needs OpenROAD and the ASAP7
-platform of the OpenROAD flow; `make model` needs rumur. `.ci/run` installs
-the Debian packages it needs and checks that the other tools are there.
-`JOBS` sets the parallel Verilator and compiler jobs and `TEST_JOBS` the
+`read_slang`, SymbiYosys and eqy with the ABC engine and the Yices and
+Bitwuzla solvers, git, Python 3, a C++17 compiler and zlib (Debian package
+zlib1g-dev); the mutant runs use ccache when it is installed; `make synth`
+also needs OpenROAD and the ASAP7 platform of the OpenROAD flow; `make model`
+needs rumur. `.ci/run` installs the Debian packages it needs and checks
+that the other tools are there. `JOBS` sets the parallel Verilator and compiler jobs and `TEST_JOBS` the
 tests run at once (both default to the number of cores).
 
 A typical top-level run:
@@ -348,7 +348,7 @@ answer (time-out or unknown) fails the target.
 | `fv_ltx` | `aln_ltx`, 8 ring slots, 12-bit sequences | k-induction, depth 8 | apart from a fresh bring-up, ACKD_SEQ moves only to the sequence of the Ack or Nak just received, so no slot is freed that is not acknowledged, and only forward inside the sent range |
 | `fv_lrx` | `aln_lrx`, four held cells and a receive FIFO of 32 words | k-induction, depth 10 | every verdict that advances NEXT_RCV_SEQ (a cell passed up, a malformed or a null cell) carries NEXT_RCV_SEQ, and the sequence reported to the link manager follows those verdicts, under any words from the wire |
 | `fv_merge` | `aln_rob_merge`, 2 links | PDR | every head is popped before it has waited 2 x 10 + 3 = 23 cycles |
-| `fv_rob` | `aln_rob_window`, one bank of 2 contexts, a window of 8, 14-bit sequences | k-induction, depth 8 | a context's cells leave the ready list only while accepted and not yet released or dropped, never with an older accepted cell left behind, and no cell is accepted twice |
+| `fv_rob` | `aln_rob_window`, one bank of 2 contexts, a window of 8, 14-bit sequences | k-induction (Bitwuzla), depth 8 | a context's cells leave the ready list only while accepted and not yet released or dropped, never with an older accepted cell left behind, and no cell is accepted twice |
 
 The assumptions are these. The pool gets grants only within its room and at
 most every second cycle (Credit scheduling in the architecture document).
@@ -406,7 +406,14 @@ That order has a wrapper but no proof yet. `make formal-fv_lrx_order` runs
 the order checks of `fv_lrx`, which watch one cell passed up from its
 verdict to its pop, at two held cells. PDR had no answer after 25 minutes at
 four held cells and after 10 minutes at two, and a bounded run reached only
-12 cycles in 2 minutes, so the proof is left out of `make formal`.
+12 cycles in 2 minutes, so the proof is left out of `make formal`. On a copy
+with a cell sent straight to the held cells while the FIFO still holds
+cells, PDR reported a failed assertion in frame 29 after 395 s, but
+SymbiYosys then stopped with an error in `yosys-witness` while writing the
+trace, so no trace was kept. An induction with invariants on the FIFO's
+chain of cells, as `fv_rob` does for the context words, was tried. Its base
+case took 6 minutes and the induction step had no answer after 8 more, so it
+was dropped.
 
 Every proof was run once against a copy of the RTL with a planted bug, a
 deliberate test bug listed in `dv/formal/planted.tsv` and applied under
@@ -419,7 +426,6 @@ deliberate test bug listed in `dv/formal/planted.tsv` and applied under
 | `fv_lrx` | a cell one behind NEXT_RCV_SEQ counts as in order | a verdict out of sequence, step 7 |
 | `fv_merge` | the control lane serves only links with the second bit | a head past its bound, step 27 |
 | `fv_rob` | a cell on a slot already taken is accepted again | the watched cell accepted twice, step 6 |
-| `fv_lrx_order` | a cell goes straight to the held cells while the FIFO still holds cells | LRX_ORDER_RESULT |
 
 The library proofs were checked the same way by hand (a count that also
 rises on a push with a pop, an arbiter pointer that never moves, a
