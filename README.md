@@ -142,7 +142,7 @@ tests, which CI takes from the coverage run instead):
 | Target | CPU time | Wall time on 8 cores |
 | --- | --- | --- |
 | `make lint elab model` | 640 s, with the package installation | 9.3 minutes |
-| `make formal` | 40 s | under a minute |
+| `make formal` | 110 s, timed alone at da1170e | 5.1 minutes on two cores (`taskset -c 0,1`, `-j2`) of the shared machine, at a load of about 25 |
 | `make coverage` | 5,060 s, 188 tests on instrumented builds | 16.6 minutes |
 | `make mutants-ci` | 3,260 s, 47 rows killed and the eqy proofs | 16.3 minutes |
 
@@ -337,7 +337,8 @@ units, which read their sizes from the package, through the proof
 configuration `AlnCfgFormal` that `ALN_FORMAL` selects (two cards, two
 links, a window of eight sequences). Header fields keep their full widths in
 every proof. Every proof in the target is unbounded, and a proof without an
-answer (time-out or unknown) fails the target.
+answer (time-out or unknown) fails the target. The whole target took 110 s
+of CPU on the last run, most of it in `fv_secded64` and `fv_rob`.
 
 | Proof | Unit and size | Engine | Property |
 | --- | --- | --- | --- |
@@ -391,7 +392,9 @@ release engine and the dispatcher: a listed packet starts at E with every
 cell present, a context has one entry at most and is listed while it has
 one, a pending timeout or skip whose version still matches starts at E, and
 the bank's pipeline trails the word by its writes. Those read the context
-RAM, the ready list and the bank registers by name.
+RAM, the ready list and the bank registers by name. The release engine
+itself, which reads the slot pointers and sends the cells on to reassembly,
+is modelled here and not proved.
 
 Each property is also a concurrent assertion in its module
 (`aln_csched_pool`, `aln_ltx_retry`, `aln_lrx`, `aln_rob_merge`,
@@ -424,7 +427,7 @@ deliberate test bug listed in `dv/formal/planted.tsv` and applied under
 | `fv_pool` | the share update no longer stops at zero | a share above its charges, step 5 |
 | `fv_ltx` | an Ack is taken in range up to the written pointer, not the highest cell sent | ACKD_SEQ beyond the sent range, step 4 |
 | `fv_lrx` | a cell one behind NEXT_RCV_SEQ counts as in order | a verdict out of sequence, step 7 |
-| `fv_merge` | the control lane serves only links with the second bit | a head past its bound, step 27 |
+| `fv_merge` | the control lane serves only links with the second bit | a head past its bound, step 31 |
 | `fv_rob` | a cell on a slot already taken is accepted again | the watched cell accepted twice, step 6 |
 
 The library proofs were checked the same way by hand (a count that also
