@@ -542,4 +542,12 @@ module fv_rob
   rob_accept_once :
   assert property (@(posedge clk_i) !(started && rst_ni && watched_accept && !watched_renew) || !held_q);
 
+  // Reach
+  always_comb begin
+    if (started && rst_ni) begin
+      cover (release_covers && held_q);
+      cover (watched_dropped && held_q);
+    end
+  end
+
 endmodule

@@ -394,7 +394,9 @@ one, a pending timeout or skip whose version still matches starts at E, and
 the bank's pipeline trails the word by its writes. Those read the context
 RAM, the ready list and the bank registers by name. The release engine
 itself, which reads the slot pointers and sends the cells on to reassembly,
-is modelled here and not proved.
+is modelled here and not proved. `make formal-fv_rob_cover`, outside
+`make formal`, shows that the checks are not vacuous: it reaches a release
+of the watched cell while it is held in 8 cycles and a drop of it in 10.
 
 Each property is also a concurrent assertion in its module
 (`aln_csched_pool`, `aln_ltx_retry`, `aln_lrx`, `aln_rob_merge`,
