@@ -429,7 +429,7 @@ deliberate test bug listed in `dv/formal/planted.tsv` and applied under
 | `fv_pool` | the share update no longer stops at zero | a share above its charges, step 5 |
 | `fv_ltx` | an Ack is taken in range up to the written pointer, not the highest cell sent | ACKD_SEQ beyond the sent range, step 4 |
 | `fv_lrx` | a cell one behind NEXT_RCV_SEQ counts as in order | a verdict out of sequence, step 7 |
-| `fv_merge` | the control lane serves only links with the second bit | a head past its bound, step 31 |
+| `fv_merge` | the control lane serves only links with the second bit | a head past its bound, at step 26 to 31 in three runs |
 | `fv_rob` | a cell on a slot already taken is accepted again | the watched cell accepted twice, step 6 |
 
 The library proofs were checked the same way by hand (a count that also
