@@ -1137,49 +1137,86 @@ reads never meet on one port. A context reports nothing after an adoption
 until its first packet of the new session is counted, so a report never pairs
 counts of two sessions.
 
-Reorder (``aln_rob_seen``) keeps two counts per context in flops: *seen*,
-the bytes of every pool release and drop of the context (released packets,
-timeout drops and skipped tails), and *pending*, the bytes of accepted cells
-less seen. It answers every window report and every query of the scheduler
-with seen and whether pending is zero or below. The counts start again when
-the source's generation moves on. A release of the old generation that
-reaches the pool after the change lands in the new one and takes pending
-below zero, which only makes the scheduler release less.
+Reorder (``aln_rob_seen``) keeps two counts per context: *seen*, the bytes
+of every pool release and drop of the context (released packets, timeout
+drops and skipped tails), and *waiting*, the bytes of accepted cells less
+seen. The counts sit in three 1R1W RAMs of 512 rows, one for the accepts of
+each merge lane and one for the pool events, so each table takes exactly one
+update a cycle and a pair of cells of one context needs no adder in front. A
+row holds the count and the source generation it was written in, and a row
+of an older generation reads as zero. Each table updates with a registered
+read and a write in the next cycle, and an update of the same row in
+consecutive cycles takes the value just written instead of the RAM's old
+word. Every table has a copy with the same writes, read only for the answers,
+so a window report or a query never competes with an update. A release of
+the old generation that reaches the pool after a session step lands in the
+new one and takes waiting below zero, which only makes the scheduler release
+less.
+
+The answers are read a cycle late on purpose. A window report leaves the
+context bank a cycle after the move of E, and we read the copies one cycle
+after that, when the RAMs hold every update that entered before the report.
+A write in that same cycle returns the old word, which is exactly the event
+that came after. The answer then has waiting = accepted in both lanes less
+seen, and leaves two cycles after the report. The scheduler sees answers
+three cycles later than with counts in flops, which changes no decision.
 
 The scheduler (``aln_csched_audit``) keeps a row per context in one RAM: the
 latest report, E, the bytes it has released for the context and the time the
 reported start first arrived. Reports and reorder's answers share one
-three-stage read-modify-write pipeline, answers first, with the writes of the
-two ops ahead forwarded. Reports wait in a queue of four and are dropped when
-it is full, which costs only time. When E reaches the reported start s, the
-scheduler releases sent less seen less what it has released, up to W x 240
-bytes at once, and leaves the rest to the next decision. A difference of 2^23
-or more counts as negative and releases nothing. A report that arrives with s
-already equal to E sends a query to reorder, and the answer decides the same
-way.
+three-stage read-modify-write pipeline, with the writes of the two ops ahead
+forwarded. When E reaches the reported start s, the scheduler releases sent
+less seen less what it has released, up to W x 240 bytes at once, and leaves
+the rest to the next decision. A difference of 2^23 or more counts as
+negative and releases nothing. A report that arrives with s already equal to
+E sends a query to reorder, and the answer decides the same way.
+
+Most answers only move E, so they must not crowd out the reports. E
+therefore also sits in a RAM of its own, written by every answer without a
+read, and the start of each stored report sits in a second small RAM beside a
+flop per context that says a report is stored. An answer reads the start in
+its first cycle and enters the pipeline only if it can decide: it answers a
+query, or the context holds a report and E is at or past s. Those answers
+go first, and a waiting report gets the pipeline at least every second
+cycle. Reports read E from the E RAM, with the last two writes forwarded.
 
 Every row and every op in the pipeline carries the generation of its source,
 a 2-bit count that moves at each session step. An op whose generation is no
 longer the source's is not written and decides nothing, and a row of an older
-generation reads as empty. Reports come only from cells applied with the
-source synchronized, so the report in a cell that opens or synchronizes a
-session never reaches the audit. We keep the size of a release bounded by W
-cells because one decision can follow a long run of losses, and the
-generation, not the size, keeps out counts of another session.
+generation reads as empty. A query carries the generation of its report and
+reorder hands it back in the answer, so an answer to a query is matched
+however long it waited behind window reports. Window reports of the old
+generation stop two cycles after reorder sees the step and are answered
+three cycles later, well inside the 63 cycles in which the scheduler ignores
+them. Reports come only from cells applied with the source synchronized, so
+the report in a cell that opens or synchronizes a session never reaches the
+audit. We keep the size of a release bounded by W cells because one decision
+can follow a long run of losses, and the generation, not the size, keeps out
+counts of another session.
 
-We changed the plan in two places. The plan compared at the window report
+We changed the plan in three places. The plan compared at the window report
 alone, but the release engine sends the update that moves E before the pool
 hears the packet's bytes, and under egress backpressure the gap has no
-bound. So reorder also counts pending bytes, and the audit releases only
+bound. So reorder also counts waiting bytes, and the audit releases only
 when nothing accepted is still waiting. Cells at or beyond s cannot be in
 seen while E is at s, but while they wait they hold the release back too, so
-a release needs a moment in which the context is empty. The second change covers the last cells of a context that never arrive. A
+a release needs a moment in which the context is empty.
+
+The second change covers the last cells of a context that never arrive. A
 timeout that finds no later packet leaves E on the first lost cell, so E
 never reaches the source's last start. A start that E stays below, unchanged,
-for a whole ``REORDER_TIMEOUT`` after it was first reported is treated as
-reached, since every cell before it left the source before the report and
-the reorder timeout is set above the cell age limit, the rescue and a round
-trip of the fabric. A repeated report of that start then sends the query.
+for 2 x ``REORDER_TIMEOUT`` after it was first reported is treated as
+reached, and a repeated report of that start then sends the query. Every cell
+before the start left the source before the report. One reorder timeout
+covers a cell's age limit, a rescue, the trip and the merge wait, so two
+cover Nak retries on the rescue link up to its own age limit and a second
+rescue as well. We wait two timeouts rather than one because a rescued cell
+that arrived after an aged start released its bytes would release them a
+second time.
+
+The third change is the answer path above. At 241-byte packets the answers
+alone took about 0.93 of the pipeline's cycles, so most reports were dropped
+from their queue.
 
 Reachability
 ~~~~~~~~~~~~
@@ -1291,6 +1328,15 @@ is registered before it is used.
      - 64 RAMs (one per source) of 128 x 32 bits, one tag per (port, class)
      - One row read a cycle across all 64, two tag updates a cycle on
        different sources
+   * - Seen counts
+     - Three tables of 512 x 32 bits (two accept lanes, pool events), each
+       with a copy
+     - Read-modify-write per table with one write forwarded, copies read by
+       the answers
+   * - Audit rows
+     - 512 x 81 bits, with 512 x 14 bits of E and 512 x 14 bits of starts
+     - Read-modify-write with two writes forwarded, E written by every
+       answer, starts read by the answers
    * - Context sequences
      - 512 x 14 bits
      - Read at a packet's first beat, written at its last

@@ -876,13 +876,14 @@ the fabric in cycles:
   up to 202.
 * ``HANDSHAKE_TIMEOUT`` must exceed 2F, so that a handshake or retrain
   timeout outlasts every unit that was in flight when it started.
-* ``REORDER_TIMEOUT`` must be at least 8 x ``REPLAY_TIMEOUT`` + 2,176 + 2F,
-  so that the destination never gives up on a cell that a link still holds. A
-  cell stays on one link for at most 8 x ``REPLAY_TIMEOUT`` + 128 cycles (see
-  `Cell age limit`_), its rescue and queueing on the new link take at most
-  2,048 cycles, and the new link delivers it within 2F. The defaults give
-  7,288 + 2F against the default ``REORDER_TIMEOUT`` of 8,192, so they hold
-  for F up to 452.
+* ``REORDER_TIMEOUT`` must be at least 8 x ``REPLAY_TIMEOUT`` + 2,419 + 2F,
+  so that the destination never gives up on a cell that a link or the egress
+  merge still holds. A cell stays on one link for at most
+  8 x ``REPLAY_TIMEOUT`` + 128 cycles (see `Cell age limit`_), its rescue and
+  queueing on the new link take at most 2,048 cycles, the new link delivers it
+  within 2F, and it then waits at most 243 cycles at the egress merge (see
+  `Reorder`_). The defaults give 7,531 + 2F against the default
+  ``REORDER_TIMEOUT`` of 8,192, so they hold for F up to 330.
 * The receive FIFO of 256 words covers the XOFF round trip for F up to 157
   (see `Receiver`_). This is a fixed size, not a register.
 
@@ -1397,10 +1398,10 @@ counted in ``RESCUE_ECC_DROPS``. It stays in the ring, and if the
 transmitter sends it later, before an Ack frees it, the same error is
 counted again in ``RING_ECC_UNCORRECTABLE`` and handled as in `Sender`_.
 
-A late arrival comes at most 8 x ``REPLAY_TIMEOUT`` + 2,176 + 2F cycles after
-the first one (see `Timers and defaults`_), 7,488 cycles at F = 100. One
+A late arrival comes at most 8 x ``REPLAY_TIMEOUT`` + 2,419 + 2F cycles after
+the first one (see `Timers and defaults`_), 7,731 cycles at F = 100. One
 context releases at most 256 cells per window loop of 2F + 200 cycles, so its
-receive point moves by less than 4,800 sequences in that time, well short of
+receive point moves by less than 4,950 sequences in that time, well short of
 the 8,192 at which the reorder rule would stop treating the late arrival as a
 duplicate (see `Reorder`_).
 
@@ -2281,20 +2282,32 @@ arrived (s and its bytes B) with the time s was first reported, E, and R, the
 bytes the audit has released for the context in this session. Reorder counts
 *seen*, the payload bytes of the context's cells whose pool bytes it has
 released in this session: released packets, cells dropped at a timeout and
-late cells skipped. A report is stored only if (s - E) mod 2^14 is at most
-``WINDOW_CELLS`` when it arrives, and is otherwise ignored. A report that
-repeats the stored s keeps the stored time. The stored report is dropped
-when E moves past s. A report with ``valid`` = 0 is ignored.
+late cells skipped. It also counts *waiting*, the bytes of the context's
+accepted cells less seen. A report is stored only if (s - E) mod 2^14 is at
+most ``WINDOW_CELLS`` when it arrives, and is otherwise ignored. A report that
+repeats the stored s keeps the stored time. The stored report is dropped when
+E moves past s. A report with ``valid`` = 0 is ignored.
+
+Reorder answers every move of E (a window report) and every query of the
+audit with the context's seen and whether waiting is zero. In each cycle it
+takes up to two accepted cells, one pool release or drop, and one window
+report or query, all of which may be of one context. The answer to a window
+report counts every cell the context accepted before that move of E and every
+pool release and drop that reorder made before the report. The answer to a
+query counts the same up to the cycle in which reorder takes the query.
 
 Every row and every report and answer in the audit carries the generation of
 S, which moves at each session step of S. A write or decision whose
 generation differs from S's current one is dropped, so nothing read before a
-step is written or decided after it. Queries and answers carry no generation
-between the units. An answer takes S's generation when it arrives, and
-answers of S are ignored for 63 cycles after its session step, like window
-reports. Reports are taken only from VOQ-state cells that D applies in its
-current session with S synchronized, never from a cell that opens or
-synchronizes a session or is dropped.
+step is written or decided after it. A query carries the generation of its
+report and its answer returns it unchanged. An answer to a window report
+takes S's generation when it arrives, and such answers of S are ignored for
+63 cycles after its session step, like window reports. Reorder makes no
+window report of S's old session later than 2 cycles after it sees the step
+and answers within 3 cycles, so the guard covers every one. Reports are taken
+only from VOQ-state cells that D applies in its current session with S
+synchronized, never from a cell that opens or synchronizes a session or is
+dropped.
 
 The audit decides when E reaches s, when a report arrives with s equal to E,
 and when a report with the stored s arrives while E is below it. It releases
@@ -2305,21 +2318,27 @@ bytes from S's share, at most ``WINDOW_CELLS`` x 240 at once, and adds what
 it released to R when all of these hold:
 
 * E equals s, or E is below s ((s - E) mod 2^14 from 1 to ``WINDOW_CELLS``)
-  and s was first reported at least ``REORDER_TIMEOUT`` cycles before,
-* no cell of the context that reorder accepted still waits for its release,
+  and s was first reported at least 2 x ``REORDER_TIMEOUT`` cycles before,
+* waiting is zero,
 * D is from 1 to 2^23 - 1. A larger D is negative and releases nothing.
 
 When the first two hold the report is used up, whether bytes are released or
 not. A D above ``WINDOW_CELLS`` x 240 leaves the rest to the next decision of
-the context. Reports wait in a queue of four in front of the audit. One that
-finds the queue full, or that waits there while any source's session opens
-or closes, is lost like a report lost on the way, and the next report of the
-context repeats it. At E = s, B - seen are exactly the bytes of the cells before s that
-reorder never accepted. Such a cell is behind E, and if it still arrives it is
-dropped as a duplicate and releases nothing, so its bytes leave the pool once.
-R makes a repeated, duplicated or late report of the same loss release
-nothing more. Counts of another session are kept out by the generation, not
-by the size of D.
+the context. At E = s, B - seen are exactly the bytes of the cells before s
+that reorder never accepted. Such a cell is behind E, and if it still arrives
+it is dropped as a duplicate and releases nothing, so its bytes leave the
+pool once. R makes a repeated, duplicated or late report of the same loss
+release nothing more. Counts of another session are kept out by the
+generation, not by the size of D.
+
+Reports wait in a queue of four in front of the audit, and answers in a
+queue of eight. An answer only needs the audit's table when it can decide,
+that is when it answers a query, or when the context holds a report and the
+answer's E is at or past s. Every other answer just records E. Answers that
+can decide go first, and reports take every other cycle. A report or answer
+that finds its queue full, or that waits there while any source's session
+opens or closes, is lost like a report lost on the way, and the next report
+or move of E of the context repeats it.
 
 For example, a context receives packets of 1,000 bytes (cells 0 to 4), 700
 bytes (cells 5 to 7, of which cell 6 is lost) and 300 bytes (cells 8 and 9).
@@ -2328,17 +2347,21 @@ so seen is 1,760 and E = 10. A report s = 10, B = 2,000 releases
 2,000 - 1,760 - 0 = 240 bytes and R becomes 240. Any later report at s = 10
 gives D = 0. If the context's next packet is 100 bytes in cell 10 and that
 cell is lost, E stays at 10. A report s = 11, B = 2,100 is stored, and once
-s = 11 has aged by ``REORDER_TIMEOUT`` a repeat of it releases
+s = 11 has aged by 2 x ``REORDER_TIMEOUT`` a repeat of it releases
 2,100 - 1,760 - 240 = 100 bytes by the second case below.
 
 The second case of the first rule covers a context whose last cells never
 arrive. A timeout that finds no later packet leaves E on the first lost cell
 (see `Reorder`_), so E never reaches the source's last s. Every cell before s
-left the source before the report, and ``REORDER_TIMEOUT`` is set above the
-cell age limit, the rescue and a round trip of the fabric (Cell age limit,
-Rescue), so such a cell arrives within ``REORDER_TIMEOUT`` of the report or
-never. If that setting is broken and the cell still arrives, reorder releases
-its bytes too, and the context's next release is smaller by the same amount.
+left the source before the report. By the Timers rule such a cell reaches
+reorder within ``REORDER_TIMEOUT`` of leaving even after one rescue, and
+within 2 x ``REORDER_TIMEOUT`` after a rescue, any number of Nak retries on
+its new link up to that link's age limit, and a second rescue (2 x
+(8 x ``REPLAY_TIMEOUT`` + 2,176) + 2F + 243 cycles). So a cell still arrives
+within 2 x ``REORDER_TIMEOUT`` of the report or never, and the audit releases
+only after that. If the Timers rule is broken and a cell still arrives later,
+reorder releases its bytes too, and the context's next release is smaller by
+the same amount.
 
 **Release bound.** A context reports at least every 8 VOQ-state cells to D.
 The refresh sweep sends D an entry at least every 64 x ``VOQ_REFRESH_STEP``
@@ -2350,28 +2373,25 @@ F = 100. A timeout moves E past a lost cell within ``REORDER_TIMEOUT`` +
 and 512 for contexts that expire together. The bytes of a lost cell of a
 context that then receives no more data leave the pool within
 
-``REORDER_TIMEOUT + 1,024 + 2 x P``
+``2 x REORDER_TIMEOUT + 1,024 + 2 x P``
 
-cycles after the last data cell that context accepts, 18,832 cycles at the
-defaults. The second P covers a lost last cell, whose start must first be
-reported and then age by ``REORDER_TIMEOUT`` (up to 768 cycles more, since the
-age is kept in steps of 256 cycles). While a context keeps
-receiving, a release waits for a report whose start E reaches at a moment
-when the context holds no cell. A context that never empties keeps the bytes
-until it does. A cell with an uncorrectable ECC error in the reorder buffer
-can release fewer pool bytes than it carried, so its context never counts as
-empty again, and the audit releases nothing for it until its next session.
+cycles after the last data cell that context accepts, 27,024 cycles at the
+defaults. A lost cell that a timeout passes needs ``REORDER_TIMEOUT`` + 1,024
++ 2P of that. A lost last cell needs the most, because its start must first
+be reported (P), then age by 2 x ``REORDER_TIMEOUT`` (up to 768 cycles more,
+since the age is kept in steps of 256 cycles), and then be reported again
+(P). While a context keeps receiving, a release waits for a report whose
+start E reaches at a moment when the context holds no cell. A context that
+never empties keeps the bytes until it does. A cell with an uncorrectable ECC
+error in the reorder buffer can release fewer pool bytes than it carried, so
+its context never counts as empty again, and the audit releases nothing for
+it until its next session.
 
-The bound does not cover everything. It assumes that every cell before s
-reaches reorder within ``REORDER_TIMEOUT`` of the report, which leaves out
-the wait at the egress merge and a retry on the rescue link, so at the
-smallest ``REORDER_TIMEOUT`` the Timers rule allows a late cell can have its
-bytes released twice. It also assumes an egress that accepts packets freely
-and a report path without errors. Every report lost on the way or dropped in
-the audit's queue adds up to P, a report replayed after a Nak or queued
-behind other sources' VOQ-state cells can take longer than F + 100 cycles,
-and a context kept from emptying by egress backpressure releases nothing
-until it empties.
+The bound assumes an egress that accepts packets freely and a report path
+without errors. Every report lost on the way or dropped in the audit's queue
+adds up to P, a report replayed after a Nak or queued behind other sources'
+VOQ-state cells can take longer than F + 100 cycles, and a context kept from
+emptying by egress backpressure releases nothing until it empties.
 
 Credit invariant
 ~~~~~~~~~~~~~~~~
