@@ -1,10 +1,11 @@
 // Seen bytes per reorder context, for the credit scheduler's pool audit.
 // Every context counts the payload bytes of its cells that reorder has
 // released to the pool (released packets, timeout drops and skipped tails)
-// and the bytes of accepted cells still waiting for that release. Both
-// counts start again when the source's generation moves on. Each window
-// report and each query of the scheduler is answered with the context's
-// seen bytes and whether nothing accepted is still waiting.
+// and the bytes of cells it accepted on each merge lane. Each count sits in
+// a RAM of its own with a copy for the answers, and a row written in an
+// older generation of its source reads as zero. Each window report and each
+// query of the scheduler is answered with the context's seen bytes and
+// whether nothing accepted is still waiting for its release.
 module aln_rob_seen
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -23,13 +24,17 @@ module aln_rob_seen
     input aln_pool_release_t pool_drop_i,
     input aln_ctx_index_t pool_ctx_i,
 
-    input aln_rob_window_t window_i,
-    input aln_seen_query_t query_i,
-    output aln_rob_seen_t seen_o
+    input  aln_rob_window_t window_i,
+    input  aln_seen_query_t query_i,
+    output aln_rob_seen_t   seen_o
 );
 
   localparam int unsigned CountBits = ByteCountBits;
   localparam logic [7:0] FullPayload = 8'(MaxPayloadBytes);
+
+  // Tables 0 and 1 count the accepts of each lane, table 2 the pool events
+  localparam int unsigned Tables = 3;
+  localparam int unsigned PoolTable = 2;
 
   typedef logic [CountBits-1:0] count_t;
 
@@ -38,6 +43,17 @@ module aln_rob_seen
     aln_ctx_index_t ctx;
     count_t         bytes;
   } event_t;
+
+  typedef struct packed {
+    rob_generation_t generation;
+    count_t          count;
+  } row_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CardIndexBits-1:0] source_of(aln_ctx_index_t ctx);
+    return ctx[CtxIndexBits-1:ClassBits];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Accepted cells
   // The pool hears at most a full payload per cell, so a larger count in a
@@ -58,18 +74,22 @@ module aln_rob_seen
     end
   end
 
-  event_t [1:0] accepted_q;
-  event_t pool_q;
+  // Events of the cycle, one per table
+  event_t [Tables-1:0] event_q;
+  rob_generation_t [Tables-1:0] event_generation;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accepted_q <= '0;
-      pool_q <= '0;
+      event_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        accepted_q[lane] <= '{valid: accept_i[lane], ctx: b1_ctx_q[lane], bytes: count_t'(b1_bytes_q[lane])};
+        event_q[lane] <= '{
+            valid: accept_i[lane],
+            ctx: b1_ctx_q[lane],
+            bytes: count_t'(b1_bytes_q[lane])
+        };
       end
-      pool_q <= '{
+      event_q[PoolTable] <= '{
           valid: pool_release_i.valid || pool_drop_i.valid,
           ctx: pool_ctx_i,
           bytes: pool_release_i.valid ? pool_release_i.bytes : pool_drop_i.bytes
@@ -77,68 +97,13 @@ module aln_rob_seen
     end
   end
 
-  // Counts
-  // Pending is the accepted bytes less the released bytes, modulo 2^24. A
-  // release of an ended generation that reaches the pool after the change
-  // lands in the new one and takes pending below zero, which only makes
-  // the scheduler release less.
-  count_t pending_q[NumContexts];
-  count_t seen_q[NumContexts];
-  rob_generation_t generation_q[NumContexts];
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [CardIndexBits-1:0] source_of(aln_ctx_index_t ctx);
-    return ctx[CtxIndexBits-1:ClassBits];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic current(aln_ctx_index_t ctx);
-    return generation_q[ctx] == generation_i[source_of(ctx)];
-  endfunction
-
-  // Each context takes the sum of its events of the cycle in one write. The
-  // lanes hold different contexts, or a pair of cells of one context.
-  logic pair;
-
-  assign pair = accepted_q[0].valid && accepted_q[1].valid &&
-      accepted_q[0].ctx == accepted_q[1].ctx;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int ctx = 0; ctx < NumContexts; ctx++) begin
-        pending_q[ctx] <= '0;
-        seen_q[ctx] <= '0;
-        generation_q[ctx] <= '0;
-      end
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (accepted_q[lane].valid && !(lane == 1 && pair)) begin
-          automatic aln_ctx_index_t ctx = accepted_q[lane].ctx;
-          automatic count_t pending = current(ctx) ? pending_q[ctx] : '0;
-          automatic count_t accepted = accepted_q[lane].bytes;
-          automatic count_t released = '0;
-          if (lane == 0 && pair) accepted = accepted + accepted_q[1].bytes;
-          if (pool_q.valid && pool_q.ctx == ctx) released = pool_q.bytes;
-          pending_q[ctx] <= pending + accepted - released;
-          if (!current(ctx)) begin
-            seen_q[ctx] <= released;
-            generation_q[ctx] <= generation_i[source_of(ctx)];
-          end else begin
-            seen_q[ctx] <= seen_q[ctx] + released;
-          end
-        end
-      end
-      if (pool_q.valid && !(accepted_q[0].valid && accepted_q[0].ctx == pool_q.ctx) &&
-          !(accepted_q[1].valid && accepted_q[1].ctx == pool_q.ctx)) begin
-        automatic aln_ctx_index_t ctx = pool_q.ctx;
-        pending_q[ctx] <= (current(ctx) ? pending_q[ctx] : '0) - pool_q.bytes;
-        seen_q[ctx] <= (current(ctx) ? seen_q[ctx] : '0) + pool_q.bytes;
-        generation_q[ctx] <= generation_i[source_of(ctx)];
-      end
+  always_comb begin
+    for (int table_index = 0; table_index < Tables; table_index++) begin
+      event_generation[table_index] = generation_i[source_of(event_q[table_index].ctx)];
     end
   end
 
-  // Answers
+  // Ask of the cycle
   // Window reports go first. A query that meets one waits in its register,
   // and a second query arriving meanwhile is dropped, since the scheduler
   // asks again with the next report.
@@ -159,21 +124,145 @@ module aln_rob_seen
     end
   end
 
-  logic [CountBits-1:0] ask_pending;
+  // The ask is held one cycle before the answer copies are read. By then
+  // every update of an event that entered before the ask has been written,
+  // and the update of the event that entered with it is still in its write
+  // cycle, where the RAM returns the old word.
+  typedef struct packed {
+    logic            valid;
+    logic            answer;
+    aln_ctx_id_t     ctx;
+    aln_ctx_seq_t    receive_point;
+    rob_generation_t generation;
+  } ask_t;
 
-  assign ask_pending = current(ask_ctx) ? pending_q[ask_ctx] : '0;
+  ask_t ask_q;
+  ask_t read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ask_q  <= '0;
+      read_q <= '0;
+    end else begin
+      ask_q <= '{
+          valid: ask_window || ask_query,
+          answer: ask_query,
+          ctx: ask_window ? window_i.ctx : query_q.ctx,
+          receive_point: ask_window ? window_i.receive_point : query_q.receive_point,
+          generation: generation_i[source_of(ask_ctx)]
+      };
+      read_q <= ask_q;
+    end
+  end
+
+  // Count tables
+  // Each table reads its row in the event's cycle and writes the sum in the
+  // next. An update of the row written in the cycle of its read takes that
+  // write, because the RAM returns the old word.
+  row_t [Tables-1:0] update_row;
+  row_t [Tables-1:0] answer_row;
+  event_t [Tables-1:0] write_q;
+  rob_generation_t [Tables-1:0] write_generation_q;
+  logic [Tables-1:0] write_fresh_q;
+  logic [Tables-1:0] last_valid_q;
+  aln_ctx_index_t [Tables-1:0] last_ctx_q;
+  row_t [Tables-1:0] last_row_q;
+  row_t [Tables-1:0] write_row;
+  logic [Tables-1:0][NumContexts-1:0] row_valid_q;
+  logic [Tables-1:0] answer_fresh_q;
+
+  for (genvar table_index = 0; table_index < Tables; table_index++) begin : g_table
+    aln_ram_1r1w #(
+        .Depth (NumContexts),
+        .data_t(row_t)
+    ) u_update (
+        .clk_i    (clk_i),
+        .wr_en_i  (write_q[table_index].valid),
+        .wr_addr_i(write_q[table_index].ctx),
+        .wr_data_i(write_row[table_index]),
+        .rd_en_i  (event_q[table_index].valid),
+        .rd_addr_i(event_q[table_index].ctx),
+        .rd_data_o(update_row[table_index])
+    );
+
+    aln_ram_1r1w #(
+        .Depth (NumContexts),
+        .data_t(row_t)
+    ) u_answer (
+        .clk_i    (clk_i),
+        .wr_en_i  (write_q[table_index].valid),
+        .wr_addr_i(write_q[table_index].ctx),
+        .wr_data_i(write_row[table_index]),
+        .rd_en_i  (ask_q.valid),
+        .rd_addr_i(ctx_index(ask_q.ctx)),
+        .rd_data_o(answer_row[table_index])
+    );
+
+    always_comb begin
+      row_t base;
+      if (last_valid_q[table_index] && last_ctx_q[table_index] == write_q[table_index].ctx) begin
+        base = last_row_q[table_index];
+      end else if (write_fresh_q[table_index]) begin
+        base = update_row[table_index];
+      end else begin
+        base = '0;
+      end
+      write_row[table_index].generation = write_generation_q[table_index];
+      write_row[table_index].count = (base.generation == write_generation_q[table_index]) ?
+          base.count + write_q[table_index].bytes : write_q[table_index].bytes;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_q[table_index] <= '0;
+        write_generation_q[table_index] <= '0;
+        write_fresh_q[table_index] <= 1'b0;
+        last_valid_q[table_index] <= 1'b0;
+        last_ctx_q[table_index] <= '0;
+        last_row_q[table_index] <= '0;
+        row_valid_q[table_index] <= '0;
+        answer_fresh_q[table_index] <= 1'b0;
+      end else begin
+        write_q[table_index] <= event_q[table_index];
+        write_generation_q[table_index] <= event_generation[table_index];
+        write_fresh_q[table_index] <= row_valid_q[table_index][event_q[table_index].ctx];
+        last_valid_q[table_index] <= write_q[table_index].valid;
+        last_ctx_q[table_index] <= write_q[table_index].ctx;
+        last_row_q[table_index] <= write_row[table_index];
+        if (write_q[table_index].valid) row_valid_q[table_index][write_q[table_index].ctx] <= 1'b1;
+        answer_fresh_q[table_index] <= row_valid_q[table_index][ctx_index(ask_q.ctx)];
+      end
+    end
+  end
+
+  // Answers
+  // Pending is the accepted bytes less the released bytes, modulo 2^24. A
+  // release of an ended generation that reaches the pool after the change
+  // lands in the new one and takes pending below zero, which only makes
+  // the scheduler release less.
+  count_t [Tables-1:0] answer_count;
+  count_t answer_pending;
+
+  always_comb begin
+    for (int table_index = 0; table_index < Tables; table_index++) begin
+      answer_count[table_index] = (answer_fresh_q[table_index] &&
+          answer_row[table_index].generation == read_q.generation) ?
+          answer_row[table_index].count : '0;
+    end
+    answer_pending = answer_count[0] + answer_count[1] - answer_count[PoolTable];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_o <= '0;
     end else begin
       seen_o <= '{
-          valid: ask_window || ask_query,
-          answer: ask_query,
-          ctx: ask_window ? window_i.ctx : query_q.ctx,
-          receive_point: ask_window ? window_i.receive_point : query_q.receive_point,
-          quiet: ask_pending == '0 || ask_pending[CountBits-1],
-          seen_bytes: current(ask_ctx) ? seen_q[ask_ctx] : '0
+          valid: read_q.valid,
+          answer: read_q.answer,
+          ctx: read_q.ctx,
+          receive_point: read_q.receive_point,
+          quiet: answer_pending == '0 || answer_pending[CountBits-1],
+          seen_bytes: answer_count[PoolTable]
       };
     end
   end
@@ -190,9 +279,13 @@ module aln_rob_seen
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pool_release_i.valid || pool_drop_i.valid |->
       (pool_release_i.valid ? pool_release_i.src_card : pool_drop_i.src_card) ==
-      aln_card_t'(source_of(pool_ctx_i)))
-  else $error("aln_rob_seen: pool event of card %0d for context %0d", pool_release_i.src_card,
-              pool_ctx_i);
+      aln_card_t'(source_of(
+      pool_ctx_i
+  )))
+  else
+    $error(
+        "aln_rob_seen: pool event of card %0d for context %0d", pool_release_i.src_card, pool_ctx_i
+    );
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
