@@ -2306,14 +2306,14 @@ module tb_aln_csched;
   end
 
   // Reference model of the rule
-  // A start is old a reorder timeout after it was first reported. The unit
-  // counts in steps of 256 cycles, so the tests keep clear of the last 512
-  // cycles before that.
+  // A start is old two reorder timeouts after it was first reported. The
+  // unit counts in steps of 256 cycles, so the tests keep clear of the 512
+  // cycles after that.
   function automatic bit audit_old(input AuditContext context_model);
     longint unsigned age;
     age = cycle - context_model.since;
-    if (age >= longint'(regs.reorder_timeout) + 512) return 1'b1;
-    if (age < longint'(regs.reorder_timeout)) return 1'b0;
+    if (age >= 2 * longint'(regs.reorder_timeout) + 512) return 1'b1;
+    if (age < 2 * longint'(regs.reorder_timeout)) return 1'b0;
     fail($sformatf("report age %0d too close to the reorder timeout", age));
     return 1'b0;
   endfunction
@@ -2370,13 +2370,18 @@ module tb_aln_csched;
     value.ctx.card = aln_card_t'(context_model.source);
     value.ctx.tclass = aln_class_t'(context_model.tclass);
     value.receive_point = point;
+    value.tag = '0;
     value.quiet = context_model.pending == 0;
     value.seen_bytes = aln_bytes_t'(context_model.seen);
     return value;
   endfunction
 
-  // The window report goes with each seen report, as reorder sends both
+  // The window report goes with each seen report, as reorder sends both.
+  // With audit_flood set, every cycle without another answer carries a
+  // window answer of source 31, which holds no report, and no window report.
   bit audit_window = 1'b0;
+  bit audit_flood = 1'b0;
+  int unsigned flood_answers = 0;
 
   always @(negedge clk) begin
     seen = '0;
@@ -2392,6 +2397,13 @@ module tb_aln_csched;
         window.receive_point = seen.receive_point;
         audit_window = 1'b1;
       end
+    end else if (rst_n && audit_flood) begin
+      seen.valid = 1'b1;
+      seen.ctx.card = aln_card_t'(31);
+      seen.ctx.tclass = aln_class_t'(flood_answers % NumClasses);
+      seen.receive_point = aln_ctx_seq_t'(flood_answers / NumClasses);
+      seen.quiet = 1'b1;
+      flood_answers++;
     end
   end
 
@@ -2408,6 +2420,7 @@ module tb_aln_csched;
           model_audit_seen(context_model, 1'b1, query.receive_point, context_model.pending == 0,
                            context_model.seen);
           seen_drive.push_back(seen_of(context_model, 1'b1, query.receive_point));
+          seen_drive[$].tag = query.tag;
         end
       join_none
     end
@@ -2770,6 +2783,82 @@ module tb_aln_csched;
     $display("%s: released %0d bytes, %0d queries", test_name, audit_released[28], audit_queries);
   endtask
 
+  // PA-4: window answers of a context with no report stream in every cycle
+  // while eight contexts of another source report their losses at E = s.
+  // The answers must not keep the reports from the table, so each loss is
+  // released once.
+  task automatic test_audit_answer_load();
+    aln_session_t session;
+    AuditContext contexts[NumClasses];
+    regs.pool_bytes = 24'(MaxPool);
+    audit_source(30, 100000, session);
+    foreach (contexts[tclass]) begin
+      contexts[tclass] = audit_start(30, tclass, session);
+      audit_send(contexts[tclass], 1000, 2);
+      audit_send(contexts[tclass], 300, -1);
+      repeat (2) audit_deliver(contexts[tclass], 1'b0);
+    end
+    audit_flood = 1'b1;
+    foreach (contexts[tclass]) report_now(contexts[tclass]);
+    repeat (200) @(negedge clk);
+    audit_flood = 1'b0;
+    check_audit(30, NumClasses * 240);
+    if (audit_releases != NumClasses) fail($sformatf("%0d releases", audit_releases));
+    $display("%s: %0d releases beside %0d window answers", test_name, audit_releases,
+             flood_answers);
+  endtask
+
+  // PA-2: the answer to a query carries the generation it was asked in. An
+  // answer of the old generation that arrives long after a session step is
+  // ignored, even at E = s with a stored report, and the answer of the new
+  // generation decides.
+  task automatic test_audit_late_answer();
+    aln_session_t session;
+    CreditCell message;
+    aln_voq_state_entry_t none[$];
+    AuditContext context_model;
+    aln_rob_seen_t stale;
+    logic [AuditTagBits-1:0] old_tag;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.reorder_timeout = 24'd100;
+    audit_source(24, 100000, session);
+    repeat (1000) @(negedge clk);
+    old_tag = u_dut.u_audit.tag_q[24];
+
+    cell_queue.push_back(state_cell(24, 1'b1, '0, none));
+    next_credit(24, 2000, message);
+    while (!message.answer) next_credit(24, 2000, message);
+    session = message.session;
+    cell_queue.push_back(state_cell(24, 1'b0, session, none));
+    wait_input_idle();
+    repeat (Rows + 80) @(negedge clk);
+    if (u_dut.u_audit.tag_q[24] == old_tag) fail("no session step");
+    tb_share[24] = 0;
+    audit_send_grant(24, session);
+
+    context_model = audit_start(24, 6, session);
+    audit_send(context_model, 1000, 1);
+    audit_send(context_model, 300, -1);
+    repeat (2) audit_deliver(context_model, 1'b0);
+    answer_delay = 300;
+    report_now(context_model);
+    if (audit_queries != 1) fail($sformatf("%0d queries", audit_queries));
+
+    // Nothing seen and nothing waiting, which would release every byte sent
+    stale = seen_of(context_model, 1'b1, context_model.point);
+    stale.seen_bytes = '0;
+    stale.quiet = 1'b1;
+    stale.tag = old_tag;
+    seen_drive.push_back(stale);
+    repeat (2 * AuditSettle) @(negedge clk);
+    if (audit_releases != 0) fail("released on an answer of the old generation");
+    repeat (300) @(negedge clk);
+    answer_delay = 2;
+    check_audit(24, 240);
+    if (audit_releases != 1) fail($sformatf("%0d releases", audit_releases));
+    $display("%s: released %0d bytes, %0d queries", test_name, audit_released[24], audit_queries);
+  endtask
+
   task automatic audit_send_grant(input int source, input aln_session_t session);
     CreditCell message;
     longint unsigned granted;
@@ -2814,8 +2903,9 @@ module tb_aln_csched;
   endtask
 
   // The last cell of a context's last packet is lost, so E stays on it. The
-  // bytes are released once the reported start is a reorder timeout old, and
-  // not before.
+  // bytes are released once the reported start is two reorder timeouts old,
+  // and not before. A release after one timeout would meet a cell rescued
+  // late, so the report at 5,400 cycles must still release nothing.
   task automatic test_audit_idle_tail();
     aln_session_t session;
     AuditContext context_model;
@@ -2841,8 +2931,10 @@ module tb_aln_csched;
     report_now(context_model);
     repeat (2000) @(negedge clk);
     report_now(context_model);
+    repeat (3400) @(negedge clk);
+    report_now(context_model);
     if (audit_releases != 0 || audit_queries != 0) fail("released before the start was old");
-    repeat (1800) @(negedge clk);
+    repeat (1200) @(negedge clk);
     report_now(context_model);
     check_audit(26, 120);
     if (audit_releases != 1) fail($sformatf("%0d releases", audit_releases));
@@ -3223,7 +3315,7 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_audit_single", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_audit_single", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer"}))
       fail("unknown test");
   end
 
@@ -3349,6 +3441,24 @@ module tb_aln_csched;
     if (test_name == "csched_audit_session_traffic") begin
       watchdog_limit = 400000;
       test_audit_session_traffic();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_answer_load") begin
+      watchdog_limit = 400000;
+      test_audit_answer_load();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_late_answer") begin
+      watchdog_limit = 400000;
+      test_audit_late_answer();
       finish_test();
     end
   end

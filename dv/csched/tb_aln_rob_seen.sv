@@ -68,12 +68,15 @@ module tb_aln_rob_seen;
 
   // Reference model
   // Counts per context, taken two cycles after an event enters, with the
-  // generation of the cycle in which the unit writes them.
+  // generation of the cycle in which the unit writes them. An accept also
+  // keeps the generation of its own cycle and is dropped when that one has
+  // ended by then, and a generation step empties every count of its card.
   typedef struct {
     longint unsigned at;
     int ctx;
     int unsigned bytes;
     bit accepted;
+    rob_generation_t generation;
   } event_t;
 
   typedef struct {
@@ -82,6 +85,7 @@ module tb_aln_rob_seen;
     bit quiet;
     aln_ctx_seq_t point;
     bit answer;
+    logic [AuditTagBits-1:0] tag;
   } answer_t;
 
   rob_generation_t model_generation[NumContexts];
@@ -94,6 +98,17 @@ module tb_aln_rob_seen;
   int unsigned quiet_answers = 0;
   int unsigned busy_answers = 0;
   int unsigned strays = 0;
+  int unsigned dropped_accepts = 0;
+
+  // A step of a card's generation, as reorder makes it at a session change
+  function automatic void step_generation(input int card);
+    generation[card] = generation[card] + 1'b1;
+    for (int tclass = 0; tclass < NumClasses; tclass++) begin
+      model_generation[card*NumClasses+tclass] = generation[card];
+      model_accepted[card*NumClasses+tclass] = 0;
+      model_seen[card*NumClasses+tclass] = 0;
+    end
+  endfunction
 
   function automatic int card_of_ctx(input int ctx);
     return ctx / NumClasses;
@@ -102,6 +117,10 @@ module tb_aln_rob_seen;
   function automatic void model_apply(input event_t item);
     int card;
     card = card_of_ctx(item.ctx);
+    if (item.accepted && item.generation != generation[card]) begin
+      dropped_accepts++;
+      return;
+    end
     if (model_generation[item.ctx] != generation[card]) begin
       model_generation[item.ctx] = generation[card];
       model_accepted[item.ctx] = 0;
@@ -118,6 +137,7 @@ module tb_aln_rob_seen;
     result.ctx = aln_ctx_index_t'(ctx);
     result.point = point;
     result.answer = answer;
+    result.tag = '0;
     if (model_generation[ctx] != generation[card_of_ctx(ctx)]) begin
       result.seen_bytes = '0;
       result.quiet = 1'b1;
@@ -137,11 +157,11 @@ module tb_aln_rob_seen;
       want = expected.pop_front();
       if (ctx_index(seen.ctx) != want.ctx || seen.answer != want.answer ||
           seen.receive_point != want.point || seen.seen_bytes != want.seen_bytes ||
-          seen.quiet != want.quiet) begin
+          seen.quiet != want.quiet || seen.tag != want.tag) begin
         fail($sformatf(
-             "context %0d answered seen %0d quiet %0d answer %0d point %0d, expected context %0d seen %0d quiet %0d answer %0d point %0d",
+             "context %0d answered seen %0d quiet %0d answer %0d point %0d tag %0d, expected context %0d seen %0d quiet %0d answer %0d point %0d tag %0d",
              ctx_index(seen.ctx), seen.seen_bytes, seen.quiet, seen.answer, seen.receive_point,
-             want.ctx, want.seen_bytes, want.quiet, want.answer, want.point));
+             seen.tag, want.ctx, want.seen_bytes, want.quiet, want.answer, want.point, want.tag));
       end
       answers++;
       if (seen.quiet) quiet_answers++;
@@ -161,6 +181,7 @@ module tb_aln_rob_seen;
   longint unsigned query_cycle = 0;
   int query_ctx = 0;
   aln_ctx_seq_t query_point = '0;
+  logic [AuditTagBits-1:0] query_tag = '0;
 
   function automatic aln_ctx_id_t ctx_id(input int ctx);
     aln_ctx_id_t id;
@@ -181,7 +202,7 @@ module tb_aln_rob_seen;
       if (chance(change_per_mille)) begin
         int card;
         card = card_of_ctx(busy[random_range(0, Busy - 1)]);
-        generation[card] = generation[card] + 1'b1;
+        step_generation(card);
         if (waiting[card*NumClasses].size() != 0 || waiting[card*NumClasses+1].size() != 0) strays++;
       end
 
@@ -194,7 +215,8 @@ module tb_aln_rob_seen;
                                                 insert_bytes_q[lane]);
           events.push_back('{at: cycle + 1, ctx: insert_ctx_q[lane],
                              bytes: insert_bytes_q[lane] > 240 ? 240 : insert_bytes_q[lane],
-                             accepted: 1'b1});
+                             accepted: 1'b1,
+                             generation: generation[card_of_ctx(insert_ctx_q[lane])]});
         end
       end
 
@@ -236,7 +258,8 @@ module tb_aln_rob_seen;
                           bytes: aln_bytes_t'(bytes)};
           end
           pool_ctx = aln_ctx_index_t'(ctx);
-          events.push_back('{at: cycle + 1, ctx: ctx, bytes: bytes, accepted: 1'b0});
+          events.push_back('{at: cycle + 1, ctx: ctx, bytes: bytes, accepted: 1'b0,
+                             generation: generation[card_of_ctx(ctx)]});
         end
       end
 
@@ -250,13 +273,15 @@ module tb_aln_rob_seen;
       end
       if (query_waiting && !window.valid) begin
         expected.push_back(model_answer(query_ctx, query_point, 1'b1));
+        expected[$].tag = query_tag;
         query_waiting = 1'b0;
       end
       query = '0;
       if (!query_waiting && chance(200)) begin
         query_ctx = busy[random_range(0, Busy - 1)];
         query_point = aln_ctx_seq_t'(random32());
-        query = '{valid: 1'b1, ctx: ctx_id(query_ctx), receive_point: query_point};
+        query_tag = AuditTagBits'(random32());
+        query = '{valid: 1'b1, ctx: ctx_id(query_ctx), receive_point: query_point, tag: query_tag};
         query_waiting = 1'b1;
       end
     end
@@ -277,6 +302,7 @@ module tb_aln_rob_seen;
     query = '0;
     if (query_waiting) begin
       expected.push_back(model_answer(query_ctx, query_point, 1'b1));
+      expected[$].tag = query_tag;
       query_waiting = 1'b0;
     end
   endtask
@@ -307,7 +333,8 @@ module tb_aln_rob_seen;
         pool_release = '{valid: 1'b1, src_card: aln_card_t'(card_of_ctx(ctx)),
                          bytes: aln_bytes_t'(waiting[ctx].pop_front())};
         pool_ctx = aln_ctx_index_t'(ctx);
-        events.push_back('{at: cycle + 1, ctx: ctx, bytes: pool_release.bytes, accepted: 1'b0});
+        events.push_back('{at: cycle + 1, ctx: ctx, bytes: pool_release.bytes, accepted: 1'b0,
+                           generation: generation[card_of_ctx(ctx)]});
       end
     end
     @(negedge clk);
@@ -330,7 +357,8 @@ module tb_aln_rob_seen;
     insert_ctx = '0;
     insert_bytes = '0;
     accept = 2'b01;
-    events.push_back('{at: cycle + 1, ctx: ctx, bytes: 1, accepted: 1'b1});
+    events.push_back('{at: cycle + 1, ctx: ctx, bytes: 1, accepted: 1'b1,
+                       generation: generation[card_of_ctx(ctx)]});
     @(negedge clk);
     accept = '0;
     repeat (3) @(negedge clk);
@@ -342,7 +370,8 @@ module tb_aln_rob_seen;
     window = '0;
     pool_release = '{valid: 1'b1, src_card: aln_card_t'(card_of_ctx(ctx)), bytes: 24'd1};
     pool_ctx = aln_ctx_index_t'(ctx);
-    events.push_back('{at: cycle + 1, ctx: ctx, bytes: 1, accepted: 1'b0});
+    events.push_back('{at: cycle + 1, ctx: ctx, bytes: 1, accepted: 1'b0,
+                       generation: generation[card_of_ctx(ctx)]});
     @(negedge clk);
     pool_release = '0;
     repeat (3) @(negedge clk);
@@ -382,9 +411,29 @@ module tb_aln_rob_seen;
       run(2000, 600, 4);
       settle_and_ask();
     end
-    $display("%s: %0d answers, %0d generation changes with waiting cells", test_name, answers,
-             strays);
-    if (strays < 10) fail("weak run");
+    $display("%s: %0d answers, %0d generation changes with waiting cells, %0d accepts dropped",
+             test_name, answers, strays, dropped_accepts);
+    if (strays < 10 || dropped_accepts == 0) fail("weak run");
+  endtask
+
+  // PB-3: a context keeps counts while its card's generation steps 256
+  // times without a single event of it. The generation then has its old
+  // value again, and the counts must still read as empty.
+  task automatic test_alias();
+    int ctx = 5 * NumClasses + 7;
+    for (int index = 0; index < Busy; index++) busy[index] = ctx;
+    run(500, 600, 0);
+    settle_and_ask();
+    if (model_answer(ctx, '0, 1'b0).seen_bytes == '0) fail("no counts before the steps");
+    for (int round = 0; round < 256; round++) begin
+      @(negedge clk);
+      step_generation(5);
+    end
+    @(negedge clk);
+    if (generation[5] != model_generation[ctx]) fail("model generation out of step");
+    settle_and_ask();
+    if (model_answer(ctx, '0, 1'b0).seen_bytes != '0) fail("model kept counts over the steps");
+    $display("%s: %0d answers, counts empty after 256 steps", test_name, answers);
   endtask
 
   initial begin
@@ -403,6 +452,7 @@ module tb_aln_rob_seen;
     @(negedge clk);
     if (test_name == "csched_seen_counts") test_counts();
     else if (test_name == "csched_seen_generation") test_generation();
+    else if (test_name == "csched_seen_alias") test_alias();
     else fail("unknown test");
     $display("PASS %s", test_name);
     $finish;

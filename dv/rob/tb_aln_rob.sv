@@ -80,6 +80,8 @@ module tb_aln_rob;
   aln_rob_window_t window;
   aln_pool_release_t pool_release;
   aln_pool_release_t pool_drop;
+  aln_seen_query_t seen_query = '0;
+  aln_rob_seen_t seen_answer;
   aln_session_open_t session_open;
   logic init_done;
   aln_rob_events_t events;
@@ -105,8 +107,8 @@ module tb_aln_rob;
       .window_o           (window),
       .pool_release_o     (pool_release),
       .pool_drop_o        (pool_drop),
-      .seen_query_i       ('0),
-      .seen_o             (),
+      .seen_query_i       (seen_query),
+      .seen_o             (seen_answer),
       .session_open_i     (session_open),
       .init_done_o        (init_done),
       .events_o           (events),
@@ -1221,6 +1223,37 @@ module tb_aln_rob;
 
   real phase_start_time = 0;
   int unsigned phase_start_cycle = 0;
+
+  // Once every packet has left, each context must have released to the
+  // pool exactly the bytes it accepted, so every answer of the seen counts
+  // reads quiet. A context whose source opened a session may read below
+  // zero, which is quiet too.
+  task automatic check_seen_drained();
+    int unsigned busy = 0;
+    for (int ctx = 0; ctx < NumContexts; ctx++) begin
+      int unsigned waited = 0;
+      @(negedge clk);
+      seen_query = '0;
+      seen_query.valid = 1'b1;
+      seen_query.ctx.card = aln_card_t'(ctx / NumClasses);
+      seen_query.ctx.tclass = aln_class_t'(ctx % NumClasses);
+      seen_query.tag = AuditTagBits'(ctx);
+      @(negedge clk);
+      seen_query = '0;
+      while (!(seen_answer.valid && seen_answer.answer)) begin
+        if (++waited > 40) fail($sformatf("no seen answer for context %0d", ctx));
+        @(negedge clk);
+      end
+      if (ctx_index(seen_answer.ctx) != aln_ctx_index_t'(ctx) ||
+          seen_answer.tag != AuditTagBits'(ctx)) begin
+        fail($sformatf("seen answer of context %0d tag %0d for a query of context %0d",
+                       ctx_index(seen_answer.ctx), seen_answer.tag, ctx));
+      end
+      if (!seen_answer.quiet) busy++;
+    end
+    if (busy != 0) fail($sformatf("%0d contexts hold accepted bytes after the drain", busy));
+    $display("rob_reorder: seen counts of all %0d contexts drained", NumContexts);
+  endtask
 
   task automatic check_counts(string phase);
     if (show_phases) begin
@@ -2393,6 +2426,7 @@ module tb_aln_rob;
       throughput_phase();
       check_counts("throughput");
     end
+    check_seen_drained();
     reset_phase();
     check_counts("after a reset in mid-traffic");
     $display("rob_reorder: reset in mid-traffic, %0d packets after it", packets_released);

@@ -937,7 +937,7 @@ uint64_t Harness::pool_lost_bytes() const {
 }
 
 // Release bound of the audit after the last data cell a context accepts:
-// REORDER_TIMEOUT + 1,024 + 2P, with P the time a context's report takes to
+// 2 x REORDER_TIMEOUT + 1,024 + 2P, with P the time a context's report takes to
 // reach us. The peers refresh a VOQ every peer_refresh cycles and pack for 64,
 // and our own card, a source of its own, refreshes every 64 x VOQ_REFRESH_STEP.
 uint64_t Harness::pool_release_bound() const {
@@ -945,7 +945,7 @@ uint64_t Harness::pool_release_bound() const {
   uint64_t refresh = std::max<uint64_t>(o_.peer_refresh, 64 * reg_value("VOQ_REFRESH_STEP", ALN_VOQ_REFRESH_STEP_RESET));
   uint64_t pack = std::max<uint64_t>(64, reg_value("VOQ_STATE_PACK", ALN_VOQ_STATE_PACK_RESET));
   uint64_t report = 8 * (refresh + pack) + static_cast<uint64_t>(o_.latency) + 100;
-  return timeout + 1024 + 2 * report;
+  return 2 * timeout + 1024 + 2 * report;
 }
 
 void Harness::poll_pool() {

@@ -75,12 +75,18 @@ module aln_rob_seen
   end
 
   // Events of the cycle, one per table
+  // An accept keeps the generation of its B1 cycle. One judged just before
+  // a session step is dropped here, since it belongs to the old contexts
+  // and would otherwise hold the new count above zero for good.
   event_t [Tables-1:0] event_q;
   rob_generation_t [Tables-1:0] event_generation;
+  rob_generation_t [1:0] accept_generation_q;
+  logic [Tables-1:0] event_keep;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_q <= '0;
+      accept_generation_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         event_q[lane] <= '{
@@ -88,6 +94,7 @@ module aln_rob_seen
             ctx: b1_ctx_q[lane],
             bytes: count_t'(b1_bytes_q[lane])
         };
+        accept_generation_q[lane] <= generation_i[source_of(b1_ctx_q[lane])];
       end
       event_q[PoolTable] <= '{
           valid: pool_release_i.valid || pool_drop_i.valid,
@@ -100,7 +107,31 @@ module aln_rob_seen
   always_comb begin
     for (int table_index = 0; table_index < Tables; table_index++) begin
       event_generation[table_index] = generation_i[source_of(event_q[table_index].ctx)];
+      event_keep[table_index] = event_q[table_index].valid;
     end
+    for (int lane = 0; lane < 2; lane++) begin
+      event_keep[lane] = event_q[lane].valid && accept_generation_q[lane] == event_generation[lane];
+    end
+  end
+
+  // Session steps
+  // The rows of a source's contexts are marked empty at each step of its
+  // generation. The 8-bit generation alone would let a row that was left
+  // alone for 256 steps read as current again.
+  rob_generation_t [NumCards-1:0] generation_q;
+  logic [NumCards-1:0] step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      generation_q <= '0;
+    end else begin
+      generation_q <= generation_i;
+    end
+  end
+
+  always_comb begin
+    for (int card = 0; card < NumCards; card++)
+    step[card] = generation_i[card] != generation_q[card];
   end
 
   // Ask of the cycle
@@ -129,11 +160,12 @@ module aln_rob_seen
   // and the update of the event that entered with it is still in its write
   // cycle, where the RAM returns the old word.
   typedef struct packed {
-    logic            valid;
-    logic            answer;
-    aln_ctx_id_t     ctx;
-    aln_ctx_seq_t    receive_point;
-    rob_generation_t generation;
+    logic                    valid;
+    logic                    answer;
+    aln_ctx_id_t             ctx;
+    aln_ctx_seq_t            receive_point;
+    logic [AuditTagBits-1:0] tag;
+    rob_generation_t         generation;
   } ask_t;
 
   ask_t ask_q;
@@ -149,6 +181,7 @@ module aln_rob_seen
           answer: ask_query,
           ctx: ask_window ? window_i.ctx : query_q.ctx,
           receive_point: ask_window ? window_i.receive_point : query_q.receive_point,
+          tag: ask_window ? '0 : query_q.tag,
           generation: generation_i[source_of(ask_ctx)]
       };
       read_q <= ask_q;
@@ -224,11 +257,15 @@ module aln_rob_seen
         answer_fresh_q[table_index] <= 1'b0;
       end else begin
         write_q[table_index] <= event_q[table_index];
+        write_q[table_index].valid <= event_keep[table_index];
         write_generation_q[table_index] <= event_generation[table_index];
         write_fresh_q[table_index] <= row_valid_q[table_index][event_q[table_index].ctx];
         last_valid_q[table_index] <= write_q[table_index].valid;
         last_ctx_q[table_index] <= write_q[table_index].ctx;
         last_row_q[table_index] <= write_row[table_index];
+        for (int card = 0; card < NumCards; card++) begin
+          if (step[card]) row_valid_q[table_index][card*NumClasses+:NumClasses] <= '0;
+        end
         if (write_q[table_index].valid) row_valid_q[table_index][write_q[table_index].ctx] <= 1'b1;
         answer_fresh_q[table_index] <= row_valid_q[table_index][ctx_index(ask_q.ctx)];
       end
@@ -261,6 +298,7 @@ module aln_rob_seen
           answer: read_q.answer,
           ctx: read_q.ctx,
           receive_point: read_q.receive_point,
+          tag: read_q.tag,
           quiet: answer_pending == '0 || answer_pending[CountBits-1],
           seen_bytes: answer_count[PoolTable]
       };

@@ -505,22 +505,28 @@ package aln_pkg;
     aln_bytes_t bytes;
   } aln_pool_release_t;
 
+  // Generation of a source in the credit scheduler's audit
+  localparam int unsigned AuditTagBits = 2;
+
   // Credit scheduler to reorder unit: ask for the seen count of a context
   typedef struct packed {
-    logic         valid;
-    aln_ctx_id_t  ctx;
-    aln_ctx_seq_t receive_point;
+    logic                    valid;
+    aln_ctx_id_t             ctx;
+    aln_ctx_seq_t            receive_point;
+    logic [AuditTagBits-1:0] tag;
   } aln_seen_query_t;
 
   // Reorder unit to credit scheduler: the pool bytes reorder has released
   // for a context in this session, sent for every window report and every
   // query. Quiet means no accepted cell of the context is still waiting for
-  // its release to the pool.
+  // its release to the pool. An answer to a query returns its tag, and a
+  // window report has none.
   typedef struct packed {
     logic                     valid;
     logic                     answer;
     aln_ctx_id_t              ctx;
     aln_ctx_seq_t             receive_point;
+    logic [AuditTagBits-1:0]  tag;
     logic                     quiet;
     logic [ByteCountBits-1:0] seen_bytes;
   } aln_rob_seen_t;
