@@ -1148,10 +1148,15 @@ of an older generation reads as zero. Each table updates with a registered
 read and a write in the next cycle, and an update of the same row in
 consecutive cycles takes the value just written instead of the RAM's old
 word. Every table has a copy with the same writes, read only for the answers,
-so a window report or a query never competes with an update. A release of
-the old generation that reaches the pool after a session step lands in the
-new one and takes waiting below zero, which only makes the scheduler release
-less.
+so a window report or a query never competes with an update. An accept
+keeps the generation of its B1 cycle and is dropped at the table if a step
+came in between, because it belongs to the old contexts. Each step of a
+source also clears a valid bit of its contexts' rows in every table, since
+the 8-bit generation alone would let a row left alone for 256 steps read as
+current again. A release of the old generation that reaches the pool after
+a step lands in the new one and takes waiting below zero. The answer reads
+that as zero, and the scheduler then releases less than the loss, never
+more.
 
 The answers are read a cycle late on purpose. A window report leaves the
 context bank a cycle after the move of E, and we read the copies one cycle
@@ -1172,13 +1177,20 @@ negative and releases nothing. A report that arrives with s already equal to
 E sends a query to reorder, and the answer decides the same way.
 
 Most answers only move E, so they must not crowd out the reports. E
-therefore also sits in a RAM of its own, written by every answer without a
-read, and the start of each stored report sits in a second small RAM beside a
-flop per context that says a report is stored. An answer reads the start in
+therefore also sits in a RAM of its own, written by every answer on arrival
+without a read, and the start of each stored report sits in a second small
+RAM beside a flop per context that says a report is stored. A valid flop per
+context of the E RAM and the stored flops are cleared at each session step,
+so a new session reads E = 0 with no report. An answer reads the start in
 its first cycle and enters the pipeline only if it can decide: it answers a
 query, or the context holds a report and E is at or past s. Those answers
-go first, and a waiting report gets the pipeline at least every second
-cycle. Reports read E from the E RAM, with the last two writes forwarded.
+wait in a queue of eight and go first, and a waiting report gets the
+pipeline at least every second cycle. A step of another source does not
+empty the answer queue, since every answer carries its own generation.
+Reports read E from the E RAM at S0. The answers of the S0 and S1 cycles are
+put on top at S1 and the answer of the S2 cycle at S2, so a report that is in
+the pipeline while E moves to its start still sends its query, although the
+answer's own filter found no stored report yet.
 
 Every row and every op in the pipeline carries the generation of its source,
 a 2-bit count that moves at each session step. An op whose generation is no
@@ -1216,7 +1228,10 @@ second time.
 
 The third change is the answer path above. At 241-byte packets the answers
 alone took about 0.93 of the pipeline's cycles, so most reports were dropped
-from their queue.
+from their queue. With the filter about 0.5 reports and 0.5 deciding answers
+a cycle remain, so the pipeline is still close to full at the target load. A
+further step would write report stores straight into the start RAM and a
+RAM of sent bytes, so that only deciding answers use the pipeline.
 
 Reachability
 ~~~~~~~~~~~~

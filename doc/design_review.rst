@@ -1366,8 +1366,9 @@ Review of the pool-byte audit changes
 The pool-byte audit changed after its first review (a pending count in
 reorder, the release of an aged start, the report queue). The changed plan
 was reviewed on paper against the requirements and the plan only. Findings
-PA-2, PA-6, PA-9 and PA-11 are fixed. PA-2 is fixed inside the scheduler
-only, and the rest are open.
+PA-1, PA-2, PA-4, PA-6, PA-9, PA-10 and PA-11 are fixed, and PA-3, PA-5,
+PA-7 and PA-8 are open. The fixes of PA-1, PA-2, PA-4 and PA-10 had a paper
+review of their own (next section).
 
 .. list-table::
    :header-rows: 1
@@ -1384,12 +1385,17 @@ only, and the rest are open.
        the egress merge and is accepted after the aged start of its context
        has already released its bytes, so they leave the pool twice.
      - High, over-grant
-     - None yet. The proposed fix lets an aged start move E in reorder, with
-       the release decided on reorder's answer, and adds the merge wait and
-       one Nak retry to the Timers rule. It changes reorder's owner stage
-       and the Timers rule.
-     - Open. The release bound in the specification says it does not cover
-       this case. No test.
+     - An aged start is released only after 2 x ``REORDER_TIMEOUT``, and
+       the Timers rule adds the merge wait of 243 cycles. One timeout then
+       covers a cell's age limit, one rescue, the trip and the merge wait,
+       and two cover Nak retries on the rescue link up to its age limit and
+       a second rescue. Reorder's owner stage is unchanged. The least legal
+       ``REORDER_TIMEOUT`` at F = 100 is now 7,731.
+     - Fixed in ``aln_csched_audit``, with the assertion
+       ``late_after_timeout`` at two timeouts. ``csched_audit_idle_tail``
+       reports the aged start at 5,400 cycles with a timeout of 3,000 and
+       sees nothing released, then sees the release after 6,600 cycles. The
+       loss runs wait the longer release bound.
    * - PA-2
      - A report read in the pipeline just before its source's session opens
        writes its row back after the opening, and the report of a cell that
@@ -1407,10 +1413,11 @@ only, and the rest are open.
      - Fixed in ``aln_csched_audit`` and ``aln_csched_session``, with
        assertions. ``csched_audit_sync_report`` puts a report in the
        synchronizing cell and sees it ignored (it fails on a copy that takes
-       that report). The generation on queries and
-       answers is open, so an answer later than 63 cycles after a step is
-       not covered, and no test hits a report in the pipeline at the exact
-       step.
+       that report). A query now carries the generation and its answer
+       returns it, and window answers end within 5 cycles of a step, inside
+       the guard. ``csched_audit_late_answer`` sends an answer of the old
+       generation long after a step and sees it ignored. No test hits a
+       report in the pipeline at the exact step.
    * - PA-3
      - In a context that keeps receiving, the window report that moves E to
        s is always sent before the pool hears the bytes, so the decision at
@@ -1426,9 +1433,14 @@ only, and the rest are open.
        the audit pipeline's cycles, so about six reports in seven are
        dropped from the queue of four.
      - Medium, release delayed
-     - None yet. The proposed fix keeps a flag of stored reports and lets
-       other answers pass by, or serves reports first.
-     - Open. Not measured.
+     - E sits in a RAM of its own, written by every answer. Only an answer
+       to a query, or one whose E is at or past a stored start, enters the
+       pipeline. Those go first, and a waiting report gets every second
+       pick.
+     - Fixed in ``aln_csched_audit``, with the assertion ``report_served``.
+       ``csched_audit_answer_load`` streams window answers in every free
+       cycle while eight contexts report their losses, and sees each loss
+       released once. The rate at 241-byte packets was not measured.
    * - PA-5
      - The release bound leaves out egress backpressure (a context that
        cannot empty), reports lost in the queue or on the way, and a report
@@ -1480,10 +1492,12 @@ only, and the rest are open.
        and a query of one context in a cycle) and the cycle that an answer's
        seen and pending come from are not stated.
      - Low, ambiguity
-     - None yet. The proposed fix states both and adds an assertion that
-       accepted bytes equal seen plus held bytes.
-     - Open. ``csched_seen_counts`` checks the counts against the
-       testbench's model, but the rule is not in the specification.
+     - The specification states the update rate and which events an answer
+       counts. The counts moved to RAMs, one table per accept lane and one
+       for pool events, each with a copy for the answers.
+     - Fixed. ``csched_seen_counts`` checks the counts against the
+       testbench's model, and ``rob_reorder`` asks for every context after
+       its drain and requires accepted bytes equal to seen bytes.
    * - PA-11
      - The second worked example keeps seen at 1,760 while cells 10 and 11
        lose 100 bytes between them, which no packet sizes allow, and E stays
@@ -1492,3 +1506,85 @@ only, and the rest are open.
      - One lost packet of 100 bytes in cell 10 with s = 11, released once
        s = 11 has aged.
      - Fixed in the specification (Audit).
+
+Review of the audit fixes
+-------------------------
+
+The fixes of PA-1, PA-2, PA-4 and PA-10 (the aged start after two reorder
+timeouts, the merge wait in the Timers rule, the seen counts in RAMs, the
+generation on queries and the answer filter) were reviewed on paper against
+the requirements and the changed plan only, before the RTL was finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - PB-1
+     - The E RAM has no generation and no E = 0 report follows a step, so a
+       new session's first report with s equal to the old E sends a query,
+       finds seen = 0 and releases the whole packet before its cells arrive.
+     - High, over-grant
+     - A valid flop per context of the E RAM, cleared at the step, so E
+       reads 0. The stored-report flops are cleared at the step too.
+     - Fixed in ``aln_csched_audit`` as planned (the flops were in the RTL
+       already). ``csched_audit_session`` and ``csched_audit_late_answer``
+       report in a new session.
+   * - PB-2
+     - The plan wrote "waiting is zero", so a release of the old session
+       counted in the new one (waiting below zero) stops every decision of
+       the context. An accept judged before a step and counted after it
+       holds waiting above zero for good.
+     - Medium, pool bytes held
+     - Waiting of zero or below allows a decision, which releases less than
+       the loss, never more. An accept keeps the generation of its B1 cycle
+       and is dropped if a step came in between.
+     - Fixed in ``aln_rob_seen``. ``csched_seen_generation`` drops 24
+       accepts across steps against the testbench's model. Tagging pool
+       events with their job's generation is PA-8 and open.
+   * - PB-3
+     - A seen row left alone for 256 steps of its source reads as current
+       again, and a stale count can release up to W x 240 bytes that were
+       never lost.
+     - High, over-grant, rare
+     - Each step of a source clears a valid bit of its contexts' rows in
+       every table.
+     - Fixed in ``aln_rob_seen``. ``csched_seen_alias`` steps a card 256
+       times and fails on a copy without the clear.
+   * - PB-4
+     - With the filter, about 0.5 reports and 0.5 deciding answers a cycle
+       still meet one table operation a cycle at 241-byte packets. The
+       specification said reports take every other cycle, a dropped answer
+       was said to be repeated by the next report, and the query slot in
+       reorder had no stated rule.
+     - Medium, release delayed
+     - Stated: a waiting report gets at least every second pick, an answer
+       records E before any queue, so the next report decides, and reorder
+       holds one query and drops a second. Taking report stores out of the
+       pipeline is not built.
+     - Open. ``csched_audit_answer_load`` covers a stream of answers that
+       cannot decide, not the load at 241-byte packets, which was not
+       measured.
+   * - PB-5
+     - The 243 cycles of the Timers rule are one head's bound. A rescued
+       cell behind a full receive FIFO waits for up to 51 cells, about 650
+       cycles at 1.87 merged cells a cycle, which at F = 150 exceeds the
+       default timeout.
+     - Medium, stated rule incomplete
+     - Stated in the rule as not covered. The audit's two timeouts still
+       cover it, so no bytes are released twice.
+     - Open. No test.
+   * - PB-6
+     - A report in the pipeline while the answer that moves E to its start
+       passes the filter (which finds no stored report yet) would decide
+       nothing until the next report.
+     - Low, release delayed
+     - The report takes E with the answers of its S0, S1 and S2 cycles
+       forwarded, and sends the query itself.
+     - Fixed in ``aln_csched_audit`` (the forwarding was in the RTL,
+       the plan now says so). No test places the answer at the exact
+       cycle.

@@ -883,7 +883,11 @@ the fabric in cycles:
   queueing on the new link take at most 2,048 cycles, the new link delivers it
   within 2F, and it then waits at most 243 cycles at the egress merge (see
   `Reorder`_). The defaults give 7,531 + 2F against the default
-  ``REORDER_TIMEOUT`` of 8,192, so they hold for F up to 330.
+  ``REORDER_TIMEOUT`` of 8,192, so they hold for F up to 330. The 243 cycles
+  are the bound of one link head. A rescued cell that lands behind a full
+  receive FIFO (up to 51 cells of five words) waits for those cells too,
+  about 700 cycles at the merge rate of a burst on all 24 links (1.87 cells a
+  cycle), and this rule does not cover that wait.
 * The receive FIFO of 256 words covers the XOFF round trip for F up to 157
   (see `Receiver`_). This is a fixed size, not a register.
 
@@ -2289,12 +2293,21 @@ repeats the stored s keeps the stored time. The stored report is dropped when
 E moves past s. A report with ``valid`` = 0 is ignored.
 
 Reorder answers every move of E (a window report) and every query of the
-audit with the context's seen and whether waiting is zero. In each cycle it
-takes up to two accepted cells, one pool release or drop, and one window
-report or query, all of which may be of one context. The answer to a window
-report counts every cell the context accepted before that move of E and every
-pool release and drop that reorder made before the report. The answer to a
-query counts the same up to the cycle in which reorder takes the query.
+audit with the context's seen and whether waiting is zero or below. In each
+cycle it takes up to two accepted cells, one pool release or drop, and one
+window report or query, all of which may be of one context. The answer to a
+window report counts every cell the context accepted before that move of E
+and every pool release and drop that reorder made before the report. The
+answer to a query counts the same up to the cycle in which reorder takes the
+query. Reorder holds one query while window reports go first, and a query
+that arrives while another waits is dropped, which the next report of the
+context repeats. A cell counts in the generation of the cycle in which it was
+accepted, and one accepted just before a step of S is not counted at all.
+Every step of S empties the counts of S's contexts. A pool release of S's
+old session can still reach the pool after the step and is counted in the
+new one, which takes waiting below zero. A decision then releases less than
+the loss, never more, because such a release adds to seen at least what the
+cells still waiting have not.
 
 Every row and every report and answer in the audit carries the generation of
 S, which moves at each session step of S. A write or decision whose
@@ -2319,7 +2332,7 @@ it released to R when all of these hold:
 
 * E equals s, or E is below s ((s - E) mod 2^14 from 1 to ``WINDOW_CELLS``)
   and s was first reported at least 2 x ``REORDER_TIMEOUT`` cycles before,
-* waiting is zero,
+* waiting is zero or below,
 * D is from 1 to 2^23 - 1. A larger D is negative and releases nothing.
 
 When the first two hold the report is used up, whether bytes are released or
@@ -2332,13 +2345,21 @@ release nothing more. Counts of another session are kept out by the
 generation, not by the size of D.
 
 Reports wait in a queue of four in front of the audit, and answers in a
-queue of eight. An answer only needs the audit's table when it can decide,
-that is when it answers a query, or when the context holds a report and the
-answer's E is at or past s. Every other answer just records E. Answers that
-can decide go first, and reports take every other cycle. A report or answer
-that finds its queue full, or that waits there while any source's session
-opens or closes, is lost like a report lost on the way, and the next report
-or move of E of the context repeats it.
+queue of eight. Every answer records its E at once, before any queue. An
+answer only needs the audit's table when it can decide, that is when it
+answers a query, or when the context holds a report and the answer's E is at
+or past s. Answers that can decide go first, and a waiting report gets the
+table at least every second cycle. A report decides on E as it stands in its
+own last cycle, so an answer that moves E to s while the report is on its way
+makes the report send a query. A step of S clears E (it reads 0) and the
+stored report of S's contexts. A report that finds its queue full, or that
+waits there while any source's session opens or closes, is lost like a
+report lost on the way, and the next report of the context repeats it. An
+answer that finds its queue full has still recorded its E, so the next
+report of the context decides instead, up to P later. At 241-byte packets
+and 95% load about 0.5 reports and 0.5 deciding answers arrive a cycle,
+against one table operation a cycle, so reports can still be dropped at the
+target load.
 
 For example, a context receives packets of 1,000 bytes (cells 0 to 4), 700
 bytes (cells 5 to 7, of which cell 6 is lost) and 300 bytes (cells 8 and 9).
