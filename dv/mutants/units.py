@@ -69,7 +69,8 @@ UNITS = {
         "files": ["rtl/egress/aln_csched_audit.sv"],
         "tests": ["csched_audit_single", "csched_audit_repeat", "csched_audit_late_tail",
                   "csched_audit_session", "csched_audit_range", "csched_audit_reports",
-                  "csched_audit_idle_tail", "csched_audit_session_traffic"],
+                  "csched_audit_idle_tail", "csched_audit_session_traffic",
+                  "csched_audit_answer_load", "csched_audit_late_answer"],
     },
     "report": {
         "files": ["rtl/ingress/aln_voq_report.sv"],
@@ -77,7 +78,7 @@ UNITS = {
     },
     "seen": {
         "files": ["rtl/egress/aln_rob_seen.sv"],
-        "tests": ["csched_seen_counts", "csched_seen_generation"],
+        "tests": ["csched_seen_counts", "csched_seen_generation", "csched_seen_alias"],
     },
     "link": {
         "files": ["rtl/link/aln_ltx.sv", "rtl/link/aln_ltx_ring.sv", "rtl/link/aln_ltx_retry.sv",
