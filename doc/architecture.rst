@@ -1187,10 +1187,11 @@ query, or the context holds a report and E is at or past s. Those answers
 wait in a queue of eight and go first, and a waiting report gets the
 pipeline at least every second cycle. A step of another source does not
 empty the answer queue, since every answer carries its own generation.
-Reports read E from the E RAM at S0. The answers of the S0 and S1 cycles are
-put on top at S1 and the answer of the S2 cycle at S2, so a report that is in
-the pipeline while E moves to its start still sends its query, although the
-answer's own filter found no stored report yet.
+Reports read E from the E RAM at S0, and the answers of the S0 and S1
+cycles are put on top at S1, so a report that is in the pipeline while E
+moves to its start still sends its query, although the answer's own filter
+found no stored report yet. An answer of the report's S2 cycle reads the
+stored flag a cycle later, finds the report and goes in itself.
 
 Every row and every op in the pipeline carries the generation of its source,
 a 2-bit count that moves at each session step. An op whose generation is no

@@ -1583,8 +1583,11 @@ the requirements and the changed plan only, before the RTL was finished.
        passes the filter (which finds no stored report yet) would decide
        nothing until the next report.
      - Low, release delayed
-     - The report takes E with the answers of its S0, S1 and S2 cycles
-       forwarded, and sends the query itself.
-     - Fixed in ``aln_csched_audit`` (the forwarding was in the RTL,
-       the plan now says so). No test places the answer at the exact
-       cycle.
+     - The report takes E with the answers of its S0 and S1 cycles
+       forwarded and sends the query itself, and an answer of its S2 cycle
+       finds the report stored a cycle later.
+     - Fixed in ``aln_csched_audit``. The E of S2's own cycle was first
+       forwarded at S2 as well, which put the answer filter in front of
+       the row forwarding and missed 425 MHz by 193 ps (``aln_csched_audit``
+       alone at db9ca40), so it was moved. No test places the answer at the
+       exact cycle.

@@ -414,33 +414,54 @@ module aln_csched_audit
 
   // E as the op sees it
   // The E RAM is read at S0. The answer written in that same cycle, which
-  // the read misses, and the one of S1's cycle are put on top at S1, and
-  // the one of S2's own cycle at S2, so that a report never misses a move
-  // of E to its start.
+  // the read misses, and the one of S1's cycle are put on top at S1. An
+  // answer of S2's cycle that moves E to the start of a report at S2 finds
+  // the report stored one cycle later and goes in itself.
   logic point_last_valid_q;
   context_t point_last_ctx_q;
   aln_ctx_seq_t point_last_q;
-  aln_ctx_seq_t s2_ram_point_q;
-  logic s2_ram_point_valid_q;
-  aln_ctx_seq_t s2_e;
+  aln_ctx_seq_t s1_e;
 
   always_comb begin
-    if (point_write && seen_q.ctx == s2_q.ctx) begin
-      s2_e = seen_q.point;
-    end else if (s2_ram_point_valid_q) begin
-      s2_e = s2_ram_point_q;
+    if (point_write && seen_q.ctx == s1_q.ctx) begin
+      s1_e = seen_q.point;
+    end else if (point_last_valid_q && point_last_ctx_q == s1_q.ctx) begin
+      s1_e = point_last_q;
+    end else if (s1_point_valid_q) begin
+      s1_e = point_read;
     end else begin
-      s2_e = '0;
+      s1_e = '0;
     end
   end
 
-  logic   s1_old;
-  logic   s2_old_q;
+  aln_ctx_seq_t s1_ahead;
+  aln_ctx_seq_t s1_behind;
+  aln_ctx_seq_t s1_point;
+  aln_ctx_seq_t s1_short;
+  logic s1_old;
+  logic s1_late;
+
+  assign s1_point = (s1_q.is_report || s1_q.answer) ? s1_e : s1_q.point;
+  assign s1_ahead = s1_q.point - s1_e;
+  assign s1_behind = s1_point - s1_row.start;
+  assign s1_short = s1_row.start - s1_e;
+  assign s1_old = age_t'(now - s1_row.since) >= age_limit_q;
+
+  // An old start that E stays below, with E unchanged since the query
+  assign s1_late = s1_row.report && s1_old && s1_short != '0 &&
+      32'(s1_short) <= 32'(regs_i.window_cells) &&
+      (s1_q.is_report ? s1_q.point == s1_row.start : s1_q.answer && s1_q.point == s1_e);
+
+  logic s2_hit_q;
+  logic s2_late_q;
+  logic s2_passed_q;
+  logic s2_in_window_q;
+  logic s2_at_e_q;
+  aln_ctx_seq_t s2_point_q;
+  aln_ctx_seq_t s2_e_q;
   count_t s2_amount_q;
   count_t s2_total_q;
   count_t s2_capped_q;
-
-  assign s1_old = age_t'(now - s1_row.since) >= age_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,13 +469,17 @@ module aln_csched_audit
       s1_point_valid_q <= 1'b0;
       s2_q <= '0;
       s2_row_q <= '0;
-      s2_old_q <= 1'b0;
+      s2_hit_q <= 1'b0;
+      s2_late_q <= 1'b0;
+      s2_passed_q <= 1'b0;
+      s2_in_window_q <= 1'b0;
+      s2_at_e_q <= 1'b0;
+      s2_point_q <= '0;
+      s2_e_q <= '0;
       s2_amount_q <= '0;
       s2_total_q <= '0;
       s2_capped_q <= '0;
       s2_current_q <= 1'b0;
-      s2_ram_point_q <= '0;
-      s2_ram_point_valid_q <= 1'b0;
       point_last_valid_q <= 1'b0;
       point_last_ctx_q <= '0;
       point_last_q <= '0;
@@ -465,21 +490,17 @@ module aln_csched_audit
       s2_q <= s1_q;
       if (s1_kill) s2_q.valid <= 1'b0;
       s2_row_q <= s1_row;
-      s2_old_q <= s1_old;
+      s2_hit_q <= s1_row.report && s1_point == s1_row.start;
+      s2_late_q <= s1_late;
+      s2_passed_q <= s1_row.report && s1_behind != '0 && !s1_behind[CtxSeqBits-1];
+      s2_in_window_q <= 32'(s1_ahead) <= 32'(regs_i.window_cells);
+      s2_at_e_q <= s1_q.point == s1_e;
+      s2_point_q <= s1_point;
+      s2_e_q <= s1_e;
       s2_amount_q <= s1_row.sent - s1_q.bytes - s1_row.released;
       s2_total_q <= s1_row.sent - s1_q.bytes;
       s2_capped_q <= s1_row.released + limit_q;
       s2_current_q <= s1_current && !s1_kill;
-      if (point_write && seen_q.ctx == s1_q.ctx) begin
-        s2_ram_point_q <= seen_q.point;
-        s2_ram_point_valid_q <= 1'b1;
-      end else if (point_last_valid_q && point_last_ctx_q == s1_q.ctx) begin
-        s2_ram_point_q <= point_last_q;
-        s2_ram_point_valid_q <= 1'b1;
-      end else begin
-        s2_ram_point_q <= point_read;
-        s2_ram_point_valid_q <= s1_point_valid_q;
-      end
       point_last_valid_q <= point_write;
       point_last_ctx_q <= seen_q.ctx;
       point_last_q <= seen_q.point;
@@ -492,34 +513,12 @@ module aln_csched_audit
   // cells go in one release and the rest waits for the next decision. A
   // difference of 2^23 or more is negative and releases nothing. A report
   // that repeats the stored start keeps the time it was first reported.
-  aln_ctx_seq_t s2_point;
-  aln_ctx_seq_t s2_ahead;
-  aln_ctx_seq_t s2_behind;
-  aln_ctx_seq_t s2_short;
-  logic s2_hit;
-  logic s2_late;
-  logic s2_passed;
-  logic s2_in_window;
-  logic s2_release;
-  logic s2_query;
-  logic s2_over;
+  logic   s2_release;
+  logic   s2_query;
+  logic   s2_over;
   count_t s2_bytes;
 
-  assign s2_point = (s2_q.is_report || s2_q.answer) ? s2_e : s2_q.point;
-  assign s2_ahead = s2_q.point - s2_e;
-  assign s2_behind = s2_point - s2_row_q.start;
-  assign s2_short = s2_row_q.start - s2_e;
-  assign s2_hit = s2_row_q.report && s2_point == s2_row_q.start;
-  assign s2_passed = s2_row_q.report && s2_behind != '0 && !s2_behind[CtxSeqBits-1];
-  assign s2_in_window = 32'(s2_ahead) <= 32'(regs_i.window_cells);
-
-  // An old start that E stays below, with E unchanged since the query
-  assign s2_late = s2_row_q.report && s2_old_q && s2_short != '0 &&
-      32'(s2_short) <= 32'(regs_i.window_cells) &&
-      (s2_q.is_report ? s2_q.point == s2_row_q.start :
-                        s2_q.answer && s2_q.point == s2_e);
-
-  assign s2_over = s2_amount_q > limit_q;
+  assign s2_over  = s2_amount_q > limit_q;
   assign s2_bytes = s2_over ? limit_q : s2_amount_q;
 
   always_comb begin
@@ -527,18 +526,18 @@ module aln_csched_audit
     s2_release = 1'b0;
     s2_query   = 1'b0;
     if (s2_q.is_report) begin
-      if (s2_in_window) begin
+      if (s2_in_window_q) begin
         s2_write.report = 1'b1;
         s2_write.start  = s2_q.point;
         s2_write.sent   = s2_q.bytes;
         if (!(s2_row_q.report && s2_row_q.start == s2_q.point)) s2_write.since = now;
-        s2_query = s2_q.point == s2_e || s2_late;
+        s2_query = s2_at_e_q || s2_late_q;
       end
     end else begin
-      if ((s2_hit || (s2_q.answer && s2_late)) && s2_q.quiet) begin
+      if ((s2_hit_q || (s2_q.answer && s2_late_q)) && s2_q.quiet) begin
         s2_write.report = 1'b0;
         s2_release = s2_amount_q != '0 && !s2_amount_q[CountBits-1];
-      end else if (s2_passed) begin
+      end else if (s2_passed_q) begin
         s2_write.report = 1'b0;
       end
       if (s2_release) s2_write.released = s2_over ? s2_capped_q : s2_total_q;
@@ -563,7 +562,7 @@ module aln_csched_audit
       query_o <= '{
           valid: write_valid && s2_query,
           ctx: '{card: aln_card_t'(source_of(s2_q.ctx)), tclass: s2_q.ctx[ClassBits-1:0]},
-          receive_point: s2_e,
+          receive_point: s2_e_q,
           tag: s2_q.tag
       };
       release_o <= '{
@@ -591,13 +590,13 @@ module aln_csched_audit
   release_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_valid && s2_release |-> !s2_q.is_report && s2_q.quiet && s2_row_q.report &&
-      (s2_point == s2_row_q.start || (s2_q.answer && s2_late)) && !s2_write.report)
+      (s2_point_q == s2_row_q.start || (s2_q.answer && s2_late_q)) && !s2_write.report)
   else $error("aln_csched_audit: release away from the report's start");
 
   // A late release only after two whole reorder timeouts
   late_after_timeout :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_valid && s2_release && s2_point != s2_row_q.start |->
+      write_valid && s2_release && s2_point_q != s2_row_q.start |->
       32'(age_t'(now - s2_row_q.since)) >= 32'(age_wait))
   else $error("aln_csched_audit: late release before the reorder timeout");
 
