@@ -2345,14 +2345,15 @@ release nothing more. Counts of another session are kept out by the
 generation, not by the size of D.
 
 Reports wait in a queue of four in front of the audit, and answers in a
-queue of eight. Every answer records its E at once, before any queue. An
-answer only needs the audit's table when it can decide, that is when it
-answers a query, or when the context holds a report and the answer's E is at
-or past s. Answers that can decide go first, and a waiting report gets the
-table at least every second cycle. An answer that moves E to s while a report
-of s is on its way into the table either reaches the report, which then
-sends a query, or finds the report stored and decides itself. A step of S clears E (it reads 0) and the
-stored report of S's contexts. A report that finds its queue full, or that
+queue of eight. Every answer to a window report records its E at once,
+before any queue. An answer only needs the audit's table when it can decide,
+that is when it answers a query, or when the context holds a report and the
+answer's E is at or past s. Answers that can decide go first, and a waiting
+report gets the table at least every second cycle. An answer that moves E to
+s while a report of s is on its way into the table either reaches the
+report, which then sends a query, or finds the report stored and decides
+itself. A step of S clears E (it reads 0) and the stored report of S's
+contexts. A report that finds its queue full, or that
 waits there while any source's session opens or closes, is lost like a
 report lost on the way, and the next report of the context repeats it. An
 answer that finds its queue full has still recorded its E, so the next

@@ -295,7 +295,7 @@ one netlist:
 | `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
 | `aln_csched_audit` (alone) | flat | 04de9b2 | +431 ps | 0 | 7,460 | 1,190 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
-| `aln_rob_seen` (alone) | flat | 06ec7de | +176 ps | 0 | 789,648 | 76,754 |
+| `aln_rob_seen` (alone) | flat | db9ca40 | +1,019 ps | 0 | 16,837 | 2,393 |
 | `aln_rob` | hierarchical | 6aae4fc | +104 ps | 0 | 982,749 | 113,040 |
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
 | `aln_rob_merge` (alone) | flat | 029262e | +297 ps | 0 | 211,099 | 26,527 |
@@ -316,6 +316,12 @@ it judges, and the buffer registers its read data before the decode and its
 slot pointer before the context banks. The merge alone was not run at HEAD.
 Its synthesized logic is that of 029262e, the commit of its row, because only
 assertions were added to it since.
+The seen counts of the pool-byte audit (`aln_rob_seen`) took 789,648 cells
+in flops at 06ec7de. In six RAMs of 512 rows they take 16,837 cells and meet
+alone by 1,019 ps at db9ca40 (`syn/run.sh` with the module named as its
+unit, flat, 6 GB of memory allowed), with the worst path from the source
+generations into the update register. The whole reorder unit was not
+synthesized with them.
 The buffer alone meets by 304 ps at a7393b8, whose RTL is that of 6aae4fc
 (it missed by 72 ps before, on its SECDED flags and the second lane's
 allocation). `aln_csched` and `aln_spray` were not run
@@ -432,10 +438,10 @@ is drawn by `dv/mutants/draw.py` with a fixed seed and committed before any
 run, and `dv/mutants/survivors.txt` gives each survivor with its reason. Each
 row names the commit its line refers to, and the runner follows the line
 through later changes. A row whose text has left the RTL leaves the table with
-a note (three rows so far). A stale row, a mutant that does not build, a
+a note (eight rows so far). A stale row, a mutant that does not build, a
 time-out or a unit whose unmutated tests fail makes the target fail.
 
-The table holds 60 rows over 13 units (the pool-byte audit adds audit,
+The table holds 59 rows over 13 units (the pool-byte audit adds audit,
 report and seen), and `make mutants-ci` runs every row in CI: the listed
 survivors are proved equivalent with eqy (`dv/mutants/eqy`), and every other
 row must be killed by its unit's tests. `dv/mutants/README.rst` describes the
@@ -510,24 +516,21 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   the credit scheduler drops 6 and 4 VOQ-state cells at its input. At
   257 bytes the target itself is above what the streams carry.
 - **Pool-byte audit limits** (`sim_loss_95`, `sim_loss_reports`,
-  `sim_loss_restart`). The audit releases the bytes of a lost data cell
-  only at a moment when its context holds no cell, so a context that never
-  empties keeps them until it does, and a context that met an uncorrectable
-  reorder-buffer error releases nothing more until its next session. The
-  top-level loss runs cover 30,000 cycles of losses on one seed each. The
-  reorder unit's seen counts (`aln_rob_seen`) sit in flops with three
-  dynamically indexed writes a cycle, which map to about 790,000 cells,
-  nearly as many as the rest of the reorder unit, although they meet
-  425 MHz alone (synthesis table, of the code before the lanes' pair of
-  one context was added). They must move to RAMs (one
-  table per accept lane and one for releases, each with a copy for the
-  answers, and the answers delayed by three cycles so that every cell
-  accepted before E moved is counted) before the unit is synthesized whole.
-  Of the findings on the changed audit (design review, pool-byte audit
-  changes), PA-1 (a late rescued cell after an aged start at the smallest
-  legal reorder timeout), PA-3, PA-4, PA-5, PA-7, PA-8 and PA-10 are open,
-  and PA-2 is fixed only inside the scheduler, since queries and answers
-  carry no generation between the units.
+  `sim_loss_restart`, `make sim-loss-long`). The audit releases the bytes of
+  a lost data cell only when E sits at a reported start while its context
+  holds no waiting cell, so a context that never empties keeps them until it
+  does (review finding PA-3). A cell shortened by an uncorrectable
+  reorder-buffer error keeps its context's waiting count above zero, and the
+  audit releases nothing more for that context until its next session
+  (PA-7). A pool release of a source's old session that reaches the pool
+  after a session step is counted in the new one and holds back up to that
+  many lost bytes (PA-8). At 241-byte packets and 95% load about one table
+  operation a cycle still reaches the audit, so reports can be dropped
+  (PB-4), and the release bound leaves out egress backpressure and reports
+  lost on the way (PA-5). A rescued cell that waits behind a full receive
+  FIFO is outside the Timers rule (PB-5), although the audit's two reorder
+  timeouts still cover it. Each loss run passes on one seed, and the
+  100,000-cycle run on one seed (4201), so no bound is swept over seeds.
 - **Review findings open.** R4-16 (a second decision lane in the VOQ unit) is
   not built; the wait of a changed VOQ is bounded in the specification
   instead. R7-1 (two second-bit links in one busy bank get about one pop in
@@ -542,8 +545,8 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   the plan reads. The RTL was not checked against them.
 - **Timing.** The reorder unit meets 425 MHz before placement by 104 ps as a
   whole at 6aae4fc, before the pool-byte audit's seen counts were added to
-  it, and the unit with them has not been synthesized (see the audit
-  bullet). `aln_voq` and `aln_csched` were not synthesized again after the
+  it. The seen counts now sit in six RAMs of 512 rows and meet alone (table
+  above), but the whole unit has not been synthesized with them. `aln_voq` and `aln_csched` were not synthesized again after the
   pool-byte audit and the small-packet changes, only the audit's new
   modules alone, and `aln_spray` not after its detail-word registers. The
   reduced top's figure is of an older commit. Each unit's ports are assumed
