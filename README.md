@@ -293,7 +293,7 @@ one netlist:
 | `aln_spray` | flat | f366f10 | +297 ps | 0 | 244,130 | 33,566 |
 | `aln_csched` | flat | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
 | `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
-| `aln_csched_audit` (alone) | flat | 04de9b2 | +431 ps | 0 | 7,460 | 1,190 |
+| `aln_csched_audit` (alone) | flat | 2341431 | +465 ps | 0 | 17,287 | 2,562 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
 | `aln_rob_seen` (alone) | flat | db9ca40 | +1,019 ps | 0 | 16,837 | 2,393 |
 | `aln_rob` | hierarchical | 6aae4fc | +104 ps | 0 | 982,749 | 113,040 |
@@ -321,7 +321,10 @@ in flops at 06ec7de. In six RAMs of 512 rows they take 16,837 cells and meet
 alone by 1,019 ps at db9ca40 (`syn/run.sh` with the module named as its
 unit, flat, 6 GB of memory allowed), with the worst path from the source
 generations into the update register. The whole reorder unit was not
-synthesized with them.
+synthesized with them. The audit alone grew from 7,460 to 17,287 cells with
+the E RAM, the stored starts and the answer queue, and meets by 465 ps at
+2341431. At db9ca40 it missed by 193 ps, while the E of S2's own cycle was
+still forwarded at S2.
 The buffer alone meets by 304 ps at a7393b8, whose RTL is that of 6aae4fc
 (it missed by 72 ps before, on its SECDED flags and the second lane's
 allocation). `aln_csched` and `aln_spray` were not run
