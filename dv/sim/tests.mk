@@ -100,11 +100,14 @@ SIM_ARGS_sim_xoff_fill := --seed 4301 --load 0.05 --peer-load 0.25 --pkt-min 64 
 # the loss window. A dropped entry is only repaired by the next change of its
 # VOQ or by the refresh, so the peers refresh every VOQ once per 8,192 cycles
 # (VOQ_REFRESH_STEP = 1 on our side). The third run restarts the source side
-# of card 9 in the middle of the losses.
+# of card 9 in the middle of the losses. The drain outlasts the audit's
+# release bound of 27,024 cycles, which the harness waits once the run is
+# quiet.
 SIM_LOSS_TESTS := sim_loss_95 sim_loss_reports sim_loss_restart
 SIM_TESTS += $(SIM_LOSS_TESTS)
 TESTS += $(SIM_LOSS_TESTS)
-SIM_LOSS_COMMON := --load 0.95 --lose-data-rate 1e-4@12000:42000 --require-pool-return --cycles 42000
+SIM_LOSS_COMMON := --load 0.95 --lose-data-rate 1e-4@12000:42000 --require-pool-return --cycles 42000 \
+  --drain 40000
 SIM_ARGS_sim_loss_95 := --seed 4101 $(SIM_LOSS_COMMON)
 SIM_ARGS_sim_loss_reports := --seed 4102 $(SIM_LOSS_COMMON) --drop-cells voq-state@12000:1000:10:-1:5 \
   --peer-refresh 64 --reg VOQ_REFRESH_STEP=1
@@ -139,4 +142,4 @@ $(foreach size,$(SIM_SIZES),$(eval sim-size-long-$(size): $(SIM_BIN) ; \
 # Losses for 100,000 cycles, then idle
 sim-loss-long: $(SIM_BIN)
 	$(SIM_BIN) --name sim_loss_long --seed 4201 --load 0.95 --lose-data-rate 1e-4@12000:112000 \
-	  --require-pool-return --cycles 112000
+	  --require-pool-return --cycles 112000 --drain 40000
