@@ -222,8 +222,9 @@ module aln_csched_audit
   // A flop per context says that a report is stored, and its start sits in
   // a RAM written with the row. Only an answer that can decide goes on to
   // the table: one to a query, or one whose E is at or past the stored
-  // start. A report still in the pipeline decides on the E of this answer
-  // itself, so its store needs no check here.
+  // start. A report still in the pipeline takes the E of this answer at
+  // S1, or an answer of its S2 cycle finds it stored a cycle later, so the
+  // filter need not look into the pipeline.
   logic write_valid;
   context_t write_ctx;
   row_t write_row;
