@@ -179,6 +179,7 @@ module tb_aln_rob;
   int expected_discard = 0;
   int expected_flush = 0;
   int expected_uncorrectable = 0;
+  bit ecc_damaged_ctx[NumContexts];
   int expected_corrected = 0;
   int counted_duplicate = 0;
   int counted_out_of_window = 0;
@@ -749,6 +750,7 @@ module tb_aln_rob;
           damage_index.push_back(pointer % (BufCells / BufBanks));
           damage_bits.push_back(second_bit);
           item.damaged = 1'b1;
+          ecc_damaged_ctx[ctx] = 1'b1;
           expected_uncorrectable++;
         end else begin
           expected_corrected++;
@@ -1227,9 +1229,12 @@ module tb_aln_rob;
   // Once every packet has left, each context must have released to the
   // pool exactly the bytes it accepted, so every answer of the seen counts
   // reads quiet. A context whose source opened a session may read below
-  // zero, which is quiet too.
+  // zero, which is quiet too. A cell with a two-bit error can release fewer
+  // bytes than it carried, so its context may stay busy (review finding
+  // PA-7); those are counted apart.
   task automatic check_seen_drained();
     int unsigned busy = 0;
+    int unsigned damaged = 0;
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       int unsigned waited = 0;
       @(negedge clk);
@@ -1249,10 +1254,14 @@ module tb_aln_rob;
         fail($sformatf("seen answer of context %0d tag %0d for a query of context %0d",
                        ctx_index(seen_answer.ctx), seen_answer.tag, ctx));
       end
-      if (!seen_answer.quiet) busy++;
+      if (!seen_answer.quiet) begin
+        if (ecc_damaged_ctx[ctx]) damaged++;
+        else busy++;
+      end
     end
     if (busy != 0) fail($sformatf("%0d contexts hold accepted bytes after the drain", busy));
-    $display("rob_reorder: seen counts of all %0d contexts drained", NumContexts);
+    $display("rob_reorder: seen counts of all %0d contexts drained, %0d busy after a two-bit error",
+             NumContexts, damaged);
   endtask
 
   task automatic check_counts(string phase);
