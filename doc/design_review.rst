@@ -1470,7 +1470,9 @@ review of their own (next section).
        session.
      - Medium, pool bytes held
      - None yet. The proposed fix counts pending in cells.
-     - Open. Stated in the specification (Audit).
+     - Open. Stated in the specification (Audit). ``rob_reorder`` finds 2
+       of 512 contexts still waiting after its drain, both with a two-bit
+       error injected, and none without.
    * - PA-8
      - A release of an ended generation counted in the new seen holds back
        up to that many lost bytes for the whole new session.
@@ -1497,7 +1499,8 @@ review of their own (next section).
        for pool events, each with a copy for the answers.
      - Fixed. ``csched_seen_counts`` checks the counts against the
        testbench's model, and ``rob_reorder`` asks for every context after
-       its drain and requires accepted bytes equal to seen bytes.
+       its drain and requires accepted bytes equal to seen bytes, except in
+       contexts that met a two-bit error (PA-7).
    * - PA-11
      - The second worked example keeps seen at 1,760 while cells 10 and 11
        lose 100 bytes between them, which no packet sizes allow, and E stays
