@@ -231,7 +231,7 @@ probation.
 | Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit | `make sim-sweep-target` |
 | Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | not met on the RTL before the hold limit: worst 1,388 cycles (seed 9407), the other seven 580 to 1,215; goodput 100.000% on every seed; not run since | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
-| 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_BYTES` within the release bound | 5, 3 and 3 cells lost, all their packets declared lost, `POOL_HELD` 0 from 11,718, 16,360 and 15,416 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles after a context's last accepted cell), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted; at 2341431, the third at b787e83 | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
+| 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_BYTES` within the release bound | 5, 3 and 3 cells lost, all their packets declared lost, `POOL_HELD` 0 from 11,718, 16,360 and 15,416 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles after a context's last accepted cell), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted; at 2341431, the third at b787e83. The arguments of `sim_loss_95` on seeds 4111, 4131 and 4141 (run by hand, no make target; 4121 lost no cell) pass with 4, 2 and 2 cells lost and `POOL_HELD` 0 from 11,708, 10,260 and 28,808 cycles after the last loss. The worst is seed 4141, whose loss at cycle 14,202 was released only at 43,010, after the traffic ended, because its context never emptied before (review finding PA-3) | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
 | 1e-4 of the data cells toward us lost in the fabric for 100,000 cycles at 95% both ways, then idle | the same | 10 cells lost, 10 packets declared lost and no other, no duplicate, `POOL_HELD` 0 from cycle 112,642, 26,284 cycles after the last loss (bound 27,024 after a context's last accepted cell), seed 4201, at 2341431 and at ced41ad alike | `make sim-loss-long` |
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | longest wait 500 to 1,077 cycles (kill both ways 885, in 874, out 518, in a replay 1,077, return 1,015, flap 500, XOFF hold 593) | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 325 cycles after the last alignment word (`ALIGN_LOSS` 320), suppression one cycle later, error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
@@ -534,8 +534,11 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   (PB-4), and the release bound leaves out egress backpressure and reports
   lost on the way (PA-5). A rescued cell that waits behind a full receive
   FIFO is outside the Timers rule (PB-5), although the audit's two reorder
-  timeouts still cover it. Each loss run passes on one seed, and the
-  100,000-cycle run on one seed (4201), so no bound is swept over seeds.
+  timeouts still cover it. Each loss run passes on its seed, the arguments
+  of `sim_loss_95` on three more seeds run by hand, and the 100,000-cycle run
+  on one seed (4201). No make target sweeps the loss runs. On seed 4141 a
+  loss was released 28,808 cycles after it happened, when the traffic ended,
+  which is the PA-3 case.
 - **Review findings open.** R4-16 (a second decision lane in the VOQ unit) is
   not built; the wait of a changed VOQ is bounded in the specification
   instead. R7-1 (two second-bit links in one busy bank get about one pop in
