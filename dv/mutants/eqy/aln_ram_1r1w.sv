@@ -15,6 +15,15 @@ module aln_ram_1r1w #(
     output data_t                 rd_data_o
 );
 
+  // Named, so that a proof can merge the write enable's partition with these
+  logic [AddrWidth-1:0] write_address;
+  data_t write_data;
+  logic [AddrWidth-1:0] read_address;
+
+  assign write_address = wr_en_i ? wr_addr_i : '0;
+  assign write_data = wr_en_i ? wr_data_i : '0;
+  assign read_address = rd_en_i ? rd_addr_i : '0;
+
   aln_eqy_ram_core #(
       .Depth    (Depth),
       .AddrWidth(AddrWidth),
@@ -22,10 +31,10 @@ module aln_ram_1r1w #(
   ) u_core (
       .clk_i    (clk_i),
       .wr_en_i  (wr_en_i),
-      .wr_addr_i(wr_en_i ? wr_addr_i : '0),
-      .wr_data_i(wr_en_i ? wr_data_i : '0),
+      .wr_addr_i(write_address),
+      .wr_data_i(write_data),
       .rd_en_i  (rd_en_i),
-      .rd_addr_i(rd_en_i ? rd_addr_i : '0),
+      .rd_addr_i(read_address),
       .rd_data_o(rd_data_o)
   );
 
