@@ -3,6 +3,9 @@
 # no update is in the add stage then. Flops start at their reset values, and
 # the RAM array is a black box behind its enables. A table of 8 rows of two
 # 8-bit counters keeps the partitions few, since no step depends on the sizes.
+# The write enable is merged into one partition with the write address and
+# data of both RAMs, since a separate partition would leave it a free input
+# of theirs.
 [gold]
 read_slang @ROOT@/dv/mutants/eqy/aln_eqy_ram_core.sv @ROOT@/dv/mutants/eqy/aln_ram_1r1w.sv @ROOT@/rtl/top/aln_csr_lane.sv --top aln_csr_lane -G Entries=8 -G Columns=2 -G CountBits=8
 prep -top aln_csr_lane
@@ -16,16 +19,10 @@ flatten
 dffinit -ff $adff Q ARST_VALUE
 
 [match *]
-gold-nomatch u_rows.wr_en_i
-gate-nomatch u_rows.wr_en_i
-gold-nomatch u_mirror.wr_en_i
-gate-nomatch u_mirror.wr_en_i
 gold-nomatch u_rows.wr_addr_i
 gate-nomatch u_rows.wr_addr_i
 gold-nomatch u_mirror.wr_addr_i
 gate-nomatch u_mirror.wr_addr_i
-gold-nomatch write_enable
-gate-nomatch write_enable
 gold-nomatch write_entry
 gate-nomatch write_entry
 gold-nomatch write_row
@@ -50,6 +47,14 @@ gate-nomatch write_row_q
 gate-nomatch write_valid_q
 gate-nomatch write_entry_q
 gate-nomatch fetch_valid_q
+
+[partition *]
+merge write_enable u_rows.wr_en_i
+merge write_enable u_mirror.wr_en_i
+merge write_enable u_rows.write_data
+merge write_enable u_rows.write_address
+merge write_enable u_mirror.write_data
+merge write_enable u_mirror.write_address
 
 [strategy sby]
 use sby
