@@ -110,6 +110,27 @@ struct EccInjection {
   bool done = false;
 };
 
+// A register write in mid-run, such as clearing a LINK_ENABLE bit
+struct TimedWrite {
+  std::string name;
+  uint32_t value = 0;
+  uint64_t cycle = 0;
+  bool done = false;
+};
+
+// Every destination re-sending its credit counts at once
+struct CreditResend {
+  uint64_t cycle = 0;
+  bool done = false;
+};
+
+// A closing report from the TM for a VOQ that has no command
+struct StrayClose {
+  int voq = 0;
+  uint64_t cycle = 0;
+  bool done = false;
+};
+
 struct Options {
   std::string name = "aln_sim";
   uint64_t seed = 1;
@@ -155,6 +176,9 @@ struct Options {
   uint64_t peer_refresh = 512;
   bool src_cards_given = false;
   std::vector<EccInjection> injections;
+  std::vector<TimedWrite> timed_writes;
+  std::vector<StrayClose> stray_closes;
+  std::vector<CreditResend> credit_resends;
   Scenario scenario;
   IrqCheck irq;
 };
@@ -173,7 +197,8 @@ struct Options {
                "  [--window N] [--end-after-window] [--share-port P] [--require-share-error F]\n"
                "  [--ecc-inject buffer|ring:LINK@CYCLE:single|double] [--name NAME]\n"
                "  [--require-throughput F] [--require-control-kept] [--require-pool-return]\n"
-               "  [--peer-restart CARD@CYCLE]\n%s%s",
+               "  [--peer-restart CARD@CYCLE] [--reg-at NAME=VALUE@CYCLE]\n"
+               "  [--tm-stray-close CARD,PORT,CLASS@CYCLE] [--credit-resend CYCLE]\n%s%s",
                Scenario::usage(), IrqCheck::usage());
   std::exit(2);
 }
@@ -290,6 +315,34 @@ Options parse(int argc, char** argv) {
       injection.two_bits = bits == "double";
       o.injections.push_back(injection);
     }
+    else if (arg == "--reg-at") {
+      std::string text = value();
+      size_t eq = text.find('=');
+      size_t at = text.find('@');
+      if (eq == std::string::npos || at == std::string::npos || at < eq) usage("--reg-at wants NAME=VALUE@CYCLE");
+      TimedWrite write;
+      write.name = text.substr(0, eq);
+      if (!find_reg(write.name) || !find_reg(write.name)->writable()) {
+        usage(("unknown register " + write.name).c_str());
+      }
+      write.value = static_cast<uint32_t>(std::strtoul(text.substr(eq + 1, at - eq - 1).c_str(), nullptr, 0));
+      write.cycle = std::strtoull(text.substr(at + 1).c_str(), nullptr, 0);
+      o.timed_writes.push_back(write);
+    }
+    else if (arg == "--tm-stray-close") {
+      std::string text = value();
+      size_t at = text.find('@');
+      if (at == std::string::npos) usage("--tm-stray-close wants CARD,PORT,CLASS@CYCLE");
+      std::vector<int> parts = parse_list(text.substr(0, at), kNumCards);
+      if (parts.size() != 3 || parts[1] >= kNumPorts || parts[2] >= kNumClasses) {
+        usage("--tm-stray-close wants CARD,PORT,CLASS@CYCLE");
+      }
+      StrayClose stray;
+      stray.voq = voq_number(parts[0], parts[1], parts[2]);
+      stray.cycle = std::strtoull(text.substr(at + 1).c_str(), nullptr, 0);
+      o.stray_closes.push_back(stray);
+    }
+    else if (arg == "--credit-resend") o.credit_resends.push_back({std::strtoull(value().c_str(), nullptr, 0), false});
     else if (arg == "--trace-voq") {
       std::vector<int> parts = parse_list(value(), kNumCards);
       if (parts.size() != 3) usage("--trace-voq wants CARD,PORT,CLASS");
@@ -616,6 +669,29 @@ void Harness::read_counters(bool drained) {
     uint64_t expected = counter.value;
     read_block_counter(counter.offset, [this, name, expected](uint64_t seen) { compare_count(name, seen, expected); });
   }
+  // A one-bit ring error is corrected at every read of its slot, so a cell
+  // that is replayed or copied counts more than once.
+  if (drained) {
+    uint64_t single_ring = injections(true, false);
+    read_block_counter(ALN_BLOCK_RING_ECC_CORRECTED_LO_OFFSET, [this, single_ring](uint64_t seen) {
+      if (single_ring == 0) {
+        compare_count("BLOCK_RING_ECC_CORRECTED", seen, 0);
+        return;
+      }
+      ++counter_checks_;
+      char line[200];
+      std::snprintf(line, sizeof line, "counter %-44s %10" PRIu64 "  expected at least %" PRIu64 "%s",
+                    "BLOCK_RING_ECC_CORRECTED", seen, single_ring, seen >= single_ring ? "" : "  MISMATCH");
+      counter_lines_.push_back(line);
+      if (seen < single_ring && counter_failure_.empty()) counter_failure_ = line;
+    });
+  }
+  if (!o_.stray_closes.empty() && !did_reset_) {
+    read_block_counter(ALN_BLOCK_TM_COUNT_MISMATCHES_LO_OFFSET,
+                       [this](uint64_t seen) { compare_count("BLOCK_TM_COUNT_MISMATCHES", seen, tm_->stray_closes()); });
+    read_block_counter(ALN_BLOCK_TM_NO_COMMANDS_LO_OFFSET,
+                       [this](uint64_t seen) { compare_count("BLOCK_TM_NO_COMMANDS", seen, 0); });
+  }
   auto malformed_total = std::make_shared<uint64_t>(0);
   for (int kind = 0; kind < 3; ++kind) {
     read_block_counter(kMalformedOffsets[kind], [this, kind, malformed_total](uint64_t seen) {
@@ -900,6 +976,25 @@ void Harness::set_detail_check() {
       std::snprintf(text, sizeof text, "expected the header detail 0x%08x", want);
       return text;
     });
+  } else if (bit == ALN_ERR_TM_ERROR) {
+    // Each round is raised by one stray closing report, in order
+    o_.irq.set_detail_check([this](uint32_t detail, size_t round) -> std::string {
+      if (round >= o_.stray_closes.size()) return "no stray closing report was sent for this capture";
+      uint32_t want = static_cast<uint32_t>(o_.stray_closes[round].voq);
+      if (detail == want) return "";
+      char text[64];
+      std::snprintf(text, sizeof text, "expected the VOQ 0x%04x of the stray closing report", want);
+      return text;
+    });
+  } else if (bit == ALN_ERR_CONTROL_DROPPED) {
+    o_.irq.set_detail_check([](uint32_t detail, size_t) -> std::string {
+      uint32_t unit = detail & 0xff;
+      uint32_t link = (detail >> 8) & 0x1f;
+      if (detail & 0xffc0e000u) return "reserved bits set";
+      if (unit != kUnitCredit && unit != kUnitVoqState && unit != kUnitReach) return "not a control cell type";
+      if (link >= kNumLinks) return "link above 23";
+      return "";
+    });
   } else if (bit == ALN_ERR_BUFFER_ECC_CORRECTED || bit == ALN_ERR_BUFFER_ECC_UNCORRECTABLE ||
              bit == ALN_ERR_RING_ECC_CORRECTED || bit == ALN_ERR_RING_ECC_UNCORRECTABLE) {
     // The syndrome depends on the code, which the specification leaves to the
@@ -1077,7 +1172,7 @@ int Harness::run() {
   // printout. LINK_STATE is read over APB whenever the bus is free, except in
   // runs whose own APB accesses are timed (interrupt rounds, ECC injection).
   tracing_ = !o_.kills.empty() || o_.scenario.disrupts();
-  poll_states_ = tracing_ && !o_.irq.enabled() && o_.injections.empty();
+  poll_states_ = tracing_ && !o_.irq.enabled() && o_.injections.empty() && o_.timed_writes.empty();
   if (tracing_) fabric_->set_trace(trace_.fabric_hooks());
   set_detail_check();
   set_cause_check();
@@ -1331,6 +1426,27 @@ int Harness::run() {
       if (configured_) o_.irq.tick(cycle, top_->irq_o, apb_);
       for (auto& injection : o_.injections) {
         if (configured_ && !injection.done && cycle >= injection.cycle) inject(injection, cycle);
+      }
+      for (auto& write : o_.timed_writes) {
+        if (configured_ && !write.done && cycle >= write.cycle) {
+          write.done = true;
+          apb_.write(find_reg(write.name)->offset, write.value);
+          std::printf("cycle %" PRIu64 ": %s written with 0x%08x\n", cycle, write.name.c_str(), write.value);
+        }
+      }
+      for (auto& resend : o_.credit_resends) {
+        if (configured_ && !resend.done && cycle >= resend.cycle) {
+          resend.done = true;
+          uint64_t cells = peers_->resend_credit(cycle);
+          std::printf("cycle %" PRIu64 ": every destination re-sends its counts, %" PRIu64 " credit cells\n", cycle,
+                      cells);
+        }
+      }
+      for (auto& stray : o_.stray_closes) {
+        if (configured_ && !stray.done && cycle >= stray.cycle) {
+          stray.done = true;
+          tm_->stray_close(stray.voq, cycle);
+        }
       }
     }
     fabric_->sample(cycle, tx_bytes);

@@ -270,6 +270,26 @@ void PeerSet::restart_source(int card, uint64_t cycle) {
   }
 }
 
+uint64_t PeerSet::resend_credit(uint64_t cycle) {
+  uint64_t cells = 0;
+  for (auto& holder : peers_) {
+    Peer& peer = *holder;
+    if (peer.card == params_.own_card || !peer.known || !peer.synced) continue;
+    for (int index = 0; index < kFlows; ++index) {
+      DestFlow& flow = peer.flows[index];
+      if (!flow.has_entry || flow.pending) continue;
+      flow.pending = true;
+      if (peer.credit_pending.empty()) peer.credit_first = cycle;
+      peer.credit_pending.push_back(index);
+    }
+    while (!peer.credit_pending.empty()) {
+      dest_emit_credit(peer, cycle, true);
+      ++cells;
+    }
+  }
+  return cells;
+}
+
 bool PeerSet::restarted(int card) const { return peers_[static_cast<size_t>(card)]->restarted; }
 
 int PeerSet::source_session(int card) const {

@@ -126,6 +126,9 @@ class PeerSet {
   // The source side of peer card restarts: it forgets its session and its
   // balances and asks for a new session with fresh VOQ-state cells
   void restart_source(int card, uint64_t cycle);
+  // Every destination re-sends the count of each of our flows it has granted,
+  // as its audit does for one flow. Returns the credit cells sent.
+  uint64_t resend_credit(uint64_t cycle);
   bool restarted(int card) const;
   // Session of peer card's source side toward us, -1 while fresh
   int source_session(int card) const;

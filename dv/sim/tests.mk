@@ -140,3 +140,39 @@ $(foreach size,$(SIM_SIZES),$(eval sim-size-long-$(size): $(SIM_BIN) ; \
 sim-loss-long: $(SIM_BIN)
 	$(SIM_BIN) --name sim_loss_long --seed 4201 --load 0.95 --lose-data-rate 1e-4@12000:112000 \
 	  --require-pool-return --cycles 112000
+
+# Error classes raised only inside the whole block, each twice with a clear
+# and a re-arm between, as in the interrupt runs of dv/sim_irq
+SIM_CLASS_TESTS := sim_irq_ecc_ring_corrected sim_irq_tm_error sim_irq_control_dropped \
+  sim_irq_link_disable
+SIM_TESTS += $(SIM_CLASS_TESTS)
+TESTS += $(SIM_CLASS_TESTS)
+SIM_CLASS_COMMON := --load 0.2 --src-cards 1-4 --cycles 22000 --irq-clear-at 15000
+
+# One bit of the next data cell written into the ring of link 4, then of
+# link 6. It is corrected at every read of the slot, so the packet arrives.
+SIM_ARGS_sim_irq_ecc_ring_corrected := --seed 3111 $(SIM_CLASS_COMMON) \
+  --ecc-inject ring:4@13000:single --ecc-inject ring:6@17000:single --check-irq RING_ECC_CORRECTED:0:6
+
+# Our TM sends a closing report for VOQ 40/2/3, which has no command because
+# our traffic only goes to cards 0 to 31. The block applies its depth and
+# counts a mismatch.
+SIM_ARGS_sim_irq_tm_error := --seed 3112 $(SIM_CLASS_COMMON) --dst-cards 0-31 \
+  --tm-stray-close 40,2,3@13000 --tm-stray-close 40,2,3@17000 --check-irq TM_ERROR:0
+
+# Every destination re-sends the count of each of our flows twice in two
+# cycles, two to six cells each. That is more than the credit route queue
+# holds while the intake takes one entry a cycle, so credit cells are
+# dropped, and the next cells repair them.
+SIM_ARGS_sim_irq_control_dropped := --seed 3114 $(SIM_CLASS_COMMON) --pkt-min 64 --pkt-max 256 \
+  --credit-resend 13000 --credit-resend 13001 --credit-resend 17000 --credit-resend 17001 \
+  --check-irq CONTROL_DROPPED:0
+
+# The far end of link 7 never sends, so the link waits in ALIGN. Clearing its
+# LINK_ENABLE bit fails it from ALIGN (cause 7, state 1, no penalty), and
+# setting the bit again puts it back in ALIGN for the second round.
+SIM_ARGS_sim_irq_link_disable := --seed 3113 $(SIM_CLASS_COMMON) --link-kill 7@0:in \
+  --reg-at LINK_ENABLE=0xffff7f@13000 --reg-at LINK_ENABLE=0xffffff@14000 \
+  --reg-at LINK_ENABLE=0xffff7f@17000 --check-irq LINK_FAILED:0:7 --irq-detail 0x17
+
+$(foreach name,$(SIM_CLASS_TESTS),$(eval $(call sim_test,$(name))))

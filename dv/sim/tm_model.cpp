@@ -76,6 +76,14 @@ void IngressTm::drive(TmPortsOut& out, uint64_t cycle) {
   (void)cycle;
 
   // Depth reports
+  if (!presenting_ && !strays_.empty() && !voqs_[static_cast<size_t>(strays_.front())].command) {
+    presented_ = make_report(strays_.front(), true);
+    presented_.done_bytes = 0;
+    presented_.done_packets = 0;
+    presented_.stray = true;
+    presenting_ = true;
+    strays_.pop_front();
+  }
   if (!presenting_) {
     if (!closing_.empty()) {
       int voq = closing_.front();
@@ -209,7 +217,12 @@ void IngressTm::edge(const TmPortsIn& in, uint64_t cycle) {
                   static_cast<unsigned long long>(presented_.depth), presented_.head,
                   presented_.done ? " closing" : "");
     }
-    if (presented_.done) {
+    if (presented_.stray) {
+      ++stray_closes_;
+      std::printf("cycle %llu: TM closing report for VOQ %d/%d/%d without a command\n",
+                  static_cast<unsigned long long>(cycle), presented_.voq >> 7, (presented_.voq >> 3) & 15,
+                  presented_.voq & 7);
+    } else if (presented_.done) {
       Voq& entry = voqs_[static_cast<size_t>(presented_.voq)];
       entry.command = false;
       --open_commands_;
@@ -235,6 +248,11 @@ void IngressTm::edge(const TmPortsIn& in, uint64_t cycle) {
       beat_ = 0;
     }
   }
+}
+
+void IngressTm::stray_close(int voq, uint64_t cycle) {
+  (void)cycle;
+  strays_.push_back(voq);
 }
 
 void IngressTm::block_reset(uint64_t cycle) {

@@ -91,6 +91,9 @@ class IngressTm {
   // Handshakes taken at the edge
   void edge(const TmPortsIn& in, uint64_t cycle);
   void block_reset(uint64_t cycle);
+  // A closing report with no counts for a VOQ without a command, sent once none is open
+  void stray_close(int voq, uint64_t cycle);
+  uint64_t stray_closes() const { return stray_closes_; }
 
   uint64_t queued_packets() const { return queued_packets_; }
   uint64_t queued_bytes() const { return queued_bytes_; }
@@ -134,6 +137,7 @@ class IngressTm {
     bool done;
     uint64_t done_bytes;
     uint64_t done_packets;
+    bool stray;
   };
 
   void mark_dirty(int voq);
@@ -148,6 +152,7 @@ class IngressTm {
   std::vector<Voq> voqs_;
   std::deque<int> dirty_;
   std::deque<int> closing_;
+  std::deque<int> strays_;
   std::deque<StreamPacket> stream_;
   int beat_ = 0;
   bool presenting_ = false;
@@ -159,6 +164,7 @@ class IngressTm {
   uint64_t commands_ = 0;
   uint64_t open_commands_ = 0;
   uint64_t reports_ = 0;
+  uint64_t stray_closes_ = 0;
   uint64_t max_depth_ = 0;
   uint64_t beats_ = 0;
   uint64_t stalled_ = 0;
