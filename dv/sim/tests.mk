@@ -160,13 +160,15 @@ SIM_ARGS_sim_irq_ecc_ring_corrected := --seed 3111 $(SIM_CLASS_COMMON) \
 SIM_ARGS_sim_irq_tm_error := --seed 3112 $(SIM_CLASS_COMMON) --dst-cards 0-31 \
   --tm-stray-close 40,2,3@13000 --tm-stray-close 40,2,3@17000 --check-irq TM_ERROR:0
 
-# Every destination re-sends the count of each of our flows twice in two
-# cycles, two to six cells each. That is more than the credit route queue
-# holds while the intake takes one entry a cycle, so credit cells are
-# dropped, and the next cells repair them.
+# Every destination re-sends the count of each of our flows it has granted,
+# twice in two cycles. That is about 130 credit cells at once, twice the
+# burst the credit route queue covers, while the intake takes one entry a
+# cycle, so credit cells are dropped. A grant lost that way waits for the
+# destination's audit, which needs two visits of the flow, so AUDIT_INTERVAL
+# is cut to 2,048 cycles to repair it well inside the drain.
 SIM_ARGS_sim_irq_control_dropped := --seed 3114 $(SIM_CLASS_COMMON) --pkt-min 64 --pkt-max 256 \
-  --credit-resend 13000 --credit-resend 13001 --credit-resend 17000 --credit-resend 17001 \
-  --check-irq CONTROL_DROPPED:0
+  --reg AUDIT_INTERVAL=2048 --credit-resend 13000 --credit-resend 13001 --credit-resend 17000 \
+  --credit-resend 17001 --check-irq CONTROL_DROPPED:0
 
 # The far end of link 7 never sends, so the link waits in ALIGN. Clearing its
 # LINK_ENABLE bit fails it from ALIGN (cause 7, state 1, no penalty), and
