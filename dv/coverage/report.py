@@ -218,18 +218,9 @@ def main():
         if hits == 0:
             missed.append(f"{module}.{label}")
     print(f"{len(names) - len(missed)} of {len(names)} cover points hit")
-    known = set()
-    with open(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "known_issues.txt")) as listing:
-        for line in listing:
-            if line.strip() and not line.startswith("#"):
-                known.add(line.split()[0])
-    listed = [name for name in missed if f"cover_{name.split()[0]}" in known]
     for name in missed:
-        if name in listed:
-            print(f"coverage: cover point not hit, listed as cover_{name.split()[0]} in dv/tests/known_issues.txt")
-        else:
-            print(f"coverage: cover point not hit: {name}")
-    if len(missed) > len(listed):
+        print(f"coverage: cover point not hit: {name}")
+    if missed:
         status = 1
     return status
 

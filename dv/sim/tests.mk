@@ -147,17 +147,17 @@ SIM_CLASS_TESTS := sim_irq_ecc_ring_corrected sim_irq_tm_error sim_irq_control_d
   sim_irq_link_disable
 SIM_TESTS += $(SIM_CLASS_TESTS)
 TESTS += $(SIM_CLASS_TESTS)
-SIM_CLASS_COMMON := --load 0.2 --src-cards 1-4 --cycles 22000 --irq-clear-at 15000
+SIM_CLASS_COMMON := --src-cards 1-4 --cycles 22000 --irq-clear-at 15000
 
 # One bit of the next data cell written into the ring of link 4, then of
 # link 6. It is corrected at every read of the slot, so the packet arrives.
-SIM_ARGS_sim_irq_ecc_ring_corrected := --seed 3111 $(SIM_CLASS_COMMON) \
+SIM_ARGS_sim_irq_ecc_ring_corrected := --seed 3111 --load 0.2 $(SIM_CLASS_COMMON) \
   --ecc-inject ring:4@13000:single --ecc-inject ring:6@17000:single --check-irq RING_ECC_CORRECTED:0:6
 
 # Our TM sends a closing report for VOQ 40/2/3, which has no command because
 # our traffic only goes to cards 0 to 31. The block applies its depth and
 # counts a mismatch.
-SIM_ARGS_sim_irq_tm_error := --seed 3112 $(SIM_CLASS_COMMON) --dst-cards 0-31 \
+SIM_ARGS_sim_irq_tm_error := --seed 3112 --load 0.2 $(SIM_CLASS_COMMON) --dst-cards 0-31 \
   --tm-stray-close 40,2,3@13000 --tm-stray-close 40,2,3@17000 --check-irq TM_ERROR:0
 
 # Every destination re-sends the count of each of our flows it has granted,
@@ -166,15 +166,23 @@ SIM_ARGS_sim_irq_tm_error := --seed 3112 $(SIM_CLASS_COMMON) --dst-cards 0-31 \
 # cycle, so credit cells are dropped. A grant lost that way waits for the
 # destination's audit, which needs two visits of the flow, so AUDIT_INTERVAL
 # is cut to 2,048 cycles to repair it well inside the drain.
-SIM_ARGS_sim_irq_control_dropped := --seed 3114 $(SIM_CLASS_COMMON) --pkt-min 64 --pkt-max 256 \
+SIM_ARGS_sim_irq_control_dropped := --seed 3114 --load 0.5 $(SIM_CLASS_COMMON) --pkt-min 64 --pkt-max 1500 \
   --reg AUDIT_INTERVAL=2048 --credit-resend 13000 --credit-resend 13001 --credit-resend 17000 \
   --credit-resend 17001 --check-irq CONTROL_DROPPED:0
 
 # The far end of link 7 never sends, so the link waits in ALIGN. Clearing its
 # LINK_ENABLE bit fails it from ALIGN (cause 7, state 1, no penalty), and
 # setting the bit again puts it back in ALIGN for the second round.
-SIM_ARGS_sim_irq_link_disable := --seed 3113 $(SIM_CLASS_COMMON) --link-kill 7@0:in \
+SIM_ARGS_sim_irq_link_disable := --seed 3113 --load 0.2 $(SIM_CLASS_COMMON) --link-kill 7@0:in \
   --reg-at LINK_ENABLE=0xffff7f@13000 --reg-at LINK_ENABLE=0xffffff@14000 \
   --reg-at LINK_ENABLE=0xffff7f@17000 --check-irq LINK_FAILED:0:7 --irq-detail 0x17
+
+# Packets of 64 to 256 bytes at 20% load leave VOQ 23/13/7 without a
+# VOQ-state entry, so one packet is never granted (dv/sim/FAILURES.md)
+SIM_CLASS_TESTS += sim_unreported_voq_3114
+SIM_TESTS += sim_unreported_voq_3114
+TESTS += sim_unreported_voq_3114
+SIM_ARGS_sim_unreported_voq_3114 := --seed 3114 --load 0.2 --src-cards 1-4 --cycles 22000 --pkt-min 64 \
+  --pkt-max 256 --reg AUDIT_INTERVAL=2048 --drain 4000
 
 $(foreach name,$(SIM_CLASS_TESTS),$(eval $(call sim_test,$(name))))
