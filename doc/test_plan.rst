@@ -31,19 +31,21 @@ Features and their checks
    * - VOQ table, decisions, commands, send windows, VOQ-state cells,
        sessions at the source
      - ``voq_*``
-     - ``sim_both_*``, ``sim_reset*``, ``sim_drop_voq_state``
+     - ``sim_both_*``, ``sim_reset*``, ``sim_drop_voq_state``,
+       ``sim_irq_tm_error``
    * - Spraying, fencing of links that leave UP, rescue lane
      - ``spray_basic``
      - ``sim_kill_link``, ``sim_link_kill_*``, ``sim_link_kill_series``
    * - Link transmitter and receiver: CRC, sequence, Ack and Nak, replay,
        REPLAY_NUM, flow control, ring ECC
      - ``link_tb_*``, ``link_*`` (back to back), ``link_retry``
-     - ``sim_cell_err``, ``sim_link_*``, ``sim_irq_ecc_ring``
+     - ``sim_cell_err``, ``sim_link_*``, ``sim_irq_ecc_ring``,
+       ``sim_irq_ecc_ring_corrected``
    * - Link manager: bring-up, retrain, failure, rescue, flap damping,
        error-rate retrain
      - ``link_tb_*``, ``link_*``
      - ``sim_link_*``, ``sim_irq_link_kill``, ``sim_irq_damping``,
-       ``sim_irq_retrain``
+       ``sim_irq_retrain``, ``sim_irq_link_disable``
    * - Reachability and the double-buffered link table
      - ``reach_table``
      - every ``sim_*`` run (reachability cells from the fabric elements)
@@ -51,7 +53,8 @@ Features and their checks
        sessions at the destination, egress merge
      - ``rob_reorder``, ``rob_link_hold``, ``rob_drop_burst``,
        ``rob_full_buffer``
-     - ``sim_both_95``, ``sim_irq_reorder_timeout``, ``sim_irq_ecc_buffer*``
+     - ``sim_both_95``, ``sim_irq_reorder_timeout``, ``sim_irq_ecc_buffer*``,
+       ``sim_irq_control_dropped``
    * - Reassembly, whole-packet drop, the tuser error flag
      - ``reasm_stream``
      - every ``sim_*`` run, ``sim_irq_ecc_buffer``
@@ -120,7 +123,7 @@ One point per class of ``INT_STATUS``, hit when the class fires at
    * - ``error_link_malformed``
      - ``sim_241_95``, ``sim_backpressure``, ``sim_backpressure_4src``, ``sim_both_50`` and 36 more
    * - ``error_ring_ecc_corrected``
-     - not hit
+     - ``sim_irq_ecc_ring_corrected``
    * - ``error_ring_ecc_uncorrectable``
      - ``sim_irq_ecc_ring``
    * - ``error_link_retrain``
@@ -130,7 +133,7 @@ One point per class of ``INT_STATUS``, hit when the class fires at
    * - ``error_spray_drop``
      - ``sim_241_95``, ``sim_backpressure``, ``sim_backpressure_4src``, ``sim_both_50`` and 36 more
    * - ``error_tm_error``
-     - not hit
+     - ``sim_irq_tm_error``
    * - ``error_credit_error``
      - ``sim_backpressure``, ``sim_backpressure_4src``, ``sim_err_burst_2202``, ``sim_irq_link_kill`` and 14 more
    * - ``error_context_drop``
@@ -144,7 +147,7 @@ One point per class of ``INT_STATUS``, hit when the class fires at
    * - ``error_reasm_error``
      - ``sim_irq_ecc_buffer``
    * - ``error_control_dropped``
-     - not hit
+     - ``sim_irq_control_dropped``
    * - ``error_link_damped``
      - ``sim_err_burst_2202``, ``sim_irq_damping``, ``sim_link_err_burst``, ``sim_link_err_burst_2203`` and 4 more
 
@@ -166,7 +169,7 @@ transition exists in the state machine.
    * - ``state_align_to_handshake``
      - ``link_damp``, ``link_damp_enable``, ``link_damp_step``, ``link_error_rate`` and 75 more
    * - ``state_align_to_failed``
-     - not hit
+     - ``sim_irq_link_disable``
    * - ``state_handshake_to_up``
      - ``link_damp``, ``link_damp_enable``, ``link_damp_step``, ``link_error_rate`` and 75 more
    * - ``state_handshake_to_failed``
