@@ -1,26 +1,32 @@
 # m042: turn_choice_q leaves reset all ones, but it is reloaded every cycle
 # and read only by turn_open, which also needs a turn-back cell waiting, and
-# the turn-back count resets to 0. Flops start at their reset values, and the
-# reduced build keeps the partitions small.
+# the turn-back count resets to 0. The spray runs on the reduced build with
+# only word 0 of its cells at the ports, flops at their reset values and the
+# FIFO slots at zero. Internal names are purged and every output is proved
+# in one partition, because the cell paths would otherwise split into tens of
+# thousands of partitions.
 [gold]
-read_slang -D ALN_REDUCED @ROOT@/rtl/pkg/aln_pkg.sv @ROOT@/rtl/lib/aln_fifo.sv @ROOT@/rtl/lib/aln_ffs.sv @ROOT@/rtl/lib/aln_rr_arb.sv @ROOT@/rtl/ingress/aln_spray_rank.sv @ROOT@/rtl/ingress/aln_spray_pick.sv @ROOT@/rtl/ingress/aln_spray_choose.sv @ROOT@/rtl/ingress/aln_spray.sv --top aln_spray
-prep -top aln_spray
+read_slang -D ALN_REDUCED @ROOT@/rtl/pkg/aln_pkg.sv @ROOT@/rtl/lib/aln_fifo.sv @ROOT@/rtl/lib/aln_ffs.sv @ROOT@/rtl/lib/aln_rr_arb.sv @ROOT@/rtl/ingress/aln_spray_rank.sv @ROOT@/rtl/ingress/aln_spray_pick.sv @ROOT@/rtl/ingress/aln_spray_choose.sv @ROOT@/rtl/ingress/aln_spray.sv @ROOT@/dv/mutants/eqy/aln_eqy_spray_env.sv --top aln_eqy_spray_env
+prep -top aln_eqy_spray_env
+flatten
+memory_map
+opt -full
+opt_clean -purge
 dffinit -ff $adff Q ARST_VALUE
+setundef -zero -init
 
 [gate]
-read_slang -D ALN_REDUCED @GATE@/rtl/pkg/aln_pkg.sv @GATE@/rtl/lib/aln_fifo.sv @GATE@/rtl/lib/aln_ffs.sv @GATE@/rtl/lib/aln_rr_arb.sv @GATE@/rtl/ingress/aln_spray_rank.sv @GATE@/rtl/ingress/aln_spray_pick.sv @GATE@/rtl/ingress/aln_spray_choose.sv @GATE@/rtl/ingress/aln_spray.sv --top aln_spray
-prep -top aln_spray
+read_slang -D ALN_REDUCED @GATE@/rtl/pkg/aln_pkg.sv @GATE@/rtl/lib/aln_fifo.sv @GATE@/rtl/lib/aln_ffs.sv @GATE@/rtl/lib/aln_rr_arb.sv @GATE@/rtl/ingress/aln_spray_rank.sv @GATE@/rtl/ingress/aln_spray_pick.sv @GATE@/rtl/ingress/aln_spray_choose.sv @GATE@/rtl/ingress/aln_spray.sv @GATE@/dv/mutants/eqy/aln_eqy_spray_env.sv --top aln_eqy_spray_env
+prep -top aln_eqy_spray_env
+flatten
+memory_map
+opt -full
+opt_clean -purge
 dffinit -ff $adff Q ARST_VALUE
+setundef -zero -init
 
-[match *]
-gold-nomatch turn_choice_q
-gold-nomatch turn_mask_q
-gold-nomatch turn_count_q
-gold-nomatch turn_age_q
-gate-nomatch turn_choice_q
-gate-nomatch turn_mask_q
-gate-nomatch turn_count_q
-gate-nomatch turn_age_q
+[partition *]
+merge *_o
 
 [strategy sby]
 use sby

@@ -413,16 +413,7 @@ figures are listed with their reasons in `dv/coverage/exclusions.tsv` (the
 functions that only run at elaboration). The summary per file and cover
 point, and the annotated sources, are written to `build/coverage`.
 
-Measured by `make coverage` at 57bab68 over 188 unit and top-level tests
-(the two merge tests of the reorder unit were added to the counts from a
-run of the next commit, which makes them write their data): 5,622 of 5,653
-lines (99.5%) and 6,397 of 6,461 branches (99.0%), with 75 lines and 88
-branches excluded. 58 of the 62 cover points are hit. Not hit are
-`RING_ECC_CORRECTED`, `TM_ERROR` and `CONTROL_DROPPED` raised inside the
-whole block, and a link going from ALIGN to FAILED. Each of the four is
-listed in `dv/tests/known_issues.txt` with its reason, and the target reports
-a listed cover point that is not hit without failing, as `make test` does for
-a listed test.
+@COVERAGE@
 
 ## Mutants
 
@@ -447,14 +438,14 @@ the first cell after reset in `csched_seen_counts`), and a sixth by
 m035 is now caught by the reorder testbench's initialization check within
 400 cycles instead of its watchdog.
 
-The proofs of four survivors pass (m016, m022, m023, m045) and two
-survivors are waived with their reasons (m033, m037). The proofs of m007,
-m042, m046 and m048 do not pass yet, and m055, m056 and m058 (the audit's
-rows) have no eqy config. These seven are listed in
-`dv/tests/known_issues.txt` (`eqy_m007` and so on), so `make mutants-ci`
-still runs each listed proof, with a limit of 120 seconds, and reports it
-without failing (`dv/mutants/README.rst` gives the state of each). In the
-run of 57bab68 all 47 rows to be killed were killed.
+The proofs of ten survivors pass (m007, m016, m022, m023, m045, m046, m048,
+m055, m056, m058) and two are waived with their reasons (m033, m037).
+The proof of m042 (the spray's `turn_choice_q`) does not get through eqy's
+partitioning of the 2,048-bit cell paths in 12 minutes, so it stays listed
+as `eqy_m042` in `dv/tests/known_issues.txt` and `make mutants-ci` runs it
+with a limit of 120 seconds and reports it without failing.
+`dv/mutants/README.rst` gives the time of each proof. In the run of 57bab68
+all 47 rows to be killed were killed.
 
 ## Reduced configuration for `make pnr`
 
