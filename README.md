@@ -413,7 +413,22 @@ figures are listed with their reasons in `dv/coverage/exclusions.tsv` (the
 functions that only run at elaboration). The summary per file and cover
 point, and the annotated sources, are written to `build/coverage`.
 
-@COVERAGE@
+Measured by `make coverage` at 57bab68 over 188 unit and top-level tests
+(the two merge tests of the reorder unit were added to the counts from a
+run of the next commit, which makes them write their data): 5,622 of 5,653
+lines (99.5%) and 6,397 of 6,461 branches (99.0%), with 75 lines and 88
+branches excluded. 58 of the 62 cover points were hit in that run.
+
+The four that were missing are now raised by top-level runs of their own:
+`RING_ECC_CORRECTED` by `sim_irq_ecc_ring_corrected`, `TM_ERROR` by
+`sim_irq_tm_error`, `CONTROL_DROPPED` by `sim_irq_control_dropped` and the
+move from ALIGN to FAILED by `sim_irq_link_disable`. Each of them was run on
+the instrumented harness and hit its point twice (442 drops in the
+control-cell run). A cover point that no test hits now fails the target,
+since the known-issue list no longer excuses one.
+
+No full `make coverage` run has finished since these runs were added, so
+the line, branch and cover point figures above are still those of 57bab68.
 
 ## Mutants
 
@@ -444,8 +459,9 @@ The proof of m042 (the spray's `turn_choice_q`) does not get through eqy's
 partitioning of the 2,048-bit cell paths in 12 minutes, so it stays listed
 as `eqy_m042` in `dv/tests/known_issues.txt` and `make mutants-ci` runs it
 with a limit of 120 seconds and reports it without failing.
-`dv/mutants/README.rst` gives the time of each proof. In the run of 57bab68
-all 47 rows to be killed were killed.
+`dv/mutants/README.rst` gives the time of each proof. The six new proofs
+took 1,038 s of eqy process time together, of which m055, m056 and m058 took
+950 s. In the run of 57bab68 all 47 rows to be killed were killed.
 
 ## Reduced configuration for `make pnr`
 
