@@ -422,10 +422,10 @@ branches excluded. 58 of the 62 cover points were hit in that run.
 The four that were missing are now raised by top-level runs of their own:
 `RING_ECC_CORRECTED` by `sim_irq_ecc_ring_corrected`, `TM_ERROR` by
 `sim_irq_tm_error`, `CONTROL_DROPPED` by `sim_irq_control_dropped` and the
-move from ALIGN to FAILED by `sim_irq_link_disable`. Each of them was run on
-the instrumented harness and hit its point twice (442 drops in the
-control-cell run). A cover point that no test hits now fails the target,
-since the known-issue list no longer excuses one.
+move from ALIGN to FAILED by `sim_irq_link_disable`. Each was run on the
+instrumented harness and hit its point in both of its rounds (442 drops in
+the control-cell run). A cover point that no test hits now fails the
+target, since the known-issue list no longer excuses one.
 
 No full `make coverage` run has finished since these runs were added, so
 the line, branch and cover point figures above are still those of 57bab68.
