@@ -138,11 +138,13 @@ class Fabric : public FabricIf {
     if (queue.empty() || queue.front().first > now_) return false;
     cell = queue.front().second;
     queue.pop_front();
+    ++units_[cell.bytes[0]].to_peers;
     return true;
   }
 
   void push_from_peer(int card, const WireCell& cell) override {
     (void)card;
+    ++units_[cell.bytes[0]].from_peers;
     from_peers_.emplace_back(now_ + to_fe_delay_, cell);
   }
 
@@ -250,7 +252,21 @@ class Fabric : public FabricIf {
     status.cells_replayed = c.cells_replayed;
     status.cells_received = c.cells_received;
     status.cells_copied = c.cells_copied;
+    status.cells_started = started_[link];
+    status.cells_unacked = endpoint.unacked();
     return status;
+  }
+
+  UnitCounts unit_counts(int unit) const override {
+    UnitCounts counts = units_[static_cast<uint8_t>(unit)];
+    for (const auto& entry : from_peers_) counts.waiting_to_us += entry.second.bytes[0] == unit;
+    for (const auto& queue : fe_queue_) {
+      for (const auto& cell : queue) counts.waiting_to_us += cell.bytes[0] == unit;
+    }
+    for (const auto& queue : to_peer_) {
+      for (const auto& entry : queue) counts.waiting_to_peers += entry.second.bytes[0] == unit;
+    }
+    return counts;
   }
 
   uint64_t clean_link_naks(int link) const override { return clean_naks_[link]; }
@@ -337,12 +353,19 @@ class Fabric : public FabricIf {
       }
       next_fe_ = (next_fe_ + 1) % kNumFabricElements;
       const WireCell& cell = from_peers_.front().second;
-      if (drop(cell) || lose(cell)) {
+      if (drop(cell)) {
+        ++units_[cell.bytes[0]].dropped_to_us;
+        from_peers_.pop_front();
+        continue;
+      }
+      if (lose(cell)) {
+        ++units_[cell.bytes[0]].lost_to_us;
         from_peers_.pop_front();
         continue;
       }
       if (best < 0) {
         ++lost_[config_.own_card];
+        ++units_[cell.bytes[0]].lost_to_us;
       } else {
         fe_queue_[best].push_back(cell);
       }
@@ -388,17 +411,23 @@ class Fabric : public FabricIf {
     if (!handed_[link].empty()) {
       cell = handed_[link].front().first;
       handed_[link].pop_front();
+      ++units_[cell.bytes[0]].handed;
+      ++started_[link];
       return true;
     }
     if (!link_queue_[link].empty()) {
       cell = link_queue_[link].front();
       link_queue_[link].pop_front();
+      ++units_[cell.bytes[0]].started_to_us;
+      ++started_[link];
       return true;
     }
     auto& queue = fe_queue_[link / 2];
     if (queue.empty()) return false;
     cell = queue.front();
     queue.pop_front();
+    ++units_[cell.bytes[0]].started_to_us;
+    ++started_[link];
     return true;
   }
 
@@ -414,8 +443,13 @@ class Fabric : public FabricIf {
                  header.len_words);
       return;
     }
-    if (drop(cell)) return;
+    ++units_[cell.bytes[0]].accepted_from_us;
+    if (drop(cell)) {
+      ++units_[cell.bytes[0]].dropped_from_us;
+      return;
+    }
     if (header.dst_card == config_.own_card) {
+      ++units_[cell.bytes[0]].looped;
       fe_queue_[link / 2].push_back(cell);
       loopback_copies_.push_back(cell);
     } else {
@@ -442,6 +476,7 @@ class Fabric : public FabricIf {
       if (dark_to_us_[link] && dark_to_us_[link ^ 1]) {
         ++lost_[config_.own_card];
       } else {
+        ++units_[cell->bytes[0]].requeued;
         fe_queue_[element].push_front(*cell);
       }
     }
@@ -452,7 +487,9 @@ class Fabric : public FabricIf {
   void drop_handed(int link) {
     auto& queue = handed_[link];
     for (auto entry = queue.rbegin(); entry != queue.rend(); ++entry) {
-      if (entry->second) fe_queue_[link / 2].push_front(entry->first);
+      if (!entry->second) continue;
+      ++units_[entry->first.bytes[0]].requeued;
+      fe_queue_[link / 2].push_front(entry->first);
     }
     queue.clear();
   }
@@ -545,6 +582,8 @@ class Fabric : public FabricIf {
   std::deque<WireCell> link_queue_[kNumLinks];
   std::deque<std::pair<WireCell, bool>> handed_[kNumLinks];
   uint64_t dropped_copies_ = 0;
+  uint64_t started_[kNumLinks] = {};
+  UnitCounts units_[256];
   std::deque<WireCell> fe_queue_[kNumFabricElements];
   std::vector<std::deque<std::pair<uint64_t, WireCell>>> to_peer_;
   std::deque<std::pair<uint64_t, WireCell>> from_peers_;

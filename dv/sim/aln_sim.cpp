@@ -80,7 +80,7 @@ const uint32_t kMalformedOffsets[3] = {ALN_BLOCK_MALFORMED_LENGTH_LO_OFFSET,
 const char* const kMalformedNames[3] = {"BLOCK_MALFORMED_LENGTH", "BLOCK_MALFORMED_DESTINATION",
                                         "BLOCK_MALFORMED_TYPE"};
 
-// Least-squares slope of a backlog sampled inside the measure window, so
+// Least-squares slope of a count sampled inside the measure window, so
 // that the packets in flight at the two ends of the window do not count
 struct BacklogFit {
   double samples = 0.0;
@@ -146,6 +146,7 @@ struct Options {
   double require_goodput = 0.0;
   double require_throughput = 0.0;
   bool require_control_kept = false;
+  bool require_cells_accounted = false;
   bool require_pool_return = false;
   std::vector<std::pair<int, uint64_t>> peer_restarts;
   uint64_t require_kill_recovery = 0;
@@ -173,7 +174,7 @@ struct Options {
                "  [--window N] [--end-after-window] [--share-port P] [--require-share-error F]\n"
                "  [--ecc-inject buffer|ring:LINK@CYCLE:single|double] [--name NAME]\n"
                "  [--require-throughput F] [--require-control-kept] [--require-pool-return]\n"
-               "  [--peer-restart CARD@CYCLE]\n%s%s",
+               "  [--require-cells-accounted] [--peer-restart CARD@CYCLE]\n%s%s",
                Scenario::usage(), IrqCheck::usage());
   std::exit(2);
 }
@@ -255,6 +256,7 @@ Options parse(int argc, char** argv) {
     else if (arg == "--require-goodput") o.require_goodput = std::atof(value().c_str());
     else if (arg == "--require-throughput") o.require_throughput = std::atof(value().c_str());
     else if (arg == "--require-control-kept") o.require_control_kept = true;
+    else if (arg == "--require-cells-accounted") o.require_cells_accounted = true;
     else if (arg == "--require-pool-return") o.require_pool_return = true;
     else if (arg == "--peer-restart") {
       std::string text = value();
@@ -387,6 +389,8 @@ class Harness {
   void read_block_counter(uint32_t offset, std::function<void(uint64_t)> done);
   void compare_count(const std::string& what, uint64_t seen, uint64_t expected, bool at_most = false);
   void note_count(const std::string& what, uint64_t seen, const std::string& why);
+  void account(const std::string& what, uint64_t seen, uint64_t low, uint64_t high);
+  void account_cells();
   void check_reset_outputs(uint64_t cycle);
   void note_fabric_loss(const LostData& lost);
   void inject(EccInjection& injection, uint64_t cycle);
@@ -446,6 +450,8 @@ class Harness {
   std::vector<LostData> fabric_losses_;
   BacklogFit ingress_backlog_;
   BacklogFit egress_backlog_;
+  // Bytes of each source delivered at the share port inside the window
+  std::vector<BacklogFit> share_fits_ = std::vector<BacklogFit>(kNumCards);
   // POOL_HELD readings after the last loss: the first of the current run of zeros
   uint64_t pool_zero_since_ = 0;
   uint64_t pool_reads_ = 0;
@@ -576,6 +582,124 @@ void Harness::note_count(const std::string& what, uint64_t seen, const std::stri
   counter_lines_.push_back(line);
 }
 
+// A count that must lie in [low, high]. Only --require-cells-accounted makes
+// a miss fail the run.
+void Harness::account(const std::string& what, uint64_t seen, uint64_t low, uint64_t high) {
+  char line[240];
+  bool good = seen >= low && seen <= high;
+  std::string expected = low == high ? std::to_string(low) : std::to_string(low) + " to " + std::to_string(high);
+  std::snprintf(line, sizeof line, "account %-44s %10" PRIu64 "  expected %s%s", what.c_str(), seen,
+                expected.c_str(), good ? "" : (o_.require_cells_accounted ? "  MISMATCH" : "  (not required)"));
+  counter_lines_.push_back(line);
+  if (!o_.require_cells_accounted) return;
+  ++counter_checks_;
+  if (!good && counter_failure_.empty()) counter_failure_ = line;
+}
+
+// Every VOQ-state and credit cell of a drained run: sent, against dropped on
+// purpose in the fabric or handed to a link at each fabric element, then
+// passed up by our links, and dropped by the block only for a counted reason.
+// The other way, what the fabric ends took from us against what reached the
+// peers. A reset restarts the link counters and a failed link can pass a
+// cell up twice, so those runs are left out, and so are runs with malformed
+// cells, which the specification does not place in or out of CELLS_RECEIVED.
+void Harness::account_cells() {
+  std::string left_out;
+  if (did_reset_) left_out = "a block reset";
+  else if (!o_.peer_restarts.empty()) left_out = "a peer restart";
+  else if (!scoreboard_.disruptions().empty()) left_out = "a link disruption";
+  else if (o_.scenario.malformed_sent(0) + o_.scenario.malformed_sent(1) + o_.scenario.malformed_sent(2) > 0)
+    left_out = "malformed cells";
+  if (!left_out.empty()) {
+    std::string line = "account: cells not accounted, the run had " + left_out;
+    counter_lines_.push_back(line);
+    if (o_.require_cells_accounted && counter_failure_.empty()) counter_failure_ = line;
+    return;
+  }
+
+  // Fabric model, both directions
+  PeerCounters peers = peers_->totals();
+  for (int unit : {kUnitVoqState, kUnitCredit}) {
+    std::string name = unit == kUnitVoqState ? "VOQ-state" : "credit";
+    UnitCounts u = fabric_->unit_counts(unit);
+    uint64_t peers_sent = unit == kUnitVoqState ? peers.voq_state_cells_out : peers.credit_cells_out;
+    uint64_t peers_got = unit == kUnitVoqState ? peers.voq_state_cells : peers.credit_cells;
+    char text[240];
+    std::snprintf(text, sizeof text,
+                  "account: %s cells toward us %" PRIu64 " from the peers and %" PRIu64 " looped, %" PRIu64
+                  " dropped and %" PRIu64 " lost in the fabric, %" PRIu64 " started on our links, %" PRIu64
+                  " waiting",
+                  name.c_str(), peers_sent, u.looped, u.dropped_to_us, u.lost_to_us,
+                  u.started_to_us - u.requeued, u.waiting_to_us);
+    counter_lines_.push_back(text);
+    account(name + " cells from the peers", peers_sent, u.from_peers, u.from_peers);
+    account(name + " cells started toward us", u.started_to_us - u.requeued,
+            u.from_peers + u.looped - u.dropped_to_us - u.lost_to_us - u.waiting_to_us,
+            u.from_peers + u.looped - u.dropped_to_us - u.lost_to_us - u.waiting_to_us);
+    std::snprintf(text, sizeof text,
+                  "account: %s cells from us %" PRIu64 " taken by the fabric ends, %" PRIu64 " dropped, %" PRIu64
+                  " looped, %" PRIu64 " at the peers, %" PRIu64 " waiting",
+                  name.c_str(), u.accepted_from_us, u.dropped_from_us, u.looped, peers_got, u.waiting_to_peers);
+    counter_lines_.push_back(text);
+    uint64_t reached = u.accepted_from_us - u.dropped_from_us - u.looped - u.waiting_to_peers;
+    account(name + " cells from us at the peers", peers_got, reached, reached);
+  }
+
+  // Our receivers pass up every cell started toward us exactly once, as a
+  // good cell or as a malformed one (cells that arrive before CARD_ID is
+  // written are malformed). At the time of the read a cell acknowledged to
+  // the fabric end has been passed up, and one not yet started cannot be.
+  auto links_checked = std::make_shared<int>(0);
+  auto low_sum = std::make_shared<uint64_t>(0);
+  auto high_sum = std::make_shared<uint64_t>(0);
+  auto seen_sum = std::make_shared<uint64_t>(0);
+  for (int link = 0; link < kNumLinks; ++link) {
+    FabricLinkStatus before = fabric_->link_status(link);
+    if (before.failures > 0) continue;
+    uint64_t low = before.cells_started - before.cells_unacked;
+    ++*links_checked;
+    auto malformed = std::make_shared<uint64_t>(0);
+    read_table_counter(0, link, ALN_LINK_CNT_MALFORMED, [malformed](uint64_t seen) { *malformed = seen; });
+    read_table_counter(
+        0, link, ALN_LINK_CNT_CELLS_RECEIVED,
+        [this, link, low, malformed, links_checked, low_sum, high_sum, seen_sum](uint64_t good) {
+          uint64_t seen = good + *malformed;
+          uint64_t high = fabric_->link_status(link).cells_started;
+          *low_sum += low;
+          *high_sum += high;
+          *seen_sum += seen;
+          if (seen < low || seen > high) {
+            account("link " + std::to_string(link) + " CELLS_RECEIVED + MALFORMED", seen, low, high);
+          }
+          if (--*links_checked > 0) return;
+          account("CELLS_RECEIVED + MALFORMED of the links", *seen_sum, *low_sum, *high_sum);
+        });
+  }
+  if (*links_checked < kNumLinks) {
+    counter_lines_.push_back("account: CELLS_RECEIVED left out on " + std::to_string(kNumLinks - *links_checked) +
+                             " links whose fabric end failed");
+  }
+
+  // Cells the block may refuse in a run without resets: fresh VOQ-state
+  // cells that meet a synchronized pair, and credit cells sent before the
+  // pair synchronized that overtake the answer
+  read_block_counter(ALN_BLOCK_STATE_WRONG_SESSION_LO_OFFSET, [this, peers](uint64_t seen) {
+    account("BLOCK_STATE_WRONG_SESSION", seen, 0, peers.voq_state_fresh_out + peers.loopback_fresh_state);
+  });
+  read_block_counter(ALN_BLOCK_SESSIONS_REFUSED_LO_OFFSET, [this, peers](uint64_t seen) {
+    account("BLOCK_SESSIONS_REFUSED", seen, 0, peers.credit_cells_out_unsynced + peers.loopback_credit_unsynced);
+  });
+  // Every grant of a destination reached our VOQ and was counted
+  read_block_counter(ALN_BLOCK_CREDIT_RECEIVED_BYTES_LO_OFFSET, [this](uint64_t seen) {
+    CreditTotals totals = peers_->credit_totals();
+    if (!totals.one_session || o_.scenario.drops_control()) {
+      note_count("BLOCK_CREDIT_RECEIVED_BYTES against grants", seen, "a session change or dropped credit cells");
+      return;
+    }
+    account("BLOCK_CREDIT_RECEIVED_BYTES against grants", seen, totals.issued_bytes, totals.issued_bytes);
+  });
+}
+
 // The harness's own counts since the last reset against the block's counters.
 // Runs that end without a drain still have packets on their way, so they only
 // get the checks that hold at any time.
@@ -659,6 +783,8 @@ void Harness::read_counters(bool drained) {
       }
     });
   }
+  if (drained) account_cells();
+
   // The pool holds nothing at the end of a drained run but the bytes of lost
   // cells the audit has not released yet, and a two-bit error in the reorder
   // buffer can keep up to a cell's bytes until the next session.
@@ -1342,6 +1468,12 @@ int Harness::run() {
       double t = static_cast<double>(cycle - measure_.from);
       ingress_backlog_.add(t, static_cast<double>(scoreboard_.ingress_backlog()));
       egress_backlog_.add(t, static_cast<double>(scoreboard_.egress_backlog()));
+      if (o_.share_port >= 0) {
+        for (int card : o_.src_cards) {
+          share_fits_[static_cast<size_t>(card)].add(
+              t, static_cast<double>(scoreboard_.source_port_bytes(card, o_.share_port)));
+        }
+      }
     }
 
     if (o_.progress > 0 && cycle % o_.progress == 0) {
@@ -1569,25 +1701,41 @@ int Harness::run() {
     std::printf("egress port %2d: %.1f Gb/s delivered in the window\n", port,
                 gbps(scoreboard_.port_delivered_bytes(port), window));
   }
+  // A source is served in whole grants, 2,048 bytes at the share runs' NEED_CAP
+  // and 7% of a weight-1 source's bytes in the window. Counting the bytes
+  // inside the window therefore moves a share by up to one grant with the
+  // place of the window's edges, so the share is taken from each source's
+  // delivery rate over the window (least-squares slope of its bytes).
   double worst_share_error = 0.0;
+  double worst_count_error = 0.0;
   if (o_.share_port >= 0) {
     int port = o_.share_port;
     uint64_t total = scoreboard_.port_delivered_bytes(port);
     int weight_sum = 0;
-    for (int card : o_.src_cards) weight_sum += source_weight(o_.regs, card);
+    double rate_sum = 0.0;
+    for (int card : o_.src_cards) {
+      weight_sum += source_weight(o_.regs, card);
+      rate_sum += share_fits_[static_cast<size_t>(card)].slope();
+    }
     std::printf("source shares at egress port %d over the window, %.1f Gb/s in all\n", port, gbps(total, window));
-    std::printf("source  weight       bytes    Gb/s   share  weighted   error\n");
+    std::printf("source  weight       bytes    Gb/s  weighted   count   error    rate   error\n");
     for (int card : o_.src_cards) {
       int weight = source_weight(o_.regs, card);
       uint64_t bytes = scoreboard_.source_port_bytes(card, port);
-      double share = ratio(bytes, total);
       double weighted = weight_sum ? static_cast<double>(weight) / weight_sum : 0.0;
+      double count_share = ratio(bytes, total);
+      double rate_share = rate_sum > 0.0 ? share_fits_[static_cast<size_t>(card)].slope() / rate_sum : 0.0;
       // The error is relative to the weighted share, so 3% of a 2.5% share is 0.075 points.
-      double error = weighted > 0.0 ? (share - weighted) / weighted : 0.0;
-      worst_share_error = std::max(worst_share_error, std::fabs(error));
-      std::printf("%6d  %6d  %10" PRIu64 "  %6.2f  %5.2f%%    %5.2f%%  %+6.2f%%\n", card, weight, bytes,
-                  gbps(bytes, window), 100.0 * share, 100.0 * weighted, 100.0 * error);
+      double count_error = weighted > 0.0 ? (count_share - weighted) / weighted : 0.0;
+      double rate_error = weighted > 0.0 ? (rate_share - weighted) / weighted : 0.0;
+      worst_count_error = std::max(worst_count_error, std::fabs(count_error));
+      worst_share_error = std::max(worst_share_error, std::fabs(rate_error));
+      std::printf("%6d  %6d  %10" PRIu64 "  %6.2f    %5.2f%%  %5.2f%% %+6.2f%%  %5.2f%% %+6.2f%%\n", card, weight,
+                  bytes, gbps(bytes, window), 100.0 * weighted, 100.0 * count_share, 100.0 * count_error,
+                  100.0 * rate_share, 100.0 * rate_error);
     }
+    std::printf("source shares by bytes inside the window: worst error %.2f%% of the weighted share\n",
+                100.0 * worst_count_error);
     std::printf("target source shares: worst error %.2f%% of the weighted share (target 3%%)\n",
                 100.0 * worst_share_error);
   }

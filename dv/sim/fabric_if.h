@@ -84,6 +84,29 @@ struct FabricLinkStatus {
   uint64_t cells_replayed = 0;
   uint64_t cells_received = 0;
   uint64_t cells_copied = 0;
+  // Cells started toward us (ring writes), and those not yet acknowledged
+  uint64_t cells_started = 0;
+  uint64_t cells_unacked = 0;
+};
+
+// Cells of one unit type through the fabric elements. Toward us a cell is
+// counted when a link first starts it, and again when a failure puts it back
+// into the element's queue (requeued) or a copy or rescue hands it to the
+// other link (handed).
+struct UnitCounts {
+  uint64_t from_peers = 0;
+  uint64_t dropped_to_us = 0;
+  uint64_t lost_to_us = 0;
+  uint64_t started_to_us = 0;
+  uint64_t requeued = 0;
+  uint64_t handed = 0;
+  uint64_t accepted_from_us = 0;
+  uint64_t dropped_from_us = 0;
+  uint64_t looped = 0;
+  uint64_t to_peers = 0;
+  // Cells still queued toward us, or toward a peer, when the counts are taken
+  uint64_t waiting_to_us = 0;
+  uint64_t waiting_to_peers = 0;
 };
 
 // What the fabric element's end of each link does with data cells and with
@@ -170,6 +193,8 @@ class FabricIf {
   virtual void set_trace(const FabricTrace& trace) = 0;
 
   virtual FabricLinkStatus link_status(int link) const = 0;
+  // Cells of a unit type (kUnitData, kUnitCredit, ...) in both directions
+  virtual UnitCounts unit_counts(int unit) const = 0;
   virtual int own_card() const = 0;
 
   // Naks our receiver sent on link l (received by the fabric element) while

@@ -82,6 +82,7 @@ struct SrcVoq {
   int level = kLevelEmpty;
   int reported_level = kLevelEmpty;
   uint32_t reported_need = 0;
+  uint32_t reported_received = 0;
   uint32_t reported_returned = 0;
   bool queued = false;
 };
@@ -182,6 +183,7 @@ void LoopbackMonitor::observe(const WireCell& cell, uint64_t cycle) {
       scoreboard_.fail(at_cycle(cycle) + "looped-back " + error);
       return;
     }
+    if (!synced_) ++credit_unsynced_;
     if (!follow_session(credit.session)) return;
     for (const auto& e : credit.entries) {
       Flow& flow = flows_[e.port * kNumClasses + e.tclass];
@@ -200,6 +202,7 @@ void LoopbackMonitor::observe(const WireCell& cell, uint64_t cycle) {
     scoreboard_.fail(at_cycle(cycle) + "looped-back " + error);
     return;
   }
+  if (state.fresh) ++fresh_state_;
   if (state.fresh || credit_session_ < 0) return;
   if (!follow_session(state.session)) return;
   if (!synced_) {
@@ -264,6 +267,7 @@ void PeerSet::restart_source(int card, uint64_t cycle) {
     voq.stamp = 0;
     voq.reported_level = kLevelEmpty;
     voq.reported_need = 0;
+    voq.reported_received = 0;
     voq.reported_returned = 0;
     voq.queued = false;
     if (voq.depth > 0) src_update_state(peer, index, true);
@@ -434,6 +438,7 @@ void PeerSet::dest_voq_state(Peer& peer, const VoqStateCell& state, uint64_t cyc
   }
   if (state.session != peer.session) {
     ++counters_.wrong_session;
+    ++counters_.voq_state_wrong_session;
     if (!peer.synced) {
       // A lost announcement is repeated.
       peer.announce = true;
@@ -603,6 +608,7 @@ void PeerSet::dest_emit_credit(Peer& peer, uint64_t cycle, bool force) {
   }
   fabric_.push_from_peer(peer.card, build_credit_cell(credit));
   ++counters_.credit_cells_out;
+  if (!peer.synced) ++counters_.credit_cells_out_unsynced;
   counters_.credit_entries_out += credit.entries.size();
   peer.announce = false;
   peer.window_moved = false;
@@ -754,6 +760,7 @@ void PeerSet::src_adopt(Peer& peer, int session, uint64_t cycle) {
     voq.returned = 0;
     voq.charged = 0;
     voq.stamp = 0;
+    voq.reported_received = 0;
     voq.reported_returned = 0;
     if (voq.depth > 0 && !voq.queued) {
       voq.queued = true;
@@ -841,10 +848,12 @@ void PeerSet::src_update_state(Peer& peer, int index, bool force) {
   uint64_t head = voq.packets.empty() ? 0 : static_cast<uint64_t>(voq.packets.front().length);
   uint64_t want = std::max(head, std::min<uint64_t>(voq.depth, params_.need_cap));
   uint32_t need = want > voq.balance ? static_cast<uint32_t>(want - voq.balance) : 0;
-  // A need that moves inside one quantum changes no grant, so it is not reported.
+  // A need that moves inside one quantum changes no grant, so it is not
+  // reported. New credit is, even when the need keeps its quantum count,
+  // because the destination holds a grant in flight until it sees received.
   auto quanta = [this](uint64_t bytes) { return (bytes + (1ull << params_.quantum_log2) - 1) >> params_.quantum_log2; };
   bool changed = voq.level != voq.reported_level || quanta(need) != quanta(voq.reported_need) ||
-                 voq.returned != voq.reported_returned;
+                 voq.received != voq.reported_received || voq.returned != voq.reported_returned;
   if ((changed || force) && !voq.queued) {
     voq.queued = true;
     if (peer.state_pending.empty()) peer.state_first = now_;
@@ -949,6 +958,7 @@ void PeerSet::src_emit_state(Peer& peer, uint64_t cycle) {
     voq.stamp = (voq.stamp + 1) & kStampMask;
     voq.reported_level = voq.level;
     voq.reported_need = need;
+    voq.reported_received = voq.received;
     voq.reported_returned = voq.returned;
     VoqStateEntry e;
     e.port = index / kNumClasses;
@@ -962,6 +972,7 @@ void PeerSet::src_emit_state(Peer& peer, uint64_t cycle) {
   }
   fabric_.push_from_peer(peer.card, build_voq_state_cell(state));
   ++counters_.voq_state_cells_out;
+  if (state.fresh) ++counters_.voq_state_fresh_out;
   peer.last_state_cell = cycle;
   if (!peer.state_pending.empty()) peer.state_first = cycle;
 }
@@ -981,7 +992,12 @@ uint64_t PeerSet::queued_packets() const {
   return total;
 }
 
-PeerCounters PeerSet::totals() const { return counters_; }
+PeerCounters PeerSet::totals() const {
+  PeerCounters totals = counters_;
+  totals.loopback_fresh_state = loopback_.fresh_state_cells();
+  totals.loopback_credit_unsynced = loopback_.credit_cells_unsynced();
+  return totals;
+}
 
 int PeerSet::max_adoptions() const {
   int most = 0;
@@ -1150,6 +1166,8 @@ CreditTotals PeerSet::credit_totals() const {
     for (int index = 0; index < kFlows; ++index) {
       int port = index / kNumClasses;
       int tclass = index % kNumClasses;
+      uint32_t issued = own ? loopback_.issued(port, tclass) : peer.flows[index].issued;
+      totals.issued_bytes += static_cast<uint64_t>(issued) << params_.quantum_log2;
       bool has_entry = own ? loopback_.has_entry(port, tclass) : peer.flows[index].has_entry;
       if (!has_entry) continue;
       const VoqStateEntry& entry = own ? loopback_.entry(port, tclass) : peer.flows[index].entry;

@@ -59,6 +59,13 @@ struct PeerCounters {
   uint64_t credit_cells_out = 0;
   uint64_t credit_entries_out = 0;
   uint64_t voq_state_cells_out = 0;
+  // Cells toward us that a fresh or not yet synchronized pair may refuse
+  uint64_t voq_state_fresh_out = 0;
+  uint64_t credit_cells_out_unsynced = 0;
+  uint64_t voq_state_wrong_session = 0;
+  // The same of our own card to itself, seen on the loopback
+  uint64_t loopback_fresh_state = 0;
+  uint64_t loopback_credit_unsynced = 0;
   uint64_t credit_bytes_in = 0;
   uint64_t returned_bytes_out = 0;
   uint64_t pool_full = 0;
@@ -73,6 +80,8 @@ struct CreditTotals {
   // Our VOQs: the destinations' last applied VOQ-state entries in the current session
   uint64_t received_bytes = 0;
   uint64_t returned_bytes = 0;
+  // Our VOQs: the destinations' grants in the current session, in bytes
+  uint64_t issued_bytes = 0;
   // Every destination opened exactly one session for us since our last reset
   bool one_session = true;
   // Our flows: credit entries that raised a source's count, and the quanta they added
@@ -93,6 +102,9 @@ class LoopbackMonitor {
   int sessions() const { return sessions_; }
   uint64_t grant_updates() const { return grant_updates_; }
   uint64_t quanta() const { return quanta_; }
+  // Our fresh VOQ-state cells, and our credit cells seen before we synchronized
+  uint64_t fresh_state_cells() const { return fresh_state_; }
+  uint64_t credit_cells_unsynced() const { return credit_unsynced_; }
 
  private:
   struct Flow {
@@ -108,6 +120,8 @@ class LoopbackMonitor {
   int sessions_ = 0;
   uint64_t grant_updates_ = 0;
   uint64_t quanta_ = 0;
+  uint64_t fresh_state_ = 0;
+  uint64_t credit_unsynced_ = 0;
   Flow flows_[kNumPorts * kNumClasses];
 };
 

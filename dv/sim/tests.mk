@@ -65,10 +65,13 @@ SIM_ARGS_sim_err_burst_2202 := --seed 2202 --load 0.95 --cell-err 1e-4 \
   --error-burst 15@20000:3000:0.2 --reg ERR_THRESHOLD=16 --cycles 34000
 
 # Packet sizes, every peer toward us and us toward every peer at 95% of the
-# lesser of 800 Gb/s and one packet a beat (64 to 128 bytes are below
-# 235.3 bytes, the size at which a packet a beat is 800 Gb/s), 1e-4 cell
-# errors. Each size runs alone, and the offered bytes of the window must be
-# delivered by the end of the run and also carried inside the window.
+# lesser of 800 Gb/s and one packet a beat, 1e-4 cell errors. A packet of n
+# bytes takes ceil(n / 256) beats, so the streams carry at most
+# n x 8 x 425 MHz / ceil(n / 256) of it: 217.6 Gb/s at 64 bytes, 436.9 Gb/s
+# at 257 bytes and above 800 Gb/s at 240, 241, 256, 1,500 and 9,216 bytes.
+# The loads below are 95% of that over 800 Gb/s. Each size runs alone, and
+# the offered bytes of the window must be delivered by the end of the run and
+# also carried inside the window.
 SIM_SIZES := 64 65 127 128 240 241 256 257 1500 9216
 SIM_SIZE_TESTS := $(addprefix sim_size_,$(SIM_SIZES))
 SIM_TESTS += $(SIM_SIZE_TESTS)
@@ -77,10 +80,13 @@ SIM_SIZE_LOAD_64 := 0.2584
 SIM_SIZE_LOAD_65 := 0.2624
 SIM_SIZE_LOAD_127 := 0.5128
 SIM_SIZE_LOAD_128 := 0.5168
-SIM_SIZE_CHECKS := --cell-err 1e-4 --require-goodput 0.995 --require-throughput 0.995 --require-control-kept
-sim_size_args = --seed $(1)0$(2) --load $(or $(SIM_SIZE_LOAD_$(2)),0.95) --pkt-min $(2) --pkt-max $(2) \
-  $(SIM_SIZE_CHECKS)
-$(foreach size,$(SIM_SIZES),$(eval SIM_ARGS_sim_size_$(size) := $(call sim_size_args,3,$(size)) --cycles 30000))
+SIM_SIZE_LOAD_257 := 0.5188
+SIM_SIZE_CHECKS := --cell-err 1e-4 --require-goodput 0.995 --require-throughput 0.995 --require-control-kept \
+  --require-cells-accounted
+sim_size_offer = --load $(or $(SIM_SIZE_LOAD_$(1)),0.95) --pkt-min $(1) --pkt-max $(1) $(SIM_SIZE_CHECKS)
+sim_size_args = --seed $(1)0$(2) $(call sim_size_offer,$(2))
+SIM_SIZE_WINDOW := --cycles 30000
+$(foreach size,$(SIM_SIZES),$(eval SIM_ARGS_sim_size_$(size) := $(call sim_size_args,3,$(size)) $(SIM_SIZE_WINDOW)))
 
 # Receivers held off with XOFF: 64-byte packets from every peer into an
 # egress held 6,000 cycles in every 14,000, with the pool at 1 MB so that

@@ -2,8 +2,8 @@
 # One aln_sim run per named seed of a group, one figure per seed
 #
 # sweep.sh BIN SEEDS GROUP FIGURE JOBS LOGDIR [ARGS...]
-#   FIGURE is recovery (largest charge, at most 1,275 cycles), goodput
-#   (lower of the two directions) or share (largest share error).
+#   FIGURE is recovery (largest charge, at most 1,275 cycles), goodput or
+#   throughput (lower of the two directions) or share (largest share error).
 set -u
 
 bin=$1 seeds=$2 group=$3 figure=$4 jobs=$5 logdir=$6
@@ -32,6 +32,7 @@ for entry in $names; do
   case $figure in
     recovery) value=$(sed -n 's/^target kill-link recovery: \([0-9]*\) cycles.*/\1/p' "$log") ;;
     goodput) value=$(sed -n 's/^target \(ingress\|egress\) goodput: .*, \([0-9.]*\)%$/\2/p' "$log" | sort -g | head -n 1) ;;
+    throughput) value=$(sed -n 's/^\(ingress\|egress\) throughput: .*, \(-\{0,1\}[0-9.]*\)% (.*/\2/p' "$log" | sort -g | head -n 1) ;;
     share) value=$(sed -n 's/^target source shares: worst error \([0-9.]*\)%.*/\1/p' "$log") ;;
     *) echo "sweep $group: unknown figure $figure"; exit 1 ;;
   esac
@@ -48,8 +49,10 @@ for entry in $names; do
   [[ -n $note ]] && failed=$((failed + 1))
   printf '%-16s %6s  %-12s %s%s\n' "$name" "$seed" "$value" "${result:-no result line}" "${note:+ ($note)}"
   if [[ $value != - ]]; then
-    if [[ -z $worst ]] || { [[ $figure == goodput ]] && awk -v a="$value" -v b="$worst" 'BEGIN { exit !(a < b) }'; } ||
-       { [[ $figure != goodput ]] && awk -v a="$value" -v b="$worst" 'BEGIN { exit !(a > b) }'; }; then
+    lowest_worst=0
+    [[ $figure == goodput || $figure == throughput ]] && lowest_worst=1
+    if [[ -z $worst ]] || { [[ $lowest_worst == 1 ]] && awk -v a="$value" -v b="$worst" 'BEGIN { exit !(a < b) }'; } ||
+       { [[ $lowest_worst == 0 ]] && awk -v a="$value" -v b="$worst" 'BEGIN { exit !(a > b) }'; }; then
       worst=$value worst_name=$name
     fi
   fi

@@ -7,7 +7,7 @@ SWEEP_LOGS := $(BUILD)/sweep
 SWEEP := $(ROOT)/dv/sweep/sweep.sh $(SIM_BIN) $(SWEEP_SEEDS)
 
 .PHONY: sim-sweep-recovery sim-sweep-kill sim-sweep-burst
-.PHONY: sim-sweep-targets sim-sweep-target sim-sweep-target-kill sim-sweep-share
+.PHONY: sim-sweep-targets sim-sweep-target sim-sweep-target-kill sim-sweep-share sim-sweep-sizes
 
 sim-sweep-recovery: sim-sweep-kill sim-sweep-burst
 
@@ -30,3 +30,13 @@ sim-sweep-target-kill: $(SIM_BIN)
 
 sim-sweep-share: $(SIM_BIN)
 	$(SWEEP) share share $(SWEEP_JOBS) $(SWEEP_LOGS)/share $(SIM_WFQ_SHARE_ARGS)
+
+# Each packet-size test on the named seeds of the size group, lowest
+# throughput of the two directions (make -k sim-sweep-sizes goes on past a
+# failing size)
+SIM_SWEEP_SIZES := $(addprefix sim-sweep-size-,$(SIM_SIZES))
+.PHONY: $(SIM_SWEEP_SIZES)
+sim-sweep-sizes: $(SIM_SWEEP_SIZES)
+$(foreach size,$(SIM_SIZES),$(eval sim-sweep-size-$(size): $(SIM_BIN) ; \
+  $(SWEEP) size throughput $(SWEEP_JOBS) $(SWEEP_LOGS)/size-$(size) $(call sim_size_offer,$(size)) \
+  $(SIM_SIZE_WINDOW)))

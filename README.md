@@ -128,6 +128,7 @@ unmutated outcome of each unit test from that run.
 | `make -j3 sim-sizes-long`, `make sim-loss-long` | the packet-size sweep over 200,000 cycles a size, and fabric losses for 100,000 cycles, outside CI |
 | `make sim-sweep-recovery` | the kill run over 40,000 cycles and the error burst on 16 named seeds each, outside CI |
 | `make sim-sweep-targets` | `make sim-target`, `make sim-target-kill` and the weighted-share run on 8 named seeds each, outside CI |
+| `make -k sim-sweep-sizes` | every packet-size test on 3 named seeds, outside CI |
 | `make synth` | synthesis and pre-placement timing of every unit on ASAP7, outside CI (`syn/README.rst`) |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` including the listed survivors, outside CI |
 | `make mutants-eqy` | the eqy proofs alone |
