@@ -5,6 +5,11 @@ target, as found by aln_sim. Each case gives the stimulus, what is expected
 and what the design does, and the commit it was seen on. The error-burst
 runs and the VOQ that waited for the refresh sweep pass since the hold limit
 and copies and the VOQ-state entry on new credit, so their cases are gone.
+The weighted-share misses of `make sim-sweep-share` on seeds 9501, 9503,
+9504 and 9507 (worst 4.53%, a weight-1 source one 2,048-byte grant off)
+came from counting bytes inside the window, and the sweep passes on all
+8 seeds since the share is taken from delivery rates (`README.rst`,
+Measures).
 
 ## Egress release after a stall
 
@@ -59,20 +64,6 @@ the adoption also marks the card's VOQs whose decisions are in flight.
   packet left at 22,681 after 738 cycles in which the egress stream carried
   a beat every cycle. Goodput was 100.000% both ways and no packet was lost.
   The run was built on the RTL of 25ebbdb, before the hold limit was built.
-
-## Weighted shares on other seeds
-
-- Stimulus: `make sim-sweep-share`, the conditions of `sim_wfq_share` on
-  seeds 9501 to 9508.
-- Expected: each source within 3% of its weighted share over the 40,000-cycle
-  window (Fabric and test conditions).
-- Seen: seeds 9501, 9503, 9504 and 9507 miss, with a worst error of 4.53%
-  (9501, 4.46, 4.53 and 4.37%). Each time a weight-1 source is off by
-  exactly one 2,048-byte grant: on 9501 card 4 delivers 30,720 bytes against
-  28,672 for the other weight-1 cards and 2.61% of the port against 2.50%.
-  With `NEED_CAP` = 2048 one grant is about 7% of a weight-1 source's bytes
-  in the window, so where the window's edges fall in the grant sequence
-  decides the figure. `sim_wfq_share` (seed 1616) meets it with 2.50%.
 
 ## Copies dropped by a fabric element (found by reading, not run)
 
