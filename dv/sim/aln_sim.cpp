@@ -601,8 +601,9 @@ void Harness::account(const std::string& what, uint64_t seen, uint64_t low, uint
 // passed up by our links, and dropped by the block only for a counted reason.
 // The other way, what the fabric ends took from us against what reached the
 // peers. A reset restarts the link counters and a failed link can pass a
-// cell up twice, so those runs are left out, and so are runs with malformed
-// cells, which the specification does not place in or out of CELLS_RECEIVED.
+// cell up twice, so those runs are left out. Runs with malformed cells from
+// the scenario are left out too, because no run has tried the link sums on
+// them yet.
 void Harness::account_cells() {
   std::string left_out;
   if (did_reset_) left_out = "a block reset";
