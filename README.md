@@ -244,34 +244,59 @@ probation.
 | Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 14 releases, all lost bytes back, share exact, 185 reports of which 45 lost, 42 repeated and 22 late | `csched_audit_reports` |
 
 The packet-size sweep offers packets of one size from every peer toward us
-and from us toward every peer at 95% of the lesser of 800 Gb/s and one packet
-a beat (425 million packets a second), with 1e-4 cell errors on every link.
-Goodput counts the bytes of the packets created in the window that are
-delivered by the end of the run, drain included. Throughput is the offered
-rate less the growth of the backlog over the window (`dv/sim/README.rst`,
-Measures), so it shows whether the block keeps up. The target for both is
-99.5%, with no loss or duplicate, no Nak or overrun on a clean link and no
-control cell dropped. Each size is its own test, over a 16,600-cycle window:
+and from us toward every peer at 95% of the lesser of 800 Gb/s and what the
+streams carry at one packet a beat, with 1e-4 cell errors on every link. A
+packet starts at byte 0 of a beat (interface specification, Ingress
+packets), so n bytes take ceil(n / 256) beats and the streams carry at most
+n x 8 x 425 MHz / ceil(n / 256) of them. That is 217.6 Gb/s at 64 bytes and
+436.9 Gb/s at 257 bytes, which take two beats, so those runs offer 206.7 and
+415.1 Gb/s. From 240 to 256 bytes and at 1,500 and 9,216 bytes the streams
+carry more than 800 Gb/s and the offer is 760 Gb/s. Goodput counts the bytes
+of the packets created in the window that are delivered by the end of the
+run, drain included. Throughput is the offered rate less the growth of the
+backlog over the window (`dv/sim/README.rst`, Measures), so it shows whether
+the block keeps up. The target for both is 99.5%, with no loss or duplicate,
+no Nak or overrun on a clean link, no control cell dropped and every
+VOQ-state and credit cell accounted for (`dv/sim/README.rst`, Checks). Each
+size is its own test over a 16,700-cycle window.
 
-| Size (bytes) | Offered each way | Goodput in, out | Throughput in, out | Other findings | Test |
+For the sizes that miss, the table gives the lowest figure of four seeds:
+the test's own and the three of `make -k sim-sweep-sizes` (9601 to 9603).
+The 1,500 and 9,216-byte rows are from the test's own seed. Offered rates
+are those of the test's own seed, and the peers' rate toward us varies by
+about 1 Gb/s with the seed.
+
+| Size (bytes) | Offered in, out | Goodput in, out | Throughput in, out | Other findings | Test |
 | --- | --- | --- | --- | --- | --- |
-| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 71.3%, 77.1% | | `sim_size_64` (known issue) |
-| 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 71.0%, 73.9% | | `sim_size_65` (known issue) |
-| 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 69.5%, 76.9% | | `sim_size_127` (known issue) |
-| 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 69.7%, 76.7% | 6 VOQ-state cells dropped at the scheduler input | `sim_size_128` (known issue) |
-| 240 | 760.0, 772.2 Gb/s | 100.000%, 100.000% | 62.7%, 74.4% | | `sim_size_240` (known issue) |
-| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 62.0%, 72.8% | 4 VOQ-state cells dropped at the scheduler input | `sim_size_241` (known issue) |
+| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 70.5%, 72.7% | 3 VOQ-state cells dropped at the scheduler input on seed 3064, none on the others | `sim_size_64` (known issue) |
+| 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 70.5%, 68.7% | | `sim_size_65` (known issue) |
+| 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 69.0%, 71.7% | | `sim_size_127` (known issue) |
+| 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 69.1%, 71.4% | 2 VOQ-state cells dropped at the scheduler input on seed 30128, none on the others | `sim_size_128` (known issue) |
+| 240 | 760.0, 772.2 Gb/s | 100.000%, 100.000% | 62.3%, 74.4% | | `sim_size_240` (known issue) |
+| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 62.0%, 72.8% | | `sim_size_241` (known issue) |
 | 256 | 760.0, 771.1 Gb/s | 100.000%, 100.000% | 63.7%, 73.8% | | `sim_size_256` (known issue) |
-| 257 | 760.0, 771.3 Gb/s | 100.000%, 100.000% | 54.1%, 56.6% | a 257-byte packet takes two beats, so the streams carry at most 437 Gb/s | `sim_size_257` (known issue) |
+| 257 | 415.1, 421.2 Gb/s | 100.000%, 100.000% | 78.5%, 99.6% | the direction from the fabric meets the target on every seed | `sim_size_257` (known issue) |
 | 1,500 | 759.7, 774.2 Gb/s | 100.000%, 100.000% | 101.4%, 100.0% | | `sim_size_1500` |
 | 9,216 | 760.0, 782.7 Gb/s | 100.000%, 100.000% | 100.2%, 100.0% | | `sim_size_9216` |
 
-No size showed a Nak or an overrun on a clean link, a loss or a duplicate.
-Each figure is from one seed, measured at commit 610f501, before the receive
-FIFO. With it, 64 bytes gave 69.4% and 77.6%, and 241 bytes 55.8% and 77.1%
-with 7 VOQ-state cells dropped. The runs of 64 to 257 bytes reach 100%
-goodput only because the backlog they build in the window is delivered in
-the drain.
+No run showed a Nak or an overrun on a clean link, a loss or a duplicate.
+The runs of 64 to 257 bytes reach 100% goodput only because the backlog
+they build in the window is delivered in the drain. The test seeds of 64,
+128, 240 and 257 bytes were run before the cell accounting was complete,
+and every other run accounted for all its VOQ-state and credit cells. The
+figures are of the RTL of ced41ad with the harness of 5ba39c7.
+
+Each size test takes 50 to 115 s of CPU time, depending on the load of the
+machine (one run of each test and the three sweep runs of each size,
+without coverage, on the shared 8-core machine). One run of each of the ten
+took about 670 s in all, which is under 6 minutes of a two-core CI run
+before the coverage overhead. The sizes stay one to a run. The harness
+offers one size per run, and a run that mixed sizes would be offered at
+the stream limit of the mix, so the small sizes, which miss by the number
+of packets a beat, would no longer see their own limit. The window stays at
+16,700 cycles, because the throughput of the sizes that pass still moves by
+up to 1.4% at that length (101.4% at 1,500 bytes) and a shorter window
+would bring that spread close to the target's 0.5% margin.
 
 Synthesis and pre-placement timing at 425 MHz, ASAP7 RVT cells at the slow
 corner, measured by `make synth` (RAMs as black-box macros, nets buffered

@@ -37,18 +37,27 @@ the adoption also marks the card's VOQs whose decisions are in flight.
 
 ## Small packets
 
-- Stimulus: `make test-sim_size_N` for N = 64, 65, 127, 128, 240, 241, 256
-  and 257 (packets of N bytes only, every peer toward us and us toward every
-  peer at 95% of the lesser of 800 Gb/s and one packet a beat, 1e-4 cell
-  errors, 30,000 cycles).
+- Stimulus: `make test-sim_size_N` and `make -k sim-sweep-sizes` for N = 64,
+  65, 127, 128, 240, 241, 256 and 257 (packets of N bytes only, every peer
+  toward us and us toward every peer at 95% of the lesser of 800 Gb/s and
+  one packet a beat, 1e-4 cell errors, 30,000 cycles, on the test's seed
+  (30 followed by N, as 3064 and 30127) and on 9601 to 9603).
 - Expected: goodput and throughput of at least 99.5% both ways, no control
-  cell dropped, the run drained.
-- Seen at the integrated commit: throughput toward the fabric 69% to 71% at
-  64 to 128 bytes and 62% to 64% at 240 to 256 bytes, from the fabric 73% to
-  77%. The backlog grows from the start of the window (cycle 13,400).
-  Commands trail their credit by 6,000 to 8,000 cycles, because the VOQ unit
-  decides one changed VOQ a cycle against two to three table writes a
-  packet.
+  cell dropped, every VOQ-state and credit cell accounted for, the run
+  drained (Fabric and test conditions, VOQ-state entries).
+- Seen on the RTL of ced41ad: throughput toward the fabric 69% to 71% at 64
+  to 128 bytes, 62% to 64% at 240 to 256 bytes and 78.5% at 257 bytes
+  (offered 415.1 Gb/s, the streams' limit for two beats). From the fabric
+  69% to 78% up to 256 bytes, and 99.6% to 100.1% at 257 bytes, which
+  passes. Goodput is 100% on every run only because the drain delivers the
+  backlog. The backlog grows from the start of the window (cycle 13,400).
+  Commands trail their credit by 6,000 to 8,000 cycles, because the VOQ
+  unit decides one changed VOQ a cycle against two to three table writes a
+  packet. Seeds 3064 and 30128 also dropped 3 and 2 VOQ-state cells at the
+  credit scheduler's input (`BLOCK_STATE_DROPPED`), which the specification
+  allows only for longer excesses than a steady load (Destination side).
+  The worst figure of each size is in the README and in
+  `dv/tests/known_issues.txt`.
 
 ## Kill target on seed 9407
 
