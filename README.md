@@ -200,11 +200,12 @@ bytes, so the figure can never exceed 100%.
 Measured by `make test` unless another target is named. Unit figures come from
 the unit testbenches, which drive the unit alone. Every test named passed
 at dbaf1b9, the RTL of this commit less the last changes of the pool-byte
-audit. The figures of the link runs, the error bursts, the size sweep, the
+audit. The figures of the link runs, the error bursts, the
 recovery sweeps (`make sim-sweep-kill`, `make sim-sweep-burst`) and the two
 target runs were read from that run; other rows keep the figures of the
-commit at which they were last read. The sweeps of the target runs and of the
-weighted share (`make sim-sweep-targets`) are of the RTL of 25ebbdb, before
+commit at which they were last read. The size sweep, `sim_wfq_share` and the
+weighted-share sweep were measured on the RTL of ced41ad with the harness of
+5ba39c7. The sweeps of the two target runs are of the RTL of 25ebbdb, before
 the hold limit, with the fabric model as it was before its copies and
 probation.
 
