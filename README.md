@@ -203,11 +203,11 @@ at dbaf1b9, the RTL of this commit less the last changes of the pool-byte
 audit. The figures of the link runs, the error bursts, the
 recovery sweeps (`make sim-sweep-kill`, `make sim-sweep-burst`) and the two
 target runs were read from that run; other rows keep the figures of the
-commit at which they were last read. The size sweep, `sim_wfq_share` and the
-weighted-share sweep were measured on the RTL of ced41ad with the harness of
-5ba39c7. The sweeps of the two target runs are of the RTL of 25ebbdb, before
-the hold limit, with the fabric model as it was before its copies and
-probation.
+commit at which they were last read. The size sweep, `sim_wfq_share`, the
+weighted-share sweep and the kill target sweep were measured on the RTL of
+ced41ad with the harness of 5ba39c7. The sweep of the goodput target run
+(`make sim-sweep-target`) is of the RTL of 25ebbdb, before the hold limit,
+with the fabric model as it was before its copies and probation.
 
 | Quantity | Target | Measured | Test |
 | --- | --- | --- | --- |
@@ -230,8 +230,8 @@ probation.
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
 | Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies) | `make sim-target` |
 | Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 947 cycles | `make sim-target-kill` |
-| Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit | `make sim-sweep-target` |
-| Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | not met on the RTL before the hold limit: worst 1,388 cycles (seed 9407), the other seven 580 to 1,215; goodput 100.000% on every seed; not run since | `make sim-sweep-target-kill` |
+| Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit; not run on this commit | `make sim-sweep-target` |
+| Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 1,201 cycles (target-kill-05, seed 9405), the other seven 720 to 953, every seed passes; goodput 100.000% both ways on every seed | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
 | 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_BYTES` within the release bound | 5, 3 and 3 cells lost, all their packets declared lost, `POOL_HELD` 0 from 10,693, 15,626 and 15,430 cycles after the last loss, the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | longest wait 500 to 1,077 cycles (kill both ways 885, in 874, out 518, in a replay 1,077, return 1,015, flap 500, XOFF hold 593) | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
@@ -621,11 +621,12 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   harness (`dv/sim/FAILURES.md`) shows a held packet waiting 400 to 800
   cycles for its release while the egress stream carries a beat every
   cycle, a wait that the budget does not bound.
-- **Targets over seeds.** On the RTL before the hold limit, the kill target
-  missed on one of 8 seeds (1,388 cycles, seed 9407,
-  `make sim-sweep-target-kill`). At dbaf1b9 seed 9407 alone gives 853
-  cycles and passes. The weighted share meets its target on all 8 seeds
-  since the harness takes it from each source's delivery rate. Counting
-  the bytes inside the window made the figure depend on where the window's
-  edges fall in a weight-1 source's 2,048-byte grants, and missed on 4 of
-  8 seeds.
+- **Targets over seeds.** The kill target sweep passes on all 8 seeds,
+  but its worst seed (9405, 1,201 cycles) leaves only 74 cycles, and on
+  the RTL before the hold limit seed 9407 missed with 1,388
+  (`make sim-sweep-target-kill`). The weighted share meets its target on
+  all 8 seeds since the harness takes it from each source's delivery rate.
+  Counting the bytes inside the window made the figure depend on where the
+  window's edges fall in a weight-1 source's 2,048-byte grants, and missed
+  on 4 of 8 seeds. The goodput target sweep has not been run on this
+  commit.

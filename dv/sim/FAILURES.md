@@ -9,7 +9,10 @@ The weighted-share misses of `make sim-sweep-share` on seeds 9501, 9503,
 9504 and 9507 (worst 4.53%, a weight-1 source one 2,048-byte grant off)
 came from counting bytes inside the window, and the sweep passes on all
 8 seeds since the share is taken from delivery rates (`README.rst`,
-Measures).
+Measures). The kill target on seed 9407 (1,388 cycles on the RTL of
+25ebbdb, before the hold limit) gives 853 cycles on ced41ad, and
+`make sim-sweep-target-kill` passes on all 8 seeds (worst 1,201 cycles,
+seed 9405).
 
 ## Egress release after a stall
 
@@ -58,21 +61,6 @@ the adoption also marks the card's VOQs whose decisions are in flight.
   allows only for longer excesses than a steady load (Destination side).
   The worst figure of each size is in the README and in
   `dv/tests/known_issues.txt`.
-
-## Kill target on seed 9407
-
-- Stimulus: `make sim-sweep-target-kill`, seed 9407 (the conditions of
-  `make sim-target-kill`, link 7 killed at cycle 20,000).
-- Expected: every context delivers in order again within 1,275 cycles of the
-  kill (Fabric and test conditions).
-- Seen: 1,388 cycles for packet 1210 from card 22, class 5, ordered at
-  21,293. Its last cell never touched link 7. The fabric end sent it on link
-  23 at 21,360 and a good copy reached our receiver at 21,427, but no Ack of
-  ours covers that copy, so our link did not take it. The fabric end's
-  replay sent it again at 21,877, our link took that copy at 21,943, and the
-  packet left at 22,681 after 738 cycles in which the egress stream carried
-  a beat every cycle. Goodput was 100.000% both ways and no packet was lost.
-  The run was built on the RTL of 25ebbdb, before the hold limit was built.
 
 ## Copies dropped by a fabric element (found by reading, not run)
 
