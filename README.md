@@ -128,6 +128,7 @@ unmutated outcome of each unit test from that run.
 | `make -j3 sim-sizes-long`, `make sim-loss-long` | the packet-size sweep over 200,000 cycles a size, and fabric losses for 100,000 cycles, outside CI |
 | `make sim-sweep-recovery` | the kill run over 40,000 cycles and the error burst on 16 named seeds each, outside CI |
 | `make sim-sweep-targets` | `make sim-target`, `make sim-target-kill` and the weighted-share run on 8 named seeds each, outside CI |
+| `make -k sim-sweep-sizes` | every packet-size test on 3 named seeds, outside CI |
 | `make synth` | synthesis and pre-placement timing of every unit on ASAP7, outside CI (`syn/README.rst`) |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` including the listed survivors, outside CI |
 | `make mutants-eqy` | the eqy proofs alone |
@@ -198,13 +199,14 @@ bytes, so the figure can never exceed 100%.
 Measured by `make test` unless another target is named. Unit figures come from
 the unit testbenches, which drive the unit alone. Every test named passed
 at dbaf1b9, the RTL of this commit less the last changes of the pool-byte
-audit. The figures of the link runs, the error bursts, the size sweep, the
+audit. The figures of the link runs, the error bursts, the
 recovery sweeps (`make sim-sweep-kill`, `make sim-sweep-burst`) and the two
 target runs were read from that run; other rows keep the figures of the
-commit at which they were last read. The sweeps of the target runs and of the
-weighted share (`make sim-sweep-targets`) are of the RTL of 25ebbdb, before
-the hold limit, with the fabric model as it was before its copies and
-probation.
+commit at which they were last read. The size sweep, `sim_wfq_share`, the
+weighted-share sweep and the kill target sweep were measured on the RTL of
+ced41ad with the harness of 5ba39c7. The sweep of the goodput target run
+(`make sim-sweep-target`) is of the RTL of 25ebbdb, before the hold limit,
+with the fabric model as it was before its copies and probation.
 
 | Quantity | Target | Measured | Test |
 | --- | --- | --- | --- |
@@ -220,15 +222,15 @@ probation.
 | 64-byte packets from every peer with the reorder buffer full, every link held with XOFF | no overrun Nak toward fabric elements that honour XOFF | 0 overruns and 0 overrun Naks on all 24 links (612 before the receive FIFO) | `sim_xoff_fill` |
 | Reassembly output | one beat a cycle | 1.000 beats a cycle | `reasm_stream` |
 | Four peers, 9,216-byte packets, one 100 Gb/s port | at least 97% | 100.3% (unit), 100.2 Gb/s by hand at the top level | `csched_wfq_refund` |
-| Weighted shares of 16 sources into one port | within 3% of the weighted share | worst 2.50% | `sim_wfq_share` |
-| Same on 8 seeds | within 3% of the weighted share | not met: worst 4.53% (seed 9501), 4 of 8 seeds over 3%, each time a weight-1 source one 2,048-byte grant off | `make sim-sweep-share` |
+| Weighted shares of 16 sources into one port, by delivery rate over the window | within 3% of the weighted share | worst 0.97% | `sim_wfq_share` |
+| Same on 8 seeds | within 3% of the weighted share | worst 0.62% (share-06, seed 9506), every seed passes; the bytes counted inside the window would give 4.53% (seed 9501), one 2,048-byte grant of a weight-1 source (`dv/sim/README.rst`, Measures) | `make sim-sweep-share` |
 | Four peers, 9,216-byte packets into one port, pool cut to 32 KB | port at 50 Gb/s or more | 99.1 Gb/s | `sim_pool_9216` |
 | Both directions, 95% load, all peers | no loss, no duplicate | 2,084 of 2,084 packets, 100.0% both ways, no Nak on a clean link | `sim_both_95` |
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
 | Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies) | `make sim-target` |
 | Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 947 cycles | `make sim-target-kill` |
-| Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit | `make sim-sweep-target` |
-| Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | not met on the RTL before the hold limit: worst 1,388 cycles (seed 9407), the other seven 580 to 1,215; goodput 100.000% on every seed; not run since | `make sim-sweep-target-kill` |
+| Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit; not run on this commit | `make sim-sweep-target` |
+| Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 1,201 cycles (target-kill-05, seed 9405), the other seven 720 to 953, every seed passes; goodput 100.000% both ways on every seed | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
 | 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_BYTES` within the release bound | 5, 3 and 3 cells lost, all their packets declared lost, `POOL_HELD` 0 from 11,718, 16,360 and 15,416 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles after a context's last accepted cell), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted; at 2341431, the third at b787e83. The arguments of `sim_loss_95` on seeds 4111, 4131 and 4141 (run by hand, no make target; 4121 lost no cell) pass with 4, 2 and 2 cells lost and `POOL_HELD` 0 from 11,708, 10,260 and 28,808 cycles after the last loss. The worst is seed 4141, whose loss at cycle 14,202 was released only at 43,010, after the traffic ended, because its context never emptied before (review finding PA-3) | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
 | 1e-4 of the data cells toward us lost in the fabric for 100,000 cycles at 95% both ways, then idle | the same | 10 cells lost, 10 packets declared lost and no other, no duplicate, `POOL_HELD` 0 from cycle 112,642, 26,284 cycles after the last loss (bound 27,024 after a context's last accepted cell), seed 4201, at 2341431 and at ced41ad alike | `make sim-loss-long` |
@@ -244,34 +246,59 @@ probation.
 | Pool-byte audit, eight contexts report their losses while window answers of another source arrive in every free cycle (unit) | every lost byte released once | 8 releases beside 848 window answers, at 2341431 | `csched_audit_answer_load` |
 
 The packet-size sweep offers packets of one size from every peer toward us
-and from us toward every peer at 95% of the lesser of 800 Gb/s and one packet
-a beat (425 million packets a second), with 1e-4 cell errors on every link.
-Goodput counts the bytes of the packets created in the window that are
-delivered by the end of the run, drain included. Throughput is the offered
-rate less the growth of the backlog over the window (`dv/sim/README.rst`,
-Measures), so it shows whether the block keeps up. The target for both is
-99.5%, with no loss or duplicate, no Nak or overrun on a clean link and no
-control cell dropped. Each size is its own test, over a 16,600-cycle window:
+and from us toward every peer at 95% of the lesser of 800 Gb/s and what the
+streams carry at one packet a beat, with 1e-4 cell errors on every link. A
+packet starts at byte 0 of a beat (interface specification, Ingress
+packets), so n bytes take ceil(n / 256) beats and the streams carry at most
+n x 8 x 425 MHz / ceil(n / 256) of them. That is 217.6 Gb/s at 64 bytes and
+436.9 Gb/s at 257 bytes, which take two beats, so those runs offer 206.7 and
+415.1 Gb/s. From 240 to 256 bytes and at 1,500 and 9,216 bytes the streams
+carry more than 800 Gb/s and the offer is 760 Gb/s. Goodput counts the bytes
+of the packets created in the window that are delivered by the end of the
+run, drain included. Throughput is the offered rate less the growth of the
+backlog over the window (`dv/sim/README.rst`, Measures), so it shows whether
+the block keeps up. The target for both is 99.5%, with no loss or duplicate,
+no Nak or overrun on a clean link, no control cell dropped and every
+VOQ-state and credit cell accounted for (`dv/sim/README.rst`, Checks). Each
+size is its own test over a 16,700-cycle window.
 
-| Size (bytes) | Offered each way | Goodput in, out | Throughput in, out | Other findings | Test |
+For the sizes that miss, the table gives the lowest figure of four seeds:
+the test's own and the three of `make -k sim-sweep-sizes` (9601 to 9603).
+The 1,500 and 9,216-byte rows are from the test's own seed. Offered rates
+are those of the test's own seed, and the peers' rate toward us varies by
+about 1 Gb/s with the seed.
+
+| Size (bytes) | Offered in, out | Goodput in, out | Throughput in, out | Other findings | Test |
 | --- | --- | --- | --- | --- | --- |
-| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 71.3%, 77.1% | | `sim_size_64` (known issue) |
-| 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 71.0%, 73.9% | | `sim_size_65` (known issue) |
-| 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 69.5%, 76.9% | | `sim_size_127` (known issue) |
-| 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 69.7%, 76.7% | 6 VOQ-state cells dropped at the scheduler input | `sim_size_128` (known issue) |
-| 240 | 760.0, 772.2 Gb/s | 100.000%, 100.000% | 62.7%, 74.4% | | `sim_size_240` (known issue) |
-| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 62.0%, 72.8% | 4 VOQ-state cells dropped at the scheduler input | `sim_size_241` (known issue) |
+| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 70.5%, 72.7% | 3 VOQ-state cells dropped at the scheduler input on seed 3064, none on the others | `sim_size_64` (known issue) |
+| 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 70.5%, 68.7% | | `sim_size_65` (known issue) |
+| 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 69.0%, 71.7% | | `sim_size_127` (known issue) |
+| 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 69.1%, 71.4% | 2 VOQ-state cells dropped at the scheduler input on seed 30128, none on the others | `sim_size_128` (known issue) |
+| 240 | 760.0, 772.2 Gb/s | 100.000%, 100.000% | 62.3%, 74.4% | | `sim_size_240` (known issue) |
+| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 62.0%, 72.8% | | `sim_size_241` (known issue) |
 | 256 | 760.0, 771.1 Gb/s | 100.000%, 100.000% | 63.7%, 73.8% | | `sim_size_256` (known issue) |
-| 257 | 760.0, 771.3 Gb/s | 100.000%, 100.000% | 54.1%, 56.6% | a 257-byte packet takes two beats, so the streams carry at most 437 Gb/s | `sim_size_257` (known issue) |
+| 257 | 415.1, 421.2 Gb/s | 100.000%, 100.000% | 78.5%, 99.6% | the direction from the fabric meets the target on every seed | `sim_size_257` (known issue) |
 | 1,500 | 759.7, 774.2 Gb/s | 100.000%, 100.000% | 101.4%, 100.0% | | `sim_size_1500` |
 | 9,216 | 760.0, 782.7 Gb/s | 100.000%, 100.000% | 100.2%, 100.0% | | `sim_size_9216` |
 
-No size showed a Nak or an overrun on a clean link, a loss or a duplicate.
-Each figure is from one seed, measured at commit 610f501, before the receive
-FIFO. With it, 64 bytes gave 69.4% and 77.6%, and 241 bytes 55.8% and 77.1%
-with 7 VOQ-state cells dropped. The runs of 64 to 257 bytes reach 100%
-goodput only because the backlog they build in the window is delivered in
-the drain.
+No run showed a Nak or an overrun on a clean link, a loss or a duplicate.
+The runs of 64 to 257 bytes reach 100% goodput only because the backlog
+they build in the window is delivered in the drain. The test seeds of 64,
+128, 240 and 257 bytes were run before the cell accounting was complete,
+and every other run accounted for all its VOQ-state and credit cells. The
+figures are of the RTL of ced41ad with the harness of 5ba39c7.
+
+Each size test takes 50 to 115 s of CPU time, depending on the load of the
+machine (one run of each test and the three sweep runs of each size,
+without coverage, on the shared 8-core machine). One run of each of the ten
+took about 670 s in all, which is under 6 minutes of a two-core CI run
+before the coverage overhead. The sizes stay one to a run. The harness
+offers one size per run, and a run that mixed sizes would be offered at
+the stream limit of the mix, so the small sizes, which miss by the number
+of packets a beat, would no longer see their own limit. The window stays at
+16,700 cycles, because the throughput of the sizes that pass still moves by
+up to 1.4% at that length (101.4% at 1,500 bytes) and a shorter window
+would bring that spread close to the target's 0.5% margin.
 
 Synthesis and pre-placement timing at 425 MHz, ASAP7 RVT cells at the slow
 corner, measured by `make synth` (RAMs as black-box macros, nets buffered
@@ -652,9 +679,12 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   harness (`dv/sim/FAILURES.md`) shows a held packet waiting 400 to 800
   cycles for its release while the egress stream carries a beat every
   cycle, a wait that the budget does not bound.
-- **Targets over seeds.** On the RTL before the hold limit, the weighted
-  share missed on 4 of 8 seeds (worst 4.53%, one 2,048-byte grant of a
-  weight-1 source, `make sim-sweep-share`) and the kill target on one of 8
-  (1,388 cycles, seed 9407, `make sim-sweep-target-kill`). At dbaf1b9 seed
-  9407 alone gives 853 cycles and passes. Neither sweep was run whole on
-  this commit.
+- **Targets over seeds.** The kill target sweep passes on all 8 seeds,
+  but its worst seed (9405, 1,201 cycles) leaves only 74 cycles, and on
+  the RTL before the hold limit seed 9407 missed with 1,388
+  (`make sim-sweep-target-kill`). The weighted share meets its target on
+  all 8 seeds since the harness takes it from each source's delivery rate.
+  Counting the bytes inside the window made the figure depend on where the
+  window's edges fall in a weight-1 source's 2,048-byte grants, and missed
+  on 4 of 8 seeds. The goodput target sweep has not been run on this
+  commit.

@@ -5,6 +5,14 @@ target, as found by aln_sim. Each case gives the stimulus, what is expected
 and what the design does, and the commit it was seen on. The error-burst
 runs and the VOQ that waited for the refresh sweep pass since the hold limit
 and copies and the VOQ-state entry on new credit, so their cases are gone.
+The weighted-share misses of `make sim-sweep-share` on seeds 9501, 9503,
+9504 and 9507 (worst 4.53%, a weight-1 source one 2,048-byte grant off)
+came from counting bytes inside the window, and the sweep passes on all
+8 seeds since the share is taken from delivery rates (`README.rst`,
+Measures). The kill target on seed 9407 (1,388 cycles on the RTL of
+25ebbdb, before the hold limit) gives 853 cycles on ced41ad, and
+`make sim-sweep-target-kill` passes on all 8 seeds (worst 1,201 cycles,
+seed 9405).
 
 ## Egress release after a stall
 
@@ -50,47 +58,27 @@ the adoption also marks the card's VOQs whose decisions are in flight.
 
 ## Small packets
 
-- Stimulus: `make test-sim_size_N` for N = 64, 65, 127, 128, 240, 241, 256
-  and 257 (packets of N bytes only, every peer toward us and us toward every
-  peer at 95% of the lesser of 800 Gb/s and one packet a beat, 1e-4 cell
-  errors, 30,000 cycles).
+- Stimulus: `make test-sim_size_N` and `make -k sim-sweep-sizes` for N = 64,
+  65, 127, 128, 240, 241, 256 and 257 (packets of N bytes only, every peer
+  toward us and us toward every peer at 95% of the lesser of 800 Gb/s and
+  one packet a beat, 1e-4 cell errors, 30,000 cycles, on the test's seed
+  (30 followed by N, as 3064 and 30127) and on 9601 to 9603).
 - Expected: goodput and throughput of at least 99.5% both ways, no control
-  cell dropped, the run drained.
-- Seen at the integrated commit: throughput toward the fabric 69% to 71% at
-  64 to 128 bytes and 62% to 64% at 240 to 256 bytes, from the fabric 73% to
-  77%. The backlog grows from the start of the window (cycle 13,400).
-  Commands trail their credit by 6,000 to 8,000 cycles, because the VOQ unit
-  decides one changed VOQ a cycle against two to three table writes a
-  packet.
-
-## Kill target on seed 9407
-
-- Stimulus: `make sim-sweep-target-kill`, seed 9407 (the conditions of
-  `make sim-target-kill`, link 7 killed at cycle 20,000).
-- Expected: every context delivers in order again within 1,275 cycles of the
-  kill (Fabric and test conditions).
-- Seen: 1,388 cycles for packet 1210 from card 22, class 5, ordered at
-  21,293. Its last cell never touched link 7. The fabric end sent it on link
-  23 at 21,360 and a good copy reached our receiver at 21,427, but no Ack of
-  ours covers that copy, so our link did not take it. The fabric end's
-  replay sent it again at 21,877, our link took that copy at 21,943, and the
-  packet left at 22,681 after 738 cycles in which the egress stream carried
-  a beat every cycle. Goodput was 100.000% both ways and no packet was lost.
-  The run was built on the RTL of 25ebbdb, before the hold limit was built.
-
-## Weighted shares on other seeds
-
-- Stimulus: `make sim-sweep-share`, the conditions of `sim_wfq_share` on
-  seeds 9501 to 9508.
-- Expected: each source within 3% of its weighted share over the 40,000-cycle
-  window (Fabric and test conditions).
-- Seen: seeds 9501, 9503, 9504 and 9507 miss, with a worst error of 4.53%
-  (9501, 4.46, 4.53 and 4.37%). Each time a weight-1 source is off by
-  exactly one 2,048-byte grant: on 9501 card 4 delivers 30,720 bytes against
-  28,672 for the other weight-1 cards and 2.61% of the port against 2.50%.
-  With `NEED_CAP` = 2048 one grant is about 7% of a weight-1 source's bytes
-  in the window, so where the window's edges fall in the grant sequence
-  decides the figure. `sim_wfq_share` (seed 1616) meets it with 2.50%.
+  cell dropped, every VOQ-state and credit cell accounted for, the run
+  drained (Fabric and test conditions, VOQ-state entries).
+- Seen on the RTL of ced41ad: throughput toward the fabric 69% to 71% at 64
+  to 128 bytes, 62% to 64% at 240 to 256 bytes and 78.5% at 257 bytes
+  (offered 415.1 Gb/s, the streams' limit for two beats). From the fabric
+  69% to 78% up to 256 bytes, and 99.6% to 100.1% at 257 bytes, which
+  passes. Goodput is 100% on every run only because the drain delivers the
+  backlog. The backlog grows from the start of the window (cycle 13,400).
+  Commands trail their credit by 6,000 to 8,000 cycles, because the VOQ
+  unit decides one changed VOQ a cycle against two to three table writes a
+  packet. Seeds 3064 and 30128 also dropped 3 and 2 VOQ-state cells at the
+  credit scheduler's input (`BLOCK_STATE_DROPPED`), which the specification
+  allows only for longer excesses than a steady load (Destination side).
+  The worst figure of each size is in the README and in
+  `dv/tests/known_issues.txt`.
 
 ## Copies dropped by a fabric element (found by reading, not run)
 
