@@ -37,18 +37,42 @@ def synth_cells(work, block):
     return int(find(read(path), r"^\s+(\d+)\s+[\d.E+-]+\s+cells$", path))
 
 
+# ASAP7 register-file macro and the halo of MACRO_PLACE_HALO in config.mk
+MACRO_NAME = "fakeregfile_128x64"
+MACRO_WIDTH = 8.36
+MACRO_HEIGHT = 33.6
+MACRO_HALO = 2.0
+
+
+def tiling_side(macros, cell_area):
+    """Smallest square core that holds the macros in rows and the cells at 40%."""
+    width = MACRO_WIDTH + 2 * MACRO_HALO
+    height = MACRO_HEIGHT + 2 * MACRO_HALO
+    side = height
+    while (int(side // width) * int(side // height) < macros
+           or side**2 < macros * width * height + cell_area / 0.40):
+        side += 0.1
+    return side
+
+
 def utilization(work, block):
-    """Core utilization at which the pins of the block fit on its edge.
+    """Core utilization at which the pins and the macros of the block fit.
 
     The pin placer puts a pin every two tracks on M4 and M5, 9.68 pins per
-    micron of die edge in ASAP7 (824 positions on an 85.16 um edge). The edge
-    gets a quarter more than that, and the core is taken as square.
+    micron of die edge in ASAP7 (824 positions on an 85.16 um edge). A block
+    with RAM macros also needs a core in which the macros with their halos
+    tile in rows next to room for the other cells. Either edge gets a quarter
+    more than it needs, and the core is taken as square.
     """
     path = work / "reports/asap7" / block / "base/synth_stat.txt"
     text = read(path)
     pins = int(find(text, r"^\s+(\d+)\s+- port bits$", path))
     area = float(find(text, r"^\s+Chip area for module .*: ([\d.]+)$", path))
-    side = 1.25 * pins / 9.68 / 4
+    match = re.search(rf"^\s+(\d+)\s+\S+\s+{MACRO_NAME}$", text, re.MULTILINE)
+    macros = int(match.group(1)) if match else 0
+    side = 1.25 * max(pins / 9.68 / 4,
+                      tiling_side(macros, area - macros * MACRO_WIDTH * MACRO_HEIGHT)
+                      if macros else 0)
     return round(max(0.5, min(40.0, 100 * area / side**2)), 1)
 
 
