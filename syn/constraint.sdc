@@ -19,14 +19,24 @@ set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni
 # leaves out the clock uncertainty, which the path delay check subtracts on
 # its own. Layout blocks are small enough for input delays, which also give
 # the hold check its minimum (ALN_INPUT_DELAYS=1, set by make pnr).
+set port_clock [list -clock core_clock]
 if {[info exists ::env(ALN_INPUT_DELAYS)] && $::env(ALN_INPUT_DELAYS)} {
-  set_input_delay -max $io_max -clock core_clock $data_inputs
-  set_input_delay -min $io_min -clock core_clock $data_inputs
+  # Ports are timed from the clock pin of one flop of the block, so that after
+  # clock tree synthesis the outside registers see the same insertion delay as
+  # the inside ones, as on a balanced tree of the whole chip. Timed from the
+  # ideal edge, every input needed the whole insertion delay in hold buffers.
+  set clock_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    lappend clock_pins [get_full_name $pin]
+  }
+  lappend port_clock -reference_pin [lindex [lsort $clock_pins] 0]
+  set_input_delay -max $io_max {*}$port_clock $data_inputs
+  set_input_delay -min $io_min {*}$port_clock $data_inputs
 } else {
   set_max_delay [expr {$clk_period - $io_max}] -from $data_inputs
 }
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min -clock core_clock [all_outputs]
+set_output_delay -max $io_max {*}$port_clock [all_outputs]
+set_output_delay -min $io_min {*}$port_clock [all_outputs]
 
 # The reset is asynchronous at the flops and released through the reset
 # synchronizer outside this block, so it is not timed as data here.
