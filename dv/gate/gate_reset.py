@@ -8,12 +8,18 @@ import sys
 from pathlib import Path
 
 # Data bits of outputs, by top module: the lowest bits of a port that may stay
-# unknown after reset, and why. The rest of every output is control.
+# unknown after reset, and why, or None for a port that is data throughout. The
+# rest of every output is control.
 DATA_OUTPUTS = {
     "aln_ltx": {
         # rescue_cell, the last field of the struct, is read from the ring
         # RAM, whose words are not reset, and is qualified by rescue_valid
         "lmgr_o": 2048,
+    },
+    "aln_csr_lane": {
+        # The mirror RAM's read word, which is not reset, used by aln_csr
+        # only in the cycle after its own registered read request
+        "read_row_o": None,
     },
 }
 
@@ -59,12 +65,16 @@ def testbench(top, ports, data):
               "    repeat (4) @(negedge clk_i);"]
     for name, width in outputs:
         low = data.get(name, 0)
-        if low >= width:
+        if low is None:
+            low = width
+        elif low >= width:
             sys.exit(f"gate_reset: {name} has no control bits above bit {low}")
-        control = f"{name}[{width - 1}:{low}]"
         if low:
             bits = f"{name}[{low - 1}:0]"
             lines.append(f'    $display("data    {bits}: %0s", (^{bits} === 1\'bx) ? "unknown" : "known");')
+        if low == width:
+            continue
+        control = f"{name}[{width - 1}:{low}]"
         lines.append(f"    if (^{control} === 1'bx) begin")
         lines.append(f'      $display("control {control}: unknown bits %b", {control});')
         lines.append("      unknown = unknown + 1;")
