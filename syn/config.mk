@@ -50,4 +50,7 @@ export PLACE_DENSITY ?= 0.55
 export HOLD_SLACK_MARGIN ?= 20
 
 # Reports
+# Clock tree synthesis keeps its database from before timing repair, which
+# make pnr-hold reads.
+export CTS_SNAPSHOTS = 1
 export POST_FINAL_REPORT_TCL = $(ALN_ROOT)/syn/layout/corners.tcl

@@ -3,7 +3,14 @@ current_design $::env(DESIGN_NAME)
 
 set clk_period 2353
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks core_clock]
+
+# The 50 ps stand for cycle jitter and for the skew of a tree that is not
+# built before clock tree synthesis. A hold check compares two paths from the
+# same edge, so jitter does not enter it, and after clock tree synthesis the
+# skew is in the propagated clock. Hold therefore gets no uncertainty, and the
+# flow's hold margin is the only allowance.
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold 0 [get_clocks core_clock]
 
 # Port budget
 # Every port is registered on both sides, so a third of the period is

@@ -70,7 +70,7 @@ pnr_env = ALN_ROOT=$(ROOT) ALN_INPUT_DELAYS=1 ALN_PNR_NAME=$(1) \
 pnr_make = $(call pnr_env,$(1)) $(MAKE) --no-print-directory -C $(dir $(ORFS_FLOW)) \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK)
 
-.PHONY: pnr pnr-synth pnr-report
+.PHONY: pnr pnr-synth pnr-report pnr-hold
 pnr:
 	@test -n "$(ORFS_FLOW)" && test -f "$(ORFS_FLOW)" || \
 	  { echo "pnr: no OpenROAD flow found, set ORFS_FLOW to its flow/Makefile"; exit 1; }
@@ -83,6 +83,11 @@ pnr:
 
 pnr-report:
 	python3 syn/layout/pnr_report.py $(PNR_WORK) $(PNR_BLOCKS)
+
+# Hold violations of each block before hold repair, by kind of path
+pnr-hold:
+	$(foreach block,$(PNR_BLOCKS),$(call pnr_make,$(block)) run \
+	  RUN_SCRIPT=$(ROOT)/syn/layout/hold_sources.tcl RUN_LOG_NAME_STEM=hold_sources && ) true
 
 # Cell count of every block after the flow's synthesis, to choose the blocks
 pnr-synth:
