@@ -27,16 +27,23 @@ export SDC_FILE = $(ALN_ROOT)/syn/constraint.sdc
 # Arrays written outside the RAM wrapper stay flops, as they are in synthesis
 # (the five 2,048-bit cell buffers of aln_lrx at full size, for example).
 export SYNTH_MEMORY_MAX_BITS = 65536
+# The platform's model of the macro puts a 50 ps hold on every input, above
+# the worst entry of a library flop's table (32 ps for DFFHQNx1 at the fast
+# corner). make pnr therefore passes copies with the hold table of DFFHQNx1 at
+# each corner (layout/macro_hold.py), and without them the platform's model is
+# used.
+ALN_MACRO_LIB_WC ?= $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+ALN_MACRO_LIB_BC ?= $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LIBS = $(ALN_MACRO_LIB_WC)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ALN_MACRO_LIB_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ALN_MACRO_LIB_BC)
 export ADDER_MAP_FILE :=
 
 # Floorplan

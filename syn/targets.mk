@@ -64,14 +64,28 @@ pnr_filelist = $(if $(filter %_reduced,$(1)),$(REDUCED_F),$(FULL_F))
 pnr_defines = $(if $(filter %_reduced,$(1)),-DALN_REDUCED)
 pnr_limit = $(or $(PNR_MAX_CELLS_$(1)),$(PNR_MAX_CELLS))
 pnr_env = ALN_ROOT=$(ROOT) ALN_INPUT_DELAYS=1 ALN_PNR_NAME=$(1) \
+  ALN_MACRO_LIB_WC=$(PNR_WORK)/macros/fakeregfile_128x64_WC.lib \
+  ALN_MACRO_LIB_BC=$(PNR_WORK)/macros/fakeregfile_128x64_BC.lib \
   ALN_PNR_TOP=$(call pnr_top,$(1)) ALN_PNR_FILELIST=$(call pnr_filelist,$(1)) \
   ALN_PNR_DEFINES="$(call pnr_defines,$(1))" ALN_PNR_PARAMS="$(PNR_PARAMS_$(1))" \
   NUM_CORES=$(PNR_THREADS)
 pnr_make = $(call pnr_env,$(1)) $(MAKE) --no-print-directory -C $(dir $(ORFS_FLOW)) \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK)
 
+# Register-file models with the hold of a library flop, one for each corner
+pnr_nldm = $(dir $(ORFS_FLOW))platforms/asap7/lib/NLDM
+pnr_flops_WC = SS
+pnr_flops_BC = FF
+PNR_MACRO_LIBS = $(PNR_WORK)/macros/fakeregfile_128x64_WC.lib \
+  $(PNR_WORK)/macros/fakeregfile_128x64_BC.lib
+
+$(PNR_WORK)/macros/fakeregfile_128x64_%.lib: syn/layout/macro_hold.py
+	@mkdir -p $(dir $@)
+	python3 syn/layout/macro_hold.py $(pnr_nldm)/fakeregfile_128x64.lib \
+	  $(pnr_nldm)/asap7sc7p5t_SEQ_RVT_$(pnr_flops_$*)_nldm_220123.lib $* $@
+
 .PHONY: pnr pnr-synth pnr-report pnr-hold
-pnr:
+pnr: $(PNR_MACRO_LIBS)
 	@test -n "$(ORFS_FLOW)" && test -f "$(ORFS_FLOW)" || \
 	  { echo "pnr: no OpenROAD flow found, set ORFS_FLOW to its flow/Makefile"; exit 1; }
 	$(foreach block,$(PNR_BLOCKS),$(call pnr_make,$(block)) synth && \
@@ -85,11 +99,11 @@ pnr-report:
 	python3 syn/layout/pnr_report.py $(PNR_WORK) $(PNR_BLOCKS)
 
 # Hold violations of each block before hold repair, by kind of path
-pnr-hold:
+pnr-hold: $(PNR_MACRO_LIBS)
 	$(foreach block,$(PNR_BLOCKS),$(call pnr_make,$(block)) run \
 	  RUN_SCRIPT=$(ROOT)/syn/layout/hold_sources.tcl RUN_LOG_NAME_STEM=hold_sources && ) true
 
 # Cell count of every block after the flow's synthesis, to choose the blocks
-pnr-synth:
+pnr-synth: $(PNR_MACRO_LIBS)
 	$(foreach block,$(PNR_BLOCKS),$(call pnr_make,$(block)) synth && ) true
 	python3 syn/layout/pnr_report.py --synth $(PNR_WORK) $(PNR_BLOCKS)

@@ -24,19 +24,20 @@ proc count_violations {label} {
     -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
   set total [dict create]
   foreach path_end $paths {
-    set start [lindex [[$path_end path] pins] 0]
+    set start [lindex [[$path_end path] pins] end]
     set kind "[point_kind $start] to [point_kind [$path_end pin]]"
     set slack [sta::time_sta_ui [$path_end slack]]
     dict incr total "$kind count"
-    dict set total "$kind tns" [expr {[dict getdef $total "$kind tns" 0] + $slack}]
+    if {![dict exists $total "$kind tns"]} {
+      dict set total "$kind tns" 0
+    }
+    dict set total "$kind tns" [expr {[dict get $total "$kind tns"] + $slack}]
   }
   puts "hold $label: [llength $paths] endpoints below zero"
-  foreach kind {"port to flop" "port to macro" "port to port" "flop to flop"
-                "flop to macro" "flop to port" "macro to flop" "macro to port"} {
-    if {[dict exists $total "$kind count"]} {
-      puts [format "hold %s: %-14s %6d endpoints, tns %.0f ps" $label $kind \
-        [dict get $total "$kind count"] [dict get $total "$kind tns"]]
-    }
+  foreach key [lsort [dict keys $total "* count"]] {
+    set kind [string range $key 0 end-6]
+    puts [format "hold %s: %-14s %6d endpoints, tns %.0f ps" $label $kind \
+      [dict get $total "$kind count"] [dict get $total "$kind tns"]]
   }
 }
 
