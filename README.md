@@ -476,17 +476,41 @@ WNS and TNS at the slow corner, hold WNS at the fast corner, cells, area,
 utilization, router DRC count and unrouted nets for each block, failing on a
 missing report. The layouts run so far:
 
-| Block | Commit | Stage reached | Setup WNS (WC) | Hold WNS (BC) | Cells | DRC | Unrouted |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `aln_reach_reduced` | 7ee6dc7 | routed | +948 ps | +16 ps | 1,546 | 0 | 0 |
-| `aln_ltx` (full size) | 7ee6dc7 | clock tree synthesis failed: hold repair reached the flow's buffer limit after 15,697 hold buffers, with -863 ps of setup slack at the write data of the ring macros | | | 46,151 after synthesis | | |
-| `aln_csr_*_reduced` tables | 9accd56 | macro placement failed (no valid tiling of the pin-sized core) | | | 1,792 to 13,914 after synthesis | | |
+| Block | Make target | Commit | Stage reached | Setup WNS (WC) | Hold WNS (BC) | Cells | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 7ee6dc7 | routed | +948 ps | +16 ps | 1,546 | 0 | 0 |
+| `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires | +23 ps on estimated wires | 5,053 | | |
+| `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | LTX_STAGE | LTX_SETUP | LTX_HOLD | LTX_CELLS | | |
+| `aln_csr_timeouts_reduced`, `aln_csr_releases_reduced`, `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=<block>` | 9accd56 | first attempt only, which stopped at the macro placement of the first table | | | 1,792 to 13,914 after synthesis | | |
+| `aln_lmgr_reduced`, `aln_lrx` (full size) | `make pnr PNR_BLOCKS=<block>` | | not run | | | 42,090 and 59,413 after synthesis | | |
 
-These are first attempts. The receiver at full size was started on a commit
-before its receive FIFO and stopped, and the other units have no layout.
+The first attempt at `aln_ltx` (7ee6dc7, 46,151 cells after synthesis)
+stopped in clock tree synthesis, when hold repair reached the flow's buffer
+limit after 15,697 hold buffers with -863 ps of setup slack at the write data
+of the ring macros, and the counter tables of `aln_csr` found no macro tiling
+in a core sized by their pins. Neither was a real path. Three constraints
+asked for hold delay on nearly every port and macro input: the ports were
+timed from the ideal clock edge, so after clock tree synthesis every input
+arrived a whole insertion delay early, hold had the 50 ps of clock
+uncertainty meant for jitter and the skew of a tree not yet built, and the
+platform's model of the register-file macro asks 50 ps of hold of every input.
+The layout constraints now time the ports from the clock pin of a flop of the
+block, keep the uncertainty for setup only, and use a copy of the macro model
+with the hold of a library flop, and the core of a block with macros is sized
+so that its macros tile. On the cell-count lane of `aln_csr` these changes
+took hold repair from 674 failing endpoints (stopped at the buffer limit after
+1,008 buffers) to 15 endpoints and 20 buffers. `syn/README.rst` (Layout)
+gives the reasons and the counts of `make pnr-hold`.
+
+The second attempts ran one layout at a time on a machine at a load of about
+30. Detailed routing of the counter lane took 24 minutes for its first
+iteration and was stopped so that `aln_ltx` could run, and the other counter
+tables, `aln_lmgr_reduced` and `aln_lrx` were not run again for lack of time.
 The gate-level reset check (`make gate-reset`) passes on the routed
-`aln_reach_reduced` and on the synthesized `aln_ltx` netlist. No top-level
-test has been run on a synthesized netlist.
+`aln_reach_reduced` and on the synthesized netlists of `aln_ltx` and of the
+cell-count lane of `aln_csr` (79699bb). The reduced top's synthesized netlist
+(1.86 million cells) has not passed a top-level test, and no top-level test
+has been run on any synthesized netlist.
 
 ## Known issues
 
@@ -549,7 +573,11 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   reduced top's figure is of an older commit. Each unit's ports are assumed
   to be registered at both ends, so a path from one unit's port to another's
   is timed only in the whole-unit runs. Hold is reported only by the
-  layouts, and only one block is routed (see Reduced configuration).
+  layouts, and only one block is routed (see Reduced configuration). The
+  layouts take the hold of the register-file macros to be that of a library
+  flop, a requirement on the macros, which do not exist yet, and
+  time a block's ports as if its neighbours sat at the same clock insertion
+  delay, so skew between blocks is left to chip-level timing.
 - **Coverage and proofs.** Four cover points of the test plan are hit by
   no test (`RING_ECC_CORRECTED`, `TM_ERROR` and `CONTROL_DROPPED` raised
   inside the whole block, and a link leaving ALIGN for FAILED; see
