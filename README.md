@@ -480,7 +480,7 @@ missing report. The layouts run so far:
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 7ee6dc7 | routed | +948 ps | +16 ps | 1,546 | 0 | 0 |
 | `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires | +23 ps on estimated wires | 5,053 | | |
-| `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | LTX_STAGE | LTX_SETUP | LTX_HOLD | LTX_CELLS | | |
+| `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | floorplan done, stopped in placement for lack of time (no clock tree yet) | -129 ps before placement | +1.1 ps before the clock tree | 51,340 after synthesis | | |
 | `aln_csr_timeouts_reduced`, `aln_csr_releases_reduced`, `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=<block>` | 9accd56 | first attempt only, which stopped at the macro placement of the first table | | | 1,792 to 13,914 after synthesis | | |
 | `aln_lmgr_reduced`, `aln_lrx` (full size) | `make pnr PNR_BLOCKS=<block>` | | not run | | | 42,090 and 59,413 after synthesis | | |
 
@@ -488,19 +488,27 @@ The first attempt at `aln_ltx` (7ee6dc7, 46,151 cells after synthesis)
 stopped in clock tree synthesis, when hold repair reached the flow's buffer
 limit after 15,697 hold buffers with -863 ps of setup slack at the write data
 of the ring macros, and the counter tables of `aln_csr` found no macro tiling
-in a core sized by their pins. Neither was a real path. Three constraints
-asked for hold delay on nearly every port and macro input: the ports were
-timed from the ideal clock edge, so after clock tree synthesis every input
-arrived a whole insertion delay early, hold had the 50 ps of clock
-uncertainty meant for jitter and the skew of a tree not yet built, and the
-platform's model of the register-file macro asks 50 ps of hold of every input.
-The layout constraints now time the ports from the clock pin of a flop of the
-block, keep the uncertainty for setup only, and use a copy of the macro model
-with the hold of a library flop, and the core of a block with macros is sized
-so that its macros tile. On the cell-count lane of `aln_csr` these changes
-took hold repair from 674 failing endpoints (stopped at the buffer limit after
-1,008 buffers) to 15 endpoints and 20 buffers. `syn/README.rst` (Layout)
-gives the reasons and the counts of `make pnr-hold`.
+in a core sized by their pins. The hold buffers were asked for by three
+constraints, not by paths of the design. The ports were timed from the ideal
+clock edge, so after clock tree synthesis every input arrived a whole
+insertion delay early. Hold had the 50 ps of clock uncertainty meant for
+jitter and for the skew of a tree not yet built. The platform's model of the
+register-file macro asks 50 ps of hold of every input. The layout constraints
+now time the ports from the clock pin of a flop of the block, keep the
+uncertainty for setup only and use a copy of the macro model with the hold of
+a library flop, and the core of a block with macros is sized so that its
+macros tile. On the cell-count lane of `aln_csr` these changes took hold
+repair from 674 endpoints (stopped at the buffer limit after 1,008 buffers)
+to 15 endpoints and 20 buffers.
+
+Setup is another matter. The flow's synthesized `aln_ltx` misses on two
+paths of the RTL, from `regs_i.align_interval` through the alignment compare
+of the transmitter to `pcs_tx_word_o` (-167 ps) and from the lane hit of
+`ring_write_i` to the write enable and write data of the ring macros (-413 ps
+before placement buffers that net). The fix is to register the alignment
+interval and the ring write in `aln_ltx`. `syn/README.rst` (Layout) gives
+the paths, the reasons for the constraint changes and the counts of
+`make pnr-hold`.
 
 The second attempts ran one layout at a time on a machine at a load of about
 30. Detailed routing of the counter lane took 24 minutes for its first
