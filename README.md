@@ -480,7 +480,7 @@ missing report. The layouts run so far:
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 7ee6dc7 | routed | +948 ps | +16 ps | 1,546 | 0 | 0 |
 | `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires | +23 ps on estimated wires | 5,053 | | |
-| `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | floorplan done, stopped in placement for lack of time (no clock tree yet) | -129 ps before placement | +1.1 ps before the clock tree | 51,340 after synthesis | | |
+| `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | macro and pin placement, global placement stopped after 55 minutes before it converged (congestion), no clock tree | -129 ps before placement | +1.1 ps before the clock tree | 51,340 after synthesis | | |
 | `aln_csr_timeouts_reduced`, `aln_csr_releases_reduced`, `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=<block>` | 9accd56 | first attempt only, which stopped at the macro placement of the first table | | | 1,792 to 13,914 after synthesis | | |
 | `aln_lmgr_reduced`, `aln_lrx` (full size) | `make pnr PNR_BLOCKS=<block>` | | not run | | | 42,090 and 59,413 after synthesis | | |
 
@@ -505,15 +505,19 @@ Setup is another matter. The flow's synthesized `aln_ltx` misses on two
 paths of the RTL, from `regs_i.align_interval` through the alignment compare
 of the transmitter to `pcs_tx_word_o` (-167 ps) and from the lane hit of
 `ring_write_i` to the write enable and write data of the ring macros (-413 ps
-before placement buffers that net). The fix is to register the alignment
-interval and the ring write in `aln_ltx`. `syn/README.rst` (Layout) gives
+on the synthesized netlist, much of it a 48-load net that placement
+buffers). The fix is to register the alignment
+interval and the ring write in `aln_ltx`. Global placement of `aln_ltx` also
+met routing congestion (4.5% of the routing tiles overflowed after ten
+routability iterations). `syn/README.rst` (Layout) gives
 the paths, the reasons for the constraint changes and the counts of
 `make pnr-hold`.
 
 The second attempts ran one layout at a time on a machine at a load of about
 30. Detailed routing of the counter lane took 24 minutes for its first
-iteration and was stopped so that `aln_ltx` could run, and the other counter
-tables, `aln_lmgr_reduced` and `aln_lrx` were not run again for lack of time.
+iteration and was stopped so that `aln_ltx` could run. `aln_ltx` was stopped
+in global placement, and the other counter tables, `aln_lmgr_reduced` and
+`aln_lrx` were not run, all for lack of time.
 The gate-level reset check (`make gate-reset`) passes on the routed
 `aln_reach_reduced` and on the synthesized netlists of `aln_ltx` and of the
 cell-count lane of `aln_csr` (79699bb). The reduced top's synthesized netlist
