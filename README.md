@@ -480,7 +480,7 @@ missing report. The layouts run so far:
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 7ee6dc7 | routed | +948 ps | +16 ps | 1,546 | 0 | 0 |
 | `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires | +23 ps on estimated wires | 5,053 | | |
-| `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | macro and pin placement, global placement stopped after 55 minutes before it converged (congestion), no clock tree | -129 ps before placement | +1.1 ps before the clock tree | 51,340 after synthesis | | |
+| `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | macro and pin placement, global placement stopped after 48 minutes before it converged (congestion), no clock tree | -129 ps before placement | +1.1 ps before the clock tree | 51,340 after synthesis | | |
 | `aln_csr_timeouts_reduced`, `aln_csr_releases_reduced`, `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=<block>` | 9accd56 | first attempt only, which stopped at the macro placement of the first table | | | 1,792 to 13,914 after synthesis | | |
 | `aln_lmgr_reduced`, `aln_lrx` (full size) | `make pnr PNR_BLOCKS=<block>` | | not run | | | 42,090 and 59,413 after synthesis | | |
 
@@ -508,7 +508,7 @@ of the transmitter to `pcs_tx_word_o` (-167 ps) and from the lane hit of
 on the synthesized netlist, much of it a 48-load net that placement
 buffers). The fix is to register the alignment
 interval and the ring write in `aln_ltx`. Global placement of `aln_ltx` also
-met routing congestion (4.5% of the routing tiles overflowed after ten
+met routing congestion (4.4% of the routing tiles overflowed after 17
 routability iterations). `syn/README.rst` (Layout) gives
 the paths, the reasons for the constraint changes and the counts of
 `make pnr-hold`.
