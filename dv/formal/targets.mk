@@ -5,13 +5,17 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 # The SECDED proof runs at 32 and 64 data bits. At the 128 bits of the
 # design ABC's PDR found no answer within 10 minutes.
-FORMAL_PROOFS := fv_fifo fv_rr_arb fv_secded32 fv_secded64 fv_pool fv_ltx fv_lrx
+FORMAL_PROOFS := fv_fifo fv_rr_arb fv_secded32 fv_secded64 fv_pool fv_ltx fv_lrx fv_merge fv_rob
 
 .PHONY: formal formal-planted
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
+FORMAL_TOOLS := sby yosys-abc yices-smt2 bitwuzla
+
 formal-%: dv/formal/%.sby
-	@command -v sby >/dev/null || { echo "FAIL $*: sby not found"; exit 1; }
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "FAIL $*: $$tool not found"; exit 1; }; \
+	done
 	@mkdir -p $(FORMAL_DIR)
 	@rm -rf $(FORMAL_DIR)/$*
 	@cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$* $*.sby > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \

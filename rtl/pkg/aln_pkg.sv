@@ -62,7 +62,30 @@ package aln_pkg;
       rx_xoff_repeat: 24
   };
 
-`ifdef ALN_REDUCED
+  // Proofs only. Two cards, two links and a window of eight sequences keep
+  // the reorder and merge state small enough for the model checker.
+  localparam aln_cfg_t AlnCfgFormal = '{
+      num_cards: 2,
+      num_ports: 2,
+      num_classes: 8,
+      num_links: 2,
+      ring_slots: 8,
+      buf_cells: 64,
+      buf_banks: 4,
+      rob_window: 8,
+      min_packet_bytes: 64,
+      max_packet_bytes: 9216,
+      spray_lanes: 3,
+      rx_held_cells: 4,
+      rx_fifo_words: 32,
+      rx_xoff_words: 16,
+      rx_xon_words: 8,
+      rx_xoff_repeat: 24
+  };
+
+`ifdef ALN_FORMAL
+  localparam aln_cfg_t AlnCfg = AlnCfgFormal;
+`elsif ALN_REDUCED
   localparam aln_cfg_t AlnCfg = AlnCfgReduced;
 `else
   localparam aln_cfg_t AlnCfg = AlnCfgFull;
@@ -505,22 +528,28 @@ package aln_pkg;
     aln_bytes_t bytes;
   } aln_pool_release_t;
 
+  // Generation of a source in the credit scheduler's audit
+  localparam int unsigned AuditTagBits = 2;
+
   // Credit scheduler to reorder unit: ask for the seen count of a context
   typedef struct packed {
-    logic         valid;
-    aln_ctx_id_t  ctx;
-    aln_ctx_seq_t receive_point;
+    logic                    valid;
+    aln_ctx_id_t             ctx;
+    aln_ctx_seq_t            receive_point;
+    logic [AuditTagBits-1:0] tag;
   } aln_seen_query_t;
 
   // Reorder unit to credit scheduler: the pool bytes reorder has released
   // for a context in this session, sent for every window report and every
   // query. Quiet means no accepted cell of the context is still waiting for
-  // its release to the pool.
+  // its release to the pool. An answer to a query returns its tag, and a
+  // window report has none.
   typedef struct packed {
     logic                     valid;
     logic                     answer;
     aln_ctx_id_t              ctx;
     aln_ctx_seq_t             receive_point;
+    logic [AuditTagBits-1:0]  tag;
     logic                     quiet;
     logic [ByteCountBits-1:0] seen_bytes;
   } aln_rob_seen_t;

@@ -119,7 +119,7 @@ unmutated outcome of each unit test from that run.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
 | `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter and the SECDED code |
+| `make formal` | SymbiYosys proofs of the library units, the reservation pool, the link transmitter and receiver, the egress merge and the reorder window (see Formal proofs) |
 | `make test` | every unit and top-level test in `dv/*/tests.mk`, in parallel, closing with `N passed, N failed` |
 | `make coverage` | `make test` with `COVERAGE=1`, then line, branch and cover point figures (see Coverage) |
 | `make mutants-ci` | every row of the mutant table, and eqy proofs of the rows listed as equivalent (see Mutants) |
@@ -133,7 +133,6 @@ unmutated outcome of each unit test from that run.
 | `make mutants-eqy` | the eqy proofs alone |
 | `make link-planted` | each link-protocol counterexample test against a copy of the RTL without its fix, outside CI |
 | `make model` | the Murphi models of the link protocol with rumur |
-| `make formal` | SymbiYosys proofs of the library units, the reservation pool, the link transmitter and the link receiver |
 
 The CI run must stay well under 120 minutes on two cores. The pieces were
 timed in one run of 57bab68 on the 8-core machine, with other jobs running
@@ -143,7 +142,7 @@ tests, which CI takes from the coverage run instead):
 | Target | CPU time | Wall time on 8 cores |
 | --- | --- | --- |
 | `make lint elab model` | 640 s, with the package installation | 9.3 minutes |
-| `make formal` | 40 s | under a minute |
+| `make formal` | 110 s, timed alone at da1170e | 5.1 minutes on two cores (`taskset -c 0,1`, `-j2`) of the shared machine, at a load of about 25 |
 | `make coverage` | 5,060 s, 188 tests on instrumented builds | 16.6 minutes |
 | `make mutants-ci` | 3,260 s, 47 rows killed and the eqy proofs | 16.3 minutes |
 
@@ -151,12 +150,12 @@ That is about 9,000 CPU seconds. Lint, elab and the models run mostly on one
 core, so two cores would take about 80 minutes and eight about 40.
 
 Tools: Verilator 5 with `verilator_coverage`, slang, Yosys with
-`read_slang`, SymbiYosys and eqy with the ABC engine, git, Python 3, a C++17
-compiler and zlib (Debian package zlib1g-dev); the mutant runs use ccache
-when it is installed; `make synth` also needs OpenROAD and the ASAP7
-platform of the OpenROAD flow; `make model` needs rumur. `.ci/run` installs
-the Debian packages it needs and checks that the other tools are there.
-`JOBS` sets the parallel Verilator and compiler jobs and `TEST_JOBS` the
+`read_slang`, SymbiYosys and eqy with the ABC engine and the Yices and
+Bitwuzla solvers, git, Python 3, a C++17 compiler and zlib (Debian package
+zlib1g-dev); the mutant runs use ccache when it is installed; `make synth`
+also needs OpenROAD and the ASAP7 platform of the OpenROAD flow; `make model`
+needs rumur. `.ci/run` installs the Debian packages it needs and checks
+that the other tools are there. `JOBS` sets the parallel Verilator and compiler jobs and `TEST_JOBS` the
 tests run at once (both default to the number of cores).
 
 A typical top-level run:
@@ -231,7 +230,8 @@ probation.
 | Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit | `make sim-sweep-target` |
 | Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | not met on the RTL before the hold limit: worst 1,388 cycles (seed 9407), the other seven 580 to 1,215; goodput 100.000% on every seed; not run since | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
-| 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_BYTES` within the release bound | 5, 3 and 3 cells lost, all their packets declared lost, `POOL_HELD` 0 from 10,693, 15,626 and 15,430 cycles after the last loss, the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
+| 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_BYTES` within the release bound | 5, 3 and 3 cells lost, all their packets declared lost, `POOL_HELD` 0 from 11,718, 16,360 and 15,416 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles after a context's last accepted cell), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted; at 2341431, the third at b787e83. The arguments of `sim_loss_95` on seeds 4111, 4131 and 4141 (run by hand, no make target; 4121 lost no cell) pass with 4, 2 and 2 cells lost and `POOL_HELD` 0 from 11,708, 10,260 and 28,808 cycles after the last loss. The worst is seed 4141, whose loss at cycle 14,202 was released only at 43,010, after the traffic ended, because its context never emptied before (review finding PA-3) | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
+| 1e-4 of the data cells toward us lost in the fabric for 100,000 cycles at 95% both ways, then idle | the same | 10 cells lost, 10 packets declared lost and no other, no duplicate, `POOL_HELD` 0 from cycle 112,642, 26,284 cycles after the last loss (bound 27,024 after a context's last accepted cell), seed 4201, at 2341431 and at ced41ad alike | `make sim-loss-long` |
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | longest wait 500 to 1,077 cycles (kill both ways 885, in 874, out 518, in a replay 1,077, return 1,015, flap 500, XOFF hold 593) | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 325 cycles after the last alignment word (`ALIGN_LOSS` 320), suppression one cycle later, error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 693 cycles | `sim_link_kill_series` |
@@ -240,7 +240,8 @@ probation.
 | The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,231 cycles (worst burst-08) | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 3,249,125 states, 168 s, no error | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
-| Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 14 releases, all lost bytes back, share exact, 185 reports of which 45 lost, 42 repeated and 22 late | `csched_audit_reports` |
+| Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, at 2341431 | `csched_audit_reports` |
+| Pool-byte audit, eight contexts report their losses while window answers of another source arrive in every free cycle (unit) | every lost byte released once | 8 releases beside 848 window answers, at 2341431 | `csched_audit_answer_load` |
 
 The packet-size sweep offers packets of one size from every peer toward us
 and from us toward every peer at 95% of the lesser of 800 Gb/s and one packet
@@ -293,9 +294,9 @@ one netlist:
 | `aln_spray` | flat | f366f10 | +297 ps | 0 | 244,130 | 33,566 |
 | `aln_csched` | flat | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
 | `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
-| `aln_csched_audit` (alone) | flat | 04de9b2 | +431 ps | 0 | 7,460 | 1,190 |
+| `aln_csched_audit` (alone) | flat | 2341431 | +465 ps | 0 | 17,287 | 2,562 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
-| `aln_rob_seen` (alone) | flat | 06ec7de | +176 ps | 0 | 789,648 | 76,754 |
+| `aln_rob_seen` (alone) | flat | db9ca40 | +1,019 ps | 0 | 16,837 | 2,393 |
 | `aln_rob` | hierarchical | 6aae4fc | +104 ps | 0 | 982,749 | 113,040 |
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
 | `aln_rob_merge` (alone) | flat | 029262e | +297 ps | 0 | 211,099 | 26,527 |
@@ -316,6 +317,15 @@ it judges, and the buffer registers its read data before the decode and its
 slot pointer before the context banks. The merge alone was not run at HEAD.
 Its synthesized logic is that of 029262e, the commit of its row, because only
 assertions were added to it since.
+The seen counts of the pool-byte audit (`aln_rob_seen`) took 789,648 cells
+in flops at 06ec7de. In six RAMs of 512 rows they take 16,837 cells and meet
+alone by 1,019 ps at db9ca40 (`syn/run.sh` with the module named as its
+unit, flat, 6 GB of memory allowed), with the worst path from the source
+generations into the update register. The whole reorder unit was not
+synthesized with them. The audit alone grew from 7,460 to 17,287 cells with
+the E RAM, the stored starts and the answer queue, and meets by 465 ps at
+2341431. At db9ca40 it missed by 193 ps, while the E of S2's own cycle was
+still forwarded at S2.
 The buffer alone meets by 304 ps at a7393b8, whose RTL is that of 6aae4fc
 (it missed by 72 ps before, on its SECDED flags and the second lane's
 allocation). `aln_csched` and `aln_spray` were not run
@@ -333,9 +343,13 @@ whole units.
 drives its unit from free inputs, assumes only what the specification
 guarantees about them, and checks the unit's outputs, naming an internal
 signal only where the property is about internal state. Sizes are cut down
-through the configuration struct or module parameters, and every proof is
-unbounded. A proof without an answer (time-out or unknown) fails the target.
-The whole target took 38 s of CPU on the last run.
+through the configuration struct or module parameters, or for the reorder
+units, which read their sizes from the package, through the proof
+configuration `AlnCfgFormal` that `ALN_FORMAL` selects (two cards, two
+links, a window of eight sequences). Header fields keep their full widths in
+every proof. Every proof in the target is unbounded, and a proof without an
+answer (time-out or unknown) fails the target. The whole target took 110 s
+of CPU on the last run, most of it in `fv_secded64` and `fv_rob`.
 
 | Proof | Unit and size | Engine | Property |
 | --- | --- | --- | --- |
@@ -345,6 +359,8 @@ The whole target took 38 s of CPU on the last run.
 | `fv_pool` | `aln_csched_pool`, 4 sources and 4 entry lanes, any pool size | k-induction, depth 6 | the bytes held (`held_o`, read as `POOL_HELD`) are the sum of the shares, and no share holds more than was charged to it since it was last cleared, so none goes below zero |
 | `fv_ltx` | `aln_ltx`, 8 ring slots, 12-bit sequences | k-induction, depth 8 | apart from a fresh bring-up, ACKD_SEQ moves only to the sequence of the Ack or Nak just received, so no slot is freed that is not acknowledged, and only forward inside the sent range |
 | `fv_lrx` | `aln_lrx`, four held cells and a receive FIFO of 32 words | k-induction, depth 10 | every verdict that advances NEXT_RCV_SEQ (a cell passed up, a malformed or a null cell) carries NEXT_RCV_SEQ, and the sequence reported to the link manager follows those verdicts, under any words from the wire |
+| `fv_merge` | `aln_rob_merge`, 2 links | PDR | every head is popped before it has waited 2 x 10 + 3 = 23 cycles |
+| `fv_rob` | `aln_rob_window`, one bank of 2 contexts, a window of 8, 14-bit sequences | k-induction (Bitwuzla), depth 8 | a context's cells leave the ready list only while accepted and not yet released or dropped, never with an older accepted cell left behind, and no cell is accepted twice |
 
 The assumptions are these. The pool gets grants only within its room and at
 most every second cycle (Credit scheduling in the architecture document).
@@ -359,11 +375,61 @@ and clear registers, and the transmitter's pointer past
 the highest cell sent. ACKD_SEQ and NEXT_RCV_SEQ are read at the link
 manager ports.
 
-Each property is also a concurrent assertion at the end of its module
-(`aln_csched_pool`, `aln_ltx_retry`, `aln_lrx`), so every simulation with
-that module checks it. The assertions of `aln_lrx` also check that cells
-leave toward the merge in the order they were passed up, through a queue of
-the sequences passed up.
+The merge proof keeps the buffer's lanes open, never blocks one bank in two
+cycles in a row, and models each link as a receiver of four held cells that
+completes at most one cell every fourth cycle (a cell is at least four
+words). Only the header word of a head is held until its pop, the other
+words are free. The bound is the specification's 243 cycles at 24 links
+scaled by its ten cycles a link. At three links PDR had no answer after 20
+minutes and at four links after 8, so the bound is proved for two links
+only. Without the receiver model, with heads that come back faster than the
+wire allows, PDR found at four links a control head on link 0 passed over
+for 44 cycles while links 1 to 3 kept control heads and link 1 its second
+bit, because the control lane serves second-bit links first and its
+round-robin pointer then always lands past link 0.
+
+The reorder proof runs one context bank with models of what surrounds it.
+The dispatcher sends at most one operation every second cycle and never
+beside an insert, and takes a timeout or skip that the bank asks for within
+16 cycles. The release engine takes a whole packet off the ready list, and
+its release update waits for the dispatcher while the engine may already
+take the next packet. Sessions open in any cycle, but a card's generation
+never wraps. Inserts are free apart from the merge's pairing rule, so cells
+arrive in any order, twice, outside the window or with the wrong session.
+One context and one sequence are watched, and the checks follow that cell
+from its accept to the release or drop that covers it. For the induction the
+wrapper also asserts what ties the context word to the ready list, the
+release engine and the dispatcher: a listed packet starts at E with every
+cell present, a context has one entry at most and is listed while it has
+one, a pending timeout or skip whose version still matches starts at E, and
+the bank's pipeline trails the word by its writes. Those read the context
+RAM, the ready list and the bank registers by name. The release engine
+itself, which reads the slot pointers and sends the cells on to reassembly,
+is modelled here and not proved. `make formal-fv_rob_cover`, outside
+`make formal`, shows that the checks are not vacuous: it reaches a release
+of the watched cell while it is held in 8 cycles and a drop of it in 10.
+
+Each property is also a concurrent assertion in its module
+(`aln_csched_pool`, `aln_ltx_retry`, `aln_lrx`, `aln_rob_merge`,
+`aln_rob_window`), so every simulation with that module checks it.
+`aln_rob_window` tracks the cells of every context from their accepts,
+apart from the rows, and checks each release off the ready list against
+them. The assertions of `aln_lrx` also check that cells leave toward the
+merge in the order they were passed up, through a queue of the sequences
+passed up.
+
+That order has a wrapper but no proof yet. `make formal-fv_lrx_order` runs
+the order checks of `fv_lrx`, which watch one cell passed up from its
+verdict to its pop, at two held cells. PDR had no answer after 25 minutes at
+four held cells and after 10 minutes at two, and a bounded run reached only
+12 cycles in 2 minutes, so the proof is left out of `make formal`. On a copy
+with a cell sent straight to the held cells while the FIFO still holds
+cells, PDR reported a failed assertion in frame 29 after 395 s, but
+SymbiYosys then stopped with an error in `yosys-witness` while writing the
+trace, so no trace was kept. An induction with invariants on the FIFO's
+chain of cells, as `fv_rob` does for the context words, was tried. Its base
+case took 6 minutes and the induction step had no answer after 8 more, so it
+was dropped.
 
 Every proof was run once against a copy of the RTL with a planted bug, a
 deliberate test bug listed in `dv/formal/planted.tsv` and applied under
@@ -374,26 +440,8 @@ deliberate test bug listed in `dv/formal/planted.tsv` and applied under
 | `fv_pool` | the share update no longer stops at zero | a share above its charges, step 5 |
 | `fv_ltx` | an Ack is taken in range up to the written pointer, not the highest cell sent | ACKD_SEQ beyond the sent range, step 4 |
 | `fv_lrx` | a cell one behind NEXT_RCV_SEQ counts as in order | a verdict out of sequence, step 7 |
-
-The merge's head bound has a wrapper, `fv_merge`, but no answer yet, so it is
-left out of `make formal` and runs alone as `make formal-fv_merge`. It takes
-`aln_rob_merge` at 4 links with the buffer's lanes open, bank blocks never
-in two cycles in a row, and each link modelled as a receiver of four held
-cells that completes at most one cell every fourth cycle (a cell is at least
-four words). It requires every head to be popped within 4 x 10 + 3 = 43
-cycles of its first offer, the specification's bound of 243 cycles at 24
-links scaled by its ten cycles a link. Only the header word of a head is
-held until its pop, the other words are free. PDR stopped gaining at frame
-31 and was ended after 8 minutes without an answer. A bounded run of 56
-cycles from reset, with whole cells held until their pop, found no violation
-in 17 minutes, but it covers only heads offered in the first cycles after
-reset, so the bound is not proved. Watching only data heads, whose bound
-the link in turn gives, PDR reached frame 43 in 12 minutes without an answer.
-Without the receiver model, with heads that come back faster than the wire
-allows, PDR found a control head on link 0 passed over for 44 cycles while
-links 1 to 3 kept control heads and link 1 its second bit, because the
-control lane serves second-bit links first and its round-robin pointer then
-always lands past link 0.
+| `fv_merge` | the control lane serves only links with the second bit | a head past its bound, at step 26 to 31 in three runs |
+| `fv_rob` | a cell on a slot already taken is accepted again | the watched cell accepted twice, step 6 |
 
 The library proofs were checked the same way by hand (a count that also
 rises on a push with a pop, an arbiter pointer that never moves, a
@@ -432,10 +480,10 @@ is drawn by `dv/mutants/draw.py` with a fixed seed and committed before any
 run, and `dv/mutants/survivors.txt` gives each survivor with its reason. Each
 row names the commit its line refers to, and the runner follows the line
 through later changes. A row whose text has left the RTL leaves the table with
-a note (three rows so far). A stale row, a mutant that does not build, a
+a note (eight rows so far). A stale row, a mutant that does not build, a
 time-out or a unit whose unmutated tests fail makes the target fail.
 
-The table holds 60 rows over 13 units (the pool-byte audit adds audit,
+The table holds 59 rows over 13 units (the pool-byte audit adds audit,
 report and seen), and `make mutants-ci` runs every row in CI: the listed
 survivors are proved equivalent with eqy (`dv/mutants/eqy`), and every other
 row must be killed by its unit's tests. `dv/mutants/README.rst` describes the
@@ -546,24 +594,24 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   the credit scheduler drops 6 and 4 VOQ-state cells at its input. At
   257 bytes the target itself is above what the streams carry.
 - **Pool-byte audit limits** (`sim_loss_95`, `sim_loss_reports`,
-  `sim_loss_restart`). The audit releases the bytes of a lost data cell
-  only at a moment when its context holds no cell, so a context that never
-  empties keeps them until it does, and a context that met an uncorrectable
-  reorder-buffer error releases nothing more until its next session. The
-  top-level loss runs cover 30,000 cycles of losses on one seed each. The
-  reorder unit's seen counts (`aln_rob_seen`) sit in flops with three
-  dynamically indexed writes a cycle, which map to about 790,000 cells,
-  nearly as many as the rest of the reorder unit, although they meet
-  425 MHz alone (synthesis table, of the code before the lanes' pair of
-  one context was added). They must move to RAMs (one
-  table per accept lane and one for releases, each with a copy for the
-  answers, and the answers delayed by three cycles so that every cell
-  accepted before E moved is counted) before the unit is synthesized whole.
-  Of the findings on the changed audit (design review, pool-byte audit
-  changes), PA-1 (a late rescued cell after an aged start at the smallest
-  legal reorder timeout), PA-3, PA-4, PA-5, PA-7, PA-8 and PA-10 are open,
-  and PA-2 is fixed only inside the scheduler, since queries and answers
-  carry no generation between the units.
+  `sim_loss_restart`, `make sim-loss-long`). The audit releases the bytes of
+  a lost data cell only when E sits at a reported start while its context
+  holds no waiting cell, so a context that never empties keeps them until it
+  does (review finding PA-3). A cell shortened by an uncorrectable
+  reorder-buffer error keeps its context's waiting count above zero, and the
+  audit releases nothing more for that context until its next session
+  (PA-7). A pool release of a source's old session that reaches the pool
+  after a session step is counted in the new one and holds back up to that
+  many lost bytes (PA-8). At 241-byte packets and 95% load about one table
+  operation a cycle still reaches the audit, so reports can be dropped
+  (PB-4), and the release bound leaves out egress backpressure and reports
+  lost on the way (PA-5). A rescued cell that waits behind a full receive
+  FIFO is outside the Timers rule (PB-5), although the audit's two reorder
+  timeouts still cover it. Each loss run passes on its seed, the arguments
+  of `sim_loss_95` on three more seeds run by hand, and the 100,000-cycle run
+  on one seed (4201). No make target sweeps the loss runs. On seed 4141 a
+  loss was released 28,808 cycles after it happened, when the traffic ended,
+  which is the PA-3 case.
 - **Review findings open.** R4-16 (a second decision lane in the VOQ unit) is
   not built; the wait of a changed VOQ is bounded in the specification
   instead. R7-1 (two second-bit links in one busy bank get about one pop in
@@ -578,8 +626,8 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   the plan reads. The RTL was not checked against them.
 - **Timing.** The reorder unit meets 425 MHz before placement by 104 ps as a
   whole at 6aae4fc, before the pool-byte audit's seen counts were added to
-  it, and the unit with them has not been synthesized (see the audit
-  bullet). `aln_voq` and `aln_csched` were not synthesized again after the
+  it. The seen counts now sit in six RAMs of 512 rows and meet alone (table
+  above), but the whole unit has not been synthesized with them. `aln_voq` and `aln_csched` were not synthesized again after the
   pool-byte audit and the small-packet changes, only the audit's new
   modules alone, and `aln_spray` not after its detail-word registers. The
   reduced top's figure is of an older commit. Each unit's ports are assumed
@@ -593,11 +641,14 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 - **Coverage and proofs.** Four cover points of the test plan are hit by
   no test (`RING_ECC_CORRECTED`, `TM_ERROR` and `CONTROL_DROPPED` raised
   inside the whole block, and a link leaving ALIGN for FAILED; see
-  Coverage). Toggle coverage is not collected. `make formal` has no proof
-  yet that a reorder context releases each sequence once and in order, nor
-  of the merge's head bound (see Formal proofs). The receiver's proof covers
-  its verdicts, and the order in which its cells leave toward the merge is
-  checked only by the assertion in simulation. Two mutant survivors are
+  Coverage). Toggle coverage is not collected. `make formal` proves the merge's
+  head bound at two links only, and the reorder proof runs one bank with
+  models of the dispatcher and the release engine, in which a pending
+  timeout or skip is dispatched within 16 cycles. The real dispatcher has no
+  such bound, and a wait long enough for the context's version to wrap is
+  listed as a known issue (see Formal proofs). The receiver's proof covers
+  its verdicts, and the order in which its cells leave toward the merge has
+  no proof and is checked only by the assertion in simulation. Two mutant survivors are
   waived without a proof (m033, m037), and seven more have no passing eqy
   proof yet (see Mutants).
 - **Detail words.** Every error class gives its detail word, but the
