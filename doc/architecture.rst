@@ -470,6 +470,20 @@ threshold below, or on a training word from a peer that started a retrain of
 its own, which we join. It succeeds only if both ends kept their state and
 their sequences are consistent, and otherwise the link fails at both ends.
 
+A link that goes dark has to be seen quickly, because every cycle of
+detection is a cycle in which the far end keeps sending into the dark, and
+the FE has only one other link to us to send all of that again. So besides
+the alignment watch (``ALIGN_LOSS``, about 320 cycles) each link counts the
+cycles since it last received any word at all, and fails when that reaches
+``DARK_LIMIT`` = 64. A lit link never leaves its receive valid low for 32
+cycles in a row, so the rule only fires on a dark direction. A failed link
+also announces itself at once. In FAILED it sends alignment and fresh
+``LmTrain`` words, exactly as in ALIGN, and the far end fails on the first
+one, so both ends of a link that went dark in one direction are down within
+``DARK_LIMIT`` + F/2 + 21 cycles, 135 at F = 100. Before this change the far
+end waited for its own alignment loss, or for our training words after our
+whole rescue, and a kill took about 390 cycles to be seen at both ends.
+
 On failure the unacknowledged cells are read out of the ring one a cycle and
 sprayed again on other links. They keep their headers, and so their context
 sequence, and get new link sequences. The destination drops any copy it
@@ -593,6 +607,18 @@ the link when it reaches the threshold within one window of its last retrain
 (whatever started it) or of its last error-rate failure, and we keep that
 time across the fresh bring-up. Our fresh training words then fail the far
 end as well, both ends re-spray, and damping keeps the link out.
+
+The retrain on probation (a held cell within one error window after a
+failure, see Hold limit and copies) changes no wait. It starts exactly
+when the hold limit would have started a copy, and entering RETRAIN starts
+that copy, so every cell still has its copy on the way by the same cycle,
+and the link then stays out of the spray until the retrain is over. What
+it adds is that the link is now counted as retrained, so a link still in
+the burst fails at its next threshold crossing instead of retraining again.
+It lasts one ``ERR_WINDOW`` because that is how long the error-rate rule
+already remembers a retrain, so it brings no constant of its own. On a clean
+link only a cell that needed a Nak round is ever held, about one cell in
+10,000 at 1e-4, and then the cost is one needless handshake.
 
 A link that fails during a burst for another reason (an alignment loss,
 say) comes back fresh into the same burst and takes new cells at both ends.
@@ -1409,66 +1435,98 @@ a lane of their own.
 The kill-link target allows 1,275 cycles for every context to deliver in
 order again after any disruption. The interface specification's recovery
 budget (Fabric and test conditions) bounds each term of the longest wait by a
-timer or a rule. At the defaults and F = 100:
+timer or a rule. After a kill we follow two cells, one of ours that was on
+its way to the FE and one of the FE's on its way to us. At the defaults and
+F = 100:
 
 .. list-table:: Recovery
    :header-rows: 1
-   :widths: 40 15 15 30
+   :widths: 34 12 12 12 30
 
    * - Term
-     - Kill
+     - Kill, our cell
+     - Kill, FE's cell
      - Error burst
      - Enforced by
    * - Ingress
      - 0
+     - 0
      - 56
      - segmenter and spray
    * - Detection
-     - 389
+     - 135
+     - 135
      - 509
-     - ``ALIGN_LOSS``, hold limit
+     - ``DARK_LIMIT`` and training words in FAILED, hold limit
    * - Leaving the link
+     - 32
      - 32
      - 32
      - fixed wait in FAILED and copies
    * - Reader behind one other link
      - 68
      - 68
+     - 68
      - round-robin reader
    * - Read-out
      - 68
      - 4
+     - 4
      - one cell a cycle
    * - Re-spray queueing
      - 108
+     -
      - 108
      - unsent limit of 256 bytes
+   * - Re-send on the FE's other link
+     -
+     - 397
+     -
+     - the FE's ring holds only what it started since the last Ack
    * - Transit
      - 157
+     - 56
      - 157
-     - F + 57
+     - F + 57, or F/2 + 6 from the FE
+   * - Error on the new path
+     - 165
+     - 165
+     - 165
+     - one Nak round, F + 65
    * - Merge wait
+     - 270
      - 270
      - 270
      - head bounds of the merge
    * - Reorder release
      - 60
      - 60
+     - 60
      - two cells a cycle
    * - Sum
-     - 1,152
-     - 1,264
+     - 1,063
+     - 1,187
+     - 1,429
      -
 
-The merge wait is the merge's own stated bound (243 cycles at the head, three
-cells ahead at 9 cycles each), so a change to the merge moves the sum only
-by what it moves that bound. The sum is not closed yet: the merge gives no
-per-cell bound when more than two links hold two cells, nothing orders the
-release of held packets against those that became ready meanwhile, a
-rescued cell corrupted on its new path costs a Nak round, and an FE sends
-into a dark link at full rate until its alignment loss, so its rescue after a
-kill can take about 1,400 cycles to leave on its one remaining link to us.
-The interface specification lists these with the budget. A run at a 2.6 us round trip must still show
+The FE's cell used to be the worst one. The FE kept sending into a dark link
+until its alignment loss, and its rescue of about 500 cycles of traffic then
+left one cell after another on its one other link to us, about 1,415 cycles
+after the kill. With the dark rule and the training words in FAILED both ends
+are down within 135 cycles, and the FE's ring holds only the cells of one
+Ack round and those 135 cycles, which it sends again in 397.
+
+The burst column is 154 cycles over the target once a copy may be corrupted
+on its new link, and it does not close until the merge term is 76 cycles or
+less. Two terms still need a rule of the reorder unit. The merge gives no
+per-cell bound when more than two links hold two cells, which needs heads
+served by the age of their cells rather than by link. And nothing orders the
+release of held packets against those that became ready meanwhile. Serving
+held packets first bounds that backlog by the held beats, but those depend on
+the packet sizes: when every packet is 9,216 bytes, the 15 or so packets that
+the FE's re-send completes after a kill bring about 540 beats in 397 cycles,
+and one beat a cycle cannot keep up. The interface specification lists these
+with the budget. A run at a 2.6 us round trip must still show
 no loss or duplicate, and its throughput is reported.
 
 Timing

@@ -313,7 +313,10 @@ the word vectors.
      - Received word
 
 The PCS strobe and the receive valid are high in about 92% of cycles, in any
-pattern. Received words arrive in the order the far end sent them.
+pattern with one limit: while the far end sends, the receive valid is never
+low for 32 or more cycles in a row. Received words arrive in the order the far
+end sent them. A receive valid that stays low for ``DARK_LIMIT`` cycles means
+that the link has gone dark (see `Link states`_).
 
 Registers and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1150,7 +1153,8 @@ Each link has a state machine in ``aln_lmgr`` at both ends.
      - Alignment and handshake are repeated with ring and sequences kept, and
        the waiting cells are copied to other links
    * - FAILED
-     - The ring is handed to rescue, then the link goes to DOWN
+     - The ring is handed to rescue while fresh training words are sent, then
+       the link goes to DOWN
 
 Every training attempt (a bring-up or a retrain) takes a new 8-bit training
 id, which its link-management words carry in ``id``. ``LmTrainAck`` and
@@ -1189,6 +1193,20 @@ in UP is ignored, and the ``fresh`` and ``next_rcv_seq`` fields of an
 ``LmConfirm`` are not used. Outside UP only alignment, link-management and idle
 words are sent, with alignment words at the usual interval.
 
+``DARK_LIMIT`` is 64 cycles, twice the longest gap of a lit link's receive
+valid (see `Fabric links`_). It is not a register. A link that goes dark is
+thus seen within 66 cycles by the end that stops receiving, against about 320
+for the alignment watch, which stays for a link that carries words but has
+lost framing.
+
+In FAILED the link sends alignment and ``LmTrain`` words with ``fresh`` = 1,
+exactly as in ALIGN, from the first unit boundary after the failure. The far
+end, if still UP or retraining, fails on the first of them, so both ends of a
+link that went dark in one direction have failed within DARK_LIMIT + F/2 + 21
+cycles. In FAILED all received words are discarded, so a peer that answers
+with ``LmTrainAck`` completes nothing, and the bring-up that follows takes a
+new training id as usual.
+
 A bring-up from DOWN is fresh. In DOWN the link sets NTS = 0, ACKD_SEQ = 4095,
 NRS = 0 and NAK_SCHEDULED = 0 and empties its ring, and its training words
 carry ``fresh`` = 1. The receiver takes cells only in UP. In every other state
@@ -1202,6 +1220,8 @@ A link fails when any of these happens:
 * its ``LINK_ENABLE`` bit is cleared,
 * no alignment word has been received for ``ALIGN_LOSS`` cycles in HANDSHAKE,
   UP or RETRAIN,
+* no word at all has been received for ``DARK_LIMIT`` cycles in HANDSHAKE, UP
+  or RETRAIN, which is counted and reported as a loss of alignment,
 * the handshake or a retrain takes longer than ``HANDSHAKE_TIMEOUT``,
 * the oldest unacknowledged cell exceeds its age limit in HANDSHAKE, UP or
   RETRAIN (see `Cell age limit`_),
@@ -1299,6 +1319,29 @@ count that reaches the threshold within ``ERR_WINDOW`` of it fails the link.
 For example, a link that lost alignment in a burst and came back UP into it
 retrains at its first held cell, some 500 cycles later, and fails at the
 next threshold crossing within the window.
+
+The probation rule is derived from three facts, and it sets no constant of
+its own:
+
+* It never lengthens a wait. A probation retrain starts in the cycle in which
+  the hold limit would have started a copy, and entering RETRAIN starts that
+  same copy (see `Retrain`_). From then on the link is out of the spray, and
+  every cell it holds has a copy on its way, so each term of the recovery
+  budget is the same with the rule as without it.
+* It acts only on a link that holds a cell past the hold limit. On a clean
+  link at F = 100 a cell is acknowledged within 348 cycles of starting to
+  leave and waits at most 87 cycles before that, against a hold limit of at
+  least 482 cycles, so only a cell that needed a Nak round or more is held.
+  At a cell error probability of 1e-4 that is about one cell in 10,000, and a
+  link that carries about 0.04 cells a cycle meets one in about a quarter of
+  its probations. Such a retrain costs the link one handshake of about
+  F + 100 cycles and no cell any wait.
+* It lasts ``ERR_WINDOW``, the span over which the error-rate rule already
+  remembers a retrain. A link still in its disturbance is then failed at its
+  next threshold crossing instead of retraining again, and a link that stays
+  clean for one window has left the disturbance by the measure the error
+  count uses. ``ERR_WINDOW`` or ``ERR_THRESHOLD`` at 0 turn the error-rate rule
+  off, and with it the probation.
 
 Cell age limit
 ~~~~~~~~~~~~~~
@@ -1511,8 +1554,9 @@ direction. Every FE sends a reachability cell on each of its links every 2,048
 cycles.
 
 The FE end of each of our links follows the link layer of this specification
-with the timer values of the run, the copies of `Hold limit and copies`_
-and the probation of `Error-rate retrain`_ included. An FE writes a cell into
+with the timer values of the run, the copies of `Hold limit and copies`_,
+the probation of `Error-rate retrain`_, ``DARK_LIMIT`` and the fresh training
+words in FAILED of `Link states`_ included. An FE writes a cell into
 the ring of one of its links only when that link starts to send it. The
 cells that an FE copies or rescues from one link go out on its other link to
 the same adapter, ahead of every new cell. When that other link is not UP,
@@ -1564,19 +1608,22 @@ Recovery budget
 
 The longest wait of a context after a disruption is the sum of the terms
 below, taken at the defaults and F = 100. The worst cell is one that sits on
-the disrupted link and holds up the packet at the head of its context. Every
-term but the last two is a bound that a timer or a rule of the link layer
-enforces.
+the disrupted link and holds up the packet at the head of its context. After
+a kill there are two such cells, one of ours on its way to the FE and one of
+the FE's on its way to us, and they take different paths, so the kill has a
+column for each.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 10 58
+   :widths: 20 9 9 9 53
 
    * - Term
-     - Kill
+     - Kill, our cell
+     - Kill, FE's cell
      - Error burst
      - Bound and what enforces it
    * - Ingress
+     - 0
      - 0
      - 56
      - A packet ordered after a burst starts waits from its first beat, and
@@ -1584,20 +1631,24 @@ enforces.
        cycles of pipeline later. After a kill the detection below counts from
        the kill, so a later packet waits less.
    * - Detection
-     - 389
+     - 135
+     - 135
      - 509
-     - A dark link fails at the end that stops receiving after
-       ``ALIGN_LOSS`` (320 cycles, plus 2 for the registers), and that end's
-       fresh training word fails the other end F/2 + 17 cycles later. On a
-       link that still carries words the hold limit starts a copy at most
-       HOLD_LIMIT + 16 + 3 cycles after the cell was written. A retrain, for
-       any cause, can only start it earlier.
+     - A dark direction fails the end that stops receiving after
+       ``DARK_LIMIT`` (64 cycles, plus 2 for the registers). That end's fresh
+       training words in FAILED fail the other end F/2 + 21 cycles later, so
+       both ends have failed by DARK_LIMIT + F/2 + 21. On a link that still
+       carries words the hold limit starts a copy at most HOLD_LIMIT + 16 + 3
+       cycles after the cell was written. A retrain, for any cause, can only
+       start it earlier.
    * - Leaving the link
+     - 32
      - 32
      - 32
      - A failure or a copy waits 32 cycles, for the unit being sent and the
        spray pipeline, before the ring is read.
    * - Reader behind one other link
+     - 68
      - 68
      - 68
      - One reader serves copies and rescues, round-robin over the links, and
@@ -1606,27 +1657,56 @@ enforces.
    * - Read-out
      - 68
      - 4
+     - 4
      - One cell a cycle, at most 64 cells, plus 4 cycles of the reader's
-       pipeline, with the third lane picking its link first. A copy or a
-       rescue in a burst comes at most 509 cycles after the write of its
-       oldest uncopied cell, and the spray writes a link at most one cell a
-       cycle, so a cell read k cycles into the read-out was written at least
-       k cycles after the oldest one. Its detection is shorter by as much.
+       pipeline, with the third lane picking its link first. A copy in a
+       burst comes at most 509 cycles after the write of its oldest uncopied
+       cell, and the spray writes a link at most one cell a cycle, so a cell
+       read k cycles into the read-out was written at least k cycles after
+       the oldest one and its detection is shorter by as much. The FE sends
+       its rescue on one link, which takes longer than the read-out, so only
+       the pipeline counts there.
    * - Re-spray queueing
      - 108
+     - 
      - 108
      - The spray puts the cell on a link that is not full. That link has at
        most 256 bytes not yet sent, up to four writes that the spray had
        decided before it saw the flag can land ahead of the cell (1,280
        bytes, 87 cycles at 14.7 bytes a cycle), the unit in progress takes up
        to 17 cycles and alignment and control words about 4.
+   * - Re-send on the FE's other link
+     - 
+     - 397
+     - 
+     - The FE's ring holds only cells it has started. At its failure it holds
+       at most those started in the last 372 cycles: the 135 cycles from the
+       kill to its failure, and the 237 cycles before the kill, because a
+       cell started earlier was received whole F/2 + 23 cycles after its
+       start and acknowledged within ``ACK_LATENCY`` + 17 more, before our
+       end failed. The other link sends these cells ahead of every new cell
+       at the same word rate, after its unit in progress (17) and with
+       alignment and control words among them (8).
    * - Transit at F = 100
      - 157
+     - 56
      - 157
      - F, plus 17 cycles for the cell to leave the sender, 17 for it to be
        received whole at the FE, 17 for the FE's unit in progress toward the
-       destination and 6 cycles of receiver checks
+       destination and 6 cycles of receiver checks. From the FE to us it is
+       F/2 after the cell's last word plus the 6 cycles of checks.
+   * - Error on the new path
+     - 165
+     - 165
+     - 165
+     - A rescued or copied cell corrupted once on its new link is replayed
+       after one Nak round of F + 65 cycles: the unit in progress at the
+       receiver (17), the Nak word, the trip back (F/2 + 6), the unit in
+       progress at the sender (17), the alignment word, the cell (17) and the
+       trip forward (F/2 + 6). A replay resends every later cell of the link
+       as well, so the round is paid once whichever cell was hit.
    * - Merge wait
+     - 270
      - 270
      - 270
      - The **Link heads** bounds of `Reorder`_: 243 cycles at the head, after
@@ -1635,38 +1715,48 @@ enforces.
    * - Reorder release
      - 60
      - 60
+     - 60
      - Release of up to two cells a cycle (the 39 cells of a 9,216-byte
        packet in 20 cycles), its pipeline and the 36 beats of the packet
    * - **Sum**
-     - **1,152**
-     - **1,264**
+     - **1,063**
+     - **1,187**
+     - **1,429**
      -
    * - **Margin to 1,275**
-     - **123**
-     - **11**
+     - **212**
+     - **88**
+     - **-154**
      -
 
-The sum leaves out four things, and for these the budget is not yet closed:
+The kill columns are bounds of the design as it stands, under the merge's
+condition below. The burst column is not: with one error on the copy's new
+path it is 154 cycles over the target on paper. The sweeps measure far less
+(see the README), because the terms almost never meet at their worst, but
+the budget does not close until the merge term is 76 cycles or less, which
+leaves 40 cycles of margin.
+
+Two terms are still missing or conditional:
 
 * The merge states no per-cell bound while more than two links have
-  ``second`` set, which is likely after a kill, when rescued cells and the
-  FE's cells arrive together. At 243 cycles per cell ahead the merge term
-  would be 972.
-* Packets that were not held keep becoming ready while a held one waits,
-  and the egress stream carries one beat a cycle against about 0.87 at the
-  target load. Release between contexts may go in any order, so no rule
-  bounds the beats released ahead of the held packet once it is ready.
-* A rescued or copied cell corrupted on its new path costs one Nak round,
-  about 156 cycles. At 1e-4 this happens in a few percent of disruptions.
-* The FE sends cells into a dark link at the full link rate until its
-  ``ALIGN_LOSS`` expires, so after a kill its rescue holds up to about 500
-  cycles of traffic, which leaves one after another on its other link. That
-  path can reach about 1,400 cycles at full rate. The cells that the FE
-  holds in a burst are covered by the hold limit: the FE writes a cell into
-  a ring only when it sends it and sends its copies ahead of newer cells, so
-  a copy waits behind older copies for no longer than its own shorter
-  detection, and that path sums to 56 + 526 + 32 + 68 + 4 + 73 + 270 + 60
-  = 1,089 cycles.
+  ``second`` set. At 243 cycles for each cell ahead, a cell fourth in its
+  buffer could wait 972. A bound for any number of such links needs a
+  different order on the first data lane, one that serves heads by the age
+  of their cells rather than by link.
+* Packets that were held become ready together when the cells that held
+  them arrive, and the egress stream carries one beat a cycle. Release
+  between contexts may go in any order, so nothing bounds the beats
+  released ahead of a held packet once it is ready. Serving held packets
+  first (ordered by how long their context has waited) bounds that backlog
+  by the held beats alone. Those depend on the traffic: after a kill the
+  FE's re-send of 397 cycles can complete about 15 held packets, which is
+  about 270 beats at the target's packet mix, but 540 beats when every
+  packet is 9,216 bytes, and then the stream falls about 170 beats behind.
+
+Two errors on the new path of one cell cost a second Nak round or, if a Nak
+is lost, a copy on yet another link at that link's hold limit. At a cell
+error probability of 1e-4 this happens about once in 10^8 rescued cells, and
+the budget leaves it out.
 
 The other disruptions fit the same terms:
 
@@ -1682,6 +1772,10 @@ The other disruptions fit the same terms:
 * A flap is a series of kills and returns, each charged on its own, and
   damping with the defaults keeps the link down by its third failure at the
   latest.
+* In a burst the FE's own cells toward us are held by its hold limit, and it
+  sends its copies on its other link ahead of newer cells, so a copy waits
+  behind older copies for no longer than its own shorter detection. That
+  path sums to 56 + 526 + 32 + 68 + 4 + 73 + 165 + 270 + 60 = 1,254 cycles.
 
 An egress stream that holds the egress TM's ready low adds its hold to the
 wait, and the targets are measured without such holds. A burst is charged
