@@ -480,7 +480,7 @@ cycles in a row, so the rule only fires on a dark direction. A failed link
 also announces itself at once. In FAILED it sends alignment and fresh
 ``LmTrain`` words, exactly as in ALIGN, and the far end fails on the first
 one, so both ends of a link that went dark in one direction are down within
-``DARK_LIMIT`` + F/2 + 21 cycles, 135 at F = 100. Before this change the far
+``DARK_LIMIT`` + F/2 + 23 cycles, 137 at F = 100. Before this change the far
 end waited for its own alignment loss, or for our training words after our
 whole rescue, and a kill took about 390 cycles to be seen at both ends.
 
@@ -609,16 +609,20 @@ time across the fresh bring-up. Our fresh training words then fail the far
 end as well, both ends re-spray, and damping keeps the link out.
 
 The retrain on probation (a held cell within one error window after a
-failure, see Hold limit and copies) changes no wait. It starts exactly
-when the hold limit would have started a copy, and entering RETRAIN starts
-that copy, so every cell still has its copy on the way by the same cycle,
-and the link then stays out of the spray until the retrain is over. What
-it adds is that the link is now counted as retrained, so a link still in
-the burst fails at its next threshold crossing instead of retraining again.
-It lasts one ``ERR_WINDOW`` because that is how long the error-rate rule
-already remembers a retrain, so it brings no constant of its own. On a clean
-link only a cell that needed a Nak round is ever held, about one cell in
-10,000 at 1e-4, and then the cost is one needless handshake.
+failure, see Hold limit and copies) starts when the hold limit would have
+started a copy, after the unit in progress, and entering RETRAIN starts
+that copy, so our own cells wait at most 17 cycles longer. What it adds is
+that the link is now counted as retrained, so a link still in the burst
+fails at its next threshold crossing instead of retraining again. It lasts
+one ``ERR_WINDOW`` because that is how long the error-rate rule already
+remembers a retrain, so it brings no constant of its own. The cost falls on
+the far end. Our receiver discards the cells that were on their way to us
+when the retrain started, and they come back through the far end's retrain
+copy on its other link, about 890 cycles later. On a clean link a cell that
+needed a Nak round, or an XOFF hold longer than the hold limit, starts such
+a retrain, about once in every other probation at the target mix. A rule
+that retrains only when a copy has seen no Ack progress within one more hold
+limit would avoid most of those, and it is the next change to make here.
 
 A link that fails during a burst for another reason (an alignment loss,
 say) comes back fresh into the same burst and takes new cells at both ends.
@@ -1454,8 +1458,8 @@ F = 100:
      - 56
      - segmenter and spray
    * - Detection
-     - 135
-     - 135
+     - 137
+     - 137
      - 509
      - ``DARK_LIMIT`` and training words in FAILED, hold limit
    * - Leaving the link
@@ -1480,7 +1484,7 @@ F = 100:
      - unsent limit of 256 bytes
    * - Re-send on the FE's other link
      -
-     - 397
+     - 399
      -
      - the FE's ring holds only what it started since the last Ack
    * - Transit
@@ -1504,8 +1508,8 @@ F = 100:
      - 60
      - two cells a cycle
    * - Sum
-     - 1,063
-     - 1,187
+     - 1,065
+     - 1,191
      - 1,429
      -
 
@@ -1513,20 +1517,23 @@ The FE's cell used to be the worst one. The FE kept sending into a dark link
 until its alignment loss, and its rescue of about 500 cycles of traffic then
 left one cell after another on its one other link to us, about 1,415 cycles
 after the kill. With the dark rule and the training words in FAILED both ends
-are down within 135 cycles, and the FE's ring holds only the cells of one
-Ack round and those 135 cycles, which it sends again in 397.
+are down within 137 cycles, and the FE's ring holds only the cells of one
+Ack round and those 137 cycles, which it sends again in 399.
 
-The burst column is 154 cycles over the target once a copy may be corrupted
-on its new link, and it does not close until the merge term is 76 cycles or
-less. Two terms still need a rule of the reorder unit. The merge gives no
+No column is closed yet. The burst column is 154 cycles over the target once
+a copy may be corrupted on its new link, and it does not close until the
+merge term is 76 cycles or less. The FE's cells in a burst take longer still
+(1,355 cycles), because the FE starts its hold limit only when it sends a
+cell, after the trip from the source. And two terms that every column needs
+still want a rule of the reorder unit. The merge gives no
 per-cell bound when more than two links hold two cells, which needs heads
 served by the age of their cells rather than by link. And nothing orders the
 release of held packets against those that became ready meanwhile. Serving
 held packets first bounds that backlog by the held beats, but those depend on
 the packet sizes: when every packet is 9,216 bytes, the 15 or so packets that
 the FE's re-send completes after a kill bring about 540 beats in 397 cycles,
-and one beat a cycle cannot keep up. The interface specification lists these
-with the budget. A run at a 2.6 us round trip must still show
+and one beat a cycle cannot keep up, so the FE's kill column would reach
+1,332. The interface specification lists these with the budget. A run at a 2.6 us round trip must still show
 no loss or duplicate, and its throughput is reported.
 
 Timing

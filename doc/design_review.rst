@@ -931,8 +931,9 @@ top-level runs, and it has not been reviewed on paper.
        The dark-link exposure is stated in the budget as not covered. A
        faster dark-link rule, or an FE that stops sending on a link whose
        Acks are late, would close it.
-     - Open. In the specification (Fabric and test conditions, Recovery
-       budget). ``sim_link_kill_series`` and the kill sweep measure it.
+     - Bounded by the dark rule and the training words in FAILED (see RR-1
+       to RR-5 below). ``link_tb_dark``, ``sim_link_kill_series`` and the
+       kill sweep cover it.
    * - RB-2
      - Only link 0 reaches card D. Its hold limit starts a copy, the link
        shows full, the first copied cell finds no usable link, the reader
@@ -984,7 +985,8 @@ top-level runs, and it has not been reviewed on paper.
        unit in progress (17), control words (4) and the FE's unit in
        progress (17) are terms now, and the Nak round is listed as not
        covered.
-     - Fixed in the specification, except the error on the rescue path.
+     - Fixed in the specification. The error on the rescue path is a term
+       of its own now (one Nak round, 165 cycles).
    * - RB-7
      - A packet ordered after a burst starts waits from its first beat, and
        its last cell reaches the ring 36 beats and a pipeline later. In an
@@ -1058,8 +1060,95 @@ top-level runs, and it has not been reviewed on paper.
      - For one ``ERR_WINDOW`` after a failure a held cell retrains the link
        instead of only copying. The rule replaces the quarter threshold with
        the hold limit of the budget.
-     - Built in ``aln_lmgr_link`` and ``aln_lmgr_errors``. Not reviewed on
-       paper. Covered by ``sim_link_err_burst`` and its seeds.
+     - Built in ``aln_lmgr_link`` and ``aln_lmgr_errors``. Reviewed on paper
+       with the recovery terms below (RR-3), which found that it costs the
+       far end's cells. Covered by ``sim_link_err_burst`` and its seeds.
+
+Review of the recovery terms
+----------------------------
+
+The open terms of the recovery budget were given bounds where a link rule
+could give one: a link fails when it receives no word for ``DARK_LIMIT``
+cycles, a failed link sends fresh training words so that its far end fails
+at once, the error on a rescued cell's new path became a term, and the
+probation rule of RB-15 was derived in the budget. The changed plan was
+reviewed on paper against the requirements and the plan only, and nothing was
+run for the review. The test or run column names what was run afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 29 9 25 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+     - Status
+   * - RR-1
+     - Packets of 9,216 bytes and a kill at 95% load. The FE's re-send of
+       399 cycles completes about 15 held packets (540 beats), so the last
+       one finds about 141 beats ahead of it even if held packets went
+       first, and the FE's kill column reaches 1,332. And a cell fourth in
+       its receive buffer while more than two links have ``second`` set can
+       wait 972 cycles at the merge.
+     - High, kill target not shown on paper
+     - The plan no longer calls the kill columns bounds. It states that no
+       column closes until the merge serves heads by the age of their cells
+       and held packets are released first. Giving rescues priority over
+       copies at the reader would take 68 cycles off both kill columns, but
+       it needs copies that a rescue can end early without the hold limit's
+       back-off, and it was not built.
+     - The kill sweep and ``make sim-target-kill`` measure the kill. No
+       test drives 9,216-byte packets through a kill.
+     - Open, in the known issues
+   * - RR-2
+     - A peer orders a 9,216-byte packet as a burst starts. The FE stamps
+       the last cell only when it starts to send it, 157 cycles later, so
+       its copy is read at 770 and, with one error on its new path, the
+       packet is delivered at 1,355.
+     - Medium, sum too low
+     - The FE's burst path now counts the trip to the FE (F/2 + 51) and the
+       unit in progress on its other link, and it is listed as open with
+       the burst column.
+     - The burst sweep measures it.
+     - Open, with the burst column
+   * - RR-3
+     - A link on probation after a return holds one cell that needed a Nak
+       round and retrains. The FE's cells in flight toward us are
+       discarded and come back through the FE's copy on its other link,
+       about 890 cycles later, where without the rule they would not have
+       waited. Both ends apply probation, so at 241-byte packets this
+       happens about once per probation.
+     - Medium, derivation wrong
+     - The derivation in the specification (Error-rate retrain) now gives
+       the far end's cost, the 17 cycles of the unit in progress, the held
+       cells of an XOFF hold and the rate at both ends. A rule that retrains
+       only after a copy with no Ack progress within one more hold limit
+       would avoid most such retrains. It was not built, because it changes
+       when a link in a burst retrains and the burst runs have little
+       margin.
+     - ``sim_link_err_burst`` and its seeds, ``sim_link_return``
+     - Open, in the known issues
+   * - RR-4
+     - The end that stops receiving fails 66 cycles after its last word, so
+       the other end fails at 137, not 135.
+     - Low, wrong figure
+     - 137 throughout, the re-send 399 and the sums 1,065 and 1,191.
+     - ``link_tb_dark`` measures 69 cycles from the last word to the
+       failure event and 29 to 40 from one end's failure to the other's at
+       a one-way latency of 20.
+     - Fixed in the specification
+   * - RR-5
+     - A PCS that holds its receive valid low for 40 cycles on a healthy
+       link, for a short relock, was survived by replay and now fails the
+       link with a damping penalty.
+     - Low, narrower interface
+     - The gap limit (a word at least once in every 32 cycles) is stated in
+       the specification (Fabric links) and in the README as a requirement
+       on the PCS. ``DARK_LIMIT`` stays a constant.
+     - Reading only
+     - Fixed in the specification and the README
 
 Review of the lossless link flow control
 ----------------------------------------

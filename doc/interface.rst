@@ -1202,7 +1202,7 @@ lost framing.
 In FAILED the link sends alignment and ``LmTrain`` words with ``fresh`` = 1,
 exactly as in ALIGN, from the first unit boundary after the failure. The far
 end, if still UP or retraining, fails on the first of them, so both ends of a
-link that went dark in one direction have failed within DARK_LIMIT + F/2 + 21
+link that went dark in one direction have failed within DARK_LIMIT + F/2 + 23
 cycles. In FAILED all received words are discarded, so a peer that answers
 with ``LmTrainAck`` completes nothing, and the bring-up that follows takes a
 new training id as usual.
@@ -1320,28 +1320,41 @@ For example, a link that lost alignment in a burst and came back UP into it
 retrains at its first held cell, some 500 cycles later, and fails at the
 next threshold crossing within the window.
 
-The probation rule is derived from three facts, and it sets no constant of
-its own:
+The probation rule sets no constant of its own, and this is what it costs:
 
-* It never lengthens a wait. A probation retrain starts in the cycle in which
-  the hold limit would have started a copy, and entering RETRAIN starts that
-  same copy (see `Retrain`_). From then on the link is out of the spray, and
-  every cell it holds has a copy on its way, so each term of the recovery
-  budget is the same with the rule as without it.
+* Our own cells wait no longer. A probation retrain starts when the hold
+  limit would have started a copy, after the unit in progress (at most 17
+  cycles), and entering RETRAIN starts that same copy (see `Retrain`_). From
+  then on the link is out of the spray, so every cell it holds has a copy on
+  its way, 17 cycles later at most than without the rule.
+* The far end's cells in flight toward us are discarded, because a receiver
+  takes cells only in UP. They reach us through the far end's own retrain
+  copy on another link, or through the replay after the handshake. Their
+  path is the kill's FE path of `Recovery budget`_ started F/2 + 21 cycles
+  after our retrain, which is about 890 cycles from the retrain with the
+  merge and the release. Every retrain has this cost, whatever its cause,
+  and the probation rule adds retrains.
 * It acts only on a link that holds a cell past the hold limit. On a clean
   link at F = 100 a cell is acknowledged within 348 cycles of starting to
   leave and waits at most 87 cycles before that, against a hold limit of at
-  least 482 cycles, so only a cell that needed a Nak round or more is held.
-  At a cell error probability of 1e-4 that is about one cell in 10,000, and a
-  link that carries about 0.04 cells a cycle meets one in about a quarter of
-  its probations. Such a retrain costs the link one handshake of about
-  F + 100 cycles and no cell any wait.
+  least 482 cycles. A cell that needed a Nak round is held, and so is every
+  cell of an XOFF hold longer than the limit, because the hold limit counts
+  cycles under XOFF. At a cell error probability of 1e-4 and full cells
+  (about 0.04 cells a cycle on a link each way) the two ends of a link meet
+  about 0.5 such cells in one probation, and at 241-byte packets (0.078 cells
+  a cycle) about one.
 * It lasts ``ERR_WINDOW``, the span over which the error-rate rule already
   remembers a retrain. A link still in its disturbance is then failed at its
   next threshold crossing instead of retraining again, and a link that stays
   clean for one window has left the disturbance by the measure the error
   count uses. ``ERR_WINDOW`` or ``ERR_THRESHOLD`` at 0 turn the error-rate rule
   off, and with it the probation.
+
+A probation retrain on a link that is in fact clean thus costs the far end's
+cells in flight about 890 cycles. A rule that retrains only when a copy has
+been followed by no Ack progress within one more hold limit would avoid most
+of these retrains. It is not built, and the measured burst and kill runs use
+the rule as stated above.
 
 Cell age limit
 ~~~~~~~~~~~~~~
@@ -1631,13 +1644,13 @@ column for each.
        cycles of pipeline later. After a kill the detection below counts from
        the kill, so a later packet waits less.
    * - Detection
-     - 135
-     - 135
+     - 137
+     - 137
      - 509
      - A dark direction fails the end that stops receiving after
        ``DARK_LIMIT`` (64 cycles, plus 2 for the registers). That end's fresh
        training words in FAILED fail the other end F/2 + 21 cycles later, so
-       both ends have failed by DARK_LIMIT + F/2 + 21. On a link that still
+       both ends have failed by DARK_LIMIT + F/2 + 23. On a link that still
        carries words the hold limit starts a copy at most HOLD_LIMIT + 16 + 3
        cycles after the cell was written. A retrain, for any cause, can only
        start it earlier.
@@ -1677,10 +1690,10 @@ column for each.
        to 17 cycles and alignment and control words about 4.
    * - Re-send on the FE's other link
      - 
-     - 397
+     - 399
      - 
      - The FE's ring holds only cells it has started. At its failure it holds
-       at most those started in the last 372 cycles: the 135 cycles from the
+       at most those started in the last 374 cycles: the 137 cycles from the
        kill to its failure, and the 237 cycles before the kill, because a
        cell started earlier was received whole F/2 + 23 cycles after its
        start and acknowledged within ``ACK_LATENCY`` + 17 more, before our
@@ -1719,24 +1732,25 @@ column for each.
      - Release of up to two cells a cycle (the 39 cells of a 9,216-byte
        packet in 20 cycles), its pipeline and the 36 beats of the packet
    * - **Sum**
-     - **1,063**
-     - **1,187**
+     - **1,065**
+     - **1,191**
      - **1,429**
      -
    * - **Margin to 1,275**
-     - **212**
-     - **88**
+     - **210**
+     - **84**
      - **-154**
      -
 
-The kill columns are bounds of the design as it stands, under the merge's
-condition below. The burst column is not: with one error on the copy's new
-path it is 154 cycles over the target on paper. The sweeps measure far less
-(see the README), because the terms almost never meet at their worst, but
-the budget does not close until the merge term is 76 cycles or less, which
-leaves 40 cycles of margin.
+Every term in the table is enforced by a timer or a rule, but the sums hold
+only under the merge's condition below, and they leave out the egress
+backlog. So the budget is not closed in any column. With one error on the
+copy's new path the burst column is 154 cycles over the target on paper, and
+it does not close until the merge term is 76 cycles or less, which leaves 40
+cycles of margin. The sweeps measure far less (see the README), because the
+terms almost never meet at their worst.
 
-Two terms are still missing or conditional:
+Two terms are still missing or conditional, in every column:
 
 * The merge states no per-cell bound while more than two links have
   ``second`` set. At 243 cycles for each cell ahead, a cell fourth in its
@@ -1748,10 +1762,12 @@ Two terms are still missing or conditional:
   between contexts may go in any order, so nothing bounds the beats
   released ahead of a held packet once it is ready. Serving held packets
   first (ordered by how long their context has waited) bounds that backlog
-  by the held beats alone. Those depend on the traffic: after a kill the
-  FE's re-send of 397 cycles can complete about 15 held packets, which is
-  about 270 beats at the target's packet mix, but 540 beats when every
-  packet is 9,216 bytes, and then the stream falls about 170 beats behind.
+  by the held beats alone, less the cycles over which they become ready.
+  Those depend on the traffic: after a kill the FE's re-send of 399 cycles
+  can complete about 15 held packets, which is about 270 beats at the
+  target's packet mix, but 540 beats when every packet is 9,216 bytes. The
+  stream then falls about 141 beats behind, and the FE's column becomes
+  1,332.
 
 Two errors on the new path of one cell cost a second Nak round or, if a Nak
 is lost, a copy on yet another link at that link's hold limit. At a cell
@@ -1774,8 +1790,12 @@ The other disruptions fit the same terms:
   latest.
 * In a burst the FE's own cells toward us are held by its hold limit, and it
   sends its copies on its other link ahead of newer cells, so a copy waits
-  behind older copies for no longer than its own shorter detection. That
-  path sums to 56 + 526 + 32 + 68 + 4 + 73 + 165 + 270 + 60 = 1,254 cycles.
+  behind older copies for no longer than its own shorter detection. The FE
+  stamps a cell only when it starts to send it, so the trip from the source
+  to the FE (F/2 + 51, with the unit in progress on the burst link) comes
+  before its hold limit. That path sums to 56 + 101 + 509 + 32 + 68 + 4 + 17
+  + 17 + 56 + 165 + 270 + 60 = 1,355 cycles, 80 over the target, and it is
+  open with the burst column.
 
 An egress stream that holds the egress TM's ready low adds its hold to the
 wait, and the targets are measured without such holds. A burst is charged

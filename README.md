@@ -65,7 +65,9 @@ its own or in the top-level harness:
   CRC-16, Ack/Nak with coalesced Acks, NAK_SCHEDULED, replay timer and
   REPLAY_NUM, flow control with replays and the replay timer held under XOFF,
   Naks marked as overrun or error, a cell age limit after which a link fails
-  and is rescued, framing and relock, bring-up with training ids, retrain on
+  and is rescued, framing and relock, failure of a link that delivers no word
+  for 64 cycles (`DARK_LIMIT`), fresh training words from a failed link so
+  that its far end fails at once, bring-up with training ids, retrain on
   rollover or on an error-rate threshold (`ERR_WINDOW`, `ERR_THRESHOLD`),
   failure of a link that reaches the threshold again within one window of a
   retrain, a hold limit that copies the cells a link keeps too long to other
@@ -104,6 +106,12 @@ its own or in the top-level harness:
   suppression as a class of its own, SECDED error injection into the reorder
   buffer and the replay rings (`ECC_INJECT`, `ECC_INJECT_ARM`), and a level
   interrupt with raw status, enable and pending registers.
+
+The PCS that the block is integrated with must deliver a received word at
+least once in every 32 cycles while the far end sends (Fabric links in the
+specification). A PCS that holds its receive valid low for 64 cycles on a
+healthy link, for a short relock say, fails that link, which costs a rescue
+and a damping penalty, where earlier such a gap was survived by replay.
 
 ## Build and test
 
