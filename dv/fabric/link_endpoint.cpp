@@ -92,6 +92,7 @@ void LinkEndpoint::bring_up_fresh() {
   step_ = 1;
   training_start_ = cycle_;
   last_align_ = cycle_;
+  last_word_ = cycle_;
   set_state(LinkState::kAlign, "");
 }
 
@@ -344,6 +345,10 @@ void LinkEndpoint::tick(uint64_t cycle) {
     fail("alignment lost");
     return;
   }
+  if ((training || state_ == LinkState::kUp) && cycle_ - last_word_ >= kDarkLimit) {
+    fail("alignment lost, link dark");
+    return;
+  }
   if (training && cycle_ - training_start_ > static_cast<uint64_t>(timers_.handshake_timeout)) {
     fail("handshake timeout");
     return;
@@ -578,6 +583,7 @@ void LinkEndpoint::unit_start(const Word& word) {
 }
 
 void LinkEndpoint::receive(const Word& word) {
+  last_word_ = cycle_;
   if (state_ == LinkState::kDown) return;
   if (!rx_cell_.empty()) {
     rx_cell_.push_back(word);

@@ -15,6 +15,10 @@ namespace aln {
 
 using Word = std::array<uint8_t, kWordBytes>;
 
+// A lit link never leaves its receive valid low for 32 cycles in a row, so a
+// link that delivers no word for twice that has gone dark
+constexpr uint64_t kDarkLimit = 64;
+
 struct LinkTimers {
   int ack_latency = 213;
   int replay_timeout = 639;
@@ -151,6 +155,7 @@ class LinkEndpoint {
   bool replay_after_retrain_ = false;
   uint64_t training_start_ = 0;
   uint64_t last_align_ = 0;
+  uint64_t last_word_ = 0;
 
   // Sender
   std::array<WireCell, 64> ring_{};

@@ -117,7 +117,12 @@ void Channel::send(uint64_t cycle, const Word& word) {
   ++index_;
   --remaining_;
   if (blackout) return;
-  if (current_.fault == Fault::kDropUnit) return;
+  // A lost unit on a lit link still leaves words in its place, so the
+  // receiver sees idle words rather than a dark wire
+  if (current_.fault == Fault::kDropUnit) {
+    push(arrival, Word{}, true);
+    return;
+  }
   if (current_.fault == Fault::kNone || index_ - 1 != current_.word) {
     push(arrival, word, start);
     return;

@@ -772,10 +772,11 @@ Result framing(const std::string& seed) {
   expect(bench, bench.a->lrx_event(kRxCrc32Error) + bench.a->lrx_event(kRxFramingError) > errors,
          "the shortened cell to be dropped");
 
-  // Alignment lost: the link fails, rescues and both ends come up fresh
+  // Alignment lost while every other word still arrives: the link fails,
+  // rescues and both ends come up fresh
   uint64_t fresh_words = bench.a->fresh_training_words;
   uint64_t endpoint_failures = bench.endpoint->counters().failures;
-  bench.far_to_a.blackout = true;
+  bench.far_to_a.filter = drop_types({aln::kUnitAlign});
   bench.run_until([&]() { return bench.a->lmgr_event(kMgrAlignmentLost) > 0; }, 1200, "alignment loss");
   uint64_t silent = bench.cycle - last_align_at_a;
   printf("alignment lost %llu cycles after the last alignment word\n", static_cast<unsigned long long>(silent));
@@ -784,7 +785,7 @@ Result framing(const std::string& seed) {
          "alignment loss " + std::to_string(loss) + " cycles after the last alignment word, seen after " +
              std::to_string(silent));
   expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 1, "the link to fail");
-  bench.far_to_a.blackout = false;
+  bench.far_to_a.filter = nullptr;
   bench.run_until([&]() { return bench.a->state() == kDown; }, 500, "A to reach DOWN");
   bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the failure");
   expect(bench, bench.a->fresh_training_words > fresh_words, "A to come up fresh");
@@ -792,6 +793,80 @@ Result framing(const std::string& seed) {
   bench.run(3000);
   bench.drain(20000);
   return finish(bench);
+}
+
+// One direction goes dark. The end that stops receiving fails DARK_LIMIT
+// cycles after its last word, long before ALIGN_LOSS, and its fresh training
+// words in FAILED fail the other end one trip later.
+
+Result dark_direction(const std::string& seed, bool far_is_rtl) {
+  constexpr uint64_t kDarkLimit = 64;
+  constexpr uint64_t kSlack = 16;
+  BenchConfig config = base_config("dark", seed, far_is_rtl);
+  Bench bench(config);
+  follow_xoff(bench);
+  const uint64_t latency = static_cast<uint64_t>(config.latency);
+  uint64_t last_word_at_a = 0;
+  bench.on_rx = [&](int end, uint64_t cycle, const Word&) {
+    if (end == 0) last_word_at_a = cycle;
+  };
+  auto far_failures = [&]() -> uint64_t {
+    return far_is_rtl ? bench.b->lmgr_event(kMgrLinkFailed) : bench.endpoint->counters().failures;
+  };
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(3000);
+
+  // Dark toward A
+  uint64_t a_failures = bench.a->lmgr_event(kMgrLinkFailed);
+  uint64_t far_before = far_failures();
+  bench.far_to_a.blackout = true;
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > a_failures; }, 400, "A to fail on the dark link");
+  uint64_t a_failed_at = bench.cycle;
+  uint64_t silent = a_failed_at - last_word_at_a;
+  printf("A failed %llu cycles after its last word\n", static_cast<unsigned long long>(silent));
+  expect(bench, silent + 2 >= kDarkLimit && silent <= kDarkLimit + kSlack,
+         "A to fail " + std::to_string(kDarkLimit) + " cycles after its last word, seen after " + std::to_string(silent));
+  expect(bench, (bench.a->failure_detail & 0xf) == 1 && ((bench.a->failure_detail >> 4) & 0xf) == kUp,
+         "the failure detail to give alignment loss in UP");
+  bench.run_until([&]() { return far_failures() > far_before; }, 200, "the far end to fail on A's training words");
+  uint64_t gap = bench.cycle - a_failed_at;
+  printf("far end failed %llu cycles after A\n", static_cast<unsigned long long>(gap));
+  expect(bench, gap <= latency + 21 + kSlack,
+         "the far end to fail within " + std::to_string(latency + 21 + kSlack) + " cycles of A, seen after " +
+             std::to_string(gap));
+  bench.far_to_a.blackout = false;
+  bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the dark link");
+  bench.run(3000);
+
+  // Dark toward the far end
+  a_failures = bench.a->lmgr_event(kMgrLinkFailed);
+  far_before = far_failures();
+  uint64_t dark_at = bench.cycle;
+  bench.a_to_far.blackout = true;
+  bench.run_until([&]() { return far_failures() > far_before; }, 400, "the far end to fail on the dark link");
+  uint64_t far_failed_at = bench.cycle;
+  expect(bench, far_failed_at - dark_at <= latency + kDarkLimit + kSlack,
+         "the far end to fail within " + std::to_string(latency + kDarkLimit + kSlack) +
+             " cycles of the dark start, seen after " + std::to_string(far_failed_at - dark_at));
+  bench.run_until([&]() { return bench.a->lmgr_event(kMgrLinkFailed) > a_failures; }, 200,
+                  "A to fail on the far end's training words");
+  gap = bench.cycle - far_failed_at;
+  printf("A failed %llu cycles after the far end\n", static_cast<unsigned long long>(gap));
+  expect(bench, gap <= latency + 21 + kSlack,
+         "A to fail within " + std::to_string(latency + 21 + kSlack) + " cycles of the far end, seen after " +
+             std::to_string(gap));
+  expect(bench, bench.a->lmgr_event(kMgrAlignmentLost) == 1, "A to count one alignment loss, on the first darkness");
+  bench.a_to_far.blackout = false;
+  bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the second dark link");
+  bench.run(2000);
+  bench.drain(20000);
+  return finish(bench);
+}
+
+Result dark_both(const std::string& seed) {
+  Result result = dark_direction(seed, false);
+  if (!result.pass) return result;
+  return dark_direction(seed + "/rtl", true);
 }
 
 // Receive overrun: the far end ignores XOFF while A holds its cells
@@ -1276,6 +1351,8 @@ Result link_enable(const std::string& seed) {
   bench.a->set_link_enable(false);
   bench.run_until([&]() { return bench.a->state() == kDown; }, 400, "A to reach DOWN");
   expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 1, "the link to fail when LINK_ENABLE is cleared");
+  // The training words of FAILED still in the transmit pipeline leave first
+  bench.run(16);
   uint64_t words = bench.a->words_sent;
   uint64_t units = bench.a->units_sent;
   bench.run(3000);
@@ -2146,6 +2223,7 @@ struct ScriptedPeer {
   Bench& bench;
   UnitLog log;
   uint64_t next_align = 0;
+  uint64_t next_idle = 0;
 
   explicit ScriptedPeer(Bench& b) : bench(b) {
     bench.far_to_a.blackout = true;
@@ -2154,11 +2232,15 @@ struct ScriptedPeer {
     bench.a_to_far.clear();
     log.attach(*bench.a);
   }
-  // B keeps A aligned while the script runs
+  // B keeps A aligned while the script runs, and lit with idle words in
+  // between, because a wire without words for DARK_LIMIT fails the link
   void step() {
     if (bench.cycle >= next_align) {
       inject_to_a(bench, aln::make_align_word());
       next_align = bench.cycle + 100;
+    } else if (bench.cycle >= next_idle) {
+      inject_to_a(bench, Word{});
+      next_idle = bench.cycle + 16;
     }
     bench.step();
   }
@@ -2329,6 +2411,7 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_timeout_ack", {"photo-finish", timeout_vs_ack}},
       {"link_tb_bad_ctrl", {"static", corrupted_control}},
       {"link_tb_framing", {"lost-thread", framing}},
+      {"link_tb_dark", {"lights-out", dark_both}},
       {"link_tb_overrun", {"deluge", overrun}},
       {"link_tb_ecc", {"cosmic-ray", ring_ecc}},
       {"link_tb_error_fail", {"futile-retrain", error_rate_fail}},

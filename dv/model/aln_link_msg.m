@@ -194,7 +194,7 @@ end;
 
 function fresh_of(e: end_t): boolean;
 begin
-  return lmgr[e].st = HANDSHAKE;
+  return lmgr[e].st = HANDSHAKE | lmgr[e].st = FAILED;
 end;
 
 -- B sends no cells, so A's NEXT_RCV_SEQ stays 0
@@ -643,6 +643,16 @@ ruleset e: end_t do
   ==>
   begin
     if lmgr[e].heard then send_lm(e, LM_TRAIN_ACK); else send_lm(e, LM_TRAIN); endif;
+  end;
+
+  -- A failed end announces itself with fresh training words until its rescue
+  -- is over, so the peer fails without waiting for its own alignment loss.
+  rule "failed link sends a fresh training word"
+    part = PART_FAILURE & lmgr[e].st = FAILED & room(e)
+    & (!OneLmInFlight | !lm_in_flight(e))
+  ==>
+  begin
+    send_lm(e, LM_TRAIN);
   end;
 
   rule "send confirm"

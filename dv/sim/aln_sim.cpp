@@ -392,6 +392,7 @@ class Harness {
   void inject(EccInjection& injection, uint64_t cycle);
   void set_detail_check();
   void set_cause_check();
+  void alignment_cause(int link, uint64_t align_loss, uint64_t& last, uint64_t& limit, std::string& what) const;
   uint32_t reg_value(const char* name, uint32_t reset) const;
   uint64_t pool_lost_bytes() const;
   uint64_t pool_release_bound() const;
@@ -962,6 +963,24 @@ void Harness::poll_pool() {
   });
 }
 
+// A link loses alignment on whichever comes first, ALIGN_LOSS cycles after
+// the last alignment word or DARK_LIMIT cycles after the last word of any kind
+void Harness::alignment_cause(int link, uint64_t align_loss, uint64_t& last, uint64_t& limit,
+                              std::string& what) const {
+  constexpr uint64_t kDarkLimit = 64;
+  uint64_t align_at = rx_watch_.last_align(link);
+  uint64_t word_at = rx_watch_.last_word(link);
+  if (word_at != 0 && word_at + kDarkLimit < align_at + align_loss) {
+    last = word_at;
+    limit = kDarkLimit;
+    what = "the last word (DARK_LIMIT " + std::to_string(kDarkLimit) + ")";
+  } else {
+    last = align_at;
+    limit = align_loss;
+    what = "the last alignment word (ALIGN_LOSS " + std::to_string(align_loss) + ")";
+  }
+}
+
 // The specification gives no latency from a cause to its status bit, so the
 // upper bounds allow the receive pipeline and the event path 16 cycles.
 void Harness::set_cause_check() {
@@ -971,14 +990,16 @@ void Harness::set_cause_check() {
     uint64_t align_loss = reg_value("ALIGN_LOSS", ALN_ALIGN_LOSS_RESET);
     o_.irq.set_cause_check([this, align_loss](size_t, int link, uint32_t, uint32_t detail, uint64_t status, std::string& note) {
       if ((detail & 0xf) != 1 || link < 0 || link >= kNumLinks) return std::string();
-      uint64_t last = rx_watch_.last_align(link);
+      uint64_t last = 0;
+      uint64_t limit = 0;
+      std::string what;
+      alignment_cause(link, align_loss, last, limit, what);
       uint64_t latency = status - last;
       note = "alignment lost on link " + std::to_string(link) + ", status bit " + std::to_string(latency) +
-             " cycles after the last alignment word at cycle " + std::to_string(last) + " (ALIGN_LOSS " +
-             std::to_string(align_loss) + ")";
-      if (last == 0 || latency < align_loss || latency > align_loss + kEventSlack) {
-        return "of LINK_FAILED: " + note + ", expected " + std::to_string(align_loss) + " to " +
-               std::to_string(align_loss + kEventSlack);
+             " cycles after " + what + " at cycle " + std::to_string(last);
+      if (last == 0 || latency < limit || latency > limit + kEventSlack) {
+        return "of LINK_FAILED: " + note + ", expected " + std::to_string(limit) + " to " +
+               std::to_string(limit + kEventSlack);
       }
       return std::string();
     });
@@ -1009,14 +1030,16 @@ void Harness::set_cause_check() {
     uint64_t align_loss = reg_value("ALIGN_LOSS", ALN_ALIGN_LOSS_RESET);
     o_.irq.set_cause_check([this, align_loss](size_t, int link, uint32_t, uint32_t, uint64_t status, std::string& note) {
       if (link < 0 || link >= kNumLinks) return std::string("shows no link");
-      uint64_t last = rx_watch_.last_align(link);
+      uint64_t last = 0;
+      uint64_t limit = 0;
+      std::string what;
+      alignment_cause(link, align_loss, last, limit, what);
       uint64_t latency = status - last;
       note = "link " + std::to_string(link) + " suppressed, status bit " + std::to_string(latency) +
-             " cycles after the last alignment word at cycle " + std::to_string(last) + " (ALIGN_LOSS " +
-             std::to_string(align_loss) + ")";
-      if (last == 0 || latency <= align_loss || latency > align_loss + kEventSlack) {
-        return "of LINK_DAMPED: " + note + ", expected " + std::to_string(align_loss + 1) + " to " +
-               std::to_string(align_loss + kEventSlack);
+             " cycles after " + what + " at cycle " + std::to_string(last);
+      if (last == 0 || latency <= limit || latency > limit + kEventSlack) {
+        return "of LINK_DAMPED: " + note + ", expected " + std::to_string(limit + 1) + " to " +
+               std::to_string(limit + kEventSlack);
       }
       return std::string();
     });

@@ -19,6 +19,7 @@ class RxWatch {
   void sample(uint64_t cycle, uint32_t valid, const LinkWords words) {
     for (int link = 0; link < kNumLinks; ++link) {
       if (!(valid & (1u << link))) continue;
+      last_word_[link] = cycle;
       Word word;
       for (int i = 0; i < kWordBytes; ++i) word[static_cast<size_t>(i)] = words[link][i];
       Parse& parse = links_[link];
@@ -52,6 +53,7 @@ class RxWatch {
   }
 
   uint64_t last_align(int link) const { return last_align_[link]; }
+  uint64_t last_word(int link) const { return last_word_[link]; }
 
   // Cycles in which cells with a bad CRC-32 took their last word, oldest first
   const std::vector<uint64_t>& bad_cells(int link) const { return bad_cells_[link]; }
@@ -74,6 +76,7 @@ class RxWatch {
 
   Parse links_[kNumLinks];
   uint64_t last_align_[kNumLinks] = {};
+  uint64_t last_word_[kNumLinks] = {};
   std::vector<uint64_t> bad_cells_[kNumLinks];
   std::vector<std::vector<uint64_t>> cells_;
 };

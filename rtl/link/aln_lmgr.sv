@@ -97,6 +97,7 @@ module aln_lmgr
         .acked_seq_i               (tx_i[link].acked_seq),
         .next_transmit_seq_i       (tx_i[link].next_transmit_seq),
         .tx_o                      (link_tx[link]),
+        .word_seen_i               (rx_i[link].word_seen),
         .align_seen_i              (rx_i[link].align_seen),
         .lm_valid_i                (rx_i[link].lm_valid),
         .lm_word_i                 (rx_i[link].lm_word),

@@ -30,6 +30,7 @@ module aln_lmgr_link
     input  aln_link_seq_t   acked_seq_i,
     input  aln_link_seq_t   next_transmit_seq_i,
     output aln_lmgr_to_tx_t tx_o,
+    input  logic            word_seen_i,
     input  logic            align_seen_i,
     input  logic            lm_valid_i,
     // Only the body of a received link-management word is read
@@ -70,6 +71,12 @@ module aln_lmgr_link
   localparam int unsigned FailDrainCycles = 32;
   localparam int unsigned DrainBits = $clog2(FailDrainCycles + 1);
 
+  // A lit link never leaves its receive valid low for 32 cycles in a row, so
+  // twice that without any word means the far end has gone dark. We fail on
+  // it long before the alignment watch would.
+  localparam int unsigned DarkLimit = 64;
+  localparam int unsigned DarkBits = $clog2(DarkLimit + 1);
+
   aln_link_state_e state_q;
   aln_link_state_e state_d;
   logic [DrainBits-1:0] drain_count_q;
@@ -82,6 +89,7 @@ module aln_lmgr_link
   logic confirm_due_q;
   logic confirm_first_q;
   logic [15:0] align_timer_q;
+  logic [DarkBits-1:0] dark_timer_q;
   logic [15:0] handshake_timer_q;
 
   // Received word
@@ -167,15 +175,22 @@ module aln_lmgr_link
   assign word_completes = training && ((heard_train_ack && peer_consistent && answers_us) ||
       (heard_confirm && from_peer_attempt && answers_us));
 
-  // Alignment watch and handshake timeout
-  assign alignment_lost = (training || state_q == LinkUp) && align_timer_q >= align_loss_cycles_i;
+  // Alignment and dark watch, handshake timeout
+  assign alignment_lost = (training || state_q == LinkUp) &&
+      (align_timer_q >= align_loss_cycles_i || 32'(dark_timer_q) >= DarkLimit);
   assign handshake_expired = training && handshake_timer_q >= handshake_timeout_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       align_timer_q     <= '0;
+      dark_timer_q      <= '0;
       handshake_timer_q <= '0;
     end else begin
+      if (word_seen_i || !(training || state_q == LinkUp)) begin
+        dark_timer_q <= '0;
+      end else if (32'(dark_timer_q) < DarkLimit) begin
+        dark_timer_q <= dark_timer_q + 1'b1;
+      end
       if (align_seen_i || !(training || state_q == LinkUp)) begin
         align_timer_q <= '0;
       end else if (align_timer_q != '1) begin
@@ -284,21 +299,26 @@ module aln_lmgr_link
     aln_ctrl_word_t word;
     aln_lm_body_t   body;
     body = '0;
-    body.step = (state_q == LinkUp) ? LmConfirm : heard_q ? LmTrainAck : LmTrain;
+    body.step = (state_q == LinkUp) ? LmConfirm : (heard_q && state_q != LinkFailed) ? LmTrainAck :
+        LmTrain;
     body.fresh = fresh;
     body.card = card_id_i;
     body.link_id = LinkIdBits'(LinkIndex);
     body.next_rcv_seq = next_rcv_seq_i;
     body.id = id_q;
-    body.echo = (state_q == LinkUp || heard_q) ? peer_id_q : '0;
+    body.echo = (state_q == LinkUp || (heard_q && state_q != LinkFailed)) ? peer_id_q : '0;
     word = '0;
     word.unit = UnitLinkMgmt;
     word.body = body;
 
     tx_o = '0;
+    // A failed link sends fresh training words at once, so the far end fails
+    // on the first of them instead of waiting for its own alignment loss.
     tx_o.mode = (state_q == LinkUp && !confirm_first_q) ? TxModeUp :
-        (state_q == LinkAlign || training || state_q == LinkUp) ? TxModeTraining : TxModeIdle;
-    tx_o.lm_pending = state_q == LinkAlign || training || (state_q == LinkUp && confirm_due_q);
+        (state_q == LinkAlign || training || state_q == LinkUp) ? TxModeTraining :
+        (state_q == LinkFailed) ? TxModeFailed : TxModeIdle;
+    tx_o.lm_pending = state_q == LinkAlign || training || state_q == LinkFailed ||
+        (state_q == LinkUp && confirm_due_q);
     tx_o.lm_word = aln_word_t'(word);
     tx_o.reset_sequence = state_q == LinkDown;
     tx_o.replay_request = replay_request;

@@ -81,6 +81,7 @@ module aln_lrx
       .flow_xoff_o            (flow_xoff),
       .lm_valid_o             (lmgr_o.lm_valid),
       .lm_word_o              (lmgr_o.lm_word),
+      .word_seen_o            (lmgr_o.word_seen),
       .align_seen_o           (lmgr_o.align_seen),
       .framing_error_o        (framing_error),
       .crc16_error_o          (crc16_error),

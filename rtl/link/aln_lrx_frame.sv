@@ -37,6 +37,7 @@ module aln_lrx_frame
     output logic                flow_xoff_o,
     output logic                lm_valid_o,
     output aln_word_t           lm_word_o,
+    output logic                word_seen_o,
     output logic                align_seen_o,
     output logic                framing_error_o,
     output logic                crc16_error_o,
@@ -241,6 +242,7 @@ module aln_lrx_frame
       flow_valid_o       <= 1'b0;
       flow_xoff_o        <= 1'b0;
       lm_valid_o         <= 1'b0;
+      word_seen_o        <= 1'b0;
       align_seen_o       <= 1'b0;
       framing_error_o    <= 1'b0;
       crc16_error_o      <= 1'b0;
@@ -258,6 +260,7 @@ module aln_lrx_frame
       flow_valid_o       <= control && crc16_ok && unit == UnitFlow;
       flow_xoff_o        <= flow.xoff;
       lm_valid_o         <= control && crc16_ok && unit == UnitLinkMgmt;
+      word_seen_o        <= word;
       align_seen_o       <= word && !in_cell_q && is_align;
       framing_error_o    <= frame_error;
       crc16_error_o      <= control && !crc16_ok;

@@ -316,7 +316,7 @@ module aln_ltx
       .replay_timeout_i   (regs_i.replay_timeout),
       .ack_latency_i      (regs_i.ack_latency),
       .reset_sequence_i   (lmgr_i.reset_sequence),
-      .live_i             (lmgr_i.mode != TxModeIdle),
+      .live_i             (lmgr_i.mode inside {TxModeTraining, TxModeUp}),
       .write_i            (spray_write && !lmgr_i.reset_sequence),
       .acked_seq_i        (ackd),
       .next_transmit_seq_i(nts),
@@ -469,7 +469,8 @@ module aln_ltx
 
   no_rescue_while_sending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lmgr_i.rescue_read |-> !busy && (lmgr_i.mode == TxModeIdle || lmgr_i.copy_hold))
+      lmgr_i.rescue_read |-> !busy &&
+      (lmgr_i.mode inside {TxModeIdle, TxModeFailed} || lmgr_i.copy_hold))
   else $error("aln_ltx: rescue read of link %0d while a cell is read", LinkIndex);
 
   no_cell_during_copy :

@@ -388,7 +388,8 @@ package aln_pkg;
   typedef enum logic [1:0] {
     TxModeIdle     = 2'd0,
     TxModeTraining = 2'd1,
-    TxModeUp       = 2'd2
+    TxModeUp       = 2'd2,
+    TxModeFailed   = 2'd3
   } aln_tx_mode_e;
 
   typedef struct packed {
@@ -456,6 +457,7 @@ package aln_pkg;
 
   // Receiver to link manager
   typedef struct packed {
+    logic          word_seen;
     logic          align_seen;
     logic          framing_error;
     logic          bad_word;
