@@ -477,10 +477,13 @@ the alignment watch (``ALIGN_LOSS``, about 320 cycles) each link counts the
 cycles since it last received any word at all, and fails when that reaches
 ``DARK_LIMIT`` = 64. A lit link never leaves its receive valid low for 32
 cycles in a row, so the rule only fires on a dark direction. A failed link
-also announces itself at once. In FAILED it sends alignment and fresh
-``LmTrain`` words, exactly as in ALIGN, and the far end fails on the first
-one, so both ends of a link that went dark in one direction are down within
-``DARK_LIMIT`` + F/2 + 23 cycles, 137 at F = 100. Before this change the far
+also announces itself at once. In FAILED it sends fresh ``LmTrain`` words,
+and the far end fails on the first one, so both ends of a link that went
+dark in one direction are down within ``DARK_LIMIT`` + F/2 + 23 cycles, 137
+at F = 100. No alignment word goes out in FAILED. A far end that has already
+failed and restarted waits in ALIGN, and an alignment word from our FAILED
+state would start its handshake, and its alignment watch, before our own
+attempt begins. Before this change the far
 end waited for its own alignment loss, or for our training words after our
 whole rescue, and a kill took about 390 cycles to be seen at both ends.
 

@@ -1191,7 +1191,7 @@ an ``LmTrainAck`` of the remembered peer attempt that echoes our id means the
 peer missed our ``LmConfirm``, and we send it again. Every other ``LmConfirm``
 in UP is ignored, and the ``fresh`` and ``next_rcv_seq`` fields of an
 ``LmConfirm`` are not used. Outside UP only alignment, link-management and idle
-words are sent, with alignment words at the usual interval.
+words are sent, with alignment words at the usual interval except in FAILED.
 
 ``DARK_LIMIT`` is 64 cycles, twice the longest gap of a lit link's receive
 valid (see `Fabric links`_). It is not a register. A link that goes dark is
@@ -1199,9 +1199,11 @@ thus seen within 66 cycles by the end that stops receiving, against about 320
 for the alignment watch, which stays for a link that carries words but has
 lost framing.
 
-In FAILED the link sends alignment and ``LmTrain`` words with ``fresh`` = 1,
-exactly as in ALIGN, from the first unit boundary after the failure. The far
-end, if still UP or retraining, fails on the first of them, so both ends of a
+In FAILED the link sends ``LmTrain`` words with ``fresh`` = 1 from the first
+unit boundary after the failure, and no alignment words, so that a far end
+that has already restarted begins its handshake on our next attempt rather
+than on these words. The far end, if still UP or retraining, fails on the
+first of them, so both ends of a
 link that went dark in one direction have failed within DARK_LIMIT + F/2 + 23
 cycles. In FAILED all received words are discarded, so a peer that answers
 with ``LmTrainAck`` completes nothing, and the bring-up that follows takes a

@@ -379,10 +379,12 @@ module aln_ltx_tx
   // Alignment on the wire
   // The interval counts every word the PCS takes, idle words included. Once
   // it is reached, the next unit boundary on the wire gets an alignment word
-  // ahead of the FIFO head, unless the head is one already.
+  // ahead of the FIFO head, unless the head is one already. A failed link
+  // sends no alignment word, so a far end that has already restarted does
+  // not take its training words as the start of a handshake.
   assign head_is_align = fifo_valid && fifo_entry.align;
-  assign insert_align = !idle_mode && align_count_q >= align_interval_i && !wire_open_q &&
-      !head_is_align;
+  assign insert_align = !idle_mode && mode_i != TxModeFailed && align_count_q >= align_interval_i &&
+      !wire_open_q && !head_is_align;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
