@@ -208,8 +208,10 @@ module link_smoke_channel
           corrupt_this_cell = 1'b0;
           corrupted_o++;
         end
-        if (!blackout_i && !drop_word) begin
-          flight.push_back('{word: word, due: cycle + Latency});
+        // A dropped word leaves an idle word in its place, because a lit
+        // wire without words for DARK_LIMIT cycles fails the link
+        if (!blackout_i) begin
+          flight.push_back('{word: drop_word ? '0 : word, due: cycle + Latency});
         end
       end
 

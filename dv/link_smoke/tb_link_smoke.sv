@@ -670,6 +670,9 @@ module tb_link_smoke;
     while (!(failures_b != 0 && state_b[0] == LinkAlign) && cycle < WatchdogCycles) begin
       @(posedge clk);
     end
+    // Training words of B's FAILED state, which carry the old attempt, can
+    // still be in its transmit pipeline
+    repeat (16) @(posedge clk);
     seen_second = 1'b0;
     while (!seen_second && cycle < WatchdogCycles) begin
       @(posedge clk);

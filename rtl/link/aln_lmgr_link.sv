@@ -86,6 +86,7 @@ module aln_lmgr_link
   train_id_t id_q;
   train_id_t peer_id_q;
   logic heard_q;
+  logic quiet_q;
   logic confirm_due_q;
   logic confirm_first_q;
   logic [15:0] align_timer_q;
@@ -313,11 +314,13 @@ module aln_lmgr_link
 
     tx_o = '0;
     // A failed link sends fresh training words at once, so the far end fails
-    // on the first of them instead of waiting for its own alignment loss.
+    // on the first of them instead of waiting for its own alignment loss. It
+    // stays quiet when a fresh word of the peer failed it, because the peer
+    // has then failed already.
     tx_o.mode = (state_q == LinkUp && !confirm_first_q) ? TxModeUp :
         (state_q == LinkAlign || training || state_q == LinkUp) ? TxModeTraining :
-        (state_q == LinkFailed) ? TxModeFailed : TxModeIdle;
-    tx_o.lm_pending = state_q == LinkAlign || training || state_q == LinkFailed ||
+        (state_q == LinkFailed && !quiet_q) ? TxModeFailed : TxModeIdle;
+    tx_o.lm_pending = state_q == LinkAlign || training || (state_q == LinkFailed && !quiet_q) ||
         (state_q == LinkUp && confirm_due_q);
     tx_o.lm_word = aln_word_t'(word);
     tx_o.reset_sequence = state_q == LinkDown;
@@ -403,7 +406,11 @@ module aln_lmgr_link
       alignment_lost_q    <= 1'b0;
       fail_cause_q        <= FailNone;
       prior_state_q       <= LinkDown;
+      quiet_q             <= 1'b0;
     end else begin
+      if (state_d == LinkFailed && state_q != LinkFailed) begin
+        quiet_q <= fail_cause inside {FailTrainingInUp, FailInconsistent} && peer.fresh;
+      end
       link_up_event_q     <= state_d == LinkUp && state_q != LinkUp;
       link_failed_event_q <= state_d == LinkFailed && state_q != LinkFailed;
       retrain_event_q     <= retrain_event;
