@@ -483,7 +483,8 @@ dark in one direction are down within ``DARK_LIMIT`` + F/2 + 23 cycles, 137
 at F = 100. No alignment word goes out in FAILED. A far end that has already
 failed and restarted waits in ALIGN, and an alignment word from our FAILED
 state would start its handshake, and its alignment watch, before our own
-attempt begins. Before this change the far
+attempt begins. A link that failed on a fresh training word of its peer
+stays quiet in FAILED, as before, since that peer is down already. Before this change the far
 end waited for its own alignment loss, or for our training words after our
 whole rescue, and a kill took about 390 cycles to be seen at both ends.
 
