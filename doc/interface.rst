@@ -1202,14 +1202,13 @@ lost framing.
 In FAILED the link sends ``LmTrain`` words with ``fresh`` = 1 from the first
 unit boundary after the failure, and no alignment words, so that a far end
 that has already restarted begins its handshake on our next attempt rather
-than on these words. A link that failed on a training word with ``fresh`` = 1
-sends idle words in FAILED instead, because its far end has failed already.
-The far end, if still UP or retraining, fails on the first of them, so both
-ends of a
-link that went dark in one direction have failed within DARK_LIMIT + F/2 + 23
-cycles. In FAILED all received words are discarded, so a peer that answers
-with ``LmTrainAck`` completes nothing, and the bring-up that follows takes a
-new training id as usual.
+than on these words. The far end, if still UP or retraining, fails on the
+first of them, so both ends of a link that went dark in one direction have
+failed within DARK_LIMIT + F/2 + 23 cycles. A link that failed on a training
+word with ``fresh`` = 1 sends idle words in FAILED instead, because its far
+end has failed already. In FAILED all received words are discarded, so a
+peer that answers with ``LmTrainAck`` completes nothing, and the bring-up
+that follows takes a new training id as usual.
 
 A bring-up from DOWN is fresh. In DOWN the link sets NTS = 0, ACKD_SEQ = 4095,
 NRS = 0 and NAK_SCHEDULED = 0 and empties its ring, and its training words
