@@ -1074,6 +1074,13 @@ at once, the error on a rescued cell's new path became a term, and the
 probation rule of RB-15 was derived in the budget. The changed plan was
 reviewed on paper against the requirements and the plan only, and nothing was
 run for the review. The test or run column names what was run afterwards.
+Two details of the FAILED state were changed after the review, from the
+runs, and have not been reviewed on paper: a failed link sends no alignment
+words, and a link that a fresh word of its peer failed sends idle words as
+before. With training words in every FAILED state, ``sim_link_err_burst_2203``
+lost its expected retrain, because the fabric end then lost alignment four
+times in the burst and never stayed up for a hold limit. With the quiet
+state the four error-burst runs give the same figures as before the change.
 
 .. list-table::
    :header-rows: 1

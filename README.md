@@ -235,18 +235,18 @@ probation.
 | Both directions, 95% load, all peers | no loss, no duplicate | 2,084 of 2,084 packets, 100.0% both ways, no Nak on a clean link | `sim_both_95` |
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
 | Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies) | `make sim-target` |
-| Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 947 cycles | `make sim-target-kill` |
+| Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 573 cycles (947 before the dark-link rule); read at 43d2535, whose only difference from the RTL of this commit is the quiet FAILED state of a link failed by a fresh peer word, which this run does not have | `make sim-target-kill` |
 | Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit | `make sim-sweep-target` |
 | Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | not met on the RTL before the hold limit: worst 1,388 cycles (seed 9407), the other seven 580 to 1,215; goodput 100.000% on every seed; not run since | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
 | 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_BYTES` within the release bound | 5, 3 and 3 cells lost, all their packets declared lost, `POOL_HELD` 0 from 10,693, 15,626 and 15,430 cycles after the last loss, the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
-| Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | longest wait 500 to 1,077 cycles (kill both ways 885, in 874, out 518, in a replay 1,077, return 1,015, flap 500, XOFF hold 593) | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
-| Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 325 cycles after the last alignment word (`ALIGN_LOSS` 320), suppression one cycle later, error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
+| Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | with the dark-link rule: kill both ways 458 cycles (885 before), in 484 (874), out 498 (518), in a replay 625 (1,077), return 583 (1,015); kill in read at 50b5859, the others at ff3e411, before the FAILED state lost its alignment words. Flap (500) and XOFF hold (593) were not run again | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
+| Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression one cycle later (not run again), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 693 cycles | `sim_link_kill_series` |
 | The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 487 to 1,071 cycles (worst kill-13) | `make sim-sweep-kill` |
-| Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 781 cycles on seed 2108, 894, 1,175 and 1,126 on seeds 2203, 2204 and 2206, no loss or duplicate | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
+| Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 781 cycles on seed 2108, 894, 1,175 and 1,126 on seeds 2203, 2204 and 2206, no loss or duplicate, the same at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
 | The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,231 cycles (worst burst-08) | `make sim-sweep-burst` |
-| Murphi message model (three parts) | finish within 5 minutes, no error | 3,249,125 states, 168 s, no error | `make model` |
+| Murphi message model (three parts) | finish within 5 minutes, no error | not met with the training words in FAILED: stopped at a 900 s limit after 3.59 million states without an error, one thread on a loaded machine; before them 3,249,125 states, 168 s, no error | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 | Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 14 releases, all lost bytes back, share exact, 185 reports of which 45 lost, 42 repeated and 22 late | `csched_audit_reports` |
 
@@ -297,7 +297,7 @@ one netlist:
 | `aln_seg` | flat | b3ea1cc | +832 ps | 0 | 70,311 | 10,140 |
 | `aln_lrx` | flat | 9498458 | +193 ps | 0 | 51,433 | 7,754 |
 | `aln_ltx` | flat | e51b625 | +63 ps | 0 | 41,096 | 5,525 |
-| `aln_lmgr` | flat | d5d8e53 | +165 ps | 0 | 102,812 | 13,862 |
+| `aln_lmgr` | flat | ff3e411 | +148 ps | 0 | 103,746 | 14,042 |
 | `aln_spray` | flat | f366f10 | +297 ps | 0 | 244,130 | 33,566 |
 | `aln_csched` | flat | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
 | `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
@@ -308,6 +308,12 @@ one netlist:
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
 | `aln_rob_merge` (alone) | flat | 029262e | +297 ps | 0 | 211,099 | 26,527 |
 | `aln_top_reduced` | flat | f366f10 | +43 ps | 0 | 1,862,188 | 235,189 |
+
+The link manager meets with the dark-link timers at ff3e411, before the
+quiet FAILED state (one flop and one term of the transmit mode). The link
+transmitter and receiver were not synthesized again after their one-term
+changes for the dark-link rule (the mode that suppresses alignment words in
+FAILED, and the registered word strobe toward the manager).
 
 The link transmitter and manager meet since their events, detail words and
 counter pulses leave through registers (one cycle later at the registers,
@@ -588,13 +594,19 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   a link that has sent XON gets new cells a round trip later
   (`rob_small_cells`, one seed).
 - **Recovery budget.** The specification's recovery budget (Fabric and test
-  conditions) sums to 1,152 cycles for a kill and 1,264 for an error burst,
-  11 below the target, and it does not cover four cases: the merge with more
-  than two links holding two cells, the release of packets that became ready
-  while a held one waited, a rescued cell corrupted on its new path, and an
-  FE sending into a dark link until its alignment loss. The probation rule
-  (a held cell retrains a link within one window after a failure) was added
-  after the paper review of the budget and has not been reviewed.
+  conditions) now gives a bound for the dark link (`DARK_LIMIT` and training
+  words in FAILED, so both ends of a killed link are down within 137 cycles)
+  and counts an error on a rescued cell's new path (165 cycles). It sums to
+  1,065 cycles for our cell after a kill, 1,191 for the FE's cell and 1,429
+  for an error burst, so the burst column is 154 cycles over the target on
+  paper, and the FE's cells in a burst reach 1,355. None of the columns is
+  closed, because two terms need rules of the reorder unit that are not
+  built: the merge has no per-cell bound while more than two links hold two
+  cells, and nothing releases held packets ahead of those that became ready
+  meanwhile (about 1,332 cycles for the FE's kill column with 9,216-byte
+  packets). A probation retrain on a clean link costs the far end's cells in
+  flight about 890 cycles. The design review (Review of the recovery terms)
+  gives the cases.
 - **Error-burst recovery.** The four error-burst runs and the 16 seeds of
   `make sim-sweep-burst` meet the 1,275-cycle target with the hold limit and
   copies, but the worst seed (burst-08, 1,231 cycles) leaves only 44, and
