@@ -243,9 +243,9 @@ probation.
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | with the dark-link rule: kill both ways 458 cycles (885 before), in 484 (874), out 498 (518), in a replay 625 (1,077), return 583 (1,015); kill in read at 50b5859, the others at ff3e411, before the FAILED state lost its alignment words. Flap (500) and XOFF hold (593) were not run again | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression 70 cycles after the last word (`sim_irq_damping` at 50b5859), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
-| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 487 to 1,071 cycles (worst kill-13) | `make sim-sweep-kill` |
+| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 386 to 718 cycles (worst kill-10) at 50b5859, through the sweep's seed list and arguments; 487 to 1,071 (worst kill-13) before the dark-link rule | `make sim-sweep-kill` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 781 cycles on seed 2108, 894, 1,175 and 1,126 on seeds 2203, 2204 and 2206, no loss or duplicate, the same at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
-| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,231 cycles (worst burst-08) | `make sim-sweep-burst` |
+| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,143 cycles (worst burst-05) at 50b5859, through the sweep's seed list and arguments; 733 to 1,231 (worst burst-08) before the dark-link rule | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | not met with the training words in FAILED: stopped at a 900 s limit after 3.59 million states without an error, one thread on a loaded machine; before them 3,249,125 states, 168 s, no error | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 | Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 14 releases, all lost bytes back, share exact, 185 reports of which 45 lost, 42 repeated and 22 late | `csched_audit_reports` |
@@ -609,8 +609,7 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   gives the cases.
 - **Error-burst recovery.** The four error-burst runs and the 16 seeds of
   `make sim-sweep-burst` meet the 1,275-cycle target with the hold limit and
-  copies, but the worst seed (burst-08, 1,231 cycles) leaves only 44, and
-  the stage printout of the
+  copies, the worst seed at 1,143 cycles (burst-05), and the stage printout of the
   harness (`dv/sim/FAILURES.md`) shows a held packet waiting 400 to 800
   cycles for its release while the egress stream carries a beat every
   cycle, a wait that the budget does not bound.
