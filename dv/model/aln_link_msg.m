@@ -63,6 +63,7 @@ type
     peer_tid: tid_t;
     acked: boolean;
     confirm_due: boolean;
+    quiet: boolean;
   end;
 
   -- wgid is NEXT_TRANSMIT_SEQ with one extra ghost bit
@@ -517,6 +518,7 @@ procedure training_word(e: end_t; u: unit_t);
 begin
   if !check_peer(e, u) then
     lmgr[e].st := FAILED;
+    lmgr[e].quiet := u.fresh;
     return;
   endif;
   lmgr[e].heard := true;
@@ -553,6 +555,7 @@ begin
       lmgr[e].confirm_due := true;
     elsif u.fresh then
       lmgr[e].st := FAILED;
+      lmgr[e].quiet := true;
     else
       enter_retrain(e);
       training_word(e, u);
@@ -647,8 +650,10 @@ ruleset e: end_t do
 
   -- A failed end announces itself with fresh training words until its rescue
   -- is over, so the peer fails without waiting for its own alignment loss.
+  -- An end that a fresh peer word failed stays quiet, or the two ends would
+  -- keep failing each other.
   rule "failed link sends a fresh training word"
-    part = PART_FAILURE & lmgr[e].st = FAILED & room(e)
+    part = PART_FAILURE & lmgr[e].st = FAILED & !lmgr[e].quiet & room(e)
     & (!OneLmInFlight | !lm_in_flight(e))
   ==>
   begin
@@ -670,6 +675,7 @@ ruleset e: end_t do
   begin
     faults := faults - 1;
     lmgr[e].st := FAILED;
+    lmgr[e].quiet := false;
   end;
 
   rule "error counter starts a retrain"
@@ -700,6 +706,7 @@ ruleset e: end_t do
       undefine tx;
     endif;
     lmgr[e].st := DOWN;
+    undefine lmgr[e].quiet;
   end;
 
   rule "end is reset"
@@ -709,6 +716,7 @@ ruleset e: end_t do
   begin
     faults := faults - 1;
     lmgr[e].st := DOWN;
+    undefine lmgr[e].quiet;
     lmgr[e].in_reset := true;
     lmgr[e].tid := 0;
     lmgr[e].heard := false;
