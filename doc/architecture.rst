@@ -866,6 +866,25 @@ decided on, and every accepted insert, release, timeout, skip and renew moves
 the version on, so a cell that arrives between the probe and the timeout
 always wins.
 
+The version has 6 bits, so it only shows that a word is unchanged while fewer
+than 64 changes can have happened. A request that waits in the owner queue
+could outlast that, because it waits while all four drop slots are taken, and
+drop jobs wait behind a release that reassembly holds. We therefore stamp every
+request as it enters the owner queue. One that has waited 16 cycles is
+dispatched marked expired, takes no drop slot and leaves no drop job, and its
+bank changes nothing. A request that has not expired reaches its own B1 at
+most 15 + 7 cycles after the B1 it was decided at, and a word changes at most
+twice a cycle (a renew and an operation), so at most 44 changes lie between. The owner stage handles
+an expired request like one that met a newer version. A timeout is resolved
+without a loss, and the sweep probes the context again on its next visit. A
+skip is decided again at once if the tail is still at E.
+
+For example, with reassembly holding a long release and four drop jobs queued,
+a timeout for context C that waits while C accepts 64 single cells would see
+C's version back at the value it was decided on, and would drop the packet that
+those cells completed. With the stamp, it expires after 16 cycles and C keeps
+its packet. ``rob_owner_wrap`` runs this case.
+
 When no later packet start is present, the timeout moves E to one past the
 highest present cell, and E can then land inside the lost packet, whose last
 cells are only late. Say E = 100, cells 100 (SOP) and 101 are present, 102 is

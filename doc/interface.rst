@@ -2371,7 +2371,8 @@ and a report path without errors. Every report lost on the way or dropped in
 the audit's queue adds up to P, a report replayed after a Nak or queued
 behind other sources' VOQ-state cells can take longer than F + 100 cycles,
 and a context kept from emptying by egress backpressure releases nothing
-until it empties.
+until it empties. A timeout abandoned while four drops are under way comes
+one sweep (512 cycles) later.
 
 Credit invariant
 ~~~~~~~~~~~~~~~~
@@ -2443,7 +2444,11 @@ packet sits at E, and it restarts whenever a cell is accepted into the context.
 The timeout fires no earlier than ``REORDER_TIMEOUT`` cycles after the last
 accepted cell. A sweep visits the contexts one a cycle, so it normally fires
 within 512 cycles after that, and contexts that expire together are handled
-one after another. On a timeout E moves to the first present SOP cell after
+one after another. Reorder drops the cells of at most four timeouts and skips
+at a time. A timeout or skip that cannot start its drop within 16 cycles of
+being decided is abandoned, because the context may have changed since. The
+context is then judged again, at the sweep's next visit for a timeout and at
+once for a skip. On a timeout E moves to the first present SOP cell after
 E, or to one past the highest present sequence if there is none. The present
 cells between the old and the new E are dropped, their bytes are released from
 the pool, and ``TIMEOUTS`` and ``PACKETS_LOST`` are counted. A cell of that

@@ -218,7 +218,8 @@ module fv_rob
                 to: owner_q.to,
                 version: owner_q.version,
                 generation: '0,
-                flag: owner_q.flag
+                flag: owner_q.flag,
+                expired: 1'b0
             };
           end
         end
@@ -234,7 +235,8 @@ module fv_rob
                 to: update_q.receive_point + aln_ctx_seq_t'(update_q.cells),
                 version: '0,
                 generation: update_q.generation,
-                flag: 1'b0
+                flag: 1'b0,
+                expired: 1'b0
             };
           end
         end
@@ -248,7 +250,8 @@ module fv_rob
               to: '0,
               version: '0,
               generation: '0,
-              flag: 1'b0
+              flag: 1'b0,
+              expired: 1'b0
           };
         end
         default: ;

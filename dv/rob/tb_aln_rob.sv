@@ -608,6 +608,7 @@ module tb_aln_rob;
   int unsigned min_free = BufCells;
   logic ready_forced = 1'b0;
   logic ready_value = 1'b1;
+  logic timeouts_strict = 1'b0;
 
   // Sends the next item of a context onto a random link, if its window allows.
   // After a loss the rest of that packet and one more go out, then the
@@ -1040,7 +1041,13 @@ module tb_aln_rob;
         counted_uncorrectable += int'(events.ecc_uncorrectable[lane]);
         counted_corrected += int'(events.ecc_corrected[lane]);
       end
-      if (events.timeout) counted_timeout++;
+      if (events.timeout) begin
+        counted_timeout++;
+        // The E report of a timeout comes before its event
+        if (timeouts_strict && counted_timeout > expected_timeout)
+          fail($sformatf("context %0d: timeout where the reference released or waited",
+                         int'(events.timeout_ctx)));
+      end
       if (events.packet_lost) counted_lost++;
       if (events.tail_discard) counted_discard++;
       if (events.session_reset) counted_flush++;
@@ -2137,6 +2144,103 @@ module tb_aln_rob;
     @(posedge clk);
   endtask
 
+  // Owner request outlasting its version
+  // Reassembly holds a long release, so the drop jobs of four timeouts fill
+  // every drop slot. A fifth context then times out with its packet at E short
+  // of one cell, and that cell and 63 single-cell packets arrive one at a time,
+  // 64 changes of its word that bring the 6-bit version back to the value the
+  // timeout was decided on. The packet at E is whole by then and must leave.
+  localparam int unsigned WrapBlockers = 4;
+  localparam int unsigned WrapFollowers = 63;
+  localparam int unsigned WrapGap = 8;
+  int wrap_bank = -1;
+  int unsigned wrap_wait_cycles = 0;
+
+  always @(posedge clk) begin
+    if (wrap_bank >= 0 && u_dut.u_control.owner_valid[wrap_bank] &&
+        u_dut.u_control.drops_q == 3'(WrapBlockers))
+      wrap_wait_cycles++;
+  end
+
+  task automatic owner_wrap_test();
+    int holder = (2 * NumClasses + 1) % NumContexts;
+    int victim = (6 * NumClasses + 4) % NumContexts;
+    int blockers[$];
+    Packet held;
+    Packet short_packet;
+    Cell followers[$];
+    int timeouts_before;
+    int unsigned start;
+    for (int card = 0; card < NumCards; card++) begin
+      open_session(card, aln_session_t'(1 + random_below(15)));
+    end
+    session_open <= '0;
+    wait_flushes(6000);
+    timeout_cycles = 700;
+    regs.reorder_timeout = 24'(timeout_cycles);
+    for (int index = 0; index < WrapBlockers; index++) begin
+      blockers.push_back(((10 + index) * NumClasses + index) % NumContexts);
+    end
+    timeouts_strict = 1'b1;
+    use_contexts(holder, 1);
+    foreach (blockers[index]) active.push_back(blockers[index]);
+    active.push_back(victim);
+
+    // Release held in reassembly
+    ready_forced = 1'b1;
+    ready_value = 1'b0;
+    take_packet(holder, 30 * MaxPayloadBytes, held);
+    foreach (held.cells[index]) push_cell(held.cells[index], index % NumLinks);
+    repeat (200) @(posedge clk);
+
+    // Four timeouts, each leaving a drop job behind the release
+    timeouts_before = expected_timeout;
+    foreach (blockers[index]) begin
+      Packet lost;
+      take_packet(blockers[index], 3 * MaxPayloadBytes, lost);
+      contexts[blockers[index]].paused = 1'b1;
+      push_cell(lost.cells[1], 2 * index);
+      push_cell(lost.cells[2], 2 * index + 1);
+    end
+    start = cycle;
+    while (expected_timeout < timeouts_before + WrapBlockers) begin
+      @(posedge clk);
+      if (cycle > start + 2 * timeout_cycles + 4 * SweepPeriod)
+        fail("the blocking contexts did not time out");
+    end
+
+    // Victim times out and waits for a drop slot
+    take_packet(victim, 3 * MaxPayloadBytes, short_packet);
+    for (int count = 0; count < WrapFollowers; count++) begin
+      Packet single;
+      take_packet(victim, 64, single);
+      followers.push_back(single.cells[0]);
+    end
+    wrap_bank = int'(aln_rob_pkg::bank_of(aln_ctx_index_t'(victim)));
+    push_cell(short_packet.cells[0], 0);
+    push_cell(short_packet.cells[2], 1);
+    repeat (timeout_cycles + 2 * SweepPeriod + 100) @(posedge clk);
+    if (wrap_wait_cycles == 0) fail("no owner request waited with every drop slot taken");
+
+    // The missing cell and the followers, one change of the word each
+    push_cell(short_packet.cells[1], 2);
+    repeat (WrapGap) @(posedge clk);
+    foreach (followers[index]) begin
+      push_cell(followers[index], (index + 3) % NumLinks);
+      repeat (WrapGap) @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+    wrap_bank = -1;
+    ready_forced = 1'b0;
+    wait_idle(60000);
+    check_counts("owner request through a version wrap");
+    $display("rob_owner_wrap: owner request of context %0d waited %0d cycles with %0d drop slots taken",
+             victim, wrap_wait_cycles, WrapBlockers);
+    $display("PASS rob_owner_wrap");
+    $finish;
+    @(posedge clk);
+  endtask
+
   // Merge rate
   // Short packets of many contexts keep the dispatcher busy with release
   // updates, so the picks meet bank blocks, while the fed links hold two or
@@ -2320,6 +2424,11 @@ module tb_aln_rob;
     if ($test$plusargs("merge_rate")) begin
       test_name = "rob_merge_rate";
       merge_rate_test();
+    end
+
+    if ($test$plusargs("owner_wrap")) begin
+      test_name = "rob_owner_wrap";
+      owner_wrap_test();
     end
 
     if ($test$plusargs("full_buffer")) begin

@@ -56,6 +56,13 @@ TESTS += rob_full_buffer
 test-rob_full_buffer: $(BUILD)/rob_reorder/Vtb_aln_rob
 	$(BUILD)/rob_reorder/Vtb_aln_rob +full_buffer
 
+# A timeout waits for a drop slot while its context's word changes 64 times
+TESTS += rob_owner_wrap
+
+.PHONY: test-rob_owner_wrap
+test-rob_owner_wrap: $(BUILD)/rob_reorder/Vtb_aln_rob
+	$(BUILD)/rob_reorder/Vtb_aln_rob +owner_wrap
+
 # Data cells taken a cycle against heads offered, under bank blocks and with
 # two or more links urgent
 TESTS += rob_merge_rate

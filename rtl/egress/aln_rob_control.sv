@@ -3,8 +3,10 @@
 // three cycles ahead so that the merge keeps off that bank in the matching
 // cycle.
 // No bank gets operations in two consecutive cycles, so inserts always find
-// their bank free at least every other cycle. A session open changes the
-// admission check in the next cycle and the source's generation one cycle later.
+// their bank free at least every other cycle. A timeout or skip that has waited
+// OwnerWaitLimit cycles goes out marked expired, without a drop slot, and its
+// bank lets it change nothing. A session open changes the admission check in
+// the next cycle and the source's generation one cycle later.
 module aln_rob_control
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -51,16 +53,45 @@ module aln_rob_control
   localparam int unsigned DropSlots = 4;
   localparam int unsigned DropCountBits = $clog2(DropSlots + 1);
 
+  // A request pushed in cycle t that leaves in cycle t + w reaches B1 in
+  // t + w + 4, seven cycles after the B1 it was decided at. A word changes at
+  // most twice a cycle (a renew and an operation), so w < 16 keeps the 6-bit
+  // version from coming round again.
+  localparam int unsigned OwnerWaitLimit = 16;
+
+  // An expired head is granted within 16 cycles whatever the drop slots do, so
+  // the last of eight requests in a queue leaves by age 16 + 8 x 16 = 144. The
+  // stamps only alias at 256.
+  localparam int unsigned OwnerStampBits = 8;
+
+  typedef logic [OwnerStampBits-1:0] owner_stamp_t;
+
+  typedef struct packed {
+    owner_stamp_t  stamp;
+    rob_owner_op_t op;
+  } owner_entry_t;
+
+  owner_stamp_t now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
   // Owner requests
   logic [RowBanks-1:0] owner_valid;
-  rob_owner_op_t [RowBanks-1:0] owner_head;
+  owner_entry_t [RowBanks-1:0] owner_head;
+  logic [RowBanks-1:0] owner_expired;
   logic [RowBanks-1:0] owner_pop;
 
   for (genvar bank = 0; bank < RowBanks; bank++) begin : g_owner
     logic [$clog2(OwnerQueueDepth+1)-1:0] unused_count;
 
     aln_fifo #(
-        .data_t(rob_owner_op_t),
+        .data_t(owner_entry_t),
         .Depth (OwnerQueueDepth)
     ) u_owner_queue (
         .clk_i      (clk_i),
@@ -68,12 +99,15 @@ module aln_rob_control
         .flush_i    (1'b0),
         .in_valid_i (owner_op_valid_i[bank]),
         .in_ready_o (owner_room_o[bank]),
-        .in_data_i  (owner_op_i[bank]),
+        .in_data_i  ('{stamp: now_q, op: owner_op_i[bank]}),
         .out_valid_o(owner_valid[bank]),
         .out_ready_i(owner_pop[bank]),
         .out_data_o (owner_head[bank]),
         .count_o    (unused_count)
     );
+
+    assign owner_expired[bank] = owner_stamp_t'(now_q - owner_head[bank].stamp) >=
+        owner_stamp_t'(OwnerWaitLimit);
   end
 
   // Release updates
@@ -98,9 +132,10 @@ module aln_rob_control
       .count_o    (unused_update_count)
   );
 
-  // Drop slots are reserved when a timeout or skip is dispatched
+  // Drop slots are reserved when a live timeout or skip is dispatched
   logic [DropCountBits-1:0] drops_q;
   logic drop_room;
+  logic drop_reserve;
 
   assign drop_room = drops_q < DropCountBits'(DropSlots);
 
@@ -111,6 +146,9 @@ module aln_rob_control
   logic owner_any;
   logic [RowBanks-1:0] owner_grant;
   logic [RowBankBits-1:0] owner_index;
+  logic [RowBanks-1:0] owner_eligible;
+  rob_owner_op_t owner_op;
+  logic owner_late;
   rob_op_t chosen;
 
   always_comb begin
@@ -118,12 +156,17 @@ module aln_rob_control
     bank_allowed[last_bank_q] = !last_valid_q;
   end
 
+  // An expired request needs no drop slot, so it never waits for one
+  assign owner_eligible = owner_valid & bank_allowed & (drop_room ? '1 : owner_expired);
+  assign owner_op = owner_head[owner_index].op;
+  assign owner_late = owner_expired[owner_index];
+
   aln_rr_arb #(
       .NumReq(RowBanks)
   ) u_owner_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (owner_valid & bank_allowed),
+      .req_i        (owner_eligible),
       .advance_i    (owner_pop != '0),
       .grant_valid_o(owner_any),
       .grant_o      (owner_grant),
@@ -136,18 +179,19 @@ module aln_rob_control
     update_pop = 1'b0;
     probe_ready_o = 1'b0;
     if (enable_i) begin
-      if (owner_any && drop_room) begin
+      if (owner_any) begin
         owner_pop = owner_grant;
         chosen = '{
             valid: 1'b1,
-            kind: owner_head[owner_index].kind,
+            kind: owner_op.kind,
             bank: owner_index,
-            entry: owner_head[owner_index].entry,
-            from : owner_head[owner_index].from,
-            to: owner_head[owner_index].to,
-            version: owner_head[owner_index].version,
+            entry: owner_op.entry,
+            from : owner_op.from,
+            to: owner_op.to,
+            version: owner_op.version,
             generation: '0,
-            flag: owner_head[owner_index].flag
+            flag: owner_op.flag,
+            expired: owner_late
         };
       end else if (update_valid && bank_allowed[update_head.bank]) begin
         update_pop = 1'b1;
@@ -160,7 +204,8 @@ module aln_rob_control
             to: update_head.to,
             version: '0,
             generation: update_head.generation,
-            flag: 1'b0
+            flag: 1'b0,
+            expired: 1'b0
         };
       end else if (probe_valid_i && bank_allowed[probe_bank_i]) begin
         probe_ready_o = 1'b1;
@@ -173,11 +218,14 @@ module aln_rob_control
             to: '0,
             version: '0,
             generation: '0,
-            flag: 1'b0
+            flag: 1'b0,
+            expired: 1'b0
         };
       end
     end
   end
+
+  assign drop_reserve = owner_pop != '0 && !owner_late;
 
   always_comb begin
     bank_block_o = '0;
@@ -201,7 +249,7 @@ module aln_rob_control
       chosen_q     <= chosen;
       chosen_qq    <= chosen_q;
       op_o         <= chosen_qq;
-      drops_q      <= drops_q + DropCountBits'(owner_pop != '0) - DropCountBits'(drop_done_i);
+      drops_q      <= drops_q + DropCountBits'(drop_reserve) - DropCountBits'(drop_done_i);
       last_valid_q <= chosen.valid;
       last_bank_q  <= chosen.bank;
     end

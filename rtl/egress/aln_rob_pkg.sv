@@ -71,7 +71,9 @@ package aln_rob_pkg;
   // Operation from the dispatcher. Release, timeout and skip clear the slots
   // from one receive point up to the next and move E there. A release names
   // the generation it was made in, a timeout or skip the version of the word.
-  // The flag is the discard flag that a timeout or skip leaves behind.
+  // The flag is the discard flag that a timeout or skip leaves behind. An
+  // expired timeout or skip waited too long to trust its version and changes
+  // nothing.
   typedef struct packed {
     logic               valid;
     rob_op_e            kind;
@@ -82,6 +84,7 @@ package aln_rob_pkg;
     rob_version_t       version;
     rob_generation_t    generation;
     logic               flag;
+    logic               expired;
   } rob_op_t;
 
   // Data cell on a merge lane

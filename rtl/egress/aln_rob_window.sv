@@ -242,7 +242,7 @@ module aln_rob_window
         if (b1_kind_q == OpRelease) begin
           applied = b1_op_q.generation == state.generation;
         end else begin
-          applied = b1_op_q.version == state.version;
+          applied = !b1_op_q.expired && b1_op_q.version == state.version;
         end
         if (applied) begin
           write = 1'b1;
@@ -410,7 +410,7 @@ module aln_rob_window
       b2_info_q <= b1_info;
       b3_info_q <= b2_info_q;
       b4_info_q <= b3_info_q;
-      drop_valid_o <= b1_kind_q == OpTimeout || b1_kind_q == OpSkip;
+      drop_valid_o <= (b1_kind_q == OpTimeout || b1_kind_q == OpSkip) && !b1_op_q.expired;
       drop_o <= '{bank: Bank, entry: b1_entry_q, slots: dropped, generation: state.generation};
     end
   end
