@@ -874,8 +874,8 @@ request as it enters the owner queue. One that has waited 16 cycles is
 dispatched marked expired, takes no drop slot and leaves no drop job, and its
 bank changes nothing. A request that has not expired reaches its own B1 at
 most 15 + 7 cycles after the B1 it was decided at, and a word changes at most
-twice a cycle (a renew and an operation), so at most 44 changes lie between. The owner stage handles
-an expired request like one that met a newer version. A timeout is resolved
+twice a cycle (a renew and an operation), so at most 44 changes lie between.
+The owner stage handles an expired request like one that met a newer version. A timeout is resolved
 without a loss, and the sweep probes the context again on its next visit. A
 skip is decided again at once if the tail is still at E.
 
