@@ -230,7 +230,8 @@ probation.
 | Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit | `make sim-sweep-target` |
 | Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | not met on the RTL before the hold limit: worst 1,388 cycles (seed 9407), the other seven 580 to 1,215; goodput 100.000% on every seed; not run since | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
-| 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_BYTES` within the release bound | 5, 3 and 3 cells lost, all their packets declared lost, `POOL_HELD` 0 from 10,693, 15,626 and 15,430 cycles after the last loss, the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
+| 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_BYTES` within the release bound | 5, 3 and 3 cells lost, all their packets declared lost, `POOL_HELD` 0 from 11,718, 16,360 and 15,416 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles after a context's last accepted cell), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted; at 2341431, the third at b787e83. The arguments of `sim_loss_95` on seeds 4111, 4131 and 4141 (run by hand, no make target; 4121 lost no cell) pass with 4, 2 and 2 cells lost and `POOL_HELD` 0 from 11,708, 10,260 and 28,808 cycles after the last loss. The worst is seed 4141, whose loss at cycle 14,202 was released only at 43,010, after the traffic ended, because its context never emptied before (review finding PA-3) | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
+| 1e-4 of the data cells toward us lost in the fabric for 100,000 cycles at 95% both ways, then idle | the same | 10 cells lost, 10 packets declared lost and no other, no duplicate, `POOL_HELD` 0 from cycle 112,642, 26,284 cycles after the last loss (bound 27,024 after a context's last accepted cell), seed 4201, at 2341431 and at ced41ad alike | `make sim-loss-long` |
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | longest wait 500 to 1,077 cycles (kill both ways 885, in 874, out 518, in a replay 1,077, return 1,015, flap 500, XOFF hold 593) | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 325 cycles after the last alignment word (`ALIGN_LOSS` 320), suppression one cycle later, error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 693 cycles | `sim_link_kill_series` |
@@ -239,7 +240,8 @@ probation.
 | The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,231 cycles (worst burst-08) | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 3,249,125 states, 168 s, no error | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
-| Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 14 releases, all lost bytes back, share exact, 185 reports of which 45 lost, 42 repeated and 22 late | `csched_audit_reports` |
+| Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, at 2341431 | `csched_audit_reports` |
+| Pool-byte audit, eight contexts report their losses while window answers of another source arrive in every free cycle (unit) | every lost byte released once | 8 releases beside 848 window answers, at 2341431 | `csched_audit_answer_load` |
 
 The packet-size sweep offers packets of one size from every peer toward us
 and from us toward every peer at 95% of the lesser of 800 Gb/s and one packet
@@ -292,9 +294,9 @@ one netlist:
 | `aln_spray` | flat | f366f10 | +297 ps | 0 | 244,130 | 33,566 |
 | `aln_csched` | flat | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
 | `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
-| `aln_csched_audit` (alone) | flat | 04de9b2 | +431 ps | 0 | 7,460 | 1,190 |
+| `aln_csched_audit` (alone) | flat | 2341431 | +465 ps | 0 | 17,287 | 2,562 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
-| `aln_rob_seen` (alone) | flat | 06ec7de | +176 ps | 0 | 789,648 | 76,754 |
+| `aln_rob_seen` (alone) | flat | db9ca40 | +1,019 ps | 0 | 16,837 | 2,393 |
 | `aln_rob` | hierarchical | 6aae4fc | +104 ps | 0 | 982,749 | 113,040 |
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
 | `aln_rob_merge` (alone) | flat | 029262e | +297 ps | 0 | 211,099 | 26,527 |
@@ -315,6 +317,15 @@ it judges, and the buffer registers its read data before the decode and its
 slot pointer before the context banks. The merge alone was not run at HEAD.
 Its synthesized logic is that of 029262e, the commit of its row, because only
 assertions were added to it since.
+The seen counts of the pool-byte audit (`aln_rob_seen`) took 789,648 cells
+in flops at 06ec7de. In six RAMs of 512 rows they take 16,837 cells and meet
+alone by 1,019 ps at db9ca40 (`syn/run.sh` with the module named as its
+unit, flat, 6 GB of memory allowed), with the worst path from the source
+generations into the update register. The whole reorder unit was not
+synthesized with them. The audit alone grew from 7,460 to 17,287 cells with
+the E RAM, the stored starts and the answer queue, and meets by 465 ps at
+2341431. At db9ca40 it missed by 193 ps, while the E of S2's own cycle was
+still forwarded at S2.
 The buffer alone meets by 304 ps at a7393b8, whose RTL is that of 6aae4fc
 (it missed by 72 ps before, on its SECDED flags and the second lane's
 allocation). `aln_csched` and `aln_spray` were not run
@@ -469,10 +480,10 @@ is drawn by `dv/mutants/draw.py` with a fixed seed and committed before any
 run, and `dv/mutants/survivors.txt` gives each survivor with its reason. Each
 row names the commit its line refers to, and the runner follows the line
 through later changes. A row whose text has left the RTL leaves the table with
-a note (three rows so far). A stale row, a mutant that does not build, a
+a note (eight rows so far). A stale row, a mutant that does not build, a
 time-out or a unit whose unmutated tests fail makes the target fail.
 
-The table holds 60 rows over 13 units (the pool-byte audit adds audit,
+The table holds 59 rows over 13 units (the pool-byte audit adds audit,
 report and seen), and `make mutants-ci` runs every row in CI: the listed
 survivors are proved equivalent with eqy (`dv/mutants/eqy`), and every other
 row must be killed by its unit's tests. `dv/mutants/README.rst` describes the
@@ -547,24 +558,24 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   the credit scheduler drops 6 and 4 VOQ-state cells at its input. At
   257 bytes the target itself is above what the streams carry.
 - **Pool-byte audit limits** (`sim_loss_95`, `sim_loss_reports`,
-  `sim_loss_restart`). The audit releases the bytes of a lost data cell
-  only at a moment when its context holds no cell, so a context that never
-  empties keeps them until it does, and a context that met an uncorrectable
-  reorder-buffer error releases nothing more until its next session. The
-  top-level loss runs cover 30,000 cycles of losses on one seed each. The
-  reorder unit's seen counts (`aln_rob_seen`) sit in flops with three
-  dynamically indexed writes a cycle, which map to about 790,000 cells,
-  nearly as many as the rest of the reorder unit, although they meet
-  425 MHz alone (synthesis table, of the code before the lanes' pair of
-  one context was added). They must move to RAMs (one
-  table per accept lane and one for releases, each with a copy for the
-  answers, and the answers delayed by three cycles so that every cell
-  accepted before E moved is counted) before the unit is synthesized whole.
-  Of the findings on the changed audit (design review, pool-byte audit
-  changes), PA-1 (a late rescued cell after an aged start at the smallest
-  legal reorder timeout), PA-3, PA-4, PA-5, PA-7, PA-8 and PA-10 are open,
-  and PA-2 is fixed only inside the scheduler, since queries and answers
-  carry no generation between the units.
+  `sim_loss_restart`, `make sim-loss-long`). The audit releases the bytes of
+  a lost data cell only when E sits at a reported start while its context
+  holds no waiting cell, so a context that never empties keeps them until it
+  does (review finding PA-3). A cell shortened by an uncorrectable
+  reorder-buffer error keeps its context's waiting count above zero, and the
+  audit releases nothing more for that context until its next session
+  (PA-7). A pool release of a source's old session that reaches the pool
+  after a session step is counted in the new one and holds back up to that
+  many lost bytes (PA-8). At 241-byte packets and 95% load about one table
+  operation a cycle still reaches the audit, so reports can be dropped
+  (PB-4), and the release bound leaves out egress backpressure and reports
+  lost on the way (PA-5). A rescued cell that waits behind a full receive
+  FIFO is outside the Timers rule (PB-5), although the audit's two reorder
+  timeouts still cover it. Each loss run passes on its seed, the arguments
+  of `sim_loss_95` on three more seeds run by hand, and the 100,000-cycle run
+  on one seed (4201). No make target sweeps the loss runs. On seed 4141 a
+  loss was released 28,808 cycles after it happened, when the traffic ended,
+  which is the PA-3 case.
 - **Review findings open.** R4-16 (a second decision lane in the VOQ unit) is
   not built; the wait of a changed VOQ is bounded in the specification
   instead. R7-1 (two second-bit links in one busy bank get about one pop in
@@ -579,8 +590,8 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   the plan reads. The RTL was not checked against them.
 - **Timing.** The reorder unit meets 425 MHz before placement by 104 ps as a
   whole at 6aae4fc, before the pool-byte audit's seen counts were added to
-  it, and the unit with them has not been synthesized (see the audit
-  bullet). `aln_voq` and `aln_csched` were not synthesized again after the
+  it. The seen counts now sit in six RAMs of 512 rows and meet alone (table
+  above), but the whole unit has not been synthesized with them. `aln_voq` and `aln_csched` were not synthesized again after the
   pool-byte audit and the small-packet changes, only the audit's new
   modules alone, and `aln_spray` not after its detail-word registers. The
   reduced top's figure is of an older commit. Each unit's ports are assumed
