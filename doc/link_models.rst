@@ -195,6 +195,10 @@ Handshake
      training: with fresh set the link fails, with fresh clear the end joins
      the retrain and takes the word as the peer's first word of it. LmConfirm
      is ignored while UP, and ignored in training when its ids do not match.
+  #. A failed end sends fresh LmTrain words until it goes DOWN, so that the
+     peer fails at once. An end that failed because of a fresh word of the
+     peer (a fresh training word while UP, or a word that fails the check)
+     stays quiet in FAILED, or the two ends would keep failing each other.
   #. A handshake or retrain timeout, and a block reset, each last longer than
      two flight times of the link. So by their end every unit that was in
      flight when they started has arrived or been lost, and so has every unit

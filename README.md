@@ -248,7 +248,7 @@ with the fabric model as it was before its copies and probation.
 | The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 386 to 718 cycles (worst kill-10) at 50b5859, through the sweep's seed list and arguments; 487 to 1,071 (worst kill-13) before the dark-link rule | `make sim-sweep-kill` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 781 cycles on seed 2108, 894, 1,175 and 1,126 on seeds 2203, 2204 and 2206, no loss or duplicate, the same at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
 | The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,143 cycles (worst burst-05) at 50b5859, through the sweep's seed list and arguments; 733 to 1,231 (worst burst-08) before the dark-link rule | `make sim-sweep-burst` |
-| Murphi message model (three parts) | finish within 5 minutes, no error | not met with the training words in FAILED: stopped at a 900 s limit after 3.59 million states without an error, one thread on a loaded machine; before them 3,249,125 states, 168 s, no error | `make model` |
+| Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 | Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, at 2341431 | `csched_audit_reports` |
 | Pool-byte audit, eight contexts report their losses while window answers of another source arrive in every free cycle (unit) | every lost byte released once | 8 releases beside 848 window answers, at 2341431 | `csched_audit_answer_load` |
@@ -332,7 +332,8 @@ one netlist:
 | `aln_csched_audit` (alone) | flat | 2341431 | +465 ps | 0 | 17,287 | 2,562 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
 | `aln_rob_seen` (alone) | flat | db9ca40 | +1,019 ps | 0 | 16,837 | 2,393 |
-| `aln_rob` | hierarchical | 6aae4fc | +104 ps | 0 | 982,749 | 113,040 |
+| `aln_rob` | hierarchical | b787e83 | +46 ps | 0 | 998,309 | 115,381 |
+| `aln_rob_control` (alone) | flat | 60f751a | +346 ps | 0 | 28,034 | |
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
 | `aln_rob_merge` (alone) | flat | 029262e | +297 ps | 0 | 211,099 | 26,527 |
 | `aln_top_reduced` | flat | f366f10 | +43 ps | 0 | 1,862,188 | 235,189 |
@@ -348,9 +349,16 @@ counter pulses leave through registers (one cycle later at the registers,
 as the specification now states). The whole `aln_voq` meets with its worst
 path on the segmenter's old-command query (`seg_old_voq_i` to `seg_old_o`).
 
-The reorder unit meets as a whole at 6aae4fc, hierarchical, by 104 ps, on
-the path from the buffer's registered code word through the SECDED decode to
-the release stage's byte count. It missed by 1,032 ps at 0041ac2 from a
+The reorder unit meets as a whole at b787e83, hierarchical, by 46 ps, with
+the seen counts in RAMs. Its worst path runs from the reorder timeout
+setting at the register port through a bank's window logic into the
+buffer's free list. Its RTL differs from this commit's by the expiry of
+owner requests in the dispatcher (`aln_rob_control` meets alone by 346 ps at
+60f751a, with its worst path from the probe bank input to the bank block,
+not the new logic) and two terms of the window's apply check, which were not
+synthesized with the whole unit. At 6aae4fc, before the seen counts, it met
+by 104 ps on the path from the buffer's registered code word through the
+SECDED decode to the release stage's byte count. It missed by 1,032 ps at 0041ac2 from a
 timeout stamp RAM through the dispatcher and both data-lane arbiters of the
 merge. The merge now registers the dispatcher's bank blocks (the dispatcher
 decides three cycles ahead), the timeout sweep compares stamps a stage before
@@ -362,8 +370,7 @@ The seen counts of the pool-byte audit (`aln_rob_seen`) took 789,648 cells
 in flops at 06ec7de. In six RAMs of 512 rows they take 16,837 cells and meet
 alone by 1,019 ps at db9ca40 (`syn/run.sh` with the module named as its
 unit, flat, 6 GB of memory allowed), with the worst path from the source
-generations into the update register. The whole reorder unit was not
-synthesized with them. The audit alone grew from 7,460 to 17,287 cells with
+generations into the update register. The audit alone grew from 7,460 to 17,287 cells with
 the E RAM, the stored starts and the answer queue, and meets by 465 ps at
 2341431. At db9ca40 it missed by 193 ps, while the E of S2's own cycle was
 still forwarded at S2.
