@@ -907,7 +907,8 @@ The recovery budget, the hold limit with its copies and the unsent limit of
 the spray view were written into the plan first and reviewed on paper
 against the requirements and the changed plan only. Rows RB-1 to RB-14 are
 that review's findings. Row RB-15 is a change made after it, from the
-top-level runs, and it has not been reviewed on paper.
+top-level runs, and it was reviewed on paper later with the recovery terms
+(Review of the recovery terms, RR-3).
 
 .. list-table::
    :header-rows: 1
@@ -1075,7 +1076,8 @@ probation rule of RB-15 was derived in the budget. The changed plan was
 reviewed on paper against the requirements and the plan only, and nothing was
 run for the review. The test or run column names what was run afterwards.
 Two details of the FAILED state were changed after the review, from the
-runs, and have not been reviewed on paper: a failed link sends no alignment
+runs, and were reviewed on paper afterwards (Review of the FAILED-state
+rules): a failed link sends no alignment
 words, and a link that a fresh word of its peer failed sends idle words as
 before. With training words in every FAILED state, ``sim_link_err_burst_2203``
 lost its expected retrain, because the fabric end then lost alignment four
@@ -1156,6 +1158,62 @@ state the four error-burst runs give the same figures as before the change.
        on the PCS. ``DARK_LIMIT`` stays a constant.
      - Reading only
      - Fixed in the specification and the README
+
+Review of the FAILED-state rules
+--------------------------------
+
+The two FAILED-state details that came from the runs (no alignment words in
+FAILED, and a quiet FAILED state for a link that a fresh peer word failed)
+were then reviewed on paper with the dark-link rule, against the
+requirements and the plan only. The review found no sequence in which the
+two ends wait for each other forever or keep failing each other, and it
+checked both ends failing at once, a kill of either direction, a reset of
+one end while the other is FAILED, a peer that restarts while we are quiet,
+the fabric element's end and the damping figures. The message model
+(``make model``) now carries the quiet state. The three findings are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status and test
+   * - FQ-1
+     - With F = 553 an end A fails for its own cause and is in ALIGN at
+       37. Its fresh word fails B quietly, and B's last alignment words from
+       UP start A's handshake. B's FAILED lasts 236 cycles with 64 cells to
+       rescue behind two other links, so its first alignment word from ALIGN
+       comes more than ``ALIGN_LOSS`` after its last from UP in about 40% of
+       such events. A fails a second time from HANDSHAKE, its penalty
+       reaches 2,000 and the healed link is suppressed for 65,536 cycles.
+     - Medium, link suppressed
+     - In HANDSHAKE, where the ring is empty, an alignment loss or a dark
+       receive returns the link to ALIGN with no failure and no penalty.
+       ALIGN sends its first alignment word at its first unit boundary.
+     - Open. No test.
+   * - FQ-2
+     - The FE-to-us direction is killed. One framing error at the FE on the
+       word before our first fresh word makes its receiver hunt for an
+       alignment word, and FAILED sends none, so the FE fails 36 to 104
+       cycles later than the stated 137. The FE's kill column becomes 1,263
+       to 1,399 cycles.
+     - Medium, recovery target missed on paper
+     - A receiver hunting for alignment still acts on an ``LmTrain`` with
+       ``fresh`` set and a good CRC-16, or FAILED sends one alignment word
+       at its entry once FQ-1 is fixed.
+     - Open. Listed with the recovery budget in the known issues.
+   * - FQ-3
+     - The first fresh word leaves the transmitter after the words in its
+       output pipeline and a cell in progress, about F/2 + 26 cycles after
+       the failure rather than F/2 + 21, so both ends are down by about 144
+       cycles, not 137.
+     - Medium, small effect
+     - Derive the term as the XOFF path is derived. Our kill column becomes
+       about 1,072 cycles and the FE's about 1,205.
+     - Open. The budget still gives 137.
 
 Review of the lossless link flow control
 ----------------------------------------
