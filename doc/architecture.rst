@@ -222,12 +222,26 @@ of its own:
 
 The credit and charge lanes read, modify and write their table over three
 stages and forward their own two newest writes, so two operations on one VOQ
-in consecutive cycles need no wait. Every lane write sets the VOQ's bit in a
-dirty bitmap of 8,192 flops.
+in consecutive cycles need no wait.
 
-The decision pipeline takes one dirty VOQ a cycle, picked round-robin over
-groups of 64 VOQs and then inside the group. It reads second copies of the
-depth, credit and charge tables and the state row, and works out
+At small packets nearly every packet brings its own depth report, grant,
+closing report, retirement and partial charge, about 2.7 to 3 table writes
+a packet and up to 2.8 a cycle at 241 bytes. One decision pipeline could
+not keep up, so VOQs waited thousands of cycles in the dirty bitmap and
+commands trailed their credit by as much. We therefore split the decisions
+into four banks of 2,048 VOQs. The bank of a VOQ is the exclusive or of the
+2-bit slices of its index, so a single card, port or class still spreads
+over every bank, and the VOQ's row in the bank is its index without the two
+low bits. Each bank (``aln_voq_decide``) has its own dirty bitmap of 2,048
+flops, its own picker, its own state rows and dequeue copy, its own bank of
+the depth, credit and charge copies, and a queue of 8 entries. The lanes stay
+whole. A lane write goes to the copy bank of its VOQ and marks the VOQ in
+that bank's bitmap, and each bank reads only its own copies, so no RAM port
+is shared between banks.
+
+A bank takes one dirty VOQ a cycle, picked round-robin over its 32 groups
+of 64 VOQs and then inside the group. It reads its copies and the state row,
+and works out
 
 ``balance = credit bytes - charged - returned bytes + written off``
 
@@ -237,14 +251,27 @@ deficit is written off and the balance reads zero. Changes that reach a VOQ
 while it waits in the bitmap merge into one decision, and a VOQ is never
 picked while it is still in the pipeline. A lane write in the very cycle the
 pipeline reads the VOQ is missing from the RAM word, so the pipeline takes
-that write from the lane instead. The refresh sweep goes ahead of the bitmap,
-one VOQ every ``VOQ_REFRESH_STEP`` cycles, but while changed VOQs wait it
-takes decisions only in every second cycle. At a step of 1 it would otherwise
-take every decision, and a changed VOQ would wait for the sweep to come round
-to it (8,192 decisions). A sweep decision takes the read port in its own
-cycle only. The picker keeps granting groups meanwhile, so the pick two
-cycles later still goes ahead, and a sweep decision costs one decision of
-the changed VOQs, not two.
+that write from the lane instead.
+
+The refresh sweep keeps one pointer for the whole table and hands each step
+to the bank of its VOQ. In that bank it goes ahead of the bitmap, but while
+changed VOQs of the bank wait it takes decisions only in every second cycle.
+At a step of 1 it would otherwise take every decision of the bank, and a
+changed VOQ would wait for the sweep to come round to it. A sweep decision
+takes the bank's read port in its own cycle only. The picker keeps granting
+groups meanwhile, so the pick two cycles later still goes ahead, and a sweep
+decision costs one decision of the changed VOQs, not two. The sweep waits
+while its VOQ is inside the bank's pipeline, and the picker masks the
+sweep's VOQ like any other decision in flight, so the two never decide one
+VOQ at once.
+
+The four banks write up to four readiness updates, four retirements seen and
+four returns a cycle. The eligibility bitmaps in ``aln_voq_sched`` take them
+all, because the banks never share a VOQ. The returned bytes are summed and
+passed to the block counter at up to 2^24 - 1 a cycle, with any excess
+carried into the next cycles. The dequeue path reads one dequeue copy a
+cycle, from the bank of its candidate, through a 4-to-1 multiplexer on the
+registered bank number.
 
 After a retirement the VOQ's command stays pending until the decision that
 follows it is written. That decision returns a leftover below the next head
@@ -309,11 +336,32 @@ credit always goes out, because the destination counts its grant as in
 flight until it sees the received count grow, and a need that kept its
 quantum count would otherwise get nothing more until the refresh sweep. The
 state row keeps the received count of the last decision for this. A slow
-sweep refreshes every
-VOQ, empty ones included. Entries to one destination are packed up to 14 a cell, with a
-packing timer so a lone entry does not wait long. Because VOQ-state cells are
+sweep refreshes every VOQ, empty ones included. Because VOQ-state cells are
 sprayed and can overtake each other, every entry carries a per-VOQ stamp and
 the destination ignores anything older than what it has applied.
+
+Entries to one destination are packed up to 14 a cell, with a packing timer
+so a lone entry does not wait long. ``aln_voq_state`` keeps the waiting
+entries in 14 RAMs, one per position in the cell and each with a row per
+destination, so a whole cell is read in one cycle. With four banks up to
+four entries arrive in a cycle, often for different destinations at the
+same position, which would need four writes into one RAM. So each bank owns
+its own positions (0 to 3, 4 to 7, 8 to 10 and 11 to 13) and keeps its own
+count per destination, and every position RAM has exactly one writer. When
+a cell is read out, the counts of its four banks are turned into one-hot
+selects in the cycle of the read, and the positions in use are packed down
+to a contiguous run by a 14-to-1 AND-OR multiplexer per entry in the next
+cycle, ahead of the cell register. For example, with 2, 0, 3 and 1 entries
+waiting in the four banks, the cell carries positions 0, 1, 8, 9, 10 and 11
+as its entries 0 to 5.
+
+A cell leaves when its oldest entry has waited the packing time, or when one
+bank's positions for that destination are full and the packing time has
+passed since the previous cell to it. Entries carry the epoch of the session
+they were decided in. At an adoption toward a card its waiting entries are
+dropped, an entry of an older epoch is dropped when it reaches the packer,
+and a cell read out in the cycle of the adoption is not sent, so no entry
+decided before an adoption reaches the new session.
 
 Segmentation
 ~~~~~~~~~~~~

@@ -1892,29 +1892,117 @@ example, a VOQ that asks for 256 bytes, gets one quantum and by then holds
 640 bytes still needs one quantum (128 bytes). Without the entry for
 ``received`` the destination would see one quantum in flight against a need
 of one quantum and grant nothing until the refresh sweep. Changes of one
-VOQ that reach
-it before its entry is decided are merged into one entry. A
+VOQ that reach it before its entry is decided are merged into one entry. A
 background sweep also queues one VOQ every ``VOQ_REFRESH_STEP`` cycles, empty
 VOQs included, so at the defaults every VOQ is refreshed every 65,536 cycles
-and every destination hears from us at least every 512 cycles. While changed
-VOQs wait for their decision, the sweep takes at most every second decision,
-so a step below 2 acts as 2. Entries are
-packed per destination, up to 14 a cell, and a cell leaves when its oldest
-entry has waited ``VOQ_STATE_PACK`` cycles, or when it is full and at least
-``VOQ_STATE_PACK`` cycles have passed since the previous cell to that
-destination. A destination thus gets at most one VOQ-state cell from us per
-``VOQ_STATE_PACK`` cycles. A cell may hold more
-than one entry of a VOQ.
+and every destination hears from us at least every 512 cycles.
 
-A changed VOQ is decided within G x (p + 1) turns of the round-robin over
-groups of 64 VOQs, where G is the number of groups that hold changed VOQs and
-p the number of positions from its group's pointer to the VOQ. The worst case
-is 128 x 64 = 8,192 turns. A turn takes a cycle, or two while the sweep is
-due, and a turn that meets a sweep decision or a full entry queue passes
-without a decision. For example, a VOQ one position behind its group's
-pointer, with changed VOQs in 20 groups, is decided within 20 x 64 = 1,280
-turns. Changes that reach the VOQ while it waits are merged into its one
-decision, so the wait adds latency but no entries.
+Entries are decided in four banks of 2,048 VOQs, each taking one decision a
+cycle. The bank of a VOQ is the exclusive or of the 2-bit slices of its
+13-bit index (card, port, class), so the VOQs of one card, one port or one
+class are spread evenly over the banks. For example VOQ (card 5, port 3,
+class 6) has index 5 x 128 + 3 x 8 + 6 = 670, whose slices from the low end
+are 2, 3, 1, 2, 2, 0 and 0, and their exclusive or gives bank 0. A sweep step is decided in the bank of its VOQ.
+While changed VOQs of that bank wait, the sweep takes at most every second
+decision of the bank, so a step below 2 acts as 2. The sweep never takes a
+VOQ whose decision is in flight, and a VOQ that the sweep has read is not
+picked again until the sweep's decision is written.
+
+Entries are packed per destination, up to 14 a cell. The 14 positions of a
+cell are shared out among the banks as 4, 4, 3 and 3, and a bank's entries
+toward one destination take only its own positions. A cell leaves when its
+oldest entry has waited ``VOQ_STATE_PACK`` cycles, or when one bank's
+positions are full and at least ``VOQ_STATE_PACK`` cycles have passed since
+the previous cell to that destination. A destination thus gets at most one
+VOQ-state cell from us per ``VOQ_STATE_PACK`` cycles. The entries of a cell
+are contiguous from position 0, so the destination sees no gap. A cell may
+hold more than one entry of a VOQ, always in the order they were decided.
+
+An entry decided under a session that the destination has since replaced
+never leaves. At an adoption toward D the entries waiting for D are dropped,
+entries still in a bank's queue are dropped when they reach the packer, and
+a cell toward D that is being built in the cycle of the adoption is not
+sent. The adoption marks D's non-empty VOQs, so their next decisions
+announce them in the new session.
+
+A changed VOQ is decided within G x (p + 1) turns of its bank's round-robin
+over groups of 64 VOQs, where G is the number of the bank's groups that hold
+changed VOQs and p the number of positions from its group's pointer to the
+VOQ. The worst case is 32 x 64 = 2,048 turns. A turn takes a cycle, or two
+while the sweep is due in the bank, and a turn that meets a sweep decision or
+a full entry queue passes without a decision. For example, a VOQ one
+position behind its group's pointer, with changed VOQs in 20 groups of its
+bank, is decided within 20 x 64 = 1,280 turns. Changes that reach the VOQ
+while it waits are merged into its one decision, so the wait adds latency
+but no entries.
+
+Decision rate
+~~~~~~~~~~~~~
+
+Each change to a VOQ marks it for one decision: a depth report (including
+the closing report of a command), a credit entry, a retirement, a partial
+charge and a stray-packet charge. At small packets most VOQs hold one or two
+packets, so nearly every packet brings its own marks. The table below gives
+the marks a packet brings and the demand they make at 95% of the lesser of
+800 Gb/s and one packet a beat, before any merging. The marks per packet
+were counted at 64 and 241 bytes in ``sim_size_64`` and ``sim_size_241`` of
+the single-bank design by counters bound into the table for that run only,
+and the other rows take the figure of the nearer of those two sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Packet bytes
+     - Packets a cycle
+     - Marks a packet
+     - Marks a cycle
+     - Load of each bank
+   * - 64
+     - 0.95
+     - 2.73
+     - 2.59
+     - 0.67
+   * - 128
+     - 0.95
+     - 2.73
+     - 2.59
+     - 0.67
+   * - 241
+     - 0.93
+     - 3.01
+     - 2.79
+     - 0.72
+   * - 256
+     - 0.87
+     - 3.01
+     - 2.63
+     - 0.68
+   * - 1,500
+     - 0.15
+     - 3.01
+     - 0.45
+     - 0.12
+
+The four banks decide up to 4 VOQs a cycle, less one decision per
+``VOQ_REFRESH_STEP`` cycles for the sweep (3.875 a cycle at the default of
+8). The load column is the marks a cycle over that capacity, assuming the
+VOQs in use are spread evenly over the banks. Traffic that falls on the VOQs
+of one bank alone gets one decision a cycle, the rate of the earlier single
+pipeline. A packet brings at most five marks (its report, a grant, the
+closing report, the retirement and a partial charge), which at 64 bytes
+would be 4.75 a cycle and above the capacity. That happens only if none of a
+command's marks merge, and a bank that falls behind merges more, because
+the closing report, the retirement and the partial charges of one command
+arrive within a few cycles of each other.
+
+Every decision can queue an entry, so the packer takes one entry from each
+bank a cycle. Each bank has a queue of 8 entries, and a bank stops picking
+while its queue and its decisions in flight could exceed it. The queue of a
+bank stalls when its next entry goes to a destination whose positions of that
+bank are full, so an adoption toward one destination that marks many VOQs
+holds that bank for up to ceil(32 / 3) cells of ``VOQ_STATE_PACK`` cycles
+each, about 700 cycles at the defaults. The other banks go on meanwhile.
 
 Context reports
 ~~~~~~~~~~~~~~~
@@ -1966,11 +2054,17 @@ entries, and the others wait their turn. Entries hold absolute state with
 stamps, so the entries the source then sends again repair everything the
 dropped cell carried. A drop can only remove whole cells.
 
-The four lanes take up to 4 entries a cycle. At 241-byte packets and 95% load
-from all 63 sources most VOQs toward us are sparse, and each packet costs two
-entries (the need of its first quantum, then the empty level with the rest of
-the quantum returned). The sources then send about 1.2 entries a cycle in 0.5
-cells a cycle, so each lane is busy in about a third of its cycles.
+The four lanes take up to 4 entries a cycle. A source queues at most one
+entry per decision, and a decision follows a mark (`Decision rate`_), so
+the entries a packet brings toward us are bounded by its marks at its
+source. At 64-byte packets and 95% of a packet a beat from all 63 sources
+that is 0.95 x 2.73 = 2.59 entries a cycle, or 0.65 a lane, and at 241
+bytes 0.93 x 3.01 = 2.79 entries a cycle, or 0.70 a lane. The refresh
+sweeps of the sources add 63 / (8 x 64) = 0.12 entries a cycle at the
+default step. Merging at the source only lowers these figures. A lane is
+thus busy in at most about three quarters of its cycles at these sizes, and
+less at larger packets.
+
 Sixty-three sources each sending one full cell at once (882 entries) fit in
 the queue. One source can give one lane at most one
 full cell per ``VOQ_STATE_PACK`` cycles (0.22 entries a cycle), and four
@@ -2547,18 +2641,27 @@ of one cell from every sender at once.
      - 64
    * - VOQ-state
      - One cell from each peer per ``VOQ_STATE_PACK`` cycles
-     - 63 / ``VOQ_STATE_PACK`` cells a cycle, bounded in entries by the
-       VOQ-state rules
+     - Up to 63 / ``VOQ_STATE_PACK`` cells a cycle (0.98 at the default),
+       reached at small packets, where every peer has entries toward us in
+       every packing time
      - 4, plus 64 in the scheduler
    * - Reachability
      - One cell on each of our 24 links per 2,048 cycles
      - 0.012 cells a cycle
      - 32
 
-The control lane of one cell a cycle is above all three together at their
-sustained rates. Whether a queue ever fills depends on the consumer, which
-must keep the sustained rate of its route. A longer excess costs dropped
-cells, which later cells repair.
+At packets of 1,500 bytes and more the VOQ-state route carries well below
+its bound, and the control lane of one cell a cycle is above all three
+routes together. At small packets it is not: the three routes can then
+bring 0.58 + 0.98 + 0.012 = 1.57 cells a cycle against one, and
+``sim_size_64`` counts 1.05 a cycle (0.69 VOQ-state and 0.36 credit cells).
+The excess waits at the link heads within the merge's bound, or, when a
+route queue is full, is dropped and counted in ``CONTROL_DROPPED``. A
+dropped VOQ-state cell is not asked for again. Each of its entries is
+repaired by the next entry of its VOQ or by the refresh sweep, so a flow
+whose entry was lost can wait up to one sweep period (65,536 cycles at the
+defaults) for a grant. Whether a queue ever fills also depends on the
+consumer, which must keep the sustained rate of its route.
 
 The reorder buffer holds 4,096 cells. Credit normally keeps it from filling. If
 it does fill, the merge stops taking data cells, which then wait in the link
@@ -2639,6 +2742,19 @@ Where requests meet
        a retirement no command goes out before the decision that follows it.
        Depth reports, credit entries and decisions in flight never hold a
        command back.
+   * - Decisions of several banks in one cycle
+     - Each bank decides VOQs of its own, so the decisions never share a
+       VOQ. Their readiness, retirements, returns and entries all take
+       effect in that cycle, and their entries reach the packer in the
+       same cycle, each in its own bank's positions.
+   * - Sweep step and a changed VOQ's pick on the same VOQ
+     - The sweep waits while the VOQ's decision is in flight, and a pick
+       in the cycle of a sweep decision is skipped. The VOQ is decided
+       once at a time, and a change that arrives after a decision's read
+       is decided again.
+   * - Session adoption toward D and VOQ-state entries toward D not yet sent
+     - The entries are dropped, and the cell being built toward D in that
+       cycle is not sent. D's non-empty VOQs are announced anew.
    * - Two command decisions on one context in consecutive cycles
      - The second sees the first one's reservation
    * - Session adoption toward D and a command outstanding toward D
@@ -3613,7 +3729,9 @@ the live value.
      - Credit bytes added to VOQ balances
    * - 0x708
      - ``BLOCK_CREDIT_RETURN_BYTES_LO``, ``_HI``
-     - Credit bytes returned by VOQs
+     - Credit bytes returned by VOQs. At most 2^24 - 1 bytes are added a
+       cycle and the rest in the following cycles, so the count can lag
+       the returns by a few cycles.
    * - 0x710
      - ``BLOCK_STATE_DROPPED_LO``, ``_HI``
      - VOQ-state cells dropped at a full scheduler input
