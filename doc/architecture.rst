@@ -260,10 +260,15 @@ At a step of 1 it would otherwise take every decision of the bank, and a
 changed VOQ would wait for the sweep to come round to it. A sweep decision
 takes the bank's read port in its own cycle only. The picker keeps granting
 groups meanwhile, so the pick two cycles later still goes ahead, and a sweep
-decision costs one decision of the changed VOQs, not two. The sweep waits
-while its VOQ is inside the bank's pipeline, and the picker masks the
-sweep's VOQ like any other decision in flight, so the two never decide one
-VOQ at once.
+decision costs one decision of the changed VOQs, not two. Only the group
+is chosen ahead. The picker chooses the VOQ inside the group in the cycle
+of its read, against the VOQs then in the pipeline, and a pick in the cycle
+of a sweep decision is skipped. The sweep waits while its VOQ is inside the
+bank's pipeline, and once the sweep has read a VOQ the picker masks it like
+any other decision in flight, so the two never decide one VOQ at once. The
+sweep pointer moves card first, so consecutive steps fall in different
+banks and at a step of 1 each bank gets about one step in four cycles. The
+sweep then takes a quarter of every bank's decisions.
 
 The four banks write up to four readiness updates, four retirements seen and
 four returns a cycle. The eligibility bitmaps in ``aln_voq_sched`` take them
@@ -342,26 +347,44 @@ the destination ignores anything older than what it has applied.
 
 Entries to one destination are packed up to 14 a cell, with a packing timer
 so a lone entry does not wait long. ``aln_voq_state`` keeps the waiting
-entries in 14 RAMs, one per position in the cell and each with a row per
-destination, so a whole cell is read in one cycle. With four banks up to
-four entries arrive in a cycle, often for different destinations at the
-same position, which would need four writes into one RAM. So each bank owns
-its own positions (0 to 3, 4 to 7, 8 to 10 and 11 to 13) and keeps its own
-count per destination, and every position RAM has exactly one writer. When
-a cell is read out, the counts of its four banks are turned into one-hot
-selects in the cycle of the read, and the positions in use are packed down
-to a contiguous run by a 14-to-1 AND-OR multiplexer per entry in the next
-cycle, ahead of the cell register. For example, with 2, 0, 3 and 1 entries
-waiting in the four banks, the cell carries positions 0, 1, 8, 9, 10 and 11
-as its entries 0 to 5.
+entries in 16 RAMs with a row per destination, so a whole cell is read in
+one cycle. With four banks up to four entries arrive in a cycle, often for
+different destinations at the same position, which would need several writes
+into one RAM. So position p of destination c sits in RAM (p + c) mod 16,
+and the entries of one cycle are taken in bank order, each at the next
+position of its destination after those taken ahead of it. An entry whose
+RAM is already written in that cycle, or whose destination holds 14, waits
+in its bank's queue. Entries of one destination take consecutive positions
+and so different RAMs, and entries of two destinations meet in one RAM only
+when their positions differ by the difference of their card numbers modulo
+16. When a cell is read out, one-hot selects for its entries are worked out
+from its count in the cycle of the read, and a 16-to-1 AND-OR multiplexer
+per entry lines the entries up ahead of the cell register. The RAMs keep
+their read data until the next read, so a cell waits there while the cell
+register is full, and one cell can leave every cycle. For example, the
+three entries of card 5 sit in RAMs 5, 6 and 7. If card 6 already holds one
+entry, its next one goes to position 1 in RAM 7, so when it arrives in the
+same cycle as card 5's third entry from a bank ahead of it, it waits one
+cycle.
 
-A cell leaves when its oldest entry has waited the packing time, or when one
-bank's positions for that destination are full and the packing time has
-passed since the previous cell to it. Entries carry the epoch of the session
-they were decided in. At an adoption toward a card its waiting entries are
-dropped, an entry of an older epoch is dropped when it reaches the packer,
-and a cell read out in the cycle of the adoption is not sent, so no entry
-decided before an adoption reaches the new session.
+An entry for a destination whose row is being read in the same cycle starts
+that destination's next cell at position 0, because the read returns the
+words from before the cycle's writes.
+
+A cell leaves when its oldest entry has waited the packing time, or when it
+holds 14 entries and the packing time has passed since the previous cell to
+that destination. A bank whose next entry goes to a destination with 14
+waiting stops until that cell leaves, as the single queue of the earlier
+design did. With four banks the other banks go on unless their next entry
+goes to the same destination, which after an adoption toward it is likely
+for all four.
+
+Entries carry the epoch of the session they were decided in. At an adoption
+toward a card its waiting entries are dropped, an entry of an older epoch is
+dropped when it reaches the packer, and a cell read out before the adoption
+but not yet in the cell register is dropped as it moves, so no entry decided
+before an adoption reaches the new session. The cell's session and fresh
+flag are taken when it enters the cell register.
 
 Segmentation
 ~~~~~~~~~~~~
@@ -1307,22 +1330,26 @@ is registered before it is used.
      - 512 rows of 256 bits each
      - One insert and one release a cycle, forwarded
    * - VOQ depth table
-     - 8,192 x 38 bits
-     - Written by the report lane, read by the decision pipeline
+     - 4 banks of 2,048 x 38 bits
+     - Written by the report lane, each bank read by its decision bank
    * - VOQ credit table
-     - Two copies of 8,192 x 60 bits
-     - Credit lane read-modify-write, second copy read by the decision
-       pipeline
+     - 8,192 x 60 bits, and a copy in 4 banks of 2,048
+     - Credit lane read-modify-write, each copy bank read by its decision
+       bank
    * - VOQ charge table
-     - Two copies of 8,192 x 37 bits
-     - Charge lane read-modify-write, second copy read by the decision
-       pipeline
+     - 8,192 x 37 bits, and a copy in 4 banks of 2,048
+     - Charge lane read-modify-write, each copy bank read by its decision
+       bank
    * - VOQ state table
-     - 8,192 x 135 bits
-     - Decision pipeline read-modify-write
+     - 4 banks of 2,048 x 135 bits
+     - Read-modify-write by the bank's decision pipeline
    * - VOQ dequeue copy
-     - 8,192 x 43 bits
-     - Written by the decision pipeline, read by the dequeue path
+     - 4 banks of 2,048 x 43 bits
+     - Written by the bank's decision pipeline, read by the dequeue path
+   * - VOQ-state entry positions
+     - 16 RAMs of 64 x 128 bits
+     - Up to four writes a cycle in different RAMs, one read of a whole
+       row a cycle
    * - VOQ-state queue
      - 64 cells of 15 words of 128 bits
      - One cell written and one read a cycle
@@ -1394,34 +1421,37 @@ At 425 MHz, 800 Gb/s is 235.3 bytes a cycle.
      - 1.86 cells a cycle
      - 2 lanes
    * - Control and rescued cells, steady state
-     - at most 0.25 cells a cycle
+     - at most 0.25 cells a cycle at 1,500 bytes and more, about 1.05 at
+       64 bytes (``sim_size_64``)
      - 1 lane
    * - Link words at the target load
      - about 15 words a cycle
      - 22 words a cycle (24 x 0.92)
    * - Control cells on the links
-     - at most 5% of link capacity
+     - at most 5% of link capacity at 1,500 bytes and more, about 7 words
+       a cycle (32%) at 241 bytes
      - set by the quantum and packing timers
    * - Depth reports into the VOQ table
      - up to 1 a cycle (the TM presents one at most)
      - 1 a cycle on any VOQs
    * - Credit entries into the VOQ table
-     - at most 0.46 a cycle (235 bytes a cycle in grants of 512 bytes or
-       more)
+     - at most one per packet we send (0.95 a cycle at 64 bytes), plus 63
+       entry-less cells per ``CREDIT_REFRESH``
      - 1 a cycle
    * - Retirements
      - up to 0.93 a cycle, one packet per command at 241 bytes
      - 1 a cycle
    * - VOQ decisions
-     - up to 3 per packet before merging
-     - 1 a cycle, changes of one VOQ merged, changed VOQs at least one in
-       two while the sweep is due
+     - at least 3 and up to 5 marks per packet before merging, 2.85 to 4.75
+       a cycle at 64 bytes
+     - 4 banks of 1 a cycle less the sweep (3.875 at the default step),
+       changes of one VOQ merged
    * - Egress merge, data cells
      - up to 1.4 full cells a cycle
      - 2
    * - VOQ-state entries at the scheduler
-     - 1.22 a cycle in 0.49 cells at 241-byte packets from 63 sources
-       (measured), and up to 128 from each source when it adopts a session
+     - about 3 per packet from 63 sources, 2.97 a cycle at 64 bytes with
+       the sweeps, and up to 128 from each source when it adopts a session
      - 4 a cycle in four lanes behind a 64-cell queue, overflow dropped and
        asked for again
    * - Grant decisions and audit visits

@@ -484,10 +484,8 @@ built and which test covers it.
        95% need up to three decisions per packet.
      - Medium, latency
      - A second decision lane over half the VOQs.
-     - Open. The second lane is not built. The specification now bounds the
-       wait of a changed VOQ in turns of the group round-robin, changes of
-       one VOQ merge while they wait, and ``sim_241_95`` reaches 100% of its
-       ingress offer.
+     - Fixed with four decision banks (Review of the VOQ decision banks).
+       ``voq_decision_rate``.
    * - R4-17
      - The rebase walk after an adoption holds the credit intake for as long
        as the charge lane is busy.
@@ -1323,7 +1321,8 @@ SR-5 that review's findings.
      - Medium, stated rate wrong
      - State the bound per packet and re-measure the lane load. Four lanes
        still cover it.
-     - Open. The specification still gives the earlier figure.
+     - Fixed with the decision banks, where the rate is restated per
+       packet (VB-1).
    * - SR-2
      - The control lane of the egress merge is stated to carry VOQ-state,
        credit and reachability cells of 0.98, 0.58 and 0.012 cells a cycle,
@@ -1333,8 +1332,9 @@ SR-5 that review's findings.
      - Restate the route table with sustained rates and bound the peers'
        cell rate, or widen the lane. Say what a dropped VOQ-state cell
        triggers.
-     - Open. ``sim_size_128`` and ``sim_size_241`` drop 6 and 4 VOQ-state
-       cells.
+     - Partly fixed. The route table gives the sustained rates and what a
+       dropped VOQ-state cell costs. The lane itself is one cell a cycle,
+       below the small-packet rates.
    * - SR-3
      - A sweep decision reads a VOQ whose pick follows in the next cycle, and
        a credit entry lands between them, so two entries with one stamp go
@@ -1343,7 +1343,8 @@ SR-5 that review's findings.
      - Low, stall if built as the plan reads
      - State that a sweep never takes a VOQ that is in the pipeline and that
        the picker excludes the sweep's VOQ from its read cycle on.
-     - Open. Not checked against the RTL.
+     - Fixed. The RTL chooses a VOQ in the cycle of its read and skips the
+       pick of a sweep cycle (VB-6).
    * - SR-4
      - Entries decided before a session adoption can leave in the first cell
        of the new session and carry old stamps and counts into the cleared
@@ -1351,14 +1352,113 @@ SR-5 that review's findings.
      - Low, hang if built as the plan reads
      - Drop the packed entries at an adoption, or tag entries with their
        epoch.
-     - Open. ``sim_reset`` and ``sim_reset_4src`` pass, and no test places
-       an adoption between a decision and its cell.
+     - Fixed. Entries carry their epoch, waiting entries are dropped at
+       the adoption, and a cell read before it is dropped (VB-7).
+       ``voq_adopt_inflight``.
    * - SR-5
      - The specification listed the pool-byte audit as not built in one
        section and as built in another.
      - Low, inconsistent text
      - Remove the stale sentence.
      - Fixed in the specification.
+
+Review of the VOQ decision banks
+--------------------------------
+
+The decision pipeline of the VOQ unit was split into four banks so that
+small packets get the decisions they need (R4-16). The plan was reviewed on
+paper against the requirements and the changed plan only, before the RTL
+was committed. VB-2 and VB-3 are limits outside the VOQ table and stay
+open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - VB-1
+     - A 64-byte packet alone in its VOQ needs three decisions that cannot
+       merge and brings four or five marks. The plan's 2.73 marks a packet
+       came from the single-bank run, where long waits batched packets, so
+       the bank load at 64 and 128 bytes is 0.74 and not 0.67.
+     - Medium, stated rate wrong
+     - The specification gives the floor of three decisions and the ceiling
+       of five marks a packet, with the floor load of each bank.
+     - ``voq_decision_rate`` takes two marks a cycle on distinct VOQs.
+       ``sim_size_64`` to ``sim_size_256``.
+   * - VB-2
+     - At small packets each packet gets its own grant, so credit entries
+       reach 0.95 a cycle, not 0.46. With refresh cells the intake needs
+       about 1.07 cycles a cycle.
+     - Medium, stated rate wrong
+     - The bound is stated per packet, with the intake's excess waiting in
+       the credit route queue. A second entry a cycle at the intake is not
+       built.
+     - Open. ``sim_size_64`` counts the credit cells.
+   * - VB-3
+     - At 241 bytes and 95% load data needs 18.5 link words a cycle and the
+       control cells about 7 more, against 22.1, so the links carry at most
+       about 77% of the offer.
+     - High, target miss at one packet size
+     - Stated as a limit with the computed ceiling. Fuller control cells
+       under load (packing timers that grow with the entry rate) are not
+       built.
+     - Open. ``sim_size_241`` and ``sim_241_95``.
+   * - VB-4
+     - A destination's positions of one bank fill (3 or 4 entries) after a
+       burst of 16 VOQs or an adoption, and the bank's queue blocks every
+       decision of the bank, up to ceil(32 / 3) packing times after an
+       adoption, in all four banks at once. A destination also gets at most
+       12 entries a cell.
+     - Medium, decision stalls
+     - The positions are no longer split by bank. Position p of card c sits
+       in RAM (p + c) mod 16, every card has all 14 positions, and the
+       entries of one cycle are taken in bank order unless they meet in one
+       RAM. A full destination still blocks the banks whose next entry goes
+       to it, for one packing time a cell, as the single queue did before.
+       Reserving positions at the pick is not built.
+     - ``voq_decision_rate`` (14 credit entries of one card in one cell),
+       ``voq_adopt_backlog``.
+   * - VB-5
+     - An entry for D reaches the packer in the cycle D's row is read.
+       Written at its old position it is orphaned or lost when the count
+       clears.
+     - Medium, entry loss
+     - The entry starts D's next cell at position 0, stated in the
+       specification.
+     - ``voq_random`` and ``voq_decision_rate`` check every entry's stamp
+       and the last entry of every VOQ. No test aims an entry at the read
+       cycle on purpose.
+   * - VB-6
+     - If the picker chose its VOQ two cycles ahead of its read, a sweep
+       read of the same VOQ in between would give two decisions with one
+       stamp.
+     - Low, stall if built as the plan read
+     - The picker chooses only the group ahead, and the VOQ in the cycle of
+       its read against the VOQs then in the pipeline. Stated in the
+       specification.
+     - ``voq_refresh_share`` (sweep at step 1 beside a VOQ reported every
+       cycle), the assertion ``one_decision_per_voq``.
+   * - VB-7
+     - A cell toward D read out before an adoption and registered after it
+       could carry the new session with old stamps.
+     - Low, hang if the session is taken late
+     - A cell whose card adopted since its read is dropped as it moves to
+       the cell register, and the session is taken there. Stated.
+     - ``voq_adopt_inflight`` and ``sim_reset`` adopt with entries
+       waiting. No test aims an adoption at the cycles between a read and
+       the cell register.
+   * - VB-8
+     - The sweep text, the Budgets rows and the RAM table still described
+       one pipeline.
+     - Low, inconsistent text
+     - Rewritten for four banks. At a step of 1 the sweep takes about a
+       quarter of every bank.
+     - None needed.
 
 Review of the pool-byte audit changes
 -------------------------------------

@@ -1840,19 +1840,20 @@ The block applies one credit entry a cycle and checks a cell's header in the
 cycle of its first entry, so a cell of n entries takes max(n, 1) cycles. It
 holds two cells, and ``credit_ready`` toward the egress merge is low while
 both are taken. The arrival that this has to keep up with follows from the
-63 destinations that grant to us. A grant covers a whole need and is at least
-one quantum, and over any long interval the credit granted to us is what we
-send plus what we return. We send at most 235 bytes a cycle, so grants bring
-at most 235 / 512 = 0.46 entries a cycle at the default quantum. Each
-destination also sends a cell without entries at least every
-``CREDIT_REFRESH`` cycles, which adds 63 / 512 = 0.12 cells a cycle. The
-intake is therefore busy in at most 0.58 of its cycles. Bursts, such as one
-cell from every destination after our reset, wait in the credit route queue
-of the egress merge (see `Reorder`_). A credit cell dropped there costs
-nothing but time, because grants and receive points are cumulative and the
-next cell repairs them, and a destination repeats a session announcement
-that was not answered. With ``CREDIT_QUANTUM`` below 9 the bound on grants
-rises above one entry a cycle.
+63 destinations that grant to us. A grant covers a whole need, so a VOQ
+gets at most one grant per packet we send, and at small packets nearly
+every packet gets its own. Grants thus bring up to 0.95 entries a cycle at
+64 to 128 bytes and 0.93 at 241 bytes, and at 1,500 bytes at most 0.15.
+Each destination also sends a cell without entries at least every
+``CREDIT_REFRESH`` cycles, which adds 63 / 512 = 0.12 cells a cycle. At 64
+to 241 bytes the intake therefore needs up to about 1.07 cycles a cycle and
+falls behind, and the excess waits in the credit route queue of the egress
+merge. Bursts, such as one cell from every destination after our reset,
+wait there too. A credit cell dropped there costs nothing but time, because
+grants and receive points are cumulative and the next cell repairs them,
+and a destination repeats a session announcement that was not answered. A
+dropped grant of a VOQ that gets no further grant is repaired by the
+destination's audit (see `Audit`_), within two ``AUDIT_INTERVAL``.
 
 For every class c whose window entry is valid, the receive point E of context
 (D, c) is replaced by the cell's value if that is newer (14-bit rule). Within a
@@ -1904,25 +1905,33 @@ class are spread evenly over the banks. For example VOQ (card 5, port 3,
 class 6) has index 5 x 128 + 3 x 8 + 6 = 670, whose slices from the low end
 are 2, 3, 1, 2, 2, 0 and 0, and their exclusive or gives bank 0. A sweep step is decided in the bank of its VOQ.
 While changed VOQs of that bank wait, the sweep takes at most every second
-decision of the bank, so a step below 2 acts as 2. The sweep never takes a
-VOQ whose decision is in flight, and a VOQ that the sweep has read is not
-picked again until the sweep's decision is written.
+decision of the bank. Consecutive steps fall in different banks, so at a
+step of 1 each bank gets about one step in four cycles and the sweep takes
+about a quarter of every bank's decisions. A bank chooses the VOQ it decides
+in the cycle it reads it, never earlier. The sweep never takes a VOQ whose
+decision is in flight, a pick in the cycle of a sweep decision is skipped,
+and a VOQ that the sweep has read is not picked again until the sweep's
+decision is written.
 
-Entries are packed per destination, up to 14 a cell. The 14 positions of a
-cell are shared out among the banks as 4, 4, 3 and 3, and a bank's entries
-toward one destination take only its own positions. A cell leaves when its
-oldest entry has waited ``VOQ_STATE_PACK`` cycles, or when one bank's
-positions are full and at least ``VOQ_STATE_PACK`` cycles have passed since
-the previous cell to that destination. A destination thus gets at most one
-VOQ-state cell from us per ``VOQ_STATE_PACK`` cycles. The entries of a cell
-are contiguous from position 0, so the destination sees no gap. A cell may
-hold more than one entry of a VOQ, always in the order they were decided.
+Entries are packed per destination, up to 14 a cell. A cell leaves when its
+oldest entry has waited ``VOQ_STATE_PACK`` cycles, or when it holds 14
+entries and at least ``VOQ_STATE_PACK`` cycles have passed since the
+previous cell to that destination. A destination thus gets at most one
+VOQ-state cell from us per ``VOQ_STATE_PACK`` cycles, and at most 14 entries
+in it. The packer takes one entry from each bank a cycle, in bank order,
+unless the entry's destination already holds 14 or an entry ahead of it in
+that cycle writes the same position RAM (position p of card c sits in RAM
+(p + c) mod 16). An entry that is not taken waits at the head of its bank's
+queue. A cell may hold more than one entry of a VOQ, always in the order
+they were decided. An entry for a destination whose cell is read out in the
+same cycle goes into the destination's next cell.
 
 An entry decided under a session that the destination has since replaced
 never leaves. At an adoption toward D the entries waiting for D are dropped,
 entries still in a bank's queue are dropped when they reach the packer, and
-a cell toward D that is being built in the cycle of the adoption is not
-sent. The adoption marks D's non-empty VOQs, so their next decisions
+a cell toward D that was read out before the adoption but has not entered
+the cell register is not sent. A cell takes its session and fresh flag as
+it enters the cell register. The adoption marks D's non-empty VOQs, so their next decisions
 announce them in the new session.
 
 A changed VOQ is decided within G x (p + 1) turns of its bank's round-robin
@@ -1930,7 +1939,12 @@ over groups of 64 VOQs, where G is the number of the bank's groups that hold
 changed VOQs and p the number of positions from its group's pointer to the
 VOQ. The worst case is 32 x 64 = 2,048 turns. A turn takes a cycle, or two
 while the sweep is due in the bank, and a turn that meets a sweep decision or
-a full entry queue passes without a decision. For example, a VOQ one
+a full entry queue passes without a decision. A bank's entry queue is full
+for as long as its head entry goes to a destination that holds 14 entries,
+which lasts up to ``VOQ_STATE_PACK`` cycles each time. After an adoption
+toward D all four banks can meet D's full cells, so the decisions of every
+bank are held for up to ceil(128 / 14) = 10 packing times (640 cycles at the
+defaults), the same as with one pipeline. For example, a VOQ one
 position behind its group's pointer, with changed VOQs in 20 groups of its
 bank, is decided within 20 x 64 = 1,280 turns. Changes that reach the VOQ
 while it waits are merged into its one decision, so the wait adds latency
@@ -1941,13 +1955,15 @@ Decision rate
 
 Each change to a VOQ marks it for one decision: a depth report (including
 the closing report of a command), a credit entry, a retirement, a partial
-charge and a stray-packet charge. At small packets most VOQs hold one or two
-packets, so nearly every packet brings its own marks. The table below gives
-the marks a packet brings and the demand they make at 95% of the lesser of
-800 Gb/s and one packet a beat, before any merging. The marks per packet
-were counted at 64 and 241 bytes in ``sim_size_64`` and ``sim_size_241`` of
-the single-bank design by counters bound into the table for that run only,
-and the other rows take the figure of the nearer of those two sizes.
+charge and a stray-packet charge. At small packets with traffic spread over
+all VOQs, a VOQ sees a packet only every few thousand cycles, so nearly
+every packet arrives at an empty VOQ and brings its own marks. It needs at
+least three decisions that cannot merge, because a round trip separates
+them: the report (level and need), the grant (``received`` and readiness),
+and the closing report with the retirement (the return and the empty
+level). It brings at most five marks: its report, a grant, the closing
+report, the retirement and a partial charge. The table gives the demand at
+95% of the lesser of 800 Gb/s and one packet a beat.
 
 .. list-table::
    :header-rows: 1
@@ -1955,54 +1971,58 @@ and the other rows take the figure of the nearer of those two sizes.
 
    * - Packet bytes
      - Packets a cycle
-     - Marks a packet
-     - Marks a cycle
-     - Load of each bank
+     - Decisions a cycle, floor
+     - Marks a cycle, ceiling
+     - Load of each bank, floor
    * - 64
      - 0.95
-     - 2.73
-     - 2.59
-     - 0.67
+     - 2.85
+     - 4.75
+     - 0.74
    * - 128
      - 0.95
-     - 2.73
-     - 2.59
-     - 0.67
+     - 2.85
+     - 4.75
+     - 0.74
    * - 241
      - 0.93
-     - 3.01
-     - 2.79
+     - 2.78
+     - 4.64
      - 0.72
    * - 256
      - 0.87
-     - 3.01
-     - 2.63
+     - 2.62
+     - 4.37
      - 0.68
    * - 1,500
      - 0.15
-     - 3.01
      - 0.45
+     - 0.75
      - 0.12
 
 The four banks decide up to 4 VOQs a cycle, less one decision per
 ``VOQ_REFRESH_STEP`` cycles for the sweep (3.875 a cycle at the default of
-8). The load column is the marks a cycle over that capacity, assuming the
-VOQs in use are spread evenly over the banks. Traffic that falls on the VOQs
-of one bank alone gets one decision a cycle, the rate of the earlier single
-pipeline. A packet brings at most five marks (its report, a grant, the
-closing report, the retirement and a partial charge), which at 64 bytes
-would be 4.75 a cycle and above the capacity. That happens only if none of a
-command's marks merge, and a bank that falls behind merges more, because
-the closing report, the retirement and the partial charges of one command
-arrive within a few cycles of each other.
+8). The load column is the floor over that capacity, with the VOQs in use
+spread evenly over the banks. The ceiling is above the capacity at 64 to
+256 bytes, so the banks run near saturation there until the closing report,
+the partial charges and the retirement of a command merge, which they do in
+a bank that falls behind, since they arrive within a few cycles of each
+other. Traffic that falls on the VOQs of one bank alone gets one decision a
+cycle, the rate of the earlier single pipeline.
 
-Every decision can queue an entry, so the packer takes one entry from each
-bank a cycle. Each bank has a queue of 8 entries, and a bank stops picking
-while its queue and its decisions in flight could exceed it. The queue of a
-bank stalls when its next entry goes to a destination whose positions of that
-bank are full, so an adoption toward one destination that marks many VOQs
-holds that bank for up to ceil(32 / 3) cells of ``VOQ_STATE_PACK`` cycles
-each, about 700 cycles at the defaults. The other banks go on meanwhile.
+Every decision can queue an entry. Each bank has a queue of 8 entries, and
+a bank stops picking while its queue and its decisions in flight could
+exceed it.
+
+At small packets the control cells take a large share of the links. At 241
+bytes and 95% load each packet is a 16-word and a 4-word cell, 18.5 words a
+cycle in all, against 22.1 words a cycle on the links. The entries of three
+decisions a packet, about 2.8 a cycle in cells of a few entries each, and
+the grants of about 0.93 a cycle in credit cells need about 7 words a cycle
+more. The links then carry at most about 0.75 packets a cycle of 241 bytes
+(77% load), so the goodput target cannot be met at that size with the
+default packing timers. At 64 bytes the data needs 4.75 words a cycle and
+the control cells fit.
 
 Context reports
 ~~~~~~~~~~~~~~~
@@ -2634,10 +2654,11 @@ of one cell from every sender at once.
      - Sustained
      - Queue
    * - Credit
-     - Grants to us follow our own need, at most 235 bytes a cycle in 512-byte
-       quanta, so 0.46 grant entries a cycle, each in at most one cell.
-       Refresh cells add 63 per ``CREDIT_REFRESH`` cycles.
-     - 0.58 cells a cycle
+     - At most one grant per packet we send, 0.95 entries a cycle at 64 to
+       128 bytes, each in at most one cell. Refresh cells add 63 per
+       ``CREDIT_REFRESH`` cycles.
+     - Up to 1.07 cells a cycle at small packets, about 0.27 at 1,500
+       bytes
      - 64
    * - VOQ-state
      - One cell from each peer per ``VOQ_STATE_PACK`` cycles
@@ -2653,7 +2674,7 @@ of one cell from every sender at once.
 At packets of 1,500 bytes and more the VOQ-state route carries well below
 its bound, and the control lane of one cell a cycle is above all three
 routes together. At small packets it is not: the three routes can then
-bring 0.58 + 0.98 + 0.012 = 1.57 cells a cycle against one, and
+bring 1.07 + 0.98 + 0.012 = 2.06 cells a cycle against one, and
 ``sim_size_64`` counts 1.05 a cycle (0.69 VOQ-state and 0.36 credit cells).
 The excess waits at the link heads within the merge's bound, or, when a
 route queue is full, is dropped and counted in ``CONTROL_DROPPED``. A
@@ -2745,16 +2766,20 @@ Where requests meet
    * - Decisions of several banks in one cycle
      - Each bank decides VOQs of its own, so the decisions never share a
        VOQ. Their readiness, retirements, returns and entries all take
-       effect in that cycle, and their entries reach the packer in the
-       same cycle, each in its own bank's positions.
+       effect in that cycle. Their entries are taken in bank order, and an
+       entry that would write a position RAM already written in that cycle
+       waits for the next.
    * - Sweep step and a changed VOQ's pick on the same VOQ
      - The sweep waits while the VOQ's decision is in flight, and a pick
        in the cycle of a sweep decision is skipped. The VOQ is decided
        once at a time, and a change that arrives after a decision's read
        is decided again.
    * - Session adoption toward D and VOQ-state entries toward D not yet sent
-     - The entries are dropped, and the cell being built toward D in that
-       cycle is not sent. D's non-empty VOQs are announced anew.
+     - The entries are dropped, also those of a cell toward D that was read
+       out before the adoption and has not reached the cell register. D's
+       non-empty VOQs are announced anew.
+   * - VOQ-state entry toward D and the read-out of D's cell in one cycle
+     - The entry goes into D's next cell, at position 0 if it is the first
    * - Two command decisions on one context in consecutive cycles
      - The second sees the first one's reservation
    * - Session adoption toward D and a command outstanding toward D
