@@ -19,6 +19,7 @@ rtl/ingress/aln_voq_pkg.sv
 rtl/ingress/aln_voq_cells.sv
 rtl/ingress/aln_voq_lanes.sv
 rtl/ingress/aln_voq_dirty.sv
+rtl/ingress/aln_voq_decide.sv
 rtl/ingress/aln_voq_table.sv
 rtl/ingress/aln_voq_sched.sv
 rtl/ingress/aln_voq_issue.sv

@@ -40,14 +40,15 @@ UNITS = {
     "voq": {
         "files": ["rtl/ingress/aln_voq.sv", "rtl/ingress/aln_voq_cells.sv",
                   "rtl/ingress/aln_voq_lanes.sv", "rtl/ingress/aln_voq_dirty.sv",
-                  "rtl/ingress/aln_voq_table.sv", "rtl/ingress/aln_voq_sched.sv",
+                  "rtl/ingress/aln_voq_decide.sv", "rtl/ingress/aln_voq_table.sv", "rtl/ingress/aln_voq_sched.sv",
                   "rtl/ingress/aln_voq_issue.sv", "rtl/ingress/aln_voq_slots.sv",
                   "rtl/ingress/aln_voq_window.sv", "rtl/ingress/aln_voq_credit.sv",
                   "rtl/ingress/aln_voq_state.sv"],
         "tests": ["voq_basic", "voq_cells", "voq_return", "voq_window", "voq_session",
                   "voq_credit_loss", "voq_random", "voq_reset", "voq_need_cap",
                   "voq_close_first", "voq_tm_errors", "voq_adopt_backlog",
-                  "voq_table_rate", "voq_context_burst", "voq_adopt_inflight"],
+                  "voq_table_rate", "voq_context_burst", "voq_adopt_inflight",
+                  "voq_decision_rate"],
     },
     "csched": {
         "files": ["rtl/egress/aln_csched.sv", "rtl/egress/aln_csched_cells.sv",

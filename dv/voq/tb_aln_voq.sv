@@ -41,6 +41,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedRefreshShare = 64'h4EF4_5A4E_0000_0011;
   localparam longint unsigned SeedChargePacket = 64'h0C4A_4E9E_0000_0012;
   localparam longint unsigned SeedReceivedEntry = 64'h4ECE_17ED_0000_0013;
+  localparam longint unsigned SeedDecisionRate = 64'h0DEC_1510_0000_0014;
 
   // Clock, reset and test bookkeeping
 
@@ -505,6 +506,9 @@ module tb_aln_voq;
   bit last_entry_valid[NumVoqs];
   aln_voq_state_entry_t last_entry[NumVoqs];
   int unsigned last_entry_cycle[NumVoqs];
+  // Cycle a probe changed a VOQ, and the wait for its first entry after that
+  int unsigned probe_start[NumVoqs];
+  int unsigned probe_latency[NumVoqs];
 
   // Context reports
   // Every packet boundary of a context in the current session, as the
@@ -665,6 +669,9 @@ module tb_aln_voq;
       last_entry_valid[voq] = 1'b1;
       last_entry[voq] = entry;
       last_entry_cycle[voq] = cycle;
+      if (probe_start[voq] != 0 && probe_latency[voq] == 0) begin
+        probe_latency[voq] = cycle - probe_start[voq];
+      end
       stamp_step = (entry.stamp - flow_stamp[voq]) & 16'hFFFF;
       if (stamp_step != 0 && stamp_step < 32768) begin
         flow_stamp[voq] = entry.stamp;
@@ -1254,6 +1261,27 @@ module tb_aln_voq;
     wait_quiet(50);
   endtask
 
+  // Dequeue copy and state row of a VOQ, from the rows of its decision bank
+  function automatic aln_voq_pkg::aln_voq_issue_entry_t dut_issue_entry(int unsigned voq);
+    aln_voq_pkg::aln_voq_local_t row = aln_voq_pkg::voq_local(aln_voq_index_t'(voq));
+    case (aln_voq_pkg::voq_bank(aln_voq_index_t'(voq)))
+      2'd0: return u_dut.u_table.g_bank[0].u_decide.u_issue_table.memory[row];
+      2'd1: return u_dut.u_table.g_bank[1].u_decide.u_issue_table.memory[row];
+      2'd2: return u_dut.u_table.g_bank[2].u_decide.u_issue_table.memory[row];
+      default: return u_dut.u_table.g_bank[3].u_decide.u_issue_table.memory[row];
+    endcase
+  endfunction
+
+  function automatic aln_voq_pkg::aln_voq_state_t dut_state_row(int unsigned voq);
+    aln_voq_pkg::aln_voq_local_t row = aln_voq_pkg::voq_local(aln_voq_index_t'(voq));
+    case (aln_voq_pkg::voq_bank(aln_voq_index_t'(voq)))
+      2'd0: return u_dut.u_table.g_bank[0].u_decide.u_state_table.memory[row];
+      2'd1: return u_dut.u_table.g_bank[1].u_decide.u_state_table.memory[row];
+      2'd2: return u_dut.u_table.g_bank[2].u_decide.u_state_table.memory[row];
+      default: return u_dut.u_table.g_bank[3].u_decide.u_state_table.memory[row];
+    endcase
+  endfunction
+
   function automatic void dump_stuck();
     int unsigned shown = 0;
     $display("queues: reports %0d commands %0d closes %0d segs %0d network %0d", report_queue.size(),
@@ -1266,7 +1294,7 @@ module tb_aln_voq;
                  voq, tm_packets[voq].size(), head_of(voq), command_open[voq], issued[voq],
                  mirror_seen[voq], flow_received[voq], flow_need[voq], flow_level[voq],
                  u_dut.u_sched.ready_q[voq], u_dut.u_sched.pending_q[voq],
-                 u_dut.u_table.u_issue_table.memory[voq], u_dut.context_open[context_of(voq)],
+                 dut_issue_entry(voq), u_dut.context_open[context_of(voq)],
                  u_dut.u_window.inflight_q[context_of(voq)],
                  u_dut.u_window.reserved_q[context_of(voq)]);
       end
@@ -1323,10 +1351,10 @@ module tb_aln_voq;
       if (last_entry[voq].need != '0 || last_entry[voq].level != LevelEmpty) begin
         fail($sformatf("VOQ %0d still reports need %0d", voq, last_entry[voq].need));
       end
-      if (u_dut.u_table.u_issue_table.memory[voq].balance != '0
-          && u_dut.u_table.u_issue_table.memory[voq].epoch == u_dut.epoch[card_of(voq)]) begin
+      if (dut_issue_entry(voq).balance != '0
+          && dut_issue_entry(voq).epoch == u_dut.epoch[card_of(voq)]) begin
         fail($sformatf("VOQ %0d keeps a balance of %0d while empty", voq,
-                       u_dut.u_table.u_issue_table.memory[voq].balance));
+                       dut_issue_entry(voq).balance));
       end
       if (granted_bytes != 0) begin
         checked++;
@@ -2151,11 +2179,11 @@ module tb_aln_voq;
     end
 
     // Discarded packets are charged neither in part nor at the retirement
-    if (u_dut.u_table.u_state_table.memory[voq].written_off != '0
+    if (dut_state_row(voq).written_off != '0
         || u_dut.u_table.u_lanes.u_charge_table.memory[voq].charged != '0) begin
       fail($sformatf("new session charged %0d bytes and wrote off %0d",
                      u_dut.u_table.u_lanes.u_charge_table.memory[voq].charged,
-                     u_dut.u_table.u_state_table.memory[voq].written_off));
+                     dut_state_row(voq).written_off));
     end
 
     // The next packets go in the new session from sequence 0
@@ -2347,6 +2375,103 @@ module tb_aln_voq;
     drain_and_check(40000);
   endtask
 
+  // Decision rate. Every cycle a depth report reaches a distinct empty VOQ
+  // and a credit entry a distinct idle VOQ, so every mark needs a decision
+  // of its own and none can merge. That is two decisions a cycle, twice
+  // what one pipeline could take. Each VOQ must announce its change within
+  // four packing times, and the entries must keep up with the marks.
+  task automatic test_decision_rate();
+    int unsigned cards[$];
+    int unsigned report_voqs[$];
+    int unsigned start;
+    int unsigned finish = 0;
+    int unsigned worst = 0;
+    longint unsigned total = 0;
+    int unsigned probes = 0;
+    int unsigned bank_count[4] = '{0, 0, 0, 0};
+    int unsigned missing = 0;
+    int unsigned credit_turn = 0;
+    rng_state = seed_for(SeedDecisionRate);
+    for (int unsigned card = 1; card <= 40 && card < NumCards; card++) begin
+      if (card != OurCard) cards.push_back(card);
+    end
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    step(100);
+
+    // Reports go to the first half of the cards, credit to the second
+    for (int unsigned index = 0; index < cards.size() / 2; index++) begin
+      for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+        automatic int unsigned voq = cards[index] * VoqsPerCard + offset;
+        if (tm_depth[voq] == 0 && !command_open[voq]) report_voqs.push_back(voq);
+      end
+    end
+    report_voqs.shuffle();
+
+    start = cycle;
+    for (int unsigned tick = 0; tick < 2000; tick++) begin
+      automatic int unsigned voq = report_voqs[tick];
+      probe_start[voq] = cycle;
+      tm_enqueue(voq, 64);
+      // One cell of 14 entries every 14 cycles, since the credit intake takes
+      // one entry a cycle, and the cards in turn, since a destination takes
+      // at most 14 entries from us per packing time
+      if (tick % 14 == 0) begin
+        automatic int unsigned targets[$];
+        automatic int unsigned card = cards[cards.size() / 2 + credit_turn % (cards.size()
+                                                                      - cards.size() / 2)];
+        credit_turn++;
+        for (int unsigned offset = 0; offset < VoqsPerCard && targets.size() < 14; offset++) begin
+          automatic int unsigned target = card * VoqsPerCard + offset;
+          if (probe_start[target] != 0 || tm_depth[target] != 0 || command_open[target]) continue;
+          issued[target] = (issued[target] + 1) & QuantaMask;
+          probe_start[target] = cycle;
+          targets.push_back(target);
+        end
+        credit_network.push_back('{due: cycle, cell_data: credit_cell_for(card,
+            dest_session[card], 1'b0, targets)});
+      end
+      step(1);
+    end
+    step(4 * regs.voq_state_pack_timer + 200);
+
+    for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+      if (probe_start[voq] == 0) continue;
+      probes++;
+      bank_count[aln_voq_pkg::voq_bank(aln_voq_index_t'(voq))]++;
+      if (probe_latency[voq] == 0) begin
+        $display("VOQ %0d sent no entry for its change at cycle %0d, bank %0d", voq,
+                 probe_start[voq], aln_voq_pkg::voq_bank(aln_voq_index_t'(voq)));
+        missing++;
+        continue;
+      end
+      total += probe_latency[voq];
+      if (probe_latency[voq] > worst) worst = probe_latency[voq];
+      if (probe_start[voq] + probe_latency[voq] > finish) begin
+        finish = probe_start[voq] + probe_latency[voq];
+      end
+    end
+    $display("%0d changed VOQs over banks %0d %0d %0d %0d, entry wait mean %0d worst %0d cycles",
+             probes, bank_count[0], bank_count[1], bank_count[2], bank_count[3],
+             total / probes, worst);
+    if (missing != 0) begin
+      fail($sformatf("%0d of %0d changed VOQs sent no entry", missing, probes));
+    end
+    expect_rate("decided changes", probes, finish - start, 1.8);
+    if (worst > 4 * regs.voq_state_pack_timer) begin
+      fail($sformatf("an entry waited %0d cycles for its decision and cell", worst));
+    end
+    if (rate_shortfalls != 0) begin
+      fail($sformatf("%0d rates below need", rate_shortfalls));
+    end
+    for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+      probe_start[voq] = 0;
+    end
+    auto_grant = 1'b1;
+    drain_and_check(400000);
+  endtask
+
   task automatic test_charge_per_packet();
     int unsigned cards[$] = '{9};
     int unsigned voq = voq_number(9, 4, 2);
@@ -2536,6 +2661,7 @@ module tb_aln_voq;
       else if (test_name == "voq_refresh_share") test_refresh_share();
       else if (test_name == "voq_charge_per_packet") test_charge_per_packet();
       else if (test_name == "voq_received_entry") test_received_entry();
+      else if (test_name == "voq_decision_rate") test_decision_rate();
       else fail("unknown test");
       check_events();
     end

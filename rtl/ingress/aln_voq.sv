@@ -1,7 +1,8 @@
 // VOQ unit: VOQ state, credit, dequeue commands and VOQ-state messages
 //
 // The VOQ table takes depth reports, credit entries and retirements every
-// cycle and decides each changed VOQ's balance, need and readiness. Dequeue
+// cycle, and four decision banks decide each changed VOQ's balance, need and
+// readiness. Dequeue
 // candidates come from the eligibility bitmap and are checked against the
 // published decision, the context window and the outstanding commands before
 // a command goes to the TM. Credit cells and segmenter reports feed the table
@@ -62,21 +63,20 @@ module aln_voq
   logic charge_ready;
   aln_voq_op_t charge_op;
 
-  // Table results
-  aln_voq_index_t table_pending_voq;
-  logic table_pending;
-  logic ready_valid;
-  aln_voq_index_t ready_voq;
-  logic ready;
-  logic nonempty;
+  // Table results, one of each per decision bank
+  aln_voq_index_t [DecisionBanks-1:0] table_pending_voq;
+  logic [DecisionBanks-1:0] table_pending;
+  logic [DecisionBanks-1:0] ready_valid;
+  aln_voq_index_t [DecisionBanks-1:0] ready_voq;
+  logic [DecisionBanks-1:0] ready;
+  logic [DecisionBanks-1:0] nonempty;
   logic [VoqsPerCardCount-1:0] nonempty_row;
-  logic pending_clear;
-  aln_voq_index_t pending_clear_voq;
+  logic [DecisionBanks-1:0] pending_clear;
   logic close_valid;
   aln_voq_close_t close;
-  logic state_valid;
-  logic state_ready;
-  aln_voq_state_item_t state_item;
+  logic [DecisionBanks-1:0] state_valid;
+  logic [DecisionBanks-1:0] state_ready;
+  aln_voq_state_item_t [DecisionBanks-1:0] state_item;
   logic credit_stale;
   aln_voq_index_t credit_stale_voq;
   logic credit_added;
@@ -150,7 +150,6 @@ module aln_voq
       .ready_o             (ready),
       .nonempty_o          (nonempty),
       .pending_clear_o     (pending_clear),
-      .pending_clear_voq_o (pending_clear_voq),
       .close_valid_o       (close_valid),
       .close_o             (close),
       .state_valid_o       (state_valid),
@@ -179,7 +178,7 @@ module aln_voq
       .pending_set_i      (pending_set),
       .pending_set_voq_i  (pending_set_voq),
       .pending_clear_i    (pending_clear),
-      .pending_clear_voq_i(pending_clear_voq),
+      .pending_clear_voq_i(ready_voq),
       .table_pending_voq_i(table_pending_voq),
       .table_pending_o    (table_pending),
       .issue_pending_voq_i(issue_pending_voq),

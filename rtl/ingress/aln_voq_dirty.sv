@@ -1,50 +1,55 @@
-// VOQs waiting for a decision
+// VOQs of one decision bank waiting for a decision
 //
-// Every lane write sets the VOQ's bit, and the decision pipeline takes one
-// bit a cycle. A summary bit per group of 64 VOQs feeds a round-robin over
-// the groups, the chosen group's row is registered, and a rotating find-first
-// picks the VOQ. Bits of VOQs still inside the decision pipeline are masked,
-// so one VOQ is never decided twice at once.
+// Every lane write sets the VOQ's bit, and the bank's decision pipeline takes
+// one bit a cycle. A summary bit per group of up to 64 VOQs feeds a
+// round-robin over the groups, the chosen group's row is registered, and a
+// rotating find-first picks the VOQ. Bits of VOQs still inside the decision
+// pipeline are masked, so one VOQ is never decided twice at once.
 module aln_voq_dirty
   import aln_pkg::*;
   import aln_voq_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic            [   NumTableLanes-1:0] mark_valid_i,
-    input  aln_voq_index_t  [   NumTableLanes-1:0] mark_voq_i,
-    input  logic                                   rebase_valid_i,
-    input  aln_card_index_t                        rebase_card_i,
-    input  logic            [VoqsPerCardCount-1:0] rebase_row_i,
-    input  logic                                   hold_i,
-    input  logic                                   pause_i,
-    input  logic                                   skip_i,
-    input  logic                                   keep_i,
-    input  logic            [ TableBusyStages-2:0] exclude_valid_i,
-    input  aln_voq_index_t  [ TableBusyStages-2:0] exclude_voq_i,
-    output logic                                   pick_valid_o,
-    output aln_voq_index_t                         pick_voq_o,
-    output logic                                   pick_force_o,
-    output logic                                   waiting_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic            [  NumTableLanes-1:0] mark_valid_i,
+    input  aln_voq_local_t  [  NumTableLanes-1:0] mark_voq_i,
+    input  logic                                  rebase_valid_i,
+    input  aln_card_index_t                       rebase_card_i,
+    input  logic            [    BankRowBits-1:0] rebase_row_i,
+    input  logic                                  hold_i,
+    input  logic                                  pause_i,
+    input  logic                                  skip_i,
+    input  logic                                  keep_i,
+    input  logic            [TableBusyStages-2:0] exclude_valid_i,
+    input  aln_voq_local_t  [TableBusyStages-2:0] exclude_voq_i,
+    output logic                                  pick_valid_o,
+    output aln_voq_local_t                        pick_voq_o,
+    output logic                                  pick_force_o,
+    output logic                                  waiting_o
 );
 
-  localparam int unsigned GroupBits = 6;
+  localparam int unsigned GroupBits = (LocalVoqBits < 6) ? LocalVoqBits : 6;
   localparam int unsigned GroupSize = 2 ** GroupBits;
-  localparam int unsigned NumGroups = NumVoqs / GroupSize;
+  localparam int unsigned NumGroups = VoqsPerBank / GroupSize;
+  localparam int unsigned RowIndexBits = $clog2(BankRowBits);
   localparam int unsigned GroupIndexBits = (NumGroups > 1) ? $clog2(NumGroups) : 1;
 
   typedef logic [GroupIndexBits-1:0] group_index_t;
   typedef logic [GroupBits-1:0] member_index_t;
 
-  function automatic group_index_t group_of(aln_voq_index_t voq);
+  function automatic group_index_t group_of(aln_voq_local_t voq);
     return group_index_t'(32'(voq) >> GroupBits);
   endfunction
 
-  logic [NumVoqs-1:0] dirty_q;
-  logic [NumVoqs-1:0] force_q;
+  function automatic aln_card_index_t card_of(aln_voq_local_t voq);
+    return aln_card_index_t'(32'(voq) >> RowIndexBits);
+  endfunction
+
+  logic [VoqsPerBank-1:0] dirty_q;
+  logic [VoqsPerBank-1:0] force_q;
   logic pick;
-  aln_voq_index_t pick_voq;
-  logic [VoqsPerCardCount-1:0] rebase_row;
+  aln_voq_local_t pick_voq;
+  logic [BankRowBits-1:0] rebase_row;
 
   // Rebase row
   // A decision in flight at an adoption carries the old epoch, so its entry
@@ -53,8 +58,8 @@ module aln_voq_dirty
   always_comb begin
     rebase_row = rebase_row_i;
     for (int stage = 0; stage < TableBusyStages - 1; stage++) begin
-      if (exclude_valid_i[stage] && voq_card(exclude_voq_i[stage]) == rebase_card_i) begin
-        rebase_row[exclude_voq_i[stage][CardVoqBits-1:0]] = 1'b1;
+      if (exclude_valid_i[stage] && card_of(exclude_voq_i[stage]) == rebase_card_i) begin
+        rebase_row[exclude_voq_i[stage][RowIndexBits-1:0]] = 1'b1;
       end
     end
   end
@@ -76,8 +81,8 @@ module aln_voq_dirty
         end
       end
       if (rebase_valid_i) begin
-        dirty_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] <=
-            dirty_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] | rebase_row;
+        dirty_q[32'(rebase_card_i)*BankRowBits+:BankRowBits] <=
+            dirty_q[32'(rebase_card_i)*BankRowBits+:BankRowBits] | rebase_row;
       end
     end
   end
@@ -93,8 +98,8 @@ module aln_voq_dirty
         force_q[pick_voq] <= 1'b0;
       end
       if (rebase_valid_i) begin
-        force_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] <=
-            force_q[32'(rebase_card_i)*VoqsPerCardCount+:VoqsPerCardCount] | rebase_row;
+        force_q[32'(rebase_card_i)*BankRowBits+:BankRowBits] <=
+            force_q[32'(rebase_card_i)*BankRowBits+:BankRowBits] | rebase_row;
       end
     end
   end
@@ -159,9 +164,9 @@ module aln_voq_dirty
 
   always_comb begin
     for (int member = 0; member < GroupSize; member++) begin
-      automatic aln_voq_index_t voq = aln_voq_index_t'((32'(group_q) << GroupBits) | member);
+      automatic aln_voq_local_t voq = aln_voq_local_t'((32'(group_q) << GroupBits) | member);
       force_row[member] = force_q[voq] ||
-          (rebase_valid_i && voq_card(voq) == rebase_card_i && rebase_row[voq[CardVoqBits-1:0]]);
+          (rebase_valid_i && card_of(voq) == rebase_card_i && rebase_row[voq[RowIndexBits-1:0]]);
     end
   end
 
@@ -235,7 +240,7 @@ module aln_voq_dirty
   // A pick that meets a sweep decision is skipped. The table pauses the
   // group turns two cycles ahead of its sweep decisions, so this is rare.
   assign pick = row_valid_q && any_valid && !hold_i && !skip_i;
-  assign pick_voq = aln_voq_index_t'((32'(row_group_q) << GroupBits) | 32'(member));
+  assign pick_voq = aln_voq_local_t'((32'(row_group_q) << GroupBits) | 32'(member));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,8 +260,8 @@ module aln_voq_dirty
 `ifndef SYNTHESIS
   initial begin
     whole_groups :
-    assert (NumVoqs % GroupSize == 0 && NumGroups >= 1)
-    else $fatal(1, "aln_voq_dirty: %0d VOQs do not fill groups of %0d", NumVoqs, GroupSize);
+    assert (VoqsPerBank % GroupSize == 0 && NumGroups >= 1 && BankRowBits >= 2)
+    else $fatal(1, "aln_voq_dirty: %0d VOQs do not fill groups of %0d", VoqsPerBank, GroupSize);
   end
 
   // Lint reads disable iff as a synchronous use of the reset, which it is not

@@ -4,8 +4,8 @@
 // absolute and are written without a read. The credit and charge lanes read,
 // modify and write their table over three stages and forward their own two
 // newest writes, so back-to-back operations on one VOQ need no wait. Every
-// operation marks its VOQ for the decision pipeline, which reads second
-// copies of the tables. A row of an older epoch reads as zero counts, and a
+// operation marks its VOQ in its decision bank, which reads its own bank of
+// the second copies. A row of an older epoch reads as zero counts, and a
 // sweep in free lane cycles rewrites such rows so that a 4-bit epoch never
 // comes round to a stale row.
 module aln_voq_lanes
@@ -32,11 +32,11 @@ module aln_voq_lanes
     input  logic                                  charge_valid_i,
     output logic                                  charge_ready_o,
     input  aln_voq_op_t                           charge_i,
-    input  logic                                  read_i,
-    input  aln_voq_index_t                        read_voq_i,
-    output aln_voq_depth_t                        read_depth_o,
-    output aln_voq_credit_t                       read_credit_o,
-    output aln_voq_charge_t                       read_charge_o,
+    input  logic              [DecisionBanks-1:0] read_i,
+    input  aln_voq_local_t    [DecisionBanks-1:0] read_voq_i,
+    output aln_voq_depth_t    [DecisionBanks-1:0] read_depth_o,
+    output aln_voq_credit_t   [DecisionBanks-1:0] read_credit_o,
+    output aln_voq_charge_t   [DecisionBanks-1:0] read_charge_o,
     output logic              [NumTableLanes-1:0] mark_valid_o,
     output aln_voq_index_t    [NumTableLanes-1:0] mark_voq_o,
     output logic                                  report_write_o,
@@ -83,18 +83,21 @@ module aln_voq_lanes
 
   assign report_voq = voq_index(report_q.voq);
 
-  aln_ram_1r1w #(
-      .Depth (NumVoqs),
-      .data_t(aln_voq_depth_t)
-  ) u_depth_table (
-      .clk_i    (clk_i),
-      .wr_en_i  (init_busy_i || report_valid_q),
-      .wr_addr_i(init_busy_i ? init_voq_i : report_voq),
-      .wr_data_i(init_busy_i ? '0 : '{depth: report_q.depth, head_length: report_q.head_length}),
-      .rd_en_i  (read_i),
-      .rd_addr_i(read_voq_i),
-      .rd_data_o(read_depth_o)
-  );
+  // Decision copies, one bank per decision pipeline
+  for (genvar bank = 0; bank < DecisionBanks; bank++) begin : g_depth_bank
+    aln_ram_1r1w #(
+        .Depth (VoqsPerBank),
+        .data_t(aln_voq_depth_t)
+    ) u_depth_table (
+        .clk_i    (clk_i),
+        .wr_en_i  (init_busy_i || (report_valid_q && voq_bank(report_voq) == bank)),
+        .wr_addr_i(init_busy_i ? voq_local(init_voq_i) : voq_local(report_voq)),
+        .wr_data_i(init_busy_i ? '0 : '{depth: report_q.depth, head_length: report_q.head_length}),
+        .rd_en_i  (read_i[bank]),
+        .rd_addr_i(read_voq_i[bank]),
+        .rd_data_o(read_depth_o[bank])
+    );
+  end
 
   assign close_valid_o = report_valid_q && report_q.done;
   assign close_o = '{
@@ -174,18 +177,20 @@ module aln_voq_lanes
       .rd_data_o(credit_read)
   );
 
-  aln_ram_1r1w #(
-      .Depth (NumVoqs),
-      .data_t(aln_voq_credit_t)
-  ) u_credit_copy (
-      .clk_i    (clk_i),
-      .wr_en_i  (init_busy_i || credit_write),
-      .wr_addr_i(init_busy_i ? init_voq_i : credit_voq_2_q),
-      .wr_data_i(init_busy_i ? '0 : credit_written),
-      .rd_en_i  (read_i),
-      .rd_addr_i(read_voq_i),
-      .rd_data_o(read_credit_o)
-  );
+  for (genvar bank = 0; bank < DecisionBanks; bank++) begin : g_credit_bank
+    aln_ram_1r1w #(
+        .Depth (VoqsPerBank),
+        .data_t(aln_voq_credit_t)
+    ) u_credit_copy (
+        .clk_i    (clk_i),
+        .wr_en_i  (init_busy_i || (credit_write && voq_bank(credit_voq_2_q) == bank)),
+        .wr_addr_i(init_busy_i ? voq_local(init_voq_i) : voq_local(credit_voq_2_q)),
+        .wr_data_i(init_busy_i ? '0 : credit_written),
+        .rd_en_i  (read_i[bank]),
+        .rd_addr_i(read_voq_i[bank]),
+        .rd_data_o(read_credit_o[bank])
+    );
+  end
 
   // Credit lane, stage 1: epoch and received count
   // The two operations ahead of this one have not reached the RAM word we
@@ -381,18 +386,20 @@ module aln_voq_lanes
       .rd_data_o(charge_read)
   );
 
-  aln_ram_1r1w #(
-      .Depth (NumVoqs),
-      .data_t(aln_voq_charge_t)
-  ) u_charge_copy (
-      .clk_i    (clk_i),
-      .wr_en_i  (init_busy_i || charge_write),
-      .wr_addr_i(init_busy_i ? init_voq_i : charge_voq_2_q),
-      .wr_data_i(init_busy_i ? '0 : charge_written),
-      .rd_en_i  (read_i),
-      .rd_addr_i(read_voq_i),
-      .rd_data_o(read_charge_o)
-  );
+  for (genvar bank = 0; bank < DecisionBanks; bank++) begin : g_charge_bank
+    aln_ram_1r1w #(
+        .Depth (VoqsPerBank),
+        .data_t(aln_voq_charge_t)
+    ) u_charge_copy (
+        .clk_i    (clk_i),
+        .wr_en_i  (init_busy_i || (charge_write && voq_bank(charge_voq_2_q) == bank)),
+        .wr_addr_i(init_busy_i ? voq_local(init_voq_i) : voq_local(charge_voq_2_q)),
+        .wr_data_i(init_busy_i ? '0 : charge_written),
+        .rd_en_i  (read_i[bank]),
+        .rd_addr_i(read_voq_i[bank]),
+        .rd_data_o(read_charge_o[bank])
+    );
+  end
 
   // Charge lane, stage 1: epoch
   // A command issued before the card's last adoption was covered by a balance

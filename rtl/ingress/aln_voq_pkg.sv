@@ -28,12 +28,23 @@ package aln_voq_pkg;
   // Lanes that write the VOQ table: reports, credit, charges
   localparam int unsigned NumTableLanes = 3;
 
+  // Decision banks, each with its own dirty bitmap, pipeline and rows. A
+  // VOQ's bank is the exclusive or of the 2-bit slices of its index, so one
+  // class, one port or one card alone still spreads over every bank.
+  localparam int unsigned DecisionBankBits = 2;
+  localparam int unsigned DecisionBanks = 2 ** DecisionBankBits;
+  localparam int unsigned LocalVoqBits = VoqIndexBits - DecisionBankBits;
+  localparam int unsigned VoqsPerBank = NumVoqs / DecisionBanks;
+  localparam int unsigned BankRowBits = VoqsPerCardCount / DecisionBanks;
+
   typedef logic [WindowBits-1:0] aln_window_count_t;
   typedef logic [SlotIndexBits-1:0] aln_slot_index_t;
   typedef logic [CardIndexBits-1:0] aln_card_index_t;
   typedef logic [PacketCellBits-1:0] aln_packet_cells_t;
   typedef logic [EpochBits-1:0] aln_epoch_t;
   typedef logic [RunningBits-1:0] aln_running_t;
+  typedef logic [DecisionBankBits-1:0] aln_voq_bank_t;
+  typedef logic [LocalVoqBits-1:0] aln_voq_local_t;
 
   typedef enum logic [2:0] {
     OpReport  = 3'd0,
@@ -130,6 +141,30 @@ package aln_voq_pkg;
 
   function automatic aln_ctx_index_t voq_context(aln_voq_index_t voq);
     return {voq_card(voq), voq_class(voq)};
+  endfunction
+
+  function automatic aln_voq_bank_t fold_bank(logic [VoqIndexBits-1:0] bits);
+    aln_voq_bank_t bank = '0;
+    for (int slice = 0; slice < VoqIndexBits; slice += DecisionBankBits) begin
+      bank ^= aln_voq_bank_t'(bits >> slice);
+    end
+    return bank;
+  endfunction
+
+  function automatic aln_voq_bank_t voq_bank(aln_voq_index_t voq);
+    return fold_bank(voq);
+  endfunction
+
+  function automatic aln_voq_local_t voq_local(aln_voq_index_t voq);
+    return aln_voq_local_t'(voq >> DecisionBankBits);
+  endfunction
+
+  // The low bits are what makes the fold of the whole index come out as
+  // the bank
+  function automatic aln_voq_index_t voq_join(aln_voq_bank_t bank, aln_voq_local_t local_voq);
+    aln_voq_bank_t low;
+    low = bank ^ fold_bank(VoqIndexBits'(local_voq) << DecisionBankBits);
+    return {local_voq, low};
   endfunction
 
   function automatic aln_voq_id_t voq_id(aln_voq_index_t voq);

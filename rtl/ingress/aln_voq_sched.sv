@@ -12,18 +12,18 @@ module aln_voq_sched
 (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    input  logic                                   ready_valid_i,
-    input  aln_voq_index_t                         ready_voq_i,
-    input  logic                                   ready_i,
-    input  logic                                   nonempty_i,
+    input  logic            [   DecisionBanks-1:0] ready_valid_i,
+    input  aln_voq_index_t  [   DecisionBanks-1:0] ready_voq_i,
+    input  logic            [   DecisionBanks-1:0] ready_i,
+    input  logic            [   DecisionBanks-1:0] nonempty_i,
     input  aln_card_index_t                        row_card_i,
     output logic            [VoqsPerCardCount-1:0] nonempty_row_o,
     input  logic                                   pending_set_i,
     input  aln_voq_index_t                         pending_set_voq_i,
-    input  logic                                   pending_clear_i,
-    input  aln_voq_index_t                         pending_clear_voq_i,
-    input  aln_voq_index_t                         table_pending_voq_i,
-    output logic                                   table_pending_o,
+    input  logic            [   DecisionBanks-1:0] pending_clear_i,
+    input  aln_voq_index_t  [   DecisionBanks-1:0] pending_clear_voq_i,
+    input  aln_voq_index_t  [   DecisionBanks-1:0] table_pending_voq_i,
+    output logic            [   DecisionBanks-1:0] table_pending_o,
     input  aln_voq_index_t                         issue_pending_voq_i,
     output logic                                   issue_pending_o,
     input  aln_voq_index_t                         early_voq_i,
@@ -55,26 +55,37 @@ module aln_voq_sched
   logic [NumVoqs-1:0] eligible;
 
   // Bitmaps
+  // Each decision bank writes VOQs of its own, so the writes of one cycle
+  // never meet on a bit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
       nonempty_q <= '0;
       pending_q <= '0;
     end else begin
-      if (ready_valid_i) begin
-        ready_q[ready_voq_i] <= ready_i;
-        nonempty_q[ready_voq_i] <= nonempty_i;
+      for (int bank = 0; bank < DecisionBanks; bank++) begin
+        if (ready_valid_i[bank]) begin
+          ready_q[ready_voq_i[bank]] <= ready_i[bank];
+          nonempty_q[ready_voq_i[bank]] <= nonempty_i[bank];
+        end
       end
       if (pending_set_i) begin
         pending_q[pending_set_voq_i] <= 1'b1;
       end
-      if (pending_clear_i) begin
-        pending_q[pending_clear_voq_i] <= 1'b0;
+      for (int bank = 0; bank < DecisionBanks; bank++) begin
+        if (pending_clear_i[bank]) begin
+          pending_q[pending_clear_voq_i[bank]] <= 1'b0;
+        end
       end
     end
   end
 
-  assign table_pending_o = pending_q[table_pending_voq_i];
+  always_comb begin
+    for (int bank = 0; bank < DecisionBanks; bank++) begin
+      table_pending_o[bank] = pending_q[table_pending_voq_i[bank]];
+    end
+  end
+
   assign issue_pending_o = pending_q[issue_pending_voq_i];
   assign early_pending_o = pending_q[early_voq_i];
   assign nonempty_row_o  = nonempty_q[32'(row_card_i)*VoqsPerCard+:VoqsPerCard];
@@ -87,8 +98,10 @@ module aln_voq_sched
 
   always_comb begin
     pending_now = pending_q;
-    if (pending_clear_i) begin
-      pending_now[pending_clear_voq_i] = 1'b0;
+    for (int bank = 0; bank < DecisionBanks; bank++) begin
+      if (pending_clear_i[bank]) begin
+        pending_now[pending_clear_voq_i[bank]] = 1'b0;
+      end
     end
     if (pending_set_i) begin
       pending_now[pending_set_voq_i] = 1'b1;
@@ -99,8 +112,10 @@ module aln_voq_sched
     if (!rst_ni) begin
       old_q <= '0;
     end else begin
-      if (pending_clear_i) begin
-        old_q[pending_clear_voq_i] <= 1'b0;
+      for (int bank = 0; bank < DecisionBanks; bank++) begin
+        if (pending_clear_i[bank]) begin
+          old_q[pending_clear_voq_i[bank]] <= 1'b0;
+        end
       end
       if (old_set_i) begin
         old_q[32'(old_card_i)*VoqsPerCard+:VoqsPerCard] <=
@@ -250,10 +265,23 @@ module aln_voq_sched
 
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
-  set_and_clear_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pending_set_i && pending_clear_i |-> pending_set_voq_i != pending_clear_voq_i)
-  else $error("aln_voq_sched: command set and cleared on one VOQ in one cycle");
+  for (genvar bank = 0; bank < DecisionBanks; bank++) begin : g_bank_checks
+    set_and_clear_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_set_i && pending_clear_i[bank] |-> pending_set_voq_i != pending_clear_voq_i[bank])
+    else $error("aln_voq_sched: command set and cleared on one VOQ in one cycle");
+
+    clear_only_when_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_clear_i[bank] |-> pending_q[pending_clear_voq_i[bank]])
+    else $error("aln_voq_sched: VOQ %0d retired without a command", pending_clear_voq_i[bank]);
+
+    updates_in_own_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ready_valid_i[bank] |-> voq_bank(
+        ready_voq_i[bank]
+    ) == aln_voq_bank_t'(bank))
+    else $error("aln_voq_sched: bank %0d updated VOQ %0d", bank, ready_voq_i[bank]);
+  end
 
   set_only_when_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -264,10 +292,6 @@ module aln_voq_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) (old_q & ~pending_q) == '0)
   else $error("aln_voq_sched: VOQ marked old without a command");
 
-  clear_only_when_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pending_clear_i |-> pending_q[pending_clear_voq_i])
-  else $error("aln_voq_sched: VOQ %0d retired without a command", pending_clear_voq_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

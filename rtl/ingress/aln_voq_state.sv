@@ -1,50 +1,71 @@
 // VOQ-state cell packing
 //
-// Entries are collected per destination card in fourteen entry banks, one
-// per position in the cell, so a whole cell is read in one cycle. A card's
-// cell goes out when it holds fourteen entries or when its oldest entry has
+// Entries are collected per destination card in sixteen position RAMs, so
+// a whole cell is read in one cycle. A card's positions are rotated over the
+// RAMs by the card number, so the entries that the decision banks bring in
+// one cycle mostly fall in different RAMs and are all taken. A card's cell
+// goes out when it holds fourteen entries or when its oldest entry has
 // waited the packing time, and never sooner than the packing time after the
-// card's previous cell, which bounds the cells any destination gets from us. Entries from before the card's last session
-// adoption are dropped, because the destination has cleared that state.
+// card's previous cell. Entries from before the
+// card's last session adoption are dropped, because the destination has
+// cleared that state.
 module aln_voq_state
   import aln_pkg::*;
   import aln_voq_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // Each unit reads only its own fields of the register set
     /* verilator lint_off UNUSEDSIGNAL */
-    input  aln_regs_t                          regs_i,
+    input  aln_regs_t                               regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               item_valid_i,
-    output logic                               item_ready_o,
-    input  aln_voq_state_item_t                item_i,
-    input  aln_session_t        [NumCards-1:0] session_i,
-    input  logic                [NumCards-1:0] adopted_i,
-    input  aln_epoch_t          [NumCards-1:0] epoch_i,
-    input  logic                               adopt_valid_i,
-    input  aln_card_index_t                    adopt_card_i,
-    output logic                               report_read_o,
-    output aln_card_index_t                    report_card_o,
-    input  aln_context_report_t                report_i,
-    output logic                               cell_valid_o,
-    input  logic                               cell_ready_i,
-    output aln_cell_t                          cell_o
+    input  logic                [DecisionBanks-1:0] item_valid_i,
+    output logic                [DecisionBanks-1:0] item_ready_o,
+    input  aln_voq_state_item_t [DecisionBanks-1:0] item_i,
+    input  aln_session_t        [     NumCards-1:0] session_i,
+    input  logic                [     NumCards-1:0] adopted_i,
+    input  aln_epoch_t          [     NumCards-1:0] epoch_i,
+    input  logic                                    adopt_valid_i,
+    input  aln_card_index_t                         adopt_card_i,
+    output logic                                    report_read_o,
+    output aln_card_index_t                         report_card_o,
+    input  aln_context_report_t                     report_i,
+    output logic                                    cell_valid_o,
+    input  logic                                    cell_ready_i,
+    output aln_cell_t                               cell_o
 );
 
-  localparam int unsigned NumBanks = VoqStateEntriesPerCell;
-  localparam int unsigned CountBits = $clog2(NumBanks + 1);
+  localparam int unsigned NumPositions = VoqStateEntriesPerCell;
+  localparam int unsigned RamBits = $clog2(NumPositions);
+  localparam int unsigned NumRams = 2 ** RamBits;
+  localparam int unsigned CountBits = $clog2(NumPositions + 1);
   localparam int unsigned TimeBits = 16;
 
   typedef logic [CountBits-1:0] count_t;
+  typedef logic [RamBits-1:0] ram_index_t;
   typedef logic [TimeBits-1:0] time_t;
 
+  // Position p of card c sits in RAM (p + c) mod 16, so that entries of
+  // different cards at the same position mostly fall in different RAMs
+  function automatic ram_index_t ram_of(aln_card_index_t card, count_t position);
+    return ram_index_t'(position) + ram_index_t'(card);
+  endfunction
+
   count_t count_q[NumCards];
+  logic [NumCards-1:0] waiting;
+  logic [NumCards-1:0] full;
   time_t since_q[NumCards];
   logic [NumCards-1:0] expired_q;
   time_t last_q[NumCards];
   logic [NumCards-1:0] spaced_q;
   time_t now_q;
+
+  always_comb begin
+    for (int card = 0; card < NumCards; card++) begin
+      waiting[card] = count_q[card] != '0;
+      full[card] = count_q[card] == count_t'(NumPositions);
+    end
+  end
 
   // Flush choice
 
@@ -60,8 +81,7 @@ module aln_voq_state
 
   always_comb begin
     for (int card = 0; card < NumCards; card++) begin
-      flush_request[card] = count_q[card] != '0
-          && ((count_q[card] == count_t'(NumBanks) && spaced_q[card]) || expired_q[card]);
+      flush_request[card] = waiting[card] && ((full[card] && spaced_q[card]) || expired_q[card]);
     end
   end
 
@@ -77,50 +97,106 @@ module aln_voq_state
       .grant_index_o(flush_card)
   );
 
-  // One cell is built at a time
-  assign flush = flush_grant_valid && !build_valid_q && !cell_valid_o
+  // The RAMs keep their read data until the next read, so a cell waits in
+  // them for the cell register, and the next read goes out as it moves on
+  logic build_move;
+
+  assign build_move = build_valid_q && (!cell_valid_o || cell_ready_i);
+  assign flush = flush_grant_valid && (!build_valid_q || build_move)
       && !(adopt_valid_i && adopt_card_i == flush_card);
 
-  // The context report is read beside the entry banks
+  // The context report is read beside the entry positions
   assign report_read_o = flush;
   assign report_card_o = flush_card;
 
   // Entry intake
+  // Banks are taken in a fixed order. An entry takes the next position of
+  // its card after the entries taken ahead of it in this cycle, and waits if
+  // the cell is full or an entry ahead of it writes the same RAM. A card
+  // read out in this cycle starts again from position 0, because the read
+  // sees the RAM words from before this cycle's writes.
 
-  aln_card_index_t item_card;
-  logic item_stale;
-  logic item_flushed_card;
-  logic item_take;
-  count_t item_slot;
+  aln_card_index_t [DecisionBanks-1:0] item_card;
+  logic [DecisionBanks-1:0] item_stale;
+  logic [DecisionBanks-1:0] item_take;
+  count_t [DecisionBanks-1:0] item_slot;
+  ram_index_t [DecisionBanks-1:0] item_ram;
 
-  assign item_card = item_i.card;
-  assign item_stale = item_i.epoch != epoch_i[item_card]
-      || (adopt_valid_i && adopt_card_i == item_card);
-  assign item_flushed_card = flush && flush_card == item_card;
-  assign item_slot = item_flushed_card ? '0 : count_q[item_card];
-  assign item_ready_o = item_stale || item_slot != count_t'(NumBanks);
-  assign item_take = item_valid_i && !item_stale && item_slot != count_t'(NumBanks);
+  always_comb begin
+    for (int bank = 0; bank < DecisionBanks; bank++) begin
+      automatic count_t base;
+      automatic logic   clash = 1'b0;
+      item_card[bank] = item_i[bank].card;
+      item_stale[bank] = item_i[bank].epoch != epoch_i[item_card[bank]]
+          || (adopt_valid_i && adopt_card_i == item_card[bank]);
+      base = (flush && flush_card == item_card[bank]) ? '0 : count_q[item_card[bank]];
+      for (int ahead = 0; ahead < bank; ahead++) begin
+        if (item_take[ahead] && item_card[ahead] == item_card[bank]) begin
+          base = base + 1'b1;
+        end
+      end
+      item_slot[bank] = base;
+      item_ram[bank]  = ram_of(item_card[bank], base);
+      for (int ahead = 0; ahead < bank; ahead++) begin
+        clash |= item_take[ahead] && item_ram[ahead] == item_ram[bank];
+      end
+      item_ready_o[bank] = item_stale[bank] || (base != count_t'(NumPositions) && !clash);
+      item_take[bank] = item_valid_i[bank] && !item_stale[bank]
+          && base != count_t'(NumPositions) && !clash;
+    end
+  end
 
-  // Entry banks
+  // Entry positions
 
-  aln_voq_state_entry_t [NumBanks-1:0] bank_data;
+  aln_voq_state_entry_t [NumRams-1:0] ram_data;
 
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+  for (genvar ram = 0; ram < NumRams; ram++) begin : g_ram
+    logic write;
+    aln_card_index_t write_card;
+    aln_voq_state_entry_t write_entry;
+
+    always_comb begin
+      write = 1'b0;
+      write_card = item_card[0];
+      write_entry = item_i[0].entry;
+      for (int bank = 0; bank < DecisionBanks; bank++) begin
+        if (item_take[bank] && item_ram[bank] == ram_index_t'(ram)) begin
+          write = 1'b1;
+          write_card = item_card[bank];
+          write_entry = item_i[bank].entry;
+        end
+      end
+    end
+
     aln_ram_1r1w #(
         .Depth (NumCards),
         .data_t(aln_voq_state_entry_t)
-    ) u_bank (
+    ) u_position (
         .clk_i    (clk_i),
-        .wr_en_i  (item_take && item_slot == count_t'(bank)),
-        .wr_addr_i(item_card),
-        .wr_data_i(item_i.entry),
+        .wr_en_i  (write),
+        .wr_addr_i(write_card),
+        .wr_data_i(write_entry),
         .rd_en_i  (flush),
         .rd_addr_i(flush_card),
-        .rd_data_o(bank_data[bank])
+        .rd_data_o(ram_data[ram])
     );
   end
 
   // Per-card counts and age
+  // Takes of several banks for one card in one cycle are in position order,
+  // so the last of them leaves the count. All of them agree on the start
+  // time.
+  logic [NumCards-1:0] started;
+
+  always_comb begin
+    started = '0;
+    for (int bank = 0; bank < DecisionBanks; bank++) begin
+      if (item_take[bank] && item_slot[bank] == '0) begin
+        started[item_card[bank]] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q <= '0;
@@ -134,9 +210,12 @@ module aln_voq_state
     end else begin
       now_q <= now_q + 1'b1;
       for (int card = 0; card < NumCards; card++) begin
-        expired_q[card] <= count_q[card] != '0
+        expired_q[card] <= waiting[card]
             && (expired_q[card] || now_q - since_q[card] >= regs_i.voq_state_pack_timer);
         spaced_q[card] <= spaced_q[card] || now_q - last_q[card] >= regs_i.voq_state_pack_timer;
+        if (started[card]) begin
+          since_q[card] <= now_q;
+        end
       end
       if (flush) begin
         count_q[flush_card]   <= '0;
@@ -144,10 +223,9 @@ module aln_voq_state
         spaced_q[flush_card]  <= 1'b0;
         last_q[flush_card]    <= now_q;
       end
-      if (item_take) begin
-        count_q[item_card] <= item_slot + 1'b1;
-        if (item_slot == '0) begin
-          since_q[item_card] <= now_q;
+      for (int bank = 0; bank < DecisionBanks; bank++) begin
+        if (item_take[bank]) begin
+          count_q[item_card[bank]] <= item_slot[bank] + 1'b1;
         end
       end
       if (adopt_valid_i) begin
@@ -157,7 +235,29 @@ module aln_voq_state
     end
   end
 
+  // Packing selects
+  // Entry e of the cell comes from RAM (e + card) mod 16. The selects are
+  // worked out in the cycle of the read, so the RAM data meets only the
+  // multiplexer ahead of the cell register.
+  logic [NumPositions-1:0][NumRams-1:0] select;
+  logic [NumPositions-1:0][NumRams-1:0] select_q;
+
+  always_comb begin
+    select = '0;
+    for (int entry = 0; entry < NumPositions; entry++) begin
+      if (count_t'(entry) < count_q[flush_card]) begin
+        select[entry][ram_of(flush_card, count_t'(entry))] = 1'b1;
+      end
+    end
+  end
+
   // Cell build
+
+  always_ff @(posedge clk_i) begin
+    if (flush) begin
+      select_q <= select;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,10 +266,14 @@ module aln_voq_state
       build_count_q <= '0;
       build_epoch_q <= '0;
     end else begin
-      build_valid_q <= flush;
-      build_card_q  <= flush_card;
-      build_count_q <= count_q[flush_card];
-      build_epoch_q <= epoch_i[flush_card];
+      if (flush) begin
+        build_valid_q <= 1'b1;
+        build_card_q  <= flush_card;
+        build_count_q <= count_q[flush_card];
+        build_epoch_q <= epoch_i[flush_card];
+      end else if (build_move) begin
+        build_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -194,15 +298,16 @@ module aln_voq_state
     flags.fresh = !adopted_i[build_card_q];
     built_cell = '0;
     built_cell[0] = {flags, header};
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (count_t'(bank) < build_count_q) begin
-        built_cell[bank+1] = bank_data[bank];
+    for (int entry = 0; entry < NumPositions; entry++) begin
+      for (int ram = 0; ram < NumRams; ram++) begin
+        built_cell[entry+1] |= {$bits(aln_voq_state_entry_t) {select_q[entry][ram]}} &
+            ram_data[ram];
       end
     end
     built_cell[header.len_words-1'b1][$bits(aln_context_report_t)-1:0] = report_i;
   end
 
-  // A session adopted while the cell was read makes its entries stale
+  // A session adopted since the cell was read makes its entries stale
   assign build_current = build_epoch_q == epoch_i[build_card_q]
       && !(adopt_valid_i && adopt_card_i == build_card_q);
 
@@ -211,7 +316,7 @@ module aln_voq_state
       cell_valid_o <= 1'b0;
       cell_o <= '0;
     end else begin
-      if (build_valid_q && build_current) begin
+      if (build_move && build_current) begin
         cell_valid_o <= 1'b1;
         cell_o <= built_cell;
       end else if (cell_ready_i) begin

@@ -1,11 +1,11 @@
-// VOQ table: lanes, dirty bitmap and decision pipeline
+// VOQ table: lanes, refresh sweep and the decision banks
 //
 // Depth reports, credit entries and retirements each have a lane with a
-// table of their own, so all three are taken every cycle. The decision
-// pipeline then takes one changed VOQ a cycle, reads every table, and works
-// out the balance, the need, the level, any return and readiness. Changes
-// that reach a VOQ before it is picked are merged into one decision, and the
-// refresh sweep fills the cycles without one.
+// table of their own, so all three are taken every cycle. Four decision
+// banks then each take one changed VOQ of their own a cycle and work out the
+// balance, the need, the level, any return and readiness. Changes that reach
+// a VOQ before it is picked are merged into one decision, and the refresh
+// sweep goes to the bank of its VOQ.
 module aln_voq_table
   import aln_pkg::*;
   import aln_voq_pkg::*;
@@ -33,19 +33,18 @@ module aln_voq_table
     input  logic                                        rebase_valid_i,
     input  aln_card_index_t                             rebase_card_i,
     input  logic                 [VoqsPerCardCount-1:0] rebase_row_i,
-    output aln_voq_index_t                              pending_voq_o,
-    input  logic                                        pending_i,
-    output logic                                        ready_valid_o,
-    output aln_voq_index_t                              ready_voq_o,
-    output logic                                        ready_o,
-    output logic                                        nonempty_o,
-    output logic                                        pending_clear_o,
-    output aln_voq_index_t                              pending_clear_voq_o,
+    output aln_voq_index_t       [   DecisionBanks-1:0] pending_voq_o,
+    input  logic                 [   DecisionBanks-1:0] pending_i,
+    output logic                 [   DecisionBanks-1:0] ready_valid_o,
+    output aln_voq_index_t       [   DecisionBanks-1:0] ready_voq_o,
+    output logic                 [   DecisionBanks-1:0] ready_o,
+    output logic                 [   DecisionBanks-1:0] nonempty_o,
+    output logic                 [   DecisionBanks-1:0] pending_clear_o,
     output logic                                        close_valid_o,
     output aln_voq_close_t                              close_o,
-    output logic                                        state_valid_o,
-    input  logic                                        state_ready_i,
-    output aln_voq_state_item_t                         state_o,
+    output logic                 [   DecisionBanks-1:0] state_valid_o,
+    input  logic                 [   DecisionBanks-1:0] state_ready_i,
+    output aln_voq_state_item_t  [   DecisionBanks-1:0] state_o,
     output logic                                        credit_stale_o,
     output aln_voq_index_t                              credit_stale_voq_o,
     output logic                                        credit_added_o,
@@ -56,9 +55,6 @@ module aln_voq_table
     input  aln_voq_index_t                              issue_voq_i,
     output aln_voq_issue_entry_t                        issue_entry_o
 );
-
-  localparam int unsigned StateFifoDepth = 8;
-  localparam int unsigned StateCountBits = $clog2(StateFifoDepth + 1);
 
   // Initialization sweep
 
@@ -82,17 +78,11 @@ module aln_voq_table
 
   // Lanes
 
-  logic pick_valid;
-  logic pick_force;
-  aln_voq_index_t pick_voq;
-  logic read_valid;
-  aln_voq_index_t read_voq;
-  aln_voq_depth_t ram_depth;
-  aln_voq_credit_t ram_credit;
-  aln_voq_charge_t ram_charge;
-  aln_voq_depth_t read_depth;
-  aln_voq_credit_t read_credit;
-  aln_voq_charge_t read_charge;
+  logic [DecisionBanks-1:0] read_valid;
+  aln_voq_local_t [DecisionBanks-1:0] read_voq;
+  aln_voq_depth_t [DecisionBanks-1:0] ram_depth;
+  aln_voq_credit_t [DecisionBanks-1:0] ram_credit;
+  aln_voq_charge_t [DecisionBanks-1:0] ram_charge;
   logic [NumTableLanes-1:0] mark_valid;
   logic report_write;
   aln_voq_index_t report_write_voq;
@@ -154,8 +144,9 @@ module aln_voq_table
   logic refresh_pending_q;
   aln_voq_index_t refresh_count_q;
   aln_voq_index_t refresh_voq;
+  aln_voq_bank_t refresh_bank;
+  logic [DecisionBanks-1:0] refresh_taken_bank;
   logic refresh_taken;
-  logic changes_waiting;
   logic refresh_slot_q;
   logic refresh_soon;
   logic refresh_ahead;
@@ -165,6 +156,7 @@ module aln_voq_table
   assign refresh_voq = {
     refresh_count_q[CardIndexBits-1:0], refresh_count_q[VoqIndexBits-1:CardIndexBits]
   };
+  assign refresh_bank = voq_bank(refresh_voq);
 
   assign refresh_tick = regs_i.voq_refresh_step != '0
       && refresh_timer_q + 1'b1 >= regs_i.voq_refresh_step;
@@ -189,438 +181,148 @@ module aln_voq_table
     end
   end
 
-  // Stage P, pick a changed VOQ, or the refresh in a free cycle
-
-  logic valid_1_q;
-  logic valid_2_q;
-  logic valid_3_q;
-  aln_voq_index_t voq_1_q;
-  aln_voq_index_t voq_2_q;
-  aln_voq_index_t voq_3_q;
-  logic hold;
-  logic [StateCountBits-1:0] state_count;
-  logic [2:0] in_flight;
-  logic refresh_busy;
-
-  // Every decision in flight may queue one VOQ-state entry
-  assign in_flight = 3'(valid_1_q) + 3'(valid_2_q) + 3'(valid_3_q);
-  assign hold = init_busy_q || (32'(state_count) + 32'(in_flight) + 1 > StateFifoDepth);
-
-  aln_voq_dirty u_dirty (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .mark_valid_i   (mark_valid),
-      .mark_voq_i     (mark_voq),
-      .rebase_valid_i (rebase_valid_i),
-      .rebase_card_i  (rebase_card_i),
-      .rebase_row_i   (rebase_row_i),
-      .hold_i         (hold),
-      .pause_i        (refresh_ahead),
-      .skip_i         (refresh_taken),
-      .keep_i         (1'b0),
-      .exclude_valid_i({valid_3_q, valid_2_q, valid_1_q}),
-      .exclude_voq_i  ({voq_3_q, voq_2_q, voq_1_q}),
-      .pick_valid_o   (pick_valid),
-      .pick_voq_o     (pick_voq),
-      .pick_force_o   (pick_force),
-      .waiting_o      (changes_waiting)
-  );
-
-  assign refresh_busy = (valid_1_q && voq_1_q == refresh_voq) || (valid_2_q && voq_2_q == refresh_voq)
-      || (valid_3_q && voq_3_q == refresh_voq);
-  // The sweep goes first, so every destination hears from us on time however
-  // many changes wait. While changed VOQs wait it keeps to every second
-  // cycle, because at a step of 1 it would otherwise take every decision and
-  // a change would wait for the sweep.
-  assign refresh_taken = !hold && refresh_pending_q && !refresh_busy
-      && (!changes_waiting || refresh_slot_q);
+  assign refresh_taken = |refresh_taken_bank;
 
   // Sweep two cycles ahead
   // The picker's group turn and its pick are two cycles apart, and the sweep
   // keeps to one cycle parity while changes wait. So we pause the group turn
-  // of a cycle of that parity when the sweep will be due two cycles later,
-  // and the pick of the sweep's own cycle is not lost as well.
+  // of the sweep's bank in a cycle of that parity when the sweep will be due
+  // two cycles later, and the pick of the sweep's own cycle is not lost.
   assign refresh_soon = regs_i.voq_refresh_step != '0
       && 32'(refresh_timer_q) + 2 >= 32'(regs_i.voq_refresh_step);
   assign refresh_ahead = refresh_slot_q && ((refresh_pending_q && !refresh_taken) || refresh_soon);
 
-  assign read_valid = pick_valid || refresh_taken;
-  assign read_voq = refresh_taken ? refresh_voq : pick_voq;
+  // Decision banks
 
-  // Lane writes in the cycle of the read
-  // The RAM returns the old word for an address written in the same cycle,
-  // so those writes are used instead. The lanes hold the credit and charge
-  // words of such a write for one cycle in their own registers.
-  logic depth_forward_1_q;
-  logic credit_forward_1_q;
-  logic charge_forward_1_q;
-  aln_voq_depth_t depth_forwarded_q;
+  logic [DecisionBanks-1:0][BankRowBits-1:0] rebase_rows;
+  logic [DecisionBanks-1:0] returned_bank;
+  aln_bytes_t [DecisionBanks-1:0] returned_bytes_bank;
+  aln_voq_issue_entry_t [DecisionBanks-1:0] issue_entry_bank;
+  aln_voq_bank_t issue_bank_q;
 
-  always_ff @(posedge clk_i) begin
-    depth_forward_1_q  <= report_write && report_write_voq == read_voq;
-    credit_forward_1_q <= credit_write && credit_write_voq == read_voq;
-    charge_forward_1_q <= charge_write && charge_write_voq == read_voq;
-    depth_forwarded_q  <= report_write_data;
+  // Each bank gets the positions of the card's row that fall in it
+  always_comb begin
+    for (int bank = 0; bank < DecisionBanks; bank++) begin
+      for (int position = 0; position < BankRowBits; position++) begin
+        automatic
+        aln_voq_index_t
+        voq = voq_join(
+            aln_voq_bank_t'(bank), aln_voq_local_t'(32'(rebase_card_i) * BankRowBits + position)
+        );
+        rebase_rows[bank][position] = rebase_row_i[voq[CardVoqBits-1:0]];
+      end
+    end
   end
 
-  aln_voq_state_t state_read;
-  logic state_write;
-  aln_voq_state_t state_written;
-  aln_voq_issue_entry_t issue_written;
+  for (genvar bank = 0; bank < DecisionBanks; bank++) begin : g_bank
+    aln_voq_decide #(
+        .Bank(bank)
+    ) u_decide (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .regs_i             (regs_i),
+        .init_busy_i        (init_busy_q),
+        .init_voq_i         (init_voq_q),
+        .epoch_i            (epoch_i),
+        .mark_valid_i       (mark_valid),
+        .mark_voq_i         (mark_voq),
+        .rebase_valid_i     (rebase_valid_i),
+        .rebase_card_i      (rebase_card_i),
+        .rebase_row_i       (rebase_rows[bank]),
+        .refresh_due_i      (refresh_pending_q && refresh_bank == bank),
+        .refresh_ahead_i    (refresh_ahead && refresh_bank == bank),
+        .refresh_slot_i     (refresh_slot_q),
+        .refresh_voq_i      (refresh_voq),
+        .refresh_taken_o    (refresh_taken_bank[bank]),
+        .read_o             (read_valid[bank]),
+        .read_voq_o         (read_voq[bank]),
+        .ram_depth_i        (ram_depth[bank]),
+        .ram_credit_i       (ram_credit[bank]),
+        .ram_charge_i       (ram_charge[bank]),
+        .report_write_i     (report_write),
+        .report_write_voq_i (report_write_voq),
+        .report_write_data_i(report_write_data),
+        .credit_write_i     (credit_write),
+        .credit_write_voq_i (credit_write_voq),
+        .credit_written_i   (credit_written),
+        .charge_write_i     (charge_write),
+        .charge_write_voq_i (charge_write_voq),
+        .charge_written_i   (charge_written),
+        .pending_voq_o      (pending_voq_o[bank]),
+        .pending_i          (pending_i[bank]),
+        .ready_valid_o      (ready_valid_o[bank]),
+        .ready_voq_o        (ready_voq_o[bank]),
+        .ready_o            (ready_o[bank]),
+        .nonempty_o         (nonempty_o[bank]),
+        .pending_clear_o    (pending_clear_o[bank]),
+        .returned_o         (returned_bank[bank]),
+        .returned_bytes_o   (returned_bytes_bank[bank]),
+        .state_valid_o      (state_valid_o[bank]),
+        .state_ready_i      (state_ready_i[bank]),
+        .state_o            (state_o[bank]),
+        .issue_read_i       (issue_read_i && voq_bank(issue_voq_i) == bank),
+        .issue_voq_i        (voq_local(issue_voq_i)),
+        .issue_entry_o      (issue_entry_bank[bank])
+    );
+  end
 
-  aln_ram_1r1w #(
-      .Depth (NumVoqs),
-      .data_t(aln_voq_state_t)
-  ) u_state_table (
-      .clk_i    (clk_i),
-      .wr_en_i  (init_busy_q || state_write),
-      .wr_addr_i(init_busy_q ? init_voq_q : voq_3_q),
-      .wr_data_i(init_busy_q ? '0 : state_written),
-      .rd_en_i  (read_valid),
-      .rd_addr_i(read_voq),
-      .rd_data_o(state_read)
-  );
+  // Dequeue copy read
+  always_ff @(posedge clk_i) begin
+    if (issue_read_i) begin
+      issue_bank_q <= voq_bank(issue_voq_i);
+    end
+  end
 
-  aln_ram_1r1w #(
-      .Depth (NumVoqs),
-      .data_t(aln_voq_issue_entry_t)
-  ) u_issue_table (
-      .clk_i    (clk_i),
-      .wr_en_i  (init_busy_q || state_write),
-      .wr_addr_i(init_busy_q ? init_voq_q : voq_3_q),
-      .wr_data_i(init_busy_q ? '0 : issue_written),
-      .rd_en_i  (issue_read_i),
-      .rd_addr_i(issue_voq_i),
-      .rd_data_o(issue_entry_o)
-  );
+  assign issue_entry_o = issue_entry_bank[issue_bank_q];
 
-  // Stage 1, gather the tables
+  // Returned bytes toward the block counter
+  // Up to four banks return in one cycle, while the counter input takes one
+  // increment of at most 2^24 - 1 a cycle. We register the sum and carry what
+  // does not fit into the next cycles, so the counter lags by the owed bytes
+  // and is exact once they drain.
+  localparam int unsigned OwedBits = RunningBits;
 
-  logic refresh_1_q;
-  logic force_1_q;
-  aln_card_index_t card_1;
-  aln_epoch_t epoch_1;
-  logic credit_current_1;
-  logic charge_current_1;
-  logic rebase_1;
-  aln_voq_state_t base_1;
-  aln_running_t credit_1;
-  aln_running_t charged_1;
-  aln_bytes_t capped_depth_1;
-  aln_bytes_t target_1;
+  logic [OwedBits-1:0] returned_sum_q;
+  logic [OwedBits-1:0] owed_q;
+  logic [OwedBits-1:0] owed_total;
+  logic [OwedBits-1:0] returned_sum;
+
+  always_comb begin
+    returned_sum = '0;
+    for (int bank = 0; bank < DecisionBanks; bank++) begin
+      if (returned_bank[bank]) begin
+        returned_sum = returned_sum + OwedBits'(returned_bytes_bank[bank]);
+      end
+    end
+  end
+
+  assign owed_total = owed_q + returned_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_1_q <= 1'b0;
+      returned_sum_q <= '0;
+      owed_q <= '0;
+      returned_o <= 1'b0;
+      returned_bytes_o <= '0;
     end else begin
-      valid_1_q <= read_valid;
+      returned_sum_q <= returned_sum;
+      returned_o <= owed_total != '0;
+      if (owed_total[OwedBits-1:ByteCountBits] != '0) begin
+        returned_bytes_o <= '1;
+        owed_q <= owed_total - OwedBits'({ByteCountBits{1'b1}});
+      end else begin
+        returned_bytes_o <= owed_total[ByteCountBits-1:0];
+        owed_q <= '0;
+      end
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    voq_1_q     <= read_voq;
-    refresh_1_q <= refresh_taken;
-    force_1_q   <= !refresh_taken && pick_force;
-  end
-
-  assign read_depth = depth_forward_1_q ? depth_forwarded_q : ram_depth;
-  assign read_credit = credit_forward_1_q ? credit_written : ram_credit;
-  assign read_charge = charge_forward_1_q ? charge_written : ram_charge;
-  assign card_1 = voq_card(voq_1_q);
-  assign epoch_1 = epoch_i[card_1];
-  assign credit_current_1 = read_credit.epoch == epoch_1;
-  assign charge_current_1 = read_charge.epoch == epoch_1;
-  assign rebase_1 = state_read.epoch != epoch_1;
-  assign credit_1 = credit_current_1 ? read_credit.credit_bytes : '0;
-  assign charged_1 = charge_current_1 ? read_charge.charged : '0;
-  assign pending_voq_o = voq_1_q;
-
-  // Session rebase
-  // A row last written under an older epoch belongs to a session the
-  // destination has dropped, so its counts start again from zero.
-  always_comb begin
-    base_1 = state_read;
-    if (rebase_1) begin
-      base_1.epoch = epoch_1;
-      base_1.returned_bytes = '0;
-      base_1.written_off = '0;
-      base_1.retired_seen = 1'b0;
-      base_1.need_sent = '0;
-      base_1.received_sent = '0;
-      base_1.stamp = '0;
-    end
-  end
-
-  // Need target, the head packet or the backlog up to the cap
-  assign capped_depth_1 = (read_depth.depth < regs_i.need_cap) ? read_depth.depth : regs_i.need_cap;
-  assign target_1 = (aln_bytes_t'(read_depth.head_length) > capped_depth_1) ?
-      aln_bytes_t'(read_depth.head_length) : capped_depth_1;
-
-  typedef struct packed {
-    logic           refresh;
-    logic           forced;
-    logic           rebase;
-    logic           pending;
-    logic           retired;
-    aln_voq_state_t entry;
-    aln_voq_depth_t depth;
-    aln_quanta_t    received;
-    aln_running_t   gross;
-    aln_running_t   adjust;
-    aln_bytes_t     target;
-    logic           high_on;
-    logic           below_off;
-  } gather_t;
-
-  gather_t gather_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_2_q <= 1'b0;
-    end else begin
-      valid_2_q <= valid_1_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    voq_2_q <= voq_1_q;
-    gather_q <= '{
-        refresh: refresh_1_q,
-        forced: force_1_q,
-        rebase: rebase_1,
-        pending: pending_i,
-        retired: charge_current_1 && read_charge.retired,
-        entry: base_1,
-        depth: read_depth,
-        received: credit_current_1 ? read_credit.received : '0,
-        gross: credit_1 - charged_1,
-        adjust: base_1.written_off - base_1.returned_bytes,
-        target: target_1,
-        high_on: read_depth.depth >= regs_i.level_high_on,
-        below_off: read_depth.depth < regs_i.level_high_off
-    };
-  end
-
-  // Stage 2, balance, return, need and level
-
-  aln_running_t balance_raw_2;
-  logic deficit_2;
-  aln_bytes_t balance_2;
-  logic empty_2;
-  logic retiring_2;
-  logic return_2;
-  logic ready_2;
-  logic [ByteCountBits:0] need_difference_2;
-  aln_bytes_t need_2;
-  aln_level_e level_2;
-
-  assign balance_raw_2 = gather_q.gross + gather_q.adjust;
-
-  // A charge beyond the balance comes only from a TM error. The deficit is
-  // written off, so the balance reads zero rather than negative.
-  assign deficit_2 = balance_raw_2[RunningBits-1];
-  assign balance_2 = deficit_2 ? '0 : (balance_raw_2[RunningBits-2:ByteCountBits] != '0) ? '1 :
-      balance_raw_2[ByteCountBits-1:0];
-  assign empty_2 = gather_q.depth.depth == '0;
-
-  // Balance return
-  // Nothing is returned while a command is out, because its retirement
-  // still has to be charged against this balance.
-  // A balance below the head packet is returned only after a retirement,
-  // because between commands it may be credit still being gathered. The
-  // command stays pending until this decision is written, so no command can
-  // be sized on the dequeue copy from before the retirement.
-  assign retiring_2 = gather_q.retired != gather_q.entry.retired_seen;
-  assign return_2 = balance_2 != '0 && (!gather_q.pending || retiring_2)
-      && (empty_2 || (retiring_2 && balance_2 < aln_bytes_t'(gather_q.depth.head_length)));
-  assign ready_2 = !empty_2 && !return_2 && aln_bytes_t'(gather_q.depth.head_length) <= balance_2;
-
-  assign need_difference_2 = {1'b0, gather_q.target} - {1'b0, balance_2};
-  assign need_2 = return_2 ? gather_q.target :
-      (need_difference_2[ByteCountBits] ? '0 : need_difference_2[ByteCountBits-1:0]);
-
-  // Level with hysteresis
-  always_comb begin
-    if (empty_2) begin
-      level_2 = LevelEmpty;
-    end else if (gather_q.entry.level == LevelHigh) begin
-      level_2 = gather_q.below_off ? LevelLow : LevelHigh;
-    end else begin
-      level_2 = gather_q.high_on ? LevelHigh : LevelLow;
-    end
-  end
-
-  typedef struct packed {
-    logic           refresh;
-    logic           forced;
-    logic           rebase;
-    logic           ready;
-    logic           returned;
-    logic           retiring;
-    logic           deficit;
-    aln_running_t   shortfall;
-    aln_bytes_t     balance;
-    aln_voq_state_t old;
-    logic           retired;
-    aln_level_e     level;
-    aln_bytes_t     need;
-    aln_quanta_t    received;
-    aln_pkt_len_t   head_length;
-  } decided_t;
-
-  decided_t decided_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_3_q <= 1'b0;
-    end else begin
-      valid_3_q <= valid_2_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    voq_3_q <= voq_2_q;
-    decided_q <= '{
-        refresh: gather_q.refresh,
-        forced: gather_q.forced,
-        rebase: gather_q.rebase,
-        ready: ready_2,
-        returned: return_2,
-        retiring: retiring_2,
-        deficit: deficit_2,
-        shortfall: -balance_raw_2,
-        balance: balance_2,
-        old: gather_q.entry,
-        retired: gather_q.retired,
-        level: level_2,
-        need: need_2,
-        received: gather_q.received,
-        head_length: gather_q.depth.head_length
-    };
-  end
-
-  // Stage 3, write back and report
-
-  logic announce_3;
-  logic changed_3;
-  logic [PortIndexBits-1:0] port_3;
-
-  // Need in quanta
-  // The destination grants whole quanta, so a need that moves inside one
-  // quantum count changes no grant and queues no entry.
-  logic [ByteCountBits:0] need_round_3;
-  logic [ByteCountBits:0] sent_round_3;
-  aln_bytes_t quantum_mask_3;
-  aln_bytes_t need_quanta_3;
-  aln_bytes_t sent_quanta_3;
-
-  assign quantum_mask_3 = ~({ByteCountBits{1'b1}} << regs_i.credit_quantum_log2);
-  assign need_round_3 = {1'b0, decided_q.need} + {1'b0, quantum_mask_3};
-  assign sent_round_3 = {1'b0, decided_q.old.need_sent} + {1'b0, quantum_mask_3};
-  assign need_quanta_3 = ByteCountBits'(need_round_3 >> regs_i.credit_quantum_log2);
-  assign sent_quanta_3 = ByteCountBits'(sent_round_3 >> regs_i.credit_quantum_log2);
-
-  // Entry triggers
-  // A return also queues an entry so the destination frees its pool share
-  // without waiting for the refresh sweep. New credit queues one too, even
-  // when the need stays in the same quantum count, because the destination
-  // counts a grant as in flight until it sees it echoed in received.
-  assign announce_3 = decided_q.refresh
-      || ((decided_q.rebase || decided_q.forced) && decided_q.level != LevelEmpty);
-  assign changed_3 = announce_3 || decided_q.returned || decided_q.level != decided_q.old.level
-      || need_quanta_3 != sent_quanta_3 || decided_q.received != decided_q.old.received_sent;
-
-  assign state_write = valid_3_q;
-
-  always_comb begin
-    state_written = decided_q.old;
-    state_written.level = decided_q.level;
-    state_written.need_sent = decided_q.need;
-    state_written.received_sent = decided_q.received;
-    state_written.retired_seen = decided_q.retired;
-    state_written.stamp = decided_q.old.stamp + aln_stamp_t'(changed_3);
-    if (decided_q.returned) begin
-      state_written.returned_bytes = decided_q.old.returned_bytes + RunningBits'(decided_q.balance);
-    end
-    if (decided_q.deficit) begin
-      state_written.written_off = decided_q.old.written_off + decided_q.shortfall;
-    end
-  end
-
-  assign issue_written = '{
-          epoch: decided_q.old.epoch,
-          ready: decided_q.ready,
-          balance: decided_q.returned ? '0 : decided_q.balance,
-          head_length: decided_q.head_length
-      };
-
-  assign port_3 = voq_3_q[ClassBits+:PortIndexBits];
-
-  logic state_push;
-  logic state_push_ready;
-  aln_voq_state_item_t state_item;
-
-  assign state_push = state_write && changed_3;
-  assign state_item = '{
-          card: voq_card(voq_3_q),
-          epoch: decided_q.old.epoch,
-          entry: '{
-              returned_bytes: state_written.returned_bytes,
-              reserved_b11: '0,
-              received: decided_q.received,
-              reserved_b7: '0,
-              need: decided_q.need,
-              stamp: state_written.stamp,
-              reserved_b1: '0,
-              level: decided_q.level,
-              reserved_b0: 1'b0,
-              tclass: voq_class(voq_3_q),
-              port: aln_port_t'(port_3)
-          }
-      };
-
-  aln_fifo #(
-      .data_t(aln_voq_state_item_t),
-      .Depth (StateFifoDepth)
-  ) u_state_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (state_push),
-      .in_ready_o (state_push_ready),
-      .in_data_i  (state_item),
-      .out_valid_o(state_valid_o),
-      .out_ready_i(state_ready_i),
-      .out_data_o (state_o),
-      .count_o    (state_count)
-  );
-
-  assign ready_valid_o = state_write;
-  assign ready_voq_o = voq_3_q;
-  assign ready_o = decided_q.ready;
-  assign nonempty_o = decided_q.level != LevelEmpty;
-  assign returned_o = state_write && decided_q.returned;
-  assign pending_clear_o = state_write && decided_q.retiring;
-  assign pending_clear_voq_o = voq_3_q;
-  assign returned_bytes_o = decided_q.balance;
-
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
-  state_entry_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_push |-> state_push_ready)
-  else $error("aln_voq_table: VOQ-state entry queue overflow");
-
-  one_decision_per_voq :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_valid |-> !(valid_1_q && voq_1_q == read_voq) && !(valid_2_q && voq_2_q == read_voq)
-      && !(valid_3_q && voq_3_q == read_voq))
-  else $error("aln_voq_table: two decisions on one VOQ at once");
-
-  no_decision_during_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) init_busy_q |-> !read_valid)
-  else $error("aln_voq_table: decision taken during initialization");
+  one_sweep_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(refresh_taken_bank))
+  else $error("aln_voq_table: sweep taken by two banks");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
