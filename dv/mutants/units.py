@@ -40,7 +40,8 @@ UNITS = {
     "voq": {
         "files": ["rtl/ingress/aln_voq.sv", "rtl/ingress/aln_voq_cells.sv",
                   "rtl/ingress/aln_voq_lanes.sv", "rtl/ingress/aln_voq_dirty.sv",
-                  "rtl/ingress/aln_voq_decide.sv", "rtl/ingress/aln_voq_table.sv", "rtl/ingress/aln_voq_sched.sv",
+                  "rtl/ingress/aln_voq_decide.sv", "rtl/ingress/aln_voq_table.sv",
+                  "rtl/ingress/aln_voq_sched.sv",
                   "rtl/ingress/aln_voq_issue.sv", "rtl/ingress/aln_voq_slots.sv",
                   "rtl/ingress/aln_voq_window.sv", "rtl/ingress/aln_voq_credit.sv",
                   "rtl/ingress/aln_voq_state.sv"],
@@ -75,6 +76,11 @@ UNITS = {
     "report": {
         "files": ["rtl/ingress/aln_voq_report.sv"],
         "tests": ["voq_session", "voq_adopt_inflight", "voq_random", "voq_basic"],
+    },
+    "banks": {
+        "files": ["rtl/ingress/aln_voq_decide.sv", "rtl/ingress/aln_voq_state.sv"],
+        "tests": ["voq_decision_rate", "voq_random", "voq_basic", "voq_session",
+                  "voq_adopt_inflight", "voq_refresh_share", "voq_hot_voq", "voq_return"],
     },
     "seen": {
         "files": ["rtl/egress/aln_rob_seen.sv"],
