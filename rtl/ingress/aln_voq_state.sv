@@ -47,8 +47,8 @@ module aln_voq_state
 
   // Position p of card c sits in RAM (p + c) mod 16, so that entries of
   // different cards at the same position mostly fall in different RAMs
-  function automatic ram_index_t ram_of(aln_card_index_t card, count_t position);
-    return ram_index_t'(position) + ram_index_t'(card);
+  function automatic ram_index_t ram_of(ram_index_t card_low, count_t position);
+    return ram_index_t'(position) + card_low;
   endfunction
 
   count_t count_q[NumCards];
@@ -123,6 +123,8 @@ module aln_voq_state
   ram_index_t [DecisionBanks-1:0] item_ram;
 
   always_comb begin
+    item_take = '0;
+    item_ram  = '0;
     for (int bank = 0; bank < DecisionBanks; bank++) begin
       automatic count_t base;
       automatic logic   clash = 1'b0;
@@ -136,7 +138,7 @@ module aln_voq_state
         end
       end
       item_slot[bank] = base;
-      item_ram[bank]  = ram_of(item_card[bank], base);
+      item_ram[bank]  = ram_of(ram_index_t'(item_card[bank]), base);
       for (int ahead = 0; ahead < bank; ahead++) begin
         clash |= item_take[ahead] && item_ram[ahead] == item_ram[bank];
       end
@@ -246,7 +248,7 @@ module aln_voq_state
     select = '0;
     for (int entry = 0; entry < NumPositions; entry++) begin
       if (count_t'(entry) < count_q[flush_card]) begin
-        select[entry][ram_of(flush_card, count_t'(entry))] = 1'b1;
+        select[entry][ram_of(ram_index_t'(flush_card), count_t'(entry))] = 1'b1;
       end
     end
   end

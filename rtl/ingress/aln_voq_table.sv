@@ -201,15 +201,17 @@ module aln_voq_table
   aln_voq_bank_t issue_bank_q;
 
   // Each bank gets the positions of the card's row that fall in it
+  aln_voq_local_t row_local;
+  logic [CardVoqBits-1:0] row_offset;
+
   always_comb begin
+    row_local  = '0;
+    row_offset = '0;
     for (int bank = 0; bank < DecisionBanks; bank++) begin
       for (int position = 0; position < BankRowBits; position++) begin
-        automatic
-        aln_voq_index_t
-        voq = voq_join(
-            aln_voq_bank_t'(bank), aln_voq_local_t'(32'(rebase_card_i) * BankRowBits + position)
-        );
-        rebase_rows[bank][position] = rebase_row_i[voq[CardVoqBits-1:0]];
+        row_local = aln_voq_local_t'(32'(rebase_card_i) * BankRowBits + position);
+        row_offset = CardVoqBits'(voq_join(aln_voq_bank_t'(bank), row_local));
+        rebase_rows[bank][position] = rebase_row_i[row_offset];
       end
     end
   end

@@ -51,10 +51,12 @@ its own or in the top-level harness:
   counted.
 - The VOQ unit: 8,192 VOQs in a table split by writer, so a depth report, a
   credit entry and a command retirement are each taken every cycle on any
-  VOQ, with forwarding between operations on one VOQ. A dirty bitmap feeds a
-  decision pipeline that works out balances, needs, levels, returns and
-  commands, with the refresh sweep ahead of it (it takes at most every
-  second decision while changed VOQs wait). Commands are charged packet by
+  VOQ, with forwarding between operations on one VOQ. Four decision banks,
+  each with its own dirty bitmap, pipeline and rows, work out balances,
+  needs, levels, returns and commands for up to four VOQs a cycle, with the
+  refresh sweep handed to the bank of its VOQ (it takes at most every second
+  decision of that bank while its changed VOQs wait). The VOQ-state packer
+  takes one entry from each bank a cycle. Commands are charged packet by
   packet as the segmenter reports them. Per-context send windows, VOQ-state
   cells with change stamps paced per destination, resend on request, and
   sessions at the source.
