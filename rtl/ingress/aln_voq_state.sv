@@ -1,12 +1,12 @@
 // VOQ-state cell packing
 //
-// Entries are collected per destination card in sixteen position RAMs, so
-// a whole cell is read in one cycle. A card's positions are rotated over the
-// RAMs by the card number, so the entries that the decision banks bring in
-// one cycle mostly fall in different RAMs and are all taken. A card's cell
-// goes out when it holds fourteen entries or when its oldest entry has
-// waited the packing time, and never sooner than the packing time after the
-// card's previous cell. Entries from before the
+// Entries are collected per destination card in a ring over sixteen RAMs,
+// so a whole cell is read in one cycle. The rings of different cards start
+// at different RAMs, so the entries that the decision banks bring in one
+// cycle mostly fall in different RAMs and are all taken. A card's cell goes
+// out with its oldest fourteen entries when it holds that many, or when its
+// oldest entry has waited the packing time, and never sooner than the
+// packing time after the card's previous cell. Entries from before the
 // card's last session adoption are dropped, because the destination has
 // cleared that state.
 module aln_voq_state
@@ -38,20 +38,18 @@ module aln_voq_state
   localparam int unsigned NumPositions = VoqStateEntriesPerCell;
   localparam int unsigned RamBits = $clog2(NumPositions);
   localparam int unsigned NumRams = 2 ** RamBits;
-  localparam int unsigned CountBits = $clog2(NumPositions + 1);
+  localparam int unsigned CountBits = $clog2(NumRams + 1);
   localparam int unsigned TimeBits = 16;
 
   typedef logic [CountBits-1:0] count_t;
   typedef logic [RamBits-1:0] ram_index_t;
   typedef logic [TimeBits-1:0] time_t;
 
-  // Position p of card c sits in RAM (p + c) mod 16, so that entries of
-  // different cards at the same position mostly fall in different RAMs
-  function automatic ram_index_t ram_of(ram_index_t card_low, count_t position);
-    return ram_index_t'(position) + card_low;
-  endfunction
-
+  // The entries waiting for a card form a ring over the sixteen RAMs, which
+  // starts at RAM (card mod 16) after reset. A cell takes the oldest 14 or
+  // fewer, and the rest stay for the next cell.
   count_t count_q[NumCards];
+  ram_index_t start_q[NumCards];
   logic [NumCards-1:0] waiting;
   logic [NumCards-1:0] full;
   time_t since_q[NumCards];
@@ -63,7 +61,7 @@ module aln_voq_state
   always_comb begin
     for (int card = 0; card < NumCards; card++) begin
       waiting[card] = count_q[card] != '0;
-      full[card] = count_q[card] == count_t'(NumPositions);
+      full[card] = count_q[card] >= count_t'(NumPositions);
     end
   end
 
@@ -74,6 +72,7 @@ module aln_voq_state
   logic [NumCards-1:0] flush_grant;
   aln_card_index_t flush_card;
   logic flush;
+  count_t flush_count;
   logic build_valid_q;
   aln_card_index_t build_card_q;
   count_t build_count_q;
@@ -81,7 +80,7 @@ module aln_voq_state
 
   always_comb begin
     for (int card = 0; card < NumCards; card++) begin
-      flush_request[card] = waiting[card] && ((full[card] && spaced_q[card]) || expired_q[card]);
+      flush_request[card] = waiting[card] && spaced_q[card] && (full[card] || expired_q[card]);
     end
   end
 
@@ -104,47 +103,66 @@ module aln_voq_state
   assign build_move = build_valid_q && (!cell_valid_o || cell_ready_i);
   assign flush = flush_grant_valid && (!build_valid_q || build_move)
       && !(adopt_valid_i && adopt_card_i == flush_card);
+  assign flush_count = full[flush_card] ? count_t'(NumPositions) : count_q[flush_card];
 
   // The context report is read beside the entry positions
   assign report_read_o = flush;
   assign report_card_o = flush_card;
 
   // Entry intake
-  // Banks are taken in a fixed order. An entry takes the next position of
-  // its card after the entries taken ahead of it in this cycle, and waits if
-  // the cell is full or an entry ahead of it writes the same RAM. A card
-  // read out in this cycle starts again from position 0, because the read
-  // sees the RAM words from before this cycle's writes.
+  // Each bank's entry is placed as if every entry of a bank ahead of it in
+  // this cycle were taken, and it is taken only if they all are. So the
+  // choices of the banks do not wait for each other. An entry also waits
+  // when its card's ring is full or an entry ahead of it writes the same
+  // RAM. A card read out in this cycle keeps its ring, so its new entries
+  // join behind the ones being read.
 
   aln_card_index_t [DecisionBanks-1:0] item_card;
   logic [DecisionBanks-1:0] item_stale;
+  logic [DecisionBanks-1:0] item_offered;
+  logic [DecisionBanks-1:0] item_fits;
   logic [DecisionBanks-1:0] item_take;
   count_t [DecisionBanks-1:0] item_slot;
   ram_index_t [DecisionBanks-1:0] item_ram;
 
   always_comb begin
-    item_take = '0;
-    item_ram  = '0;
     for (int bank = 0; bank < DecisionBanks; bank++) begin
-      automatic count_t base;
-      automatic logic   clash = 1'b0;
       item_card[bank] = item_i[bank].card;
       item_stale[bank] = item_i[bank].epoch != epoch_i[item_card[bank]]
           || (adopt_valid_i && adopt_card_i == item_card[bank]);
-      base = (flush && flush_card == item_card[bank]) ? '0 : count_q[item_card[bank]];
+      item_offered[bank] = item_valid_i[bank] && !item_stale[bank]
+          && count_q[item_card[bank]] != count_t'(NumRams);
+    end
+  end
+
+  always_comb begin
+    item_slot = '0;
+    item_ram  = '0;
+    item_fits = '0;
+    for (int bank = 0; bank < DecisionBanks; bank++) begin
+      automatic logic clash = 1'b0;
+      item_slot[bank] = count_q[item_card[bank]];
       for (int ahead = 0; ahead < bank; ahead++) begin
-        if (item_take[ahead] && item_card[ahead] == item_card[bank]) begin
-          base = base + 1'b1;
+        if (item_offered[ahead] && item_card[ahead] == item_card[bank]) begin
+          item_slot[bank] = item_slot[bank] + 1'b1;
         end
       end
-      item_slot[bank] = base;
-      item_ram[bank]  = ram_of(ram_index_t'(item_card[bank]), base);
+      item_ram[bank] = start_q[item_card[bank]] + ram_index_t'(item_slot[bank]);
       for (int ahead = 0; ahead < bank; ahead++) begin
-        clash |= item_take[ahead] && item_ram[ahead] == item_ram[bank];
+        clash |= item_offered[ahead] && item_ram[ahead] == item_ram[bank];
       end
-      item_ready_o[bank] = item_stale[bank] || (base != count_t'(NumPositions) && !clash);
-      item_take[bank] = item_valid_i[bank] && !item_stale[bank]
-          && base != count_t'(NumPositions) && !clash;
+      item_fits[bank] = item_offered[bank] && item_slot[bank] < count_t'(NumRams) && !clash;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < DecisionBanks; bank++) begin
+      automatic logic ahead_taken = 1'b1;
+      for (int ahead = 0; ahead < bank; ahead++) begin
+        ahead_taken &= !item_offered[ahead] || item_fits[ahead];
+      end
+      item_take[bank] = item_fits[bank] && ahead_taken;
+      item_ready_o[bank] = item_stale[bank] || item_take[bank];
     end
   end
 
@@ -184,17 +202,17 @@ module aln_voq_state
     );
   end
 
-  // Per-card counts and age
-  // Takes of several banks for one card in one cycle are in position order,
-  // so the last of them leaves the count. All of them agree on the start
-  // time.
-  logic [NumCards-1:0] started;
+  // Per-card counts, ring starts and age
+  // The takes of one cycle for one card are in ring order, so the last of
+  // them leaves the count. Entries left behind by a full cell start a new
+  // packing time, which keeps the cells to a card a packing time apart.
+  count_t [NumCards-1:0] taken;
 
   always_comb begin
-    started = '0;
+    taken = '0;
     for (int bank = 0; bank < DecisionBanks; bank++) begin
-      if (item_take[bank] && item_slot[bank] == '0) begin
-        started[item_card[bank]] = 1'b1;
+      if (item_take[bank]) begin
+        taken[item_card[bank]] = item_slot[bank] + 1'b1 - count_q[item_card[bank]];
       end
     end
   end
@@ -206,6 +224,7 @@ module aln_voq_state
       spaced_q <= '1;
       for (int card = 0; card < NumCards; card++) begin
         count_q[card] <= '0;
+        start_q[card] <= ram_index_t'(card);
         since_q[card] <= '0;
         last_q[card]  <= '0;
       end
@@ -215,20 +234,24 @@ module aln_voq_state
         expired_q[card] <= waiting[card]
             && (expired_q[card] || now_q - since_q[card] >= regs_i.voq_state_pack_timer);
         spaced_q[card] <= spaced_q[card] || now_q - last_q[card] >= regs_i.voq_state_pack_timer;
-        if (started[card]) begin
+        count_q[card] <= count_q[card] + taken[card];
+        if (!waiting[card] && taken[card] != '0) begin
           since_q[card] <= now_q;
         end
       end
       if (flush) begin
-        count_q[flush_card]   <= '0;
+        count_q[flush_card] <= count_q[flush_card] - flush_count + taken[flush_card];
+        start_q[flush_card] <= start_q[flush_card] + ram_index_t'(flush_count);
+        since_q[flush_card] <= now_q;
         expired_q[flush_card] <= 1'b0;
-        spaced_q[flush_card]  <= 1'b0;
-        last_q[flush_card]    <= now_q;
+        spaced_q[flush_card] <= 1'b0;
+        last_q[flush_card] <= now_q;
       end
-      for (int bank = 0; bank < DecisionBanks; bank++) begin
-        if (item_take[bank]) begin
-          count_q[item_card[bank]] <= item_slot[bank] + 1'b1;
-        end
+      // The spacing runs from the cycle a cell enters the cell register,
+      // because a cell can wait in the RAMs for it
+      if (build_move) begin
+        spaced_q[build_card_q] <= 1'b0;
+        last_q[build_card_q]   <= now_q;
       end
       if (adopt_valid_i) begin
         count_q[adopt_card_i]   <= '0;
@@ -238,7 +261,7 @@ module aln_voq_state
   end
 
   // Packing selects
-  // Entry e of the cell comes from RAM (e + card) mod 16. The selects are
+  // Entry e of the cell comes from RAM (start + e) mod 16. The selects are
   // worked out in the cycle of the read, so the RAM data meets only the
   // multiplexer ahead of the cell register.
   logic [NumPositions-1:0][NumRams-1:0] select;
@@ -247,8 +270,8 @@ module aln_voq_state
   always_comb begin
     select = '0;
     for (int entry = 0; entry < NumPositions; entry++) begin
-      if (count_t'(entry) < count_q[flush_card]) begin
-        select[entry][ram_of(ram_index_t'(flush_card), count_t'(entry))] = 1'b1;
+      if (count_t'(entry) < flush_count) begin
+        select[entry][start_q[flush_card]+ram_index_t'(entry)] = 1'b1;
       end
     end
   end
@@ -271,7 +294,7 @@ module aln_voq_state
       if (flush) begin
         build_valid_q <= 1'b1;
         build_card_q  <= flush_card;
-        build_count_q <= count_q[flush_card];
+        build_count_q <= flush_count;
         build_epoch_q <= epoch_i[flush_card];
       end else if (build_move) begin
         build_valid_q <= 1'b0;
