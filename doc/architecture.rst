@@ -347,35 +347,35 @@ the destination ignores anything older than what it has applied.
 
 Entries to one destination are packed up to 14 a cell, with a packing timer
 so a lone entry does not wait long. ``aln_voq_state`` keeps the waiting
-entries in 16 RAMs with a row per destination, so a whole cell is read in
-one cycle. With four banks up to four entries arrive in a cycle, often for
-different destinations at the same position, which would need several writes
-into one RAM. So position p of destination c sits in RAM (p + c) mod 16,
-and the entries of one cycle are taken in bank order, each at the next
-position of its destination after those taken ahead of it. An entry whose
-RAM is already written in that cycle, or whose destination holds 14, waits
-in its bank's queue. Entries of one destination take consecutive positions
-and so different RAMs, and entries of two destinations meet in one RAM only
-when their positions differ by the difference of their card numbers modulo
-16. When a cell is read out, one-hot selects for its entries are worked out
-from its count in the cycle of the read, and a 16-to-1 AND-OR multiplexer
-per entry lines the entries up ahead of the cell register. The RAMs keep
-their read data until the next read, so a cell waits there while the cell
-register is full, and one cell can leave every cycle. For example, the
-three entries of card 5 sit in RAMs 5, 6 and 7. If card 6 already holds one
-entry, its next one goes to position 1 in RAM 7, so when it arrives in the
-same cycle as card 5's third entry from a bank ahead of it, it waits one
-cycle.
+entries of each destination in a ring over 16 RAMs, each with a row per
+destination, so a whole cell is read in one cycle. The ring of card c starts
+at RAM c mod 16 after reset, and a cell takes the oldest 14 entries or fewer
+and moves the ring's start past them. With four banks up to four entries
+arrive in a cycle, often for different destinations, and two of them may
+fall in one RAM. So each bank's entry is placed as if every entry of the
+banks ahead of it in that cycle were taken, and it is taken only if all of
+those are. An entry whose RAM is already written in that cycle, or whose
+ring holds 16, waits in its bank's queue, and the banks behind it wait one
+cycle with it. This keeps the choice of each bank independent of the others,
+which the timing needs. When a cell is read out, one-hot selects for its
+entries are worked out in the cycle of the read, and a 16-to-1 AND-OR
+multiplexer per entry lines the entries up ahead of the cell register. The
+RAMs keep their read data until the next read, so a cell waits there while
+the cell register is full, and one cell can leave every cycle. For example,
+card 5 with three entries waiting holds them in RAMs 5, 6 and 7. If card 6
+holds one entry in RAM 6, its next one goes to RAM 7, so when it arrives in
+the same cycle as card 5's fourth entry (RAM 8) both are taken, but beside
+card 5's third entry (RAM 7) it waits a cycle.
 
-An entry for a destination whose row is being read in the same cycle starts
-that destination's next cell at position 0, because the read returns the
-words from before the cycle's writes.
+An entry for a destination whose cell is read in the same cycle joins the
+ring behind the entries being read, so it is never lost or read twice.
 
-A cell leaves when its oldest entry has waited the packing time, or when it
-holds 14 entries and the packing time has passed since the previous cell to
-that destination. A bank whose next entry goes to a destination with 14
-waiting stops until that cell leaves, as the single queue of the earlier
-design did. With four banks the other banks go on unless their next entry
+A cell leaves when its oldest entry has waited the packing time or when 14
+entries wait, and never sooner than the packing time after the previous
+cell to that destination entered the cell register. Entries left behind by
+a cell start a new packing time. A bank whose next entry goes to a
+destination with 16 waiting stops until that destination's cell leaves, as
+the single queue of the earlier design did. With four banks the other banks go on unless their next entry
 goes to the same destination, which after an adoption toward it is likely
 for all four.
 

@@ -1369,7 +1369,7 @@ The decision pipeline of the VOQ unit was split into four banks so that
 small packets get the decisions they need (R4-16). The plan was reviewed on
 paper against the requirements and the changed plan only, before the RTL
 was committed. VB-2 and VB-3 are limits outside the VOQ table and stay
-open.
+open, and VB-9 and VB-10 were found afterwards by the runs.
 
 .. list-table::
    :header-rows: 1
@@ -1415,12 +1415,13 @@ open.
        adoption, in all four banks at once. A destination also gets at most
        12 entries a cell.
      - Medium, decision stalls
-     - The positions are no longer split by bank. Position p of card c sits
-       in RAM (p + c) mod 16, every card has all 14 positions, and the
-       entries of one cycle are taken in bank order unless they meet in one
-       RAM. A full destination still blocks the banks whose next entry goes
-       to it, for one packing time a cell, as the single queue did before.
-       Reserving positions at the pick is not built.
+     - The positions are no longer split by bank. The waiting entries of a
+       card form a ring over 16 RAMs shared by all banks, a cell takes the
+       oldest 14, and the entries of one cycle are taken in bank order
+       unless two of them fall in one RAM. A card with 16 waiting still
+       blocks the banks whose next entry goes to it, for one packing time a
+       cell, as the single queue did before. Reserving positions at the
+       pick is not built.
      - ``voq_decision_rate`` (14 credit entries of one card in one cell),
        ``voq_adopt_backlog``.
    * - VB-5
@@ -1428,8 +1429,8 @@ open.
        Written at its old position it is orphaned or lost when the count
        clears.
      - Medium, entry loss
-     - The entry starts D's next cell at position 0, stated in the
-       specification.
+     - The entry joins D's ring behind the entries being read, stated in
+       the specification.
      - ``voq_random`` and ``voq_decision_rate`` check every entry's stamp
        and the last entry of every VOQ. No test aims an entry at the read
        cycle on purpose.
@@ -1459,6 +1460,30 @@ open.
      - Rewritten for four banks. At a step of 1 the sweep takes about a
        quarter of every bank.
      - None needed.
+   * - VB-9
+     - Found after the review, in ``sim_size_64`` with the four banks. At
+       the start of traffic all 63 sessions are adopted within about 150
+       cycles, and the banks announce every waiting VOQ within a few
+       cycles. The grants come back as a burst of credit cells that the
+       credit intake, one entry a cycle, cannot keep up with, and the
+       merge drops control cells (about 25 between cycles 9,332 and
+       9,412). A dropped grant of a VOQ that gets no other grant is
+       repaired only by the destination's audit, so such VOQs hold their
+       packets for tens of thousands of cycles.
+     - High, packets held at the source
+     - None built. Two credit entries a cycle at the intake (VB-2) or a
+       larger credit route queue would cover the burst.
+     - Open. ``sim_size_64`` and ``sim_size_241`` end with packets held.
+   * - VB-10
+     - Found by synthesis of ``aln_voq_state`` alone. Placing each bank's
+       entry after the entries actually taken ahead of it made a serial
+       chain through the four banks and missed 425 MHz by 1,223 ps.
+     - Medium, timing
+     - Each entry is placed as if all entries ahead of it were taken and is
+       taken only if they all are, so the banks decide in parallel. An
+       entry for a card being read joins the ring instead of restarting it,
+       which takes the read-out off the path.
+     - ``make synth`` of ``aln_voq_state`` alone.
 
 Review of the pool-byte audit changes
 -------------------------------------

@@ -1913,18 +1913,21 @@ decision is in flight, a pick in the cycle of a sweep decision is skipped,
 and a VOQ that the sweep has read is not picked again until the sweep's
 decision is written.
 
-Entries are packed per destination, up to 14 a cell. A cell leaves when its
-oldest entry has waited ``VOQ_STATE_PACK`` cycles, or when it holds 14
-entries and at least ``VOQ_STATE_PACK`` cycles have passed since the
-previous cell to that destination. A destination thus gets at most one
-VOQ-state cell from us per ``VOQ_STATE_PACK`` cycles, and at most 14 entries
-in it. The packer takes one entry from each bank a cycle, in bank order,
-unless the entry's destination already holds 14 or an entry ahead of it in
-that cycle writes the same position RAM (position p of card c sits in RAM
-(p + c) mod 16). An entry that is not taken waits at the head of its bank's
-queue. A cell may hold more than one entry of a VOQ, always in the order
+Entries are packed per destination, up to 14 a cell and up to 16 waiting.
+A cell takes the oldest waiting entries. It leaves when its oldest entry has
+waited ``VOQ_STATE_PACK`` cycles or when 14 entries wait, and never sooner
+than ``VOQ_STATE_PACK`` cycles after the previous cell to that destination
+was offered. A destination thus gets at most one VOQ-state cell from us per
+``VOQ_STATE_PACK`` cycles, and at most 14 entries in it. Entries left over
+from a cell start a new packing time. The packer takes one entry from each
+bank a cycle, in bank order, unless the entry's destination already has 16
+waiting or the entry shares a position RAM with an entry ahead of it (entry
+k of a destination's waiting entries sits in RAM (s + k) mod 16, where s
+moves on by the entries each cell takes). An entry that is not taken waits
+at the head of its bank's queue, and the banks behind it wait that cycle as
+well. A cell may hold more than one entry of a VOQ, always in the order
 they were decided. An entry for a destination whose cell is read out in the
-same cycle goes into the destination's next cell.
+same cycle joins the waiting entries behind those being read.
 
 An entry decided under a session that the destination has since replaced
 never leaves. At an adoption toward D the entries waiting for D are dropped,
@@ -1940,7 +1943,7 @@ changed VOQs and p the number of positions from its group's pointer to the
 VOQ. The worst case is 32 x 64 = 2,048 turns. A turn takes a cycle, or two
 while the sweep is due in the bank, and a turn that meets a sweep decision or
 a full entry queue passes without a decision. A bank's entry queue is full
-for as long as its head entry goes to a destination that holds 14 entries,
+for as long as its head entry goes to a destination that holds 16 entries,
 which lasts up to ``VOQ_STATE_PACK`` cycles each time. After an adoption
 toward D all four banks can meet D's full cells, so the decisions of every
 bank are held for up to ceil(128 / 14) = 10 packing times (640 cycles at the
@@ -2779,7 +2782,8 @@ Where requests meet
        out before the adoption and has not reached the cell register. D's
        non-empty VOQs are announced anew.
    * - VOQ-state entry toward D and the read-out of D's cell in one cycle
-     - The entry goes into D's next cell, at position 0 if it is the first
+     - The entry joins D's waiting entries behind those being read and goes
+       in a later cell
    * - Two command decisions on one context in consecutive cycles
      - The second sees the first one's reservation
    * - Session adoption toward D and a command outstanding toward D

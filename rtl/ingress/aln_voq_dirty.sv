@@ -20,6 +20,7 @@ module aln_voq_dirty
     input  logic                                  pause_i,
     input  logic                                  skip_i,
     input  logic                                  keep_i,
+    input  logic                                  force_open_i,
     input  logic            [TableBusyStages-2:0] exclude_valid_i,
     input  aln_voq_local_t  [TableBusyStages-2:0] exclude_voq_i,
     output logic                                  pick_valid_o,
@@ -208,7 +209,7 @@ module aln_voq_dirty
     end
   end
 
-  assign open_row  = row_q & ~busy_row;
+  assign open_row  = row_q & ~busy_row & ~(force_row_q &{GroupSize{!force_open_i}});
   assign pointer   = pointer_q[row_group_q];
   assign upper_row = open_row & ({GroupSize{1'b1}} << pointer);
 

@@ -192,6 +192,26 @@ module aln_voq_table
       && 32'(refresh_timer_q) + 2 >= 32'(regs_i.voq_refresh_step);
   assign refresh_ahead = refresh_slot_q && ((refresh_pending_q && !refresh_taken) || refresh_soon);
 
+  // Turns for announcements
+  // An adoption or a resend request marks every non-empty VOQ of a card for
+  // an announcement, and each announcement brings a grant back. The four
+  // banks together would announce up to four VOQs a cycle, and the grants
+  // of 63 cards adopted at once would then arrive faster than the credit
+  // intake takes them, so credit cells would be dropped. We let one bank in
+  // turn take a marked VOQ every second cycle, the rate of the credit
+  // intake's spare half.
+  localparam int unsigned TurnBits = DecisionBankBits + 1;
+
+  logic [TurnBits-1:0] announce_turn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      announce_turn_q <= '0;
+    end else begin
+      announce_turn_q <= announce_turn_q + 1'b1;
+    end
+  end
+
   // Decision banks
 
   logic [DecisionBanks-1:0][BankRowBits-1:0] rebase_rows;
@@ -231,6 +251,7 @@ module aln_voq_table
         .rebase_valid_i     (rebase_valid_i),
         .rebase_card_i      (rebase_card_i),
         .rebase_row_i       (rebase_rows[bank]),
+        .force_open_i       (announce_turn_q == TurnBits'(2 * bank)),
         .refresh_due_i      (refresh_pending_q && refresh_bank == bank),
         .refresh_ahead_i    (refresh_ahead && refresh_bank == bank),
         .refresh_slot_i     (refresh_slot_q),
