@@ -270,6 +270,14 @@ sweep pointer moves card first, so consecutive steps fall in different
 banks and at a step of 1 each bank gets about one step in four cycles. The
 sweep then takes a quarter of every bank's decisions.
 
+An adoption marks every non-empty VOQ of the card for an announcement, and
+each announcement brings a grant back. At the start of traffic all 63
+sessions are adopted within about 150 cycles, and four banks announcing at
+full rate brought the grants back faster than the credit intake takes them,
+so the merge dropped credit cells and some VOQs waited for the audit. So
+the banks take turns for marked VOQs, one bank every second cycle, which is
+the announcement rate of the single pipeline.
+
 The four banks write up to four readiness updates, four retirements seen and
 four returns a cycle. The eligibility bitmaps in ``aln_voq_sched`` take them
 all, because the banks never share a VOQ. The returned bytes are summed and

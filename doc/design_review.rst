@@ -1471,9 +1471,12 @@ open, and VB-9 and VB-10 were found afterwards by the runs.
        repaired only by the destination's audit, so such VOQs hold their
        packets for tens of thousands of cycles.
      - High, packets held at the source
-     - None built. Two credit entries a cycle at the intake (VB-2) or a
-       larger credit route queue would cover the burst.
-     - Open. ``sim_size_64`` and ``sim_size_241`` end with packets held.
+     - Marked VOQs are announced at most one every second cycle over all
+       banks. This spreads the burst of an adoption but does not raise the
+       credit intake, so a burst from other causes can still drop grants.
+       Two credit entries a cycle at the intake (VB-2) would cover it.
+     - ``sim_241_95``, ``sim_size_64`` and ``sim_size_241`` (see the
+       known issues for their outcome).
    * - VB-10
      - Found by synthesis of ``aln_voq_state`` alone. Placing each bank's
        entry after the entries actually taken ahead of it made a serial

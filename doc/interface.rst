@@ -1934,7 +1934,11 @@ never leaves. At an adoption toward D the entries waiting for D are dropped,
 entries still in a bank's queue are dropped when they reach the packer, and
 a cell toward D that was read out before the adoption but has not entered
 the cell register is not sent. A cell takes its session and fresh flag as
-it enters the cell register. The adoption marks D's non-empty VOQs, so their next decisions
+it enters the cell register. The announcements that an adoption or a
+resend request marks are decided at most one every second cycle over all
+banks, the banks taking turns, because each brings a grant back and the
+credit intake takes one entry a cycle. Other changes of a marked VOQ wait
+for its turn as well, at most eight cycles. The adoption marks D's non-empty VOQs, so their next decisions
 announce them in the new session.
 
 A changed VOQ is decided within G x (p + 1) turns of its bank's round-robin
