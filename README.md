@@ -256,20 +256,21 @@ control cell dropped. Each size is its own test, over a 16,600-cycle window:
 
 | Size (bytes) | Offered each way | Goodput in, out | Throughput in, out | Other findings | Test |
 | --- | --- | --- | --- | --- | --- |
-| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 71.3%, 77.1% | | `sim_size_64` (known issue) |
+| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 80.9%, 77.1% | with the four decision banks, 71.3% toward the fabric before | `sim_size_64` (known issue) |
 | 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 71.0%, 73.9% | | `sim_size_65` (known issue) |
 | 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 69.5%, 76.9% | | `sim_size_127` (known issue) |
 | 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 69.7%, 76.7% | 6 VOQ-state cells dropped at the scheduler input | `sim_size_128` (known issue) |
 | 240 | 760.0, 772.2 Gb/s | 100.000%, 100.000% | 62.7%, 74.4% | | `sim_size_240` (known issue) |
-| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 62.0%, 72.8% | 4 VOQ-state cells dropped at the scheduler input | `sim_size_241` (known issue) |
+| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 81.2%, 76.9% | with the four decision banks, none dropped at the scheduler input; 62.0% toward the fabric and 4 VOQ-state cells dropped before | `sim_size_241` (known issue) |
 | 256 | 760.0, 771.1 Gb/s | 100.000%, 100.000% | 63.7%, 73.8% | | `sim_size_256` (known issue) |
 | 257 | 760.0, 771.3 Gb/s | 100.000%, 100.000% | 54.1%, 56.6% | a 257-byte packet takes two beats, so the streams carry at most 437 Gb/s | `sim_size_257` (known issue) |
 | 1,500 | 759.7, 774.2 Gb/s | 100.000%, 100.000% | 101.4%, 100.0% | | `sim_size_1500` |
 | 9,216 | 760.0, 782.7 Gb/s | 100.000%, 100.000% | 100.2%, 100.0% | | `sim_size_9216` |
 
 No size showed a Nak or an overrun on a clean link, a loss or a duplicate.
-Each figure is from one seed, measured at commit 610f501, before the receive
-FIFO. With it, 64 bytes gave 69.4% and 77.6%, and 241 bytes 55.8% and 77.1%
+Each figure is from one seed. The rows of 64 and 241 bytes were measured
+again with the four decision banks of the VOQ unit, and the other rows at
+commit 610f501, before the receive FIFO. With it, 64 bytes gave 69.4% and 77.6%, and 241 bytes 55.8% and 77.1%
 with 7 VOQ-state cells dropped. The runs of 64 to 257 bytes reach 100%
 goodput only because the backlog they build in the window is delivered in
 the drain.
@@ -297,6 +298,7 @@ one netlist:
 | `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
 | `aln_csched_audit` (alone) | flat | 04de9b2 | +431 ps | 0 | 7,460 | 1,190 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
+| `aln_voq_decide` (alone, one decision bank) | flat | fc59599 | +117 ps | 0 | 45,589 | 6,215 |
 | `aln_rob_seen` (alone) | flat | 06ec7de | +176 ps | 0 | 789,648 | 76,754 |
 | `aln_rob` | hierarchical | 6aae4fc | +104 ps | 0 | 982,749 | 113,040 |
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
@@ -496,21 +498,22 @@ The failing tests, with the reason for each, are listed in
 `dv/tests/known_issues.txt`; `make test` runs them and reports them without
 failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 
-- **Small packets** (`sim_size_64` to `sim_size_257`). At 95% of one packet
-  a beat both ways the block carries 69% to 71% of the offer toward the
-  fabric for packets of 64 to 128 bytes and 62% to 64% for 240 to 256
-  bytes, and 73% to 77% from it (table above, one seed a size). The VOQ unit takes one
-  decision a cycle, while these sizes bring between two and three table
-  writes a packet (a depth report, a credit entry, a retirement and partial
-  charges), so changes merge only because thousands of VOQs wait in the
-  dirty bitmap, and a dequeue command follows its credit by 6,000 to 8,000
-  cycles (one VOQ of `sim_size_128`, `--trace-voq 4,13,5`). This is review
-  finding R4-16, and a second decision lane is not enough, because the
-  demand is above two decisions a cycle. The peers of the harness still
-  send no VOQ-state entry for a change of ``received`` alone, so the flows
-  toward us can wait for the refresh sweep as ours did. At 128 and 241 bytes
-  the credit scheduler drops 6 and 4 VOQ-state cells at its input. At
-  257 bytes the target itself is above what the streams carry.
+- **Small packets** (`sim_size_64` to `sim_size_257`). The VOQ unit now
+  decides in four banks, and at 95% of one packet a beat both ways the
+  block carries 80.9% of the offer toward the fabric at 64 bytes and 81.2%
+  at 241 bytes (71.3% and 62.0% with one decision pipeline), and 77.1% and
+  76.9% from it (one seed a size; the other sizes were not run again). What
+  limits 64 bytes now is not established. The credit intake takes one grant
+  entry a cycle while small packets bring about one grant each (design
+  review VB-2), and the peers of the harness still send no VOQ-state entry
+  for a change of ``received`` alone, so the flows toward us can wait for
+  the refresh sweep. At 241 bytes the data and control cells need about
+  25.6 link words a cycle against 22.1, a ceiling of about 77% of the offer
+  (VB-3). At 257 bytes the target itself is above what the streams carry.
+  The announcements after an adoption are paced to one every second cycle
+  (VB-9), because at full rate their grants came back faster than the
+  credit intake takes them, the merge dropped credit cells, and VOQs held
+  their packets until the audit; the credit intake itself is unchanged.
 - **Pool-byte audit limits** (`sim_loss_95`, `sim_loss_reports`,
   `sim_loss_restart`). The audit releases the bytes of a lost data cell
   only at a moment when its context holds no cell, so a context that never
@@ -530,24 +533,23 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   legal reorder timeout), PA-3, PA-4, PA-5, PA-7, PA-8 and PA-10 are open,
   and PA-2 is fixed only inside the scheduler, since queries and answers
   carry no generation between the units.
-- **Review findings open.** R4-16 (a second decision lane in the VOQ unit) is
-  not built; the wait of a changed VOQ is bounded in the specification
-  instead. R7-1 (two second-bit links in one busy bank get about one pop in
+- **Review findings open.** R4-16 is fixed by the four decision banks, and
+  of their review VB-2 (credit intake rate), VB-3 (control words at 241
+  bytes) and VB-9 (credit bursts beyond the intake) are open, and VB-4 only
+  in part (a destination with 16 entries waiting still holds the banks
+  whose next entry goes to it). R7-1 (two second-bit links in one busy bank get about one pop in
   five cycles each, below the rate of four-word cells) leaves the lossless
   hold to the receiver's buffer, and R7-2 (recovery moves by hundreds of
-  cycles with a few cycles of egress latency) to the link manager's budget. The
-  two small-packet changes of the VOQ unit were reviewed on paper only after
-  they were built, and SR-1 to SR-4 are open: the stated VOQ-state entry
-  rate and the control lane of the merge are below what small packets
-  bring, and two races (a sweep decision beside a pick of the same VOQ, and
-  entries decided before a session adoption) could stall a VOQ if built as
-  the plan reads. The RTL was not checked against them.
+  cycles with a few cycles of egress latency) to the link manager's budget.  SR-1, SR-3
+  and SR-4 are fixed with the decision banks, and SR-2 in part: the control
+  lane of the merge, one cell a cycle, is below the 1.05 control cells a
+  cycle that `sim_size_64` brings.
 - **Timing.** The reorder unit meets 425 MHz before placement by 104 ps as a
   whole at 6aae4fc, before the pool-byte audit's seen counts were added to
   it, and the unit with them has not been synthesized (see the audit
   bullet). `aln_voq` and `aln_csched` were not synthesized again after the
   pool-byte audit and the small-packet changes, only the audit's new
-  modules alone, and `aln_spray` not after its detail-word registers. The
+  modules and the VOQ unit's decision bank and packer alone, and `aln_spray` not after its detail-word registers. The
   reduced top's figure is of an older commit. Each unit's ports are assumed
   to be registered at both ends, so a path from one unit's port to another's
   is timed only in the whole-unit runs. Hold is reported only by the
