@@ -308,7 +308,7 @@ module aln_voq_state
   logic [7:0] payload_bytes;
   logic build_current;
 
-  assign payload_bytes = 8'd4 + {build_count_q, 4'b0000};
+  assign payload_bytes = 8'd4 + 8'({build_count_q, 4'b0000});
 
   always_comb begin
     header = '0;
