@@ -299,6 +299,7 @@ one netlist:
 | `aln_csched_audit` (alone) | flat | 04de9b2 | +431 ps | 0 | 7,460 | 1,190 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
 | `aln_voq_decide` (alone, one decision bank) | flat | fc59599 | +117 ps | 0 | 45,589 | 6,215 |
+| `aln_voq_state` (alone, VOQ-state packer) | flat | ce796ac | -449 ps | -214,342 ps | 64,608 | 8,551 |
 | `aln_rob_seen` (alone) | flat | 06ec7de | +176 ps | 0 | 789,648 | 76,754 |
 | `aln_rob` | hierarchical | 6aae4fc | +104 ps | 0 | 982,749 | 113,040 |
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
@@ -549,7 +550,13 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   it, and the unit with them has not been synthesized (see the audit
   bullet). `aln_voq` and `aln_csched` were not synthesized again after the
   pool-byte audit and the small-packet changes, only the audit's new
-  modules and the VOQ unit's decision bank and packer alone, and `aln_spray` not after its detail-word registers. The
+  modules and the VOQ unit's decision bank and packer alone. The
+  packer (`aln_voq_state`) misses by 449 ps alone, on the path from a
+  bank's queue head (`item_i`) through the placement of the four entries
+  to a card's count (`count_q`). Its input is timed with the port budget,
+  so the figure inside the whole unit may differ, but the per-card count
+  update must move behind a register of the queue heads before the unit is
+  taped out, and `aln_spray` not after its detail-word registers. The
   reduced top's figure is of an older commit. Each unit's ports are assumed
   to be registered at both ends, so a path from one unit's port to another's
   is timed only in the whole-unit runs. Hold is reported only by the
