@@ -440,8 +440,9 @@ through later changes. A row whose text has left the RTL leaves the table with
 a note (three rows so far). A stale row, a mutant that does not build, a
 time-out or a unit whose unmutated tests fail makes the target fail.
 
-The table holds 60 rows over 13 units (the pool-byte audit adds audit,
-report and seen), and `make mutants-ci` runs every row in CI: the listed
+The table holds 70 rows over 14 units (the pool-byte audit adds audit,
+report and seen, and the VOQ decision banks add banks, m064 to m074 without
+m065), and `make mutants-ci` runs every row in CI: the listed
 survivors are proved equivalent with eqy (`dv/mutants/eqy`), and every other
 row must be killed by its unit's tests. `dv/mutants/README.rst` describes the
 runner and the proofs. Five test gaps found this way were closed by new
@@ -459,7 +460,11 @@ rows) have no eqy config. These seven are listed in
 `dv/tests/known_issues.txt` (`eqy_m007` and so on), so `make mutants-ci`
 still runs each listed proof, with a limit of 120 seconds, and reports it
 without failing (`dv/mutants/README.rst` gives the state of each). In the
-run of 57bab68 all 47 rows to be killed were killed.
+run of 57bab68 all 47 rows to be killed were killed. Of the banks rows, m066 is killed by
+`voq_decision_rate`, m064 is equivalent by reading (listed, no eqy config),
+and m067 (the bank's queue held one entry earlier) survives, so `make
+mutants-ci` fails on it until a test checks that a bank's queue fills. The
+run of m068 to m074 had not finished or started when this was written.
 
 ## Reduced configuration for `make pnr`
 
