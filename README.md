@@ -462,9 +462,10 @@ still runs each listed proof, with a limit of 120 seconds, and reports it
 without failing (`dv/mutants/README.rst` gives the state of each). In the
 run of 57bab68 all 47 rows to be killed were killed. Of the banks rows, m066 is killed by
 `voq_decision_rate`, m064 is equivalent by reading (listed, no eqy config),
-and m067 (the bank's queue held one entry earlier) survives, so `make
-mutants-ci` fails on it until a test checks that a bank's queue fills. The
-run of m068 to m074 had not finished or started when this was written.
+and m067 (the bank's queue held one entry earlier) and m068 (the quantum
+mask of the entry trigger set to all ones) survive, so `make mutants-ci`
+fails on them until tests check that a bank's queue fills and that a need
+change inside one quantum count queues no entry. m069 to m074 were not run.
 
 ## Reduced configuration for `make pnr`
 
