@@ -109,6 +109,36 @@ module aln_voq_state
   assign report_read_o = flush;
   assign report_card_o = flush_card;
 
+  // Intake registers
+  // Each bank's entries pass a two-entry queue, so the intake logic starts
+  // from flops and the bank sees a registered ready. Two entries keep the
+  // rate at one entry per bank a cycle.
+  logic [DecisionBanks-1:0] item_valid;
+  logic [DecisionBanks-1:0] item_ready;
+  aln_voq_state_item_t [DecisionBanks-1:0] item;
+
+  for (genvar bank = 0; bank < DecisionBanks; bank++) begin : g_intake
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [1:0] intake_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    aln_fifo #(
+        .data_t(aln_voq_state_item_t),
+        .Depth (2)
+    ) u_intake (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (item_valid_i[bank]),
+        .in_ready_o (item_ready_o[bank]),
+        .in_data_i  (item_i[bank]),
+        .out_valid_o(item_valid[bank]),
+        .out_ready_i(item_ready[bank]),
+        .out_data_o (item[bank]),
+        .count_o    (intake_count)
+    );
+  end
+
   // Entry intake
   // Each bank's entry is placed as if every entry of a bank ahead of it in
   // this cycle were taken, and it is taken only if they all are. So the
@@ -127,10 +157,10 @@ module aln_voq_state
 
   always_comb begin
     for (int bank = 0; bank < DecisionBanks; bank++) begin
-      item_card[bank] = item_i[bank].card;
-      item_stale[bank] = item_i[bank].epoch != epoch_i[item_card[bank]]
+      item_card[bank] = item[bank].card;
+      item_stale[bank] = item[bank].epoch != epoch_i[item_card[bank]]
           || (adopt_valid_i && adopt_card_i == item_card[bank]);
-      item_offered[bank] = item_valid_i[bank] && !item_stale[bank]
+      item_offered[bank] = item_valid[bank] && !item_stale[bank]
           && count_q[item_card[bank]] != count_t'(NumRams);
     end
   end
@@ -161,8 +191,8 @@ module aln_voq_state
       for (int ahead = 0; ahead < bank; ahead++) begin
         ahead_taken &= !item_offered[ahead] || item_fits[ahead];
       end
-      item_take[bank] = item_fits[bank] && ahead_taken;
-      item_ready_o[bank] = item_stale[bank] || item_take[bank];
+      item_take[bank]  = item_fits[bank] && ahead_taken;
+      item_ready[bank] = item_stale[bank] || item_take[bank];
     end
   end
 
@@ -178,12 +208,12 @@ module aln_voq_state
     always_comb begin
       write = 1'b0;
       write_card = item_card[0];
-      write_entry = item_i[0].entry;
+      write_entry = item[0].entry;
       for (int bank = 0; bank < DecisionBanks; bank++) begin
         if (item_take[bank] && item_ram[bank] == ram_index_t'(ram)) begin
           write = 1'b1;
           write_card = item_card[bank];
-          write_entry = item_i[bank].entry;
+          write_entry = item[bank].entry;
         end
       end
     end
