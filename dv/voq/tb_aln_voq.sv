@@ -42,6 +42,8 @@ module tb_aln_voq;
   localparam longint unsigned SeedChargePacket = 64'h0C4A_4E9E_0000_0012;
   localparam longint unsigned SeedReceivedEntry = 64'h4ECE_17ED_0000_0013;
   localparam longint unsigned SeedDecisionRate = 64'h0DEC_1510_0000_0014;
+  localparam longint unsigned SeedEntryQueue = 64'h0E47_40E0_0000_0015;
+  localparam longint unsigned SeedNeedQuanta = 64'h4EED_0A47_0000_0016;
 
   // Clock, reset and test bookkeeping
 
@@ -2601,6 +2603,127 @@ module tb_aln_voq;
              voq_state_cells);
   endtask
 
+  // Entry queue depth
+  // With the VOQ-state cells held back, one card's changes pile up in every
+  // bank until its entry queue holds exactly its stated depth.
+  localparam int unsigned BankQueueEntries = 8;
+
+  int unsigned queue_peak[4];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (queue_peak[bank]) queue_peak[bank] = 0;
+    end else begin
+      queue_peak[0] = max_of(queue_peak[0], u_dut.u_table.g_bank[0].u_decide.state_count);
+      queue_peak[1] = max_of(queue_peak[1], u_dut.u_table.g_bank[1].u_decide.state_count);
+      queue_peak[2] = max_of(queue_peak[2], u_dut.u_table.g_bank[2].u_decide.state_count);
+      queue_peak[3] = max_of(queue_peak[3], u_dut.u_table.g_bank[3].u_decide.state_count);
+    end
+  end
+
+  function automatic int unsigned max_of(int unsigned left, int unsigned right);
+    return (left > right) ? left : right;
+  endfunction
+
+  task automatic test_entry_queue();
+    int unsigned cards[$] = '{11};
+    int unsigned changed[4] = '{0, 0, 0, 0};
+    rng_state = seed_for(SeedEntryQueue);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    regs.voq_refresh_step = 16'd0;
+    step(200);
+    foreach (queue_peak[bank]) queue_peak[bank] = 0;
+
+    state_ready_permille = 0;
+    for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+      automatic int unsigned voq = cards[0] * VoqsPerCard + offset;
+      if (tm_depth[voq] != 0 || command_open[voq]) continue;
+      changed[aln_voq_pkg::voq_bank(aln_voq_index_t'(voq))]++;
+      tm_enqueue(voq, 64);
+    end
+    step(4 * regs.voq_state_pack_timer + 500);
+
+    // The packer holds at most two cells and 16 waiting entries, and each
+    // bank two more in its intake. The card's VOQs are spread evenly over
+    // the banks, so 128 changes leave every bank with a full queue.
+    if (changed.sum() < 2 * VoqStateEntriesPerCell + 16 + 4 * (2 + BankQueueEntries)) begin
+      fail($sformatf("only %0d changed VOQs", changed.sum()));
+    end
+    for (int unsigned bank = 0; bank < 4; bank++) begin
+      $display("bank %0d: %0d changed VOQs, queue peak %0d", bank, changed[bank],
+               queue_peak[bank]);
+      if (queue_peak[bank] != BankQueueEntries) begin
+        fail($sformatf("bank %0d entry queue peaked at %0d, expected %0d", bank,
+                       queue_peak[bank], BankQueueEntries));
+      end
+    end
+
+    state_ready_permille = 1000;
+    regs.voq_refresh_step = 16'd8;
+    auto_grant = 1'b1;
+    drain_and_check(200000);
+  endtask
+
+  // Need in quanta
+  // An entry follows a change of the need in whole quanta. The level stays
+  // low throughout, so only the need can queue one.
+  function automatic int unsigned quanta_of(int unsigned bytes);
+    return (bytes + quantum() - 1) / quantum();
+  endfunction
+
+  task automatic expect_need_step(input int unsigned voq, inout int unsigned need,
+                                  input int unsigned added);
+    int unsigned old_need = need;
+    int unsigned new_need = need + added;
+    aln_stamp_t stamp = last_entry[voq].stamp;
+    bit entry_due = quanta_of(new_need) != quanta_of(old_need);
+    tm_enqueue(voq, added);
+    need = new_need;
+    if (entry_due) begin
+      wait_entry(voq, new_need, 0, 2000);
+    end else begin
+      step(4 * regs.voq_state_pack_timer + 200);
+      if (dut_state_row(voq).need_sent != aln_bytes_t'(new_need)) begin
+        fail($sformatf("VOQ %0d decided need %0d, expected %0d", voq,
+                       dut_state_row(voq).need_sent, new_need));
+      end
+      if (last_entry[voq].stamp != stamp) begin
+        fail($sformatf("VOQ %0d sent an entry for need %0d to %0d, both %0d quanta", voq,
+                       old_need, last_entry[voq].need, quanta_of(new_need)));
+      end
+    end
+    $display("need %0d to %0d bytes, %0d to %0d quanta, entry %0s", old_need, new_need,
+             quanta_of(old_need), quanta_of(new_need), entry_due ? "sent" : "held");
+  endtask
+
+  task automatic test_need_quanta();
+    int unsigned cards[$] = '{12};
+    int unsigned voq = voq_number(12, 9, 4);
+    int unsigned need;
+    rng_state = seed_for(SeedNeedQuanta);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    regs.voq_refresh_step = 16'd0;
+    step(200);
+    tm_enqueue(voq, 100);
+    wait_entry(voq, 100, 0, 2000);
+    need = 100;
+
+    // Inside one count, across one, then inside and across the next
+    expect_need_step(voq, need, 300);
+    expect_need_step(voq, need, 200);
+    expect_need_step(voq, need, 400);
+    expect_need_step(voq, need, 100);
+    expect_need_step(voq, need, 64);
+
+    regs.voq_refresh_step = 16'd8;
+    auto_grant = 1'b1;
+    drain_and_check(200000);
+  endtask
+
   // VOQ-state cell spacing
   // A destination gets at most one VOQ-state cell per VOQ_STATE_PACK cycles.
   // We time each cell from the first cycle it is offered, because a cell held
@@ -2662,6 +2785,8 @@ module tb_aln_voq;
       else if (test_name == "voq_charge_per_packet") test_charge_per_packet();
       else if (test_name == "voq_received_entry") test_received_entry();
       else if (test_name == "voq_decision_rate") test_decision_rate();
+      else if (test_name == "voq_entry_queue") test_entry_queue();
+      else if (test_name == "voq_need_quanta") test_need_quanta();
       else fail("unknown test");
       check_events();
     end

@@ -78,9 +78,13 @@ module aln_voq_state
   count_t build_count_q;
   aln_epoch_t build_epoch_q;
 
+  // A card whose cell waits in the RAMs is not read again. Its spacing only
+  // restarts as that cell enters the cell register, and a read in the same
+  // cycle would send two cells a cycle apart.
   always_comb begin
     for (int card = 0; card < NumCards; card++) begin
-      flush_request[card] = waiting[card] && spaced_q[card] && (full[card] || expired_q[card]);
+      flush_request[card] = waiting[card] && spaced_q[card] && (full[card] || expired_q[card])
+          && !(build_valid_q && build_card_q == aln_card_index_t'(card));
     end
   end
 
@@ -155,11 +159,31 @@ module aln_voq_state
   count_t [DecisionBanks-1:0] item_slot;
   ram_index_t [DecisionBanks-1:0] item_ram;
 
+  // The stale check uses copies of the epochs and the adoption one cycle
+  // late, to keep the ports off the intake path. The epoch moves on in the
+  // cycle after the adoption, which the delayed adoption covers. An entry
+  // taken in the adoption cycle itself is cleared by the count reset.
+  aln_epoch_t [NumCards-1:0] epoch_q;
+  logic adopt_valid_q;
+  aln_card_index_t adopt_card_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+      adopt_valid_q <= 1'b0;
+      adopt_card_q <= '0;
+    end else begin
+      epoch_q <= epoch_i;
+      adopt_valid_q <= adopt_valid_i;
+      adopt_card_q <= adopt_card_i;
+    end
+  end
+
   always_comb begin
     for (int bank = 0; bank < DecisionBanks; bank++) begin
       item_card[bank] = item[bank].card;
-      item_stale[bank] = item[bank].epoch != epoch_i[item_card[bank]]
-          || (adopt_valid_i && adopt_card_i == item_card[bank]);
+      item_stale[bank] = item[bank].epoch != epoch_q[item_card[bank]]
+          || (adopt_valid_q && adopt_card_q == item_card[bank]);
       item_offered[bank] = item_valid[bank] && !item_stale[bank]
           && count_q[item_card[bank]] != count_t'(NumRams);
     end
