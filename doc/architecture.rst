@@ -378,10 +378,20 @@ card 5's third entry (RAM 7) it waits a cycle.
 An entry for a destination whose cell is read in the same cycle joins the
 ring behind the entries being read, so it is never lost or read twice.
 
+Each bank's entries pass a two-entry queue at the packer's input before the
+placement above. The placement starts from its flops and the bank sees a
+registered ready, which the timing of the packer needs, and two entries keep
+the rate at one entry per bank a cycle. The stale check compares against
+copies of the epochs and of the adoption taken one cycle late. The epoch of
+a card moves on in the cycle after its adoption, which the delayed adoption
+covers, and an entry taken in the adoption cycle is cleared with the ring.
+
 A cell leaves when its oldest entry has waited the packing time or when 14
 entries wait, and never sooner than the packing time after the previous
-cell to that destination entered the cell register. Entries left behind by
-a cell start a new packing time. A bank whose next entry goes to a
+cell to that destination entered the cell register. A destination whose
+cell waits in the RAMs is not read again until that cell has moved on,
+because its spacing restarts only then. Entries left behind by a cell start
+a new packing time. A bank whose next entry goes to a
 destination with 16 waiting stops until that destination's cell leaves, as
 the single queue of the earlier design did. With four banks the other banks go on unless their next entry
 goes to the same destination, which after an adoption toward it is likely

@@ -2019,7 +2019,9 @@ cycle, the rate of the earlier single pipeline.
 
 Every decision can queue an entry. Each bank has a queue of 8 entries, and
 a bank stops picking while its queue and its decisions in flight could
-exceed it.
+exceed it. The packer holds two more entries of each bank in front of its
+intake, which adds one cycle between a decision and its entry reaching the
+packer.
 
 At small packets the control cells take a large share of the links. At 241
 bytes and 95% load each packet is a 16-word and a 4-word cell, 18.5 words a
