@@ -1369,7 +1369,7 @@ The decision pipeline of the VOQ unit was split into four banks so that
 small packets get the decisions they need (R4-16). The plan was reviewed on
 paper against the requirements and the changed plan only, before the RTL
 was committed. VB-2 and VB-3 are limits outside the VOQ table and stay
-open, and VB-9 and VB-10 were found afterwards by the runs.
+open, and VB-9 to VB-11 were found afterwards by the runs.
 
 .. list-table::
    :header-rows: 1
@@ -1485,8 +1485,21 @@ open, and VB-9 and VB-10 were found afterwards by the runs.
      - Each entry is placed as if all entries ahead of it were taken and is
        taken only if they all are, so the banks decide in parallel. An
        entry for a card being read joins the ring instead of restarting it,
-       which takes the read-out off the path.
-     - ``make synth`` of ``aln_voq_state`` alone.
+       which takes the read-out off the path. That still missed by 449 ps
+       from the bank queue heads, so each bank's entries now pass a
+       two-entry queue at the packer's input, and the stale check uses
+       copies of the epochs and of the adoption registered one cycle late.
+     - ``make synth`` of ``aln_voq_state`` alone (+133 ps, see the README).
+   * - VB-11
+     - Found by ``voq_entry_queue``, which holds the VOQ-state cells back.
+       As a waiting cell moved into the cell register, a second cell of the
+       same card could be read in that cycle, because the card's spacing
+       restarts only with the move. The two cells were offered one cycle
+       apart.
+     - Medium, more than one VOQ-state cell per packing time to a
+       destination
+     - A card is not read again while a cell of it waits in the RAMs.
+     - ``voq_entry_queue``
 
 Review of the pool-byte audit changes
 -------------------------------------

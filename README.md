@@ -299,7 +299,7 @@ one netlist:
 | `aln_csched_audit` (alone) | flat | 04de9b2 | +431 ps | 0 | 7,460 | 1,190 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
 | `aln_voq_decide` (alone, one decision bank) | flat | fc59599 | +117 ps | 0 | 45,589 | 6,215 |
-| `aln_voq_state` (alone, VOQ-state packer) | flat | ce796ac | -449 ps | -214,342 ps | 64,608 | 8,551 |
+| `aln_voq_state` (alone, VOQ-state packer) | flat | ee8671b | +133 ps | 0 | 71,744 | 9,532 |
 | `aln_rob_seen` (alone) | flat | 06ec7de | +176 ps | 0 | 789,648 | 76,754 |
 | `aln_rob` | hierarchical | 6aae4fc | +104 ps | 0 | 982,749 | 113,040 |
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
@@ -557,12 +557,14 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   bullet). `aln_voq` and `aln_csched` were not synthesized again after the
   pool-byte audit and the small-packet changes, only the audit's new
   modules and the VOQ unit's decision bank and packer alone. The
-  packer (`aln_voq_state`) misses by 449 ps alone, on the path from a
-  bank's queue head (`item_i`) through the placement of the four entries
-  to a card's count (`count_q`). Its input is timed with the port budget,
-  so the figure inside the whole unit may differ, but the per-card count
-  update must move behind a register of the queue heads before the unit is
-  taped out, and `aln_spray` not after its detail-word registers. The
+  packer (`aln_voq_state`) missed by 449 ps alone at ce796ac, from a bank's
+  queue head through the placement of the four entries to a card's count.
+  With a two-entry queue per bank at its input and a registered stale
+  check it meets by 133 ps alone at ee8671b, its worst path now running
+  from the card of the cell waiting in the RAMs (`build_card_q`) through
+  the read choice to `report_read_o`. Its ports are timed with the port
+  budget, so the figure inside the whole unit may differ. `aln_spray` was
+  not synthesized again after its detail-word registers. The
   reduced top's figure is of an older commit. Each unit's ports are assumed
   to be registered at both ends, so a path from one unit's port to another's
   is timed only in the whole-unit runs. Hold is reported only by the
