@@ -2490,15 +2490,17 @@ module tb_aln_voq;
     grant(voq, 20);
     wait_commands(voq, 1, 2000);
     expect_allowance(voq, 0, 10240);
+    // Entries follow the need in whole quanta, so the need that reaches the
+    // count of 15360 bytes depends on which charges a decision merged
     while (command_open[voq] && !command_closed[voq]) begin
-      if (last_entry_valid[voq] && last_entry[voq].need == 15360) begin
+      if (last_entry_valid[voq] && quanta_of(last_entry[voq].need) == quanta_of(15360)) begin
         rose = 1'b1;
       end
       step(1);
     end
     if (!rose) begin
-      fail($sformatf("need %0d before the command closed, expected 15360",
-                     last_entry[voq].need));
+      fail($sformatf("need %0d before the command closed, expected %0d quanta (15360 bytes)",
+                     last_entry[voq].need, quanta_of(15360)));
     end
     close_delay_min = 2;
     close_delay_max = 8;
