@@ -222,12 +222,26 @@ of its own:
 
 The credit and charge lanes read, modify and write their table over three
 stages and forward their own two newest writes, so two operations on one VOQ
-in consecutive cycles need no wait. Every lane write sets the VOQ's bit in a
-dirty bitmap of 8,192 flops.
+in consecutive cycles need no wait.
 
-The decision pipeline takes one dirty VOQ a cycle, picked round-robin over
-groups of 64 VOQs and then inside the group. It reads second copies of the
-depth, credit and charge tables and the state row, and works out
+At small packets nearly every packet brings its own depth report, grant,
+closing report, retirement and partial charge, about 2.7 to 3 table writes
+a packet and up to 2.8 a cycle at 241 bytes. One decision pipeline could
+not keep up, so VOQs waited thousands of cycles in the dirty bitmap and
+commands trailed their credit by as much. We therefore split the decisions
+into four banks of 2,048 VOQs. The bank of a VOQ is the exclusive or of the
+2-bit slices of its index, so a single card, port or class still spreads
+over every bank, and the VOQ's row in the bank is its index without the two
+low bits. Each bank (``aln_voq_decide``) has its own dirty bitmap of 2,048
+flops, its own picker, its own state rows and dequeue copy, its own bank of
+the depth, credit and charge copies, and a queue of 8 entries. The lanes stay
+whole. A lane write goes to the copy bank of its VOQ and marks the VOQ in
+that bank's bitmap, and each bank reads only its own copies, so no RAM port
+is shared between banks.
+
+A bank takes one dirty VOQ a cycle, picked round-robin over its 32 groups
+of 64 VOQs and then inside the group. It reads its copies and the state row,
+and works out
 
 ``balance = credit bytes - charged - returned bytes + written off``
 
@@ -237,14 +251,40 @@ deficit is written off and the balance reads zero. Changes that reach a VOQ
 while it waits in the bitmap merge into one decision, and a VOQ is never
 picked while it is still in the pipeline. A lane write in the very cycle the
 pipeline reads the VOQ is missing from the RAM word, so the pipeline takes
-that write from the lane instead. The refresh sweep goes ahead of the bitmap,
-one VOQ every ``VOQ_REFRESH_STEP`` cycles, but while changed VOQs wait it
-takes decisions only in every second cycle. At a step of 1 it would otherwise
-take every decision, and a changed VOQ would wait for the sweep to come round
-to it (8,192 decisions). A sweep decision takes the read port in its own
-cycle only. The picker keeps granting groups meanwhile, so the pick two
-cycles later still goes ahead, and a sweep decision costs one decision of
-the changed VOQs, not two.
+that write from the lane instead.
+
+The refresh sweep keeps one pointer for the whole table and hands each step
+to the bank of its VOQ. In that bank it goes ahead of the bitmap, but while
+changed VOQs of the bank wait it takes decisions only in every second cycle.
+At a step of 1 it would otherwise take every decision of the bank, and a
+changed VOQ would wait for the sweep to come round to it. A sweep decision
+takes the bank's read port in its own cycle only. The picker keeps granting
+groups meanwhile, so the pick two cycles later still goes ahead, and a sweep
+decision costs one decision of the changed VOQs, not two. Only the group
+is chosen ahead. The picker chooses the VOQ inside the group in the cycle
+of its read, against the VOQs then in the pipeline, and a pick in the cycle
+of a sweep decision is skipped. The sweep waits while its VOQ is inside the
+bank's pipeline, and once the sweep has read a VOQ the picker masks it like
+any other decision in flight, so the two never decide one VOQ at once. The
+sweep pointer moves card first, so consecutive steps fall in different
+banks and at a step of 1 each bank gets about one step in four cycles. The
+sweep then takes a quarter of every bank's decisions.
+
+An adoption marks every non-empty VOQ of the card for an announcement, and
+each announcement brings a grant back. At the start of traffic all 63
+sessions are adopted within about 150 cycles, and four banks announcing at
+full rate brought the grants back faster than the credit intake takes them,
+so the merge dropped credit cells and some VOQs waited for the audit. So
+the banks take turns for marked VOQs, one bank every second cycle, which is
+the announcement rate of the single pipeline.
+
+The four banks write up to four readiness updates, four retirements seen and
+four returns a cycle. The eligibility bitmaps in ``aln_voq_sched`` take them
+all, because the banks never share a VOQ. The returned bytes are summed and
+passed to the block counter at up to 2^24 - 1 a cycle, with any excess
+carried into the next cycles. The dequeue path reads one dequeue copy a
+cycle, from the bank of its candidate, through a 4-to-1 multiplexer on the
+registered bank number.
 
 After a retirement the VOQ's command stays pending until the decision that
 follows it is written. That decision returns a leftover below the next head
@@ -309,11 +349,60 @@ credit always goes out, because the destination counts its grant as in
 flight until it sees the received count grow, and a need that kept its
 quantum count would otherwise get nothing more until the refresh sweep. The
 state row keeps the received count of the last decision for this. A slow
-sweep refreshes every
-VOQ, empty ones included. Entries to one destination are packed up to 14 a cell, with a
-packing timer so a lone entry does not wait long. Because VOQ-state cells are
+sweep refreshes every VOQ, empty ones included. Because VOQ-state cells are
 sprayed and can overtake each other, every entry carries a per-VOQ stamp and
 the destination ignores anything older than what it has applied.
+
+Entries to one destination are packed up to 14 a cell, with a packing timer
+so a lone entry does not wait long. ``aln_voq_state`` keeps the waiting
+entries of each destination in a ring over 16 RAMs, each with a row per
+destination, so a whole cell is read in one cycle. The ring of card c starts
+at RAM c mod 16 after reset, and a cell takes the oldest 14 entries or fewer
+and moves the ring's start past them. With four banks up to four entries
+arrive in a cycle, often for different destinations, and two of them may
+fall in one RAM. So each bank's entry is placed as if every entry of the
+banks ahead of it in that cycle were taken, and it is taken only if all of
+those are. An entry whose RAM is already written in that cycle, or whose
+ring holds 16, waits in its bank's queue, and the banks behind it wait one
+cycle with it. This keeps the choice of each bank independent of the others,
+which the timing needs. When a cell is read out, one-hot selects for its
+entries are worked out in the cycle of the read, and a 16-to-1 AND-OR
+multiplexer per entry lines the entries up ahead of the cell register. The
+RAMs keep their read data until the next read, so a cell waits there while
+the cell register is full, and one cell can leave every cycle. For example,
+card 5 with three entries waiting holds them in RAMs 5, 6 and 7. If card 6
+holds one entry in RAM 6, its next one goes to RAM 7, so when it arrives in
+the same cycle as card 5's fourth entry (RAM 8) both are taken, but beside
+card 5's third entry (RAM 7) it waits a cycle.
+
+An entry for a destination whose cell is read in the same cycle joins the
+ring behind the entries being read, so it is never lost or read twice.
+
+Each bank's entries pass a two-entry queue at the packer's input before the
+placement above. The placement starts from its flops and the bank sees a
+registered ready, which the timing of the packer needs, and two entries keep
+the rate at one entry per bank a cycle. The stale check compares against
+copies of the epochs and of the adoption taken one cycle late. The epoch of
+a card moves on in the cycle after its adoption, which the delayed adoption
+covers, and an entry taken in the adoption cycle is cleared with the ring.
+
+A cell leaves when its oldest entry has waited the packing time or when 14
+entries wait, and never sooner than the packing time after the previous
+cell to that destination entered the cell register. A destination whose
+cell waits in the RAMs is not read again until that cell has moved on,
+because its spacing restarts only then. Entries left behind by a cell start
+a new packing time. A bank whose next entry goes to a
+destination with 16 waiting stops until that destination's cell leaves, as
+the single queue of the earlier design did. With four banks the other banks go on unless their next entry
+goes to the same destination, which after an adoption toward it is likely
+for all four.
+
+Entries carry the epoch of the session they were decided in. At an adoption
+toward a card its waiting entries are dropped, an entry of an older epoch is
+dropped when it reaches the packer, and a cell read out before the adoption
+but not yet in the cell register is dropped as it moves, so no entry decided
+before an adoption reaches the new session. The cell's session and fresh
+flag are taken when it enters the cell register.
 
 Segmentation
 ~~~~~~~~~~~~
@@ -1365,22 +1454,26 @@ is registered before it is used.
      - 512 rows of 256 bits each
      - One insert and one release a cycle, forwarded
    * - VOQ depth table
-     - 8,192 x 38 bits
-     - Written by the report lane, read by the decision pipeline
+     - 4 banks of 2,048 x 38 bits
+     - Written by the report lane, each bank read by its decision bank
    * - VOQ credit table
-     - Two copies of 8,192 x 60 bits
-     - Credit lane read-modify-write, second copy read by the decision
-       pipeline
+     - 8,192 x 60 bits, and a copy in 4 banks of 2,048
+     - Credit lane read-modify-write, each copy bank read by its decision
+       bank
    * - VOQ charge table
-     - Two copies of 8,192 x 37 bits
-     - Charge lane read-modify-write, second copy read by the decision
-       pipeline
+     - 8,192 x 37 bits, and a copy in 4 banks of 2,048
+     - Charge lane read-modify-write, each copy bank read by its decision
+       bank
    * - VOQ state table
-     - 8,192 x 135 bits
-     - Decision pipeline read-modify-write
+     - 4 banks of 2,048 x 135 bits
+     - Read-modify-write by the bank's decision pipeline
    * - VOQ dequeue copy
-     - 8,192 x 43 bits
-     - Written by the decision pipeline, read by the dequeue path
+     - 4 banks of 2,048 x 43 bits
+     - Written by the bank's decision pipeline, read by the dequeue path
+   * - VOQ-state entry positions
+     - 16 RAMs of 64 x 128 bits
+     - Up to four writes a cycle in different RAMs, one read of a whole
+       row a cycle
    * - VOQ-state queue
      - 64 cells of 15 words of 128 bits
      - One cell written and one read a cycle
@@ -1461,34 +1554,37 @@ At 425 MHz, 800 Gb/s is 235.3 bytes a cycle.
      - 1.86 cells a cycle
      - 2 lanes
    * - Control and rescued cells, steady state
-     - at most 0.25 cells a cycle
+     - at most 0.25 cells a cycle at 1,500 bytes and more, about 1.05 at
+       64 bytes (``sim_size_64``)
      - 1 lane
    * - Link words at the target load
      - about 15 words a cycle
      - 22 words a cycle (24 x 0.92)
    * - Control cells on the links
-     - at most 5% of link capacity
+     - at most 5% of link capacity at 1,500 bytes and more, about 7 words
+       a cycle (32%) at 241 bytes
      - set by the quantum and packing timers
    * - Depth reports into the VOQ table
      - up to 1 a cycle (the TM presents one at most)
      - 1 a cycle on any VOQs
    * - Credit entries into the VOQ table
-     - at most 0.46 a cycle (235 bytes a cycle in grants of 512 bytes or
-       more)
+     - at most one per packet we send (0.95 a cycle at 64 bytes), plus 63
+       entry-less cells per ``CREDIT_REFRESH``
      - 1 a cycle
    * - Retirements
      - up to 0.93 a cycle, one packet per command at 241 bytes
      - 1 a cycle
    * - VOQ decisions
-     - up to 3 per packet before merging
-     - 1 a cycle, changes of one VOQ merged, changed VOQs at least one in
-       two while the sweep is due
+     - at least 3 and up to 5 marks per packet before merging, 2.85 to 4.75
+       a cycle at 64 bytes
+     - 4 banks of 1 a cycle less the sweep (3.875 at the default step),
+       changes of one VOQ merged
    * - Egress merge, data cells
      - up to 1.4 full cells a cycle
      - 2
    * - VOQ-state entries at the scheduler
-     - 1.22 a cycle in 0.49 cells at 241-byte packets from 63 sources
-       (measured), and up to 128 from each source when it adopts a session
+     - about 3 per packet from 63 sources, 2.97 a cycle at 64 bytes with
+       the sweeps, and up to 128 from each source when it adopts a session
      - 4 a cycle in four lanes behind a 64-cell queue, overflow dropped and
        asked for again
    * - Grant decisions and audit visits

@@ -1962,19 +1962,20 @@ The block applies one credit entry a cycle and checks a cell's header in the
 cycle of its first entry, so a cell of n entries takes max(n, 1) cycles. It
 holds two cells, and ``credit_ready`` toward the egress merge is low while
 both are taken. The arrival that this has to keep up with follows from the
-63 destinations that grant to us. A grant covers a whole need and is at least
-one quantum, and over any long interval the credit granted to us is what we
-send plus what we return. We send at most 235 bytes a cycle, so grants bring
-at most 235 / 512 = 0.46 entries a cycle at the default quantum. Each
-destination also sends a cell without entries at least every
-``CREDIT_REFRESH`` cycles, which adds 63 / 512 = 0.12 cells a cycle. The
-intake is therefore busy in at most 0.58 of its cycles. Bursts, such as one
-cell from every destination after our reset, wait in the credit route queue
-of the egress merge (see `Reorder`_). A credit cell dropped there costs
-nothing but time, because grants and receive points are cumulative and the
-next cell repairs them, and a destination repeats a session announcement
-that was not answered. With ``CREDIT_QUANTUM`` below 9 the bound on grants
-rises above one entry a cycle.
+63 destinations that grant to us. A grant covers a whole need, so a VOQ
+gets at most one grant per packet we send, and at small packets nearly
+every packet gets its own. Grants thus bring up to 0.95 entries a cycle at
+64 to 128 bytes and 0.93 at 241 bytes, and at 1,500 bytes at most 0.15.
+Each destination also sends a cell without entries at least every
+``CREDIT_REFRESH`` cycles, which adds 63 / 512 = 0.12 cells a cycle. At 64
+to 241 bytes the intake therefore needs up to about 1.07 cycles a cycle and
+falls behind, and the excess waits in the credit route queue of the egress
+merge. Bursts, such as one cell from every destination after our reset,
+wait there too. A credit cell dropped there costs nothing but time, because
+grants and receive points are cumulative and the next cell repairs them,
+and a destination repeats a session announcement that was not answered. A
+dropped grant of a VOQ that gets no further grant is repaired by the
+destination's audit (see `Audit`_), within two ``AUDIT_INTERVAL``.
 
 For every class c whose window entry is valid, the receive point E of context
 (D, c) is replaced by the cell's value if that is newer (14-bit rule). Within a
@@ -2014,29 +2015,145 @@ example, a VOQ that asks for 256 bytes, gets one quantum and by then holds
 640 bytes still needs one quantum (128 bytes). Without the entry for
 ``received`` the destination would see one quantum in flight against a need
 of one quantum and grant nothing until the refresh sweep. Changes of one
-VOQ that reach
-it before its entry is decided are merged into one entry. A
+VOQ that reach it before its entry is decided are merged into one entry. A
 background sweep also queues one VOQ every ``VOQ_REFRESH_STEP`` cycles, empty
 VOQs included, so at the defaults every VOQ is refreshed every 65,536 cycles
-and every destination hears from us at least every 512 cycles. While changed
-VOQs wait for their decision, the sweep takes at most every second decision,
-so a step below 2 acts as 2. Entries are
-packed per destination, up to 14 a cell, and a cell leaves when its oldest
-entry has waited ``VOQ_STATE_PACK`` cycles, or when it is full and at least
-``VOQ_STATE_PACK`` cycles have passed since the previous cell to that
-destination. A destination thus gets at most one VOQ-state cell from us per
-``VOQ_STATE_PACK`` cycles. A cell may hold more
-than one entry of a VOQ.
+and every destination hears from us at least every 512 cycles.
 
-A changed VOQ is decided within G x (p + 1) turns of the round-robin over
-groups of 64 VOQs, where G is the number of groups that hold changed VOQs and
-p the number of positions from its group's pointer to the VOQ. The worst case
-is 128 x 64 = 8,192 turns. A turn takes a cycle, or two while the sweep is
-due, and a turn that meets a sweep decision or a full entry queue passes
-without a decision. For example, a VOQ one position behind its group's
-pointer, with changed VOQs in 20 groups, is decided within 20 x 64 = 1,280
-turns. Changes that reach the VOQ while it waits are merged into its one
-decision, so the wait adds latency but no entries.
+Entries are decided in four banks of 2,048 VOQs, each taking one decision a
+cycle. The bank of a VOQ is the exclusive or of the 2-bit slices of its
+13-bit index (card, port, class), so the VOQs of one card, one port or one
+class are spread evenly over the banks. For example VOQ (card 5, port 3,
+class 6) has index 5 x 128 + 3 x 8 + 6 = 670, whose slices from the low end
+are 2, 3, 1, 2, 2, 0 and 0, and their exclusive or gives bank 0. A sweep step is decided in the bank of its VOQ.
+While changed VOQs of that bank wait, the sweep takes at most every second
+decision of the bank. Consecutive steps fall in different banks, so at a
+step of 1 each bank gets about one step in four cycles and the sweep takes
+about a quarter of every bank's decisions. A bank chooses the VOQ it decides
+in the cycle it reads it, never earlier. The sweep never takes a VOQ whose
+decision is in flight, a pick in the cycle of a sweep decision is skipped,
+and a VOQ that the sweep has read is not picked again until the sweep's
+decision is written.
+
+Entries are packed per destination, up to 14 a cell and up to 16 waiting.
+A cell takes the oldest waiting entries. It leaves when its oldest entry has
+waited ``VOQ_STATE_PACK`` cycles or when 14 entries wait, and never sooner
+than ``VOQ_STATE_PACK`` cycles after the previous cell to that destination
+was offered. A destination thus gets at most one VOQ-state cell from us per
+``VOQ_STATE_PACK`` cycles, and at most 14 entries in it. Entries left over
+from a cell start a new packing time. The packer takes one entry from each
+bank a cycle, in bank order, unless the entry's destination already has 16
+waiting or the entry shares a position RAM with an entry ahead of it (entry
+k of a destination's waiting entries sits in RAM (s + k) mod 16, where s
+moves on by the entries each cell takes). An entry that is not taken waits
+at the head of its bank's queue, and the banks behind it wait that cycle as
+well. A cell may hold more than one entry of a VOQ, always in the order
+they were decided. An entry for a destination whose cell is read out in the
+same cycle joins the waiting entries behind those being read.
+
+An entry decided under a session that the destination has since replaced
+never leaves. At an adoption toward D the entries waiting for D are dropped,
+entries still in a bank's queue are dropped when they reach the packer, and
+a cell toward D that was read out before the adoption but has not entered
+the cell register is not sent. A cell takes its session and fresh flag as
+it enters the cell register. The announcements that an adoption or a
+resend request marks are decided at most one every second cycle over all
+banks, the banks taking turns, because each brings a grant back and the
+credit intake takes one entry a cycle. Other changes of a marked VOQ wait
+for its turn as well, at most eight cycles. The adoption marks D's non-empty VOQs, so their next decisions
+announce them in the new session.
+
+A changed VOQ is decided within G x (p + 1) turns of its bank's round-robin
+over groups of 64 VOQs, where G is the number of the bank's groups that hold
+changed VOQs and p the number of positions from its group's pointer to the
+VOQ. The worst case is 32 x 64 = 2,048 turns. A turn takes a cycle, or two
+while the sweep is due in the bank, and a turn that meets a sweep decision or
+a full entry queue passes without a decision. A bank's entry queue is full
+for as long as its head entry goes to a destination that holds 16 entries,
+which lasts up to ``VOQ_STATE_PACK`` cycles each time. After an adoption
+toward D all four banks can meet D's full cells, so the decisions of every
+bank are held for up to ceil(128 / 14) = 10 packing times (640 cycles at the
+defaults), the same as with one pipeline. For example, a VOQ one
+position behind its group's pointer, with changed VOQs in 20 groups of its
+bank, is decided within 20 x 64 = 1,280 turns. Changes that reach the VOQ
+while it waits are merged into its one decision, so the wait adds latency
+but no entries.
+
+Decision rate
+~~~~~~~~~~~~~
+
+Each change to a VOQ marks it for one decision: a depth report (including
+the closing report of a command), a credit entry, a retirement, a partial
+charge and a stray-packet charge. At small packets with traffic spread over
+all VOQs, a VOQ sees a packet only every few thousand cycles, so nearly
+every packet arrives at an empty VOQ and brings its own marks. It needs at
+least three decisions that cannot merge, because a round trip separates
+them: the report (level and need), the grant (``received`` and readiness),
+and the closing report with the retirement (the return and the empty
+level). It brings at most five marks: its report, a grant, the closing
+report, the retirement and a partial charge. The table gives the demand at
+95% of the lesser of 800 Gb/s and one packet a beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Packet bytes
+     - Packets a cycle
+     - Decisions a cycle, floor
+     - Marks a cycle, ceiling
+     - Load of each bank, floor
+   * - 64
+     - 0.95
+     - 2.85
+     - 4.75
+     - 0.74
+   * - 128
+     - 0.95
+     - 2.85
+     - 4.75
+     - 0.74
+   * - 241
+     - 0.93
+     - 2.78
+     - 4.64
+     - 0.72
+   * - 256
+     - 0.87
+     - 2.62
+     - 4.37
+     - 0.68
+   * - 1,500
+     - 0.15
+     - 0.45
+     - 0.75
+     - 0.12
+
+The four banks decide up to 4 VOQs a cycle, less one decision per
+``VOQ_REFRESH_STEP`` cycles for the sweep (3.875 a cycle at the default of
+8). The load column is the floor over that capacity, with the VOQs in use
+spread evenly over the banks. The ceiling is above the capacity at 64 to
+256 bytes, so the banks run near saturation there until the closing report,
+the partial charges and the retirement of a command merge, which they do in
+a bank that falls behind, since they arrive within a few cycles of each
+other. Traffic that falls on the VOQs of one bank alone gets one decision a
+cycle, the rate of the earlier single pipeline.
+
+Every decision can queue an entry. Each bank has a queue of 8 entries, and
+a bank stops picking while its queue and its decisions in flight could
+exceed it. The packer holds two more entries of each bank in front of its
+intake, which adds one cycle between a decision and its entry reaching the
+packer.
+
+At small packets the control cells take a large share of the links. At 241
+bytes and 95% load each packet is a 16-word and a 4-word cell, 18.5 words a
+cycle in all, against 22.1 words a cycle on the links. The entries of three
+decisions a packet, about 2.8 a cycle in cells of a few entries each, and
+the grants of about 0.93 a cycle in credit cells need about 7 words a cycle
+more. The links then carry at most about 0.75 packets a cycle of 241 bytes
+(77% load), so the goodput target cannot be met at that size with the
+default packing timers. At 64 bytes the data needs 4.75 words a cycle and
+the control cells fit.
 
 Context reports
 ~~~~~~~~~~~~~~~
@@ -2088,11 +2205,17 @@ entries, and the others wait their turn. Entries hold absolute state with
 stamps, so the entries the source then sends again repair everything the
 dropped cell carried. A drop can only remove whole cells.
 
-The four lanes take up to 4 entries a cycle. At 241-byte packets and 95% load
-from all 63 sources most VOQs toward us are sparse, and each packet costs two
-entries (the need of its first quantum, then the empty level with the rest of
-the quantum returned). The sources then send about 1.2 entries a cycle in 0.5
-cells a cycle, so each lane is busy in about a third of its cycles.
+The four lanes take up to 4 entries a cycle. A source queues at most one
+entry per decision, and a decision follows a mark (`Decision rate`_), so
+the entries a packet brings toward us are bounded by its marks at its
+source. At 64-byte packets and 95% of a packet a beat from all 63 sources
+that is 0.95 x 2.73 = 2.59 entries a cycle, or 0.65 a lane, and at 241
+bytes 0.93 x 3.01 = 2.79 entries a cycle, or 0.70 a lane. The refresh
+sweeps of the sources add 63 / (8 x 64) = 0.12 entries a cycle at the
+default step. Merging at the source only lowers these figures. A lane is
+thus busy in at most about three quarters of its cycles at these sizes, and
+less at larger packets.
+
 Sixty-three sources each sending one full cell at once (882 entries) fit in
 the queue. One source can give one lane at most one
 full cell per ``VOQ_STATE_PACK`` cycles (0.22 entries a cycle), and four
@@ -2704,25 +2827,35 @@ of one cell from every sender at once.
      - Sustained
      - Queue
    * - Credit
-     - Grants to us follow our own need, at most 235 bytes a cycle in 512-byte
-       quanta, so 0.46 grant entries a cycle, each in at most one cell.
-       Refresh cells add 63 per ``CREDIT_REFRESH`` cycles.
-     - 0.58 cells a cycle
+     - At most one grant per packet we send, 0.95 entries a cycle at 64 to
+       128 bytes, each in at most one cell. Refresh cells add 63 per
+       ``CREDIT_REFRESH`` cycles.
+     - Up to 1.07 cells a cycle at small packets, about 0.27 at 1,500
+       bytes
      - 64
    * - VOQ-state
      - One cell from each peer per ``VOQ_STATE_PACK`` cycles
-     - 63 / ``VOQ_STATE_PACK`` cells a cycle, bounded in entries by the
-       VOQ-state rules
+     - Up to 63 / ``VOQ_STATE_PACK`` cells a cycle (0.98 at the default),
+       reached at small packets, where every peer has entries toward us in
+       every packing time
      - 4, plus 64 in the scheduler
    * - Reachability
      - One cell on each of our 24 links per 2,048 cycles
      - 0.012 cells a cycle
      - 32
 
-The control lane of one cell a cycle is above all three together at their
-sustained rates. Whether a queue ever fills depends on the consumer, which
-must keep the sustained rate of its route. A longer excess costs dropped
-cells, which later cells repair.
+At packets of 1,500 bytes and more the VOQ-state route carries well below
+its bound, and the control lane of one cell a cycle is above all three
+routes together. At small packets it is not: the three routes can then
+bring 1.07 + 0.98 + 0.012 = 2.06 cells a cycle against one, and
+``sim_size_64`` counts 1.05 a cycle (0.69 VOQ-state and 0.36 credit cells).
+The excess waits at the link heads within the merge's bound, or, when a
+route queue is full, is dropped and counted in ``CONTROL_DROPPED``. A
+dropped VOQ-state cell is not asked for again. Each of its entries is
+repaired by the next entry of its VOQ or by the refresh sweep, so a flow
+whose entry was lost can wait up to one sweep period (65,536 cycles at the
+defaults) for a grant. Whether a queue ever fills also depends on the
+consumer, which must keep the sustained rate of its route.
 
 The reorder buffer holds 4,096 cells. Credit normally keeps it from filling. If
 it does fill, the merge stops taking data cells, which then wait in the link
@@ -2803,6 +2936,24 @@ Where requests meet
        a retirement no command goes out before the decision that follows it.
        Depth reports, credit entries and decisions in flight never hold a
        command back.
+   * - Decisions of several banks in one cycle
+     - Each bank decides VOQs of its own, so the decisions never share a
+       VOQ. Their readiness, retirements, returns and entries all take
+       effect in that cycle. Their entries are taken in bank order, and an
+       entry that would write a position RAM already written in that cycle
+       waits for the next.
+   * - Sweep step and a changed VOQ's pick on the same VOQ
+     - The sweep waits while the VOQ's decision is in flight, and a pick
+       in the cycle of a sweep decision is skipped. The VOQ is decided
+       once at a time, and a change that arrives after a decision's read
+       is decided again.
+   * - Session adoption toward D and VOQ-state entries toward D not yet sent
+     - The entries are dropped, also those of a cell toward D that was read
+       out before the adoption and has not reached the cell register. D's
+       non-empty VOQs are announced anew.
+   * - VOQ-state entry toward D and the read-out of D's cell in one cycle
+     - The entry joins D's waiting entries behind those being read and goes
+       in a later cell
    * - Two command decisions on one context in consecutive cycles
      - The second sees the first one's reservation
    * - Session adoption toward D and a command outstanding toward D
@@ -3777,7 +3928,9 @@ the live value.
      - Credit bytes added to VOQ balances
    * - 0x708
      - ``BLOCK_CREDIT_RETURN_BYTES_LO``, ``_HI``
-     - Credit bytes returned by VOQs
+     - Credit bytes returned by VOQs. At most 2^24 - 1 bytes are added a
+       cycle and the rest in the following cycles, so the count can lag
+       the returns by a few cycles.
    * - 0x710
      - ``BLOCK_STATE_DROPPED_LO``, ``_HI``
      - VOQ-state cells dropped at a full scheduler input

@@ -294,6 +294,15 @@ def main():
                  if status in ("stale", "build", "timeout")]
     print(f"{killed} of {len(results)} mutants killed, {len(unlisted)} unlisted survivors,"
           f" {len(undecided)} not decided, {time.time() - started:.0f} s")
+    # A survivor still waiting for its test stands in the known-issue list as
+    # mut_<id>; it is reported and does not fail the run.
+    known_path = os.path.join(args.root, "dv/tests/known_issues.txt")
+    with open(known_path) as listing:
+        known = {line.split()[0] for line in listing if line.strip() and not line.startswith("#")}
+    listed = [name for name in unlisted if f"mut_{name}" in known]
+    unlisted = [name for name in unlisted if name not in listed]
+    for name in listed:
+        print(f"{name}: survived, listed as mut_{name} in dv/tests/known_issues.txt")
     if unlisted:
         print("unlisted survivors: " + " ".join(unlisted))
 

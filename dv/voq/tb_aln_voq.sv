@@ -41,6 +41,9 @@ module tb_aln_voq;
   localparam longint unsigned SeedRefreshShare = 64'h4EF4_5A4E_0000_0011;
   localparam longint unsigned SeedChargePacket = 64'h0C4A_4E9E_0000_0012;
   localparam longint unsigned SeedReceivedEntry = 64'h4ECE_17ED_0000_0013;
+  localparam longint unsigned SeedDecisionRate = 64'h0DEC_1510_0000_0014;
+  localparam longint unsigned SeedEntryQueue = 64'h0E47_40E0_0000_0015;
+  localparam longint unsigned SeedNeedQuanta = 64'h4EED_0A47_0000_0016;
 
   // Clock, reset and test bookkeeping
 
@@ -505,6 +508,9 @@ module tb_aln_voq;
   bit last_entry_valid[NumVoqs];
   aln_voq_state_entry_t last_entry[NumVoqs];
   int unsigned last_entry_cycle[NumVoqs];
+  // Cycle a probe changed a VOQ, and the wait for its first entry after that
+  int unsigned probe_start[NumVoqs];
+  int unsigned probe_latency[NumVoqs];
 
   // Context reports
   // Every packet boundary of a context in the current session, as the
@@ -665,6 +671,9 @@ module tb_aln_voq;
       last_entry_valid[voq] = 1'b1;
       last_entry[voq] = entry;
       last_entry_cycle[voq] = cycle;
+      if (probe_start[voq] != 0 && probe_latency[voq] == 0) begin
+        probe_latency[voq] = cycle - probe_start[voq];
+      end
       stamp_step = (entry.stamp - flow_stamp[voq]) & 16'hFFFF;
       if (stamp_step != 0 && stamp_step < 32768) begin
         flow_stamp[voq] = entry.stamp;
@@ -1254,6 +1263,27 @@ module tb_aln_voq;
     wait_quiet(50);
   endtask
 
+  // Dequeue copy and state row of a VOQ, from the rows of its decision bank
+  function automatic aln_voq_pkg::aln_voq_issue_entry_t dut_issue_entry(int unsigned voq);
+    aln_voq_pkg::aln_voq_local_t row = aln_voq_pkg::voq_local(aln_voq_index_t'(voq));
+    case (aln_voq_pkg::voq_bank(aln_voq_index_t'(voq)))
+      2'd0: return u_dut.u_table.g_bank[0].u_decide.u_issue_table.memory[row];
+      2'd1: return u_dut.u_table.g_bank[1].u_decide.u_issue_table.memory[row];
+      2'd2: return u_dut.u_table.g_bank[2].u_decide.u_issue_table.memory[row];
+      default: return u_dut.u_table.g_bank[3].u_decide.u_issue_table.memory[row];
+    endcase
+  endfunction
+
+  function automatic aln_voq_pkg::aln_voq_state_t dut_state_row(int unsigned voq);
+    aln_voq_pkg::aln_voq_local_t row = aln_voq_pkg::voq_local(aln_voq_index_t'(voq));
+    case (aln_voq_pkg::voq_bank(aln_voq_index_t'(voq)))
+      2'd0: return u_dut.u_table.g_bank[0].u_decide.u_state_table.memory[row];
+      2'd1: return u_dut.u_table.g_bank[1].u_decide.u_state_table.memory[row];
+      2'd2: return u_dut.u_table.g_bank[2].u_decide.u_state_table.memory[row];
+      default: return u_dut.u_table.g_bank[3].u_decide.u_state_table.memory[row];
+    endcase
+  endfunction
+
   function automatic void dump_stuck();
     int unsigned shown = 0;
     $display("queues: reports %0d commands %0d closes %0d segs %0d network %0d", report_queue.size(),
@@ -1266,7 +1296,7 @@ module tb_aln_voq;
                  voq, tm_packets[voq].size(), head_of(voq), command_open[voq], issued[voq],
                  mirror_seen[voq], flow_received[voq], flow_need[voq], flow_level[voq],
                  u_dut.u_sched.ready_q[voq], u_dut.u_sched.pending_q[voq],
-                 u_dut.u_table.u_issue_table.memory[voq], u_dut.context_open[context_of(voq)],
+                 dut_issue_entry(voq), u_dut.context_open[context_of(voq)],
                  u_dut.u_window.inflight_q[context_of(voq)],
                  u_dut.u_window.reserved_q[context_of(voq)]);
       end
@@ -1323,10 +1353,10 @@ module tb_aln_voq;
       if (last_entry[voq].need != '0 || last_entry[voq].level != LevelEmpty) begin
         fail($sformatf("VOQ %0d still reports need %0d", voq, last_entry[voq].need));
       end
-      if (u_dut.u_table.u_issue_table.memory[voq].balance != '0
-          && u_dut.u_table.u_issue_table.memory[voq].epoch == u_dut.epoch[card_of(voq)]) begin
+      if (dut_issue_entry(voq).balance != '0
+          && dut_issue_entry(voq).epoch == u_dut.epoch[card_of(voq)]) begin
         fail($sformatf("VOQ %0d keeps a balance of %0d while empty", voq,
-                       u_dut.u_table.u_issue_table.memory[voq].balance));
+                       dut_issue_entry(voq).balance));
       end
       if (granted_bytes != 0) begin
         checked++;
@@ -2151,11 +2181,11 @@ module tb_aln_voq;
     end
 
     // Discarded packets are charged neither in part nor at the retirement
-    if (u_dut.u_table.u_state_table.memory[voq].written_off != '0
+    if (dut_state_row(voq).written_off != '0
         || u_dut.u_table.u_lanes.u_charge_table.memory[voq].charged != '0) begin
       fail($sformatf("new session charged %0d bytes and wrote off %0d",
                      u_dut.u_table.u_lanes.u_charge_table.memory[voq].charged,
-                     u_dut.u_table.u_state_table.memory[voq].written_off));
+                     dut_state_row(voq).written_off));
     end
 
     // The next packets go in the new session from sequence 0
@@ -2347,6 +2377,103 @@ module tb_aln_voq;
     drain_and_check(40000);
   endtask
 
+  // Decision rate. Every cycle a depth report reaches a distinct empty VOQ
+  // and a credit entry a distinct idle VOQ, so every mark needs a decision
+  // of its own and none can merge. That is two decisions a cycle, twice
+  // what one pipeline could take. Each VOQ must announce its change within
+  // four packing times, and the entries must keep up with the marks.
+  task automatic test_decision_rate();
+    int unsigned cards[$];
+    int unsigned report_voqs[$];
+    int unsigned start;
+    int unsigned finish = 0;
+    int unsigned worst = 0;
+    longint unsigned total = 0;
+    int unsigned probes = 0;
+    int unsigned bank_count[4] = '{0, 0, 0, 0};
+    int unsigned missing = 0;
+    int unsigned credit_turn = 0;
+    rng_state = seed_for(SeedDecisionRate);
+    for (int unsigned card = 1; card <= 40 && card < NumCards; card++) begin
+      if (card != OurCard) cards.push_back(card);
+    end
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    step(100);
+
+    // Reports go to the first half of the cards, credit to the second
+    for (int unsigned index = 0; index < cards.size() / 2; index++) begin
+      for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+        automatic int unsigned voq = cards[index] * VoqsPerCard + offset;
+        if (tm_depth[voq] == 0 && !command_open[voq]) report_voqs.push_back(voq);
+      end
+    end
+    report_voqs.shuffle();
+
+    start = cycle;
+    for (int unsigned tick = 0; tick < 2000; tick++) begin
+      automatic int unsigned voq = report_voqs[tick];
+      probe_start[voq] = cycle;
+      tm_enqueue(voq, 64);
+      // One cell of 14 entries every 14 cycles, since the credit intake takes
+      // one entry a cycle, and the cards in turn, since a destination takes
+      // at most 14 entries from us per packing time
+      if (tick % 14 == 0) begin
+        automatic int unsigned targets[$];
+        automatic int unsigned card = cards[cards.size() / 2 + credit_turn % (cards.size()
+                                                                      - cards.size() / 2)];
+        credit_turn++;
+        for (int unsigned offset = 0; offset < VoqsPerCard && targets.size() < 14; offset++) begin
+          automatic int unsigned target = card * VoqsPerCard + offset;
+          if (probe_start[target] != 0 || tm_depth[target] != 0 || command_open[target]) continue;
+          issued[target] = (issued[target] + 1) & QuantaMask;
+          probe_start[target] = cycle;
+          targets.push_back(target);
+        end
+        credit_network.push_back('{due: cycle, cell_data: credit_cell_for(card,
+            dest_session[card], 1'b0, targets)});
+      end
+      step(1);
+    end
+    step(4 * regs.voq_state_pack_timer + 200);
+
+    for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+      if (probe_start[voq] == 0) continue;
+      probes++;
+      bank_count[aln_voq_pkg::voq_bank(aln_voq_index_t'(voq))]++;
+      if (probe_latency[voq] == 0) begin
+        $display("VOQ %0d sent no entry for its change at cycle %0d, bank %0d", voq,
+                 probe_start[voq], aln_voq_pkg::voq_bank(aln_voq_index_t'(voq)));
+        missing++;
+        continue;
+      end
+      total += probe_latency[voq];
+      if (probe_latency[voq] > worst) worst = probe_latency[voq];
+      if (probe_start[voq] + probe_latency[voq] > finish) begin
+        finish = probe_start[voq] + probe_latency[voq];
+      end
+    end
+    $display("%0d changed VOQs over banks %0d %0d %0d %0d, entry wait mean %0d worst %0d cycles",
+             probes, bank_count[0], bank_count[1], bank_count[2], bank_count[3],
+             total / probes, worst);
+    if (missing != 0) begin
+      fail($sformatf("%0d of %0d changed VOQs sent no entry", missing, probes));
+    end
+    expect_rate("decided changes", probes, finish - start, 1.8);
+    if (worst > 4 * regs.voq_state_pack_timer) begin
+      fail($sformatf("an entry waited %0d cycles for its decision and cell", worst));
+    end
+    if (rate_shortfalls != 0) begin
+      fail($sformatf("%0d rates below need", rate_shortfalls));
+    end
+    for (int unsigned voq = 0; voq < NumVoqs; voq++) begin
+      probe_start[voq] = 0;
+    end
+    auto_grant = 1'b1;
+    drain_and_check(400000);
+  endtask
+
   task automatic test_charge_per_packet();
     int unsigned cards[$] = '{9};
     int unsigned voq = voq_number(9, 4, 2);
@@ -2363,15 +2490,17 @@ module tb_aln_voq;
     grant(voq, 20);
     wait_commands(voq, 1, 2000);
     expect_allowance(voq, 0, 10240);
+    // Entries follow the need in whole quanta, so the need that reaches the
+    // count of 15360 bytes depends on which charges a decision merged
     while (command_open[voq] && !command_closed[voq]) begin
-      if (last_entry_valid[voq] && last_entry[voq].need == 15360) begin
+      if (last_entry_valid[voq] && quanta_of(last_entry[voq].need) == quanta_of(15360)) begin
         rose = 1'b1;
       end
       step(1);
     end
     if (!rose) begin
-      fail($sformatf("need %0d before the command closed, expected 15360",
-                     last_entry[voq].need));
+      fail($sformatf("need %0d before the command closed, expected %0d quanta (15360 bytes)",
+                     last_entry[voq].need, quanta_of(15360)));
     end
     close_delay_min = 2;
     close_delay_max = 8;
@@ -2476,6 +2605,127 @@ module tb_aln_voq;
              voq_state_cells);
   endtask
 
+  // Entry queue depth
+  // With the VOQ-state cells held back, one card's changes pile up in every
+  // bank until its entry queue holds exactly its stated depth.
+  localparam int unsigned BankQueueEntries = 8;
+
+  int unsigned queue_peak[4];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (queue_peak[bank]) queue_peak[bank] = 0;
+    end else begin
+      queue_peak[0] = max_of(queue_peak[0], u_dut.u_table.g_bank[0].u_decide.state_count);
+      queue_peak[1] = max_of(queue_peak[1], u_dut.u_table.g_bank[1].u_decide.state_count);
+      queue_peak[2] = max_of(queue_peak[2], u_dut.u_table.g_bank[2].u_decide.state_count);
+      queue_peak[3] = max_of(queue_peak[3], u_dut.u_table.g_bank[3].u_decide.state_count);
+    end
+  end
+
+  function automatic int unsigned max_of(int unsigned left, int unsigned right);
+    return (left > right) ? left : right;
+  endfunction
+
+  task automatic test_entry_queue();
+    int unsigned cards[$] = '{11};
+    int unsigned changed[4] = '{0, 0, 0, 0};
+    rng_state = seed_for(SeedEntryQueue);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    regs.voq_refresh_step = 16'd0;
+    step(200);
+    foreach (queue_peak[bank]) queue_peak[bank] = 0;
+
+    state_ready_permille = 0;
+    for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+      automatic int unsigned voq = cards[0] * VoqsPerCard + offset;
+      if (tm_depth[voq] != 0 || command_open[voq]) continue;
+      changed[aln_voq_pkg::voq_bank(aln_voq_index_t'(voq))]++;
+      tm_enqueue(voq, 64);
+    end
+    step(4 * regs.voq_state_pack_timer + 500);
+
+    // The packer holds at most two cells and 16 waiting entries, and each
+    // bank two more in its intake. The card's VOQs are spread evenly over
+    // the banks, so 128 changes leave every bank with a full queue.
+    if (changed.sum() < 2 * VoqStateEntriesPerCell + 16 + 4 * (2 + BankQueueEntries)) begin
+      fail($sformatf("only %0d changed VOQs", changed.sum()));
+    end
+    for (int unsigned bank = 0; bank < 4; bank++) begin
+      $display("bank %0d: %0d changed VOQs, queue peak %0d", bank, changed[bank],
+               queue_peak[bank]);
+      if (queue_peak[bank] != BankQueueEntries) begin
+        fail($sformatf("bank %0d entry queue peaked at %0d, expected %0d", bank,
+                       queue_peak[bank], BankQueueEntries));
+      end
+    end
+
+    state_ready_permille = 1000;
+    regs.voq_refresh_step = 16'd8;
+    auto_grant = 1'b1;
+    drain_and_check(200000);
+  endtask
+
+  // Need in quanta
+  // An entry follows a change of the need in whole quanta. The level stays
+  // low throughout, so only the need can queue one.
+  function automatic int unsigned quanta_of(int unsigned bytes);
+    return (bytes + quantum() - 1) / quantum();
+  endfunction
+
+  task automatic expect_need_step(input int unsigned voq, inout int unsigned need,
+                                  input int unsigned added);
+    int unsigned old_need = need;
+    int unsigned new_need = need + added;
+    aln_stamp_t stamp = last_entry[voq].stamp;
+    bit entry_due = quanta_of(new_need) != quanta_of(old_need);
+    tm_enqueue(voq, added);
+    need = new_need;
+    if (entry_due) begin
+      wait_entry(voq, new_need, 0, 2000);
+    end else begin
+      step(4 * regs.voq_state_pack_timer + 200);
+      if (dut_state_row(voq).need_sent != aln_bytes_t'(new_need)) begin
+        fail($sformatf("VOQ %0d decided need %0d, expected %0d", voq,
+                       dut_state_row(voq).need_sent, new_need));
+      end
+      if (last_entry[voq].stamp != stamp) begin
+        fail($sformatf("VOQ %0d sent an entry for need %0d to %0d, both %0d quanta", voq,
+                       old_need, last_entry[voq].need, quanta_of(new_need)));
+      end
+    end
+    $display("need %0d to %0d bytes, %0d to %0d quanta, entry %0s", old_need, new_need,
+             quanta_of(old_need), quanta_of(new_need), entry_due ? "sent" : "held");
+  endtask
+
+  task automatic test_need_quanta();
+    int unsigned cards[$] = '{12};
+    int unsigned voq = voq_number(12, 9, 4);
+    int unsigned need;
+    rng_state = seed_for(SeedNeedQuanta);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    regs.voq_refresh_step = 16'd0;
+    step(200);
+    tm_enqueue(voq, 100);
+    wait_entry(voq, 100, 0, 2000);
+    need = 100;
+
+    // Inside one count, across one, then inside and across the next
+    expect_need_step(voq, need, 300);
+    expect_need_step(voq, need, 200);
+    expect_need_step(voq, need, 400);
+    expect_need_step(voq, need, 100);
+    expect_need_step(voq, need, 64);
+
+    regs.voq_refresh_step = 16'd8;
+    auto_grant = 1'b1;
+    drain_and_check(200000);
+  endtask
+
   // VOQ-state cell spacing
   // A destination gets at most one VOQ-state cell per VOQ_STATE_PACK cycles.
   // We time each cell from the first cycle it is offered, because a cell held
@@ -2536,6 +2786,9 @@ module tb_aln_voq;
       else if (test_name == "voq_refresh_share") test_refresh_share();
       else if (test_name == "voq_charge_per_packet") test_charge_per_packet();
       else if (test_name == "voq_received_entry") test_received_entry();
+      else if (test_name == "voq_decision_rate") test_decision_rate();
+      else if (test_name == "voq_entry_queue") test_entry_queue();
+      else if (test_name == "voq_need_quanta") test_need_quanta();
       else fail("unknown test");
       check_events();
     end

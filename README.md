@@ -51,10 +51,12 @@ its own or in the top-level harness:
   counted.
 - The VOQ unit: 8,192 VOQs in a table split by writer, so a depth report, a
   credit entry and a command retirement are each taken every cycle on any
-  VOQ, with forwarding between operations on one VOQ. A dirty bitmap feeds a
-  decision pipeline that works out balances, needs, levels, returns and
-  commands, with the refresh sweep ahead of it (it takes at most every
-  second decision while changed VOQs wait). Commands are charged packet by
+  VOQ, with forwarding between operations on one VOQ. Four decision banks,
+  each with its own dirty bitmap, pipeline and rows, work out balances,
+  needs, levels, returns and commands for up to four VOQs a cycle, with the
+  refresh sweep handed to the bank of its VOQ (it takes at most every second
+  decision of that bank while its changed VOQs wait). The VOQ-state packer
+  takes one entry from each bank a cycle. Commands are charged packet by
   packet as the segmenter reports them. Per-context send windows, VOQ-state
   cells with change stamps paced per destination, resend on request, and
   sessions at the source.
@@ -235,7 +237,7 @@ with the fabric model as it was before its copies and probation.
 | Four peers, 9,216-byte packets into one port, pool cut to 32 KB | port at 50 Gb/s or more | 99.1 Gb/s | `sim_pool_9216` |
 | Both directions, 95% load, all peers | no loss, no duplicate | 2,084 of 2,084 packets, 100.0% both ways, no Nak on a clean link | `sim_both_95` |
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
-| Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies) | `make sim-target` |
+| Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies); the same again with the four decision banks of the VOQ unit | `make sim-target` |
 | Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 573 cycles (947 before the dark-link rule); read at 43d2535, whose only difference from the RTL of this commit is the quiet FAILED state of a link failed by a fresh peer word, which this run does not have | `make sim-target-kill` |
 | Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit; not run on this commit | `make sim-sweep-target` |
 | Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 1,201 cycles (target-kill-05, seed 9405), the other seven 720 to 953, every seed passes, on the RTL before the dark-link rule; goodput 100.000% both ways on every seed | `make sim-sweep-target-kill` |
@@ -278,12 +280,12 @@ about 1 Gb/s with the seed.
 
 | Size (bytes) | Offered in, out | Goodput in, out | Throughput in, out | Other findings | Test |
 | --- | --- | --- | --- | --- | --- |
-| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 70.5%, 72.7% | 3 VOQ-state cells dropped at the scheduler input on seed 3064, none on the others | `sim_size_64` (known issue) |
+| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 80.9%, 77.1% | with the four decision banks of the VOQ unit, on the test's own seed only; before them 70.5%, 72.7% over four seeds, with 3 VOQ-state cells dropped at the scheduler input on seed 3064 | `sim_size_64` (known issue) |
 | 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 70.5%, 68.7% | | `sim_size_65` (known issue) |
 | 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 69.0%, 71.7% | | `sim_size_127` (known issue) |
 | 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 69.1%, 71.4% | 2 VOQ-state cells dropped at the scheduler input on seed 30128, none on the others | `sim_size_128` (known issue) |
 | 240 | 760.0, 772.2 Gb/s | 100.000%, 100.000% | 62.3%, 74.4% | | `sim_size_240` (known issue) |
-| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 62.0%, 72.8% | | `sim_size_241` (known issue) |
+| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 81.2%, 76.9% | with the four decision banks, on the test's own seed only, none dropped at the scheduler input; before them 62.0%, 72.8% over four seeds | `sim_size_241` (known issue) |
 | 256 | 760.0, 771.1 Gb/s | 100.000%, 100.000% | 63.7%, 73.8% | | `sim_size_256` (known issue) |
 | 257 | 415.1, 421.2 Gb/s | 100.000%, 100.000% | 78.5%, 99.6% | the direction from the fabric meets the target on every seed | `sim_size_257` (known issue) |
 | 1,500 | 759.7, 774.2 Gb/s | 100.000%, 100.000% | 101.4%, 100.0% | | `sim_size_1500` |
@@ -294,7 +296,10 @@ The runs of 64 to 257 bytes reach 100% goodput only because the backlog
 they build in the window is delivered in the drain. The test seeds of 64,
 128, 240 and 257 bytes were run before the cell accounting was complete,
 and every other run accounted for all its VOQ-state and credit cells. The
-figures are of the RTL of ced41ad with the harness of 5ba39c7.
+figures are of the RTL of ced41ad with the harness of 5ba39c7, except the
+rows of 64 and 241 bytes, which were measured again on their test seeds with
+the four decision banks of the VOQ unit. The other sizes were not run with
+the banks.
 
 Each size test takes 50 to 115 s of CPU time, depending on the load of the
 machine (one run of each test and the three sweep runs of each size,
@@ -331,6 +336,8 @@ one netlist:
 | `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
 | `aln_csched_audit` (alone) | flat | 2341431 | +465 ps | 0 | 17,287 | 2,562 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
+| `aln_voq_decide` (alone, one decision bank) | flat | fc59599 | +117 ps | 0 | 45,589 | 6,215 |
+| `aln_voq_state` (alone, VOQ-state packer) | flat | ee8671b | +133 ps | 0 | 71,744 | 9,532 |
 | `aln_rob_seen` (alone) | flat | db9ca40 | +1,019 ps | 0 | 16,837 | 2,393 |
 | `aln_rob` | hierarchical | b787e83 | +46 ps | 0 | 998,309 | 115,381 |
 | `aln_rob_control` (alone) | flat | 60f751a | +346 ps | 0 | 28,034 | |
@@ -537,8 +544,9 @@ through later changes. A row whose text has left the RTL leaves the table with
 a note (eight rows so far). A stale row, a mutant that does not build, a
 time-out or a unit whose unmutated tests fail makes the target fail.
 
-The table holds 59 rows over 13 units (the pool-byte audit adds audit,
-report and seen), and `make mutants-ci` runs every row in CI: the listed
+The table holds 76 rows over 14 units (the pool-byte audit adds audit,
+report and seen, and the VOQ decision banks add banks, m083 to m093 without
+m084), and `make mutants-ci` runs every row in CI: the listed
 survivors are proved equivalent with eqy (`dv/mutants/eqy`), and every other
 row must be killed by its unit's tests. `dv/mutants/README.rst` describes the
 runner and the proofs. Five test gaps found this way were closed by new
@@ -558,6 +566,11 @@ with a limit of 120 seconds and reports it without failing.
 `dv/mutants/README.rst` gives the time of each proof. The six new proofs
 took 1,038 s of eqy process time together, of which m055, m056 and m058 took
 950 s. In the run of 57bab68 all 47 rows to be killed were killed.
+Of the banks rows, m085, m086, m088, m089, m092 and m093 are killed by the
+VOQ unit's tests, m083 and m087 are equivalent by reading and have no eqy
+config yet (`eqy_m083`, `eqy_m087`), and m090 and m091 survive and are not
+analysed yet. A survivor listed as `mut_<id>` in the known issues, as these
+two are, is reported by `make mutants-ci` without failing it.
 
 ## Reduced configuration for `make pnr`
 
@@ -633,21 +646,22 @@ The failing tests, with the reason for each, are listed in
 `dv/tests/known_issues.txt`; `make test` runs them and reports them without
 failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 
-- **Small packets** (`sim_size_64` to `sim_size_257`). At 95% of one packet
-  a beat both ways the block carries 69% to 71% of the offer toward the
-  fabric for packets of 64 to 128 bytes and 62% to 64% for 240 to 256
-  bytes, and 73% to 77% from it (table above, one seed a size). The VOQ unit takes one
-  decision a cycle, while these sizes bring between two and three table
-  writes a packet (a depth report, a credit entry, a retirement and partial
-  charges), so changes merge only because thousands of VOQs wait in the
-  dirty bitmap, and a dequeue command follows its credit by 6,000 to 8,000
-  cycles (one VOQ of `sim_size_128`, `--trace-voq 4,13,5`). This is review
-  finding R4-16, and a second decision lane is not enough, because the
-  demand is above two decisions a cycle. The peers of the harness still
-  send no VOQ-state entry for a change of ``received`` alone, so the flows
-  toward us can wait for the refresh sweep as ours did. At 128 and 241 bytes
-  the credit scheduler drops 6 and 4 VOQ-state cells at its input. At
-  257 bytes the target itself is above what the streams carry.
+- **Small packets** (`sim_size_64` to `sim_size_257`). The VOQ unit now
+  decides in four banks, and at 95% of one packet a beat both ways the
+  block carries 80.9% of the offer toward the fabric at 64 bytes and 81.2%
+  at 241 bytes (71.3% and 62.0% with one decision pipeline), and 77.1% and
+  76.9% from it (one seed a size; the other sizes were not run again). What
+  limits 64 bytes now is not established. The credit intake takes one grant
+  entry a cycle while small packets bring about one grant each (design
+  review VB-2), and the peers of the harness still send no VOQ-state entry
+  for a change of ``received`` alone, so the flows toward us can wait for
+  the refresh sweep. At 241 bytes the data and control cells need about
+  25.6 link words a cycle against 22.1, a ceiling of about 77% of the offer
+  (VB-3). At 257 bytes the target itself is above what the streams carry.
+  The announcements after an adoption are paced to one every second cycle
+  (VB-9), because at full rate their grants came back faster than the
+  credit intake takes them, the merge dropped credit cells, and VOQs held
+  their packets until the audit; the credit intake itself is unchanged.
 - **Pool-byte audit limits** (`sim_loss_95`, `sim_loss_reports`,
   `sim_loss_restart`, `make sim-loss-long`). The audit releases the bytes of
   a lost data cell only when E sits at a reported start while its context
@@ -667,24 +681,31 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   on one seed (4201). No make target sweeps the loss runs. On seed 4141 a
   loss was released 28,808 cycles after it happened, when the traffic ended,
   which is the PA-3 case.
-- **Review findings open.** R4-16 (a second decision lane in the VOQ unit) is
-  not built; the wait of a changed VOQ is bounded in the specification
-  instead. R7-1 (two second-bit links in one busy bank get about one pop in
+- **Review findings open.** R4-16 is fixed by the four decision banks, and
+  of their review VB-2 (credit intake rate), VB-3 (control words at 241
+  bytes) and VB-9 (credit bursts beyond the intake) are open, and VB-4 only
+  in part (a destination with 16 entries waiting still holds the banks
+  whose next entry goes to it). R7-1 (two second-bit links in one busy bank get about one pop in
   five cycles each, below the rate of four-word cells) leaves the lossless
   hold to the receiver's buffer, and R7-2 (recovery moves by hundreds of
-  cycles with a few cycles of egress latency) to the link manager's budget. The
-  two small-packet changes of the VOQ unit were reviewed on paper only after
-  they were built, and SR-1 to SR-4 are open: the stated VOQ-state entry
-  rate and the control lane of the merge are below what small packets
-  bring, and two races (a sweep decision beside a pick of the same VOQ, and
-  entries decided before a session adoption) could stall a VOQ if built as
-  the plan reads. The RTL was not checked against them.
+  cycles with a few cycles of egress latency) to the link manager's budget.  SR-1, SR-3
+  and SR-4 are fixed with the decision banks, and SR-2 in part: the control
+  lane of the merge, one cell a cycle, is below the 1.05 control cells a
+  cycle that `sim_size_64` brings.
 - **Timing.** The reorder unit meets 425 MHz before placement by 104 ps as a
   whole at 6aae4fc, before the pool-byte audit's seen counts were added to
   it. The seen counts now sit in six RAMs of 512 rows and meet alone (table
   above), but the whole unit has not been synthesized with them. `aln_voq` and `aln_csched` were not synthesized again after the
   pool-byte audit and the small-packet changes, only the audit's new
-  modules alone, and `aln_spray` not after its detail-word registers. The
+  modules and the VOQ unit's decision bank and packer alone. The
+  packer (`aln_voq_state`) missed by 449 ps alone at ce796ac, from a bank's
+  queue head through the placement of the four entries to a card's count.
+  With a two-entry queue per bank at its input and a registered stale
+  check it meets by 133 ps alone at ee8671b, its worst path now running
+  from the card of the cell waiting in the RAMs (`build_card_q`) through
+  the read choice to `report_read_o`. Its ports are timed with the port
+  budget, so the figure inside the whole unit may differ. `aln_spray` was
+  not synthesized again after its detail-word registers. The
   reduced top's figure is of an older commit. Each unit's ports are assumed
   to be registered at both ends, so a path from one unit's port to another's
   is timed only in the whole-unit runs. Hold is reported only by the
