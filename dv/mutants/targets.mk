@@ -1,7 +1,7 @@
 # Mutants: deliberate faults in copies of the unit RTL, each to be caught by its unit tests
 
 MUTANT_SEED := 425
-MUTANT_CI_UNITS := reach reasm seg spray lib csr rob voq csched audit report seen link
+MUTANT_CI_UNITS := reach reasm seg spray lib csr rob voq banks csched audit report seen link
 # A test that runs past the wall-clock limit is neither a kill nor a pass and
 # fails the target. The limit leaves room for a slow two-core machine.
 MUTANT_TIMEOUT := 2400
