@@ -653,11 +653,13 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   76.9% from it (one seed a size; the other sizes were not run again). What
   limits 64 bytes now is not established. The credit intake takes one grant
   entry a cycle while small packets bring about one grant each (design
-  review VB-2), and the peers of the harness still send no VOQ-state entry
-  for a change of ``received`` alone, so the flows toward us can wait for
-  the refresh sweep. At 241 bytes the data and control cells need about
+  review VB-2). The peers of the harness now send a VOQ-state entry for a
+  change of ``received`` alone, but the sizes other than 64 and 241 bytes
+  were measured before that and before the banks. At 241 bytes the data and control cells need about
   25.6 link words a cycle against 22.1, a ceiling of about 77% of the offer
-  (VB-3). At 257 bytes the target itself is above what the streams carry.
+  (VB-3). At 257 bytes the harness now offers what the streams carry at
+  two beats a packet (415.1 Gb/s), and the direction from the fabric meets
+  the target while the direction toward it reaches 78.5%.
   The announcements after an adoption are paced to one every second cycle
   (VB-9), because at full rate their grants came back faster than the
   credit intake takes them, the merge dropped credit cells, and VOQs held
@@ -681,6 +683,13 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   on one seed (4201). No make target sweeps the loss runs. On seed 4141 a
   loss was released 28,808 cycles after it happened, when the traffic ended,
   which is the PA-3 case.
+- **A VOQ that is never reported** (`sim_unreported_voq_3114`). With 64 to
+  256-byte packets at 20% load, VOQ 23/13/7 gets no VOQ-state entry after
+  its depth report at cycle 8,685, so its one packet is never granted and
+  the run does not drain within its 4,000 cycles. The cause is not found.
+  It was seen on the VOQ unit with one decision pipeline and has not been
+  run again on the decision banks. Until it is explained this is a possible
+  hang of a VOQ until the refresh sweep.
 - **Review findings open.** R4-16 is fixed by the four decision banks, and
   of their review VB-2 (credit intake rate), VB-3 (control words at 241
   bytes) and VB-9 (credit bursts beyond the intake) are open, and VB-4 only
@@ -692,10 +701,9 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   and SR-4 are fixed with the decision banks, and SR-2 in part: the control
   lane of the merge, one cell a cycle, is below the 1.05 control cells a
   cycle that `sim_size_64` brings.
-- **Timing.** The reorder unit meets 425 MHz before placement by 104 ps as a
-  whole at 6aae4fc, before the pool-byte audit's seen counts were added to
-  it. The seen counts now sit in six RAMs of 512 rows and meet alone (table
-  above), but the whole unit has not been synthesized with them. `aln_voq` and `aln_csched` were not synthesized again after the
+- **Timing.** The reorder unit meets 425 MHz before placement by 46 ps as a
+  whole at b787e83, with the seen counts in RAMs, before the expiry of owner
+  requests in its dispatcher, which meets alone. `aln_voq` and `aln_csched` were not synthesized again after the
   pool-byte audit and the small-packet changes, only the audit's new
   modules and the VOQ unit's decision bank and packer alone. The
   packer (`aln_voq_state`) missed by 449 ps alone at ce796ac, from a bank's
@@ -714,19 +722,22 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   flop, a requirement on the macros, which do not exist yet, and
   time a block's ports as if its neighbours sat at the same clock insertion
   delay, so skew between blocks is left to chip-level timing.
-- **Coverage and proofs.** Four cover points of the test plan are hit by
-  no test (`RING_ECC_CORRECTED`, `TM_ERROR` and `CONTROL_DROPPED` raised
-  inside the whole block, and a link leaving ALIGN for FAILED; see
+- **Coverage and proofs.** Every cover point of the test plan now has a
+  test, and a cover point that no test hits fails `make coverage`, but no
+  full coverage run has finished with the four new runs in it (see
   Coverage). Toggle coverage is not collected. `make formal` proves the merge's
   head bound at two links only, and the reorder proof runs one bank with
   models of the dispatcher and the release engine, in which a pending
-  timeout or skip is dispatched within 16 cycles. The real dispatcher has no
-  such bound, and a wait long enough for the context's version to wrap is
-  listed as a known issue (see Formal proofs). The receiver's proof covers
-  its verdicts, and the order in which its cells leave toward the merge has
-  no proof and is checked only by the assertion in simulation. Two mutant survivors are
-  waived without a proof (m033, m037), and seven more have no passing eqy
-  proof yet (see Mutants).
+  timeout or skip is dispatched within 16 cycles. The dispatcher now
+  enforces that bound (a request that waits 16 cycles expires and is judged
+  again, `rob_owner_wrap`), but the proof was not rerun against the expiry
+  beyond `make formal` itself. The receiver's proof covers its verdicts, and
+  the order in which its cells leave toward the merge has no proof
+  (`fv_lrx_order`) and is checked only by the assertion in simulation. Two
+  mutant survivors are waived without a proof (m033, m037), m042's proof
+  does not finish, m083 and m087 have no eqy config, and m090 and m091
+  survive without analysis (see Mutants). The expiry of owner requests was
+  not reviewed on paper.
 - **Detail words.** Every error class gives its detail word, but the
   credit-error, context-drop and dropped-control-cell details are checked only
   in the unit testbenches (the reorder unit's only for consistency with their
