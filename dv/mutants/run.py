@@ -292,8 +292,6 @@ def main():
                 if status == "survived" and row["id"] not in survivors]
     undecided = [row["id"] for row, status, _, _ in results
                  if status in ("stale", "build", "timeout")]
-    print(f"{killed} of {len(results)} mutants killed, {len(unlisted)} unlisted survivors,"
-          f" {len(undecided)} not decided, {time.time() - started:.0f} s")
     # A survivor still waiting for its test stands in the known-issue list as
     # mut_<id>; it is reported and does not fail the run.
     known_path = os.path.join(args.root, "dv/tests/known_issues.txt")
@@ -303,6 +301,8 @@ def main():
     unlisted = [name for name in unlisted if name not in listed]
     for name in listed:
         print(f"{name}: survived, listed as mut_{name} in dv/tests/known_issues.txt")
+    print(f"{killed} of {len(results)} mutants killed, {len(unlisted)} unlisted survivors,"
+          f" {len(undecided)} not decided, {time.time() - started:.0f} s")
     if unlisted:
         print("unlisted survivors: " + " ".join(unlisted))
 

@@ -570,7 +570,11 @@ Of the banks rows, m085, m086, m088, m089, m092 and m093 are killed by the
 VOQ unit's tests, m083 and m087 are equivalent by reading and have no eqy
 config yet (`eqy_m083`, `eqy_m087`), and m090 and m091 survive and are not
 analysed yet. A survivor listed as `mut_<id>` in the known issues, as these
-two are, is reported by `make mutants-ci` without failing it.
+two are, is reported by `make mutants-ci` without failing it. The rows of
+the dark-link rule and the quiet FAILED state (m075 to m077, m079, m080) are
+killed by `link_tb_dark`, and those of the owner-queue expiry (m081, m082) by
+`rob_owner_wrap` (`dv/mutants/run.py` with these ids and the banks rows, at
+1abc712).
 
 ## Reduced configuration for `make pnr`
 
