@@ -153,6 +153,11 @@ the 8-core machine, took 60 minutes and 278 CPU minutes (268 user and 9
 system) and stopped at three unlisted mutant survivors before the eqy
 proofs. Its pieces:
 
+The CI command's own test step, `make test` on a clean clone of this
+commit's RTL and tests with eight jobs, took 13.8 minutes wall and 104 CPU
+minutes (192 passed, the nine listed failed as listed), which with the
+models and proofs comes to about 75 minutes on two cores.
+
 | Target | CPU or wall time |
 | --- | --- |
 | `make lint elab model` | the message model 194 s and the pipeline model 50 s on two threads each |
