@@ -81,7 +81,8 @@ UNITS = {
     "banks": {
         "files": ["rtl/ingress/aln_voq_decide.sv", "rtl/ingress/aln_voq_state.sv"],
         "tests": ["voq_decision_rate", "voq_random", "voq_basic", "voq_session",
-                  "voq_adopt_inflight", "voq_refresh_share", "voq_hot_voq", "voq_return"],
+                  "voq_adopt_inflight", "voq_refresh_share", "voq_hot_voq", "voq_return",
+                  "voq_power_up", "voq_announce_once"],
     },
     "seen": {
         "files": ["rtl/egress/aln_rob_seen.sv"],

@@ -44,6 +44,8 @@ module tb_aln_voq;
   localparam longint unsigned SeedDecisionRate = 64'h0DEC_1510_0000_0014;
   localparam longint unsigned SeedEntryQueue = 64'h0E47_40E0_0000_0015;
   localparam longint unsigned SeedNeedQuanta = 64'h4EED_0A47_0000_0016;
+  localparam longint unsigned SeedPowerUp = 64'h90E4_0F00_0000_0017;
+  localparam longint unsigned SeedAnnounceOnce = 64'hA440_0C0E_0000_0018;
 
   // Clock, reset and test bookkeeping
 
@@ -2245,6 +2247,94 @@ module tb_aln_voq;
     drain_and_check(100000);
   endtask
 
+  // Power-up from random contents
+  // The make rule starts this run with random values in every flop and RAM
+  // word, as silicon powers up. Flops without a reset must not act on what
+  // they hold, so with the refresh sweep off and no traffic the unit sends no
+  // VOQ-state cell and no command and reports no event. Traffic then runs
+  // against the models as after any reset.
+  task automatic test_power_up();
+    int unsigned cards[$] = '{2, 3};
+    rng_state = seed_for(SeedPowerUp);
+    step(4 * regs.voq_state_pack_timer + 200);
+    if (voq_state_cells != 0 || state_valid) begin
+      fail($sformatf("%0d VOQ-state cells sent before any traffic", voq_state_cells + state_valid));
+    end
+    if (commands_seen != 0 || tm_dequeue_valid || seg_restart_valid) begin
+      fail("a command or restart before any traffic");
+    end
+    if (seen_mismatch + seen_no_command + seen_stale + seen_adopted + seen_refused != 0) begin
+      fail("an event before any traffic");
+    end
+
+    regs.voq_refresh_step = 16'd8;
+    open_sessions(cards);
+    for (int unsigned count = 0; count < 200; count++) begin
+      tm_enqueue(voq_number(cards[below(2)], below(NumPorts), below(NumClasses)),
+                 between(64, 3000));
+      step(between(1, 8));
+    end
+    drain_and_check(100000);
+  endtask
+
+  // Announcement marks are used once
+  // A resend request marks the backlogged VOQs of the card, and each answers
+  // with one entry. A later report that moves neither the level, the need in
+  // quanta nor received must queue nothing. The backlog sits above the need
+  // cap and the high mark, so another packet changes neither.
+  task automatic test_announce_once();
+    int unsigned cards[$] = '{10};
+    int unsigned voq = voq_number(10, 6, 2);
+    int unsigned asked;
+    int unsigned answered;
+    int unsigned waited = 0;
+    rng_state = seed_for(SeedAnnounceOnce);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    auto_grant = 1'b0;
+    regs.voq_refresh_step = 16'd0;
+    repeat (3) tm_enqueue(voq, 9000);
+    wait_entry(voq, regs.need_cap, 0, 2000);
+    expect_level(voq, LevelHigh);
+    step(2 * regs.voq_state_pack_timer);
+
+    asked = cycle;
+    resend_request = 1'b1;
+    begin
+      automatic int unsigned none[$];
+      network_send(credit_cell_for(10, dest_session[10], 1'b0, none));
+    end
+    resend_request = 1'b0;
+    while (!(last_entry_valid[voq] && last_entry_cycle[voq] > asked)) begin
+      step(1);
+      waited++;
+      if (waited > 3 * regs.voq_state_pack_timer + 300) begin
+        fail($sformatf("VOQ %0d sent no entry after the resend request", voq));
+      end
+    end
+    answered = last_entry_cycle[voq];
+    step(2 * regs.voq_state_pack_timer);
+
+    repeat (4) begin
+      tm_enqueue(voq, between(64, 1500));
+      step(between(20, 60));
+    end
+    step(3 * regs.voq_state_pack_timer + 300);
+    if (last_entry_cycle[voq] != answered) begin
+      fail($sformatf("VOQ %0d sent an entry at cycle %0d for reports that changed nothing", voq,
+                     last_entry_cycle[voq]));
+    end
+    expect_level(voq, LevelHigh);
+
+    regs.voq_refresh_step = 16'd8;
+    auto_grant = 1'b1;
+    if (!dirty_flag[voq]) begin
+      dirty_flows.push_back(voq);
+      dirty_flag[voq] = 1'b1;
+    end
+    drain_and_check(100000);
+  endtask
+
   // One VOQ gets a new packet, and so a depth report, every cycle while it
   // holds credit. Reports must not hold its commands back.
   task automatic test_hot_voq();
@@ -2766,6 +2856,7 @@ module tb_aln_voq;
       test_cells();
     end else begin
       watchdog_limit = (test_name == "voq_random") ? 900000 : 600000;
+      if (test_name == "voq_power_up") regs.voq_refresh_step = 16'd0;
       reset_unit();
       if (test_name == "voq_basic") test_basic();
       else if (test_name == "voq_return") test_return();
@@ -2789,6 +2880,8 @@ module tb_aln_voq;
       else if (test_name == "voq_decision_rate") test_decision_rate();
       else if (test_name == "voq_entry_queue") test_entry_queue();
       else if (test_name == "voq_need_quanta") test_need_quanta();
+      else if (test_name == "voq_power_up") test_power_up();
+      else if (test_name == "voq_announce_once") test_announce_once();
       else fail("unknown test");
       check_events();
     end
