@@ -3025,6 +3025,75 @@ module tb_aln_csched;
              audit_released[28], audit_queries);
   endtask
 
+  // Cycles in which a session step meets a current op of another source at S2
+  int unsigned steps_beside_op = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_audit.clear_i.valid && u_dut.u_audit.s2_q.valid &&
+        u_dut.u_audit.s2_current_q &&
+        u_dut.u_audit.s2_q.ctx[ClassBits+:aln_csched_pkg::SourceBits] != u_dut.u_audit.clear_i.source) begin
+      steps_beside_op++;
+    end
+  end
+
+  // A session step must kill only the ops of its own source. Each round
+  // opens a new session of one source and sends the answer that decides
+  // another source's lost cell one cycle later than the round before, so
+  // some round puts that answer at S2 in the cycle of the step. Every
+  // round must release the lost cell.
+  task automatic test_audit_step_other_source();
+    aln_session_t session_a;
+    aln_session_t session_b;
+    CreditCell message;
+    aln_voq_state_entry_t none[$];
+    AuditContext context_b;
+    longint unsigned lost_b = 0;
+    int unsigned rounds_met = 0;
+    string delays_met = "";
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    regs.reorder_timeout = 24'd100;
+    audit_source(27, 100000, session_a);
+    audit_source(28, 400000, session_b);
+    context_b = audit_start(28, 3, session_b);
+    for (int delay = 0; delay < 32; delay++) begin
+      audit_packet_t packet;
+      int unsigned met_before;
+
+      // A one-cell packet that is lost, reported at the start behind it
+      audit_send(context_b, 240, 0);
+      report_now(context_b);
+
+      met_before = steps_beside_op;
+      cell_queue.push_back(state_cell(27, 1'b1, '0, none));
+      repeat (delay) @(negedge clk);
+      packet = context_b.packets.pop_front();
+      context_b.lost += 240;
+      lost_b += 240;
+      context_b.point = packet.start + 1'b1;
+      model_audit_seen(context_b, 1'b0, context_b.point, 1'b1, context_b.seen);
+      seen_drive.push_back(seen_of(context_b, 1'b0, context_b.point));
+
+      next_credit(27, 2000, message);
+      while (!message.answer) next_credit(27, 2000, message);
+      session_a = message.session;
+      cell_queue.push_back(state_cell(27, 1'b0, session_a, none));
+      wait_input_idle();
+      repeat (Rows + 80) @(negedge clk);
+      tb_share[27] = 0;
+      audit_send_grant(27, session_a);
+      if (steps_beside_op != met_before) begin
+        rounds_met++;
+        delays_met = $sformatf("%s %0d", delays_met, delay);
+      end
+      check_audit(28, lost_b);
+    end
+    if (rounds_met == 0) fail("no session step met the other source's answer at S2");
+    $display("%s: the step met the answer at delays%s, %0d bytes released", test_name,
+             delays_met, audit_released[28]);
+  endtask
+
   // Lost, repeated and late reports over eight contexts of two sources,
   // with losses, window reports ahead of their releases and slow answers.
   // The audit may never release a lost cell's bytes before reorder has
@@ -3315,7 +3384,7 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_audit_single", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_audit_single", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source"}))
       fail("unknown test");
   end
 
@@ -3441,6 +3510,15 @@ module tb_aln_csched;
     if (test_name == "csched_audit_session_traffic") begin
       watchdog_limit = 400000;
       test_audit_session_traffic();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_audit_step_other_source") begin
+      watchdog_limit = 400000;
+      test_audit_step_other_source();
       finish_test();
     end
   end
