@@ -334,7 +334,7 @@ one netlist:
 | `aln_csr` | flat | 20f6c41 | +753 ps | 0 | 94,146 | 16,489 |
 | `aln_seg` | flat | b3ea1cc | +832 ps | 0 | 70,311 | 10,140 |
 | `aln_lrx` | flat | 9498458 | +193 ps | 0 | 51,433 | 7,754 |
-| `aln_ltx` | flat | e51b625 | +63 ps | 0 | 41,096 | 5,525 |
+| `aln_ltx` | flat | 3362674 | +15 ps | 0 | 47,967 | 6,666 |
 | `aln_lmgr` | flat | ff3e411 | +148 ps | 0 | 103,746 | 14,042 |
 | `aln_spray` | flat | f366f10 | +297 ps | 0 | 244,130 | 33,566 |
 | `aln_csched` | flat | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
