@@ -12,6 +12,24 @@ mkdir -p "$logs" "$results"
 known="$root/dv/tests/known_issues.txt"
 jobs=${TEST_JOBS:-$(nproc)}
 
+# CPU seconds (user and system) of the finished children of this shell, into
+# the variable named first. The builtin times must run in this shell, not in a
+# subshell of a pipe, so it writes to a file.
+child_cpu() {
+  local file
+  file=$(mktemp)
+  times > "$file"
+  printf -v "$1" '%s' "$(awk 'NR == 2 {
+    total = 0
+    for (i = 1; i <= 2; i++) {
+      split($i, part, "m")
+      total += part[1] * 60 + substr(part[2], 1, length(part[2]) - 1)
+    }
+    printf "%.0f", total
+  }' "$file")"
+  rm -f "$file"
+}
+
 # The commit the results belong to, for the mutant runner's baseline
 {
   git -C "$root" rev-parse HEAD 2> /dev/null || echo unknown
@@ -37,11 +55,13 @@ mapfile -t prerequisites < <(
 if [ "${#prerequisites[@]}" -gt 0 ]; then
   echo "building ${#prerequisites[@]} test binaries with $jobs jobs"
   build_start=$(date +%s)
+  child_cpu build_cpu
   if ! make -C "$root" --no-print-directory -j "$jobs" -k "${prerequisites[@]}" \
     > "$logs/build.log" 2>&1; then
     echo "some test binaries did not build ($logs/build.log); their tests fail below"
   fi
-  echo "binaries built in $(($(date +%s) - build_start)) s"
+  child_cpu built_cpu
+  echo "binaries built in $(($(date +%s) - build_start)) s, $((built_cpu - build_cpu)) CPU s"
 fi
 
 # Instrumented runs
@@ -75,13 +95,13 @@ run_one() {
   else
     make -C "$root" --no-print-directory "test-$name" > "$logs/$name.log" 2>&1 || status=1
   fi
-  if [ "$status" -eq 0 ]; then
-    echo "PASS $(($(date +%s) - start))" > "$results/$name"
-  else
-    echo "FAIL $(($(date +%s) - start))" > "$results/$name"
-  fi
+  local verdict=FAIL
+  [ "$status" -eq 0 ] && verdict=PASS
+  local cpu
+  child_cpu cpu
+  echo "$verdict $(($(date +%s) - start)) $cpu" > "$results/$name"
 }
-export -f run_one
+export -f run_one child_cpu
 export root build coverage logs results
 export keep_list="${keep[*]+"${keep[*]}"}"
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'read -r -a keep <<< "$keep_list"; run_one "$1"' _ {}
@@ -89,12 +109,14 @@ printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'read -r -a keep <<< "$keep_l
 passed=0
 failed=0
 known_failed=0
+test_cpu=0
 unexpected_pass=()
 for name in "$@"; do
-  read -r status secs < "$results/$name" 2> /dev/null || {
+  read -r status secs cpu < "$results/$name" 2> /dev/null || {
     status=FAIL
     secs=0
   }
+  test_cpu=$((test_cpu + ${cpu:-0}))
   listed=no
   if [ -f "$known" ] && grep -qE "^$name([[:space:]]|$)" "$known"; then
     listed=yes
@@ -102,7 +124,7 @@ for name in "$@"; do
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
     [ "$listed" = yes ] && unexpected_pass+=("$name")
-    echo "PASS  $name (${secs}s)"
+    echo "PASS  $name (${secs}s, ${cpu:-0} CPU s)"
   elif [ "$listed" = yes ]; then
     known_failed=$((known_failed + 1))
     echo "KNOWN $name (${secs}s) fails as listed in dv/tests/known_issues.txt"
@@ -116,5 +138,6 @@ for name in "${unexpected_pass[@]+"${unexpected_pass[@]}"}"; do
   echo "note: $name passes but is listed as a known issue"
 done
 echo "known issues failing: $known_failed"
+echo "test runs: $test_cpu CPU s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ $((passed + known_failed)) -gt 0 ]

@@ -7,9 +7,11 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run import anchor_of, apply, copy_tree, read_survivors, read_table, shifted  # noqa: E402
+from run import (anchor_of, apply, copy_tree, read_survivors, read_table, shifted,  # noqa: E402
+                 timed)
 
 WAIVERS_ALLOWED = 2
 
@@ -43,6 +45,7 @@ def main():
     known = known_issues(args.root)
     rows = {row["id"]: row for row in read_table(args.table)}
     failed = []
+    outcomes = {}
 
     # Every survivor is proved here or waived, and at most two are waived
     survivors = read_survivors(args.survivors)
@@ -55,6 +58,7 @@ def main():
         elif reason.startswith("equivalent") and name not in proved_here:
             print(f"{name}: listed as equivalent but has no eqy config")
             failed.append(name)
+            outcomes[name] = ("no_config", 0.0, 0.0)
         elif not reason.startswith(("equivalent", "waived")):
             print(f"{name}: reason must start with 'equivalent' or 'waived'")
             failed.append(name)
@@ -67,6 +71,7 @@ def main():
                             capture_output=True, text=True).stdout.strip()
     base = anchor_of(args.table)
     os.makedirs(args.work, exist_ok=True)
+    started = time.time()
     for config in configs:
         name = os.path.basename(config)[:-4]
         if args.ids and name not in args.ids:
@@ -86,6 +91,7 @@ def main():
         if line is None:
             print(f"{name}: old text not found in {row['file']}")
             failed.append(name)
+            outcomes[name] = ("stale", 0.0, 0.0)
             continue
         text = open(config).read().replace("@ROOT@", os.path.join(folder, "gold"))
         text = text.replace("@GATE@", os.path.join(folder, "gate"))
@@ -94,19 +100,27 @@ def main():
         log = os.path.join(folder, "eqy.log")
         # A proof listed as a known issue still runs, with a short limit
         limit = args.known_timeout if f"eqy_{name}" in known else args.timeout
-        try:
-            with open(log, "w") as out:
-                subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(folder, "run"), job], cwd=folder,
-                               stdout=out, stderr=subprocess.STDOUT, timeout=limit)
-        except subprocess.TimeoutExpired:
-            print(f"{name}: no result within {limit} s")
+        start = time.time()
+        code, cpu = timed(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(folder, "run"),
+                           job], log, limit, None, cwd=folder)
+        seconds = time.time() - start
+        if code is None:
+            print(f"{name}: no result within {limit} s ({cpu:.0f} CPU s)")
             failed.append(name)
-            continue
-        if "DONE (PASS" in open(log, errors="replace").read():
-            print(f"{name}: equivalent ({row['file']}:{line})")
+            outcomes[name] = ("timeout", seconds, cpu)
+        elif "DONE (PASS" in open(log, errors="replace").read():
+            print(f"{name}: equivalent ({row['file']}:{line}, {seconds:.0f} s, {cpu:.0f} CPU s)")
+            outcomes[name] = ("proved", seconds, cpu)
         else:
             print(f"{name}: not proved, log {log}")
             failed.append(name)
+            outcomes[name] = ("failed", seconds, cpu)
+    with open(os.path.join(args.work, "results.tsv"), "w") as out:
+        out.write(f"# commit {commit}\n")
+        for name, (status, seconds, cpu) in sorted(outcomes.items()):
+            out.write(f"{name}\t{status}\t{seconds:.0f}\t{cpu:.0f}\n")
+    print(f"eqy: {sum(1 for status, _, _ in outcomes.values() if status == 'proved')} proved,"
+          f" {time.time() - started:.0f} s, {sum(cpu for _, _, cpu in outcomes.values()):.0f} CPU s")
     listed = [name for name in failed if f"eqy_{name}" in known]
     for name in listed:
         print(f"{name}: not proved, listed as eqy_{name} in dv/tests/known_issues.txt")

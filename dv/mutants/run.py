@@ -6,8 +6,10 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -127,33 +129,56 @@ def apply(tree, row, hint):
     return number
 
 
+def timed(command, log, timeout, environment, cwd=None):
+    """Exit code (None on time-out) and CPU seconds of a command and its children."""
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
+                                   env=environment, start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    # A killed make can leave compilers behind in its process group
+    if expired.is_set():
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+        return None, usage.ru_utime + usage.ru_stime
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
 def run_tests(tree, tests, log_dir, timeout):
-    """First failing test, or None when every test passes."""
+    """First failing test, or None when every test passes, and the CPU seconds spent."""
     environment = dict(os.environ)
     # Mutant copies share most of their generated C++, so the compiler cache
-    # saves the bulk of every build after the unmutated one.
+    # saves much of every build after the first of a unit. A cache named by
+    # the caller (the CI run shares one) is kept.
     if shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
-        environment["CCACHE_DIR"] = os.path.join(os.path.dirname(tree), "ccache")
+        environment.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(tree), "ccache"))
         environment["CCACHE_BASEDIR"] = os.path.dirname(tree)
         environment["CCACHE_NOHASHDIR"] = "1"
+    cpu = 0.0
     for test in tests:
         log = os.path.join(log_dir, f"{test}.log")
-        start = time.time()
-        with open(log, "w") as out:
-            try:
-                result = subprocess.run(
-                    ["make", "-C", tree, "--no-print-directory", f"BUILD={tree}/build",
-                     "JOBS=1", f"test-{test}"],
-                    stdout=out, stderr=subprocess.STDOUT, timeout=timeout, env=environment)
-                code = result.returncode
-            except subprocess.TimeoutExpired:
-                return ("timeout", test, time.time() - start)
+        code, seconds = timed(["make", "-C", tree, "--no-print-directory", f"BUILD={tree}/build",
+                               "JOBS=1", f"test-{test}"], log, timeout, environment)
+        cpu += seconds
+        if code is None:
+            return ("timeout", test), cpu
         if code != 0:
             if BUILD_ERROR.search(open(log, errors="replace").read()):
-                return ("build", test, time.time() - start)
-            return ("fail", test, time.time() - start)
-    return None
+                return ("build", test), cpu
+            return ("fail", test), cpu
+    return None, cpu
 
 
 def baseline(root, work, unit, timeout, commit):
@@ -162,9 +187,9 @@ def baseline(root, work, unit, timeout, commit):
     logs = os.path.join(work, "logs", f"base_{unit}")
     os.makedirs(logs, exist_ok=True)
     start = time.time()
-    failure = run_tests(tree, UNITS[unit]["tests"], logs, timeout)
+    failure, cpu = run_tests(tree, UNITS[unit]["tests"], logs, timeout)
     shutil.rmtree(tree, ignore_errors=True)
-    return unit, failure, time.time() - start
+    return unit, failure, time.time() - start, cpu
 
 
 def same_commit(folder, commit):
@@ -181,9 +206,9 @@ def recorded(folder, unit):
         try:
             status = open(os.path.join(folder, test)).read().split()[0]
         except (OSError, IndexError):
-            return ("missing", test, 0.0)
+            return ("missing", test)
         if status != "PASS":
-            return ("fail", test, 0.0)
+            return ("fail", test)
     return None
 
 
@@ -193,16 +218,23 @@ def mutant(root, work, row, timeout, commit, base):
     logs = os.path.join(work, "logs", row["id"])
     os.makedirs(logs, exist_ok=True)
     start = time.time()
+    cpu = 0.0
     line = apply(tree, row, shifted(root, base, commit, row["file"], int(row["line"])))
     if line is None:
-        outcome = ("stale", "", 0.0)
+        status, test = "stale", ""
     else:
         if line != int(row["line"]):
             print(f"{row['id']}: old text found at line {line}, drawn at {row['line']}", flush=True)
-        failure = run_tests(tree, row["tests"].split(","), logs, timeout)
-        outcome = failure if failure else ("survived", "", 0.0)
+        failure, cpu = run_tests(tree, row["tests"].split(","), logs, timeout)
+        status, test = failure if failure else ("survived", "")
     shutil.rmtree(tree, ignore_errors=True)
-    return row, outcome, time.time() - start
+    return row, status, test, time.time() - start, cpu
+
+
+def known_issues(root):
+    """First words of the lines of the known-issue list."""
+    with open(os.path.join(root, "dv/tests/known_issues.txt")) as listing:
+        return {line.split()[0] for line in listing if line.strip() and not line.startswith("#")}
 
 
 def main():
@@ -215,8 +247,8 @@ def main():
     parser.add_argument("--units", nargs="*")
     parser.add_argument("--ids", nargs="*")
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--skip-listed", action="store_true",
-                        help="leave out rows that survivors.txt lists as equivalent")
+    parser.add_argument("--skip-equivalent", action="store_true",
+                        help="leave the rows that survivors.txt lists as equivalent to eqy")
     parser.add_argument("--baseline-results", metavar="DIR",
                         help="take the unmutated outcome of each test from a test run's"
                              " results folder of the same commit instead of running it again")
@@ -230,8 +262,9 @@ def main():
         rows = [row for row in rows if row["id"] in args.ids]
     units = args.units or sorted({row["unit"] for row in rows})
     survivors = read_survivors(args.survivors)
-    if args.skip_listed:
-        rows = [row for row in rows if row["id"] not in survivors]
+    if args.skip_equivalent:
+        rows = [row for row in rows
+                if not survivors.get(row["id"], "").startswith("equivalent")]
     os.makedirs(args.work, exist_ok=True)
     started = time.time()
 
@@ -251,12 +284,13 @@ def main():
               f" so the unmutated tests run here")
         args.baseline_results = None
     if args.baseline_results:
-        outcomes = [(unit, recorded(args.baseline_results, unit), 0.0) for unit in units]
+        outcomes = [(unit, recorded(args.baseline_results, unit), 0.0, 0.0) for unit in units]
     else:
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
             outcomes = list(pool.map(
                 lambda unit: baseline(args.root, args.work, unit, args.timeout, commit), units))
-    for unit, failure, seconds in outcomes:
+    baseline_cpu = sum(cpu for _, _, _, cpu in outcomes)
+    for unit, failure, seconds, cpu in outcomes:
         if failure:
             print(f"unit {unit}: {failure[1]} fails without a mutant ({failure[0]}),"
                   f" its mutants are not run")
@@ -264,14 +298,16 @@ def main():
             print(f"unit {unit}: tests passed in {args.baseline_results}")
             passing.append(unit)
         else:
-            print(f"unit {unit}: tests pass ({seconds:.0f} s)")
+            print(f"unit {unit}: tests pass ({seconds:.0f} s, {cpu:.0f} CPU s)")
             passing.append(unit)
 
-    # Mutants
+    # Mutants, the units with the costliest builds first so that the run
+    # does not end on one long build
     chosen = [row for row in rows if row["unit"] in passing]
+    chosen.sort(key=lambda row: -UNITS[row["unit"]].get("weight", 1))
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, (status, test, _), seconds in pool.map(
+        for row, status, test, seconds, cpu in pool.map(
                 lambda row: mutant(args.root, args.work, row, args.timeout, commit, base),
                 chosen):
             label = {"fail": f"killed by {test}", "build": "does not build",
@@ -280,29 +316,46 @@ def main():
             if status == "survived" and row["id"] in survivors:
                 label += f" (listed: {survivors[row['id']]})"
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
-                  f"{row['operator']}: {label} ({seconds:.0f} s)", flush=True)
-            results.append((row, status, test, seconds))
+                  f"{row['operator']}: {label} ({seconds:.0f} s, {cpu:.0f} CPU s)", flush=True)
+            results.append((row, status, test, seconds, cpu))
 
     with open(os.path.join(args.work, "results.tsv"), "w") as out:
-        for row, status, test, seconds in results:
-            out.write(f"{row['id']}\t{row['unit']}\t{status}\t{test}\t{seconds:.0f}\n")
+        out.write(f"# commit {commit}\n")
+        for row, status, test, seconds, cpu in results:
+            out.write(f"{row['id']}\t{row['unit']}\t{status}\t{test}\t{seconds:.0f}\t{cpu:.0f}\n")
 
-    killed = sum(1 for _, status, _, _ in results if status == "fail")
-    unlisted = [row["id"] for row, status, _, _ in results
-                if status == "survived" and row["id"] not in survivors]
-    undecided = [row["id"] for row, status, _, _ in results
+    # CPU time per unit, for sizing the CI run
+    per_unit = {}
+    for row, _, _, _, cpu in results:
+        count, total = per_unit.get(row["unit"], (0, 0.0))
+        per_unit[row["unit"]] = (count + 1, total + cpu)
+    for unit, (count, total) in sorted(per_unit.items(), key=lambda item: -item[1][1]):
+        print(f"unit {unit}: {count} rows, {total:.0f} CPU s")
+    mutant_cpu = sum(cpu for _, _, _, _, cpu in results)
+    print(f"CPU time: {baseline_cpu + mutant_cpu:.0f} s ({baseline_cpu:.0f} s of unmutated tests)")
+
+    killed = [row["id"] for row, status, _, _, _ in results if status == "fail"]
+    survived = [row["id"] for row, status, _, _, _ in results if status == "survived"]
+    undecided = [row["id"] for row, status, _, _, _ in results
                  if status in ("stale", "build", "timeout")]
+
     # A survivor still waiting for its test stands in the known-issue list as
     # mut_<id>; it is reported and does not fail the run.
-    known_path = os.path.join(args.root, "dv/tests/known_issues.txt")
-    with open(known_path) as listing:
-        known = {line.split()[0] for line in listing if line.strip() and not line.startswith("#")}
-    listed = [name for name in unlisted if f"mut_{name}" in known]
-    unlisted = [name for name in unlisted if name not in listed]
+    known = known_issues(args.root)
+    waived = [name for name in survived if survivors.get(name, "").startswith("waived")]
+    equivalent = [name for name in survived if survivors.get(name, "").startswith("equivalent")]
+    listed = [name for name in survived if name not in waived + equivalent
+              and f"mut_{name}" in known]
+    unlisted = [name for name in survived if name not in waived + equivalent + listed]
     for name in listed:
         print(f"{name}: survived, listed as mut_{name} in dv/tests/known_issues.txt")
-    print(f"{killed} of {len(results)} mutants killed, {len(unlisted)} unlisted survivors,"
-          f" {len(undecided)} not decided, {time.time() - started:.0f} s")
+    for name in killed:
+        if name in survivors or f"mut_{name}" in known:
+            print(f"note: {name} is killed but still listed as a survivor")
+    print(f"{len(killed)} of {len(results)} mutants killed, {len(waived)} waived,"
+          f" {len(equivalent)} listed as equivalent, {len(listed)} surviving as known issues,"
+          f" {len(unlisted)} unlisted survivors, {len(undecided)} not decided,"
+          f" {time.time() - started:.0f} s")
     if unlisted:
         print("unlisted survivors: " + " ".join(unlisted))
 

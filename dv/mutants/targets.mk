@@ -1,7 +1,6 @@
 # Mutants: deliberate faults in copies of the unit RTL, each to be caught by its unit tests
 
 MUTANT_SEED := 425
-MUTANT_CI_UNITS := reach reasm seg spray lib csr rob voq banks csched audit report seen link
 # A test that runs past the wall-clock limit is neither a kill nor a pass and
 # fails the target. The limit leaves room for a slow two-core machine.
 MUTANT_TIMEOUT := 2400
@@ -16,11 +15,19 @@ mutants:
 	python3 dv/mutants/run.py $(MUTANT_ARGS) --work $(BUILD)/mutants
 
 # Every row: the rows listed as equivalent are proved with eqy, the others
-# must be killed
+# are simulated. Both halves always run, and the summary gives the verdict.
+MUTANT_SUMMARY_ARGS := --root $(ROOT) --table dv/mutants/mutants.tsv \
+  --survivors dv/mutants/survivors.txt --simulated $(BUILD)/mutants_ci/results.tsv \
+  --proved $(BUILD)/mutants_eqy/results.tsv
+
 mutants-ci:
-	python3 dv/mutants/run.py $(MUTANT_ARGS) --work $(BUILD)/mutants_ci --units $(MUTANT_CI_UNITS) \
-	  --skip-listed --baseline-results $(MUTANT_BASELINE)
-	$(MAKE) --no-print-directory mutants-eqy
+	@status=0; \
+	rm -f $(BUILD)/mutants_ci/results.tsv $(BUILD)/mutants_eqy/results.tsv; \
+	python3 dv/mutants/run.py $(MUTANT_ARGS) --work $(BUILD)/mutants_ci --skip-equivalent \
+	  --baseline-results $(MUTANT_BASELINE) || status=1; \
+	$(MAKE) --no-print-directory mutants-eqy || status=1; \
+	python3 dv/mutants/summary.py $(MUTANT_SUMMARY_ARGS) || status=1; \
+	exit $$status
 
 mutants-eqy:
 	python3 dv/mutants/eqy.py --root $(ROOT) --work $(BUILD)/mutants_eqy --table dv/mutants/mutants.tsv \
