@@ -15,8 +15,18 @@ endif
 
 VFLAGS_COMMON := -Wall --assert -Wno-fatal --x-assign unique --x-initial unique -O2
 VFLAGS_TB := $(VFLAGS_COMMON) --binary --timing -j $(JOBS)
-# CFLAGS must never carry -march=native
-VCFLAGS := -CFLAGS -O1
+# CFLAGS must never carry -march=native. An -O in CFLAGS would override these.
+# The slow-path files run once, at construction, and with coverage they hold
+# one call per coverage point, which takes minutes to optimize.
+VCFLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Object cache, when ccache is installed. Paths under ROOT are hashed relative
+# to it, so that copies of the tree (mutants, coverage) share entries.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_BASEDIR ?= $(ROOT)
+export CCACHE_NOHASHDIR ?= 1
+endif
 
 PKG_SRCS := rtl/pkg/aln_pkg.sv
 LIB_SRCS := $(sort $(wildcard rtl/lib/*.sv))

@@ -37,6 +37,7 @@ def main():
     parser.add_argument("--known-timeout", type=int, default=120)
     parser.add_argument("--ids", nargs="*")
     args = parser.parse_args()
+    args.work = os.path.abspath(args.work)
 
     for tool in ("eqy", "yosys", "git"):
         if not shutil.which(tool):

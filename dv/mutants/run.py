@@ -253,6 +253,7 @@ def main():
                         help="take the unmutated outcome of each test from a test run's"
                              " results folder of the same commit instead of running it again")
     args = parser.parse_args()
+    args.work = os.path.abspath(args.work)
 
     for tool in ("make", "git", "verilator"):
         if not shutil.which(tool):

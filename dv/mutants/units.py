@@ -1,4 +1,8 @@
-"""Units that get mutants: their own RTL and the tests that must catch a fault."""
+"""Units that get mutants: their own RTL and the tests that must catch a fault.
+
+A unit's weight orders the rows of a run, heaviest first, so that a long
+testbench build is not the last job left. It never changes an outcome.
+"""
 
 UNITS = {
     "reach": {
@@ -30,6 +34,7 @@ UNITS = {
         "tests": ["csr_regs"],
     },
     "rob": {
+        "weight": 2,
         "files": ["rtl/egress/aln_rob.sv", "rtl/egress/aln_rob_queue.sv",
                   "rtl/egress/aln_rob_merge.sv", "rtl/egress/aln_rob_ready.sv",
                   "rtl/egress/aln_rob_window.sv", "rtl/egress/aln_rob_buffer.sv",
@@ -38,6 +43,7 @@ UNITS = {
         "tests": ["rob_reorder", "rob_link_hold", "rob_drop_burst"],
     },
     "voq": {
+        "weight": 3,
         "files": ["rtl/ingress/aln_voq.sv", "rtl/ingress/aln_voq_cells.sv",
                   "rtl/ingress/aln_voq_lanes.sv", "rtl/ingress/aln_voq_dirty.sv",
                   "rtl/ingress/aln_voq_decide.sv", "rtl/ingress/aln_voq_table.sv",
@@ -52,6 +58,7 @@ UNITS = {
                   "voq_decision_rate"],
     },
     "csched": {
+        "weight": 4,
         "files": ["rtl/egress/aln_csched.sv", "rtl/egress/aln_csched_cells.sv",
                   "rtl/egress/aln_csched_session.sv", "rtl/egress/aln_csched_entry.sv",
                   "rtl/egress/aln_csched_lane.sv",
@@ -68,6 +75,7 @@ UNITS = {
                   "csched_wfq_pick_hold"],
     },
     "audit": {
+        "weight": 4,
         "files": ["rtl/egress/aln_csched_audit.sv"],
         "tests": ["csched_audit_single", "csched_audit_repeat", "csched_audit_late_tail",
                   "csched_audit_session", "csched_audit_range", "csched_audit_reports",
@@ -75,19 +83,23 @@ UNITS = {
                   "csched_audit_answer_load", "csched_audit_late_answer"],
     },
     "report": {
+        "weight": 3,
         "files": ["rtl/ingress/aln_voq_report.sv"],
         "tests": ["voq_session", "voq_adopt_inflight", "voq_random", "voq_basic"],
     },
     "banks": {
+        "weight": 3,
         "files": ["rtl/ingress/aln_voq_decide.sv", "rtl/ingress/aln_voq_state.sv"],
         "tests": ["voq_decision_rate", "voq_random", "voq_basic", "voq_session",
                   "voq_adopt_inflight", "voq_refresh_share", "voq_hot_voq", "voq_return"],
     },
     "seen": {
+        "weight": 1,
         "files": ["rtl/egress/aln_rob_seen.sv"],
         "tests": ["csched_seen_counts", "csched_seen_generation", "csched_seen_alias"],
     },
     "link": {
+        "weight": 2,
         "files": ["rtl/link/aln_ltx.sv", "rtl/link/aln_ltx_ring.sv", "rtl/link/aln_ltx_retry.sv",
                   "rtl/link/aln_ltx_age.sv", "rtl/link/aln_ltx_tx.sv", "rtl/link/aln_lrx.sv",
                   "rtl/link/aln_lrx_frame.sv", "rtl/link/aln_lrx_seq.sv",
