@@ -7,7 +7,7 @@ The retry protocol of the links is checked with two Murphi models in
 fresh and keep handshake, and the sessions of a source and destination pair.
 The pipeline model (``aln_link_pipe.m``) runs aln_ltx and aln_lrx cycle by
 cycle. Both check ownership, data, order and progress, and both are kept at the
-smallest sizes at which requests collide. ``make model`` is not part of CI.
+smallest sizes at which requests collide. CI runs ``make model``.
 
 Running the models
 ------------------

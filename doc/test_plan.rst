@@ -74,7 +74,9 @@ Coverage
 
 ``make coverage`` runs ``make test`` with ``COVERAGE=1``. Every test binary is
 then built with Verilator's line and user coverage into ``build/coverage``,
-and each test writes its counts when it ends. The counts of all unit and
+and each test writes its counts when it ends. The tests are judged exactly as
+in ``make test``, known issues included, so CI runs ``make coverage`` in its
+place and builds every testbench once. The counts of all unit and
 top-level tests are merged, and the target fails when any of these holds:
 
 * fewer than 90% of the lines or of the branches of the RTL in

@@ -138,7 +138,10 @@ def timed(command, log, timeout, environment, cwd=None):
 
         def stop():
             expired.set()
-            os.killpg(process.pid, signal.SIGKILL)
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
 
         timer = threading.Timer(timeout, stop)
         timer.start()

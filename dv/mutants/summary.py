@@ -77,7 +77,8 @@ def main():
 
     print(f"{len(rows)} rows:")
     for label, names in counts.items():
-        print(f"  {label:28} {len(names):3}  {' '.join(names)}")
+        shown = "" if label == "killed" else " ".join(names)
+        print(f"  {label:28} {len(names):3}  {shown}")
     if len(counts["waived"]) > WAIVERS_ALLOWED:
         problems.append(f"{len(counts['waived'])} rows waived, at most {WAIVERS_ALLOWED} may be")
     for problem in problems:
