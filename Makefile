@@ -13,7 +13,12 @@ ifeq ($(COVERAGE),1)
 include dv/coverage/instrument.mk
 endif
 
-VFLAGS_COMMON := -Wall --assert -Wno-fatal --x-assign unique --x-initial unique -O2
+# Verilator groups its C++ into as many files as there are build jobs. The
+# mutant runs build with one job and set OUTPUT_GROUPS=0, because one grouped
+# file would change with every mutant and defeat the object cache.
+OUTPUT_GROUPS ?=
+VGROUPS := $(if $(OUTPUT_GROUPS),--output-groups $(OUTPUT_GROUPS))
+VFLAGS_COMMON := -Wall --assert -Wno-fatal --x-assign unique --x-initial unique -O2 $(VGROUPS)
 VFLAGS_TB := $(VFLAGS_COMMON) --binary --timing -j $(JOBS)
 # CFLAGS must never carry -march=native. An -O in CFLAGS would override these.
 # The slow-path files run once, at construction, and with coverage they hold

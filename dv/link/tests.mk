@@ -20,7 +20,7 @@ LINK_TB_HDRS := $(addprefix $(ROOT)/,dv/link/link_tb.h dv/link/link_bench.h dv/l
 $(LINK_TB_BUILD)/Vtb_link_wrap: $(LINK_TB_RTL) $(LINK_TB_CPP) $(LINK_TB_HDRS)
 	mkdir -p $(LINK_TB_BUILD)
 	$(VERILATOR) --cc --exe --build -Wall --assert --x-assign unique --x-initial unique -O2 -j $(JOBS) \
-	  $(VCFLAGS) -CFLAGS "-std=c++17 -I$(ROOT)/dv/link -I$(ROOT)/dv/fabric -I$(ROOT)/dv/sim" -LDFLAGS -lz \
+	  $(VGROUPS) $(VCFLAGS) -CFLAGS "-std=c++17 -I$(ROOT)/dv/link -I$(ROOT)/dv/fabric -I$(ROOT)/dv/sim" -LDFLAGS -lz \
 	  $(LINK_TB_RTL) $(LINK_TB_CPP) --top-module tb_link_wrap -Mdir $(LINK_TB_BUILD)
 
 .PHONY: $(addprefix test-,$(LINK_TB_TESTS))

@@ -173,7 +173,8 @@ def run_tests(tree, tests, log_dir, timeout):
     for test in tests:
         log = os.path.join(log_dir, f"{test}.log")
         code, seconds = timed(["make", "-C", tree, "--no-print-directory", f"BUILD={tree}/build",
-                               "JOBS=1", f"test-{test}"], log, timeout, environment)
+                               "JOBS=1", "OUTPUT_GROUPS=0", f"test-{test}"], log, timeout,
+                              environment)
         cpu += seconds
         if code is None:
             return ("timeout", test), cpu

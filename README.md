@@ -119,13 +119,14 @@ and a damping penalty, where earlier such a gap was survived by replay.
 
 The test command, run by CI, is
 
-    make lint elab model formal test
+    make lint elab model formal coverage mutants-ci
 
-`make coverage` and `make mutants-ci` are run outside CI, because with them
-the run took 278 CPU minutes (below), more than two cores give in the
-120 minutes that CI allows. `make coverage` runs `make test` on
-instrumented builds, and `make mutants-ci` takes the unmutated outcome of
-each unit test from that run.
+`make coverage` builds every testbench once with coverage counters, runs
+every unit and top-level test on those builds and judges them exactly as
+`make test` does, known issues included, before it merges the coverage
+figures. It therefore stands for `make test` in CI. `make mutants-ci` then
+decides every row of the mutant table and takes the unmutated outcome of
+each unit test from the coverage run.
 
 | Target | What it runs |
 | --- | --- |
@@ -134,7 +135,7 @@ each unit test from that run.
 | `make formal` | SymbiYosys proofs of the library units, the reservation pool, the link transmitter and receiver, the egress merge and the reorder window (see Formal proofs) |
 | `make test` | every unit and top-level test in `dv/*/tests.mk`, in parallel, closing with `N passed, N failed` |
 | `make coverage` | `make test` with `COVERAGE=1`, then line, branch and cover point figures (see Coverage) |
-| `make mutants-ci` | every row of the mutant table, and eqy proofs of the rows listed as equivalent (see Mutants) |
+| `make mutants-ci` | every row of the mutant table: eqy proofs of the rows listed as equivalent, every other row simulated, then the counts (see Mutants) |
 | `make sim` | builds the top-level harness `obj_dir/aln_sim` |
 | `make sim-target`, `make sim-target-kill` | the 200,000-cycle target runs, outside CI |
 | `make -j3 sim-sizes-long`, `make sim-loss-long` | the packet-size sweep over 200,000 cycles a size, and fabric losses for 100,000 cycles, outside CI |
@@ -545,9 +546,12 @@ time-out or a unit whose unmutated tests fail makes the target fail.
 
 The table holds 76 rows over 14 units (the pool-byte audit adds audit,
 report and seen, and the VOQ decision banks add banks, m083 to m093 without
-m084), and `make mutants-ci` runs every row, outside CI since it no longer fits there: the listed
-survivors are proved equivalent with eqy (`dv/mutants/eqy`), and every other
-row must be killed by its unit's tests. `dv/mutants/README.rst` describes the
+m084), and `make mutants-ci`, which CI runs, decides every row. The rows
+listed as equivalent are proved with eqy (`dv/mutants/eqy`), and every other
+row is simulated against its unit's tests, the waived rows and the survivors
+listed as known issues included. The run closes with the number of rows
+killed, proved equivalent, waived, surviving as a known issue and not
+decided. `dv/mutants/README.rst` describes the
 runner and the proofs. Five test gaps found this way were closed by new
 checks (`rob_drop_burst`, the spacing of VOQ-state cells in every VOQ test,
 the class turns of the context reports, `csched_audit_session_traffic` and
