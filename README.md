@@ -148,28 +148,69 @@ each unit test from the coverage run.
 | `make link-planted` | each link-protocol counterexample test against a copy of the RTL without its fix, outside CI |
 | `make model` | the Murphi models of the link protocol with rumur |
 
-The CI run must stay well under 120 minutes on two cores. A clean-clone
-run of `.ci/run` with coverage and the mutant table in it, at 36af11f on
-the 8-core machine, took 60 minutes and 278 CPU minutes (268 user and 9
-system) and stopped at three unlisted mutant survivors before the eqy
-proofs. Its pieces:
+### CI time
 
-The CI command's own test step, `make test` on a clean clone of this
-commit's RTL and tests with eight jobs, took 13.8 minutes wall and 104 CPU
-minutes (192 passed, the nine listed failed as listed), which with the
-models and proofs comes to about 75 minutes on two cores.
+The CI run must finish in 120 minutes on two cores, so its CPU total must
+stay well under 240 CPU minutes of a core like those of the 8-core machine
+we share. Every step reports its own CPU time (user and system time of all
+its processes): `dv/run_tests.sh` gives each test's and the binary build's,
+`dv/mutants/run.py` each row's and each unit's, and `dv/mutants/eqy.py` each
+proof's. These are the measures taken to make the run fit.
 
-| Target | CPU or wall time |
-| --- | --- |
-| `make lint elab model` | the message model 194 s and the pipeline model 50 s on two threads each |
-| `make formal` | 1 minute 43 seconds wall with three jobs, 104 s CPU |
-| `make coverage` | 201 tests, 98 CPU minutes of test runs, and the instrumented builds (17 minutes wall on eight cores, whose tail is one compile of the credit-scheduler testbench) |
-| `make mutants-ci` | 61 rows, 95 CPU minutes, 56 killed, m090 and m091 listed, m050, m053 and m054 unlisted survivors (now listed); the eqy proofs did not run |
+- `make coverage` stands for `make test`, so every testbench is built and
+  every test run once.
+- The slow-path C++ of every testbench (constructors, and with coverage one
+  registration call per coverage point) is compiled at `-O0`
+  (`OPT_SLOW`). The slow group of the instrumented credit-scheduler
+  testbench took 16 CPU s this way, and at `-O1` it had not finished after
+  256 CPU s when we stopped it (it was the 17-minute tail of the
+  instrumented build before).
+- Every Verilator build goes through ccache when it is installed, and
+  `.ci/run` keeps one cache for the whole run.
+- The mutant copies are built without output groups (`OUTPUT_GROUPS=0`),
+  so that a copy recompiles only the files its mutant changes. Two spray rows
+  took 69 CPU s this way against 141 CPU s with one group.
+- The rows listed as equivalent are proved and not simulated, every row stops
+  at its first failing test (the one that killed it last time), and the rows
+  of the units with the longest builds start first.
+
+Coverage kinds were not cut, because the target needs line and branch
+figures (both from `--coverage-line`) and the cover points
+(`--coverage-user`), and toggle coverage is not collected.
+
+The last measurement ran the steps of the CI command one by one in a clean
+clone of 23b57ee on the shared 8-core machine, at a load of 20 to
+40, with `JOBS=2` and `TEST_JOBS=3` for `make coverage`. We stopped it after
+122 of the 201 tests for lack of time, so the mutant table and the proofs
+did not run in it. The missing steps are taken from earlier runs.
+
+| Step | CPU time | Wall time here | Source |
+| --- | --- | --- | --- |
+| `make lint` | 77 s | 2.6 min | this run |
+| `make elab` | 677 s | 24.8 min | this run |
+| `make model` | about 490 s | | the message model 194 s and the pipeline model 50 s wall on two threads each |
+| `make formal` | 104 s | | an earlier run with three jobs |
+| `make coverage`, 25 instrumented binaries | 2,201 s | 41 min | this run |
+| `make coverage`, unit tests | 684 s for 118 of 142 | | this run, without `spray_basic` and the 23 `voq_*` tests |
+| `make coverage`, top-level tests | 435 s for 4 of 59 (96 to 118 s each) | | this run |
+| `make mutants-ci`, rows | 35 s a spray row (2 rows) | | a run of two rows alone |
+| `make mutants-ci`, eqy | about 1,220 s | | the proofs run alone (`dv/mutants/README.rst`) |
+
+Scaled to every test, the figures of this run come to about 200 CPU minutes
+before the mutant rows, which is more than fits. The run before these
+changes, at 36af11f, took 278 CPU minutes for the CI command with `make
+test`, `make coverage` and 61 mutant rows at a lower load. Without its
+104 CPU minutes of `make test`, and with the mutant builds at about half
+their cost (as on the spray rows), the same run would come to about
+150 CPU minutes, or 75 minutes on two cores. The two estimates differ mainly
+in the top-level tests, whose CPU time grows with the load of the machine
+(see the size tests under Measured results). Which of them holds on the CI
+machine is not known until the CI run itself has been timed.
 
 Tools: Verilator 5 with `verilator_coverage`, slang, Yosys with
 `read_slang`, SymbiYosys and eqy with the ABC engine and the Yices and
 Bitwuzla solvers, git, Python 3, a C++17 compiler and zlib (Debian package
-zlib1g-dev); the mutant runs use ccache when it is installed; `make synth`
+zlib1g-dev), and ccache, which every Verilator build uses when it is installed; `make synth`
 also needs OpenROAD and the ASAP7 platform of the OpenROAD flow; `make model`
 needs rumur. `.ci/run` installs the Debian packages it needs and checks
 that the other tools are there. `JOBS` sets the parallel Verilator and compiler jobs and `TEST_JOBS` the
@@ -732,12 +773,13 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   flop, a requirement on the macros, which do not exist yet, and
   time a block's ports as if its neighbours sat at the same clock insertion
   delay, so skew between blocks is left to chip-level timing.
-- **CI scope.** CI runs `make lint elab model formal test`. `make coverage`
-  and `make mutants-ci` do not fit in CI's 120 minutes on two cores with
-  the rest (278 CPU minutes in all), so they run outside it, and their
-  figures above are from one run at 36af11f. Three mutant survivors of that
-  run (m050, m053, m054) are listed as `mut_` known issues without analysis,
-  as are m090 and m091.
+- **CI scope.** CI runs `make lint elab model formal coverage mutants-ci`,
+  but this command has not been timed end to end. Our measurement stopped
+  after 122 of the 201 tests, and by its figures the run needs more than the
+  200 CPU minutes that leave a margin on two cores (see CI time). The
+  mutant rows were last run as a whole at 36af11f, and m050, m053 and m054
+  of that run, like m090 and m091, are listed as `mut_` known issues
+  without analysis.
 - **Coverage and proofs.** Toggle coverage is not collected. `make formal` proves the merge's
   head bound at two links only, and the reorder proof runs one bank with
   models of the dispatcher and the release engine, in which a pending
