@@ -13,10 +13,25 @@ ifeq ($(COVERAGE),1)
 include dv/coverage/instrument.mk
 endif
 
-VFLAGS_COMMON := -Wall --assert -Wno-fatal --x-assign unique --x-initial unique -O2
+# Verilator groups its C++ into as many files as there are build jobs. The
+# mutant runs build with one job and set OUTPUT_GROUPS=0, because one grouped
+# file would change with every mutant and defeat the object cache.
+OUTPUT_GROUPS ?=
+VGROUPS := $(if $(OUTPUT_GROUPS),--output-groups $(OUTPUT_GROUPS))
+VFLAGS_COMMON := -Wall --assert -Wno-fatal --x-assign unique --x-initial unique -O2 $(VGROUPS)
 VFLAGS_TB := $(VFLAGS_COMMON) --binary --timing -j $(JOBS)
-# CFLAGS must never carry -march=native
-VCFLAGS := -CFLAGS -O1
+# CFLAGS must never carry -march=native. An -O in CFLAGS would override these.
+# The slow-path files run once, at construction, and with coverage they hold
+# one call per coverage point, which takes minutes to optimize.
+VCFLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Object cache, when ccache is installed. Paths under ROOT are hashed relative
+# to it, so that copies of the tree (mutants, coverage) share entries.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_BASEDIR ?= $(ROOT)
+export CCACHE_NOHASHDIR ?= 1
+endif
 
 PKG_SRCS := rtl/pkg/aln_pkg.sv
 LIB_SRCS := $(sort $(wildcard rtl/lib/*.sv))
