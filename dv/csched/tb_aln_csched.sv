@@ -3038,9 +3038,10 @@ module tb_aln_csched;
 
   // A session step must kill only the ops of its own source. Each round
   // opens a new session of one source and sends the answer that decides
-  // another source's lost cell one cycle later than the round before, so
-  // some round puts that answer at S2 in the cycle of the step. Every
-  // round must release the lost cell.
+  // another source's lost cell one cycle later than the round before, from
+  // eight cycles ahead of the opening cell to 23 after it, so some round
+  // puts that answer at S2 in the cycle of the step. Every round must
+  // release the lost cell.
   task automatic test_audit_step_other_source();
     aln_session_t session_a;
     aln_session_t session_b;
@@ -3057,7 +3058,7 @@ module tb_aln_csched;
     audit_source(27, 100000, session_a);
     audit_source(28, 400000, session_b);
     context_b = audit_start(28, 3, session_b);
-    for (int delay = 0; delay < 32; delay++) begin
+    for (int delay = -8; delay < 24; delay++) begin
       audit_packet_t packet;
       int unsigned met_before;
 
@@ -3066,14 +3067,20 @@ module tb_aln_csched;
       report_now(context_b);
 
       met_before = steps_beside_op;
-      cell_queue.push_back(state_cell(27, 1'b1, '0, none));
-      repeat (delay) @(negedge clk);
+      if (delay >= 0) begin
+        cell_queue.push_back(state_cell(27, 1'b1, '0, none));
+        repeat (delay) @(negedge clk);
+      end
       packet = context_b.packets.pop_front();
       context_b.lost += 240;
       lost_b += 240;
       context_b.point = packet.start + 1'b1;
       model_audit_seen(context_b, 1'b0, context_b.point, 1'b1, context_b.seen);
       seen_drive.push_back(seen_of(context_b, 1'b0, context_b.point));
+      if (delay < 0) begin
+        repeat (-delay) @(negedge clk);
+        cell_queue.push_back(state_cell(27, 1'b1, '0, none));
+      end
 
       next_credit(27, 2000, message);
       while (!message.answer) next_credit(27, 2000, message);

@@ -72,7 +72,8 @@ UNITS = {
         "tests": ["csched_audit_single", "csched_audit_repeat", "csched_audit_late_tail",
                   "csched_audit_session", "csched_audit_range", "csched_audit_reports",
                   "csched_audit_idle_tail", "csched_audit_session_traffic",
-                  "csched_audit_answer_load", "csched_audit_late_answer"],
+                  "csched_audit_answer_load", "csched_audit_late_answer",
+                  "csched_audit_step_other_source"],
     },
     "report": {
         "files": ["rtl/ingress/aln_voq_report.sv"],
