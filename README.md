@@ -163,7 +163,7 @@ models and proofs comes to about 75 minutes on two cores.
 | `make lint elab model` | the message model 194 s and the pipeline model 50 s on two threads each |
 | `make formal` | 1 minute 43 seconds wall with three jobs, 104 s CPU |
 | `make coverage` | 201 tests, 98 CPU minutes of test runs, and the instrumented builds (17 minutes wall on eight cores, whose tail is one compile of the credit-scheduler testbench) |
-| `make mutants-ci` | 61 rows, 95 CPU minutes, 56 killed, m090 and m091 listed, m050, m053 and m054 unlisted survivors (now listed); the eqy proofs did not run |
+| `make mutants-ci` | 61 rows, 95 CPU minutes, 56 killed, m090 and m091 listed, m050, m053 and m054 unlisted survivors (m053 is now killed and m054 proved, see Mutants); the eqy proofs did not run |
 
 Tools: Verilator 5 with `verilator_coverage`, slang, Yosys with
 `read_slang`, SymbiYosys and eqy with the ABC engine and the Yices and
@@ -540,11 +540,13 @@ is drawn by `dv/mutants/draw.py` with a fixed seed and committed before any
 run, and `dv/mutants/survivors.txt` gives each survivor with its reason. Each
 row names the commit its line refers to, and the runner follows the line
 through later changes. A row whose text has left the RTL leaves the table with
-a note (eight rows so far). A stale row, a mutant that does not build, a
+a note (ten rows so far). Two of those faults are back as new rows, m094 on
+the line that took over the job of m084 and m095 on m052's line, which is in
+the audit again, and `dv/mutants/README.rst` lists what became of each. A stale row, a mutant that does not build, a
 time-out or a unit whose unmutated tests fail makes the target fail.
 
-The table holds 76 rows over 14 units (the pool-byte audit adds audit,
-report and seen, and the VOQ decision banks add banks, m083 to m093 without
+The table holds 78 rows over 14 units (the pool-byte audit adds audit,
+report and seen, and the VOQ decision banks add banks, m083 to m094 without
 m084), and `make mutants-ci` runs every row, outside CI since it no longer fits there: the listed
 survivors are proved equivalent with eqy (`dv/mutants/eqy`), and every other
 row must be killed by its unit's tests. `dv/mutants/README.rst` describes the
@@ -556,8 +558,8 @@ the first cell after reset in `csched_seen_counts`), and a sixth by
 m035 is now caught by the reorder testbench's initialization check within
 400 cycles instead of its watchdog.
 
-The proofs of ten survivors pass (m007, m016, m022, m023, m045, m046, m048,
-m055, m056, m058) and two are waived with their reasons (m033, m037).
+The proofs of eleven survivors pass (m007, m016, m022, m023, m045, m046, m048,
+m054, m055, m056, m058) and two are waived with their reasons (m033, m037).
 The proof of m042 (the spray's `turn_choice_q`) does not get through eqy's
 partitioning of the 2,048-bit cell paths in 12 minutes, so it stays listed
 as `eqy_m042` in `dv/tests/known_issues.txt` and `make mutants-ci` runs it
@@ -576,7 +578,11 @@ killed by `link_tb_dark`, and those of the owner-queue expiry (m081, m082) by
 1abc712). In the run of `make mutants-ci` at 36af11f, 56 of the 61 rows run were
 killed, m090 and m091 survived as listed, and m050 (the VOQ-state packer's
 spacing flag), m053 and m054 (two rows of the audit) survived unlisted.
-These three are now listed as `mut_` known issues and not analysed yet.
+m053 lets a session step kill the ops of every other source at S2, and
+`csched_audit_step_other_source` now kills it by sweeping another source's
+deciding answer across the step. m054 clears a valid bit that `seen_q`
+never stores, and its eqy proof passes. m094 is killed by
+`voq_decision_rate`. m050 is still listed as a `mut_` known issue.
 
 ## Reduced configuration for `make pnr`
 
@@ -731,9 +737,9 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 - **CI scope.** CI runs `make lint elab model formal test`. `make coverage`
   and `make mutants-ci` do not fit in CI's 120 minutes on two cores with
   the rest (278 CPU minutes in all), so they run outside it, and their
-  figures above are from one run at 36af11f. Three mutant survivors of that
-  run (m050, m053, m054) are listed as `mut_` known issues without analysis,
-  as are m090 and m091.
+  figures above are from one run at 36af11f. Of the three unlisted mutant
+  survivors of that run, m053 now has a test that kills it and m054 an eqy
+  proof, and m050 is listed as a `mut_` known issue, as are m090 and m091.
 - **Coverage and proofs.** Toggle coverage is not collected. `make formal` proves the merge's
   head bound at two links only, and the reorder proof runs one bank with
   models of the dispatcher and the release engine, in which a pending
