@@ -560,8 +560,12 @@ m035 is now caught by the reorder testbench's initialization check within
 
 The proofs of eleven survivors pass (m007, m016, m022, m023, m045, m046, m048,
 m054, m055, m056, m058) and two are waived with their reasons (m033, m037).
-The proof of m042 (the spray's `turn_choice_q`) does not get through eqy's
-partitioning of the 2,048-bit cell paths in 12 minutes, so it stays listed
+The proof of m055 reads the row RAM through a black box whose data ports
+Yosys cuts to 14 of their 81 bits, so it says nothing about the upper row
+bits (see `dv/mutants/README.rst`).
+The proof of m042 (the spray's `turn_choice_q`) now gets through eqy's
+partitioning in 33 s, but ABC's PDR does not decide the whole spray in 6 CPU
+minutes, so it stays listed
 as `eqy_m042` in `dv/tests/known_issues.txt` and `make mutants-ci` runs it
 with a limit of 120 seconds and reports it without failing.
 `dv/mutants/README.rst` gives the time of each proof. The six new proofs
