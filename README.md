@@ -586,7 +586,8 @@ m053 lets a session step kill the ops of every other source at S2, and
 `csched_audit_step_other_source` now kills it by sweeping another source's
 deciding answer across the step. m054 clears a valid bit that `seen_q`
 never stores, and its eqy proof passes. m094 is killed by
-`voq_decision_rate`. m050 is still listed as a `mut_` known issue.
+`voq_decision_rate` and m095 by `csched_audit_reports`. m050 is still
+listed as a `mut_` known issue.
 
 ## Reduced configuration for `make pnr`
 
