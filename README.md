@@ -554,8 +554,8 @@ runner and the proofs. Five test gaps found this way were closed by new
 checks (`rob_drop_burst`, the spacing of VOQ-state cells in every VOQ test,
 the class turns of the context reports, `csched_audit_session_traffic` and
 the first cell after reset in `csched_seen_counts`), and a sixth by
-`csched_wfq_pick_hold`, which holds picks past the lock limit and kills m005.
-m035 is now caught by the reorder testbench's initialization check within
+`csched_wfq_pick_hold`, which holds picks past the lock limit and kills m005,
+and a seventh by `csched_audit_step_other_source`, which kills m053. m035 is now caught by the reorder testbench's initialization check within
 400 cycles instead of its watchdog.
 
 The proofs of eleven survivors pass (m007, m016, m022, m023, m045, m046, m048,
