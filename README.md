@@ -582,11 +582,13 @@ is drawn by `dv/mutants/draw.py` with a fixed seed and committed before any
 run, and `dv/mutants/survivors.txt` gives each survivor with its reason. Each
 row names the commit its line refers to, and the runner follows the line
 through later changes. A row whose text has left the RTL leaves the table with
-a note (eight rows so far). A stale row, a mutant that does not build, a
+a note (ten rows so far). Two of those faults are back as new rows, m094 on
+the line that took over the job of m084 and m095 on m052's line, which is in
+the audit again, and `dv/mutants/README.rst` lists what became of each. A stale row, a mutant that does not build, a
 time-out or a unit whose unmutated tests fail makes the target fail.
 
-The table holds 76 rows over 14 units (the pool-byte audit adds audit,
-report and seen, and the VOQ decision banks add banks, m083 to m093 without
+The table holds 78 rows over 14 units (the pool-byte audit adds audit,
+report and seen, and the VOQ decision banks add banks, m083 to m094 without
 m084), and `make mutants-ci`, which CI runs, decides every row. The rows
 listed as equivalent are proved with eqy (`dv/mutants/eqy`), and every other
 row is simulated against its unit's tests, the waived rows and the survivors
@@ -597,14 +599,18 @@ runner and the proofs. Five test gaps found this way were closed by new
 checks (`rob_drop_burst`, the spacing of VOQ-state cells in every VOQ test,
 the class turns of the context reports, `csched_audit_session_traffic` and
 the first cell after reset in `csched_seen_counts`), and a sixth by
-`csched_wfq_pick_hold`, which holds picks past the lock limit and kills m005.
-m035 is now caught by the reorder testbench's initialization check within
+`csched_wfq_pick_hold`, which holds picks past the lock limit and kills m005,
+and a seventh by `csched_audit_step_other_source`, which kills m053. m035 is now caught by the reorder testbench's initialization check within
 400 cycles instead of its watchdog.
 
-The proofs of ten survivors pass (m007, m016, m022, m023, m045, m046, m048,
-m055, m056, m058) and two are waived with their reasons (m033, m037).
-The proof of m042 (the spray's `turn_choice_q`) does not get through eqy's
-partitioning of the 2,048-bit cell paths in 12 minutes, so it stays listed
+The proofs of eleven survivors pass (m007, m016, m022, m023, m045, m046, m048,
+m054, m055, m056, m058) and two are waived with their reasons (m033, m037).
+The proof of m055 reads the row RAM through a black box whose data ports
+Yosys cuts to 14 of their 81 bits, so it says nothing about the upper row
+bits (see `dv/mutants/README.rst`).
+The proof of m042 (the spray's `turn_choice_q`) now gets through eqy's
+partitioning in 33 s, but ABC's PDR does not decide the whole spray in 6 CPU
+minutes, so it stays listed
 as `eqy_m042` in `dv/tests/known_issues.txt` and `make mutants-ci` runs it
 with a limit of 120 seconds and reports it without failing.
 `dv/mutants/README.rst` gives the time of each proof. The six new proofs
@@ -621,7 +627,12 @@ killed by `link_tb_dark`, and those of the owner-queue expiry (m081, m082) by
 1abc712). In the run of `make mutants-ci` at 36af11f, 56 of the 61 rows run were
 killed, m090 and m091 survived as listed, and m050 (the VOQ-state packer's
 spacing flag), m053 and m054 (two rows of the audit) survived unlisted.
-These three are now listed as `mut_` known issues and not analysed yet.
+m053 lets a session step kill the ops of every other source at S2, and
+`csched_audit_step_other_source` now kills it by sweeping another source's
+deciding answer across the step. m054 clears a valid bit that `seen_q`
+never stores, and its eqy proof passes. m094 is killed by
+`voq_decision_rate` and m095 by `csched_audit_reports`. m050 is still
+listed as a `mut_` known issue.
 
 ## Reduced configuration for `make pnr`
 
