@@ -193,11 +193,13 @@ did not run in it. The missing steps are taken from earlier runs.
 | `make coverage`, 25 instrumented binaries | 2,201 s | 41 min | this run |
 | `make coverage`, unit tests | 684 s for 118 of 142 | | this run, without `spray_basic` and the 23 `voq_*` tests |
 | `make coverage`, top-level tests | 435 s for 4 of 59 (96 to 118 s each) | | this run |
-| `make mutants-ci`, rows | 35 s a spray row (2 rows) | | a run of two rows alone |
+| `make mutants-ci`, rows | 19 to 26 s a row once the cache holds its testbench, 170 s for a row that builds it first | | runs of two spray rows and seven credit-scheduler and audit rows at fcf147a |
 | `make mutants-ci`, eqy | about 1,220 s | | the proofs run alone (`dv/mutants/README.rst`) |
 
 Scaled to every test, the figures of this run come to about 200 CPU minutes
-before the mutant rows, which is more than fits. The run before these
+before the mutant rows, and the 63 simulated rows add about 45 more (a cold
+build for each of about 13 testbenches and 25 s for every other row), which
+is more than fits. The run before these
 changes, at 36af11f, took 278 CPU minutes for the CI command with `make
 test`, `make coverage` and 61 mutant rows at a lower load. Without its
 104 CPU minutes of `make test`, and with the mutant builds at about half
