@@ -4,10 +4,10 @@
 # are unmatched with the flags, so that their reset value is known where the
 # flags are read. The packer runs on the reduced build in
 # aln_eqy_voq_state_env.sv, with flops starting at their reset values and the
-# position RAMs as black boxes behind their enables. The write pins of the
-# sixteen RAMs share one partition, and the aliases of the RAM ports, of the
-# packer's ports and of the intake data are unmatched, to keep the partitions
-# few.
+# position RAMs as black boxes behind their enables. The aliases of the RAM
+# ports, of the packer's ports and of the intake data are unmatched to keep
+# the partitions few. Merging the write pins of the sixteen RAMs into one
+# partition gave a proof that PDR had not finished after four minutes.
 [gold]
 read_slang -D ALN_REDUCED @ROOT@/rtl/pkg/aln_pkg.sv @ROOT@/rtl/ingress/aln_voq_pkg.sv @ROOT@/dv/mutants/eqy/aln_eqy_ram_core.sv @ROOT@/dv/mutants/eqy/aln_ram_1r1w.sv @ROOT@/rtl/lib/aln_fifo.sv @ROOT@/rtl/lib/aln_ffs.sv @ROOT@/rtl/lib/aln_rr_arb.sv @ROOT@/rtl/ingress/aln_voq_state.sv @ROOT@/dv/mutants/eqy/aln_eqy_voq_state_env.sv --top aln_eqy_voq_state_env
 prep -top aln_eqy_voq_state_env
@@ -79,9 +79,6 @@ gate-nomatch packed_cell
 [partition *]
 merge cell_valid_o cell_header_o
 merge u_state.select_q u_state.select
-merge /u_state\.g_ram\[0\]\.write/ /u_state\.g_ram\[[0-9]+\]\.write/
-merge /u_state\.g_ram\[0\]\.write/ /u_state\.g_ram\[[0-9]+\]\.u_position\.write_data/
-merge /u_state\.g_ram\[0\]\.write/ /u_state\.g_ram\[[0-9]+\]\.u_position\.write_address/
 
 [strategy sby]
 use sby

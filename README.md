@@ -556,9 +556,9 @@ the first cell after reset in `csched_seen_counts`), and a sixth by
 m035 is now caught by the reorder testbench's initialization check within
 400 cycles instead of its watchdog.
 
-The proofs of ten survivors pass (m007, m016, m022, m023, m045, m046, m048,
-m055, m056, m058) and two are waived with their reasons (m033, m037).
-The proof of m042 (the spray's `turn_choice_q`) does not get through eqy's
+The proofs of twelve survivors pass (m007, m016, m022, m023, m045, m046,
+m048, m055, m056, m058, m083, m087) and two are waived with their reasons
+(m033, m037). The proof of m042 (the spray's `turn_choice_q`) does not get through eqy's
 partitioning of the 2,048-bit cell paths in 12 minutes, so it stays listed
 as `eqy_m042` in `dv/tests/known_issues.txt` and `make mutants-ci` runs it
 with a limit of 120 seconds and reports it without failing.
@@ -566,17 +566,22 @@ with a limit of 120 seconds and reports it without failing.
 took 1,038 s of eqy process time together, of which m055, m056 and m058 took
 950 s. In the run of 57bab68 all 47 rows to be killed were killed.
 Of the banks rows, m085, m086, m088, m089, m092 and m093 are killed by the
-VOQ unit's tests, m083 and m087 are equivalent by reading and have no eqy
-config yet (`eqy_m083`, `eqy_m087`), and m090 and m091 survive and are not
-analysed yet. A survivor listed as `mut_<id>` in the known issues, as these
-two are, is reported by `make mutants-ci` without failing it. The rows of
+VOQ unit's tests, m090 by `voq_power_up` and m091 by `voq_announce_once`,
+and m083 and m087 are proved equivalent with eqy. The VOQ row m050 (the
+packer's spacing flag) is equivalent by reading, but its eqy proof does not
+finish yet (`eqy_m050`). m090 was missed because
+every VOQ test started its flops at zero, so `voq_power_up` starts from
+random flop and RAM contents. A survivor listed as `mut_<id>` in the known
+issues, as m053 and m054 are, is reported by `make mutants-ci` without
+failing it. The rows of
 the dark-link rule and the quiet FAILED state (m075 to m077, m079, m080) are
 killed by `link_tb_dark`, and those of the owner-queue expiry (m081, m082) by
 `rob_owner_wrap` (`dv/mutants/run.py` with these ids and the banks rows, at
 1abc712). In the run of `make mutants-ci` at 36af11f, 56 of the 61 rows run were
 killed, m090 and m091 survived as listed, and m050 (the VOQ-state packer's
 spacing flag), m053 and m054 (two rows of the audit) survived unlisted.
-These three are now listed as `mut_` known issues and not analysed yet.
+m053 and m054 are listed as `mut_` known issues and not analysed yet, and
+m050 is listed in `dv/mutants/survivors.txt` as above.
 
 ## Reduced configuration for `make pnr`
 
@@ -731,9 +736,8 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 - **CI scope.** CI runs `make lint elab model formal test`. `make coverage`
   and `make mutants-ci` do not fit in CI's 120 minutes on two cores with
   the rest (278 CPU minutes in all), so they run outside it, and their
-  figures above are from one run at 36af11f. Three mutant survivors of that
-  run (m050, m053, m054) are listed as `mut_` known issues without analysis,
-  as are m090 and m091.
+  figures above are from one run at 36af11f. Two mutant survivors of that
+  run (m053, m054) are listed as `mut_` known issues without analysis.
 - **Coverage and proofs.** Toggle coverage is not collected. `make formal` proves the merge's
   head bound at two links only, and the reorder proof runs one bank with
   models of the dispatcher and the release engine, in which a pending
@@ -743,9 +747,8 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   beyond `make formal` itself. The receiver's proof covers its verdicts, and
   the order in which its cells leave toward the merge has no proof
   (`fv_lrx_order`) and is checked only by the assertion in simulation. Two
-  mutant survivors are waived without a proof (m033, m037), m042's proof
-  does not finish, m083 and m087 have no eqy config, and m090 and m091
-  survive without analysis (see Mutants). The expiry of owner requests was
+  mutant survivors are waived without a proof (m033, m037) and the proofs
+  of m042 and m050 do not finish (see Mutants). The expiry of owner requests was
   not reviewed on paper.
 - **Detail words.** Every error class gives its detail word, but the
   credit-error, context-drop and dropped-control-cell details are checked only
