@@ -605,8 +605,8 @@ the first cell after reset in `csched_seen_counts`), and a sixth by
 and a seventh by `csched_audit_step_other_source`, which kills m053. m035 is now caught by the reorder testbench's initialization check within
 400 cycles instead of its watchdog.
 
-The proofs of eleven survivors pass (m007, m016, m022, m023, m045, m046, m048,
-m054, m055, m056, m058) and two are waived with their reasons (m033, m037).
+The proofs of thirteen survivors pass (m007, m016, m022, m023, m045, m046, m048,
+m054, m055, m056, m058, m083, m087) and two are waived with their reasons (m033, m037).
 The proof of m055 reads the row RAM through a black box whose data ports
 Yosys cuts to 14 of their 81 bits, so it says nothing about the upper row
 bits (see `dv/mutants/README.rst`).
@@ -619,10 +619,14 @@ with a limit of 120 seconds and reports it without failing.
 took 1,038 s of eqy process time together, of which m055, m056 and m058 took
 950 s. In the run of 57bab68 all 47 rows to be killed were killed.
 Of the banks rows, m085, m086, m088, m089, m092 and m093 are killed by the
-VOQ unit's tests, m083 and m087 are equivalent by reading and have no eqy
-config yet (`eqy_m083`, `eqy_m087`), and m090 and m091 survive and are not
-analysed yet. A survivor listed as `mut_<id>` in the known issues, as these
-two are, is reported by `make mutants-ci` without failing it. The rows of
+VOQ unit's tests, m090 by `voq_power_up` and m091 by `voq_announce_once`,
+and m083 and m087 are proved equivalent with eqy. The VOQ row m050 (the
+packer's spacing flag) is equivalent by reading, but its eqy proof does not
+finish yet (`eqy_m050`). m090 was missed because
+every VOQ test started its flops at zero, so `voq_power_up` starts from
+random flop and RAM contents. A survivor listed as `mut_<id>` in the known
+issues, as m053 and m054 are, is reported by `make mutants-ci` without
+failing it. The rows of
 the dark-link rule and the quiet FAILED state (m075 to m077, m079, m080) are
 killed by `link_tb_dark`, and those of the owner-queue expiry (m081, m082) by
 `rob_owner_wrap` (`dv/mutants/run.py` with these ids and the banks rows, at
@@ -633,8 +637,8 @@ m053 lets a session step kill the ops of every other source at S2, and
 `csched_audit_step_other_source` now kills it by sweeping another source's
 deciding answer across the step. m054 clears a valid bit that `seen_q`
 never stores, and its eqy proof passes. m094 is killed by
-`voq_decision_rate` and m095 by `csched_audit_reports`. m050 is still
-listed as a `mut_` known issue.
+`voq_decision_rate` and m095 by `csched_audit_reports`. m050 is listed as equivalent
+in `dv/mutants/survivors.txt`, but its proof does not finish (`eqy_m050`).
 
 ## Reduced configuration for `make pnr`
 
@@ -802,9 +806,8 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   beyond `make formal` itself. The receiver's proof covers its verdicts, and
   the order in which its cells leave toward the merge has no proof
   (`fv_lrx_order`) and is checked only by the assertion in simulation. Two
-  mutant survivors are waived without a proof (m033, m037), m042's proof
-  does not finish, m083 and m087 have no eqy config, and m090 and m091
-  survive without analysis (see Mutants). The expiry of owner requests was
+  mutant survivors are waived without a proof (m033, m037) and the proofs
+  of m042 and m050 do not finish (see Mutants). The expiry of owner requests was
   not reviewed on paper.
 - **Detail words.** Every error class gives its detail word, but the
   credit-error, context-drop and dropped-control-cell details are checked only
