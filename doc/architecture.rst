@@ -1279,42 +1279,56 @@ reads never meet on one port. A context reports nothing after an adoption
 until its first packet of the new session is counted, so a report never pairs
 counts of two sessions.
 
-Reorder (``aln_rob_seen``) keeps two counts per context: *seen*, the bytes
-of every pool release and drop of the context (released packets, timeout
-drops and skipped tails), and *waiting*, the bytes of accepted cells less
-seen. The counts sit in three 1R1W RAMs of 512 rows, one for the accepts of
-each merge lane and one for the pool events, so each table takes exactly one
-update a cycle and a pair of cells of one context needs no adder in front. A
-row holds the count and the source generation it was written in, and a row
-of an older generation reads as zero. Each table updates with a registered
-read and a write in the next cycle, and an update of the same row in
-consecutive cycles takes the value just written instead of the RAM's old
-word. Every table has a copy with the same writes, read only for the answers,
-so a window report or a query never competes with an update. An accept
-keeps the generation of its B1 cycle and is dropped at the table if a step
-came in between, because it belongs to the old contexts. Each step of a
-source also clears a valid bit of its contexts' rows in every table, since
-the 8-bit generation alone would let a row left alone for 256 steps read as
-current again. A release of the old generation that reaches the pool after
-a step lands in the new one and takes waiting below zero. The answer reads
-that as zero, and the scheduler then releases less than the loss, never
-more.
+Reorder (``aln_rob_seen``) keeps three things per context: *seen*, the
+bytes of every job of the context that has reached the pool, *waiting*, the
+cells it accepted less the cells of those jobs, and the *settled point*. A
+job is one move of E: a packet release, or the drop after a timeout or skip.
+The release engine (``aln_rob_release``) sends one pool event per job with
+the job's context, generation, cells, bytes and the E before and after it.
+A timeout or skip that passes no waiting cell still makes a job, which goes
+down the pointer queue as an entry with no read, so it keeps its place among
+the other jobs. Jobs leave the engine one at a time in the order they moved
+E, because drop jobs are taken ahead of ready ones and a drop leaves the
+context bank two cycles before any packet that its move made ready.
 
-The answers are read a cycle late on purpose. A window report leaves the
-context bank a cycle after the move of E, and we read the copies one cycle
-after that, when the RAMs hold every update that entered before the report.
-A write in that same cycle returns the old word, which is exactly the event
-that came after. The answer then has waiting = accepted in both lanes less
-seen, and leaves two cycles after the report. The scheduler sees answers
-three cycles later than with counts in flops, which changes no decision.
+The settled point starts each session at 0. A job that starts at it moves it
+to the job's end, and the answer to that job is settled, which means seen
+holds every job before its E. A job that starts anywhere else leaves the
+point alone and its answer is not settled. We never expect that, and an
+assertion checks it, but if it happened the context would lose only its
+settled answers, never get a wrong one.
+
+The counts sit in 1R1W RAMs of 512 rows: one per merge lane for accepted
+cells, one for seen bytes, one for the cells of jobs and one for the settled
+point. Each takes exactly one update a cycle, so a pair of cells of one
+context needs no adder in front. A row holds its value and the source
+generation it was written in, and a row of an older generation reads as
+zero. Each table updates with a registered read and a write in the next
+cycle, and an update of the same row in consecutive cycles takes the value
+just written instead of the RAM's old word. Every table has a copy with the
+same writes, read only for the answers, so a query never competes with an
+update. An accept keeps the generation of its B1 cycle and a job that of its
+context word, and either is dropped at the table if its source stepped in
+between, because it belongs to the old contexts. Each step of a source also
+clears a valid bit of its contexts' rows in every table, since the 8-bit
+generation alone would let a row left alone for 256 steps read as current
+again.
+
+A job's answer is asked in the cycle after its own update is written, so
+the copies then hold the job and every accept and job before it. A query is
+asked in a cycle that no job answer takes and is settled when the settled
+point equals the query's E. Counting waiting in cells matters for one case.
+A packet's last cell read with an uncorrectable error gives the pool no
+bytes, since its header cannot be trusted, so a count of bytes would stay
+above zero for the rest of the session.
 
 The scheduler (``aln_csched_audit``) keeps a row per context in one RAM: the
 latest report, E, the bytes it has released for the context and the time the
 reported start first arrived. Reports and reorder's answers share one
 three-stage read-modify-write pipeline, with the writes of the two ops ahead
-forwarded. When E reaches the reported start s, the scheduler releases sent
-less seen less what it has released, up to W x 240 bytes at once, and leaves
-the rest to the next decision. A difference of 2^23 or more counts as
+forwarded. When a settled answer brings E to the reported start s, the
+scheduler releases sent less seen less what it has released, up to W x 240
+bytes at once, and leaves the rest to the next decision. A difference of 2^23 or more counts as
 negative and releases nothing. A report that arrives with s already equal to
 E sends a query to reorder, and the answer decides the same way.
 
@@ -1349,13 +1363,13 @@ audit. We keep the size of a release bounded by W cells because one decision
 can follow a long run of losses, and the generation, not the size, keeps out
 counts of another session.
 
-We changed the plan in three places. The plan compared at the window report
+We changed the plan in four places. The plan compared at the window report
 alone, but the release engine sends the update that moves E before the pool
 hears the packet's bytes, and under egress backpressure the gap has no
-bound. So reorder also counts waiting bytes, and the audit releases only
-when nothing accepted is still waiting. Cells at or beyond s cannot be in
-seen while E is at s, but while they wait they hold the release back too, so
-a release needs a moment in which the context is empty.
+bound. So reorder counted waiting bytes, and the audit released only when
+nothing accepted was still waiting. Cells beyond s held the release back too,
+so a context that kept receiving never released. The fourth change below
+replaces that rule at E = s.
 
 The second change covers the last cells of a context that never arrive. A
 timeout that finds no later packet leaves E on the first lost cell, so E
@@ -1375,6 +1389,14 @@ from their queue. With the filter about 0.5 reports and 0.5 deciding answers
 a cycle remain, so the pipeline is still close to full at the target load. A
 further step would write report stores straight into the start RAM and a
 RAM of sent bytes, so that only deciding answers use the pipeline.
+
+The fourth change answers jobs instead of window reports. The window report
+leaves before the pool hears the job, so its answer could never count the
+job that brought E to s. The answer to the job's own pool event can, and the
+settled point tells whether every earlier job is in as well. Cells beyond E
+no longer matter at E = s, so the waiting count is only needed for an aged
+start, where E sits below s and any waiting cell may be one of those before
+s.
 
 Reachability
 ~~~~~~~~~~~~

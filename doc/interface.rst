@@ -2523,69 +2523,102 @@ element, or a null cell after an uncorrectable ring error) was granted from
 the pool, but reorder never releases its bytes. The audit releases them from
 the context reports. For each context of S, D keeps the latest report that
 arrived (s and its bytes B) with the time s was first reported, E, and R, the
-bytes the audit has released for the context in this session. Reorder counts
-*seen*, the payload bytes of the context's cells whose pool bytes it has
-released in this session: released packets, cells dropped at a timeout and
-late cells skipped. It also counts *waiting*, the bytes of the context's
-accepted cells less seen. A report is stored only if (s - E) mod 2^14 is at
-most ``WINDOW_CELLS`` when it arrives, and is otherwise ignored. A report that
-repeats the stored s keeps the stored time. The stored report is dropped when
-E moves past s. A report with ``valid`` = 0 is ignored.
+bytes the audit has released for the context in this session. A report is
+stored only if (s - E) mod 2^14 is at most ``WINDOW_CELLS`` when it arrives,
+and is otherwise ignored. A report that repeats the stored s keeps the stored
+time. The stored report is dropped when E moves past s. A report with
+``valid`` = 0 is ignored.
 
-Reorder answers every move of E (a window report) and every query of the
-audit with the context's seen and whether waiting is zero or below. In each
-cycle it takes up to two accepted cells, one pool release or drop, and one
-window report or query, all of which may be of one context. The answer to a
-window report counts every cell the context accepted before that move of E
-and every pool release and drop that reorder made before the report. The
-answer to a query counts the same up to the cycle in which reorder takes the
-query. Reorder holds one query while window reports go first, and a query
+Reorder moves E in *jobs*: the release of a packet at E, and the drop that
+follows a timeout or a skip. Every move of E is exactly one job, and a
+timeout or skip that passes no waiting cell is an empty job. A job reaches
+the pool as one pool release or drop, or as an empty pool event that the
+pool does not see, and the jobs of a context reach the pool in the order in
+which they moved E. Per context, reorder counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Count
+     - Contents
+   * - *seen*
+     - Payload bytes of the context's jobs that have reached the pool in this
+       session (released packets, cells dropped at a timeout, skipped tails)
+   * - *waiting*
+     - Cells the context accepted in this session less the cells of its jobs
+       that have reached the pool
+   * - *settled point*
+     - The E up to which every job of the session has reached the pool, 0 at
+       the start of a session. A job that starts at the settled point moves it
+       to the job's end. A job that starts elsewhere leaves it.
+
+The last cell of a packet, or a dropped cell, that is read with an
+uncorrectable error gives the pool no bytes, because its header cannot be
+trusted. Seen then falls short of the bytes the context accepted, and the
+audit returns the difference. Waiting counts cells, so it still reaches
+zero.
+
+Reorder answers every job that reaches the pool and every query of the audit.
+The answer to a job carries the E that the job left, seen and waiting
+including the job, and *settled* when the job started at the settled point.
+The answer to a query carries the query's E and counts every job and
+accepted cell up to the cycle in which reorder takes the query. It is settled
+when the settled point equals the query's E. In each cycle reorder takes up
+to two accepted cells, one job and one query, all of which may be of one
+context. Reorder holds one query while answers to jobs go first, and a query
 that arrives while another waits is dropped, which the next report of the
-context repeats. A cell counts in the generation of the cycle in which it was
-accepted, and one accepted just before a step of S is not counted at all.
-Every step of S empties the counts of S's contexts. A pool release of S's
-old session can still reach the pool after the step and is counted in the
-new one, which takes waiting below zero. A decision then releases less than
-the loss, never more, because such a release adds to seen at least what the
-cells still waiting have not.
+context repeats.
 
 Every row and every report and answer in the audit carries the generation of
 S, which moves at each session step of S. A write or decision whose
 generation differs from S's current one is dropped, so nothing read before a
-step is written or decided after it. A query carries the generation of its
-report and its answer returns it unchanged. An answer to a window report
-takes S's generation when it arrives, and such answers of S are ignored for
-63 cycles after its session step, like window reports. Reorder makes no
-window report of S's old session later than 2 cycles after it sees the step
-and answers within 3 cycles, so the guard covers every one. Reports are taken
-only from VOQ-state cells that D applies in its current session with S
-synchronized, never from a cell that opens or synchronizes a session or is
-dropped.
+step is written or decided after it. A cell counts in the generation of the
+cycle in which it was accepted and a job in the generation of its context
+word, and either is not counted at all if S has stepped before reorder
+counts it. Every step of S empties the counts of S's contexts. A query
+carries the generation of its report and its answer returns it unchanged. An
+answer to a job takes S's generation when it arrives, and such answers of S
+are ignored for 63 cycles after its session step, like window reports.
+Reorder answers a job within 4 cycles of counting it, so the guard covers
+every one. Reports are taken only from VOQ-state cells that D applies in its
+current session with S synchronized, never from a cell that opens or
+synchronizes a session or is dropped.
 
-The audit decides when E reaches s, when a report arrives with s equal to E,
-and when a report with the stored s arrives while E is below it. It releases
+The audit decides when an answer brings E to s, when a report arrives with s
+equal to E, and when a report with the stored s arrives while E is below it.
+It releases
 
 ``D = (B - seen - R) mod 2^24``
 
 bytes from S's share, at most ``WINDOW_CELLS`` x 240 at once, and adds what
-it released to R when all of these hold:
+it released to R when one of these holds, and D is from 1 to 2^23 - 1:
 
-* E equals s, or E is below s ((s - E) mod 2^14 from 1 to ``WINDOW_CELLS``)
-  and s was first reported at least 2 x ``REORDER_TIMEOUT`` cycles before,
-* waiting is zero or below,
-* D is from 1 to 2^23 - 1. A larger D is negative and releases nothing.
+* E equals s and the answer is settled,
+* E is below s ((s - E) mod 2^14 from 1 to ``WINDOW_CELLS``), s was first
+  reported at least 2 x ``REORDER_TIMEOUT`` cycles before, and waiting is
+  zero.
 
-When the first two hold the report is used up, whether bytes are released or
-not. A D above ``WINDOW_CELLS`` x 240 leaves the rest to the next decision of
-the context. At E = s, B - seen are exactly the bytes of the cells before s
-that reorder never accepted. Such a cell is behind E, and if it still arrives
-it is dropped as a duplicate and releases nothing, so its bytes leave the
-pool once. R makes a repeated, duplicated or late report of the same loss
-release nothing more. Counts of another session are kept out by the
-generation, not by the size of D.
+A larger D is negative and releases nothing. When either case holds the
+report is used up, whether bytes are released or not. A D above
+``WINDOW_CELLS`` x 240 leaves the rest to the next decision of the context.
+At E = s with a settled answer, seen counts every job before s, so B - seen
+are exactly the bytes of the cells before s that never arrived and the bytes
+that uncorrectable errors took from cells before s. Cells at or beyond s do
+not matter, so a context that keeps receiving decides as well. A missing cell
+is behind E, and if it still arrives it is dropped as a duplicate and
+releases nothing, so its bytes leave the pool once. R makes a repeated,
+duplicated or late report of the same loss release nothing more. Counts of
+another session are kept out by the generation, not by the size of D.
+
+If the jobs of a context ever reached the pool out of order, the settled
+point would stop at the first gap and the context would decide only by the
+second case for the rest of the session. Seen can then only hold more than
+the jobs before s, so the audit would release less than the loss, never
+more.
 
 Reports wait in a queue of four in front of the audit, and answers in a
-queue of eight. Every answer to a window report records its E at once,
+queue of eight. Every answer to a job records its E at once,
 before any queue. An answer only needs the audit's table when it can decide,
 that is when it answers a query, or when the context holds a report and the
 answer's E is at or past s. Answers that can decide go first, and a waiting
@@ -2642,19 +2675,19 @@ defaults. A lost cell that a timeout passes needs ``REORDER_TIMEOUT`` + 1,024
 + 2P of that. A lost last cell needs the most, because its start must first
 be reported (P), then age by 2 x ``REORDER_TIMEOUT`` (up to 768 cycles more,
 since the age is kept in steps of 256 cycles), and then be reported again
-(P). While a context keeps receiving, a release waits for a report whose
-start E reaches at a moment when the context holds no cell. A context that
-never empties keeps the bytes until it does. A cell with an uncorrectable ECC
-error in the reorder buffer can release fewer pool bytes than it carried, so
-its context never counts as empty again, and the audit releases nothing for
-it until its next session.
+(P). A context that keeps receiving is bound the same way. A source never
+has more than ``WINDOW_CELLS`` cells beyond E, so while a lost cell holds E
+the context's reports are stored, and once the timeout passes the cell, E
+steps through every packet start up to the stored s. The answer of the job
+that brings E to s is settled and decides.
 
 The bound assumes an egress that accepts packets freely and a report path
-without errors. Every report lost on the way or dropped in the audit's queue
-adds up to P, a report replayed after a Nak or queued behind other sources'
-VOQ-state cells can take longer than F + 100 cycles, and a context kept from
-emptying by egress backpressure releases nothing until it empties. A timeout
-abandoned while four drops are under way comes one sweep (512 cycles) later.
+without errors. E does not move while the egress holds a context's packets,
+so a release waits as long as the egress does, and the block sets no limit
+on that. Every report lost on the way or dropped in the audit's queue adds up
+to P, and a report replayed after a Nak or queued behind other sources'
+VOQ-state cells can take longer than F + 100 cycles. A timeout abandoned
+while four drops are under way comes one sweep (512 cycles) later.
 
 Credit invariant
 ~~~~~~~~~~~~~~~~
