@@ -31,7 +31,7 @@ $(addprefix test-,$(CSCHED_TESTS)): test-%: $(BUILD)/csched_tb/Vtb_aln_csched
 	$(BUILD)/csched_tb/Vtb_aln_csched +test=$*
 
 # The seen counts of the reorder unit's part of the pool audit
-SEEN_TESTS := csched_seen_counts csched_seen_generation csched_seen_alias
+SEEN_TESTS := csched_seen_counts csched_seen_generation csched_seen_alias csched_seen_short
 TESTS += $(SEEN_TESTS)
 
 SEEN_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_rob_pkg.sv rtl/egress/aln_rob_seen.sv

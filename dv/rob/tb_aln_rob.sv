@@ -1233,12 +1233,10 @@ module tb_aln_rob;
   real phase_start_time = 0;
   int unsigned phase_start_cycle = 0;
 
-  // Once every packet has left, each context must have released to the
-  // pool exactly the bytes it accepted, so every answer of the seen counts
-  // reads quiet. A context whose source opened a session may read below
-  // zero, which is quiet too. A cell with a two-bit error can release fewer
-  // bytes than it carried, so its context may stay busy (review finding
-  // PA-7); those are counted apart.
+  // Once every packet has left, each context must have released every cell
+  // it accepted, so every answer of the seen counts reads quiet. That holds
+  // for a context that met a two-bit error too, whose released bytes fall
+  // short of what its cells carried (review finding PA-7).
   task automatic check_seen_drained();
     int unsigned busy = 0;
     int unsigned damaged = 0;
@@ -1261,14 +1259,13 @@ module tb_aln_rob;
         fail($sformatf("seen answer of context %0d tag %0d for a query of context %0d",
                        ctx_index(seen_answer.ctx), seen_answer.tag, ctx));
       end
-      if (!seen_answer.quiet) begin
-        if (ecc_damaged_ctx[ctx]) damaged++;
-        else busy++;
-      end
+      if (ecc_damaged_ctx[ctx]) damaged++;
+      if (!seen_answer.quiet) busy++;
     end
-    if (busy != 0) fail($sformatf("%0d contexts hold accepted bytes after the drain", busy));
-    $display("rob_reorder: seen counts of all %0d contexts drained, %0d busy after a two-bit error",
-             NumContexts, damaged);
+    if (busy != 0) fail($sformatf("%0d contexts hold accepted cells after the drain", busy));
+    $display(
+        "rob_reorder: seen counts of all %0d contexts drained, %0d of them after a two-bit error",
+        NumContexts, damaged);
   endtask
 
   task automatic check_counts(string phase);

@@ -290,41 +290,45 @@ module aln_rob
   logic [1:0] ecc_corrected;
   logic [1:0] ecc_uncorrectable;
   aln_ctx_index_t released_ctx;
+  rob_span_t released_cells;
+  rob_generation_t released_generation;
 
   aln_rob_release u_release (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .generation_i        (generation),
-      .ready_valid_i       (ready_valid),
-      .ready_i             (ready),
-      .ready_pop_o         (ready_pop),
-      .drop_valid_i        (drop_job_valid),
-      .drop_i              (drop_job),
-      .drop_pop_o          (drop_job_pop),
-      .drop_done_o         (drop_done),
-      .pointer_read_o      (pointer_read),
-      .pointer_address_o   (pointer_address),
-      .pointer_data_i      (pointer_data),
-      .claim_o             (buffer_claim),
-      .claim_pointer_o     (buffer_claim_pointer),
-      .read_hold_o         (buffer_hold),
-      .read_o              (buffer_read),
-      .read_pointer_o      (buffer_read_pointer),
-      .read_data_i         (buffer_read_data),
-      .read_corrected_i    (buffer_corrected),
-      .read_uncorrectable_i(buffer_uncorrectable),
-      .free_o              (buffer_free),
-      .free_pointer_o      (buffer_free_pointer),
-      .update_valid_o      (update_valid),
-      .update_ready_i      (update_ready),
-      .update_o            (update),
-      .release_o           (release_o),
-      .release_ready_i     (release_ready_i),
-      .pool_release_o      (pool_release_o),
-      .pool_drop_o         (pool_drop_o),
-      .released_ctx_o      (released_ctx),
-      .ecc_corrected_o     (ecc_corrected),
-      .ecc_uncorrectable_o (ecc_uncorrectable)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .generation_i         (generation),
+      .ready_valid_i        (ready_valid),
+      .ready_i              (ready),
+      .ready_pop_o          (ready_pop),
+      .drop_valid_i         (drop_job_valid),
+      .drop_i               (drop_job),
+      .drop_pop_o           (drop_job_pop),
+      .drop_done_o          (drop_done),
+      .pointer_read_o       (pointer_read),
+      .pointer_address_o    (pointer_address),
+      .pointer_data_i       (pointer_data),
+      .claim_o              (buffer_claim),
+      .claim_pointer_o      (buffer_claim_pointer),
+      .read_hold_o          (buffer_hold),
+      .read_o               (buffer_read),
+      .read_pointer_o       (buffer_read_pointer),
+      .read_data_i          (buffer_read_data),
+      .read_corrected_i     (buffer_corrected),
+      .read_uncorrectable_i (buffer_uncorrectable),
+      .free_o               (buffer_free),
+      .free_pointer_o       (buffer_free_pointer),
+      .update_valid_o       (update_valid),
+      .update_ready_i       (update_ready),
+      .update_o             (update),
+      .release_o            (release_o),
+      .release_ready_i      (release_ready_i),
+      .pool_release_o       (pool_release_o),
+      .pool_drop_o          (pool_drop_o),
+      .released_ctx_o       (released_ctx),
+      .released_cells_o     (released_cells),
+      .released_generation_o(released_generation),
+      .ecc_corrected_o      (ecc_corrected),
+      .ecc_uncorrectable_o  (ecc_uncorrectable)
   );
 
   // Dispatch and sessions
@@ -408,32 +412,20 @@ module aln_rob
   end
 
   // Seen bytes for the pool audit
-  logic [1:0][7:0] lane_bytes;
-
-  always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      // Only the payload count is read here
-      /* verilator lint_off UNUSEDSIGNAL */
-      aln_cell_hdr_t header;
-      /* verilator lint_on UNUSEDSIGNAL */
-      header = aln_cell_hdr_t'(lanes[lane].data[0][HeaderBits-1:0]);
-      lane_bytes[lane] = header.payload_bytes;
-    end
-  end
-
   aln_rob_seen u_seen (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .generation_i  (generation),
-      .insert_ctx_i  (lane_ctx),
-      .insert_bytes_i(lane_bytes),
-      .accept_i      (lane_accept),
-      .pool_release_i(pool_release_o),
-      .pool_drop_i   (pool_drop_o),
-      .pool_ctx_i    (released_ctx),
-      .window_i      (window_o),
-      .query_i       (seen_query_i),
-      .seen_o        (seen_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .generation_i     (generation),
+      .insert_ctx_i     (lane_ctx),
+      .accept_i         (lane_accept),
+      .pool_release_i   (pool_release_o),
+      .pool_drop_i      (pool_drop_o),
+      .pool_ctx_i       (released_ctx),
+      .pool_cells_i     (released_cells),
+      .pool_generation_i(released_generation),
+      .window_i         (window_o),
+      .query_i          (seen_query_i),
+      .seen_o           (seen_o)
   );
 
   // Events and their detail words

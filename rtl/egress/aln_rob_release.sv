@@ -49,6 +49,8 @@ module aln_rob_release
     output aln_pool_release_t pool_release_o,
     output aln_pool_release_t pool_drop_o,
     output aln_ctx_index_t released_ctx_o,
+    output rob_span_t released_cells_o,
+    output rob_generation_t released_generation_o,
     output logic [1:0] ecc_corrected_o,
     output logic [1:0] ecc_uncorrectable_o
 );
@@ -59,12 +61,13 @@ module aln_rob_release
   localparam logic [7:0] FullPayload = 8'(MaxPayloadBytes);
 
   typedef struct packed {
-    logic           drop;
-    logic           cut;
-    logic           first;
-    logic           last;
-    aln_ctx_index_t ctx;
-    rob_pointer_t   pointer;
+    logic            drop;
+    logic            cut;
+    logic            first;
+    logic            last;
+    aln_ctx_index_t  ctx;
+    rob_generation_t generation;
+    rob_pointer_t    pointer;
   } pending_t;
 
   logic stall;
@@ -240,6 +243,7 @@ module aln_rob_release
           first: !job_drop_q && job_done_q == '0,
           last: cut || (finishing && !want_b),
           ctx: job_ctx,
+          generation: job_generation_q,
           pointer: '0
       };
       arriving_info_q[1] <= '{
@@ -248,6 +252,7 @@ module aln_rob_release
           first: 1'b0,
           last: finishing,
           ctx: job_ctx,
+          generation: job_generation_q,
           pointer: '0
       };
     end
@@ -376,6 +381,8 @@ module aln_rob_release
 
   logic [ByteCountBits-1:0] bytes_q;
   logic [ByteCountBits-1:0] bytes_sum;
+  rob_span_t cells_q;
+  rob_span_t cells_sum;
   logic [1:0] lane_last;
   logic last_cut;
 
@@ -383,14 +390,18 @@ module aln_rob_release
   assign last_cut = (lane_last[0] && decoding_q[0].cut) || (lane_last[1] && decoding_q[1].cut);
   assign bytes_sum = bytes_q + ByteCountBits'(decoding_valid_q[0] ? out_bytes[0] : '0) +
       ByteCountBits'(decoding_valid_q[1] ? out_bytes[1] : '0);
+  assign cells_sum = cells_q + rob_span_t'(decoding_valid_q[0]) + rob_span_t'(decoding_valid_q[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_o <= '0;
       bytes_q <= '0;
+      cells_q <= '0;
       pool_release_o <= '0;
       pool_drop_o <= '0;
       released_ctx_o <= '0;
+      released_cells_o <= '0;
+      released_generation_o <= '0;
       ecc_corrected_o <= '0;
       ecc_uncorrectable_o <= '0;
     end else begin
@@ -411,9 +422,12 @@ module aln_rob_release
             ~{decoding_q[1].cut, decoding_q[0].cut};
         if (decoding_valid_q != '0) begin
           bytes_q <= (lane_last != '0) ? '0 : bytes_sum;
+          cells_q <= (lane_last != '0) ? '0 : cells_sum;
         end
         if (lane_last != '0 && !last_cut) begin
           released_ctx_o <= decoding_q[0].ctx;
+          released_cells_o <= cells_sum;
+          released_generation_o <= decoding_q[0].generation;
           if (!decoding_q[0].drop) begin
             pool_release_o <= '{
                 valid: 1'b1,

@@ -1,11 +1,11 @@
 // Seen bytes per reorder context, for the credit scheduler's pool audit.
-// Every context counts the payload bytes of its cells that reorder has
+// Every context counts the payload bytes and the cells that reorder has
 // released to the pool (released packets, timeout drops and skipped tails)
-// and the bytes of cells it accepted on each merge lane. Each count sits in
-// a RAM of its own with a copy for the answers, and a row written in an
-// older generation of its source reads as zero. Each window report and each
-// query of the scheduler is answered with the context's seen bytes and
-// whether nothing accepted is still waiting for its release.
+// and the cells it accepted on each merge lane. Each count sits in a RAM of
+// its own with a copy for the answers, and a row written in an older
+// generation of its source reads as zero. Each window report and each query
+// of the scheduler is answered with the context's seen bytes and whether
+// every accepted cell has been released.
 module aln_rob_seen
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -16,13 +16,14 @@ module aln_rob_seen
 
     // Inserts at B0, accepts at B1
     input aln_ctx_index_t [1:0] insert_ctx_i,
-    input logic [1:0][7:0] insert_bytes_i,
     input logic [1:0] accept_i,
 
-    // Pool releases and drops, with the context of either
+    // Pool releases and drops, with the context, cells and job generation
     input aln_pool_release_t pool_release_i,
     input aln_pool_release_t pool_drop_i,
     input aln_ctx_index_t pool_ctx_i,
+    input rob_span_t pool_cells_i,
+    input rob_generation_t pool_generation_i,
 
     input  aln_rob_window_t window_i,
     input  aln_seen_query_t query_i,
@@ -30,11 +31,12 @@ module aln_rob_seen
 );
 
   localparam int unsigned CountBits = ByteCountBits;
-  localparam logic [7:0] FullPayload = 8'(MaxPayloadBytes);
 
-  // Tables 0 and 1 count the accepts of each lane, table 2 the pool events
-  localparam int unsigned Tables = 3;
+  // Tables 0 and 1 count the cells accepted on each lane, table 2 the pool
+  // bytes and table 3 the pool cells
+  localparam int unsigned Tables = 4;
   localparam int unsigned PoolTable = 2;
+  localparam int unsigned PoolCellTable = 3;
 
   typedef logic [CountBits-1:0] count_t;
 
@@ -56,61 +58,58 @@ module aln_rob_seen
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Accepted cells
-  // The pool hears at most a full payload per cell, so a larger count in a
-  // header is clipped here the same way.
   aln_ctx_index_t [1:0] b1_ctx_q;
-  logic [1:0][7:0] b1_bytes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b1_ctx_q   <= '0;
-      b1_bytes_q <= '0;
+      b1_ctx_q <= '0;
     end else begin
       b1_ctx_q <= insert_ctx_i;
-      for (int lane = 0; lane < 2; lane++) begin
-        b1_bytes_q[lane] <= (insert_bytes_i[lane] > FullPayload) ? FullPayload :
-            insert_bytes_i[lane];
-      end
     end
   end
 
   // Events of the cycle, one per table
-  // An accept keeps the generation of its B1 cycle. One judged just before
-  // a session step is dropped here, since it belongs to the old contexts
-  // and would otherwise hold the new count above zero for good.
+  // Every event keeps a generation from before it reaches the tables. An
+  // accept takes that of its B1 cycle and a pool event that of its release
+  // job. One whose generation has ended by now is dropped, because it
+  // belongs to the old contexts and would throw off the new counts.
   event_t [Tables-1:0] event_q;
   rob_generation_t [Tables-1:0] event_generation;
-  rob_generation_t [1:0] accept_generation_q;
+  rob_generation_t [Tables-1:0] origin_generation_q;
   logic [Tables-1:0] event_keep;
+  logic pool_valid;
+
+  assign pool_valid = pool_release_i.valid || pool_drop_i.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_q <= '0;
-      accept_generation_q <= '0;
+      origin_generation_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        event_q[lane] <= '{
-            valid: accept_i[lane],
-            ctx: b1_ctx_q[lane],
-            bytes: count_t'(b1_bytes_q[lane])
-        };
-        accept_generation_q[lane] <= generation_i[source_of(b1_ctx_q[lane])];
+        event_q[lane] <= '{valid: accept_i[lane], ctx: b1_ctx_q[lane], bytes: count_t'(1)};
+        origin_generation_q[lane] <= generation_i[source_of(b1_ctx_q[lane])];
       end
       event_q[PoolTable] <= '{
-          valid: pool_release_i.valid || pool_drop_i.valid,
+          valid: pool_valid,
           ctx: pool_ctx_i,
           bytes: pool_release_i.valid ? pool_release_i.bytes : pool_drop_i.bytes
       };
+      event_q[PoolCellTable] <= '{
+          valid: pool_valid,
+          ctx: pool_ctx_i,
+          bytes: count_t'(pool_cells_i)
+      };
+      origin_generation_q[PoolTable] <= pool_generation_i;
+      origin_generation_q[PoolCellTable] <= pool_generation_i;
     end
   end
 
   always_comb begin
     for (int table_index = 0; table_index < Tables; table_index++) begin
       event_generation[table_index] = generation_i[source_of(event_q[table_index].ctx)];
-      event_keep[table_index] = event_q[table_index].valid;
-    end
-    for (int lane = 0; lane < 2; lane++) begin
-      event_keep[lane] = event_q[lane].valid && accept_generation_q[lane] == event_generation[lane];
+      event_keep[table_index] = event_q[table_index].valid &&
+          origin_generation_q[table_index] == event_generation[table_index];
     end
   end
 
@@ -273,10 +272,8 @@ module aln_rob_seen
   end
 
   // Answers
-  // Pending is the accepted bytes less the released bytes, modulo 2^24. A
-  // release of an ended generation that reaches the pool after the change
-  // lands in the new one and takes pending below zero, which only makes
-  // the scheduler release less.
+  // Pending counts cells rather than bytes, because a cell read with an
+  // uncorrectable error gives the pool fewer bytes than it carried.
   count_t [Tables-1:0] answer_count;
   count_t answer_pending;
 
@@ -286,7 +283,7 @@ module aln_rob_seen
           answer_row[table_index].generation == read_q.generation) ?
           answer_row[table_index].count : '0;
     end
-    answer_pending = answer_count[0] + answer_count[1] - answer_count[PoolTable];
+    answer_pending = answer_count[0] + answer_count[1] - answer_count[PoolCellTable];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,7 +296,7 @@ module aln_rob_seen
           ctx: read_q.ctx,
           receive_point: read_q.receive_point,
           tag: read_q.tag,
-          quiet: answer_pending == '0 || answer_pending[CountBits-1],
+          quiet: answer_pending == '0,
           seen_bytes: answer_count[PoolTable]
       };
     end
@@ -312,6 +309,12 @@ module aln_rob_seen
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(pool_release_i.valid && pool_drop_i.valid))
   else $error("aln_rob_seen: a release and a drop in one cycle");
+
+  // Every release follows the accepts of its cells
+  pending_not_negative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q.valid |-> !answer_pending[CountBits-1])
+  else
+    $error("aln_rob_seen: context %0d released more cells than it accepted", ctx_index(read_q.ctx));
 
   pool_matches_context :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
