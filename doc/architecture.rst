@@ -1293,10 +1293,13 @@ context bank two cycles before any packet that its move made ready.
 
 The settled point starts each session at 0. A job that starts at it moves it
 to the job's end, and the answer to that job is settled, which means seen
-holds every job before its E. A job that starts anywhere else leaves the
-point alone and its answer is not settled. We never expect that, and an
-assertion checks it, but if it happened the context would lose only its
-settled answers, never get a wrong one.
+holds every job before its E. A job that starts anywhere else sets a gap
+mark beside the point, and from then on every answer of the context in the
+session is unsettled. Without the mark an earlier job that came late would
+start at the point and read as settled while seen already held a later job.
+We never expect a gap, and an assertion checks for it, but if it happened
+the context would only lose its settled answers, and the audit would
+release less than the loss, never more.
 
 The counts sit in 1R1W RAMs of 512 rows: one per merge lane for accepted
 cells, one for seen bytes, one for the cells of jobs and one for the settled
@@ -1317,7 +1320,14 @@ again.
 A job's answer is asked in the cycle after its own update is written, so
 the copies then hold the job and every accept and job before it. A query is
 asked in a cycle that no job answer takes and is settled when the settled
-point equals the query's E. Counting waiting in cells matters for one case.
+point equals the query's E with no gap mark.
+
+A job answer of a source's ended generation must not return its bytes to
+the pool either. The session step released the source's whole share, and
+after a long egress stall the new session can already hold grants, so the
+release would come out of them. Reorder therefore drops the pool release or
+drop of such a job at its output, while the packet itself still goes to
+reassembly. Counting waiting in cells matters for one case.
 A packet's last cell read with an uncorrectable error gives the pool no
 bytes, since its header cannot be trusted, so a count of bytes would stay
 above zero for the rest of the session.
@@ -1330,7 +1340,8 @@ forwarded. When a settled answer brings E to the reported start s, the
 scheduler releases sent less seen less what it has released, up to W x 240
 bytes at once, and leaves the rest to the next decision. A difference of 2^23 or more counts as
 negative and releases nothing. A report that arrives with s already equal to
-E sends a query to reorder, and the answer decides the same way.
+a settled E decides from the seen bytes kept with E, and one that finds E
+unsettled sends a query to reorder, whose answer decides the same way.
 
 Most answers only move E, so they must not crowd out the reports. E
 therefore also sits in a RAM of its own, written by every answer on arrival
@@ -1396,7 +1407,14 @@ job that brought E to s. The answer to the job's own pool event can, and the
 settled point tells whether every earlier job is in as well. Cells beyond E
 no longer matter at E = s, so the waiting count is only needed for an aged
 start, where E sits below s and any waiting cell may be one of those before
-s.
+s. The E RAM keeps the seen bytes and settled flag of the answer that moved
+E. Most reports arrive when E already sits at their start, and such a
+report decides from that row in its own table operation. A query would
+otherwise be needed for nearly every report, and at small packets the job
+answers leave reorder's copies only about one read in twenty for them.
+Queries remain for an unsettled E and for aged starts. An answer decides
+only at its own E, so an answer to a query that waited while E moved on
+decides nothing.
 
 Reachability
 ~~~~~~~~~~~~
@@ -1513,12 +1531,13 @@ is registered before it is used.
      - One row read a cycle across all 64, two tag updates a cycle on
        different sources
    * - Seen counts
-     - Three tables of 512 x 32 bits (two accept lanes, pool events), each
-       with a copy
+     - Five tables of 512 x 32 bits (two accept lanes, seen bytes, job cells,
+       settled point with its gap mark), each with a copy
      - Read-modify-write per table with one write forwarded, copies read by
-       the answers
+       the answers, a read that meets a write of its row returns the old word
    * - Audit rows
-     - 512 x 81 bits, with 512 x 14 bits of E and 512 x 14 bits of starts
+     - 512 x 81 bits, with 512 x 39 bits of E (with its seen bytes and
+       settled flag) and 512 x 14 bits of starts
      - Read-modify-write with two writes forwarded, E written by every
        answer, starts read by the answers
    * - Context sequences

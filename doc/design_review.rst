@@ -1719,10 +1719,16 @@ review of their own (next section).
        E = s always finds a cell waiting. A busy context's lost bytes stay
        held while it runs.
      - Medium, pool bytes held
-     - None yet. The proposed fix counts seen and E from one ordered stream
-       of reorder's pool messages, which removes the pending count.
-     - Open. The specification states that a context which never empties
-       keeps its bytes.
+     - Reorder answers each job (a move of E) when it reaches the pool,
+       with a settled point per context that says every earlier job is in
+       seen. A settled answer at E = s decides whatever waits beyond E, and
+       the waiting count is kept only for aged starts. Reviewed on paper
+       (next section but one).
+     - Fixed in ``aln_rob_release``, ``aln_rob_seen`` and
+       ``aln_csched_audit``. ``csched_audit_busy`` keeps cells beyond E
+       throughout and sees both losses released (it fails on a copy that
+       decides only when quiet). ``csched_seen_counts`` checks the settled
+       flag of every job and query answer against the testbench's model.
    * - PA-4
      - At 241-byte packets and 95% load, reorder's answers take about 0.93 of
        the audit pipeline's cycles, so about six reports in seven are
@@ -1743,9 +1749,10 @@ review of their own (next section).
        which adds hundreds of cycles or more.
      - Medium, stated bound wrong
      - The bound is kept for an error-free fabric and a free-running egress,
-       and the specification now says what it does not cover.
-     - Open. Stated in the specification (Audit). No test measures the
-       bound.
+       and the specification says what it does not cover: egress holds delay
+       a release as long as they last, and each report lost adds up to P.
+     - Stated in the specification (Audit), and measured by the loss runs
+       over four seeds each (see the README).
    * - PA-6
      - With W = 64, 70 full cells lost between two decisions give D =
        16,800 bytes, beyond the limit of 15,360, so nothing is released and
@@ -1764,17 +1771,24 @@ review of their own (next section).
        zero for good, so the context never gets another release in its
        session.
      - Medium, pool bytes held
-     - None yet. The proposed fix counts pending in cells.
-     - Open. Stated in the specification (Audit). ``rob_reorder`` finds 2
-       of 512 contexts still waiting after its drain, both with a two-bit
-       error injected, and none without.
+     - Waiting is counted in cells. The shortfall in seen bytes is then
+       returned by the audit like a lost cell.
+     - Fixed in ``aln_rob_seen`` and ``aln_rob_release``.
+       ``csched_seen_short`` gives some jobs fewer bytes than their cells
+       carried and requires every context quiet after the drain (it fails on
+       the old RTL). ``rob_reorder`` now requires all 512 contexts quiet
+       after its drain, including those with a two-bit error.
    * - PA-8
      - A release of an ended generation counted in the new seen holds back
        up to that many lost bytes for the whole new session.
      - Medium, pool bytes held
-     - None yet. The proposed fix tags ``aln_rob_seen``'s updates with the
-       generation of the release job.
-     - Open. Never an over-grant.
+     - Every job carries the generation of its context word to the seen
+       tables, which drop it when that generation has ended.
+     - Fixed in ``aln_rob_release`` and ``aln_rob_seen``.
+       ``csched_seen_generation`` now drains every context after its
+       generation steps and requires exact seen bytes, with about 1,250
+       stray jobs dropped (it fails on the old RTL and on a copy without
+       the check).
    * - PA-9
      - An invalid report (``valid`` = 0, every field zero) reads as a class 0
        report at s = 0, which after a wrap of E can release an arbitrary
@@ -1843,7 +1857,7 @@ the requirements and the changed plan only, before the RTL was finished.
        and is dropped if a step came in between.
      - Fixed in ``aln_rob_seen``. ``csched_seen_generation`` drops 24
        accepts across steps against the testbench's model. Tagging pool
-       events with their job's generation is PA-8 and open.
+       events with their job's generation is PA-8, fixed since.
    * - PB-3
      - A seen row left alone for 256 steps of its source reads as current
        again, and a stale count can release up to W x 240 bytes that were
@@ -1864,18 +1878,25 @@ the requirements and the changed plan only, before the RTL was finished.
        records E before any queue, so the next report decides, and reorder
        holds one query and drops a second. Taking report stores out of the
        pipeline is not built.
-     - Open. ``csched_audit_answer_load`` covers a stream of answers that
-       cannot decide, not the load at 241-byte packets, which was not
-       measured.
+     - Open. A report that finds s = E settled now decides in its own
+       operation (PC-2), so fewer reports are stored and fewer answers need
+       the table, but the load at 241-byte packets was not measured.
+       ``csched_audit_answer_load`` covers a stream of answers that cannot
+       decide.
    * - PB-5
      - The 243 cycles of the Timers rule are one head's bound. A rescued
        cell behind a full receive FIFO waits for up to 51 cells, about 650
        cycles at 1.87 merged cells a cycle, which at F = 150 exceeds the
        default timeout.
      - Medium, stated rule incomplete
-     - Stated in the rule as not covered. The audit's two timeouts still
-       cover it, so no bytes are released twice.
-     - Open. No test.
+     - Stated in the rule as not covered. The audit's aged release waits
+       2 x ``REORDER_TIMEOUT`` (16,384 cycles at the defaults), against
+       15,019 cycles for two lives of a cell with the head bound plus about
+       460 for the FIFO at the merge's burst rate, so no byte is released
+       twice at F = 100.
+     - Open for reorder's own timeout, which can still drop such a cell as
+       late and count its packet lost. A per-cell bound of the merge is
+       needed for that (known issue ``recovery_budget_kill``). No test.
    * - PB-6
      - A report in the pipeline while the answer that moves E to its start
        passes the filter (which finds no stored report yet) would decide
@@ -1889,3 +1910,84 @@ the requirements and the changed plan only, before the RTL was finished.
        the row forwarding and missed 425 MHz by 193 ps (``aln_csched_audit``
        alone at db9ca40), so it was moved. No test places the answer at the
        exact cycle.
+
+Review of the settled answers
+-----------------------------
+
+The fix of PA-3 (answers that follow reorder's jobs to the pool, with a
+settled point per context) and of PA-7 and PA-8 was reviewed on paper
+against the requirements and the changed plan only, before the RTL was
+changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - PC-1
+     - A packet read before its source's session step waits behind an
+       egress stall of over 2F + 150 cycles. Its pool release then comes out
+       of the new session's share, which already holds grants, and the pool
+       grants bytes that no buffer space covers.
+     - High, over-grant
+     - Reorder drops the pool release or drop of a job whose generation has
+       ended. The packet is still delivered.
+     - Fixed in ``aln_rob``. Stated in the specification (Reservation
+       pool). No test stalls the egress across a step.
+   * - PC-2
+     - Job answers take about 0.93 of reorder's answer reads at the target
+       load, and nearly every report arrives with s = E and sends a query.
+       Most queries are dropped, so the reported-again term of the bound does
+       not hold.
+     - Medium, stated bound wrong
+     - E is kept with the seen bytes and settled flag of the answer that
+       moved it, and a report that finds s = E settled decides in its own
+       operation. Queries remain for an unsettled E and aged starts, and the
+       specification states how long a query can wait.
+     - Fixed in ``aln_csched_audit``. ``csched_audit_single`` and
+       ``csched_audit_busy`` decide at s = E with no query.
+   * - PC-3
+     - The audit row's 2-bit generation wraps after four steps and brings
+       back R of an old session, which keeps later losses.
+     - Medium, pool bytes held
+     - A valid flag per row, cleared at each step. The RTL had it already,
+       the plan did not say so.
+     - Stated in the specification (Audit). The flag is the row valid bit
+       of ``aln_csched_audit``. No test wraps the generation.
+   * - PC-4
+     - A context that gets a cell less than ``REORDER_TIMEOUT`` apart never
+       times out its hole until the source stops at E + W, so the bound from
+       the last accepted cell says little.
+     - Medium, stated bound wrong
+     - The bound is stated from the loss, (W - 1) cell intervals +
+       ``REORDER_TIMEOUT`` + 1,024 + 2P. The reorder timer is unchanged.
+     - Stated in the specification (Audit). No test.
+   * - PC-5
+     - Jobs that reach the pool out of order (J2 then J1) leave J1 settled
+       while seen already holds J2, so the plan's claim of no wrong settled
+       answer was false, and the point stays behind for the session.
+     - Low, under-release
+     - A gap mark per context, set by a job that starts off the settled
+       point, makes every later answer unsettled. An assertion checks that
+       jobs arrive in order.
+     - Fixed in ``aln_rob_seen`` (``jobs_in_order``). No run has fired
+       the assertion.
+   * - PC-6
+     - A query answer that waited while E moved on could decide against the
+       new E with its old seen and release bytes twice.
+     - Low, over-grant
+     - An answer decides only at its own E, and an aged decision uses the
+       stored report at decision time.
+     - Fixed in ``aln_csched_audit`` and stated. No test places the
+       answers at the exact cycles.
+   * - PC-7
+     - The RAM table, the read-old rule of the seen copies, the E of a job
+       answer and the wording of the worked example were stale or unclear.
+     - Low, specification error
+     - Corrected.
+     - Fixed in the specification and the architecture document.
+

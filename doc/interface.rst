@@ -2369,10 +2369,13 @@ released:
 So every byte granted leaves the pool once. ``POOL_HELD`` shows the total
 held, at most eight cycles after the grants and releases it reflects, and it
 reads 0 once every grant has been released. Neither the total nor a share
-goes below zero. A release of a source that arrives after its session step
-finds the share cleared and takes nothing, because the total is the sum of
-the shares and a new session holds no grant until its source is
-synchronized.
+goes below zero. Reorder reports no release or drop of a job whose
+generation has ended (see `Audit`_), even though such a packet is still
+delivered, because the session step has already released the whole share
+and the new session may hold grants by then. A release that reorder sends
+in the few cycles between the scheduler's session step and its own finds
+the share cleared and takes nothing, because a new session holds no grant
+until its source is synchronized.
 
 ``POOL_BYTES`` may be written at any time. The room is the new size less the
 bytes held, and is used by decisions from the fourth cycle after the write.
@@ -2560,23 +2563,32 @@ audit returns the difference. Waiting counts cells, so it still reaches
 zero.
 
 Reorder answers every job that reaches the pool and every query of the audit.
-The answer to a job carries the E that the job left, seen and waiting
-including the job, and *settled* when the job started at the settled point.
-The answer to a query carries the query's E and counts every job and
-accepted cell up to the cycle in which reorder takes the query. It is settled
-when the settled point equals the query's E. In each cycle reorder takes up
-to two accepted cells, one job and one query, all of which may be of one
-context. Reorder holds one query while answers to jobs go first, and a query
-that arrives while another waits is dropped, which the next report of the
-context repeats.
+A job that starts anywhere other than the settled point leaves a gap mark
+on the context, and every later answer of the context in the session is
+unsettled. The answer to a job carries the E after the job, seen and
+waiting including the job, and *settled* when the job started at the
+settled point with no gap mark. The answer to a query carries the query's E
+and counts every job and accepted cell up to the cycle in which reorder
+takes the query. It is settled when the settled point equals the query's E
+with no gap mark. In each cycle reorder takes up to two accepted cells, one
+job and one query, all of which may be of one context. Two jobs of one
+context in consecutive cycles are counted one after the other, so the
+second answer holds both. Reorder holds one query while answers to jobs go
+first, and a query that arrives while another waits is dropped, which the
+next report of the context repeats. Job answers take about 0.93 of the
+cycles at 241-byte packets and 95% load, so a query mostly waits a few
+cycles, but during a backlog of small packets it waits until the backlog
+drains.
 
 Every row and every report and answer in the audit carries the generation of
 S, which moves at each session step of S. A write or decision whose
 generation differs from S's current one is dropped, so nothing read before a
-step is written or decided after it. A cell counts in the generation of the
-cycle in which it was accepted and a job in the generation of its context
-word, and either is not counted at all if S has stepped before reorder
-counts it. Every step of S empties the counts of S's contexts. A query
+step is written or decided after it. The 2-bit generation wraps after four
+steps, so every row of the audit also has a valid flag that each step of S
+clears, and a row without it reads as empty. A cell counts in the
+generation of the cycle in which it was accepted and a job in the
+generation of its context word, and either is not counted at all if S has
+stepped before reorder counts it. Every step of S empties the counts of S's contexts. A query
 carries the generation of its report and its answer returns it unchanged. An
 answer to a job takes S's generation when it arrives, and such answers of S
 are ignored for 63 cycles after its session step, like window reports.
@@ -2585,19 +2597,22 @@ every one. Reports are taken only from VOQ-state cells that D applies in its
 current session with S synchronized, never from a cell that opens or
 synchronizes a session or is dropped.
 
-The audit decides when an answer brings E to s, when a report arrives with s
-equal to E, and when a report with the stored s arrives while E is below it.
-It releases
+The audit keeps with E the seen bytes and settled flag of the answer that
+moved it there. It decides when an answer's own E equals the stored s, when
+a report arrives with s equal to E, and when a report with the stored s
+arrives while E is below it. A report that finds s = E with a settled E
+decides from the seen bytes kept with E. Otherwise it sends a query, and so
+does a report of the third case. It releases
 
 ``D = (B - seen - R) mod 2^24``
 
 bytes from S's share, at most ``WINDOW_CELLS`` x 240 at once, and adds what
 it released to R when one of these holds, and D is from 1 to 2^23 - 1:
 
-* E equals s and the answer is settled,
+* E equals s and seen is settled there,
 * E is below s ((s - E) mod 2^14 from 1 to ``WINDOW_CELLS``), s was first
-  reported at least 2 x ``REORDER_TIMEOUT`` cycles before, and waiting is
-  zero.
+  reported at least 2 x ``REORDER_TIMEOUT`` cycles before, waiting is zero,
+  and E has not moved since the query was sent.
 
 A larger D is negative and releases nothing. When either case holds the
 report is used up, whether bytes are released or not. A D above
@@ -2611,11 +2626,11 @@ releases nothing, so its bytes leave the pool once. R makes a repeated,
 duplicated or late report of the same loss release nothing more. Counts of
 another session are kept out by the generation, not by the size of D.
 
-If the jobs of a context ever reached the pool out of order, the settled
-point would stop at the first gap and the context would decide only by the
-second case for the rest of the session. Seen can then only hold more than
-the jobs before s, so the audit would release less than the loss, never
-more.
+If the jobs of a context ever reached the pool out of order, the gap mark
+would stop every settled answer and the context would decide only by the
+second case for the rest of the session. Jobs do reach the pool in order,
+because a drop job is queued two cycles before any packet that its move
+makes ready and drops are taken first.
 
 Reports wait in a queue of four in front of the audit, and answers in a
 queue of eight. Every answer to a job records its E at once,
@@ -2624,16 +2639,17 @@ that is when it answers a query, or when the context holds a report and the
 answer's E is at or past s. Answers that can decide go first, and a waiting
 report gets the table at least every second cycle. An answer that moves E to
 s while a report of s is on its way into the table either reaches the
-report, which then sends a query, or finds the report stored and decides
-itself. A step of S clears E (it reads 0) and the stored report of S's
+report, which then decides from the E it took, or finds the report stored
+and decides itself. A step of S clears E (it reads 0) and the stored report of S's
 contexts. A report that finds its queue full, or that
 waits there while any source's session opens or closes, is lost like a
 report lost on the way, and the next report of the context repeats it. An
 answer that finds its queue full has still recorded its E, so the next
 report of the context decides instead, up to P later. At 241-byte packets
-and 95% load about 0.5 reports and 0.5 deciding answers arrive a cycle,
-against one table operation a cycle, so reports can still be dropped at the
-target load.
+and 95% load about 0.5 reports a cycle arrive. Most of them find s = E and
+decide in their own operation, so few are stored and few answers need the
+table, but the load there was not measured and reports can still be dropped
+at the target load.
 
 For example, a context receives packets of 1,000 bytes (cells 0 to 4), 700
 bytes (cells 5 to 7, of which cell 6 is lost) and 300 bytes (cells 8 and 9).
@@ -2643,9 +2659,9 @@ so seen is 1,760 and E = 10. A report s = 10, B = 2,000 releases
 gives D = 0. If the context's next packet is 100 bytes in cell 10 and that
 cell is lost, E stays at 10. A report s = 11, B = 2,100 is stored, and once
 s = 11 has aged by 2 x ``REORDER_TIMEOUT`` a repeat of it releases
-2,100 - 1,760 - 240 = 100 bytes by the second case below.
+2,100 - 1,760 - 240 = 100 bytes by the second case above.
 
-The second case of the first rule covers a context whose last cells never
+The second case covers a context whose last cells never
 arrive. A timeout that finds no later packet leaves E on the first lost cell
 (see `Reorder`_), so E never reaches the source's last s. Every cell before s
 left the source before the report. By the Timers rule such a cell reaches
@@ -2675,11 +2691,15 @@ defaults. A lost cell that a timeout passes needs ``REORDER_TIMEOUT`` + 1,024
 + 2P of that. A lost last cell needs the most, because its start must first
 be reported (P), then age by 2 x ``REORDER_TIMEOUT`` (up to 768 cycles more,
 since the age is kept in steps of 256 cycles), and then be reported again
-(P). A context that keeps receiving is bound the same way. A source never
-has more than ``WINDOW_CELLS`` cells beyond E, so while a lost cell holds E
-the context's reports are stored, and once the timeout passes the cell, E
-steps through every packet start up to the stored s. The answer of the job
-that brings E to s is settled and decides.
+(P). A context that keeps receiving needs its timeout first. The reorder
+timer restarts at every accepted cell, so with cells arriving less than
+``REORDER_TIMEOUT`` apart it fires only once the source has sent
+``WINDOW_CELLS`` cells beyond the hole and stops. Counted from the loss,
+the bound is then (``WINDOW_CELLS`` - 1) cell intervals of the context +
+``REORDER_TIMEOUT`` + 1,024 + 2P. Once the timeout passes the cell, E steps
+through every packet start up to the stored s, because a source never has
+more than ``WINDOW_CELLS`` cells beyond E, and the answer of the job that
+brings E to s is settled and decides.
 
 The bound assumes an egress that accepts packets freely and a report path
 without errors. E does not move while the egress holds a context's packets,

@@ -2269,6 +2269,7 @@ module tb_aln_csched;
     aln_ctx_seq_t point;
     longint unsigned seen;
     longint unsigned pending;
+    longint unsigned beyond;
     longint unsigned lost;
     // Reference model of the audit
     bit report_valid;
@@ -2276,6 +2277,8 @@ module tb_aln_csched;
     longint unsigned since;
     longint unsigned report_sent;
     aln_ctx_seq_t model_point;
+    longint unsigned point_seen;
+    bit point_settled;
     longint unsigned released;
     longint unsigned expected;
   endclass
@@ -2325,11 +2328,32 @@ module tb_aln_csched;
         32'(short_by) <= 32'(regs.window_cells) && audit_old(context_model);
   endfunction
 
+  // A release of the bytes sent before a start less those seen, at most W
+  // full cells, and nothing for a negative difference
+  function automatic void model_release(input AuditContext context_model,
+                                        input longint unsigned sent,
+                                        input longint unsigned seen_bytes);
+    longint unsigned amount;
+    amount = (sent - seen_bytes - context_model.released) & CountMask;
+    context_model.report_valid = 1'b0;
+    if (amount != 0 && amount < (1 << 23)) begin
+      if (amount > 240 * longint'(regs.window_cells)) amount = 240 * longint'(regs.window_cells);
+      context_model.expected += amount;
+      context_model.released = (context_model.released + amount) & CountMask;
+      tb_share[context_model.source] -= longint'(amount);
+    end
+  endfunction
+
+  // A report at a settled E decides from what the last answer left there
   function automatic void model_audit_report(input AuditContext context_model, input aln_ctx_seq_t start,
                                              input longint unsigned sent);
     aln_ctx_seq_t ahead;
     ahead = start - context_model.model_point;
     if (32'(ahead) > 32'(regs.window_cells)) return;
+    if (start == context_model.model_point && context_model.point_settled) begin
+      model_release(context_model, sent, context_model.point_seen);
+      return;
+    end
     if (!(context_model.report_valid && context_model.start == start)) context_model.since = cycle;
     context_model.report_valid = 1'b1;
     context_model.start = start;
@@ -2337,25 +2361,24 @@ module tb_aln_csched;
     if (start == context_model.model_point || audit_late(context_model)) model_queries++;
   endfunction
 
+  // Settled means seen holds every cell before the answer's E. Quiet also
+  // needs no accepted cell beyond E, which only the aged start asks for.
   function automatic void model_audit_seen(input AuditContext context_model, input bit answer,
-                                           input aln_ctx_seq_t point, input bit quiet,
+                                           input aln_ctx_seq_t point, input bit settled,
                                            input longint unsigned seen_bytes);
     aln_ctx_seq_t behind;
-    if (!answer) context_model.model_point = point;
+    bit quiet;
+    quiet = settled && context_model.beyond == 0;
+    if (!answer) begin
+      context_model.model_point = point;
+      context_model.point_seen = seen_bytes;
+      context_model.point_settled = settled;
+    end
     if (!context_model.report_valid) return;
     behind = context_model.model_point - context_model.start;
-    if ((behind == '0 || (answer && point == context_model.model_point && audit_late(context_model)))
-        && quiet) begin
-      longint unsigned amount;
-      amount = (context_model.report_sent - seen_bytes - context_model.released) & CountMask;
-      context_model.report_valid = 1'b0;
-      // At most W full cells at once, and nothing for a negative difference
-      if (amount != 0 && amount < (1 << 23)) begin
-        if (amount > 240 * longint'(regs.window_cells)) amount = 240 * longint'(regs.window_cells);
-        context_model.expected += amount;
-        context_model.released = (context_model.released + amount) & CountMask;
-        tb_share[context_model.source] -= longint'(amount);
-      end
+    if ((behind == '0 && settled && (!answer || point == context_model.model_point)) ||
+        (answer && point == context_model.model_point && audit_late(context_model) && quiet)) begin
+      model_release(context_model, context_model.report_sent, seen_bytes);
     end else if (behind != '0 && !behind[CtxSeqBits-1]) begin
       context_model.report_valid = 1'b0;
     end
@@ -2371,7 +2394,8 @@ module tb_aln_csched;
     value.ctx.tclass = aln_class_t'(context_model.tclass);
     value.receive_point = point;
     value.tag = '0;
-    value.quiet = context_model.pending == 0;
+    value.quiet = context_model.pending == 0 && context_model.beyond == 0;
+    value.settled = context_model.pending == 0;
     value.seen_bytes = aln_bytes_t'(context_model.seen);
     return value;
   endfunction
@@ -2403,6 +2427,7 @@ module tb_aln_csched;
       seen.ctx.tclass = aln_class_t'(flood_answers % NumClasses);
       seen.receive_point = aln_ctx_seq_t'(flood_answers / NumClasses);
       seen.quiet = 1'b1;
+      seen.settled = 1'b1;
       flood_answers++;
     end
   end
@@ -2576,15 +2601,47 @@ module tb_aln_csched;
     check_audit(21, 240);
     if (audit_releases != 1) fail($sformatf("%0d releases for one loss", audit_releases));
 
-    // Nothing more is released for a second report at the same start
+    // Nothing more is released for a second report at the same start, which
+    // finds E settled there and needs no query
     report_now(context_model);
     check_audit(21, 240);
-    if (audit_releases != 1 || audit_queries != 1) begin
+    if (audit_releases != 1 || audit_queries != 0) begin
       fail($sformatf("%0d releases and %0d queries after a repeated report", audit_releases,
                      audit_queries));
     end
     $display("%s: released %0d bytes in %0d release", test_name, audit_released[21],
              audit_releases);
+  endtask
+
+  // PA-3: a context that always holds cells beyond E loses a cell, and the
+  // settled answer that brings E to the reported start releases it,
+  // although the context is never empty
+  task automatic test_audit_busy();
+    aln_session_t session;
+    AuditContext context_model;
+    regs.pool_bytes = 24'(MaxPool);
+    audit_source(24, 100000, session);
+    context_model = audit_start(24, 3, session);
+    context_model.beyond = 2;
+    audit_send(context_model, 1000, -1);
+    audit_send(context_model, 700, 1);
+    audit_send(context_model, 300, -1);
+    report_now(context_model);
+    repeat (3) audit_deliver(context_model, 1'b0);
+    check_audit(24, 240);
+    if (audit_releases != 1) fail($sformatf("%0d releases for one loss", audit_releases));
+
+    // A second loss, reported while E already sits at its start, decides
+    // from the settled E without a query, still with cells beyond E
+    audit_send(context_model, 500, 2);
+    audit_deliver(context_model, 1'b0);
+    report_now(context_model);
+    check_audit(24, 260);
+    if (audit_releases != 2 || audit_queries != 0) begin
+      fail($sformatf("%0d releases and %0d queries for two losses", audit_releases, audit_queries));
+    end
+    $display("%s: released %0d bytes in %0d releases with cells beyond E", test_name,
+             audit_released[24], audit_releases);
   endtask
 
   // R5-7: the same loss reported again and again, and E passing several
@@ -2839,7 +2896,8 @@ module tb_aln_csched;
     context_model = audit_start(24, 6, session);
     audit_send(context_model, 1000, 1);
     audit_send(context_model, 300, -1);
-    repeat (2) audit_deliver(context_model, 1'b0);
+    audit_deliver(context_model, 1'b0);
+    audit_deliver(context_model, 1'b1);
     answer_delay = 300;
     report_now(context_model);
     if (audit_queries != 1) fail($sformatf("%0d queries", audit_queries));
@@ -2848,6 +2906,7 @@ module tb_aln_csched;
     stale = seen_of(context_model, 1'b1, context_model.point);
     stale.seen_bytes = '0;
     stale.quiet = 1'b1;
+    stale.settled = 1'b1;
     stale.tag = old_tag;
     seen_drive.push_back(stale);
     repeat (2 * AuditSettle) @(negedge clk);
@@ -3315,7 +3374,7 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_audit_single", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer"}))
       fail("unknown test");
   end
 
@@ -3348,6 +3407,11 @@ module tb_aln_csched;
 
   initial begin
     wait (setup_done);
+    if (test_name == "csched_audit_busy") begin
+      watchdog_limit = 400000;
+      test_audit_busy();
+      finish_test();
+    end
     if (test_name == "csched_audit_single") begin
       watchdog_limit = 400000;
       test_audit_single();

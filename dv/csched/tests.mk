@@ -4,6 +4,7 @@ CSCHED_TESTS := csched_grant csched_quantum csched_pool csched_stamp csched_pack
   csched_pool_write csched_audit csched_refund csched_overflow csched_lane_rate \
   csched_lane_skew csched_tag_refunds csched_audit_single csched_audit_repeat \
   csched_audit_late_tail csched_audit_session csched_audit_range csched_audit_reports \
+  csched_audit_busy \
   csched_audit_idle_tail csched_audit_session_traffic csched_audit_invalid \
   csched_audit_sync_report csched_audit_cap csched_audit_answer_load csched_audit_late_answer
 TESTS += $(CSCHED_TESTS)

@@ -1358,6 +1358,15 @@ module tb_aln_rob;
         // The session opens before the preload left the word to be renewed
         u_dut.g_bank[bank].u_window.renew_q[aln_rob_pkg::entry_of(aln_ctx_index_t'(preload_ctx))] =
             1'b0;
+        // The settled point of the seen counts starts at the same E, since
+        // no job of the pool audit brought E there
+        u_dut.u_seen.g_table[4].u_update.memory[preload_ctx].count = ByteCountBits'(preload_value);
+        u_dut.u_seen.g_table[4].u_update.memory[preload_ctx].generation =
+            u_dut.generation[ctx_card(preload_ctx)];
+        u_dut.u_seen.g_table[4].u_answer.memory[preload_ctx].count = ByteCountBits'(preload_value);
+        u_dut.u_seen.g_table[4].u_answer.memory[preload_ctx].generation =
+            u_dut.generation[ctx_card(preload_ctx)];
+        u_dut.u_seen.row_valid_q[4][preload_ctx] = 1'b1;
       end
     end
   end

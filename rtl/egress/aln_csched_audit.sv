@@ -1,10 +1,10 @@
 // Pool-byte audit. Sources report per context a packet start s and the
 // payload bytes they sent before it, and reorder reports the bytes it has
-// released to the pool. When E reaches exactly s with nothing of the context
-// waiting in reorder, the bytes sent before s that never reached the pool
-// (sent less seen less what we released before) are released once here. A
-// start that E has not reached two reorder timeouts after it was first reported
-// is released the same way. Reports and seen answers share one
+// released to the pool. When a settled answer of reorder brings E to exactly
+// s, the bytes sent before s that never reached the pool (sent less seen
+// less what we released before) are released once here. A start that E has
+// not reached two reorder timeouts after it was first reported is released
+// the same way once nothing of the context waits in reorder. Reports and seen answers share one
 // read-modify-write pipeline over a table of 512 contexts, and every row and
 // operation carries the generation of its source, so nothing read before a
 // session step is written after it.
@@ -65,11 +65,19 @@ module aln_csched_audit
     count_t       released;
   } row_t;
 
+  // E with the seen bytes and settled flag of the answer that moved it
+  typedef struct packed {
+    logic         settled;
+    count_t       seen;
+    aln_ctx_seq_t point;
+  } point_row_t;
+
   typedef struct packed {
     logic         valid;
     logic         is_report;
     logic         answer;
     logic         quiet;
+    logic         settled;
     tag_t         tag;
     context_t     ctx;
     aln_ctx_seq_t point;
@@ -158,6 +166,7 @@ module aln_csched_audit
           is_report: 1'b0,
           answer: seen_i.answer,
           quiet: seen_i.quiet,
+          settled: seen_i.settled,
           tag: seen_i.answer ? seen_i.tag : tag_q[source_t'(seen_i.ctx.card)],
           ctx: {source_t'(seen_i.ctx.card), seen_i.ctx.tclass},
           point: seen_i.receive_point,
@@ -186,24 +195,27 @@ module aln_csched_audit
   ));
 
   // E of every context
-  // Every window answer writes its E here at once, without a read, so most
-  // answers never need the table. A context's E reads as 0 until its first
-  // answer of the generation.
+  // Every answer to a job writes its E, seen and settled flag here at once,
+  // without a read, so most answers never need the table, and a report that
+  // finds s = E settled decides from this row without a query. A context's
+  // E reads as 0 until its first answer of the generation.
   logic point_write;
-  aln_ctx_seq_t point_read;
+  point_row_t point_in;
+  point_row_t point_read;
   logic [Contexts-1:0] point_valid_q;
   op_t pick;
 
   assign point_write = seen_now && !seen_q.answer;
+  assign point_in = '{settled: seen_q.settled, seen: seen_q.bytes, point: seen_q.point};
 
   aln_ram_1r1w #(
       .Depth (Contexts),
-      .data_t(aln_ctx_seq_t)
+      .data_t(point_row_t)
   ) u_points (
       .clk_i    (clk_i),
       .wr_en_i  (point_write),
       .wr_addr_i(seen_q.ctx),
-      .wr_data_i(seen_q.point),
+      .wr_data_i(point_in),
       .rd_en_i  (pick.valid),
       .rd_addr_i(pick.ctx),
       .rd_data_o(point_read)
@@ -293,6 +305,7 @@ module aln_csched_audit
           is_report: 1'b1,
           answer: 1'b0,
           quiet: 1'b0,
+          settled: 1'b0,
           tag: tag_q[report_source_i],
           ctx: {report_source_i, report_i.tclass},
           point: report_i.ctx_seq,
@@ -420,20 +433,23 @@ module aln_csched_audit
   // the report stored one cycle later and goes in itself.
   logic point_last_valid_q;
   context_t point_last_ctx_q;
-  aln_ctx_seq_t point_last_q;
+  point_row_t point_last_q;
+  point_row_t s1_e_row;
   aln_ctx_seq_t s1_e;
 
   always_comb begin
     if (point_write && seen_q.ctx == s1_q.ctx) begin
-      s1_e = seen_q.point;
+      s1_e_row = point_in;
     end else if (point_last_valid_q && point_last_ctx_q == s1_q.ctx) begin
-      s1_e = point_last_q;
+      s1_e_row = point_last_q;
     end else if (s1_point_valid_q) begin
-      s1_e = point_read;
+      s1_e_row = point_read;
     end else begin
-      s1_e = '0;
+      s1_e_row = '0;
     end
   end
+
+  assign s1_e = s1_e_row.point;
 
   aln_ctx_seq_t s1_ahead;
   aln_ctx_seq_t s1_behind;
@@ -458,6 +474,7 @@ module aln_csched_audit
   logic s2_passed_q;
   logic s2_in_window_q;
   logic s2_at_e_q;
+  logic s2_e_settled_q;
   aln_ctx_seq_t s2_point_q;
   aln_ctx_seq_t s2_e_q;
   count_t s2_amount_q;
@@ -475,6 +492,7 @@ module aln_csched_audit
       s2_passed_q <= 1'b0;
       s2_in_window_q <= 1'b0;
       s2_at_e_q <= 1'b0;
+      s2_e_settled_q <= 1'b0;
       s2_point_q <= '0;
       s2_e_q <= '0;
       s2_amount_q <= '0;
@@ -496,30 +514,41 @@ module aln_csched_audit
       s2_passed_q <= s1_row.report && s1_behind != '0 && !s1_behind[CtxSeqBits-1];
       s2_in_window_q <= 32'(s1_ahead) <= 32'(regs_i.window_cells);
       s2_at_e_q <= s1_q.point == s1_e;
+      s2_e_settled_q <= s1_e_row.settled;
       s2_point_q <= s1_point;
       s2_e_q <= s1_e;
-      s2_amount_q <= s1_row.sent - s1_q.bytes - s1_row.released;
-      s2_total_q <= s1_row.sent - s1_q.bytes;
+      // A report decides with its own sent bytes and the seen bytes kept with E
+      if (s1_q.is_report) begin
+        s2_amount_q <= s1_q.bytes - s1_e_row.seen - s1_row.released;
+        s2_total_q  <= s1_q.bytes - s1_e_row.seen;
+      end else begin
+        s2_amount_q <= s1_row.sent - s1_q.bytes - s1_row.released;
+        s2_total_q  <= s1_row.sent - s1_q.bytes;
+      end
       s2_capped_q <= s1_row.released + limit_q;
       s2_current_q <= s1_current && !s1_kill;
       point_last_valid_q <= point_write;
       point_last_ctx_q <= seen_q.ctx;
-      point_last_q <= seen_q.point;
+      point_last_q <= point_in;
     end
   end
 
   // S2: decide and write
-  // A seen answer at E = s, or below an old start, either releases the
-  // missing bytes or finds none, and the report is used up. At most W full
+  // A settled answer at E = s, a report that finds s = E settled, or a quiet
+  // answer below an old start either releases the missing bytes or finds
+  // none, and the report is used up. At most W full
   // cells go in one release and the rest waits for the next decision. A
   // difference of 2^23 or more is negative and releases nothing. A report
   // that repeats the stored start keeps the time it was first reported.
+  logic   s2_settled_hit;
   logic   s2_release;
   logic   s2_query;
   logic   s2_over;
   count_t s2_bytes;
 
-  assign s2_over  = s2_amount_q > limit_q;
+  // A query is settled at its own E, which must still be the E we hold
+  assign s2_settled_hit = s2_hit_q && s2_q.settled && (!s2_q.answer || s2_at_e_q);
+  assign s2_over = s2_amount_q > limit_q;
   assign s2_bytes = s2_over ? limit_q : s2_amount_q;
 
   always_comb begin
@@ -527,7 +556,10 @@ module aln_csched_audit
     s2_release = 1'b0;
     s2_query   = 1'b0;
     if (s2_q.is_report) begin
-      if (s2_in_window_q) begin
+      if (s2_in_window_q && s2_at_e_q && s2_e_settled_q) begin
+        s2_write.report = 1'b0;
+        s2_release = s2_amount_q != '0 && !s2_amount_q[CountBits-1];
+      end else if (s2_in_window_q) begin
         s2_write.report = 1'b1;
         s2_write.start  = s2_q.point;
         s2_write.sent   = s2_q.bytes;
@@ -535,14 +567,14 @@ module aln_csched_audit
         s2_query = s2_at_e_q || s2_late_q;
       end
     end else begin
-      if ((s2_hit_q || (s2_q.answer && s2_late_q)) && s2_q.quiet) begin
+      if (s2_settled_hit || (s2_q.answer && s2_late_q && s2_q.quiet)) begin
         s2_write.report = 1'b0;
         s2_release = s2_amount_q != '0 && !s2_amount_q[CountBits-1];
       end else if (s2_passed_q) begin
         s2_write.report = 1'b0;
       end
-      if (s2_release) s2_write.released = s2_over ? s2_capped_q : s2_total_q;
     end
+    if (s2_release) s2_write.released = s2_over ? s2_capped_q : s2_total_q;
   end
 
   assign write_valid = s2_q.valid && s2_current_q && !s2_kill;
@@ -586,18 +618,19 @@ module aln_csched_audit
       release_o.valid |-> release_o.bytes != '0 && release_o.bytes <= limit_q)
   else $error("aln_csched_audit: release of %0d bytes beyond %0d", release_o.bytes, limit_q);
 
-  // One release per report, and only at E = s or below an old start, with
-  // nothing waiting
+  // One release per report, and only settled at E = s or below an old start
+  // with nothing waiting
   release_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_valid && s2_release |-> !s2_q.is_report && s2_q.quiet && s2_row_q.report &&
-      (s2_point_q == s2_row_q.start || (s2_q.answer && s2_late_q)) && !s2_write.report)
+      write_valid && s2_release |-> !s2_write.report && (s2_q.is_report ?
+      s2_at_e_q && s2_e_settled_q : s2_row_q.report &&
+      ((s2_point_q == s2_row_q.start && s2_q.settled) || (s2_q.answer && s2_late_q && s2_q.quiet))))
   else $error("aln_csched_audit: release away from the report's start");
 
   // A late release only after two whole reorder timeouts
   late_after_timeout :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_valid && s2_release && s2_point_q != s2_row_q.start |->
+      write_valid && s2_release && !s2_q.is_report && s2_point_q != s2_row_q.start |->
       32'(age_t'(now - s2_row_q.since)) >= 32'(age_wait))
   else $error("aln_csched_audit: late release before the reorder timeout");
 

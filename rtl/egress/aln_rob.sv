@@ -290,46 +290,60 @@ module aln_rob
   logic [1:0] ecc_corrected;
   logic [1:0] ecc_uncorrectable;
   aln_ctx_index_t released_ctx;
-  rob_span_t released_cells;
-  rob_generation_t released_generation;
+  rob_job_t job;
+  aln_pool_release_t engine_release;
+  aln_pool_release_t engine_drop;
 
   aln_rob_release u_release (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .generation_i         (generation),
-      .ready_valid_i        (ready_valid),
-      .ready_i              (ready),
-      .ready_pop_o          (ready_pop),
-      .drop_valid_i         (drop_job_valid),
-      .drop_i               (drop_job),
-      .drop_pop_o           (drop_job_pop),
-      .drop_done_o          (drop_done),
-      .pointer_read_o       (pointer_read),
-      .pointer_address_o    (pointer_address),
-      .pointer_data_i       (pointer_data),
-      .claim_o              (buffer_claim),
-      .claim_pointer_o      (buffer_claim_pointer),
-      .read_hold_o          (buffer_hold),
-      .read_o               (buffer_read),
-      .read_pointer_o       (buffer_read_pointer),
-      .read_data_i          (buffer_read_data),
-      .read_corrected_i     (buffer_corrected),
-      .read_uncorrectable_i (buffer_uncorrectable),
-      .free_o               (buffer_free),
-      .free_pointer_o       (buffer_free_pointer),
-      .update_valid_o       (update_valid),
-      .update_ready_i       (update_ready),
-      .update_o             (update),
-      .release_o            (release_o),
-      .release_ready_i      (release_ready_i),
-      .pool_release_o       (pool_release_o),
-      .pool_drop_o          (pool_drop_o),
-      .released_ctx_o       (released_ctx),
-      .released_cells_o     (released_cells),
-      .released_generation_o(released_generation),
-      .ecc_corrected_o      (ecc_corrected),
-      .ecc_uncorrectable_o  (ecc_uncorrectable)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .generation_i        (generation),
+      .ready_valid_i       (ready_valid),
+      .ready_i             (ready),
+      .ready_pop_o         (ready_pop),
+      .drop_valid_i        (drop_job_valid),
+      .drop_i              (drop_job),
+      .drop_pop_o          (drop_job_pop),
+      .drop_done_o         (drop_done),
+      .pointer_read_o      (pointer_read),
+      .pointer_address_o   (pointer_address),
+      .pointer_data_i      (pointer_data),
+      .claim_o             (buffer_claim),
+      .claim_pointer_o     (buffer_claim_pointer),
+      .read_hold_o         (buffer_hold),
+      .read_o              (buffer_read),
+      .read_pointer_o      (buffer_read_pointer),
+      .read_data_i         (buffer_read_data),
+      .read_corrected_i    (buffer_corrected),
+      .read_uncorrectable_i(buffer_uncorrectable),
+      .free_o              (buffer_free),
+      .free_pointer_o      (buffer_free_pointer),
+      .update_valid_o      (update_valid),
+      .update_ready_i      (update_ready),
+      .update_o            (update),
+      .release_o           (release_o),
+      .release_ready_i     (release_ready_i),
+      .pool_release_o      (engine_release),
+      .pool_drop_o         (engine_drop),
+      .released_ctx_o      (released_ctx),
+      .job_o               (job),
+      .ecc_corrected_o     (ecc_corrected),
+      .ecc_uncorrectable_o (ecc_uncorrectable)
   );
+
+  // A job of an ended generation still delivers its packet, but its bytes
+  // must not reach the pool, because the session step released the source's
+  // whole share and the new session may already hold grants.
+  logic job_current;
+
+  assign job_current = job.generation == generation[job.ctx[CtxIndexBits-1:ClassBits]];
+
+  always_comb begin
+    pool_release_o = engine_release;
+    pool_drop_o = engine_drop;
+    pool_release_o.valid = engine_release.valid && job_current;
+    pool_drop_o.valid = engine_drop.valid && job_current;
+  end
 
   // Dispatch and sessions
   logic probe_valid;
@@ -413,19 +427,14 @@ module aln_rob
 
   // Seen bytes for the pool audit
   aln_rob_seen u_seen (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .generation_i     (generation),
-      .insert_ctx_i     (lane_ctx),
-      .accept_i         (lane_accept),
-      .pool_release_i   (pool_release_o),
-      .pool_drop_i      (pool_drop_o),
-      .pool_ctx_i       (released_ctx),
-      .pool_cells_i     (released_cells),
-      .pool_generation_i(released_generation),
-      .window_i         (window_o),
-      .query_i          (seen_query_i),
-      .seen_o           (seen_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .generation_i(generation),
+      .insert_ctx_i(lane_ctx),
+      .accept_i    (lane_accept),
+      .job_i       (job),
+      .query_i     (seen_query_i),
+      .seen_o      (seen_o)
   );
 
   // Events and their detail words
@@ -453,7 +462,7 @@ module aln_rob
     events_d.timeout = timeout != '0;
     events_d.packet_lost = packet_lost != '0;
     events_d.tail_discard = tail_discard != '0;
-    events_d.packet_released = pool_release_o.valid;
+    events_d.packet_released = engine_release.valid;
     events_d.released_ctx = released_ctx;
     events_d.ecc_corrected = ecc_corrected;
     events_d.ecc_uncorrectable = ecc_uncorrectable;

@@ -113,13 +113,27 @@ package aln_rob_pkg;
     rob_generation_t generation;
   } rob_ready_t;
 
-  // Cells to free after a timeout or a skip
+  // Cells to free after a timeout or a skip, and the move of E it made
   typedef struct packed {
-    rob_bank_t       bank;
-    rob_entry_t      entry;
-    rob_row_t        slots;
-    rob_generation_t generation;
+    rob_bank_t          bank;
+    rob_entry_t         entry;
+    rob_row_t           slots;
+    rob_generation_t    generation;
+    logic               moved;
+    aln_ctx_seq_t from;
+    aln_ctx_seq_t       to;
   } rob_drop_t;
+
+  // One move of E as it reaches the pool, for the seen counts
+  typedef struct packed {
+    logic                     valid;
+    aln_ctx_index_t           ctx;
+    rob_generation_t          generation;
+    aln_ctx_seq_t from;
+    aln_ctx_seq_t             to;
+    rob_span_t                cells;
+    logic [ByteCountBits-1:0] bytes;
+  } rob_job_t;
 
   // Owner requests toward the dispatcher
   typedef struct packed {

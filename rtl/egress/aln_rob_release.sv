@@ -4,6 +4,9 @@
 // different banks. The release update that moves E is sent once every pointer
 // of the packet has been read. A job whose source changed generation reads no
 // further pointer, and a packet already started is ended with an error cell.
+// Every job that moved E leaves one job event for the seen counts, in job
+// order, and a drop job that moved E past no cell passes the queue without a
+// read to keep its place.
 module aln_rob_release
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -49,8 +52,7 @@ module aln_rob_release
     output aln_pool_release_t pool_release_o,
     output aln_pool_release_t pool_drop_o,
     output aln_ctx_index_t released_ctx_o,
-    output rob_span_t released_cells_o,
-    output rob_generation_t released_generation_o,
+    output rob_job_t job_o,
     output logic [1:0] ecc_corrected_o,
     output logic [1:0] ecc_uncorrectable_o
 );
@@ -61,13 +63,16 @@ module aln_rob_release
   localparam logic [7:0] FullPayload = 8'(MaxPayloadBytes);
 
   typedef struct packed {
-    logic            drop;
-    logic            cut;
-    logic            first;
-    logic            last;
-    aln_ctx_index_t  ctx;
-    rob_generation_t generation;
-    rob_pointer_t    pointer;
+    logic               drop;
+    logic               cut;
+    logic               empty;
+    logic               first;
+    logic               last;
+    aln_ctx_index_t     ctx;
+    rob_generation_t    generation;
+    aln_ctx_seq_t from;
+    aln_ctx_seq_t       to;
+    rob_pointer_t       pointer;
   } pending_t;
 
   logic stall;
@@ -76,6 +81,9 @@ module aln_rob_release
   // Current job
   logic job_valid_q;
   logic job_drop_q;
+  logic job_moved_q;
+  aln_ctx_seq_t job_from_q;
+  aln_ctx_seq_t job_to_q;
   rob_generation_t job_generation_q;
   rob_bank_t job_bank_q;
   rob_entry_t job_entry_q;
@@ -105,6 +113,7 @@ module aln_rob_release
   logic ending;
   logic issue;
   logic cut;
+  logic empty;
   logic drop_any;
   rob_slot_t drop_slot;
   rob_row_t drop_onehot;
@@ -133,6 +142,7 @@ module aln_rob_release
     ending = finishing || job_stale;
     issue = job_valid_q && !stall && queue_room && (job_drop_q || !ending || update_ready_i);
     cut = issue && job_stale && job_done_q != '0;
+    empty = issue && !job_stale && job_drop_q && job_moved_q && !drop_any;
   end
 
   // Pointer reads
@@ -193,6 +203,9 @@ module aln_rob_release
     if (!rst_ni) begin
       job_valid_q <= 1'b0;
       job_drop_q <= 1'b0;
+      job_moved_q <= 1'b0;
+      job_from_q <= '0;
+      job_to_q <= '0;
       job_generation_q <= '0;
       job_bank_q <= '0;
       job_entry_q <= '0;
@@ -209,12 +222,18 @@ module aln_rob_release
         job_bank_q <= drop_i.bank;
         job_entry_q <= drop_i.entry;
         job_generation_q <= drop_i.generation;
+        job_moved_q <= drop_i.moved;
+        job_from_q <= drop_i.from;
+        job_to_q <= drop_i.to;
       end else begin
         job_bank_q <= ready_index;
         job_entry_q <= ready_i[ready_index].entry;
         job_point_q <= ready_i[ready_index].receive_point;
         job_cells_q <= ready_i[ready_index].cells;
         job_generation_q <= ready_i[ready_index].generation;
+        job_moved_q <= 1'b1;
+        job_from_q <= ready_i[ready_index].receive_point;
+        job_to_q <= ready_i[ready_index].receive_point + aln_ctx_seq_t'(ready_i[ready_index].cells);
       end
     end else if (issue) begin
       job_done_q  <= job_done_q + (want_b ? rob_span_t'(2) : rob_span_t'(1));
@@ -234,25 +253,31 @@ module aln_rob_release
       arriving_parity_q <= 1'b0;
       arriving_bank_q   <= '0;
     end else begin
-      arriving_q <= {read_b, read_a || cut};
+      arriving_q <= {read_b, read_a || cut || empty};
       arriving_parity_q <= slot_a[0];
       arriving_bank_q <= job_bank_q;
       arriving_info_q[0] <= '{
           drop: job_drop_q,
           cut: cut,
+          empty: empty,
           first: !job_drop_q && job_done_q == '0,
           last: cut || (finishing && !want_b),
           ctx: job_ctx,
           generation: job_generation_q,
+          from : job_from_q,
+          to: job_to_q,
           pointer: '0
       };
       arriving_info_q[1] <= '{
           drop: job_drop_q,
           cut: 1'b0,
+          empty: 1'b0,
           first: 1'b0,
           last: finishing,
           ctx: job_ctx,
           generation: job_generation_q,
+          from : job_from_q,
+          to: job_to_q,
           pointer: '0
       };
     end
@@ -267,7 +292,7 @@ module aln_rob_release
   end
 
   // A pointer read claims its cell, so the buffer sweep leaves it alone
-  assign claim_o = arriving_q & {1'b1, !arriving_info_q[0].cut};
+  assign claim_o = arriving_q & {1'b1, !arriving_info_q[0].cut && !arriving_info_q[0].empty};
   assign claim_pointer_o = {arriving[1].pointer, arriving[0].pointer};
 
   // Pointer queue
@@ -307,8 +332,8 @@ module aln_rob_release
     end
   end
 
-  // Buffer reads, freed in the same cycle. A cut entry reads nothing.
-  assign read_o = {take1 && !head1.cut, take0 && !head0.cut};
+  // Buffer reads, freed in the same cycle. A cut or empty entry reads nothing.
+  assign read_o = {take1 && !head1.cut && !head1.empty, take0 && !head0.cut && !head0.empty};
   assign read_pointer_o = {head1.pointer, head0.pointer};
   assign free_o = read_o;
   assign free_pointer_o = read_pointer_o;
@@ -363,6 +388,10 @@ module aln_rob_release
         out_bytes[lane] = '0;
         out_error[lane] = 1'b1;
         out_corrected[lane] = 1'b0;
+      end else if (decoding_q[lane].empty) begin
+        out_bytes[lane] = '0;
+        out_error[lane] = 1'b0;
+        out_corrected[lane] = 1'b0;
       end else if (read_uncorrectable_i[lane]) begin
         // The header may be damaged, so SOP and EOP come from the packet position
         header.sop = decoding_q[lane].first;
@@ -390,7 +419,8 @@ module aln_rob_release
   assign last_cut = (lane_last[0] && decoding_q[0].cut) || (lane_last[1] && decoding_q[1].cut);
   assign bytes_sum = bytes_q + ByteCountBits'(decoding_valid_q[0] ? out_bytes[0] : '0) +
       ByteCountBits'(decoding_valid_q[1] ? out_bytes[1] : '0);
-  assign cells_sum = cells_q + rob_span_t'(decoding_valid_q[0]) + rob_span_t'(decoding_valid_q[1]);
+  assign cells_sum = cells_q + rob_span_t'(decoding_valid_q[0] && !decoding_q[0].empty) +
+      rob_span_t'(decoding_valid_q[1] && !decoding_q[1].empty);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,13 +430,13 @@ module aln_rob_release
       pool_release_o <= '0;
       pool_drop_o <= '0;
       released_ctx_o <= '0;
-      released_cells_o <= '0;
-      released_generation_o <= '0;
+      job_o <= '0;
       ecc_corrected_o <= '0;
       ecc_uncorrectable_o <= '0;
     end else begin
       pool_release_o.valid <= 1'b0;
       pool_drop_o.valid <= 1'b0;
+      job_o.valid <= 1'b0;
       ecc_corrected_o <= '0;
       ecc_uncorrectable_o <= '0;
       if (!stall) begin
@@ -419,15 +449,24 @@ module aln_rob_release
         end
         ecc_corrected_o <= decoding_valid_q & out_corrected & ~{decoding_q[1].cut, decoding_q[0].cut};
         ecc_uncorrectable_o <= decoding_valid_q & read_uncorrectable_i &
-            ~{decoding_q[1].cut, decoding_q[0].cut};
+            ~{decoding_q[1].cut, decoding_q[0].cut} & ~{decoding_q[1].empty, decoding_q[0].empty};
         if (decoding_valid_q != '0) begin
           bytes_q <= (lane_last != '0) ? '0 : bytes_sum;
           cells_q <= (lane_last != '0) ? '0 : cells_sum;
         end
         if (lane_last != '0 && !last_cut) begin
+          job_o <= '{
+              valid: 1'b1,
+              ctx: decoding_q[0].ctx,
+              generation: decoding_q[0].generation,
+              from : decoding_q[0].from,
+              to: decoding_q[0].to,
+              cells: cells_sum,
+              bytes: bytes_sum
+          };
+        end
+        if (lane_last != '0 && !last_cut && !decoding_q[0].empty) begin
           released_ctx_o <= decoding_q[0].ctx;
-          released_cells_o <= cells_sum;
-          released_generation_o <= decoding_q[0].generation;
           if (!decoding_q[0].drop) begin
             pool_release_o <= '{
                 valid: 1'b1,

@@ -1,11 +1,11 @@
 // Seen bytes per reorder context, for the credit scheduler's pool audit.
-// Every context counts the payload bytes and the cells that reorder has
-// released to the pool (released packets, timeout drops and skipped tails)
-// and the cells it accepted on each merge lane. Each count sits in a RAM of
-// its own with a copy for the answers, and a row written in an older
-// generation of its source reads as zero. Each window report and each query
-// of the scheduler is answered with the context's seen bytes and whether
-// every accepted cell has been released.
+// Every context counts the payload bytes and cells of its jobs (moves of E)
+// that have reached the pool, the cells it accepted on each merge lane, and
+// the settled point, the E up to which every job has reached the pool. Each
+// count sits in a RAM of its own with a copy for the answers, and a row
+// written in an older generation of its source reads as zero. Each job and
+// each query of the scheduler is answered with the seen bytes, whether every
+// accepted cell has been released, and whether the answer's E is settled.
 module aln_rob_seen
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -18,25 +18,22 @@ module aln_rob_seen
     input aln_ctx_index_t [1:0] insert_ctx_i,
     input logic [1:0] accept_i,
 
-    // Pool releases and drops, with the context, cells and job generation
-    input aln_pool_release_t pool_release_i,
-    input aln_pool_release_t pool_drop_i,
-    input aln_ctx_index_t pool_ctx_i,
-    input rob_span_t pool_cells_i,
-    input rob_generation_t pool_generation_i,
+    // Jobs as they reach the pool, in the order they moved E
+    input rob_job_t job_i,
 
-    input  aln_rob_window_t window_i,
     input  aln_seen_query_t query_i,
     output aln_rob_seen_t   seen_o
 );
 
   localparam int unsigned CountBits = ByteCountBits;
 
-  // Tables 0 and 1 count the cells accepted on each lane, table 2 the pool
-  // bytes and table 3 the pool cells
-  localparam int unsigned Tables = 4;
+  // Tables 0 and 1 count the cells accepted on each lane, table 2 the bytes
+  // and table 3 the cells of jobs, and table 4 holds the settled point
+  localparam int unsigned Tables = 5;
   localparam int unsigned PoolTable = 2;
   localparam int unsigned PoolCellTable = 3;
+  localparam int unsigned PointTable = 4;
+  localparam int unsigned GapBit = CtxSeqBits;
 
   typedef logic [CountBits-1:0] count_t;
 
@@ -70,38 +67,42 @@ module aln_rob_seen
 
   // Events of the cycle, one per table
   // Every event keeps a generation from before it reaches the tables. An
-  // accept takes that of its B1 cycle and a pool event that of its release
-  // job. One whose generation has ended by now is dropped, because it
-  // belongs to the old contexts and would throw off the new counts.
+  // accept takes that of its B1 cycle and a job that of its context word.
+  // One whose generation has ended by now is dropped, because it belongs to
+  // the old contexts and would throw off the new counts. The point table's
+  // event carries the job's end, with its start beside it.
   event_t [Tables-1:0] event_q;
   rob_generation_t [Tables-1:0] event_generation;
   rob_generation_t [Tables-1:0] origin_generation_q;
   logic [Tables-1:0] event_keep;
-  logic pool_valid;
-
-  assign pool_valid = pool_release_i.valid || pool_drop_i.valid;
+  aln_ctx_seq_t job_from_q;
+  event_t [Tables-1:0] write_q;
+  row_t [Tables-1:0] write_base;
+  aln_ctx_seq_t job_from_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_q <= '0;
       origin_generation_q <= '0;
+      job_from_q <= '0;
+      job_from_write_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         event_q[lane] <= '{valid: accept_i[lane], ctx: b1_ctx_q[lane], bytes: count_t'(1)};
         origin_generation_q[lane] <= generation_i[source_of(b1_ctx_q[lane])];
       end
-      event_q[PoolTable] <= '{
-          valid: pool_valid,
-          ctx: pool_ctx_i,
-          bytes: pool_release_i.valid ? pool_release_i.bytes : pool_drop_i.bytes
-      };
+      event_q[PoolTable] <= '{valid: job_i.valid, ctx: job_i.ctx, bytes: job_i.bytes};
       event_q[PoolCellTable] <= '{
-          valid: pool_valid,
-          ctx: pool_ctx_i,
-          bytes: count_t'(pool_cells_i)
+          valid: job_i.valid,
+          ctx: job_i.ctx,
+          bytes: count_t'(job_i.cells)
       };
-      origin_generation_q[PoolTable] <= pool_generation_i;
-      origin_generation_q[PoolCellTable] <= pool_generation_i;
+      event_q[PointTable] <= '{valid: job_i.valid, ctx: job_i.ctx, bytes: count_t'(job_i.to)};
+      for (int table_index = PoolTable; table_index < Tables; table_index++) begin
+        origin_generation_q[table_index] <= job_i.generation;
+      end
+      job_from_q <= job_i.from;
+      job_from_write_q <= job_from_q;
     end
   end
 
@@ -134,17 +135,27 @@ module aln_rob_seen
   end
 
   // Ask of the cycle
-  // Window reports go first. A query that meets one waits in its register,
-  // and a second query arriving meanwhile is dropped, since the scheduler
-  // asks again with the next report.
+  // A job asks from its write cycle, so the copies hold it when they are
+  // read. Jobs go first. A query that meets one waits in its register, and
+  // a second query arriving meanwhile is dropped, since the scheduler asks
+  // again with the next report.
   aln_seen_query_t query_q;
-  logic ask_window;
+  logic ask_job;
   logic ask_query;
   aln_ctx_index_t ask_ctx;
+  logic job_settled;
+  aln_ctx_seq_t job_to;
 
-  assign ask_window = window_i.valid;
-  assign ask_query  = !ask_window && query_q.valid;
-  assign ask_ctx    = ask_window ? ctx_index(window_i.ctx) : ctx_index(query_q.ctx);
+  assign ask_job = write_q[PointTable].valid;
+  assign ask_query = !ask_job && query_q.valid;
+  assign ask_ctx = ask_job ? write_q[PointTable].ctx : ctx_index(query_q.ctx);
+  assign job_to = aln_ctx_seq_t'(write_q[PointTable].bytes);
+
+  // A job that starts at the settled point moves it to the job's end. One
+  // that starts elsewhere marks a gap, and the context answers unsettled
+  // for the rest of the session, since an earlier job may still be missing.
+  assign job_settled = !write_base[PointTable].count[GapBit] &&
+      aln_ctx_seq_t'(write_base[PointTable].count) == job_from_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,6 +172,7 @@ module aln_rob_seen
   typedef struct packed {
     logic                    valid;
     logic                    answer;
+    logic                    settled;
     aln_ctx_id_t             ctx;
     aln_ctx_seq_t            receive_point;
     logic [AuditTagBits-1:0] tag;
@@ -176,11 +188,12 @@ module aln_rob_seen
       read_q <= '0;
     end else begin
       ask_q <= '{
-          valid: ask_window || ask_query,
+          valid: ask_job || ask_query,
           answer: ask_query,
-          ctx: ask_window ? window_i.ctx : query_q.ctx,
-          receive_point: ask_window ? window_i.receive_point : query_q.receive_point,
-          tag: ask_window ? '0 : query_q.tag,
+          settled: job_settled,
+          ctx: '{card: aln_card_t'(source_of(ask_ctx)), tclass: ask_ctx[ClassBits-1:0]},
+          receive_point: ask_job ? job_to : query_q.receive_point,
+          tag: ask_job ? '0 : query_q.tag,
           generation: generation_i[source_of(ask_ctx)]
       };
       read_q <= ask_q;
@@ -193,7 +206,6 @@ module aln_rob_seen
   // write, because the RAM returns the old word.
   row_t [Tables-1:0] update_row;
   row_t [Tables-1:0] answer_row;
-  event_t [Tables-1:0] write_q;
   rob_generation_t [Tables-1:0] write_generation_q;
   logic [Tables-1:0] write_fresh_q;
   logic [Tables-1:0] last_valid_q;
@@ -231,17 +243,23 @@ module aln_rob_seen
     );
 
     always_comb begin
-      row_t base;
       if (last_valid_q[table_index] && last_ctx_q[table_index] == write_q[table_index].ctx) begin
-        base = last_row_q[table_index];
+        write_base[table_index] = last_row_q[table_index];
       end else if (write_fresh_q[table_index]) begin
-        base = update_row[table_index];
+        write_base[table_index] = update_row[table_index];
       end else begin
-        base = '0;
+        write_base[table_index] = '0;
+      end
+      if (write_base[table_index].generation != write_generation_q[table_index]) begin
+        write_base[table_index].count = '0;
       end
       write_row[table_index].generation = write_generation_q[table_index];
-      write_row[table_index].count = (base.generation == write_generation_q[table_index]) ?
-          base.count + write_q[table_index].bytes : write_q[table_index].bytes;
+      if (table_index == PointTable) begin
+        write_row[table_index].count = job_settled ? write_q[table_index].bytes :
+            (write_base[table_index].count | (count_t'(1) << GapBit));
+      end else begin
+        write_row[table_index].count = write_base[table_index].count + write_q[table_index].bytes;
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -273,9 +291,11 @@ module aln_rob_seen
 
   // Answers
   // Pending counts cells rather than bytes, because a cell read with an
-  // uncorrectable error gives the pool fewer bytes than it carried.
+  // uncorrectable error gives the pool fewer bytes than it carried. A query
+  // is settled when the settled point has reached its E.
   count_t [Tables-1:0] answer_count;
   count_t answer_pending;
+  logic answer_settled;
 
   always_comb begin
     for (int table_index = 0; table_index < Tables; table_index++) begin
@@ -284,6 +304,8 @@ module aln_rob_seen
           answer_row[table_index].count : '0;
     end
     answer_pending = answer_count[0] + answer_count[1] - answer_count[PoolCellTable];
+    answer_settled = read_q.answer ? !answer_count[PointTable][GapBit] &&
+        aln_ctx_seq_t'(answer_count[PointTable]) == read_q.receive_point : read_q.settled;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,6 +319,7 @@ module aln_rob_seen
           receive_point: read_q.receive_point,
           tag: read_q.tag,
           quiet: answer_pending == '0,
+          settled: answer_settled,
           seen_bytes: answer_count[PoolTable]
       };
     end
@@ -305,28 +328,24 @@ module aln_rob_seen
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
-  one_pool_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(pool_release_i.valid && pool_drop_i.valid))
-  else $error("aln_rob_seen: a release and a drop in one cycle");
-
   // Every release follows the accepts of its cells
   pending_not_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_q.valid |-> !answer_pending[CountBits-1])
   else
     $error("aln_rob_seen: context %0d released more cells than it accepted", ctx_index(read_q.ctx));
 
-  pool_matches_context :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pool_release_i.valid || pool_drop_i.valid |->
-      (pool_release_i.valid ? pool_release_i.src_card : pool_drop_i.src_card) ==
-      aln_card_t'(source_of(
-      pool_ctx_i
-  )))
+  // Jobs of a context reach the pool in the order they moved E
+  jobs_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ask_job |-> job_settled)
   else
     $error(
-        "aln_rob_seen: pool event of card %0d for context %0d", pool_release_i.src_card, pool_ctx_i
+        "aln_rob_seen: job of context %0d from %0d to %0d, settled point %0d",
+        write_q[PointTable].ctx,
+        job_from_write_q,
+        job_to,
+        write_base[PointTable].count
     );
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -411,7 +411,15 @@ module aln_rob_window
       b3_info_q <= b2_info_q;
       b4_info_q <= b3_info_q;
       drop_valid_o <= (b1_kind_q == OpTimeout || b1_kind_q == OpSkip) && !b1_op_q.expired;
-      drop_o <= '{bank: Bank, entry: b1_entry_q, slots: dropped, generation: state.generation};
+      drop_o <= '{
+          bank: Bank,
+          entry: b1_entry_q,
+          slots: dropped,
+          generation: state.generation,
+          moved: applied,
+          from : state.receive_point,
+          to: b1_op_q.to
+      };
     end
   end
 

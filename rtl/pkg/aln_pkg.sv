@@ -542,10 +542,11 @@ package aln_pkg;
   } aln_seen_query_t;
 
   // Reorder unit to credit scheduler: the pool bytes reorder has released
-  // for a context in this session, sent for every window report and every
-  // query. Quiet means no accepted cell of the context is still waiting for
-  // its release to the pool. An answer to a query returns its tag, and a
-  // window report has none.
+  // for a context in this session, sent for every move of E that reaches the
+  // pool and every query. Quiet means no accepted cell of the context is
+  // still waiting for its release to the pool, and settled that every move
+  // of E up to receive_point has reached it. An answer to a query returns
+  // its tag, and the answer to a move has none.
   typedef struct packed {
     logic                     valid;
     logic                     answer;
@@ -553,6 +554,7 @@ package aln_pkg;
     aln_ctx_seq_t             receive_point;
     logic [AuditTagBits-1:0]  tag;
     logic                     quiet;
+    logic                     settled;
     logic [ByteCountBits-1:0] seen_bytes;
   } aln_rob_seen_t;
 
