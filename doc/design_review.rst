@@ -1726,7 +1726,7 @@ review of their own (next section).
        (next section but one).
      - Fixed in ``aln_rob_release``, ``aln_rob_seen`` and
        ``aln_csched_audit``. ``csched_audit_busy`` keeps cells beyond E
-       throughout and sees both losses released (it fails on a copy that
+       throughout and sees both losses released (not run on a copy that
        decides only when quiet). ``csched_seen_counts`` checks the settled
        flag of every job and query answer against the testbench's model.
    * - PA-4
@@ -1775,8 +1775,8 @@ review of their own (next section).
        returned by the audit like a lost cell.
      - Fixed in ``aln_rob_seen`` and ``aln_rob_release``.
        ``csched_seen_short`` gives some jobs fewer bytes than their cells
-       carried and requires every context quiet after the drain (it fails on
-       the old RTL). ``rob_reorder`` now requires all 512 contexts quiet
+       carried and requires every context quiet after the drain (at e695e09
+       it failed on the RTL before the fix). ``rob_reorder`` now requires all 512 contexts quiet
        after its drain, including those with a two-bit error.
    * - PA-8
      - A release of an ended generation counted in the new seen holds back
@@ -1787,8 +1787,8 @@ review of their own (next section).
      - Fixed in ``aln_rob_release`` and ``aln_rob_seen``.
        ``csched_seen_generation`` now drains every context after its
        generation steps and requires exact seen bytes, with about 1,250
-       stray jobs dropped (it fails on the old RTL and on a copy without
-       the check).
+       stray jobs dropped (at e695e09 it failed on the RTL before the fix
+       and on a copy without the check).
    * - PA-9
      - An invalid report (``valid`` = 0, every field zero) reads as a class 0
        report at s = 0, which after a wrap of E can release an arbitrary

@@ -480,6 +480,8 @@ module tb_aln_rob;
   int unsigned current_index = 0;
   int unsigned pool_expected_bytes[$];
   int pool_expected_card[$];
+  bit pool_expected_optional[$];
+  int unsigned pool_optional_skipped = 0;
 
   // Packets that were whole when their source opened a new session may still
   // leave, whole or cut short by an error cell, or not at all.
@@ -554,6 +556,9 @@ module tb_aln_rob;
       end
       pool_expected_bytes.push_back(bytes);
       pool_expected_card.push_back(ctx_card(current_packet.ctx));
+      // A packet of a session that has since been replaced reaches the pool
+      // only if its release got there before the generation step
+      pool_expected_optional.push_back(current_packet.uncertain);
       packets_released++;
       current_packet = null;
     end
@@ -566,6 +571,14 @@ module tb_aln_rob;
       pool_pending_card.push_back(pool_release.src_card);
     end
     while (pool_pending_bytes.size() != 0 && pool_expected_bytes.size() != 0) begin
+      if ((pool_pending_bytes[0] != pool_expected_bytes[0] ||
+           pool_pending_card[0] != pool_expected_card[0]) && pool_expected_optional[0]) begin
+        void'(pool_expected_bytes.pop_front());
+        void'(pool_expected_card.pop_front());
+        void'(pool_expected_optional.pop_front());
+        pool_optional_skipped++;
+        continue;
+      end
       if (pool_pending_bytes[0] != pool_expected_bytes[0] ||
           pool_pending_card[0] != pool_expected_card[0])
         fail($sformatf(
@@ -579,6 +592,7 @@ module tb_aln_rob;
       void'(pool_pending_card.pop_front());
       void'(pool_expected_bytes.pop_front());
       void'(pool_expected_card.pop_front());
+      void'(pool_expected_optional.pop_front());
     end
     if (pool_drop.valid) begin
       if (expected_drop_bytes.size() == 0) fail("pool drop report not expected");
@@ -1266,6 +1280,8 @@ module tb_aln_rob;
     $display(
         "rob_reorder: seen counts of all %0d contexts drained, %0d of them after a two-bit error",
         NumContexts, damaged);
+    $display("rob_reorder: %0d packets of a replaced session not reported to the pool",
+             pool_optional_skipped);
   endtask
 
   task automatic check_counts(string phase);
@@ -1303,6 +1319,13 @@ module tb_aln_rob;
            ));
     if (u_dut.free_count != BufCells)
       fail($sformatf("%s: %0d buffer cells free, expected %0d", phase, u_dut.free_count, BufCells));
+    while (pool_pending_bytes.size() == 0 && pool_expected_bytes.size() != 0 &&
+           pool_expected_optional[0]) begin
+      void'(pool_expected_bytes.pop_front());
+      void'(pool_expected_card.pop_front());
+      void'(pool_expected_optional.pop_front());
+      pool_optional_skipped++;
+    end
     if (pool_expected_bytes.size() != 0 || pool_pending_bytes.size() != 0)
       fail($sformatf("%s: pool release reports unmatched", phase));
     if (expected_drop_bytes.size() != 0) fail($sformatf("%s: pool drop reports missing", phase));

@@ -217,7 +217,10 @@ at dbaf1b9, the RTL of this commit less the last changes of the pool-byte
 audit. The figures of the link runs, the error bursts, the
 recovery sweeps (`make sim-sweep-kill`, `make sim-sweep-burst`) and the two
 target runs were read from that run; other rows keep the figures of the
-commit at which they were last read. The size sweep, `sim_wfq_share`, the
+commit at which they were last read. The pool-byte audit changed again at
+2b3367e (answers that follow reorder's jobs to the pool). On that RTL only
+the credit-scheduler, seen-count and reorder unit tests, the loss runs below
+and `sim_both_95` were run. The size sweep, `sim_wfq_share`, the
 weighted-share sweep and the kill target sweep were measured on the RTL of
 ced41ad with the harness of 5ba39c7. The sweep of the goodput target run
 (`make sim-sweep-target`) is of the RTL of 25ebbdb, before the hold limit,
@@ -247,8 +250,8 @@ with the fabric model as it was before its copies and probation.
 | Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit; not run on this commit | `make sim-sweep-target` |
 | Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 1,201 cycles (target-kill-05, seed 9405), the other seven 720 to 953, every seed passes, on the RTL before the dark-link rule; goodput 100.000% both ways on every seed | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
-| 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_BYTES` within the release bound | 5, 3 and 3 cells lost, all their packets declared lost, `POOL_HELD` 0 from 11,718, 16,360 and 15,416 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles after a context's last accepted cell), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted; at 2341431, the third at b787e83. The arguments of `sim_loss_95` on seeds 4111, 4131 and 4141 (run by hand, no make target; 4121 lost no cell) pass with 4, 2 and 2 cells lost and `POOL_HELD` 0 from 11,708, 10,260 and 28,808 cycles after the last loss. The worst is seed 4141, whose loss at cycle 14,202 was released only at 43,010, after the traffic ended, because its context never emptied before (review finding PA-3) | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
-| 1e-4 of the data cells toward us lost in the fabric for 100,000 cycles at 95% both ways, then idle | the same | 10 cells lost, 10 packets declared lost and no other, no duplicate, `POOL_HELD` 0 from cycle 112,642, 26,284 cycles after the last loss (bound 27,024 after a context's last accepted cell), seed 4201, at 2341431 and at ced41ad alike | `make sim-loss-long` |
+| 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_HELD` 0 within the release bound | at 2b3367e: 5, 3 and 3 cells lost, no other packet lost and none duplicated, `POOL_HELD` 0 from 19,427, 11,887 and 8,756 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted. The same arguments on three more seeds each (run by hand, no make target): @@SWEEP@@ | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
+| 1e-4 of the data cells toward us lost in the fabric for 100,000 cycles at 95% both ways, then idle | the same | 10 cells lost, 10 packets declared lost and no other, no duplicate, `POOL_HELD` 0 from cycle 112,642, 26,246 cycles after the last loss (bound 27,024), seed 4201, at 2b3367e | `make sim-loss-long` |
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | with the dark-link rule: kill both ways 458 cycles (885 before), in 484 (874), out 498 (518), in a replay 625 (1,077), return 583 (1,015); kill in read at 50b5859, the others at ff3e411, before the FAILED state lost its alignment words. Flap (500) and XOFF hold (593) were not run again | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression 70 cycles after the last word (`sim_irq_damping` at 50b5859), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
@@ -257,8 +260,10 @@ with the fabric model as it was before its copies and probation.
 | The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,143 cycles (worst burst-05) at 50b5859, through the sweep's seed list and arguments; 733 to 1,231 (worst burst-08) before the dark-link rule | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
-| Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, at 2341431 | `csched_audit_reports` |
-| Pool-byte audit, eight contexts report their losses while window answers of another source arrive in every free cycle (unit) | every lost byte released once | 8 releases beside 848 window answers, at 2341431 | `csched_audit_answer_load` |
+| Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, 5 queries, at 2b3367e | `csched_audit_reports` |
+| Pool-byte audit, eight contexts report their losses while window answers of another source arrive in every free cycle (unit) | every lost byte released once | 8 releases beside 856 window answers, at 2b3367e | `csched_audit_answer_load` |
+| Pool-byte audit, a context that always holds cells beyond E loses two cells (unit) | every lost byte released once | 2 releases, 260 bytes, the second decided at a settled E without a query, at 2b3367e | `csched_audit_busy` |
+| Seen counts of the pool audit against the testbench's model, with jobs that give the pool fewer bytes than their cells carried (unit) | every answer exact, every context quiet after the drain | 12,343 answers, 376 short jobs, at 2b3367e | `csched_seen_short` |
 
 The packet-size sweep offers packets of one size from every peer toward us
 and from us toward every peer at 95% of the lesser of 800 Gb/s and what the
@@ -339,11 +344,11 @@ one netlist:
 | `aln_spray` | flat | f366f10 | +297 ps | 0 | 244,130 | 33,566 |
 | `aln_csched` | flat | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
 | `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
-| `aln_csched_audit` (alone) | flat | 2341431 | +465 ps | 0 | 17,287 | 2,562 |
+| `aln_csched_audit` (alone) | flat | 2b3367e | +363 ps | 0 | 17,717 | 2,600 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
 | `aln_voq_decide` (alone, one decision bank) | flat | fc59599 | +117 ps | 0 | 45,589 | 6,215 |
 | `aln_voq_state` (alone, VOQ-state packer) | flat | ee8671b | +133 ps | 0 | 71,744 | 9,532 |
-| `aln_rob_seen` (alone) | flat | db9ca40 | +1,019 ps | 0 | 16,837 | 2,393 |
+| `aln_rob_seen` (alone) | flat | 2b3367e | +1,014 ps | 0 | 23,620 | 3,356 |
 | `aln_rob` | hierarchical | b787e83 | +46 ps | 0 | 998,309 | 115,381 |
 | `aln_rob_control` (alone) | flat | 60f751a | +346 ps | 0 | 28,034 | |
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
@@ -382,9 +387,15 @@ The seen counts of the pool-byte audit (`aln_rob_seen`) took 789,648 cells
 in flops at 06ec7de. In six RAMs of 512 rows they take 16,837 cells and meet
 alone by 1,019 ps at db9ca40 (`syn/run.sh` with the module named as its
 unit, flat, 6 GB of memory allowed), with the worst path from the source
-generations into the update register. The audit alone grew from 7,460 to 17,287 cells with
-the E RAM, the stored starts and the answer queue, and meets by 465 ps at
-2341431. At db9ca40 it missed by 193 ps, while the E of S2's own cycle was
+generations into the update register. With five tables for the settled
+answers (ten RAMs) they take 23,620 cells and meet by 1,014 ps at 2b3367e.
+The release engine (`aln_rob_release`), whose job events now carry E and
+the generation, was not synthesized alone, nor was the reorder unit as a
+whole. The audit alone grew from 7,460 to 17,287 cells with
+the E RAM, the stored starts and the answer queue, and met by 465 ps at
+2341431. With the seen bytes and settled flag kept beside E it takes 17,717
+cells and meets by 363 ps at 2b3367e, with the worst path from the session
+clear input to the aged-start flag. At db9ca40 it missed by 193 ps, while the E of S2's own cycle was
 still forwarded at S2.
 The buffer alone meets by 304 ps at a7393b8, whose RTL is that of 6aae4fc
 (it missed by 72 ps before, on its SECDED flags and the second lane's
@@ -671,24 +682,17 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   credit intake takes them, the merge dropped credit cells, and VOQs held
   their packets until the audit; the credit intake itself is unchanged.
 - **Pool-byte audit limits** (`sim_loss_95`, `sim_loss_reports`,
-  `sim_loss_restart`, `make sim-loss-long`). The audit releases the bytes of
-  a lost data cell only when E sits at a reported start while its context
-  holds no waiting cell, so a context that never empties keeps them until it
-  does (review finding PA-3). A cell shortened by an uncorrectable
-  reorder-buffer error keeps its context's waiting count above zero, and the
-  audit releases nothing more for that context until its next session
-  (PA-7). A pool release of a source's old session that reaches the pool
-  after a session step is counted in the new one and holds back up to that
-  many lost bytes (PA-8). At 241-byte packets and 95% load about one table
-  operation a cycle still reaches the audit, so reports can be dropped
-  (PB-4), and the release bound leaves out egress backpressure and reports
-  lost on the way (PA-5). A rescued cell that waits behind a full receive
-  FIFO is outside the Timers rule (PB-5), although the audit's two reorder
-  timeouts still cover it. Each loss run passes on its seed, the arguments
-  of `sim_loss_95` on three more seeds run by hand, and the 100,000-cycle run
-  on one seed (4201). No make target sweeps the loss runs. On seed 4141 a
-  loss was released 28,808 cycles after it happened, when the traffic ended,
-  which is the PA-3 case.
+  `sim_loss_restart`, `make sim-loss-long`). Two review findings are still
+  open. The load on the audit's table at 241-byte packets and 95% load was
+  not measured, so reports may still be dropped from its queue there (PB-4).
+  The Timers rule for `REORDER_TIMEOUT` leaves out the wait of a rescued cell
+  behind a full receive FIFO, so reorder can drop such a cell as late and
+  count its packet lost, although the audit's aged release waits long enough
+  that no byte leaves the pool twice (PB-5). The release bound assumes an
+  egress that accepts packets freely and reports that arrive (PA-5), and for
+  a context that keeps receiving it counts from the loss (PC-4). No test
+  stalls the egress across a session step, which is the case of PC-1, and no
+  make target sweeps the loss runs, whose extra seeds were run by hand.
 - **A VOQ that is never reported** (`sim_unreported_voq_3114`). With 64 to
   256-byte packets at 20% load, VOQ 23/13/7 gets no VOQ-state entry after
   its depth report at cycle 8,685, so its one packet is never granted and
