@@ -1751,8 +1751,9 @@ review of their own (next section).
      - The bound is kept for an error-free fabric and a free-running egress,
        and the specification says what it does not cover: egress holds delay
        a release as long as they last, and each report lost adds up to P.
-     - Stated in the specification (Audit), and measured by the loss runs
-       over four seeds each (see the README).
+     - Stated in the specification (Audit). The loss runs measure the
+       delay from the last loss to an empty pool on two to four seeds each
+       (see the README).
    * - PA-6
      - With W = 64, 70 full cells lost between two decisions give D =
        16,800 bytes, beyond the limit of 15,360, so nothing is released and
@@ -1937,7 +1938,10 @@ changed.
      - Reorder drops the pool release or drop of a job whose generation has
        ended. The packet is still delivered.
      - Fixed in ``aln_rob``. Stated in the specification (Reservation
-       pool). No test stalls the egress across a step.
+       pool). ``rob_reorder`` accepts a packet of a replaced session with or
+       without its pool report (one of them went without), but no test
+       stalls the egress across a step to require that the report is
+       missing.
    * - PC-2
      - Job answers take about 0.93 of reorder's answer reads at the target
        load, and nearly every report arrives with s = E and sends a query.

@@ -250,7 +250,7 @@ with the fabric model as it was before its copies and probation.
 | Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit; not run on this commit | `make sim-sweep-target` |
 | Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 1,201 cycles (target-kill-05, seed 9405), the other seven 720 to 953, every seed passes, on the RTL before the dark-link rule; goodput 100.000% both ways on every seed | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
-| 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_HELD` 0 within the release bound | at 2b3367e: 5, 3 and 3 cells lost, no other packet lost and none duplicated, `POOL_HELD` 0 from 19,427, 11,887 and 8,756 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted. The same arguments on three more seeds each (run by hand, no make target): @@SWEEP@@ | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
+| 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_HELD` 0 within the release bound | at 2b3367e: 5, 3 and 3 cells lost, no other packet lost and none duplicated, `POOL_HELD` 0 from 19,427, 11,887 and 8,756 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted. The same arguments on more seeds, run by hand through no make target: `sim_loss_95` on 4131 and 4141 passes (8,701 and 28,864 cycles after the last loss) and on 4111 fails, because the run does not drain within its 40,000 cycles although `POOL_HELD` is 0 from 8,632 cycles after the last loss (not yet analysed); `sim_loss_reports` on 4112, 4132 and 4142 passes (14,197, 20,445 and 9,657 cycles); `sim_loss_restart` on 4113 passes (10,692 cycles), and 4133 and 4143 were not run for lack of time. The worst delay from a loss to `POOL_HELD` 0 is on seed 4141, whose loss at cycle 13,630 was released at 43,010, about 1,000 cycles after the traffic ended. Its context kept receiving cells less than `REORDER_TIMEOUT` apart, so its timeout fired only after the traffic ended, which is the case the bound counts from the loss (review finding PC-4). Seed 4132 (20,445 cycles) is the same case | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
 | 1e-4 of the data cells toward us lost in the fabric for 100,000 cycles at 95% both ways, then idle | the same | 10 cells lost, 10 packets declared lost and no other, no duplicate, `POOL_HELD` 0 from cycle 112,642, 26,246 cycles after the last loss (bound 27,024), seed 4201, at 2b3367e | `make sim-loss-long` |
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | with the dark-link rule: kill both ways 458 cycles (885 before), in 484 (874), out 498 (518), in a replay 625 (1,077), return 583 (1,015); kill in read at 50b5859, the others at ff3e411, before the FAILED state lost its alignment words. Flap (500) and XOFF hold (593) were not run again | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression 70 cycles after the last word (`sim_irq_damping` at 50b5859), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
@@ -692,7 +692,12 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   egress that accepts packets freely and reports that arrive (PA-5), and for
   a context that keeps receiving it counts from the loss (PC-4). No test
   stalls the egress across a session step, which is the case of PC-1, and no
-  make target sweeps the loss runs, whose extra seeds were run by hand.
+  make target sweeps the loss runs, whose extra seeds were run by hand. On
+  seed 4111 the arguments of `sim_loss_95` fail, because the run does not
+  drain within its 40,000 cycles. The pool is back at 0 by then and the only
+  packet still waiting is the one that lost its cell, so the pool audit
+  looks unlikely as the cause, but the failure was not analysed and was not
+  run on the RTL before the audit change.
 - **A VOQ that is never reported** (`sim_unreported_voq_3114`). With 64 to
   256-byte packets at 20% load, VOQ 23/13/7 gets no VOQ-state entry after
   its depth report at cycle 8,685, so its one packet is never granted and
