@@ -219,8 +219,8 @@ recovery sweeps (`make sim-sweep-kill`, `make sim-sweep-burst`) and the two
 target runs were read from that run; other rows keep the figures of the
 commit at which they were last read. The pool-byte audit changed again at
 2b3367e (answers that follow reorder's jobs to the pool). On that RTL only
-the credit-scheduler, seen-count and reorder unit tests, the loss runs below
-and `sim_both_95` were run. The size sweep, `sim_wfq_share`, the
+the credit-scheduler, seen-count and reorder unit tests and the loss runs
+below were run, with `make lint` and `make elab`. The size sweep, `sim_wfq_share`, the
 weighted-share sweep and the kill target sweep were measured on the RTL of
 ced41ad with the harness of 5ba39c7. The sweep of the goodput target run
 (`make sim-sweep-target`) is of the RTL of 25ebbdb, before the hold limit,
