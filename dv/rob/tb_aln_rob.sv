@@ -480,6 +480,8 @@ module tb_aln_rob;
   int unsigned current_index = 0;
   int unsigned pool_expected_bytes[$];
   int pool_expected_card[$];
+  bit pool_expected_optional[$];
+  int unsigned pool_optional_skipped = 0;
 
   // Packets that were whole when their source opened a new session may still
   // leave, whole or cut short by an error cell, or not at all.
@@ -554,6 +556,9 @@ module tb_aln_rob;
       end
       pool_expected_bytes.push_back(bytes);
       pool_expected_card.push_back(ctx_card(current_packet.ctx));
+      // A packet of a session that has since been replaced reaches the pool
+      // only if its release got there before the generation step
+      pool_expected_optional.push_back(current_packet.uncertain);
       packets_released++;
       current_packet = null;
     end
@@ -566,6 +571,14 @@ module tb_aln_rob;
       pool_pending_card.push_back(pool_release.src_card);
     end
     while (pool_pending_bytes.size() != 0 && pool_expected_bytes.size() != 0) begin
+      if ((pool_pending_bytes[0] != pool_expected_bytes[0] ||
+           pool_pending_card[0] != pool_expected_card[0]) && pool_expected_optional[0]) begin
+        void'(pool_expected_bytes.pop_front());
+        void'(pool_expected_card.pop_front());
+        void'(pool_expected_optional.pop_front());
+        pool_optional_skipped++;
+        continue;
+      end
       if (pool_pending_bytes[0] != pool_expected_bytes[0] ||
           pool_pending_card[0] != pool_expected_card[0])
         fail($sformatf(
@@ -579,6 +592,7 @@ module tb_aln_rob;
       void'(pool_pending_card.pop_front());
       void'(pool_expected_bytes.pop_front());
       void'(pool_expected_card.pop_front());
+      void'(pool_expected_optional.pop_front());
     end
     if (pool_drop.valid) begin
       if (expected_drop_bytes.size() == 0) fail("pool drop report not expected");
@@ -1233,12 +1247,10 @@ module tb_aln_rob;
   real phase_start_time = 0;
   int unsigned phase_start_cycle = 0;
 
-  // Once every packet has left, each context must have released to the
-  // pool exactly the bytes it accepted, so every answer of the seen counts
-  // reads quiet. A context whose source opened a session may read below
-  // zero, which is quiet too. A cell with a two-bit error can release fewer
-  // bytes than it carried, so its context may stay busy (review finding
-  // PA-7); those are counted apart.
+  // Once every packet has left, each context must have released every cell
+  // it accepted, so every answer of the seen counts reads quiet. That holds
+  // for a context that met a two-bit error too, whose released bytes fall
+  // short of what its cells carried (review finding PA-7).
   task automatic check_seen_drained();
     int unsigned busy = 0;
     int unsigned damaged = 0;
@@ -1261,14 +1273,15 @@ module tb_aln_rob;
         fail($sformatf("seen answer of context %0d tag %0d for a query of context %0d",
                        ctx_index(seen_answer.ctx), seen_answer.tag, ctx));
       end
-      if (!seen_answer.quiet) begin
-        if (ecc_damaged_ctx[ctx]) damaged++;
-        else busy++;
-      end
+      if (ecc_damaged_ctx[ctx]) damaged++;
+      if (!seen_answer.quiet) busy++;
     end
-    if (busy != 0) fail($sformatf("%0d contexts hold accepted bytes after the drain", busy));
-    $display("rob_reorder: seen counts of all %0d contexts drained, %0d busy after a two-bit error",
-             NumContexts, damaged);
+    if (busy != 0) fail($sformatf("%0d contexts hold accepted cells after the drain", busy));
+    $display(
+        "rob_reorder: seen counts of all %0d contexts drained, %0d of them after a two-bit error",
+        NumContexts, damaged);
+    $display("rob_reorder: %0d packets of a replaced session not reported to the pool",
+             pool_optional_skipped);
   endtask
 
   task automatic check_counts(string phase);
@@ -1306,6 +1319,13 @@ module tb_aln_rob;
            ));
     if (u_dut.free_count != BufCells)
       fail($sformatf("%s: %0d buffer cells free, expected %0d", phase, u_dut.free_count, BufCells));
+    while (pool_pending_bytes.size() == 0 && pool_expected_bytes.size() != 0 &&
+           pool_expected_optional[0]) begin
+      void'(pool_expected_bytes.pop_front());
+      void'(pool_expected_card.pop_front());
+      void'(pool_expected_optional.pop_front());
+      pool_optional_skipped++;
+    end
     if (pool_expected_bytes.size() != 0 || pool_pending_bytes.size() != 0)
       fail($sformatf("%s: pool release reports unmatched", phase));
     if (expected_drop_bytes.size() != 0) fail($sformatf("%s: pool drop reports missing", phase));
@@ -1361,6 +1381,15 @@ module tb_aln_rob;
         // The session opens before the preload left the word to be renewed
         u_dut.g_bank[bank].u_window.renew_q[aln_rob_pkg::entry_of(aln_ctx_index_t'(preload_ctx))] =
             1'b0;
+        // The settled point of the seen counts starts at the same E, since
+        // no job of the pool audit brought E there
+        u_dut.u_seen.g_table[4].u_update.memory[preload_ctx].count = ByteCountBits'(preload_value);
+        u_dut.u_seen.g_table[4].u_update.memory[preload_ctx].generation =
+            u_dut.generation[ctx_card(preload_ctx)];
+        u_dut.u_seen.g_table[4].u_answer.memory[preload_ctx].count = ByteCountBits'(preload_value);
+        u_dut.u_seen.g_table[4].u_answer.memory[preload_ctx].generation =
+            u_dut.generation[ctx_card(preload_ctx)];
+        u_dut.u_seen.row_valid_q[4][preload_ctx] = 1'b1;
       end
     end
   end

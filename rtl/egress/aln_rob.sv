@@ -290,6 +290,9 @@ module aln_rob
   logic [1:0] ecc_corrected;
   logic [1:0] ecc_uncorrectable;
   aln_ctx_index_t released_ctx;
+  rob_job_t job;
+  aln_pool_release_t engine_release;
+  aln_pool_release_t engine_drop;
 
   aln_rob_release u_release (
       .clk_i               (clk_i),
@@ -320,12 +323,27 @@ module aln_rob
       .update_o            (update),
       .release_o           (release_o),
       .release_ready_i     (release_ready_i),
-      .pool_release_o      (pool_release_o),
-      .pool_drop_o         (pool_drop_o),
+      .pool_release_o      (engine_release),
+      .pool_drop_o         (engine_drop),
       .released_ctx_o      (released_ctx),
+      .job_o               (job),
       .ecc_corrected_o     (ecc_corrected),
       .ecc_uncorrectable_o (ecc_uncorrectable)
   );
+
+  // A job of an ended generation still delivers its packet, but its bytes
+  // must not reach the pool, because the session step released the source's
+  // whole share and the new session may already hold grants.
+  logic job_current;
+
+  assign job_current = job.generation == generation[job.ctx[CtxIndexBits-1:ClassBits]];
+
+  always_comb begin
+    pool_release_o = engine_release;
+    pool_drop_o = engine_drop;
+    pool_release_o.valid = engine_release.valid && job_current;
+    pool_drop_o.valid = engine_drop.valid && job_current;
+  end
 
   // Dispatch and sessions
   logic probe_valid;
@@ -408,32 +426,15 @@ module aln_rob
   end
 
   // Seen bytes for the pool audit
-  logic [1:0][7:0] lane_bytes;
-
-  always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      // Only the payload count is read here
-      /* verilator lint_off UNUSEDSIGNAL */
-      aln_cell_hdr_t header;
-      /* verilator lint_on UNUSEDSIGNAL */
-      header = aln_cell_hdr_t'(lanes[lane].data[0][HeaderBits-1:0]);
-      lane_bytes[lane] = header.payload_bytes;
-    end
-  end
-
   aln_rob_seen u_seen (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .generation_i  (generation),
-      .insert_ctx_i  (lane_ctx),
-      .insert_bytes_i(lane_bytes),
-      .accept_i      (lane_accept),
-      .pool_release_i(pool_release_o),
-      .pool_drop_i   (pool_drop_o),
-      .pool_ctx_i    (released_ctx),
-      .window_i      (window_o),
-      .query_i       (seen_query_i),
-      .seen_o        (seen_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .generation_i(generation),
+      .insert_ctx_i(lane_ctx),
+      .accept_i    (lane_accept),
+      .job_i       (job),
+      .query_i     (seen_query_i),
+      .seen_o      (seen_o)
   );
 
   // Events and their detail words
@@ -461,7 +462,7 @@ module aln_rob
     events_d.timeout = timeout != '0;
     events_d.packet_lost = packet_lost != '0;
     events_d.tail_discard = tail_discard != '0;
-    events_d.packet_released = pool_release_o.valid;
+    events_d.packet_released = engine_release.valid;
     events_d.released_ctx = released_ctx;
     events_d.ecc_corrected = ecc_corrected;
     events_d.ecc_uncorrectable = ecc_uncorrectable;
