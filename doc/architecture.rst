@@ -752,48 +752,38 @@ behind it on that link, and the receive FIFO fills and holds the link off with
 XOFF.
 
 Each receiver marks its head with a ``second`` bit while it holds two or more
-cells, and every lane serves such links first, round-robin among them, so a
-link that starts to back up is drained before its cells spill into the
-receive FIFO. The merge's service bound sets latency, not correctness: a link
-that the merge cannot keep up with fills its FIFO and is held off with XOFF,
-and no cell is lost (see Flow control and framing).
+cells. The merge's service bound sets latency, not correctness: a link that
+the merge cannot keep up with fills its FIFO and is held off with XOFF, and no
+cell is lost (see Flow control and framing).
 
-Among the other links, the first data lane works from a turn pointer. The
-link in turn is taken as soon as its head is a data cell whose context bank is
-free and either it has the ``second`` bit itself or no link with the bit
-waits, and the pointer moves past a link
-only when its head has been taken or when it has no data head. While the link
-in turn waits, the first lane serves the next eligible link round-robin, so
-the lane loses no cycle. Once the link in turn has waited 8 cycles it goes
-first even over links with a second cell, which bounds every head. The second
-lane takes any other eligible link whose context sits in another bank, or the
-next cell of the first lane's own context when the two sequences differ in
-parity. The bank then applies both cells in one read-modify-write of the
-context word, and their slot pointers go to the even and the odd pointer RAM.
-This pair matters because the cells of one large packet are sprayed over every
-link at once, and with one cell of a context a cycle such a burst drains at
-half the merge's rate.
+The first data lane serves heads by age. The merge keeps a 24 by 24 age table,
+in which row i says which heads are younger than link i's. When a data head is
+first offered on a link, that link's row is cleared and its column set, so the
+new head is the youngest, and two new heads in one cycle go in link order. The
+lane takes the head for which no older head may be taken in the cycle, which
+is one AND-OR level over each column, with no comparator and no counter. The
+second lane takes any other eligible link whose context sits in another bank,
+links with the ``second`` bit first, or the next cell of the first lane's own
+context when the two sequences differ in parity. The bank then applies both
+cells in one read-modify-write of the context word, and their slot pointers go
+to the even and the odd pointer RAM. This pair matters because the cells of
+one large packet are sprayed over every link at once, and with one cell of a
+context a cycle such a burst drains at half the merge's rate.
 
 A bank is busy in a cycle when a release update, a timeout probe, a timeout or
 a tail skip uses it, and the dispatcher never gives one bank operations in two
-consecutive cycles. Any data head is therefore taken within 10 cycles for each
-link ahead of it in turn, 243 cycles at most. Control heads are taken by the
-third lane, second-cell links first, and it waits for nothing else.
-
-A link with the ``second`` bit usually goes in the first cycle its head is
-seen, but with another such link in the same bank and a busy bank it can wait
-longer. Say links L and M both have the bit and heads of two contexts in bank
-1, and bank 1 is busy in every second cycle. L's head is offered in cycle 0
-and registered in cycle 1. Seen from L, the worst run is: bank 1 is busy in
-1, M wins the rotation in 2, bank 1 is busy in 3, the link in turn has waited
-its 8 cycles and goes first in 4, bank 1 is busy in 5, M is now the link in
-turn and, having the bit, goes first in 6, bank 1 is busy in 7, and L is
-picked in 8 and popped in 9. M cannot win the rotation twice in a row, a new
-link in turn needs another 8 cycles before it may go first, and M sits out two
-cycles after each pick, so no further loss fits in. The specification states
-that bound, which also gives the rate of such a link, one pop in every 10
-cycles. An assertion in ``aln_rob_merge`` checks it in every run, and
-``rob_merge_bound`` drives the merge alone through such runs.
+consecutive cycles. A head has at most 23 older heads, one on each other link,
+and in every cycle in which its own bank is free the first lane takes it or
+an older one. So any data head is taken within 2 x 24 + 1 = 49 cycles,
+however many links have the ``second`` bit. We used to serve a turn pointer
+with a patience of 8 cycles and links with the ``second`` bit ahead of it,
+which bounded a head only at 243 cycles, and a head with the bit at 9 cycles
+only while at most two links had it. After a kill most links have the bit at
+once, so the recovery budget had no bound for a cell behind others in its
+buffer. An assertion in ``aln_rob_merge`` checks the 49 cycles in every run,
+``rob_merge_bound`` drives the merge alone through such runs, and
+``fv_merge`` proves it at small sizes. Control heads are taken by the third
+lane, second-cell links first, and it waits for nothing else.
 
 That rate is below the arrival rate of short cells. Two links that bring
 four-word cells (one every 4.35 cycles at 92% strobes) to one busy bank get
@@ -872,6 +862,20 @@ windows make impossible in normal operation. A context is ready when a whole
 packet sits at E, found with a pipelined find-first over the rows. Ready
 contexts wait on a ready list per bank, and the release stage takes whole
 packets from the lists, up to two cells a cycle.
+
+Each bank has a second list for held packets. The owner stage keeps a 14-bit
+wait stamp for each of its contexts, the cycle of the context's last release
+or of the first cell it took while empty, and lists a packet as held when its
+context has waited ``HELD_AGE`` (512) cycles. A held entry carries the stamp.
+The release engine takes held entries before ordinary ones, and among the
+banks' first held entries the one with the oldest stamp, from a registered
+copy of the eight stamps. A context is listed once at a time, and its next
+packet is listed with a new stamp, so a held packet waits for at most one
+packet of each other held context. Without this order, a packet whose late
+cell finally arrives after a kill queues behind every packet that became
+ready meanwhile, and nothing bounds that queue. With 9,216-byte packets the
+held ones alone are more than one beat a cycle can carry, which the recovery
+budget below shows.
 
 Readiness is decided in one pipeline stage that sees E and every present-bit
 update still in flight. That stage alone adds contexts to the ready list and
@@ -1639,8 +1643,8 @@ F = 100:
      - 56
      - segmenter and spray
    * - Detection
-     - 137
-     - 137
+     - 144
+     - 144
      - 509
      - ``DARK_LIMIT`` and training words in FAILED, hold limit
    * - Leaving the link
@@ -1665,7 +1669,7 @@ F = 100:
      - unsent limit of 256 bytes
    * - Re-send on the FE's other link
      -
-     - 399
+     - 406
      -
      - the FE's ring holds only what it started since the last Ack
    * - Transit
@@ -1679,43 +1683,47 @@ F = 100:
      - 165
      - one Nak round, F + 65
    * - Merge wait
-     - 270
-     - 270
-     - 270
-     - head bounds of the merge
+     - 196
+     - 196
+     - 196
+     - age order of the first data lane, 49 cycles a head
+   * - Held packets ahead
+     - 288
+     - 296
+     - 288
+     - held packets first, one per held context
    * - Reorder release
      - 60
      - 60
      - 60
      - two cells a cycle
    * - Sum
-     - 1,065
-     - 1,191
-     - 1,429
+     - 1,286
+     - 1,427
+     - 1,643
      -
 
-The FE's cell used to be the worst one. The FE kept sending into a dark link
-until its alignment loss, and its rescue of about 500 cycles of traffic then
-left one cell after another on its one other link to us, about 1,415 cycles
-after the kill. With the dark rule and the training words in FAILED both ends
-are down within 137 cycles, and the FE's ring holds only the cells of one
-Ack round and those 137 cycles, which it sends again in 399.
+The FE's cell used to be the worst one by far. The FE kept sending into a
+dark link until its alignment loss, and its rescue of about 500 cycles of
+traffic then left one cell after another on its one other link to us, about
+1,415 cycles after the kill. With the dark rule and the training words in
+FAILED both ends are down within 144 cycles, and the FE's ring holds only the
+cells of one Ack round and those 144 cycles, which it sends again in 406.
 
-No column is closed yet. The burst column is 154 cycles over the target once
-a copy may be corrupted on its new link, and it does not close until the
-merge term is 76 cycles or less. The FE's cells in a burst take longer still
-(1,355 cycles), because the FE starts its hold limit only when it sends a
-cell, after the trip from the source. And two terms that every column needs
-still want a rule of the reorder unit. The merge gives no
-per-cell bound when more than two links hold two cells, which needs heads
-served by the age of their cells rather than by link. And nothing orders the
-release of held packets against those that became ready meanwhile. Serving
-held packets first bounds that backlog by the held beats, but those depend on
-the packet sizes: when every packet is 9,216 bytes, the 15 or so packets that
-the FE's re-send completes after a kill bring about 540 beats in 397 cycles,
-and one beat a cycle cannot keep up, so the FE's kill column would reach
-1,332. The interface specification lists these with the budget. A run at a 2.6 us round trip must still show
-no loss or duplicate, and its throughput is reported.
+The table now has a bound in every row, but no column closes with 9,216-byte
+packets. The held row is the reason in the kill columns. Every held packet
+becomes ready on one late cell, and 36 beats a packet is more than the egress
+stream can carry at the rate the late cells come in. Take the FE's re-send
+after a kill: up to 15 held packets can complete on its last 15 cells, one
+every 17.4 cycles, and each needs 36 cycles of the stream, so the last one
+finds 260 beats ahead of it and one more packet being released. At 1,500
+bytes the same term is a few dozen beats and both kill columns close with
+97 cycles or more to spare. The burst column is 80 over even without a held
+term, so it needs a shorter detection or a cheaper error on the new path.
+The FE's cells in a burst take longer still (1,577 cycles), because the FE
+starts its hold limit only when it sends a cell, after the trip from the
+source. A run at a 2.6 us round trip must still show no loss or duplicate,
+and its throughput is reported.
 
 Timing
 ------

@@ -879,14 +879,14 @@ the fabric in cycles:
   up to 202.
 * ``HANDSHAKE_TIMEOUT`` must exceed 2F, so that a handshake or retrain
   timeout outlasts every unit that was in flight when it started.
-* ``REORDER_TIMEOUT`` must be at least 8 x ``REPLAY_TIMEOUT`` + 2,419 + 2F,
+* ``REORDER_TIMEOUT`` must be at least 8 x ``REPLAY_TIMEOUT`` + 2,225 + 2F,
   so that the destination never gives up on a cell that a link or the egress
   merge still holds. A cell stays on one link for at most
   8 x ``REPLAY_TIMEOUT`` + 128 cycles (see `Cell age limit`_), its rescue and
   queueing on the new link take at most 2,048 cycles, the new link delivers it
-  within 2F, and it then waits at most 243 cycles at the egress merge (see
-  `Reorder`_). The defaults give 7,531 + 2F against the default
-  ``REORDER_TIMEOUT`` of 8,192, so they hold for F up to 330. The 243 cycles
+  within 2F, and it then waits at most 49 cycles at the egress merge (see
+  `Reorder`_). The defaults give 7,337 + 2F against the default
+  ``REORDER_TIMEOUT`` of 8,192, so they hold for F up to 427. The 49 cycles
   are the bound of one link head. A rescued cell that lands behind a full
   receive FIFO (up to 51 cells of five words) waits for those cells too,
   about 700 cycles at the merge rate of a burst on all 24 links (1.87 cells a
@@ -1208,8 +1208,9 @@ In FAILED the link sends ``LmTrain`` words with ``fresh`` = 1 from the first
 unit boundary after the failure, and no alignment words, so that a far end
 that has already restarted begins its handshake on our next attempt rather
 than on these words. The far end, if still UP or retraining, fails on the
-first of them, so both ends of a link that went dark in one direction have
-failed within DARK_LIMIT + F/2 + 23 cycles. A link that failed on a training
+first of them. The first of them leaves after the words already in the
+output pipeline and the unit in progress, so both ends of a link that went
+dark in one direction have failed within DARK_LIMIT + F/2 + 30 cycles. A link that failed on a training
 word with ``fresh`` = 1 sends idle words in FAILED instead, because its far
 end has failed already. In FAILED all received words are discarded, so a
 peer that answers with ``LmTrainAck`` completes nothing, and the bring-up
@@ -1338,9 +1339,9 @@ The probation rule sets no constant of its own, and this is what it costs:
 * The far end's cells in flight toward us are discarded, because a receiver
   takes cells only in UP. They reach us through the far end's own retrain
   copy on another link, or through the replay after the handshake. Their
-  path is the kill's FE path of `Recovery budget`_ started F/2 + 21 cycles
-  after our retrain, which is about 890 cycles from the retrain with the
-  merge and the release. Every retrain has this cost, whatever its cause,
+  path is the kill's FE path of `Recovery budget`_ started F/2 + 28 cycles
+  after our retrain, which is about 820 cycles from the retrain with the
+  merge and the release, before any held packets ahead. Every retrain has this cost, whatever its cause,
   and the probation rule adds retrains.
 * It acts only on a link that holds a cell past the hold limit. On a clean
   link at F = 100 a cell is acknowledged within 348 cycles of starting to
@@ -1461,10 +1462,10 @@ counted in ``RESCUE_ECC_DROPS``. It stays in the ring, and if the
 transmitter sends it later, before an Ack frees it, the same error is
 counted again in ``RING_ECC_UNCORRECTABLE`` and handled as in `Sender`_.
 
-A late arrival comes at most 8 x ``REPLAY_TIMEOUT`` + 2,419 + 2F cycles after
-the first one (see `Timers and defaults`_), 7,731 cycles at F = 100. One
+A late arrival comes at most 8 x ``REPLAY_TIMEOUT`` + 2,225 + 2F cycles after
+the first one (see `Timers and defaults`_), 7,537 cycles at F = 100. One
 context releases at most 256 cells per window loop of 2F + 200 cycles, so its
-receive point moves by less than 4,950 sequences in that time, well short of
+receive point moves by less than 4,830 sequences in that time, well short of
 the 8,192 at which the reorder rule would stop treating the late arrival as a
 duplicate (see `Reorder`_).
 
@@ -1628,11 +1629,11 @@ Recovery budget
 ~~~~~~~~~~~~~~~
 
 The longest wait of a context after a disruption is the sum of the terms
-below, taken at the defaults and F = 100. The worst cell is one that sits on
-the disrupted link and holds up the packet at the head of its context. After
-a kill there are two such cells, one of ours on its way to the FE and one of
-the FE's on its way to us, and they take different paths, so the kill has a
-column for each.
+below, taken at the defaults and F = 100 with every packet 9,216 bytes long.
+The worst cell is one that sits on the disrupted link and holds up the packet
+at the head of its context. After a kill there are two such cells, one of ours
+on its way to the FE and one of the FE's on its way to us, and they take
+different paths, so the kill has a column for each.
 
 .. list-table::
    :header-rows: 1
@@ -1652,16 +1653,17 @@ column for each.
        cycles of pipeline later. After a kill the detection below counts from
        the kill, so a later packet waits less.
    * - Detection
-     - 137
-     - 137
+     - 144
+     - 144
      - 509
      - A dark direction fails the end that stops receiving after
-       ``DARK_LIMIT`` (64 cycles, plus 2 for the registers). That end's fresh
-       training words in FAILED fail the other end F/2 + 21 cycles later, so
-       both ends have failed by DARK_LIMIT + F/2 + 23. On a link that still
-       carries words the hold limit starts a copy at most HOLD_LIMIT + 16 + 3
-       cycles after the cell was written. A retrain, for any cause, can only
-       start it earlier.
+       ``DARK_LIMIT`` (64 cycles, plus 2 for the registers). That end's first
+       fresh training word leaves after its output pipeline and the unit in
+       progress and fails the other end F/2 + 28 cycles later, so both ends
+       have failed by DARK_LIMIT + F/2 + 30. On a link that still carries
+       words the hold limit starts a copy at most HOLD_LIMIT + 16 + 3 cycles
+       after the cell was written. A retrain, for any cause, can only start
+       it earlier.
    * - Leaving the link
      - 32
      - 32
@@ -1689,7 +1691,7 @@ column for each.
        the pipeline counts there.
    * - Re-spray queueing
      - 108
-     - 
+     -
      - 108
      - The spray puts the cell on a link that is not full. That link has at
        most 256 bytes not yet sent, up to four writes that the spray had
@@ -1697,11 +1699,11 @@ column for each.
        bytes, 87 cycles at 14.7 bytes a cycle), the unit in progress takes up
        to 17 cycles and alignment and control words about 4.
    * - Re-send on the FE's other link
-     - 
-     - 399
-     - 
+     -
+     - 406
+     -
      - The FE's ring holds only cells it has started. At its failure it holds
-       at most those started in the last 374 cycles: the 137 cycles from the
+       at most those started in the last 381 cycles: the 144 cycles from the
        kill to its failure, and the 237 cycles before the kill, because a
        cell started earlier was received whole F/2 + 23 cycles after its
        start and acknowledged within ``ACK_LATENCY`` + 17 more, before our
@@ -1727,12 +1729,23 @@ column for each.
        trip forward (F/2 + 6). A replay resends every later cell of the link
        as well, so the round is paid once whichever cell was hit.
    * - Merge wait
-     - 270
-     - 270
-     - 270
-     - The **Link heads** bounds of `Reorder`_: 243 cycles at the head, after
-       at most three cells ahead of it, each popped within 9 cycles while no
-       more than two links have ``second`` set
+     - 196
+     - 196
+     - 196
+     - The **Link heads** bound of `Reorder`_ for a cell with at most three
+       cells ahead of it in its receive buffer, 4 x 49 cycles
+   * - Held packets ahead
+     - 288
+     - 296
+     - 288
+     - Held packets go first (see `Reorder`_), so the worst packet waits for
+       one packet of each other held context and the packet being released.
+       At the destination of our cell the held contexts are those of our
+       card, at most one per class, so 7 x 36 + 36 beats. Toward us the FE's
+       ring window of 381 cycles, with a packet's spray and queueing (164),
+       is 545 cycles, in which our 24 links bring the cells of at most 15
+       packets of 9,216 bytes. Their last cells can be the last 15 of the
+       FE's re-send, 17.4 cycles apart, so 14 x (36 - 17.4) + 36 beats.
    * - Reorder release
      - 60
      - 60
@@ -1740,47 +1753,51 @@ column for each.
      - Release of up to two cells a cycle (the 39 cells of a 9,216-byte
        packet in 20 cycles), its pipeline and the 36 beats of the packet
    * - **Sum**
-     - **1,065**
-     - **1,191**
-     - **1,429**
+     - **1,286**
+     - **1,427**
+     - **1,643**
      -
    * - **Margin to 1,275**
-     - **210**
-     - **84**
-     - **-154**
+     - **-11**
+     - **-152**
+     - **-368**
      -
 
-Every term in the table is enforced by a timer or a rule, but the sums hold
-only under the merge's condition below, and they leave out the egress
-backlog. So the budget is not closed in any column. With one error on the
-copy's new path the burst column is 154 cycles over the target on paper, and
-it does not close until the merge term is 76 cycles or less, which leaves 40
-cycles of margin. The sweeps measure far less (see the README), because the
-terms almost never meet at their worst.
+Every term in the table is enforced by a timer or a rule, with two
+conditions: the merge term needs the cell's receive buffer to hold at most
+three cells ahead of it, and the held term needs no other disruption, and no
+lost cell, to hold a context for ``HELD_AGE`` in the same stretch. A receive
+buffer holds more cells only while the links together bring more than the
+two data lanes take, which the target's packet mix does not. Each further
+cell ahead adds 49 cycles.
 
-Two terms are still missing or conditional, in every column:
+So the budget does not close in any column when every packet is 9,216 bytes
+long. The held term is what the packet size sets: one beat a cycle cannot
+keep up with packets that each become ready on a single cell. With packets of
+1,500 bytes (6 beats) the held term is 48 beats for our cell and for the
+burst. For the FE's cell it is 69 x (6 - 5.4) + 6 = 47, because the FE's ring
+then holds at most 70 last cells of five words, 5.4 cycles apart. Keeping
+the other terms at their 9,216-byte values, the sums are 1,046, 1,178 and
+1,403, so both kill columns close, by 229 and 97 cycles, and the burst column
+stays 128 over. The burst column without a held term is 1,355, so it does not close
+for any packet size until the detection of a burst (the hold limit) or the
+error on the new path shrinks. The sweeps measure far less than these sums
+(see the README), because the terms almost never meet at their worst.
 
-* The merge states no per-cell bound while more than two links have
-  ``second`` set. At 243 cycles for each cell ahead, a cell fourth in its
-  buffer could wait 972. A bound for any number of such links needs a
-  different order on the first data lane, one that serves heads by the age
-  of their cells rather than by link.
-* Packets that were held become ready together when the cells that held
-  them arrive, and the egress stream carries one beat a cycle. Release
-  between contexts may go in any order, so nothing bounds the beats
-  released ahead of a held packet once it is ready. Serving held packets
-  first (ordered by how long their context has waited) bounds that backlog
-  by the held beats alone, less the cycles over which they become ready.
-  Those depend on the traffic: after a kill the FE's re-send of 399 cycles
-  can complete about 15 held packets, which is about 270 beats at the
-  target's packet mix, but 540 beats when every packet is 9,216 bytes. The
-  stream then falls about 141 beats behind, and the FE's column becomes
-  1,332.
+A packet that becomes ready while held packets are being released can wait
+behind all of them. It was ready within ``HELD_AGE`` of the start of its
+wait, so its longest wait is below 512 cycles plus the held term and the
+release, less than the columns above.
 
 Two errors on the new path of one cell cost a second Nak round or, if a Nak
 is lost, a copy on yet another link at that link's hold limit. At a cell
 error probability of 1e-4 this happens about once in 10^8 rescued cells, and
 the budget leaves it out.
+
+The FE's end fails 36 to 104 cycles later than the detection term when a
+framing error on the word before our first fresh word sets its receiver
+hunting for an alignment word, because FAILED sends none. Both kill columns
+grow by as much in that case, and the budget does not include it.
 
 The other disruptions fit the same terms:
 
@@ -1802,8 +1819,8 @@ The other disruptions fit the same terms:
   stamps a cell only when it starts to send it, so the trip from the source
   to the FE (F/2 + 51, with the unit in progress on the burst link) comes
   before its hold limit. That path sums to 56 + 101 + 509 + 32 + 68 + 4 + 17
-  + 17 + 56 + 165 + 270 + 60 = 1,355 cycles, 80 over the target, and it is
-  open with the burst column.
+  + 17 + 56 + 165 + 196 + 296 + 60 = 1,577 cycles, and it is open with the
+  burst column.
 
 An egress stream that holds the egress TM's ready low adds its hold to the
 wait, and the targets are measured without such holds. A burst is charged
@@ -2619,7 +2636,7 @@ left the source before the report. By the Timers rule such a cell reaches
 reorder within ``REORDER_TIMEOUT`` of leaving even after one rescue, and
 within 2 x ``REORDER_TIMEOUT`` after a rescue, any number of Nak retries on
 its new link up to that link's age limit, and a second rescue (2 x
-(8 x ``REPLAY_TIMEOUT`` + 2,176) + 2F + 243 cycles). So a cell still arrives
+(8 x ``REPLAY_TIMEOUT`` + 2,176) + 2F + 49 cycles). So a cell still arrives
 within 2 x ``REORDER_TIMEOUT`` of the report or never, and the audit releases
 only after that. If the Timers rule is broken and a cell still arrives later,
 reorder releases its bytes too, and the context's next release is smaller by
@@ -2721,6 +2738,29 @@ released whole to reassembly, up to two cells a cycle. E then moves past the
 EOP, the new E is reported to the credit scheduler, and the packet's payload
 bytes are released from the pool (``PACKETS_DELIVERED``).
 
+Release order between contexts follows how long each context has waited. A
+context's wait starts at its last release, or at the first cell it takes while
+it holds none. A packet that becomes ready when its context has waited
+``HELD_AGE`` (512) cycles or more is *held*. Held packets are released before
+any other ready packet. Among the banks, the held packet whose context has
+waited longest goes first, and within one bank held packets go in the order
+in which they became ready. A released context's next packet starts a new
+wait, so it is never held at once. A held packet therefore waits for at most
+one packet of each other held context and for the packet already being
+released when it became ready. Other ready packets go round-robin over the
+banks, and within a bank in the order in which they became ready.
+
+``HELD_AGE`` is a constant. It lies above the longest wait of a context whose
+cells all take clean links (ingress 56, re-spray queueing 108, the unit in
+progress 17 and the merge 196, which is 377 cycles), and well below the wait
+of the worst cell's packet before its release, which is at least 900 cycles
+in every column of `Recovery budget`_. A packet that a disruption holds for
+less than ``HELD_AGE`` is released as an ordinary one, which only shortens
+the queue ahead of the held ones. For example, a context released
+at cycle 1,000 whose next packet becomes ready at 1,400 is not held, and one
+whose next packet becomes ready at 1,600 goes ahead of every packet that is
+not held.
+
 A context's reorder timer runs while the context holds any cell and no whole
 packet sits at E, and it restarts whenever a cell is accepted into the context.
 The timeout fires no earlier than ``REORDER_TIMEOUT`` cycles after the last
@@ -2770,11 +2810,14 @@ the source's share. No E report of S's old session is made after t + 2, and
 no E = 0 report follows the change. Each change counts ``SESSION_RESETS``.
 
 **Link heads.** Each receiver offers its head cell with a ``second`` bit that
-is set while it holds two or more cells. The merge takes such
-heads first, round-robin among them, and a link in turn that has ``second``
-set goes ahead of the rotation. Waits are counted from the first cycle in
-which a head is offered (for the second bound, offered with ``second`` set)
-to the cycle of its pop on ``rx_pop_o``. The merge gives these bounds:
+is set while it holds two or more cells. The first data lane takes the data
+head that has been offered longest among those it may take, and two heads
+first offered in the same cycle go in link order. The second data lane takes
+heads with ``second`` set first, round-robin among them. A head may be taken
+unless its context bank has an operation in the cycle, and the dispatcher
+never gives one bank operations in two consecutive cycles. Waits are counted
+from the first cycle in which a head is offered to the cycle of its pop on
+``rx_pop_o``.
 
 .. list-table::
    :header-rows: 1
@@ -2783,22 +2826,26 @@ to the cycle of its pop on ``rx_pop_o``. The merge gives these bounds:
    * - Head
      - Popped within
      - Condition
-   * - Any head
-     - 243 cycles
-     - some bank of the reorder buffer has five or more free cells throughout
-       the wait, whatever the state of any source, context, session or
-       control consumer
-   * - Head with ``second`` set
-     - 9 cycles
-     - some bank has five or more free cells, and no more than two links
-       have ``second`` set, throughout the wait
+   * - Any data head
+     - 49 cycles
+     - some bank of the reorder buffer has five or more free cells
+       throughout the wait, whatever the state of any source, context,
+       session or control consumer, and whatever number of links have
+       ``second`` set
 
-A link that keeps ``second`` set under the second condition is therefore
-popped at least once in every 10 cycles. The 9 cycles cover the link in turn
-going first after its patience, an operation on the context bank of the
-head in every second cycle and another link with ``second`` set in the same
-bank, taken once by its turn and once by the rotation. Without these, such a
-head is popped in the second or third cycle.
+The bound is 2 x 24 + 1 cycles. A head is seen by the picks one cycle after
+it is offered. From then on, in every cycle in which its bank is free, the
+first lane takes either this head or one offered before it, and at most 23
+heads (one on each other link) were offered before it. Its bank is busy in
+at most every second cycle, and the pop follows one cycle after the pick. A
+head that arrives on a link once an older one has been popped is younger than
+every head waiting, so it never overtakes them. A cell with k cells ahead of
+it in its receive buffer is therefore popped within (k + 1) x 49 cycles.
+
+For example, take links 3 and 9 with heads in bank 1, offered in cycles 0
+and 2, and bank 1 busy in every odd cycle. In cycle 1 link 3 is seen but its
+bank is busy. In cycle 2 link 3 is picked, link 9 is seen in cycle 3 while
+bank 1 is busy again, and it is picked in cycle 4 and popped in cycle 5.
 
 When every bank has fewer than five free cells, neither bound holds. The
 merge then takes one data cell every five cycles while any cell is free, so
