@@ -1683,9 +1683,9 @@ F = 100:
      - 165
      - one Nak round, F + 65
    * - Merge wait
-     - 196
-     - 196
-     - 196
+     - 200
+     - 200
+     - 200
      - age order of the first data lane, 49 cycles a head
    * - Held packets ahead
      - 288
@@ -1698,9 +1698,9 @@ F = 100:
      - 60
      - two cells a cycle
    * - Sum
-     - 1,286
-     - 1,427
-     - 1,643
+     - 1,290
+     - 1,431
+     - 1,647
      -
 
 The FE's cell used to be the worst one by far. The FE kept sending into a
@@ -1718,9 +1718,9 @@ after a kill: up to 15 held packets can complete on its last 15 cells, one
 every 17.4 cycles, and each needs 36 cycles of the stream, so the last one
 finds 260 beats ahead of it and one more packet being released. At 1,500
 bytes the same term is a few dozen beats and both kill columns close with
-97 cycles or more to spare. The burst column is 80 over even without a held
+93 cycles or more to spare. The burst column is 84 over even without a held
 term, so it needs a shorter detection or a cheaper error on the new path.
-The FE's cells in a burst take longer still (1,577 cycles), because the FE
+The FE's cells in a burst take longer still (1,581 cycles), because the FE
 starts its hold limit only when it sends a cell, after the trip from the
 source. A run at a 2.6 us round trip must still show no loss or duplicate,
 and its throughput is reported.

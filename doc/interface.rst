@@ -1340,7 +1340,7 @@ The probation rule sets no constant of its own, and this is what it costs:
   takes cells only in UP. They reach us through the far end's own retrain
   copy on another link, or through the replay after the handshake. Their
   path is the kill's FE path of `Recovery budget`_ started F/2 + 28 cycles
-  after our retrain, which is about 820 cycles from the retrain with the
+  after our retrain, which is about 830 cycles from the retrain with the
   merge and the release, before any held packets ahead. Every retrain has this cost, whatever its cause,
   and the probation rule adds retrains.
 * It acts only on a link that holds a cell past the hold limit. On a clean
@@ -1729,11 +1729,11 @@ different paths, so the kill has a column for each.
        trip forward (F/2 + 6). A replay resends every later cell of the link
        as well, so the round is paid once whichever cell was hit.
    * - Merge wait
-     - 196
-     - 196
-     - 196
+     - 200
+     - 200
+     - 200
      - The **Link heads** bound of `Reorder`_ for a cell with at most three
-       cells ahead of it in its receive buffer, 4 x 49 cycles
+       cells ahead of it in its receive buffer, 4 x 50 cycles
    * - Held packets ahead
      - 288
      - 296
@@ -1753,14 +1753,14 @@ different paths, so the kill has a column for each.
      - Release of up to two cells a cycle (the 39 cells of a 9,216-byte
        packet in 20 cycles), its pipeline and the 36 beats of the packet
    * - **Sum**
-     - **1,286**
-     - **1,427**
-     - **1,643**
+     - **1,290**
+     - **1,431**
+     - **1,647**
      -
    * - **Margin to 1,275**
-     - **-11**
-     - **-152**
-     - **-368**
+     - **-15**
+     - **-156**
+     - **-372**
      -
 
 Every term in the table is enforced by a timer or a rule, with two
@@ -1769,7 +1769,7 @@ three cells ahead of it, and the held term needs no other disruption, and no
 lost cell, to hold a context for ``HELD_AGE`` in the same stretch. A receive
 buffer holds more cells only while the links together bring more than the
 two data lanes take, which the target's packet mix does not. Each further
-cell ahead adds 49 cycles.
+cell ahead adds 50 cycles.
 
 So the budget does not close in any column when every packet is 9,216 bytes
 long. The held term is what the packet size sets: one beat a cycle cannot
@@ -1777,9 +1777,9 @@ keep up with packets that each become ready on a single cell. With packets of
 1,500 bytes (6 beats) the held term is 48 beats for our cell and for the
 burst. For the FE's cell it is 69 x (6 - 5.4) + 6 = 47, because the FE's ring
 then holds at most 70 last cells of five words, 5.4 cycles apart. Keeping
-the other terms at their 9,216-byte values, the sums are 1,046, 1,178 and
-1,403, so both kill columns close, by 229 and 97 cycles, and the burst column
-stays 128 over. The burst column without a held term is 1,355, so it does not close
+the other terms at their 9,216-byte values, the sums are 1,050, 1,182 and
+1,407, so both kill columns close, by 225 and 93 cycles, and the burst column
+stays 132 over. The burst column without a held term is 1,359, so it does not close
 for any packet size until the detection of a burst (the hold limit) or the
 error on the new path shrinks. The sweeps measure far less than these sums
 (see the README), because the terms almost never meet at their worst.
@@ -1819,7 +1819,7 @@ The other disruptions fit the same terms:
   stamps a cell only when it starts to send it, so the trip from the source
   to the FE (F/2 + 51, with the unit in progress on the burst link) comes
   before its hold limit. That path sums to 56 + 101 + 509 + 32 + 68 + 4 + 17
-  + 17 + 56 + 165 + 196 + 296 + 60 = 1,577 cycles, and it is open with the
+  + 17 + 56 + 165 + 200 + 296 + 60 = 1,581 cycles, and it is open with the
   burst column.
 
 An egress stream that holds the egress TM's ready low adds its hold to the
@@ -2752,7 +2752,7 @@ banks, and within a bank in the order in which they became ready.
 
 ``HELD_AGE`` is a constant. It lies above the longest wait of a context whose
 cells all take clean links (ingress 56, re-spray queueing 108, the unit in
-progress 17 and the merge 196, which is 377 cycles), and well below the wait
+progress 17 and the merge 200, which is 381 cycles), and well below the wait
 of the worst cell's packet before its release, which is at least 900 cycles
 in every column of `Recovery budget`_. A packet that a disruption holds for
 less than ``HELD_AGE`` is released as an ordinary one, which only shortens
@@ -2840,7 +2840,8 @@ heads (one on each other link) were offered before it. Its bank is busy in
 at most every second cycle, and the pop follows one cycle after the pick. A
 head that arrives on a link once an older one has been popped is younger than
 every head waiting, so it never overtakes them. A cell with k cells ahead of
-it in its receive buffer is therefore popped within (k + 1) x 49 cycles.
+it in its receive buffer is therefore popped within (k + 1) x 50 cycles of
+its arrival, because each head after a pop is offered one cycle later.
 
 For example, take links 3 and 9 with heads in bank 1, offered in cycles 0
 and 2, and bank 1 busy in every odd cycle. In cycle 1 link 3 is seen but its
