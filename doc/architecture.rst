@@ -567,9 +567,10 @@ cycles since it last received any word at all, and fails when that reaches
 ``DARK_LIMIT`` = 64. A lit link never leaves its receive valid low for 32
 cycles in a row, so the rule only fires on a dark direction. A failed link
 also announces itself at once. In FAILED it sends fresh ``LmTrain`` words,
-and the far end fails on the first one, so both ends of a link that went
-dark in one direction are down within ``DARK_LIMIT`` + F/2 + 23 cycles, 137
-at F = 100. No alignment word goes out in FAILED. A far end that has already
+and the far end fails on the first one. That word leaves after the output
+pipeline and the unit in progress, so both ends of a link that went dark in
+one direction are down within ``DARK_LIMIT`` + F/2 + 30 cycles, 144 at F =
+100. No alignment word goes out in FAILED. A far end that has already
 failed and restarted waits in ALIGN, and an alignment word from our FAILED
 state would start its handshake, and its alignment watch, before our own
 attempt begins. A link that failed on a fresh training word of its peer
@@ -711,7 +712,7 @@ one ``ERR_WINDOW`` because that is how long the error-rate rule already
 remembers a retrain, so it brings no constant of its own. The cost falls on
 the far end. Our receiver discards the cells that were on their way to us
 when the retrain started, and they come back through the far end's retrain
-copy on its other link, about 890 cycles later. On a clean link a cell that
+copy on its other link, about 904 cycles later. On a clean link a cell that
 needed a Nak round, or an XOFF hold longer than the hold limit, starts such
 a retrain, about once in every other probation at the target mix. A rule
 that retrains only when a copy has seen no Ack progress within one more hold
@@ -783,7 +784,8 @@ once, so the recovery budget had no bound for a cell behind others in its
 buffer. An assertion in ``aln_rob_merge`` checks the 49 cycles in every run,
 ``rob_merge_bound`` drives the merge alone through such runs, and
 ``fv_merge`` proves it at small sizes. Control heads are taken by the third
-lane, second-cell links first, and it waits for nothing else.
+lane, second-cell links first and round-robin, so a control head with a cell
+behind it is taken within 25 cycles, and the lane waits for nothing else.
 
 That rate is below the arrival rate of short cells. Two links that bring
 four-word cells (one every 4.35 cycles at 92% strobes) to one busy bank get
@@ -866,16 +868,20 @@ packets from the lists, up to two cells a cycle.
 Each bank has a second list for held packets. The owner stage keeps a 14-bit
 wait stamp for each of its contexts, the cycle of the context's last release
 or of the first cell it took while empty, and lists a packet as held when its
-context has waited ``HELD_AGE`` (512) cycles. A held entry carries the stamp.
-The release engine takes held entries before ordinary ones, and among the
-banks' first held entries the one with the oldest stamp, from a registered
-copy of the eight stamps. A context is listed once at a time, and its next
-packet is listed with a new stamp, so a held packet waits for at most one
-packet of each other held context. Without this order, a packet whose late
-cell finally arrives after a kill queues behind every packet that became
-ready meanwhile, and nothing bounds that queue. With 9,216-byte packets the
-held ones alone are more than one beat a cycle can carry, which the recovery
-budget below shows.
+context has waited ``HELD_AGE`` (640) cycles. A held entry carries the wait
+stamp and an ordinary entry the cycle it was listed. A scan of one context a
+cycle marks the contexts whose wait has passed ``HELD_AGE``, so a stamp that
+wraps during a long wait still lists its packet as held. Each bank offers its
+first held entry if it has one, and its first ordinary entry otherwise. The
+release engine takes held entries before ordinary ones, the longest wait
+first, and ordinary entries in the order they became ready, from a table of
+8 by 8 age comparisons registered a cycle earlier. A context is listed once
+at a time, and its next packet is listed with a new stamp, so a held packet
+waits for at most one packet of each other held context. Without this order,
+a packet whose late cell finally arrives after a kill queues behind every
+packet that became ready meanwhile, and nothing bounds that queue. With
+9,216-byte packets the held ones alone are more than one beat a cycle can
+carry, which the recovery budget below shows.
 
 Readiness is decided in one pipeline stage that sees E and every present-bit
 update still in flight. That stage alone adds contexts to the ready list and
@@ -1687,9 +1693,9 @@ F = 100:
      - 200
      - 200
      - age order of the first data lane, 49 cycles a head
-   * - Held packets ahead
+   * - Packets ahead
      - 288
-     - 296
+     - 389
      - 288
      - held packets first, one per held context
    * - Reorder release
@@ -1699,7 +1705,7 @@ F = 100:
      - two cells a cycle
    * - Sum
      - 1,290
-     - 1,431
+     - 1,524
      - 1,647
      -
 
@@ -1711,19 +1717,20 @@ FAILED both ends are down within 144 cycles, and the FE's ring holds only the
 cells of one Ack round and those 144 cycles, which it sends again in 406.
 
 The table now has a bound in every row, but no column closes with 9,216-byte
-packets. The held row is the reason in the kill columns. Every held packet
-becomes ready on one late cell, and 36 beats a packet is more than the egress
-stream can carry at the rate the late cells come in. Take the FE's re-send
-after a kill: up to 15 held packets can complete on its last 15 cells, one
-every 17.4 cycles, and each needs 36 cycles of the stream, so the last one
-finds 260 beats ahead of it and one more packet being released. At 1,500
-bytes the same term is a few dozen beats and both kill columns close with
-93 cycles or more to spare. The burst column is 84 over even without a held
-term, so it needs a shorter detection or a cheaper error on the new path.
-The FE's cells in a burst take longer still (1,581 cycles), because the FE
-starts its hold limit only when it sends a cell, after the trip from the
-source. A run at a 2.6 us round trip must still show no loss or duplicate,
-and its throughput is reported.
+packets. The packets-ahead row is the reason in the kill columns. Every held
+packet becomes ready on one late cell, and 36 beats a packet is more than the
+egress stream can carry at the rate the late cells come in. Take the FE's
+re-send after a kill: up to 20 held packets can complete on its last 20
+cells, one every 17.4 cycles, and each needs 36 cycles of the stream, so the
+last one finds 353 beats ahead of it and one more packet being released.
+Packets with no cell on the killed link then wait behind the held ones, up
+to 1,455 cycles. At 1,500 bytes the same terms are a few dozen beats and
+both kill columns close with 93 cycles or more to spare. The burst column is
+84 over even without that row, so it needs a shorter detection or a cheaper
+error on the new path. The FE's cells in a burst take longer still (1,674
+cycles), because the FE starts its hold limit only when it sends a cell,
+after the trip from the source. A run at a 2.6 us round trip must still show
+no loss or duplicate, and its throughput is reported.
 
 Timing
 ------

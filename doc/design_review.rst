@@ -1213,6 +1213,123 @@ the fabric element's end and the damping figures. The message model
        about 1,072 cycles and the FE's about 1,205.
      - Open. The budget still gives 137.
 
+Review of the merge and release order
+-------------------------------------
+
+The first data lane of the merge was changed to serve heads by age, held
+packets were given a release order of their own, and the recovery budget was
+rewritten with a term for the packets ahead at release and with FQ-3's
+detection of 144 cycles. The changed plan was reviewed on paper against the
+requirements and the plan only. The review confirmed the 49-cycle data-head
+bound, the (k + 1) x 50 chain, the pair rate of the second lane and the
+arithmetic of the columns. Its findings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 29 9 25 20 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+     - Status
+   * - RO-1
+     - The worst cell's context can start its wait late, when the packet's
+       other cells first arrive, so its packet becomes ready with a wait
+       below ``HELD_AGE`` and is listed as ordinary. Ordinary packets went
+       round-robin over the banks, so it also waited for one packet of each
+       other bank: 1,377 cycles after a kill with 9,216-byte packets.
+     - Medium, sum too low
+     - Ordinary packets go in the order they became ready, across the
+       banks, from the same age table as the held ones. The budget counts
+       the disruption's packets ahead whether they are held or not, and the
+       claim that the worst packet always waits 900 cycles is gone.
+     - ``rob_held_order``
+     - Built in ``aln_rob_release`` and ``aln_rob_window``
+   * - RO-2
+     - A packet of an unrelated context that becomes ready as the held
+       packets start waits for all of them, also those that become ready
+       after it, so it is charged about 1,408 cycles, not the 868 stated.
+     - Medium, wrong bound
+     - The budget states the wait of such a packet as its wait before
+       ready, the whole held busy period and the release: 987 cycles at
+       another card and 1,455 toward us at 9,216 bytes, 1,125 at 1,500.
+     - Reading only
+     - Open, in the budget
+   * - RO-3
+     - ``HELD_AGE`` of 512 lies below the wait of a clean context whose
+       last cell needs one Nak round (546), so packets of clean contexts
+       were held at the target's error rate.
+     - Medium, wrong constant
+     - ``HELD_AGE`` is 640, above 546.
+     - ``rob_held_order`` uses the new value
+     - Built
+   * - RO-4
+     - The FE's term counted 15 packets of 9,216 bytes in 545 cycles, which
+       is the grant rate. Sources with outstanding credit can send faster,
+       up to the 331 payload bytes a cycle of our links.
+     - Medium, sum too low
+     - The window is bounded by the link rate, 20 packets, and the FE's
+       column is 1,524.
+     - Reading only
+     - Fixed in the specification
+   * - RO-5
+     - The ``REORDER_TIMEOUT`` rule took 49 cycles at the merge, but a
+       rescued cell can land behind three held cells, 200 cycles. At F = 400
+       the timeout could fire on a cell still in the receiver.
+     - Medium, rule too weak
+     - The rule is 8 x ``REPLAY_TIMEOUT`` + 2,376 + 2F, F up to 352 at the
+       defaults, and the late-arrival and audit bounds use 200 as well.
+     - Reading only
+     - Fixed in the specification
+   * - RO-6
+     - Control heads had no bound once the row became "any data head", and
+       the third lane's order was not stated. A data cell behind a control
+       head had no bound.
+     - Medium, term without a bound
+     - The third lane's round-robin with links that have ``second`` set
+       first is specified, with a bound of 25 cycles for such a control
+       head, asserted in ``aln_rob_merge``.
+     - ``rob_merge_bound``, ``rob_link_hold`` and every run with
+       assertions on
+     - Built
+   * - RO-7
+     - A cell of ours addressed to our own card becomes ready among the FE's
+       held packets and can go after all of them.
+     - Low, case missing
+     - That case is bounded by the FE's column, and the budget says so.
+     - Reading only
+     - Fixed in the specification
+   * - RO-8
+     - The late failure of a hunting FE receiver was given as 36 to 104
+       cycles, leaving out the reader turns in FAILED and a suppressed
+       link, which sends no alignment word at all.
+     - Low, wrong range
+     - 36 to 168 cycles, and the suppressed case is named. Neither is in
+       the budget (FQ-2 stays open).
+     - Reading only
+     - Open with FQ-2
+   * - RO-9
+     - The 14-bit wait stamp wraps, so after a timeout longer than 16,384
+       cycles a packet could be listed as ordinary, and a held entry older
+       than that compares as the youngest.
+     - Low, order not kept
+     - A scan of one context a cycle marks every context whose wait passed
+       ``HELD_AGE``, so the listing is right whatever the wait. The order
+       among entries is kept only for waits below 16,384 cycles, which the
+       specification states.
+     - ``rob_reorder`` and the unit's other tests run the scan
+     - Built
+   * - RO-10
+     - Stale figures: both ends down within F/2 + 23 (137) in the
+       architecture, and the far end's cost of a probation retrain (830 and
+       890 against 904).
+     - Low, wrong figures
+     - 144 and 904 (1,069 with one error on the new path) throughout.
+     - Reading only
+     - Fixed in both documents
+
 Review of the lossless link flow control
 ----------------------------------------
 

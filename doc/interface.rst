@@ -879,15 +879,15 @@ the fabric in cycles:
   up to 202.
 * ``HANDSHAKE_TIMEOUT`` must exceed 2F, so that a handshake or retrain
   timeout outlasts every unit that was in flight when it started.
-* ``REORDER_TIMEOUT`` must be at least 8 x ``REPLAY_TIMEOUT`` + 2,225 + 2F,
+* ``REORDER_TIMEOUT`` must be at least 8 x ``REPLAY_TIMEOUT`` + 2,376 + 2F,
   so that the destination never gives up on a cell that a link or the egress
   merge still holds. A cell stays on one link for at most
   8 x ``REPLAY_TIMEOUT`` + 128 cycles (see `Cell age limit`_), its rescue and
   queueing on the new link take at most 2,048 cycles, the new link delivers it
-  within 2F, and it then waits at most 49 cycles at the egress merge (see
-  `Reorder`_). The defaults give 7,337 + 2F against the default
-  ``REORDER_TIMEOUT`` of 8,192, so they hold for F up to 427. The 49 cycles
-  are the bound of one link head. A rescued cell that lands behind a full
+  within 2F, and it then waits at most 200 cycles at the egress merge, behind
+  at most three held cells in its receiver (see `Reorder`_). The defaults
+  give 7,488 + 2F against the default ``REORDER_TIMEOUT`` of 8,192, so they
+  hold for F up to 352. A rescued cell that lands behind a full
   receive FIFO (up to 51 cells of five words) waits for those cells too,
   about 700 cycles at the merge rate of a burst on all 24 links (1.87 cells a
   cycle), and this rule does not cover that wait.
@@ -1339,9 +1339,10 @@ The probation rule sets no constant of its own, and this is what it costs:
 * The far end's cells in flight toward us are discarded, because a receiver
   takes cells only in UP. They reach us through the far end's own retrain
   copy on another link, or through the replay after the handshake. Their
-  path is the kill's FE path of `Recovery budget`_ started F/2 + 28 cycles
-  after our retrain, which is about 830 cycles from the retrain with the
-  merge and the release, before any held packets ahead. Every retrain has this cost, whatever its cause,
+  path is the kill's FE path of `Recovery budget`_ from the re-send on,
+  started F/2 + 28 cycles after our retrain, which is about 904 cycles from
+  the retrain with the merge and the release (1,069 with one error on the
+  new path), before any held packets ahead. Every retrain has this cost, whatever its cause,
   and the probation rule adds retrains.
 * It acts only on a link that holds a cell past the hold limit. On a clean
   link at F = 100 a cell is acknowledged within 348 cycles of starting to
@@ -1360,7 +1361,7 @@ The probation rule sets no constant of its own, and this is what it costs:
   off, and with it the probation.
 
 A probation retrain on a link that is in fact clean thus costs the far end's
-cells in flight about 890 cycles. A rule that retrains only when a copy has
+cells in flight about 904 cycles. A rule that retrains only when a copy has
 been followed by no Ack progress within one more hold limit would avoid most
 of these retrains. It is not built, and the measured burst and kill runs use
 the rule as stated above.
@@ -1462,10 +1463,10 @@ counted in ``RESCUE_ECC_DROPS``. It stays in the ring, and if the
 transmitter sends it later, before an Ack frees it, the same error is
 counted again in ``RING_ECC_UNCORRECTABLE`` and handled as in `Sender`_.
 
-A late arrival comes at most 8 x ``REPLAY_TIMEOUT`` + 2,225 + 2F cycles after
-the first one (see `Timers and defaults`_), 7,537 cycles at F = 100. One
+A late arrival comes at most 8 x ``REPLAY_TIMEOUT`` + 2,376 + 2F cycles after
+the first one (see `Timers and defaults`_), 7,688 cycles at F = 100. One
 context releases at most 256 cells per window loop of 2F + 200 cycles, so its
-receive point moves by less than 4,830 sequences in that time, well short of
+receive point moves by less than 4,930 sequences in that time, well short of
 the 8,192 at which the reorder rule would stop treating the late arrival as a
 duplicate (see `Reorder`_).
 
@@ -1734,18 +1735,20 @@ different paths, so the kill has a column for each.
      - 200
      - The **Link heads** bound of `Reorder`_ for a cell with at most three
        cells ahead of it in its receive buffer, 4 x 50 cycles
-   * - Held packets ahead
+   * - Packets ahead
      - 288
-     - 296
+     - 389
      - 288
-     - Held packets go first (see `Reorder`_), so the worst packet waits for
-       one packet of each other held context and the packet being released.
-       At the destination of our cell the held contexts are those of our
-       card, at most one per class, so 7 x 36 + 36 beats. Toward us the FE's
-       ring window of 381 cycles, with a packet's spray and queueing (164),
-       is 545 cycles, in which our 24 links bring the cells of at most 15
-       packets of 9,216 bytes. Their last cells can be the last 15 of the
-       FE's re-send, 17.4 cycles apart, so 14 x (36 - 17.4) + 36 beats.
+     - Held packets go first and the others in ready order (see
+       `Reorder`_). At another card the packets of our cell's disruption are
+       those of our card, one per class, so the worst packet waits for at
+       most 7 x 36 beats of them, held or not, and 36 of the packet being
+       released. Toward us the FE's ring window of 381 cycles, with a
+       packet's spray and queueing (164), is 545 cycles, in which our 24
+       links bring at most 331 payload bytes a cycle, the cells of at most
+       20 packets of 9,216 bytes, each with its last cell in the FE's ring
+       (which holds 21 full cells). Those last cells can be the last 20 of
+       the re-send, 17.4 cycles apart, so 19 x (36 - 17.4) + 36 beats.
    * - Reorder release
      - 60
      - 60
@@ -1754,50 +1757,62 @@ different paths, so the kill has a column for each.
        packet in 20 cycles), its pipeline and the 36 beats of the packet
    * - **Sum**
      - **1,290**
-     - **1,431**
+     - **1,524**
      - **1,647**
      -
    * - **Margin to 1,275**
      - **-15**
-     - **-156**
+     - **-249**
      - **-372**
      -
 
-Every term in the table is enforced by a timer or a rule, with two
-conditions: the merge term needs the cell's receive buffer to hold at most
-three cells ahead of it, and the held term needs no other disruption, and no
-lost cell, to hold a context for ``HELD_AGE`` in the same stretch. A receive
-buffer holds more cells only while the links together bring more than the
-two data lanes take, which the target's packet mix does not. Each further
-cell ahead adds 50 cycles.
+Every term in the table is enforced by a timer or a rule, with three
+conditions. The merge term needs the cell's receive buffer to hold at most
+three cells ahead of it. A receive buffer holds more cells only while the
+links together bring more than the two data lanes take, which the target's
+packet mix does not, and each further cell ahead adds 50 cycles. The term of
+packets ahead needs no other disruption, lost cell or second Nak round to
+hold a context for ``HELD_AGE`` in the same stretch, and no backlog of other
+packets on the egress stream when the disruption's packets become ready.
+When our cell is addressed to our own card, its packet becomes ready among
+the FE's held packets and can go after all of them, so that case is bounded
+by the FE's column.
+
+A packet with no cell on the disrupted link can wait too, because held
+packets go ahead of it. It became ready with a wait below ``HELD_AGE``, and
+it then waits for every held packet of the stretch and the one being
+released: 8 x 36 beats after our cell's disruption and 21 x 36 after the
+FE's. Its longest wait is therefore 639 + 288 + 60 = 987 cycles at another
+card and 639 + 756 + 60 = 1,455 toward us.
 
 So the budget does not close in any column when every packet is 9,216 bytes
-long. The held term is what the packet size sets: one beat a cycle cannot
-keep up with packets that each become ready on a single cell. With packets of
-1,500 bytes (6 beats) the held term is 48 beats for our cell and for the
-burst. For the FE's cell it is 69 x (6 - 5.4) + 6 = 47, because the FE's ring
-then holds at most 70 last cells of five words, 5.4 cycles apart. Keeping
-the other terms at their 9,216-byte values, the sums are 1,050, 1,182 and
-1,407, so both kill columns close, by 225 and 93 cycles, and the burst column
-stays 132 over. The burst column without a held term is 1,359, so it does not close
-for any packet size until the detection of a burst (the hold limit) or the
-error on the new path shrinks. The sweeps measure far less than these sums
-(see the README), because the terms almost never meet at their worst.
-
-A packet that becomes ready while held packets are being released can wait
-behind all of them. It was ready within ``HELD_AGE`` of the start of its
-wait, so its longest wait is below 512 cycles plus the held term and the
-release, less than the columns above.
+long. The term of packets ahead is what the packet size sets: one beat a
+cycle cannot keep up with packets that each become ready on a single cell.
+With packets of 1,500 bytes (6 beats) that term is 48 beats for our cell and
+for the burst. For the FE's cell it is 69 x (6 - 5.4) + 6 = 47, because the
+FE's ring then holds at most 70 last cells of five words, 5.4 cycles apart,
+and a packet with no cell on the link waits at most 639 + 426 + 60 = 1,125.
+Keeping the other terms at their 9,216-byte values, the sums are 1,050, 1,182
+and 1,407, so both kill columns close, by 225 and 93 cycles, and the burst
+column stays 132 over. The burst column without the term of packets ahead is
+1,359, so it does not close for any packet size until the detection of a
+burst (the hold limit) or the error on the new path shrinks. The sweeps
+measure far less than these sums (see the README), because the terms almost
+never meet at their worst.
 
 Two errors on the new path of one cell cost a second Nak round or, if a Nak
 is lost, a copy on yet another link at that link's hold limit. At a cell
 error probability of 1e-4 this happens about once in 10^8 rescued cells, and
 the budget leaves it out.
 
-The FE's end fails 36 to 104 cycles later than the detection term when a
+The FE's end fails 36 to 168 cycles later than the detection term when a
 framing error on the word before our first fresh word sets its receiver
-hunting for an alignment word, because FAILED sends none. Both kill columns
-grow by as much in that case, and the budget does not include it.
+hunting for an alignment word, because FAILED sends none. The first alignment
+word then comes from ALIGN, after the wait in FAILED and up to two reader
+turns, and one more alignment word goes ahead of the ``LmTrain``. If this
+failure suppresses our link, it stays in DOWN sending idle words, and the FE
+fails only on ``ALIGN_LOSS``. Both kill columns grow by as much in these
+cases, and the budget does not include them.
 
 The other disruptions fit the same terms:
 
@@ -1819,7 +1834,7 @@ The other disruptions fit the same terms:
   stamps a cell only when it starts to send it, so the trip from the source
   to the FE (F/2 + 51, with the unit in progress on the burst link) comes
   before its hold limit. That path sums to 56 + 101 + 509 + 32 + 68 + 4 + 17
-  + 17 + 56 + 165 + 200 + 296 + 60 = 1,581 cycles, and it is open with the
+  + 17 + 56 + 165 + 200 + 389 + 60 = 1,674 cycles, and it is open with the
   burst column.
 
 An egress stream that holds the egress TM's ready low adds its hold to the
@@ -2636,7 +2651,7 @@ left the source before the report. By the Timers rule such a cell reaches
 reorder within ``REORDER_TIMEOUT`` of leaving even after one rescue, and
 within 2 x ``REORDER_TIMEOUT`` after a rescue, any number of Nak retries on
 its new link up to that link's age limit, and a second rescue (2 x
-(8 x ``REPLAY_TIMEOUT`` + 2,176) + 2F + 49 cycles). So a cell still arrives
+(8 x ``REPLAY_TIMEOUT`` + 2,176) + 2F + 200 cycles). So a cell still arrives
 within 2 x ``REORDER_TIMEOUT`` of the report or never, and the audit releases
 only after that. If the Timers rule is broken and a cell still arrives later,
 reorder releases its bytes too, and the context's next release is smaller by
@@ -2741,25 +2756,28 @@ bytes are released from the pool (``PACKETS_DELIVERED``).
 Release order between contexts follows how long each context has waited. A
 context's wait starts at its last release, or at the first cell it takes while
 it holds none. A packet that becomes ready when its context has waited
-``HELD_AGE`` (512) cycles or more is *held*. Held packets are released before
+``HELD_AGE`` (640) cycles or more is *held*. Held packets are released before
 any other ready packet. Among the banks, the held packet whose context has
 waited longest goes first, and within one bank held packets go in the order
-in which they became ready. A released context's next packet starts a new
-wait, so it is never held at once. A held packet therefore waits for at most
-one packet of each other held context and for the packet already being
-released when it became ready. Other ready packets go round-robin over the
-banks, and within a bank in the order in which they became ready.
+in which they became ready. The other packets go in the order in which they
+became ready, across the banks as well. A released context's next packet
+starts a new wait, so it is never held at once. A held packet therefore waits
+for at most one packet of each other held context and for the packet already
+being released when it became ready. Any other packet waits for every held
+packet, including those that become ready after it, for the other packets
+that became ready before it, and for the packet being released.
 
 ``HELD_AGE`` is a constant. It lies above the longest wait of a context whose
-cells all take clean links (ingress 56, re-spray queueing 108, the unit in
-progress 17 and the merge 200, which is 381 cycles), and well below the wait
-of the worst cell's packet before its release, which is at least 900 cycles
-in every column of `Recovery budget`_. A packet that a disruption holds for
-less than ``HELD_AGE`` is released as an ordinary one, which only shortens
-the queue ahead of the held ones. For example, a context released
-at cycle 1,000 whose next packet becomes ready at 1,400 is not held, and one
-whose next packet becomes ready at 1,600 goes ahead of every packet that is
-not held.
+cells all take clean links, one Nak round included (ingress 56, re-spray
+queueing 108, the unit in progress 17, one Nak round 165 and the merge 200,
+which is 546 cycles). Ages are taken modulo 16,384 cycles, and a scan of one
+context a cycle in every bank marks a context once its wait passes
+``HELD_AGE``, so a wait longer than the wrap still makes its packet held.
+Between held packets, and between other packets, the order is kept only for
+waits shorter than 16,384 cycles, for example under a long egress hold. For
+example, a context released at cycle 1,000 whose next packet becomes ready at
+1,500 is not held, and one whose next packet becomes ready at 1,700 goes ahead
+of every packet that is not held.
 
 A context's reorder timer runs while the context holds any cell and no whole
 packet sits at E, and it restarts whenever a cell is accepted into the context.
@@ -2832,6 +2850,9 @@ from the first cycle in which a head is offered to the cycle of its pop on
        throughout the wait, whatever the state of any source, context,
        session or control consumer, and whatever number of links have
        ``second`` set
+   * - Control head with ``second`` set
+     - 25 cycles
+     - none
 
 The bound is 2 x 24 + 1 cycles. A head is seen by the picks one cycle after
 it is offered. From then on, in every cycle in which its bank is free, the
@@ -2842,6 +2863,13 @@ head that arrives on a link once an older one has been popped is younger than
 every head waiting, so it never overtakes them. A cell with k cells ahead of
 it in its receive buffer is therefore popped within (k + 1) x 50 cycles of
 its arrival, because each head after a pop is offered one cycle later.
+
+Control heads go on the third lane, one a cycle. Links whose control head has
+``second`` set go first, round-robin among them, and the others round-robin
+after them. A control head with ``second`` set is seen one cycle after it is
+offered and has at most 23 such heads ahead of it, so it is popped within 25
+cycles. A control head without ``second`` set has no cell behind it, so its
+wait holds up no data cell.
 
 For example, take links 3 and 9 with heads in bank 1, offered in cycles 0
 and 2, and bank 1 busy in every odd cycle. In cycle 1 link 3 is seen but its
@@ -2916,7 +2944,7 @@ Reassembly
 Released packets leave on the egress stream in release order, one packet at a
 time. Beat b of a packet carries packet bytes 256b to 256b + 255, with
 ``tkeep`` as on ingress. Packets of one context leave in context order. Packets
-of different contexts may leave in any order.
+of different contexts leave in the release order of `Reorder`_.
 
 Reassembly checks that a packet's cells run from SOP to EOP and that its total
 length is 64 to 9,216 bytes. A packet that breaks this, or that has a cell with
