@@ -1,6 +1,7 @@
-# aln_rob_merge at two links with the buffer's lanes open, bound
-# 2 x 10 + 3 = 23 cycles. Each link is modelled as a receiver of four held
-# cells that completes at most one cell every fourth cycle. Unbounded (PDR).
+# aln_rob_merge at two links with the buffer's lanes open: any head within
+# 2 x 10 + 3 = 23 cycles, a data head within 2 x 2 + 1 = 5. Each link is
+# modelled as a receiver of four held cells that completes at most one cell
+# every fourth cycle. Unbounded (PDR).
 [options]
 mode prove
 

@@ -14,8 +14,10 @@ module fv_merge
     input logic [LinkIndexBits-1:0] watched_i
 );
 
-  // Ten cycles for every link, three more for the head registers and the pop
+  // Any head within ten cycles for every link and three more, and a data head
+  // within two cycles for every link and one more
   localparam int unsigned Bound = NumLinks * 10 + 3;
+  localparam int unsigned DataBound = NumLinks * 2 + 1;
   localparam int unsigned WaitBits = $clog2(Bound + 2);
 
   aln_rx_cell_t [NumLinks-1:0] rx_cells;
@@ -143,8 +145,29 @@ module fv_merge
     end
   end
 
+  // Cycles the watched data head has been offered without a pop
+  aln_cell_hdr_t watched_header;
+  logic watched_data;
+  logic [WaitBits-1:0] data_wait_q;
+
+  assign watched_header = aln_cell_hdr_t'(rx_cells[watched].data[0][HeaderBits-1:0]);
+  assign watched_data   = rx_cells[watched].valid && watched_header.unit == UnitData;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_wait_q <= '0;
+    end else if (!watched_data || rx_pop[watched]) begin
+      data_wait_q <= '0;
+    end else if (32'(data_wait_q) <= DataBound) begin
+      data_wait_q <= data_wait_q + 1'b1;
+    end
+  end
+
   // Checks
   merge_head_within_bound :
   assert property (@(posedge clk_i) !(started && rst_ni) || 32'(wait_q) < Bound);
+
+  merge_data_head_within_bound :
+  assert property (@(posedge clk_i) !(started && rst_ni) || 32'(data_wait_q) <= DataBound);
 
 endmodule

@@ -6,6 +6,7 @@ module fv_rob
     input logic clk_i,
     input logic rst_ni,
     input logic [8:0] window_cells_i,
+    input rob_wait_t now_i,
     input rob_insert_t [1:0] insert_i,
     input aln_session_t [1:0] insert_session_i,
     input logic renew_i,
@@ -33,6 +34,8 @@ module fv_rob
   rob_pointer_t [1:0] pointer_data;
   logic ready_valid;
   rob_ready_t ready;
+  logic ready_held;
+  rob_wait_t ready_stamp;
   logic ready_pop;
   logic owner_op_valid;
   rob_owner_op_t owner_op;
@@ -49,13 +52,15 @@ module fv_rob
   rob_generation_t [NumCards-1:0] generation_q;
   rob_op_t op;
 
-  // Buffer cells are always there and no slot pointer is read
+  // Buffer cells are always there and no slot pointer is read. The cycle
+  // count is free, so a packet may go on either ready list.
   aln_rob_window #(
       .Bank('0)
   ) u_window (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .window_cells_i   (window_cells_i),
+      .now_i            (now_i),
       .generation_i     (generation_q),
       .renew_valid_i    (renew_i),
       .renew_card_i     (renew_card_i),
@@ -79,6 +84,8 @@ module fv_rob
       .pointer_data_o   (pointer_data),
       .ready_valid_o    (ready_valid),
       .ready_o          (ready),
+      .ready_held_o     (ready_held),
+      .ready_stamp_o    (ready_stamp),
       .ready_pop_i      (ready_pop),
       .owner_op_valid_o (owner_op_valid),
       .owner_op_o       (owner_op),

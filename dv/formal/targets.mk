@@ -4,8 +4,10 @@
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 # The SECDED proof runs at 32 and 64 data bits. At the 128 bits of the
-# design ABC's PDR found no answer within 10 minutes.
-FORMAL_PROOFS := fv_fifo fv_rr_arb fv_secded32 fv_secded64 fv_pool fv_ltx fv_lrx fv_merge fv_rob
+# design ABC's PDR found no answer within 10 minutes. The merge proof runs at
+# two and three links.
+FORMAL_PROOFS := fv_fifo fv_rr_arb fv_secded32 fv_secded64 fv_pool fv_ltx fv_lrx fv_merge fv_merge3 \
+  fv_rob
 
 .PHONY: formal formal-planted
 formal: $(addprefix formal-,$(FORMAL_PROOFS))

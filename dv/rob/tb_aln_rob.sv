@@ -500,6 +500,9 @@ module tb_aln_rob;
     return best;
   endfunction
 
+  // Contexts in the order their packets start to leave
+  int release_log[$];
+
   task automatic check_released_cell(aln_release_cell_t released);
     aln_cell_hdr_t header = aln_cell_hdr_t'(released.data[0][HeaderBits-1:0]);
     Cell item;
@@ -522,6 +525,7 @@ module tb_aln_rob;
         current_packet = model.released.pop_front();
       end
       current_index = 0;
+      release_log.push_back(current_packet.ctx);
     end
     item = current_packet.cells[current_index];
     if (current_packet.uncertain && released.ecc_error && header.eop && !item.damaged) begin
@@ -1049,8 +1053,10 @@ module tb_aln_rob;
         counted_timeout++;
         // The E report of a timeout comes before its event
         if (timeouts_strict && counted_timeout > expected_timeout)
-          fail($sformatf("context %0d: timeout where the reference released or waited",
-                         int'(events.timeout_ctx)));
+          fail($sformatf(
+               "context %0d: timeout where the reference released or waited",
+               int'(events.timeout_ctx)
+               ));
       end
       if (events.packet_lost) counted_lost++;
       if (events.tail_discard) counted_discard++;
@@ -1256,10 +1262,17 @@ module tb_aln_rob;
         if (++waited > 40) fail($sformatf("no seen answer for context %0d", ctx));
         @(negedge clk);
       end
-      if (ctx_index(seen_answer.ctx) != aln_ctx_index_t'(ctx) ||
-          seen_answer.tag != AuditTagBits'(ctx)) begin
-        fail($sformatf("seen answer of context %0d tag %0d for a query of context %0d",
-                       ctx_index(seen_answer.ctx), seen_answer.tag, ctx));
+      if (ctx_index(
+              seen_answer.ctx
+          ) != aln_ctx_index_t'(ctx) || seen_answer.tag != AuditTagBits'(ctx)) begin
+        fail($sformatf(
+             "seen answer of context %0d tag %0d for a query of context %0d",
+             ctx_index(
+                 seen_answer.ctx
+             ),
+             seen_answer.tag,
+             ctx
+             ));
       end
       if (!seen_answer.quiet) begin
         if (ecc_damaged_ctx[ctx]) damaged++;
@@ -1653,11 +1666,15 @@ module tb_aln_rob;
   always @(posedge clk) begin
     if (race_ctx >= 0 && u_dut.u_control.chosen.valid &&
         u_dut.u_control.chosen.kind == aln_rob_pkg::OpTimeout &&
-        u_dut.u_control.chosen.bank == aln_rob_pkg::bank_of(aln_ctx_index_t'(race_ctx)) &&
-        u_dut.u_control.chosen.entry == aln_rob_pkg::entry_of(aln_ctx_index_t'(race_ctx)))
+        u_dut.u_control.chosen.bank == aln_rob_pkg::bank_of(
+            aln_ctx_index_t'(race_ctx)
+        ) && u_dut.u_control.chosen.entry == aln_rob_pkg::entry_of(
+            aln_ctx_index_t'(race_ctx)
+        ))
       timeout_chosen = cycle;
-    if (race_ctx >= 0 && window.valid && ctx_index(window.ctx) == race_ctx &&
-        window.receive_point == aln_ctx_seq_t'(race_point))
+    if (race_ctx >= 0 && window.valid && ctx_index(
+            window.ctx
+        ) == race_ctx && window.receive_point == aln_ctx_seq_t'(race_point))
       timeout_report = cycle;
   end
 
@@ -1704,7 +1721,7 @@ module tb_aln_rob;
         old_points[ctx].push_back(contexts[ctx].predicted_point);
         contexts[ctx].awaiting_timeout = 1'b0;
       end
-      contexts[ctx].paused = 1'b0;
+      contexts[ctx].paused   = 1'b0;
       contexts[ctx].next_seq = 0;
       contexts[ctx].sent.delete();
 
@@ -1730,7 +1747,7 @@ module tb_aln_rob;
       end
       if (timeout_report != 0 && int'(timeout_report) - int'(opened_at) > latest_report)
         latest_report = int'(timeout_report) - int'(opened_at);
-      covered[int'(opened_at)-int'(timeout_chosen != 0 ? timeout_chosen : start + delay)] = 1'b1;
+      covered[int'(opened_at)-int'(timeout_chosen!=0?timeout_chosen : start+delay)] = 1'b1;
       check_counts($sformatf("session open at offset %0d from the timeout", offset));
     end
     race_ctx = -1;
@@ -1744,8 +1761,8 @@ module tb_aln_rob;
     end
     $display("rob_reorder: sessions opened from %0d to %0d cycles around a timeout, %s",
              first_offset, last_offset,
-             latest_report == -100 ? "no timeout after the open" :
-             $sformatf("the last timeout reported %0d cycles after the open", latest_report));
+             latest_report == -100 ? "no timeout after the open" : $sformatf
+             ("the last timeout reported %0d cycles after the open", latest_report));
     timeout_cycles = 3000;
     regs.reorder_timeout = 24'(timeout_cycles);
   endtask
@@ -2097,6 +2114,122 @@ module tb_aln_rob;
     @(posedge clk);
   endtask
 
+  // Release order of held packets
+  // Reassembly holds off behind a long packet while four contexts of four
+  // banks start waiting 150 cycles apart, four other contexts get whole
+  // packets, and the late cells then arrive youngest wait first. The held
+  // packets must leave oldest wait first and before the others. The contexts
+  // are chosen by the unit's own bank mapping, because the order within one
+  // bank is that of readiness.
+  localparam int unsigned SpecHeldAge = 640;
+  localparam int unsigned HeldContexts = 4;
+  localparam int unsigned WaitSpacing = 150;
+
+  task automatic held_order_test();
+    int held_ctx[$];
+    int ordinary_ctx[$];
+    int unsigned wait_start[int];
+    int unsigned completed[int];
+    int expected[$];
+    logic [aln_rob_pkg::RowBanks-1:0] banks_used;
+    Packet decoy;
+    Packet held_packet[HeldContexts];
+    int decoy_ctx;
+    for (int card = 0; card < NumCards; card++) begin
+      open_session(card, aln_session_t'(1 + random_below(15)));
+    end
+    session_open <= '0;
+    wait_flushes(6000);
+
+    // Contexts of distinct banks, for the held and the ordinary packets
+    banks_used = '0;
+    for (int ctx = 3 * NumClasses; ctx < NumContexts && held_ctx.size() < HeldContexts; ctx++) begin
+      aln_rob_pkg::rob_bank_t bank = aln_rob_pkg::bank_of(aln_ctx_index_t'(ctx));
+      if (!banks_used[bank]) begin
+        banks_used[bank] = 1'b1;
+        held_ctx.push_back(ctx);
+      end
+    end
+    banks_used = '0;
+    for (
+        int ctx = 9 * NumClasses; ctx < NumContexts && ordinary_ctx.size() < HeldContexts; ctx++
+    ) begin
+      aln_rob_pkg::rob_bank_t bank = aln_rob_pkg::bank_of(aln_ctx_index_t'(ctx));
+      if (!banks_used[bank]) begin
+        banks_used[bank] = 1'b1;
+        ordinary_ctx.push_back(ctx);
+      end
+    end
+    decoy_ctx = 15 * NumClasses;
+    use_contexts(0, NumContexts);
+
+    // A long packet takes the release engine and stalls behind reassembly
+    ready_forced = 1'b1;
+    ready_value  = 1'b0;
+    release_log.delete();
+    take_packet(decoy_ctx, 9216, decoy);
+    foreach (decoy.cells[index]) push_cell(decoy.cells[index], index % NumLinks);
+
+    // Waits start 150 cycles apart, the oldest first
+    for (int index = 0; index < HeldContexts; index++) begin
+      take_packet(held_ctx[index], 2 * MaxPayloadBytes, held_packet[index]);
+      push_cell(held_packet[index].cells[0], index);
+      wait_start[held_ctx[index]] = cycle;
+      repeat (WaitSpacing) @(posedge clk);
+    end
+    repeat (SpecHeldAge + 100) @(posedge clk);
+
+    // Whole packets of contexts that have not waited
+    foreach (ordinary_ctx[index]) begin
+      Packet packet;
+      take_packet(ordinary_ctx[index], 3 * MaxPayloadBytes, packet);
+      foreach (packet.cells[position]) push_cell(packet.cells[position], 8 + index);
+    end
+    repeat (40) @(posedge clk);
+
+    // Late cells, youngest wait first
+    for (int index = HeldContexts - 1; index >= 0; index--) begin
+      push_cell(held_packet[index].cells[1], 16 + index);
+      completed[held_ctx[index]] = cycle;
+      repeat (10) @(posedge clk);
+    end
+    repeat (60) @(posedge clk);
+    ready_forced = 1'b0;
+    wait_idle(20000);
+
+    // Reference order: the decoy, then every packet that waited SpecHeldAge or
+    // more, oldest wait first, then the rest in any order
+    expected.push_back(decoy_ctx);
+    for (int index = 0; index < HeldContexts; index++) begin
+      if (completed[held_ctx[index]] - wait_start[held_ctx[index]] < SpecHeldAge)
+        fail($sformatf(
+             "context %0d waited only %0d cycles",
+             held_ctx[index],
+             completed[held_ctx[index]] - wait_start[held_ctx[index]]
+             ));
+      expected.push_back(held_ctx[index]);
+    end
+    if (release_log.size() != 1 + 2 * HeldContexts)
+      fail($sformatf("%0d packets released, expected %0d", release_log.size(), 1 + 2 * HeldContexts
+           ));
+    foreach (expected[index]) begin
+      if (release_log[index] != expected[index])
+        fail($sformatf(
+             "packet %0d of the release came from context %0d, expected %0d",
+             index,
+             release_log[index],
+             expected[index]
+             ));
+    end
+    check_counts("held order");
+    $display(
+        "rob_held_order: contexts %0d %0d %0d %0d released in order of their waits ahead of %0d others",
+        held_ctx[0], held_ctx[1], held_ctx[2], held_ctx[3], HeldContexts);
+    $display("PASS rob_held_order");
+    $finish;
+    @(posedge clk);
+  endtask
+
   // Every cell of the buffer in use
   // Reassembly holds off while exactly BufCells single-cell packets arrive, as
   // credit allows. Victim contexts get their second packet in before the last
@@ -2230,7 +2363,7 @@ module tb_aln_rob;
 
     // Release held in reassembly
     ready_forced = 1'b1;
-    ready_value = 1'b0;
+    ready_value  = 1'b0;
     take_packet(holder, 30 * MaxPayloadBytes, held);
     foreach (held.cells[index]) push_cell(held.cells[index], index % NumLinks);
     repeat (200) @(posedge clk);
@@ -2276,8 +2409,9 @@ module tb_aln_rob;
     ready_forced = 1'b0;
     wait_idle(60000);
     check_counts("owner request through a version wrap");
-    $display("rob_owner_wrap: owner request of context %0d waited %0d cycles with %0d drop slots taken",
-             victim, wrap_wait_cycles, WrapBlockers);
+    $display(
+        "rob_owner_wrap: owner request of context %0d waited %0d cycles with %0d drop slots taken",
+        victim, wrap_wait_cycles, WrapBlockers);
     $display("PASS rob_owner_wrap");
     $finish;
     @(posedge clk);
@@ -2334,10 +2468,10 @@ module tb_aln_rob;
 
   task automatic rate_phase(string name, int unsigned deep_links, int unsigned shallow_links,
                             real floor);
-    real taken_rate;
-    real offered_rate;
-    real urgent_share;
-    real blocked_share;
+    real  taken_rate;
+    real  offered_rate;
+    real  urgent_share;
+    real  blocked_share;
     logic backlog_left;
     rate_refill = 1'b1;
     repeat (300) begin
@@ -2471,6 +2605,11 @@ module tb_aln_rob;
     if ($test$plusargs("owner_wrap")) begin
       test_name = "rob_owner_wrap";
       owner_wrap_test();
+    end
+
+    if ($test$plusargs("held_order")) begin
+      test_name = "rob_held_order";
+      held_order_test();
     end
 
     if ($test$plusargs("full_buffer")) begin

@@ -5,10 +5,10 @@ module tb_aln_rob_merge;
 
   import "DPI-C" function void exit(input int status);
 
-  // Bounds of the specification (Reorder, Link heads)
-  localparam int unsigned AnyHeadBound = 243;
-  localparam int unsigned SecondHeadBound = 9;
-  localparam int unsigned SecondPopGap = SecondHeadBound + 1;
+  // Bounds of the specification (Reorder, Link heads): a data head within
+  // 2 x 24 + 1 cycles, and a cell with k cells ahead within (k + 1) x 50
+  localparam int unsigned HeadBound = 2 * NumLinks + 1;
+  localparam int unsigned CellStep = HeadBound + 1;
 
   localparam int unsigned PhaseCycles = 40000;
   localparam logic [31:0] SeedMergeBound = 32'h4d52_4742;  // "MRGB"
@@ -71,22 +71,26 @@ module tb_aln_rob_merge;
   endfunction
 
   // Receivers
-  // Each link holds a queue of context indices. The head shows the first,
-  // and second is set while two or more wait.
+  // Each link holds a queue of context indices with the cycle each cell
+  // arrived and the cells ahead of it then. The head shows the first, and
+  // second is set while two or more wait.
   int link_queue[NumLinks][$];
+  int unsigned arrival_cycle[NumLinks][$];
+  int unsigned ahead_count[NumLinks][$];
   int unsigned next_seq[NumContexts];
   int unsigned shown_cycle[NumLinks];
-  int unsigned second_cycle[NumLinks];
-  logic second_checked[NumLinks];
-  int unsigned last_pop[NumLinks];
-  logic gap_checked[NumLinks];
 
-  int unsigned longest_any = 0;
-  int unsigned longest_second = 0;
-  int unsigned longest_gap = 0;
-  int unsigned second_heads = 0;
-  int unsigned overrides = 0;
+  int unsigned longest_head = 0;
+  int unsigned longest_cell = 0;
+  int unsigned longest_cell_ahead = 0;
+  int unsigned most_second = 0;
   int unsigned pops = 0;
+
+  task automatic push_cell(int link, int ctx);
+    ahead_count[link].push_back(link_queue[link].size());
+    arrival_cycle[link].push_back(cycle);
+    link_queue[link].push_back(ctx);
+  endtask
 
   function automatic aln_cell_t data_cell(int ctx);
     aln_cell_hdr_t header;
@@ -123,75 +127,57 @@ module tb_aln_rob_merge;
   logic random_banks = 1'b0;
   int last_block = -1;
 
-  function automatic int urgent_count();
-    int count = 0;
-    for (int link = 0; link < NumLinks; link++) count += link_queue[link].size() >= 2 ? 1 : 0;
-    return count;
-  endfunction
-
   always @(posedge clk) begin
     if (rst_n) begin
-      int urgent_links;
-      urgent_links = 0;
+      int second_links;
+      second_links = 0;
       for (int link = 0; link < NumLinks; link++) begin
-        urgent_links += (rx_cells[link].valid && rx_cells[link].second) ? 1 : 0;
+        second_links += (rx_cells[link].valid && rx_cells[link].second) ? 1 : 0;
       end
+      if (second_links > most_second) most_second = second_links;
 
       // Pops of this cycle
       for (int link = 0; link < NumLinks; link++) begin
         if (rx_pop[link]) begin
-          int unsigned wait_cycles;
-          wait_cycles = cycle - shown_cycle[link];
+          int unsigned head_wait;
+          int unsigned cell_wait;
+          int unsigned ahead;
           if (link_queue[link].size() == 0) fail($sformatf("pop of empty link %0d", link));
+          head_wait = cycle - shown_cycle[link];
+          cell_wait = cycle - arrival_cycle[link].pop_front();
+          ahead = ahead_count[link].pop_front();
           void'(link_queue[link].pop_front());
           pops++;
-          if (wait_cycles > longest_any) longest_any = wait_cycles;
-          if (wait_cycles > AnyHeadBound)
-            fail($sformatf("head of link %0d waited %0d cycles", link, wait_cycles));
-          if (second_checked[link]) begin
-            wait_cycles = cycle - second_cycle[link];
-            second_heads++;
-            if (wait_cycles > longest_second) longest_second = wait_cycles;
-            if (wait_cycles > SecondHeadBound)
-              fail($sformatf("second-bit head of link %0d waited %0d cycles", link, wait_cycles));
+          if (head_wait > longest_head) longest_head = head_wait;
+          if (cell_wait > longest_cell) begin
+            longest_cell = cell_wait;
+            longest_cell_ahead = ahead;
           end
-          if (gap_checked[link]) begin
-            if (cycle - last_pop[link] > longest_gap) longest_gap = cycle - last_pop[link];
-            if (cycle - last_pop[link] > SecondPopGap)
-              fail($sformatf("link %0d with the second bit popped %0d cycles after its last pop",
-                             link, cycle - last_pop[link]));
-          end
-          last_pop[link] = cycle;
-          gap_checked[link] = rx_cells[link].second && urgent_links <= 2;
-          second_checked[link] = 1'b0;
-        end else if (rx_cells[link].valid && rx_cells[link].second && second_checked[link] &&
-                     urgent_links > 2) begin
-          second_checked[link] = 1'b0;
+          if (head_wait > HeadBound)
+            fail($sformatf("head of link %0d waited %0d cycles", link, head_wait));
+          if (cell_wait > (ahead + 1) * CellStep)
+            fail($sformatf(
+                 "cell of link %0d with %0d ahead waited %0d cycles", link, ahead, cell_wait));
         end
-        if (urgent_links > 2 || !rx_cells[link].second) gap_checked[link] = 1'b0;
       end
+
       // Heads still waiting
       for (int link = 0; link < NumLinks; link++) begin
-        if (rx_cells[link].valid && !rx_pop[link] && cycle - shown_cycle[link] > AnyHeadBound)
+        if (rx_cells[link].valid && !rx_pop[link] && cycle - shown_cycle[link] > HeadBound)
           fail($sformatf("head of link %0d not popped", link));
-        if (rx_cells[link].valid && !rx_pop[link] && second_checked[link] &&
-            cycle - second_cycle[link] > SecondHeadBound)
-          fail($sformatf("second-bit head of link %0d not popped", link));
       end
-      if (u_dut.use_turn && u_dut.turn_due && u_dut.any_urgent && !u_dut.urgent[u_dut.turn_index])
-        overrides++;
 
       // Refill
       foreach (deep_links[index]) begin
         int link;
         link = deep_links[index];
-        while (link_queue[link].size() < 3) link_queue[link].push_back(contexts_of[link]);
+        while (link_queue[link].size() < 3) push_cell(link, contexts_of[link]);
       end
       foreach (shallow_links[index]) begin
         int link;
         link = shallow_links[index];
         if (link_queue[link].size() == 0 && random_below(100) < 30)
-          link_queue[link].push_back(contexts_of[link]);
+          push_cell(link, contexts_of[link]);
       end
 
       // Bank blocks, one bank a cycle and never one bank twice in a row
@@ -209,8 +195,6 @@ module tb_aln_rob_merge;
 
       // Heads as seen in the next cycle
       for (int link = 0; link < NumLinks; link++) begin
-        logic second;
-        second = link_queue[link].size() >= 2;
         if (rx_pop[link] || !rx_cells[link].valid) begin
           rx_cells[link].valid <= link_queue[link].size() != 0;
           if (link_queue[link].size() != 0) begin
@@ -218,11 +202,7 @@ module tb_aln_rob_merge;
             shown_cycle[link] = cycle + 1;
           end
         end
-        rx_cells[link].second <= second;
-        if (second && (rx_pop[link] || !rx_cells[link].second || !rx_cells[link].valid)) begin
-          second_cycle[link]   = cycle + 1;
-          second_checked[link] = urgent_count() <= 2;
-        end
+        rx_cells[link].second <= link_queue[link].size() >= 2;
       end
     end
     cycle <= cycle + 1;
@@ -230,9 +210,9 @@ module tb_aln_rob_merge;
 
   task automatic report(string name);
     $display(
-        "rob_merge_bound: %s, %0d pops, longest wait %0d cycles (bound %0d), second-bit heads %0d with the longest %0d cycles (bound %0d), longest gap between pops of a second-bit link %0d (bound %0d), %0d turn overrides",
-        name, pops, longest_any, AnyHeadBound, second_heads, longest_second, SecondHeadBound,
-        longest_gap, SecondPopGap, overrides);
+        "rob_merge_bound: %s, %0d pops, up to %0d links with the second bit, longest head wait %0d cycles (bound %0d), longest cell wait %0d cycles with %0d ahead (bound %0d)",
+        name, pops, most_second, longest_head, HeadBound, longest_cell, longest_cell_ahead,
+        (longest_cell_ahead + 1) * CellStep);
   endtask
 
   task automatic clear_phase();
@@ -241,72 +221,78 @@ module tb_aln_rob_merge;
     repeat (300) @(posedge clk);
     for (int link = 0; link < NumLinks; link++) begin
       if (link_queue[link].size() != 0) fail("links did not drain between phases");
-      second_checked[link] = 1'b0;
-      gap_checked[link] = 1'b0;
     end
-    longest_any = 0;
-    longest_second = 0;
-    longest_gap = 0;
-    second_heads = 0;
-    overrides = 0;
+    longest_head = 0;
+    longest_cell = 0;
+    longest_cell_ahead = 0;
+    most_second = 0;
     pops = 0;
   endtask
 
   initial begin
-    rx_cells = '0;
+    rx_cells   = '0;
     bank_block = '0;
-    lane_open = 2'b11;
-    for (int link = 0; link < NumLinks; link++) begin
-      shown_cycle[link] = 0;
-      second_cycle[link] = 0;
-      second_checked[link] = 1'b0;
-      gap_checked[link] = 1'b0;
-      last_pop[link] = 0;
-    end
+    lane_open  = 2'b11;
+    for (int link = 0; link < NumLinks; link++) shown_cycle[link] = 0;
     for (int ctx = 0; ctx < NumContexts; ctx++) next_seq[ctx] = 0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
-    // Two links with the second bit and six single-cell links, every head in
-    // bank 1 and each link of its own context, with bank 1 busy in every
-    // second cycle. The link in turn then waits out its patience and goes
-    // first over the two.
-    phase_name = "two second-bit links and six single cells in one busy bank";
-    for (int link = 0; link < 8; link++) begin
+    // Six links that always hold two cells or more and six single-cell links,
+    // every head in bank 1 and each link of its own context, with bank 1 busy
+    // in every second cycle
+    phase_name = "six second-bit links and six single cells in one busy bank";
+    for (int link = 0; link < 12; link++) begin
       contexts_of[link] = bank_context(1, link);
-      if (link == 2 || link == 5) deep_links.push_back(link);
+      if (link % 2 == 0) deep_links.push_back(link);
       else shallow_links.push_back(link);
     end
     repeat (PhaseCycles) @(posedge clk);
     report(phase_name);
-    if (overrides == 0) fail("the link in turn never went first over a second-bit link");
-    if (longest_second < 6)
-      fail($sformatf("longest second-bit wait only %0d cycles", longest_second));
+    if (most_second < 6) fail($sformatf("only %0d links had the second bit", most_second));
     clear_phase();
 
-    // Every link in use over two banks, with the two second-bit links moved
-    // every few hundred cycles and never more than two at a time
+    // Every link holds two cells or more, all heads in one bank busy in every
+    // second cycle, which is the worst case of the bound
+    phase_name = "every link with the second bit in one busy bank";
+    block_percent = 100;
+    for (int link = 0; link < NumLinks; link++) begin
+      contexts_of[link] = bank_context(1, link);
+      deep_links.push_back(link);
+    end
+    repeat (PhaseCycles) @(posedge clk);
+    report(phase_name);
+    if (most_second != NumLinks) fail("not every link had the second bit");
+    if (longest_head < NumLinks)
+      fail($sformatf("longest head wait only %0d cycles, the case was not reached", longest_head));
+    clear_phase();
+
+    // Every link in use over two banks, with the deep links moved every few
+    // hundred cycles and between three and twelve of them at a time
     phase_name = "moving second-bit links over two busy banks";
+    block_percent = 90;
     random_banks = 1'b1;
     for (int link = 0; link < NumLinks; link++) begin
       contexts_of[link] = bank_context(link % 2, link / 2);
-      if (link < 2) deep_links.push_back(link);
+      if (link < 3) deep_links.push_back(link);
       else shallow_links.push_back(link);
     end
     for (int round = 0; round < PhaseCycles / 400; round++) begin
-      int leaving;
-      int joining;
+      int moving;
       repeat (400) @(posedge clk);
-      leaving = deep_links.pop_front();
-      shallow_links.push_back(leaving);
-      while (link_queue[leaving].size() >= 2) @(posedge clk);
-      joining = shallow_links[random_below(shallow_links.size() - 1)];
-      foreach (shallow_links[index]) begin
-        if (shallow_links[index] == joining) shallow_links.delete(index);
+      if (deep_links.size() > 3 && (deep_links.size() >= 12 || random_below(2) == 0)) begin
+        moving = deep_links.pop_front();
+        shallow_links.push_back(moving);
+      end else begin
+        int pick;
+        pick   = random_below(shallow_links.size());
+        moving = shallow_links[pick];
+        shallow_links.delete(pick);
+        deep_links.push_back(moving);
       end
-      deep_links.push_back(joining);
     end
     report(phase_name);
+    if (most_second < 3) fail($sformatf("only %0d links had the second bit", most_second));
     clear_phase();
 
     $display("PASS rob_merge_bound");

@@ -71,8 +71,8 @@ TESTS += rob_merge_rate
 test-rob_merge_rate: $(BUILD)/rob_reorder/Vtb_aln_rob
 	$(BUILD)/rob_reorder/Vtb_aln_rob +merge_rate
 
-# The merge alone against its stated head bounds, with the link in turn going
-# first and busy banks
+# The merge alone against its stated head bounds, with many links holding two
+# cells and busy banks
 TESTS += rob_merge_bound
 
 ROB_MERGE_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_rob_pkg.sv rtl/egress/aln_rob_queue.sv \
@@ -87,3 +87,10 @@ $(BUILD)/rob_merge/Vtb_aln_rob_merge: $(ROB_MERGE_SRCS) dv/rob/tb_aln_rob_merge.
 .PHONY: test-rob_merge_bound
 test-rob_merge_bound: $(BUILD)/rob_merge/Vtb_aln_rob_merge
 	$(BUILD)/rob_merge/Vtb_aln_rob_merge
+
+# Held packets leave before the others, the longest wait first
+TESTS += rob_held_order
+
+.PHONY: test-rob_held_order
+test-rob_held_order: $(BUILD)/rob_reorder/Vtb_aln_rob
+	$(BUILD)/rob_reorder/Vtb_aln_rob +held_order

@@ -142,6 +142,8 @@ module aln_rob
   rob_pointer_t [RowBanks-1:0][1:0] pointer_data;
   logic [RowBanks-1:0] ready_valid;
   rob_ready_t [RowBanks-1:0] ready;
+  logic [RowBanks-1:0] ready_held;
+  rob_wait_t [RowBanks-1:0] ready_stamp;
   logic [RowBanks-1:0] ready_pop;
   logic [RowBanks-1:0] owner_op_valid;
   rob_owner_op_t [RowBanks-1:0] owner_op;
@@ -156,6 +158,17 @@ module aln_rob
   logic armed;
   logic [RowBanks-1:0][BankContexts-1:0] listed;
   logic [RowBanks-1:0][BankContexts-1:0] nonempty;
+
+  // Cycle count for the waits of contexts
+  rob_wait_t now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
 
   for (genvar bank = 0; bank < RowBanks; bank++) begin : g_bank
     rob_insert_t [1:0] insert;
@@ -178,6 +191,7 @@ module aln_rob
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .window_cells_i   (regs_i.window_cells),
+        .now_i            (now_q),
         .generation_i     (generation),
         .renew_valid_i    (renew_valid),
         .renew_card_i     (renew_card),
@@ -201,6 +215,8 @@ module aln_rob
         .pointer_data_o   (pointer_data[bank]),
         .ready_valid_o    (ready_valid[bank]),
         .ready_o          (ready[bank]),
+        .ready_held_o     (ready_held[bank]),
+        .ready_stamp_o    (ready_stamp[bank]),
         .ready_pop_i      (ready_pop[bank]),
         .owner_op_valid_o (owner_op_valid[bank]),
         .owner_op_o       (owner_op[bank]),
@@ -297,6 +313,9 @@ module aln_rob
       .generation_i        (generation),
       .ready_valid_i       (ready_valid),
       .ready_i             (ready),
+      .ready_held_i        (ready_held),
+      .ready_stamp_i       (ready_stamp),
+      .now_i               (now_q),
       .ready_pop_o         (ready_pop),
       .drop_valid_i        (drop_job_valid),
       .drop_i              (drop_job),

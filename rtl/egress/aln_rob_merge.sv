@@ -2,13 +2,13 @@
 // Each cycle we pick up to two data cells for the context banks and one
 // control cell, from a registered copy of the heads' routing fields and of the
 // unit's bank blocks and lane room, and pop the picked heads one cycle later.
-// Links with a second cell waiting go first on every lane, because their next
-// cell would overrun the receiver. Otherwise the first data lane serves the
-// link in turn, which also goes first once it has waited too long. The second
-// lane takes a cell of another bank, or the next cell of the same context when
-// its sequence parity differs, which the bank applies together. Control cells
-// go into one queue per route and are dropped when it is full, so no head ever
-// waits for a consumer.
+// The first data lane takes the oldest data head it may take, from an age
+// table over the link heads, which bounds every head by the number of links.
+// The second lane takes a cell of another bank, links with a second cell
+// first, or the next cell of the same context when its sequence parity
+// differs, which the bank applies together. Control cells go into one queue
+// per route and are dropped when it is full, so no head ever waits for a
+// consumer.
 module aln_rob_merge
   import aln_pkg::*;
   import aln_rob_pkg::*;
@@ -46,10 +46,6 @@ module aln_rob_merge
 
   // A reachability cell is four words, of which the consumer reads two
   localparam int unsigned ReachWords = 2;
-
-  // Cycles the link in turn lets links with two waiting cells go first
-  localparam int unsigned TurnPatience = 8;
-  localparam int unsigned PatienceBits = $clog2(TurnPatience + 1);
 
   typedef enum logic [1:0] {
     RouteCredit   = 2'd0,
@@ -183,17 +179,43 @@ module aln_rob_merge
   assign control_head = {NumLinks{enable_q}} & head_control_q & ~popping_q & ~popped_q;
   assign urgent = urgent_q;
 
+  // Head ages
+  // Row i of the table marks the heads younger than link i's. A data head
+  // offered for the first time is younger than every head already there, and
+  // two new heads of one cycle go in link order.
+  aln_link_mask_t fresh;
+  aln_link_mask_t older_q[NumLinks];
+
+  assign fresh = head_data & (~head_data_q | popped_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int row = 0; row < NumLinks; row++) begin
+        for (int column = 0; column < NumLinks; column++) begin
+          older_q[row][column] <= row < column;
+        end
+      end
+    end else begin
+      for (int row = 0; row < NumLinks; row++) begin
+        for (int column = 0; column < NumLinks; column++) begin
+          if (row == column) begin
+            older_q[row][column] <= 1'b0;
+          end else if (fresh[row] && fresh[column]) begin
+            older_q[row][column] <= row < column;
+          end else if (fresh[row]) begin
+            older_q[row][column] <= 1'b0;
+          end else if (fresh[column]) begin
+            older_q[row][column] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Data picks
   aln_link_mask_t data_request;
   aln_link_mask_t first_request;
   aln_link_mask_t second_request;
-  logic turn_valid;
-  aln_link_mask_t turn_grant;
-  link_index_t turn_index;
-  logic use_turn;
-  logic rotate_valid;
-  aln_link_mask_t rotate_grant;
-  link_index_t rotate_index;
   logic first_valid;
   aln_link_mask_t first_grant;
   logic second_valid;
@@ -204,53 +226,18 @@ module aln_rob_merge
 
   assign first_request = data_request & {NumLinks{lane_open_q[0]}};
 
-  // The turn moves past a link only once its head has been taken
-  aln_rr_arb #(
-      .NumReq(NumLinks)
-  ) u_turn (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (data_head),
-      .advance_i    (use_turn),
-      .grant_valid_o(turn_valid),
-      .grant_o      (turn_grant),
-      .grant_index_o(turn_index)
-  );
-
-  // Patience of the link in turn
-  logic [PatienceBits-1:0] turn_wait_q;
-  logic turn_due;
-  logic any_urgent;
-
-  assign turn_due = turn_wait_q == PatienceBits'(TurnPatience);
-  assign any_urgent = (first_request & urgent) != '0;
-  assign use_turn = turn_valid && first_request[turn_index] &&
-      (turn_due || urgent[turn_index] || !any_urgent);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_wait_q <= '0;
-    end else if (!turn_valid || use_turn) begin
-      turn_wait_q <= '0;
-    end else if (!turn_due) begin
-      turn_wait_q <= turn_wait_q + 1'b1;
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      logic overtaken;
+      overtaken = 1'b0;
+      for (int other = 0; other < NumLinks; other++) begin
+        overtaken |= first_request[other] && older_q[other][link];
+      end
+      first_grant[link] = first_request[link] && !overtaken;
     end
   end
 
-  aln_rr_arb #(
-      .NumReq(NumLinks)
-  ) u_first_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (any_urgent ? first_request & urgent : first_request),
-      .advance_i    (!use_turn),
-      .grant_valid_o(rotate_valid),
-      .grant_o      (rotate_grant),
-      .grant_index_o(rotate_index)
-  );
-
-  assign first_valid = use_turn || rotate_valid;
-  assign first_grant = use_turn ? turn_grant : rotate_grant;
+  assign first_valid = first_grant != '0;
 
   always_comb begin
     for (int second = 0; second < NumLinks; second++) begin
@@ -333,8 +320,8 @@ module aln_rob_merge
     end
   end
 
-  logic unused_indices;
-  assign unused_indices = ^{second_index, rotate_index};
+  logic unused_index;
+  assign unused_index = ^second_index;
 
   assign rx_pop_o = popping_q;
 
@@ -502,14 +489,16 @@ module aln_rob_merge
       (first_grant & second_grant) == '0 && ((first_grant | second_grant) & control_grant) == '0)
   else $error("aln_rob_merge: one head picked twice");
 
-  turn_taken_when_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      turn_valid && first_request[turn_index] && turn_due |-> first_grant == turn_grant)
-  else $error("aln_rob_merge: link in turn passed over after its patience");
+  first_lane_takes_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_request != '0 |-> $onehot(
+      first_grant
+  ))
+  else $error("aln_rob_merge: first lane found no single oldest head");
+
+  // Heads of every kind, within the bound that the control lane keeps
+  localparam int unsigned HeadBound = NumLinks * 10 + 3;
 
   // Head waits, counted while the buffer has room for data cells
-  localparam int unsigned HeadBound = NumLinks * (TurnPatience + 2) + 3;
-
   logic [NumLinks-1:0][$clog2(HeadBound+1)-1:0] head_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -526,56 +515,59 @@ module aln_rob_merge
     end
   end
 
-  // Waits of heads with the second bit while no more than two links have it.
-  // A head whose wait leaves that condition, or the buffer's room, is not
-  // checked again until its pop.
-  localparam int unsigned SecondBound = 9;
-  localparam int unsigned SecondWaitBits = $clog2(SecondBound + 2);
+  // Data heads, each behind at most one older head per other link, and the
+  // head's bank busy in at most every second cycle
+  localparam int unsigned DataBound = 2 * NumLinks + 1;
 
-  logic [NumLinks-1:0][SecondWaitBits-1:0] second_wait_q;
-  aln_link_mask_t second_exempt_q;
-  aln_link_mask_t second_offered;
-  logic few_second;
-
-  always_comb begin
-    for (int link = 0; link < NumLinks; link++) begin
-      second_offered[link] = rx_cells_i[link].valid && rx_cells_i[link].second;
-    end
-  end
-
-  assign few_second = $countones(second_offered) <= 2;
+  logic [NumLinks-1:0][$clog2(DataBound+2)-1:0] data_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      second_wait_q   <= '0;
-      second_exempt_q <= '0;
+      data_wait_q <= '0;
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
-        if (!second_offered[link] || rx_pop_o[link]) begin
-          second_wait_q[link]   <= '0;
-          second_exempt_q[link] <= 1'b0;
-        end else begin
-          if (!enable_q || !lane_open_q[0] || !few_second) begin
-            second_exempt_q[link] <= 1'b1;
-          end
-          if (32'(second_wait_q[link]) <= SecondBound) begin
-            second_wait_q[link] <= second_wait_q[link] + 1'b1;
-          end
+        if (!enable_q || !lane_open_q[0] || !head_data[link] || rx_pop_o[link]) begin
+          data_wait_q[link] <= '0;
+        end else if (32'(data_wait_q[link]) <= DataBound) begin
+          data_wait_q[link] <= data_wait_q[link] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Control heads with the second bit, taken round-robin on the third lane
+  localparam int unsigned ControlBound = NumLinks + 1;
+
+  logic [NumLinks-1:0][$clog2(ControlBound+2)-1:0] control_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_wait_q <= '0;
+    end else begin
+      for (int link = 0; link < NumLinks; link++) begin
+        if (!enable_q || !head_control[link] || !rx_cells_i[link].second || rx_pop_o[link]) begin
+          control_wait_q[link] <= '0;
+        end else if (32'(control_wait_q[link]) <= ControlBound) begin
+          control_wait_q[link] <= control_wait_q[link] + 1'b1;
         end
       end
     end
   end
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_pop_check
-    second_head_taken_in_bound :
+    control_head_taken_in_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        second_offered[link] && !second_exempt_q[link] |-> 32'(second_wait_q[link]) <= SecondBound)
+        32'(control_wait_q[link]) <= ControlBound)
     else
       $error(
-          "aln_rob_merge: head of link %0d with the second bit waited past %0d cycles",
+          "aln_rob_merge: control head of link %0d with the second bit waited past %0d cycles",
           link,
-          SecondBound
+          ControlBound
       );
+
+    data_head_taken_in_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(data_wait_q[link]) <= DataBound)
+    else $error("aln_rob_merge: data head of link %0d waited past %0d cycles", link, DataBound);
 
     head_taken_in_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(head_wait_q[link]) < HeadBound)

@@ -48,6 +48,12 @@ package aln_rob_pkg;
   typedef logic [EccCellBits-1:0] rob_ecc_cell_t;
   typedef logic [TimerBits-1:0] rob_time_t;
 
+  // Waits of contexts, for the release order. A packet is held once its
+  // context has waited HeldAge cycles.
+  localparam int unsigned WaitBits = 14;
+  localparam int unsigned HeldAge = 640;
+  typedef logic [WaitBits-1:0] rob_wait_t;
+
   // State of one context as kept in its bank
   typedef struct packed {
     rob_generation_t generation;

@@ -1,5 +1,7 @@
 // Release engine for whole packets at E and for cells dropped by a timeout
-// or a skip. Slot pointers are read two a cycle into a short queue, and cells
+// or a skip. Held packets go before other ready packets, the one whose
+// context has waited longest first, and the others in the order they became
+// ready. Slot pointers are read two a cycle into a short queue, and cells
 // leave the buffer two a cycle when they belong to one packet and sit in
 // different banks. The release update that moves E is sent once every pointer
 // of the packet has been read. A job whose source changed generation reads no
@@ -15,6 +17,9 @@ module aln_rob_release
     // Jobs
     input logic [RowBanks-1:0] ready_valid_i,
     input rob_ready_t [RowBanks-1:0] ready_i,
+    input logic [RowBanks-1:0] ready_held_i,
+    input rob_wait_t [RowBanks-1:0] ready_stamp_i,
+    input rob_wait_t now_i,
     output logic [RowBanks-1:0] ready_pop_o,
     input logic drop_valid_i,
     input rob_drop_t drop_i,
@@ -163,26 +168,57 @@ module aln_rob_release
       };
   assign drop_done_o = issue && job_drop_q && ending;
 
-  // Next job, drops first
+  // Next job, drops first, then held packets by the longest wait, then the
+  // others by the time they became ready
   logic take_next;
   logic ready_any;
   logic [RowBanks-1:0] ready_grant;
   logic [RowBankBits-1:0] ready_index;
+  logic [RowBanks-1:0] ahead_q[RowBanks];
 
   assign take_next = !job_valid_q || (issue && ending);
 
-  aln_rr_arb #(
-      .NumReq(RowBanks)
-  ) u_bank_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (ready_valid_i),
-      .advance_i    (take_next && !drop_valid_i),
-      .grant_valid_o(ready_any),
-      .grant_o      (ready_grant),
-      .grant_index_o(ready_index)
-  );
+  // Row a marks the banks whose first entry has waited less than bank a's.
+  // The table is a cycle old, which can only reorder entries of one kind,
+  // never pick two. Held entries go first by the current flags.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int row = 0; row < RowBanks; row++) begin
+        ahead_q[row] <= '0;
+      end
+    end else begin
+      for (int row = 0; row < RowBanks; row++) begin
+        for (int column = 0; column < RowBanks; column++) begin
+          rob_wait_t row_age;
+          rob_wait_t column_age;
+          row_age = now_i - ready_stamp_i[row];
+          column_age = now_i - ready_stamp_i[column];
+          ahead_q[row][column] <= row_age > column_age || (row_age == column_age && row < column);
+        end
+      end
+    end
+  end
 
+  always_comb begin
+    for (int bank = 0; bank < RowBanks; bank++) begin
+      logic overtaken;
+      overtaken = 1'b0;
+      for (int other = 0; other < RowBanks; other++) begin
+        overtaken |= ready_valid_i[other] && other != bank &&
+            (ready_held_i[other] && !ready_held_i[bank] ||
+             ready_held_i[other] == ready_held_i[bank] && ahead_q[other][bank]);
+      end
+      ready_grant[bank] = ready_valid_i[bank] && !overtaken;
+    end
+    ready_index = '0;
+    for (int bank = 0; bank < RowBanks; bank++) begin
+      if (ready_grant[bank]) begin
+        ready_index = RowBankBits'(bank);
+      end
+    end
+  end
+
+  assign ready_any   = ready_valid_i != '0;
   assign drop_pop_o  = take_next && drop_valid_i;
   assign ready_pop_o = (take_next && !drop_valid_i) ? ready_grant : '0;
 
@@ -442,6 +478,17 @@ module aln_rob_release
   pair_from_one_packet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_o[1].valid |-> release_o[0].valid)
   else $error("aln_rob_release: lane 1 without lane 0");
+
+  one_packet_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_pop_o != '0 |-> $onehot(
+      ready_pop_o
+  ))
+  else $error("aln_rob_release: two packets taken at once");
+
+  held_packets_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ready_pop_o & ~ready_held_i) != '0 |-> (ready_valid_i & ready_held_i) == '0)
+  else $error("aln_rob_release: packet taken ahead of a held one");
 
   release_job_has_cells :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

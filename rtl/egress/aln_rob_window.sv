@@ -15,6 +15,7 @@ module aln_rob_window
     input logic clk_i,
     input logic rst_ni,
     input logic [8:0] window_cells_i,
+    input rob_wait_t now_i,
     input rob_generation_t [NumCards-1:0] generation_i,
     input logic renew_valid_i,
     input logic [CardIndexBits-1:0] renew_card_i,
@@ -48,6 +49,8 @@ module aln_rob_window
     // Ready list
     output logic ready_valid_o,
     output rob_ready_t ready_o,
+    output logic ready_held_o,
+    output rob_wait_t ready_stamp_o,
     input logic ready_pop_i,
 
     // Owner stage
@@ -456,6 +459,8 @@ module aln_rob_window
   logic [BankContexts-1:0] stale_listed_d;
   logic push;
   rob_entry_t b4_entry;
+  rob_wait_t since_q[BankContexts];
+  logic restamp;
 
   assign b4_entry = b4_info_q.entry;
 
@@ -467,6 +472,7 @@ module aln_rob_window
     skipping_d = skipping_q;
     stale_listed_d = stale_listed_q;
     push = 1'b0;
+    restamp = 1'b0;
     owner_op_valid_o = 1'b0;
     owner_op_o = '{
         kind: OpSkip,
@@ -496,6 +502,7 @@ module aln_rob_window
       OpInsert: begin
         if (b4_info_q.done) begin
           restart_o = 1'b1;
+          restamp = !nonempty_q[b4_entry];
           nonempty_d[b4_entry] = 1'b1;
           if (!listed && eval_ready) begin
             push = 1'b1;
@@ -505,6 +512,7 @@ module aln_rob_window
       end
       OpRelease: begin
         restart_o = 1'b1;
+        restamp = 1'b1;
         nonempty_d[b4_entry] = eval_nonempty;
         stale_listed_d[b4_entry] = 1'b0;
         if (eval_ready) begin
@@ -581,29 +589,94 @@ module aln_rob_window
   assign listed_o   = listed_q;
   assign nonempty_o = nonempty_q;
 
-  // Ready list
-  logic [$clog2(BankContexts+1)-1:0] unused_ready_count;
+  // Wait stamps
+  // A context's wait starts at its release or at its first cell while empty.
+  // A packet listed by a release starts a new wait, so it is never held. A
+  // scan marks every context whose wait has passed HeldAge, one context a
+  // cycle, so a wait that outlasts the stamp's wrap still counts as held.
+  rob_wait_t since;
+  logic held_push;
+  logic [BankContexts-1:0] aged_q;
+  rob_entry_t scan_q;
 
-  aln_rob_queue #(
-      .data_t(rob_ready_t),
-      .Depth (BankContexts)
-  ) u_ready_list (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i(push),
-      .push_data_i(
-      '{
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < BankContexts; entry++) begin
+        since_q[entry] <= '0;
+      end
+      aged_q <= '0;
+      scan_q <= '0;
+    end else begin
+      scan_q <= scan_q + 1'b1;
+      if (32'(rob_wait_t'(now_i - since_q[scan_q])) >= HeldAge) begin
+        aged_q[scan_q] <= 1'b1;
+      end
+      if (restamp) begin
+        since_q[b4_entry] <= now_i;
+        aged_q[b4_entry]  <= 1'b0;
+      end
+    end
+  end
+
+  assign since = since_q[b4_entry];
+  assign held_push = push && !restamp &&
+      (aged_q[b4_entry] || 32'(rob_wait_t'(now_i - since)) >= HeldAge);
+
+  // Ready lists, held packets first
+  // Held entries carry the start of their context's wait, and the others the
+  // cycle they became ready, for the order between banks.
+  typedef struct packed {
+    rob_wait_t  stamp;
+    rob_ready_t ready;
+  } list_entry_t;
+
+  list_entry_t ordinary_out;
+  list_entry_t held_out;
+  logic ordinary_valid;
+  logic held_valid;
+  rob_ready_t ready_entry;
+  logic [$clog2(BankContexts+1)-1:0] unused_ordinary_count;
+  logic [$clog2(BankContexts+1)-1:0] unused_held_count;
+
+  assign ready_entry = '{
           entry: b4_entry,
           receive_point: b4_info_q.point,
           cells: eval_cells,
           generation: b4_info_q.generation
-      }
-      ),
-      .out_valid_o(ready_valid_o),
-      .out_data_o(ready_o),
-      .pop_i(ready_pop_i),
-      .count_o(unused_ready_count)
+      };
+
+  aln_rob_queue #(
+      .data_t(list_entry_t),
+      .Depth (BankContexts)
+  ) u_ready_list (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (push && !held_push),
+      .push_data_i('{stamp: now_i, ready: ready_entry}),
+      .out_valid_o(ordinary_valid),
+      .out_data_o (ordinary_out),
+      .pop_i      (ready_pop_i && !held_valid),
+      .count_o    (unused_ordinary_count)
   );
+
+  aln_rob_queue #(
+      .data_t(list_entry_t),
+      .Depth (BankContexts)
+  ) u_held_list (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (held_push),
+      .push_data_i('{stamp: since, ready: ready_entry}),
+      .out_valid_o(held_valid),
+      .out_data_o (held_out),
+      .pop_i      (ready_pop_i && held_valid),
+      .count_o    (unused_held_count)
+  );
+
+  assign ready_valid_o = held_valid || ordinary_valid;
+  assign ready_o       = held_valid ? held_out.ready : ordinary_out.ready;
+  assign ready_held_o  = held_valid;
+  assign ready_stamp_o = held_valid ? held_out.stamp : ordinary_out.stamp;
 
   logic unused_fields;
   assign unused_fields = ^{

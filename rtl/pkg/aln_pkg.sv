@@ -63,12 +63,19 @@ package aln_pkg;
   };
 
   // Proofs only. Two cards, two links and a window of eight sequences keep
-  // the reorder and merge state small enough for the model checker.
+  // the reorder and merge state small enough for the model checker. The merge
+  // proof also runs with more links.
+`ifdef ALN_FORMAL_LINKS
+  localparam int unsigned FormalLinks = `ALN_FORMAL_LINKS;
+`else
+  localparam int unsigned FormalLinks = 2;
+`endif
+
   localparam aln_cfg_t AlnCfgFormal = '{
       num_cards: 2,
       num_ports: 2,
       num_classes: 8,
-      num_links: 2,
+      num_links: FormalLinks,
       ring_slots: 8,
       buf_cells: 64,
       buf_banks: 4,
