@@ -419,7 +419,8 @@ of CPU on the last run, most of it in `fv_secded64` and `fv_rob`.
 | `fv_pool` | `aln_csched_pool`, 4 sources and 4 entry lanes, any pool size | k-induction, depth 6 | the bytes held (`held_o`, read as `POOL_HELD`) are the sum of the shares, and no share holds more than was charged to it since it was last cleared, so none goes below zero |
 | `fv_ltx` | `aln_ltx`, 8 ring slots, 12-bit sequences | k-induction, depth 8 | apart from a fresh bring-up, ACKD_SEQ moves only to the sequence of the Ack or Nak just received, so no slot is freed that is not acknowledged, and only forward inside the sent range |
 | `fv_lrx` | `aln_lrx`, four held cells and a receive FIFO of 32 words | k-induction, depth 10 | every verdict that advances NEXT_RCV_SEQ (a cell passed up, a malformed or a null cell) carries NEXT_RCV_SEQ, and the sequence reported to the link manager follows those verdicts, under any words from the wire |
-| `fv_merge` | `aln_rob_merge`, 2 links | PDR | every head is popped before it has waited 2 x 10 + 3 = 23 cycles |
+| `fv_merge` | `aln_rob_merge`, 2 links | PDR | every head is popped before it has waited 2 x 10 + 3 = 23 cycles, and every data head within 2 x 2 + 1 = 5 |
+| `fv_merge3` | `aln_rob_merge`, 3 links | PDR | the same at 33 and 7 cycles |
 | `fv_rob` | `aln_rob_window`, one bank of 2 contexts, a window of 8, 14-bit sequences | k-induction (Bitwuzla), depth 8 | a context's cells leave the ready list only while accepted and not yet released or dropped, never with an older accepted cell left behind, and no cell is accepted twice |
 
 The assumptions are these. The pool gets grants only within its room and at
@@ -439,10 +440,14 @@ The merge proof keeps the buffer's lanes open, never blocks one bank in two
 cycles in a row, and models each link as a receiver of four held cells that
 completes at most one cell every fourth cycle (a cell is at least four
 words). Only the header word of a head is held until its pop, the other
-words are free. The bound is the specification's 243 cycles at 24 links
-scaled by its ten cycles a link. At three links PDR had no answer after 20
-minutes and at four links after 8, so the bound is proved for two links
-only. Without the receiver model, with heads that come back faster than the
+words are free. Two bounds are proved, any head within ten cycles a link
+and three more (243 cycles at 24 links, which the control lane keeps), and a
+data head within two cycles a link and one more, the specification's 49
+cycles at 24 links. With the age order of the first data lane the proof
+passes at two links and at three (about 160 s of CPU, 15 minutes on the
+loaded machine), and at four links PDR had no answer after 17 minutes, so
+`make formal` runs two and three links (`fv_merge`, `fv_merge3`).
+Without the receiver model, with heads that come back faster than the
 wire allows, PDR found at four links a control head on link 0 passed over
 for 44 cycles while links 1 to 3 kept control heads and link 1 its second
 bit, because the control lane serves second-bit links first and its
@@ -767,19 +772,21 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   a link that has sent XON gets new cells a round trip later
   (`rob_small_cells`, one seed).
 - **Recovery budget.** The specification's recovery budget (Fabric and test
-  conditions) now gives a bound for the dark link (`DARK_LIMIT` and training
-  words in FAILED, so both ends of a killed link are down within 137 cycles)
-  and counts an error on a rescued cell's new path (165 cycles). It sums to
-  1,065 cycles for our cell after a kill, 1,191 for the FE's cell and 1,429
-  for an error burst, so the burst column is 154 cycles over the target on
-  paper, and the FE's cells in a burst reach 1,355. None of the columns is
-  closed, because two terms need rules of the reorder unit that are not
-  built: the merge has no per-cell bound while more than two links hold two
-  cells, and nothing releases held packets ahead of those that became ready
-  meanwhile (about 1,332 cycles for the FE's kill column with 9,216-byte
-  packets). A probation retrain on a clean link costs the far end's cells in
-  flight about 890 cycles. The design review (Review of the recovery terms)
-  gives the cases.
+  conditions) has a bound in every row now. The merge's first data lane
+  serves heads by age, so any data head is taken within 49 cycles however
+  many links hold two cells, and held packets are released before the
+  others, the longest wait first. With 9,216-byte packets the budget still
+  does not close: our cell after a kill sums to 1,290 cycles, the FE's cell
+  to 1,524, a packet with no cell on the killed link to 1,455 and an error
+  burst to 1,647, because packets that each become ready on one late cell
+  bring more beats than the egress stream carries. With 1,500-byte packets
+  both kill columns close (1,050 and 1,182) and the burst column stays 132
+  over. The merge term assumes at most three cells ahead of the worst cell
+  in its receive buffer, and an FE whose receiver hunts for alignment when
+  our first fresh word arrives fails 36 to 168 cycles later than the
+  budget's detection. A probation retrain on a clean link costs the far
+  end's cells in flight about 904 cycles. The design review (Review of the
+  merge and release order) gives the cases.
 - **Error-burst recovery.** The four error-burst runs and the 16 seeds of
   `make sim-sweep-burst` meet the 1,275-cycle target with the hold limit and
   copies, the worst seed at 1,143 cycles (burst-05), and the stage printout of the
