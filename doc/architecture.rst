@@ -875,7 +875,12 @@ wraps during a long wait still lists its packet as held. Each bank offers its
 first held entry if it has one, and its first ordinary entry otherwise. The
 release engine takes held entries before ordinary ones, the longest wait
 first, and ordinary entries in the order they became ready, from a table of
-8 by 8 age comparisons registered a cycle earlier. A context is listed once
+8 by 8 age comparisons registered a cycle earlier. An ordinary entry of the
+bank that gave the last packet waits one turn while another bank has one,
+because release updates to one bank go every other cycle. Strict ready order
+took 1.59 cells a cycle in ``rob_merge_rate`` with every link deep, against a
+floor of 1.92, because runs of small packets of one bank held the release
+updates back. A context is listed once
 at a time, and its next packet is listed with a new stamp, so a held packet
 waits for at most one packet of each other held context. Without this order,
 a packet whose late cell finally arrives after a kill queues behind every
@@ -1694,9 +1699,9 @@ F = 100:
      - 200
      - age order of the first data lane, 49 cycles a head
    * - Packets ahead
-     - 288
-     - 389
-     - 288
+     - 324
+     - 425
+     - 324
      - held packets first, one per held context
    * - Reorder release
      - 60
@@ -1704,9 +1709,9 @@ F = 100:
      - 60
      - two cells a cycle
    * - Sum
-     - 1,290
-     - 1,524
-     - 1,647
+     - 1,326
+     - 1,560
+     - 1,683
      -
 
 The FE's cell used to be the worst one by far. The FE kept sending into a
@@ -1722,12 +1727,13 @@ packet becomes ready on one late cell, and 36 beats a packet is more than the
 egress stream can carry at the rate the late cells come in. Take the FE's
 re-send after a kill: up to 20 held packets can complete on its last 20
 cells, one every 17.4 cycles, and each needs 36 cycles of the stream, so the
-last one finds 353 beats ahead of it and one more packet being released.
-Packets with no cell on the killed link then wait behind the held ones, up
-to 1,455 cycles. At 1,500 bytes the same terms are a few dozen beats and
-both kill columns close with 93 cycles or more to spare. The burst column is
+last one finds 353 beats ahead of it, one more packet being released and
+perhaps one of another bank. Packets with no cell on the killed link then
+wait behind the held ones, up to 1,491 cycles. At 1,500 bytes the same terms
+are a few dozen beats and both kill columns close with 87 cycles or more to
+spare. The burst column is
 84 over even without that row, so it needs a shorter detection or a cheaper
-error on the new path. The FE's cells in a burst take longer still (1,674
+error on the new path. The FE's cells in a burst take longer still (1,710
 cycles), because the FE starts its hold limit only when it sends a cell,
 after the trip from the source. A run at a 2.6 us round trip must still show
 no loss or duplicate, and its throughput is reported.

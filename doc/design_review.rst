@@ -955,7 +955,9 @@ top-level runs, and it was reviewed on paper later with the recovery terms
      - The egress backlog is listed in the budget as not covered. It needs a
        release order that serves the longest-held contexts first, which is
        the reorder unit's.
-     - Open, with the reorder unit.
+     - Built: held packets are released first, the longest wait first
+       (Review of the merge and release order). The budget bounds the
+       backlog but does not close with 9,216-byte packets.
    * - RB-4
      - At 95% load of 241-byte packets a rescue would get about 40 bytes a
        cycle if the data lanes picked their links first, so a read-out of 64
@@ -973,7 +975,9 @@ top-level runs, and it was reviewed on paper later with the recovery terms
      - The budget states the condition of its 270-cycle term and lists the
        case as not covered. A bound for any number of such links is the
        merge's.
-     - Open, with the reorder unit.
+     - Built: the first data lane serves heads by age, any data head
+       within 49 cycles (Review of the merge and release order).
+       ``rob_merge_bound``, ``fv_merge`` and ``fv_merge3``.
    * - RB-6
      - The re-spray term left out the unit in progress on the new link and
        the control words, the transit term the FE's unit in progress, and a
@@ -1211,7 +1215,7 @@ the fabric element's end and the damping figures. The message model
      - Medium, small effect
      - Derive the term as the XOFF path is derived. Our kill column becomes
        about 1,072 cycles and the FE's about 1,205.
-     - Open. The budget still gives 137.
+     - Fixed in the specification: 144 cycles, and the FE's re-send 406.
 
 Review of the merge and release order
 -------------------------------------
@@ -1242,9 +1246,12 @@ arithmetic of the columns. Its findings:
        other bank: 1,377 cycles after a kill with 9,216-byte packets.
      - Medium, sum too low
      - Ordinary packets go in the order they became ready, across the
-       banks, from the same age table as the held ones. The budget counts
-       the disruption's packets ahead whether they are held or not, and the
-       claim that the worst packet always waits 900 cycles is gone.
+       banks, from the same age table as the held ones, except that a bank
+       that gave the last packet waits one turn while another has one
+       (strict order cut ``rob_merge_rate`` to 1.59 cells a cycle). The
+       budget counts the disruption's packets ahead whether they are held
+       or not, with that one extra packet, and the claim that the worst
+       packet always waits 900 cycles is gone.
      - ``rob_held_order``
      - Built in ``aln_rob_release`` and ``aln_rob_window``
    * - RO-2
@@ -1253,8 +1260,9 @@ arithmetic of the columns. Its findings:
        after it, so it is charged about 1,408 cycles, not the 868 stated.
      - Medium, wrong bound
      - The budget states the wait of such a packet as its wait before
-       ready, the whole held busy period and the release: 987 cycles at
-       another card and 1,455 toward us at 9,216 bytes, 1,125 at 1,500.
+       ready, the whole held busy period, one packet of another bank and the
+       release: 1,023 cycles at
+       another card and 1,491 toward us at 9,216 bytes, 1,131 at 1,500.
      - Reading only
      - Open, in the budget
    * - RO-3
@@ -1271,7 +1279,7 @@ arithmetic of the columns. Its findings:
        up to the 331 payload bytes a cycle of our links.
      - Medium, sum too low
      - The window is bounded by the link rate, 20 packets, and the FE's
-       column is 1,524.
+       column is 1,560.
      - Reading only
      - Fixed in the specification
    * - RO-5

@@ -1736,19 +1736,20 @@ different paths, so the kill has a column for each.
      - The **Link heads** bound of `Reorder`_ for a cell with at most three
        cells ahead of it in its receive buffer, 4 x 50 cycles
    * - Packets ahead
-     - 288
-     - 389
-     - 288
+     - 324
+     - 425
+     - 324
      - Held packets go first and the others in ready order (see
        `Reorder`_). At another card the packets of our cell's disruption are
        those of our card, one per class, so the worst packet waits for at
-       most 7 x 36 beats of them, held or not, and 36 of the packet being
-       released. Toward us the FE's ring window of 381 cycles, with a
+       most 7 x 36 beats of them, held or not, 36 of the packet being
+       released and, if it is not held, 36 of another bank's packet while
+       its bank waits a turn. Toward us the FE's ring window of 381 cycles, with a
        packet's spray and queueing (164), is 545 cycles, in which our 24
        links bring at most 331 payload bytes a cycle, the cells of at most
        20 packets of 9,216 bytes, each with its last cell in the FE's ring
        (which holds 21 full cells). Those last cells can be the last 20 of
-       the re-send, 17.4 cycles apart, so 19 x (36 - 17.4) + 36 beats.
+       the re-send, 17.4 cycles apart, so 19 x (36 - 17.4) + 36 + 36 beats.
    * - Reorder release
      - 60
      - 60
@@ -1756,14 +1757,14 @@ different paths, so the kill has a column for each.
      - Release of up to two cells a cycle (the 39 cells of a 9,216-byte
        packet in 20 cycles), its pipeline and the 36 beats of the packet
    * - **Sum**
-     - **1,290**
-     - **1,524**
-     - **1,647**
+     - **1,326**
+     - **1,560**
+     - **1,683**
      -
    * - **Margin to 1,275**
-     - **-15**
-     - **-249**
-     - **-372**
+     - **-51**
+     - **-285**
+     - **-408**
      -
 
 Every term in the table is enforced by a timer or a rule, with three
@@ -1781,20 +1782,21 @@ by the FE's column.
 A packet with no cell on the disrupted link can wait too, because held
 packets go ahead of it. It became ready with a wait below ``HELD_AGE``, and
 it then waits for every held packet of the stretch and the one being
-released: 8 x 36 beats after our cell's disruption and 21 x 36 after the
-FE's. Its longest wait is therefore 639 + 288 + 60 = 987 cycles at another
-card and 639 + 756 + 60 = 1,455 toward us.
+released, and one packet of another bank: 9 x 36 beats after our cell's
+disruption and 22 x 36 after the FE's. Its longest wait is therefore 639 +
+324 + 60 = 1,023 cycles at another card and 639 + 792 + 60 = 1,491 toward
+us.
 
 So the budget does not close in any column when every packet is 9,216 bytes
 long. The term of packets ahead is what the packet size sets: one beat a
 cycle cannot keep up with packets that each become ready on a single cell.
-With packets of 1,500 bytes (6 beats) that term is 48 beats for our cell and
-for the burst. For the FE's cell it is 69 x (6 - 5.4) + 6 = 47, because the
+With packets of 1,500 bytes (6 beats) that term is 54 beats for our cell and
+for the burst. For the FE's cell it is 69 x (6 - 5.4) + 12 = 53, because the
 FE's ring then holds at most 70 last cells of five words, 5.4 cycles apart,
-and a packet with no cell on the link waits at most 639 + 426 + 60 = 1,125.
-Keeping the other terms at their 9,216-byte values, the sums are 1,050, 1,182
-and 1,407, so both kill columns close, by 225 and 93 cycles, and the burst
-column stays 132 over. The burst column without the term of packets ahead is
+and a packet with no cell on the link waits at most 639 + 432 + 60 = 1,131.
+Keeping the other terms at their 9,216-byte values, the sums are 1,056, 1,188
+and 1,413, so both kill columns close, by 219 and 87 cycles, and the burst
+column stays 138 over. The burst column without the term of packets ahead is
 1,359, so it does not close for any packet size until the detection of a
 burst (the hold limit) or the error on the new path shrinks. The sweeps
 measure far less than these sums (see the README), because the terms almost
@@ -1834,7 +1836,7 @@ The other disruptions fit the same terms:
   stamps a cell only when it starts to send it, so the trip from the source
   to the FE (F/2 + 51, with the unit in progress on the burst link) comes
   before its hold limit. That path sums to 56 + 101 + 509 + 32 + 68 + 4 + 17
-  + 17 + 56 + 165 + 200 + 389 + 60 = 1,674 cycles, and it is open with the
+  + 17 + 56 + 165 + 200 + 425 + 60 = 1,710 cycles, and it is open with the
   burst column.
 
 An egress stream that holds the egress TM's ready low adds its hold to the
@@ -2760,12 +2762,17 @@ it holds none. A packet that becomes ready when its context has waited
 any other ready packet. Among the banks, the held packet whose context has
 waited longest goes first, and within one bank held packets go in the order
 in which they became ready. The other packets go in the order in which they
-became ready, across the banks as well. A released context's next packet
-starts a new wait, so it is never held at once. A held packet therefore waits
-for at most one packet of each other held context and for the packet already
-being released when it became ready. Any other packet waits for every held
-packet, including those that become ready after it, for the other packets
-that became ready before it, and for the packet being released.
+became ready, across the banks as well, except that a packet of the bank that
+gave the previous packet waits one turn while another bank has a packet that
+is not held. Release updates to one bank go every other cycle, so small
+packets of one bank taken back to back would halve the release rate. A
+released context's next packet starts a new wait, so it is never held at
+once. A held packet therefore waits for at most one packet of each other held
+context and for the packet already being released when it became ready. Any
+other packet waits for every held packet, including those that become ready
+after it, for the other packets that became ready before it, for one packet
+of another bank for each turn its own bank waits, and for the packet being
+released.
 
 ``HELD_AGE`` is a constant. It lies above the longest wait of a context whose
 cells all take clean links, one Nak round included (ingress 56, re-spray

@@ -199,16 +199,35 @@ module aln_rob_release
     end
   end
 
+  // An ordinary packet of the bank that gave the last packet waits one turn
+  // while another bank has one. Release updates to one bank go every other
+  // cycle, so back-to-back small packets of one bank would halve the rate.
+  logic [RowBanks-1:0] last_grant_q;
+  logic [RowBanks-1:0] ordinary;
+  logic [RowBanks-1:0] request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_grant_q <= '0;
+    end else if (ready_pop_o != '0) begin
+      last_grant_q <= ready_pop_o;
+    end
+  end
+
+  assign ordinary = ready_valid_i & ~ready_held_i;
+  assign request = (ordinary & ~last_grant_q) != '0 ? ready_valid_i & ~(ordinary & last_grant_q) :
+      ready_valid_i;
+
   always_comb begin
     for (int bank = 0; bank < RowBanks; bank++) begin
       logic overtaken;
       overtaken = 1'b0;
       for (int other = 0; other < RowBanks; other++) begin
-        overtaken |= ready_valid_i[other] && other != bank &&
+        overtaken |= request[other] && other != bank &&
             (ready_held_i[other] && !ready_held_i[bank] ||
              ready_held_i[other] == ready_held_i[bank] && ahead_q[other][bank]);
       end
-      ready_grant[bank] = ready_valid_i[bank] && !overtaken;
+      ready_grant[bank] = request[bank] && !overtaken;
     end
     ready_index = '0;
     for (int bank = 0; bank < RowBanks; bank++) begin

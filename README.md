@@ -776,11 +776,11 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   serves heads by age, so any data head is taken within 49 cycles however
   many links hold two cells, and held packets are released before the
   others, the longest wait first. With 9,216-byte packets the budget still
-  does not close: our cell after a kill sums to 1,290 cycles, the FE's cell
-  to 1,524, a packet with no cell on the killed link to 1,455 and an error
-  burst to 1,647, because packets that each become ready on one late cell
+  does not close: our cell after a kill sums to 1,326 cycles, the FE's cell
+  to 1,560, a packet with no cell on the killed link to 1,491 and an error
+  burst to 1,683, because packets that each become ready on one late cell
   bring more beats than the egress stream carries. With 1,500-byte packets
-  both kill columns close (1,050 and 1,182) and the burst column stays 132
+  both kill columns close (1,056 and 1,188) and the burst column stays 138
   over. The merge term assumes at most three cells ahead of the worst cell
   in its receive buffer, and an FE whose receiver hunts for alignment when
   our first fresh word arrives fails 36 to 168 cycles later than the
