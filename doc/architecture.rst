@@ -835,7 +835,7 @@ at 92% can bring 4.4 such cells a cycle, and grants of 235 bytes a cycle let
 a burst of up to 4,096 of them arrive at 3.7 a cycle. The merge takes 2 a
 cycle, the receive FIFOs fill and the links are held off with XOFF until the
 burst has drained. ``rob_small_cells`` runs this burst with link ends that
-honour XOFF and measures 1.87 cells merged a cycle, a little below the two
+honour XOFF and measures 1.83 cells merged a cycle, a little below the two
 lanes, because a link that has sent XON gets new cells only a round trip
 later.
 

@@ -229,11 +229,12 @@ with the fabric model as it was before its copies and probation.
 | VOQ table, depth reports on one VOQ | one a cycle | 0.998 a cycle, 2.04 table operations a cycle in all | `voq_table_rate` |
 | Reorder unit accept and release, full cells | two in, 1.9 out a cycle | 2.000 in, 1.998 out | `rob_reorder` |
 | Every reorder-buffer cell usable with egress held | all 4,096 cells taken, no timeout | 4,096 taken, no timeout | `rob_full_buffer` |
-| Longest wait of a link head at the egress merge | bound of 243 cycles | 74 cycles | `rob_link_hold` |
-| Heads of the merge alone with the link in turn going first and busy banks | second-bit heads within 9 cycles and one pop in 10, any head within 243 | 7 cycles, 8 between pops, 130 cycles | `rob_merge_bound` |
-| Data cells the merge takes a cycle, bank blocks in 46 to 74% of cycles, two or more links urgent | at or above the rate before the bank blocks were registered | 0.97 to 1.93 a cycle over six mixes, each at or above the lowest rate of four traffic seeds measured at d0e696f, before the change; over the same seeds the lowest rate after the change is 0.06% and 0.35% below that in two mixes, one of which fills the buffer | `rob_merge_rate` |
+| Longest wait of a link head at the egress merge | the testbench's bound of 243 cycles for any head | 14 cycles | `rob_link_hold` |
+| Data heads of the merge alone, 6 to 24 links holding two cells, busy banks | any data head within 49 cycles, a cell with k cells ahead within (k + 1) x 50 | 48 cycles with all 24 links in one bank busy every second cycle, 145 for a cell with two ahead (bound 150) | `rob_merge_bound` |
+| Release order with reassembly held, four contexts waiting 150 cycles apart and four fresh packets | held packets first, the longest wait first | in order, ahead of the four others | `rob_held_order` |
+| Data cells the merge takes a cycle, bank blocks in 46 to 74% of cycles, two or more links urgent | at or above the rate before the bank blocks were registered | 0.97 to 1.92 a cycle over six mixes with the age order of the first lane and the release order, each at or above its floor (the test's seed); the floors are the lowest rate of four traffic seeds measured at d0e696f | `rob_merge_rate` |
 | Receive FIFO with the head held, four-word cells at the link rate, F = 100 with lost XOFF words and F = 157 | no overrun, no Nak, nothing lost | none in 42 runs each (21 seeds, endpoint and RTL far end); at most 208 and 228 words of waiting cells of 256, against 252 and 256 derived | `link_tb_xoff_f100`, `link_tb_xoff_f157` |
-| 64-byte packets on all 24 links at the link rate, link ends honouring XOFF | no overrun | 6,840 cells, no overrun, 1.87 merged a cycle, at most 135 words waiting in a FIFO (one seed) | `rob_small_cells` |
+| 64-byte packets on all 24 links at the link rate, link ends honouring XOFF | no overrun | 6,840 cells, no overrun, 1.83 merged a cycle (1.87 with the turn pointer), at most 120 words waiting in a FIFO (one seed) | `rob_small_cells` |
 | 64-byte packets from every peer with the reorder buffer full, every link held with XOFF | no overrun Nak toward fabric elements that honour XOFF | 0 overruns and 0 overrun Naks on all 24 links (612 before the receive FIFO) | `sim_xoff_fill` |
 | Reassembly output | one beat a cycle | 1.000 beats a cycle | `reasm_stream` |
 | Four peers, 9,216-byte packets, one 100 Gb/s port | at least 97% | 100.3% (unit), 100.2 Gb/s by hand at the top level | `csched_wfq_refund` |
@@ -347,7 +348,7 @@ one netlist:
 | `aln_rob` | hierarchical | b787e83 | +46 ps | 0 | 998,309 | 115,381 |
 | `aln_rob_control` (alone) | flat | 60f751a | +346 ps | 0 | 28,034 | |
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
-| `aln_rob_merge` (alone) | flat | 029262e | +297 ps | 0 | 211,099 | 26,527 |
+| `aln_rob_merge` (alone) | flat | bd165b6 | +382 ps | 0 | 212,057 | 26,753 |
 | `aln_top_reduced` | flat | f366f10 | +43 ps | 0 | 1,862,188 | 235,189 |
 
 The link manager meets with the dark-link timers at ff3e411, before the
@@ -768,7 +769,7 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   in its last 30 or so cycles in UP may not leave before the link leaves UP,
   and the peer's cells after the next entry to UP can then overrun the FIFO
   (a replay, no loss). No test covers that case. During a burst of 64-byte
-  cells on every link the merge takes 1.87 cells a cycle of its two, because
+  cells on every link the merge takes 1.83 cells a cycle of its two, because
   a link that has sent XON gets new cells a round trip later
   (`rob_small_cells`, one seed).
 - **Recovery budget.** The specification's recovery budget (Fabric and test
