@@ -359,10 +359,10 @@ module fv_rob
   rob_ctx_state_t b1_word;
   logic word_current;
   logic in_window;
-  rob_ready_t [6:0] entries;
-  logic [6:0] entry_live;
-  logic [6:0] entry_current;
-  logic [6:0] entry_good;
+  rob_ready_t [11:0] entries;
+  logic [11:0] entry_live;
+  logic [11:0] entry_current;
+  logic [11:0] entry_good;
   logic owner_good;
   rob_version_t owner_distance;
   aln_ctx_seq_t owner_span;
@@ -400,21 +400,33 @@ module fv_rob
     present_good = !(held_q && popped_cover) && (!word_current || !in_window ||
         word.present[rob_slot_t'(watched_seq)] == (held_q || popped_cover));
 
-    entries[0] = u_window.u_ready_list.ahead_q[0];
-    entries[1] = u_window.u_ready_list.ahead_q[1];
-    entries[2] = u_window.u_ready_list.read_data;
-    entries[3] = u_window.u_ready_list.u_ram.memory[u_window.u_ready_list.read_pointer_q];
-    entries[4] = u_window.u_ready_list.u_ram.memory[u_window.u_ready_list.read_pointer_q+1'b1];
-    entries[5] = job_q;
-    entries[6] = update_q;
+    // Both ready lists, each a two-entry prefetch, a read on its way and
+    // stored entries
+    entries[0] = u_window.u_ready_list.ahead_q[0].ready;
+    entries[1] = u_window.u_ready_list.ahead_q[1].ready;
+    entries[2] = u_window.u_ready_list.read_data.ready;
+    entries[3] = u_window.u_ready_list.u_ram.memory[u_window.u_ready_list.read_pointer_q].ready;
+    entries[4] = u_window.u_ready_list.u_ram.memory[u_window.u_ready_list.read_pointer_q+1'b1].ready;
+    entries[5] = u_window.u_held_list.ahead_q[0].ready;
+    entries[6] = u_window.u_held_list.ahead_q[1].ready;
+    entries[7] = u_window.u_held_list.read_data.ready;
+    entries[8] = u_window.u_held_list.u_ram.memory[u_window.u_held_list.read_pointer_q].ready;
+    entries[9] = u_window.u_held_list.u_ram.memory[u_window.u_held_list.read_pointer_q+1'b1].ready;
+    entries[10] = job_q;
+    entries[11] = update_q;
     entry_live[0] = u_window.u_ready_list.ahead_count_q >= 2'd1;
     entry_live[1] = u_window.u_ready_list.ahead_count_q >= 2'd2;
     entry_live[2] = u_window.u_ready_list.arriving_q;
     entry_live[3] = u_window.u_ready_list.stored_q >= 2'd1;
     entry_live[4] = u_window.u_ready_list.stored_q >= 2'd2;
-    entry_live[5] = job_valid_q;
-    entry_live[6] = update_valid_q;
-    for (int index = 0; index < 7; index++) begin
+    entry_live[5] = u_window.u_held_list.ahead_count_q >= 2'd1;
+    entry_live[6] = u_window.u_held_list.ahead_count_q >= 2'd2;
+    entry_live[7] = u_window.u_held_list.arriving_q;
+    entry_live[8] = u_window.u_held_list.stored_q >= 2'd1;
+    entry_live[9] = u_window.u_held_list.stored_q >= 2'd2;
+    entry_live[10] = job_valid_q;
+    entry_live[11] = update_valid_q;
+    for (int index = 0; index < 12; index++) begin
       entry_current[index] = entry_live[index] && entries[index].entry == watched_entry &&
           entries[index].generation == watched_generation;
       entry_good[index] = !entry_current[index] ||
@@ -428,17 +440,17 @@ module fv_rob
     // Each context has one entry at most, of any generation, and is listed
     // while it has one
     for (int entry = 0; entry < BankContexts; entry++) begin
-      logic [10:0] held_by;
-      for (int index = 0; index < 7; index++) begin
+      logic [15:0] held_by;
+      for (int index = 0; index < 12; index++) begin
         held_by[index] = entry_live[index] && entries[index].entry == rob_entry_t'(entry);
       end
-      held_by[7] = u_window.b1_valid_q && u_window.b1_kind_q == OpRelease &&
+      held_by[12] = u_window.b1_valid_q && u_window.b1_kind_q == OpRelease &&
           u_window.b1_entry_q == rob_entry_t'(entry);
-      held_by[8] = u_window.b2_info_q.valid && u_window.b2_info_q.kind == OpRelease &&
+      held_by[13] = u_window.b2_info_q.valid && u_window.b2_info_q.kind == OpRelease &&
           u_window.b2_info_q.entry == rob_entry_t'(entry);
-      held_by[9] = u_window.b3_info_q.valid && u_window.b3_info_q.kind == OpRelease &&
+      held_by[14] = u_window.b3_info_q.valid && u_window.b3_info_q.kind == OpRelease &&
           u_window.b3_info_q.entry == rob_entry_t'(entry);
-      held_by[10] = u_window.b4_info_q.valid && u_window.b4_info_q.kind == OpRelease &&
+      held_by[15] = u_window.b4_info_q.valid && u_window.b4_info_q.kind == OpRelease &&
           u_window.b4_info_q.entry == rob_entry_t'(entry);
       listing_good[entry] = $countones(held_by) <= 1 && (held_by == '0 || u_window.listed_q[entry]);
     end
@@ -541,6 +553,14 @@ module fv_rob
       u_window.u_ready_list.read_pointer_q + 1'(u_window.u_ready_list.stored_q) &&
       u_window.u_ready_list.count_q == u_window.u_ready_list.stored_q +
       2'(u_window.u_ready_list.ahead_count_q) + 2'(u_window.u_ready_list.arriving_q)));
+
+  rob_held_queue_pointers :
+  assert property (@(posedge clk_i)
+      !checking || (u_window.u_held_list.ahead_count_q <= 2'd2 &&
+      u_window.u_held_list.write_pointer_q ==
+      u_window.u_held_list.read_pointer_q + 1'(u_window.u_held_list.stored_q) &&
+      u_window.u_held_list.count_q == u_window.u_held_list.stored_q +
+      2'(u_window.u_held_list.ahead_count_q) + 2'(u_window.u_held_list.arriving_q)));
 
   // Checks
   rob_release_held_cell :
