@@ -2861,7 +2861,7 @@ from the first cycle in which a head is offered to the cycle of its pop on
      - 25 cycles
      - none
 
-The bound is 2 x 24 + 1 cycles. A head is seen by the picks one cycle after
+The data-head bound is 2 x 24 + 1 cycles. A head is seen by the picks one cycle after
 it is offered. From then on, in every cycle in which its bank is free, the
 first lane takes either this head or one offered before it, and at most 23
 heads (one on each other link) were offered before it. Its bank is busy in
@@ -2871,6 +2871,11 @@ every head waiting, so it never overtakes them. A cell with k cells ahead of
 it in its receive buffer is therefore popped within (k + 1) x 50 cycles of
 its arrival, because each head after a pop is offered one cycle later.
 
+For example, take links 3 and 9 with heads in bank 1, offered in cycles 0
+and 2, and bank 1 busy in every odd cycle. In cycle 1 link 3 is seen but its
+bank is busy. In cycle 2 link 3 is picked, link 9 is seen in cycle 3 while
+bank 1 is busy again, and it is picked in cycle 4 and popped in cycle 5.
+
 Control heads go on the third lane, one a cycle. Links whose control head has
 ``second`` set go first, round-robin among them, and the others round-robin
 after them. A control head with ``second`` set is seen one cycle after it is
@@ -2878,12 +2883,7 @@ offered and has at most 23 such heads ahead of it, so it is popped within 25
 cycles. A control head without ``second`` set has no cell behind it, so its
 wait holds up no data cell.
 
-For example, take links 3 and 9 with heads in bank 1, offered in cycles 0
-and 2, and bank 1 busy in every odd cycle. In cycle 1 link 3 is seen but its
-bank is busy. In cycle 2 link 3 is picked, link 9 is seen in cycle 3 while
-bank 1 is busy again, and it is picked in cycle 4 and popped in cycle 5.
-
-When every bank has fewer than five free cells, neither bound holds. The
+When every bank has fewer than five free cells, the data-head bound does not hold. The
 merge then takes one data cell every five cycles while any cell is free, so
 every cell that credit allows still gets in. Data heads wait and hold the
 link with XOFF meanwhile, while control heads are still taken.

@@ -253,7 +253,7 @@ with the fabric model as it was before its copies and probation.
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | with the dark-link rule: kill both ways 458 cycles (885 before), in 484 (874), out 498 (518), in a replay 625 (1,077), return 583 (1,015); kill in read at 50b5859, the others at ff3e411, before the FAILED state lost its alignment words. Flap (500) and XOFF hold (593) were not run again | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression 70 cycles after the last word (`sim_irq_damping` at 50b5859), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
-| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 386 to 718 cycles (worst kill-10) at 50b5859, through the sweep's seed list and arguments; 487 to 1,071 (worst kill-13) before the dark-link rule | `make sim-sweep-kill` |
+| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | with the age-ordered merge and held packets first (19685c8), kill-01 to kill-08 run: every seed passes, 376 to 591 cycles (worst kill-02); on the RTL before them (7be6404) kill-01 to kill-04 gave 482, 619, 477 and 548; kill-09 to kill-16 were not run. 386 to 718 (worst kill-10) at 50b5859 on all 16 | `make sim-sweep-kill` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 781 cycles on seed 2108, 894, 1,175 and 1,126 on seeds 2203, 2204 and 2206, no loss or duplicate, the same at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
 | The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,143 cycles (worst burst-05) at 50b5859, through the sweep's seed list and arguments; 733 to 1,231 (worst burst-08) before the dark-link rule | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
