@@ -254,8 +254,8 @@ with the fabric model as it was before its copies and probation.
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression 70 cycles after the last word (`sim_irq_damping` at 50b5859), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
 | The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | with the age-ordered merge and held packets first (19685c8), kill-01 to kill-08 run: every seed passes, 376 to 591 cycles (worst kill-02); on the RTL before them (7be6404) kill-01 to kill-04 gave 482, 619, 477 and 548; kill-09 to kill-16 were not run. 386 to 718 (worst kill-10) at 50b5859 on all 16 | `make sim-sweep-kill` |
-| Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 781 cycles on seed 2108, 894, 1,175 and 1,126 on seeds 2203, 2204 and 2206, no loss or duplicate, the same at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
-| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,143 cycles (worst burst-05) at 50b5859, through the sweep's seed list and arguments; 733 to 1,231 (worst burst-08) before the dark-link rule | `make sim-sweep-burst` |
+| Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 728 cycles on seed 2108, 929, 767 and 820 on seeds 2203, 2204 and 2206, no loss or duplicate, with the age-ordered merge and held packets first (19685c8); 781, 894, 1,175 and 1,126 at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
+| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | with the age-ordered merge and held packets first (19685c8), burst-01 to burst-08 run: every seed passes, 665 to 977 cycles (worst burst-06; burst-05, the worst before at 1,143, gives 665); burst-09 to burst-16 were not run. 733 to 1,143 (worst burst-05) at 50b5859 on all 16 | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 | Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, at 2341431 | `csched_audit_reports` |
@@ -788,12 +788,13 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   budget's detection. A probation retrain on a clean link costs the far
   end's cells in flight about 904 cycles. The design review (Review of the
   merge and release order) gives the cases.
-- **Error-burst recovery.** The four error-burst runs and the 16 seeds of
-  `make sim-sweep-burst` meet the 1,275-cycle target with the hold limit and
-  copies, the worst seed at 1,143 cycles (burst-05), and the stage printout of the
-  harness (`dv/sim/FAILURES.md`) shows a held packet waiting 400 to 800
-  cycles for its release while the egress stream carries a beat every
-  cycle, a wait that the budget does not bound.
+- **Error-burst recovery.** The four error-burst runs and seeds burst-01 to
+  burst-08 of `make sim-sweep-burst` meet the 1,275-cycle target with held
+  packets released first, the worst at 977 cycles (burst-06, 929 for
+  `sim_link_err_burst_2203`). Before that order the worst of the 16 seeds was
+  1,143 (burst-05, now 665), with a held packet waiting 400 to 800 cycles for
+  its release behind packets that became ready meanwhile. The other eight
+  seeds were not run on the new order.
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
   but its worst seed (9405, 1,201 cycles) leaves only 74 cycles, and on
   the RTL before the hold limit seed 9407 missed with 1,388
