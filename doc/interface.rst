@@ -879,15 +879,15 @@ the fabric in cycles:
   up to 202.
 * ``HANDSHAKE_TIMEOUT`` must exceed 2F, so that a handshake or retrain
   timeout outlasts every unit that was in flight when it started.
-* ``REORDER_TIMEOUT`` must be at least 8 x ``REPLAY_TIMEOUT`` + 2,419 + 2F,
+* ``REORDER_TIMEOUT`` must be at least 8 x ``REPLAY_TIMEOUT`` + 2,376 + 2F,
   so that the destination never gives up on a cell that a link or the egress
   merge still holds. A cell stays on one link for at most
   8 x ``REPLAY_TIMEOUT`` + 128 cycles (see `Cell age limit`_), its rescue and
   queueing on the new link take at most 2,048 cycles, the new link delivers it
-  within 2F, and it then waits at most 243 cycles at the egress merge (see
-  `Reorder`_). The defaults give 7,531 + 2F against the default
-  ``REORDER_TIMEOUT`` of 8,192, so they hold for F up to 330. The 243 cycles
-  are the bound of one link head. A rescued cell that lands behind a full
+  within 2F, and it then waits at most 200 cycles at the egress merge, behind
+  at most three held cells in its receiver (see `Reorder`_). The defaults
+  give 7,488 + 2F against the default ``REORDER_TIMEOUT`` of 8,192, so they
+  hold for F up to 352. A rescued cell that lands behind a full
   receive FIFO (up to 51 cells of five words) waits for those cells too,
   about 700 cycles at the merge rate of a burst on all 24 links (1.87 cells a
   cycle), and this rule does not cover that wait.
@@ -1208,8 +1208,9 @@ In FAILED the link sends ``LmTrain`` words with ``fresh`` = 1 from the first
 unit boundary after the failure, and no alignment words, so that a far end
 that has already restarted begins its handshake on our next attempt rather
 than on these words. The far end, if still UP or retraining, fails on the
-first of them, so both ends of a link that went dark in one direction have
-failed within DARK_LIMIT + F/2 + 23 cycles. A link that failed on a training
+first of them. The first of them leaves after the words already in the
+output pipeline and the unit in progress, so both ends of a link that went
+dark in one direction have failed within DARK_LIMIT + F/2 + 30 cycles. A link that failed on a training
 word with ``fresh`` = 1 sends idle words in FAILED instead, because its far
 end has failed already. In FAILED all received words are discarded, so a
 peer that answers with ``LmTrainAck`` completes nothing, and the bring-up
@@ -1338,9 +1339,10 @@ The probation rule sets no constant of its own, and this is what it costs:
 * The far end's cells in flight toward us are discarded, because a receiver
   takes cells only in UP. They reach us through the far end's own retrain
   copy on another link, or through the replay after the handshake. Their
-  path is the kill's FE path of `Recovery budget`_ started F/2 + 21 cycles
-  after our retrain, which is about 890 cycles from the retrain with the
-  merge and the release. Every retrain has this cost, whatever its cause,
+  path is the kill's FE path of `Recovery budget`_ from the re-send on,
+  started F/2 + 28 cycles after our retrain, which is about 904 cycles from
+  the retrain with the merge and the release (1,069 with one error on the
+  new path), before any held packets ahead. Every retrain has this cost, whatever its cause,
   and the probation rule adds retrains.
 * It acts only on a link that holds a cell past the hold limit. On a clean
   link at F = 100 a cell is acknowledged within 348 cycles of starting to
@@ -1359,7 +1361,7 @@ The probation rule sets no constant of its own, and this is what it costs:
   off, and with it the probation.
 
 A probation retrain on a link that is in fact clean thus costs the far end's
-cells in flight about 890 cycles. A rule that retrains only when a copy has
+cells in flight about 904 cycles. A rule that retrains only when a copy has
 been followed by no Ack progress within one more hold limit would avoid most
 of these retrains. It is not built, and the measured burst and kill runs use
 the rule as stated above.
@@ -1461,10 +1463,10 @@ counted in ``RESCUE_ECC_DROPS``. It stays in the ring, and if the
 transmitter sends it later, before an Ack frees it, the same error is
 counted again in ``RING_ECC_UNCORRECTABLE`` and handled as in `Sender`_.
 
-A late arrival comes at most 8 x ``REPLAY_TIMEOUT`` + 2,419 + 2F cycles after
-the first one (see `Timers and defaults`_), 7,731 cycles at F = 100. One
+A late arrival comes at most 8 x ``REPLAY_TIMEOUT`` + 2,376 + 2F cycles after
+the first one (see `Timers and defaults`_), 7,688 cycles at F = 100. One
 context releases at most 256 cells per window loop of 2F + 200 cycles, so its
-receive point moves by less than 4,950 sequences in that time, well short of
+receive point moves by less than 4,930 sequences in that time, well short of
 the 8,192 at which the reorder rule would stop treating the late arrival as a
 duplicate (see `Reorder`_).
 
@@ -1628,11 +1630,11 @@ Recovery budget
 ~~~~~~~~~~~~~~~
 
 The longest wait of a context after a disruption is the sum of the terms
-below, taken at the defaults and F = 100. The worst cell is one that sits on
-the disrupted link and holds up the packet at the head of its context. After
-a kill there are two such cells, one of ours on its way to the FE and one of
-the FE's on its way to us, and they take different paths, so the kill has a
-column for each.
+below, taken at the defaults and F = 100 with every packet 9,216 bytes long.
+The worst cell is one that sits on the disrupted link and holds up the packet
+at the head of its context. After a kill there are two such cells, one of ours
+on its way to the FE and one of the FE's on its way to us, and they take
+different paths, so the kill has a column for each.
 
 .. list-table::
    :header-rows: 1
@@ -1652,16 +1654,17 @@ column for each.
        cycles of pipeline later. After a kill the detection below counts from
        the kill, so a later packet waits less.
    * - Detection
-     - 137
-     - 137
+     - 144
+     - 144
      - 509
      - A dark direction fails the end that stops receiving after
-       ``DARK_LIMIT`` (64 cycles, plus 2 for the registers). That end's fresh
-       training words in FAILED fail the other end F/2 + 21 cycles later, so
-       both ends have failed by DARK_LIMIT + F/2 + 23. On a link that still
-       carries words the hold limit starts a copy at most HOLD_LIMIT + 16 + 3
-       cycles after the cell was written. A retrain, for any cause, can only
-       start it earlier.
+       ``DARK_LIMIT`` (64 cycles, plus 2 for the registers). That end's first
+       fresh training word leaves after its output pipeline and the unit in
+       progress and fails the other end F/2 + 28 cycles later, so both ends
+       have failed by DARK_LIMIT + F/2 + 30. On a link that still carries
+       words the hold limit starts a copy at most HOLD_LIMIT + 16 + 3 cycles
+       after the cell was written. A retrain, for any cause, can only start
+       it earlier.
    * - Leaving the link
      - 32
      - 32
@@ -1689,7 +1692,7 @@ column for each.
        the pipeline counts there.
    * - Re-spray queueing
      - 108
-     - 
+     -
      - 108
      - The spray puts the cell on a link that is not full. That link has at
        most 256 bytes not yet sent, up to four writes that the spray had
@@ -1697,11 +1700,11 @@ column for each.
        bytes, 87 cycles at 14.7 bytes a cycle), the unit in progress takes up
        to 17 cycles and alignment and control words about 4.
    * - Re-send on the FE's other link
-     - 
-     - 399
-     - 
+     -
+     - 406
+     -
      - The FE's ring holds only cells it has started. At its failure it holds
-       at most those started in the last 374 cycles: the 137 cycles from the
+       at most those started in the last 381 cycles: the 144 cycles from the
        kill to its failure, and the 237 cycles before the kill, because a
        cell started earlier was received whole F/2 + 23 cycles after its
        start and acknowledged within ``ACK_LATENCY`` + 17 more, before our
@@ -1727,12 +1730,26 @@ column for each.
        trip forward (F/2 + 6). A replay resends every later cell of the link
        as well, so the round is paid once whichever cell was hit.
    * - Merge wait
-     - 270
-     - 270
-     - 270
-     - The **Link heads** bounds of `Reorder`_: 243 cycles at the head, after
-       at most three cells ahead of it, each popped within 9 cycles while no
-       more than two links have ``second`` set
+     - 200
+     - 200
+     - 200
+     - The **Link heads** bound of `Reorder`_ for a cell with at most three
+       cells ahead of it in its receive buffer, 4 x 50 cycles
+   * - Packets ahead
+     - 324
+     - 425
+     - 324
+     - Held packets go first and the others in ready order (see
+       `Reorder`_). At another card the packets of our cell's disruption are
+       those of our card, one per class, so the worst packet waits for at
+       most 7 x 36 beats of them, held or not, 36 of the packet being
+       released and, if it is not held, 36 of another bank's packet while
+       its bank waits a turn. Toward us the FE's ring window of 381 cycles, with a
+       packet's spray and queueing (164), is 545 cycles, in which our 24
+       links bring at most 331 payload bytes a cycle, the cells of at most
+       20 packets of 9,216 bytes, each with its last cell in the FE's ring
+       (which holds 21 full cells). Those last cells can be the last 20 of
+       the re-send, 17.4 cycles apart, so 19 x (36 - 17.4) + 36 + 36 beats.
    * - Reorder release
      - 60
      - 60
@@ -1740,47 +1757,64 @@ column for each.
      - Release of up to two cells a cycle (the 39 cells of a 9,216-byte
        packet in 20 cycles), its pipeline and the 36 beats of the packet
    * - **Sum**
-     - **1,065**
-     - **1,191**
-     - **1,429**
+     - **1,326**
+     - **1,560**
+     - **1,683**
      -
    * - **Margin to 1,275**
-     - **210**
-     - **84**
-     - **-154**
+     - **-51**
+     - **-285**
+     - **-408**
      -
 
-Every term in the table is enforced by a timer or a rule, but the sums hold
-only under the merge's condition below, and they leave out the egress
-backlog. So the budget is not closed in any column. With one error on the
-copy's new path the burst column is 154 cycles over the target on paper, and
-it does not close until the merge term is 76 cycles or less, which leaves 40
-cycles of margin. The sweeps measure far less (see the README), because the
-terms almost never meet at their worst.
+Every term in the table is enforced by a timer or a rule, with three
+conditions. The merge term needs the cell's receive buffer to hold at most
+three cells ahead of it. A receive buffer holds more cells only while the
+links together bring more than the two data lanes take, which the target's
+packet mix does not, and each further cell ahead adds 50 cycles. The term of
+packets ahead needs no other disruption, lost cell or second Nak round to
+hold a context for ``HELD_AGE`` in the same stretch, and no backlog of other
+packets on the egress stream when the disruption's packets become ready.
+When our cell is addressed to our own card, its packet becomes ready among
+the FE's held packets and can go after all of them, so that case is bounded
+by the FE's column.
 
-Two terms are still missing or conditional, in every column:
+A packet with no cell on the disrupted link can wait too, because held
+packets go ahead of it. It became ready with a wait below ``HELD_AGE``, and
+it then waits for every held packet of the stretch and the one being
+released, and one packet of another bank: 9 x 36 beats after our cell's
+disruption and 22 x 36 after the FE's. Its longest wait is therefore 639 +
+324 + 60 = 1,023 cycles at another card and 639 + 792 + 60 = 1,491 toward
+us.
 
-* The merge states no per-cell bound while more than two links have
-  ``second`` set. At 243 cycles for each cell ahead, a cell fourth in its
-  buffer could wait 972. A bound for any number of such links needs a
-  different order on the first data lane, one that serves heads by the age
-  of their cells rather than by link.
-* Packets that were held become ready together when the cells that held
-  them arrive, and the egress stream carries one beat a cycle. Release
-  between contexts may go in any order, so nothing bounds the beats
-  released ahead of a held packet once it is ready. Serving held packets
-  first (ordered by how long their context has waited) bounds that backlog
-  by the held beats alone, less the cycles over which they become ready.
-  Those depend on the traffic: after a kill the FE's re-send of 399 cycles
-  can complete about 15 held packets, which is about 270 beats at the
-  target's packet mix, but 540 beats when every packet is 9,216 bytes. The
-  stream then falls about 141 beats behind, and the FE's column becomes
-  1,332.
+So the budget does not close in any column when every packet is 9,216 bytes
+long. The term of packets ahead is what the packet size sets: one beat a
+cycle cannot keep up with packets that each become ready on a single cell.
+With packets of 1,500 bytes (6 beats) that term is 54 beats for our cell and
+for the burst. For the FE's cell it is 69 x (6 - 5.4) + 12 = 53, because the
+FE's ring then holds at most 70 last cells of five words, 5.4 cycles apart,
+and a packet with no cell on the link waits at most 639 + 432 + 60 = 1,131.
+Keeping the other terms at their 9,216-byte values, the sums are 1,056, 1,188
+and 1,413, so both kill columns close, by 219 and 87 cycles, and the burst
+column stays 138 over. The burst column without the term of packets ahead is
+1,359, so it does not close for any packet size until the detection of a
+burst (the hold limit) or the error on the new path shrinks. The sweeps
+measure far less than these sums (see the README), because the terms almost
+never meet at their worst.
 
 Two errors on the new path of one cell cost a second Nak round or, if a Nak
 is lost, a copy on yet another link at that link's hold limit. At a cell
 error probability of 1e-4 this happens about once in 10^8 rescued cells, and
 the budget leaves it out.
+
+The FE's end fails 36 to 168 cycles later than the detection term when a
+framing error on the word before our first fresh word sets its receiver
+hunting for an alignment word, because FAILED sends none. The first alignment
+word then comes from ALIGN, after the wait in FAILED and up to two reader
+turns, and one more alignment word goes ahead of the ``LmTrain``. If this
+failure suppresses our link, it stays in DOWN sending idle words, and the FE
+fails only on ``ALIGN_LOSS``. Both kill columns grow by as much in these
+cases, and the budget does not include them.
 
 The other disruptions fit the same terms:
 
@@ -1802,8 +1836,8 @@ The other disruptions fit the same terms:
   stamps a cell only when it starts to send it, so the trip from the source
   to the FE (F/2 + 51, with the unit in progress on the burst link) comes
   before its hold limit. That path sums to 56 + 101 + 509 + 32 + 68 + 4 + 17
-  + 17 + 56 + 165 + 270 + 60 = 1,355 cycles, 80 over the target, and it is
-  open with the burst column.
+  + 17 + 56 + 165 + 200 + 425 + 60 = 1,710 cycles, and it is open with the
+  burst column.
 
 An egress stream that holds the egress TM's ready low adds its hold to the
 wait, and the targets are measured without such holds. A burst is charged
@@ -2668,7 +2702,7 @@ left the source before the report. By the Timers rule such a cell reaches
 reorder within ``REORDER_TIMEOUT`` of leaving even after one rescue, and
 within 2 x ``REORDER_TIMEOUT`` after a rescue, any number of Nak retries on
 its new link up to that link's age limit, and a second rescue (2 x
-(8 x ``REPLAY_TIMEOUT`` + 2,176) + 2F + 243 cycles). So a cell still arrives
+(8 x ``REPLAY_TIMEOUT`` + 2,176) + 2F + 200 cycles). So a cell still arrives
 within 2 x ``REORDER_TIMEOUT`` of the report or never, and the audit releases
 only after that. If the Timers rule is broken and a cell still arrives later,
 reorder releases its bytes too, and the context's next release is smaller by
@@ -2774,6 +2808,37 @@ released whole to reassembly, up to two cells a cycle. E then moves past the
 EOP, the new E is reported to the credit scheduler, and the packet's payload
 bytes are released from the pool (``PACKETS_DELIVERED``).
 
+Release order between contexts follows how long each context has waited. A
+context's wait starts at its last release, or at the first cell it takes while
+it holds none. A packet that becomes ready when its context has waited
+``HELD_AGE`` (640) cycles or more is *held*. Held packets are released before
+any other ready packet. Among the banks, the held packet whose context has
+waited longest goes first, and within one bank held packets go in the order
+in which they became ready. The other packets go in the order in which they
+became ready, across the banks as well, except that a packet of the bank that
+gave the previous packet waits one turn while another bank has a packet that
+is not held. Release updates to one bank go every other cycle, so small
+packets of one bank taken back to back would halve the release rate. A
+released context's next packet starts a new wait, so it is never held at
+once. A held packet therefore waits for at most one packet of each other held
+context and for the packet already being released when it became ready. Any
+other packet waits for every held packet, including those that become ready
+after it, for the other packets that became ready before it, for one packet
+of another bank for each turn its own bank waits, and for the packet being
+released.
+
+``HELD_AGE`` is a constant. It lies above the longest wait of a context whose
+cells all take clean links, one Nak round included (ingress 56, re-spray
+queueing 108, the unit in progress 17, one Nak round 165 and the merge 200,
+which is 546 cycles). Ages are taken modulo 16,384 cycles, and a scan of one
+context a cycle in every bank marks a context once its wait passes
+``HELD_AGE``, so a wait longer than the wrap still makes its packet held.
+Between held packets, and between other packets, the order is kept only for
+waits shorter than 16,384 cycles, for example under a long egress hold. For
+example, a context released at cycle 1,000 whose next packet becomes ready at
+1,500 is not held, and one whose next packet becomes ready at 1,700 goes ahead
+of every packet that is not held.
+
 A context's reorder timer runs while the context holds any cell and no whole
 packet sits at E, and it restarts whenever a cell is accepted into the context.
 The timeout fires no earlier than ``REORDER_TIMEOUT`` cycles after the last
@@ -2823,11 +2888,14 @@ the source's share. No E report of S's old session is made after t + 2, and
 no E = 0 report follows the change. Each change counts ``SESSION_RESETS``.
 
 **Link heads.** Each receiver offers its head cell with a ``second`` bit that
-is set while it holds two or more cells. The merge takes such
-heads first, round-robin among them, and a link in turn that has ``second``
-set goes ahead of the rotation. Waits are counted from the first cycle in
-which a head is offered (for the second bound, offered with ``second`` set)
-to the cycle of its pop on ``rx_pop_o``. The merge gives these bounds:
+is set while it holds two or more cells. The first data lane takes the data
+head that has been offered longest among those it may take, and two heads
+first offered in the same cycle go in link order. The second data lane takes
+heads with ``second`` set first, round-robin among them. A head may be taken
+unless its context bank has an operation in the cycle, and the dispatcher
+never gives one bank operations in two consecutive cycles. Waits are counted
+from the first cycle in which a head is offered to the cycle of its pop on
+``rx_pop_o``.
 
 .. list-table::
    :header-rows: 1
@@ -2836,24 +2904,39 @@ to the cycle of its pop on ``rx_pop_o``. The merge gives these bounds:
    * - Head
      - Popped within
      - Condition
-   * - Any head
-     - 243 cycles
-     - some bank of the reorder buffer has five or more free cells throughout
-       the wait, whatever the state of any source, context, session or
-       control consumer
-   * - Head with ``second`` set
-     - 9 cycles
-     - some bank has five or more free cells, and no more than two links
-       have ``second`` set, throughout the wait
+   * - Any data head
+     - 49 cycles
+     - some bank of the reorder buffer has five or more free cells
+       throughout the wait, whatever the state of any source, context,
+       session or control consumer, and whatever number of links have
+       ``second`` set
+   * - Control head with ``second`` set
+     - 25 cycles
+     - none
 
-A link that keeps ``second`` set under the second condition is therefore
-popped at least once in every 10 cycles. The 9 cycles cover the link in turn
-going first after its patience, an operation on the context bank of the
-head in every second cycle and another link with ``second`` set in the same
-bank, taken once by its turn and once by the rotation. Without these, such a
-head is popped in the second or third cycle.
+The data-head bound is 2 x 24 + 1 cycles. A head is seen by the picks one cycle after
+it is offered. From then on, in every cycle in which its bank is free, the
+first lane takes either this head or one offered before it, and at most 23
+heads (one on each other link) were offered before it. Its bank is busy in
+at most every second cycle, and the pop follows one cycle after the pick. A
+head that arrives on a link once an older one has been popped is younger than
+every head waiting, so it never overtakes them. A cell with k cells ahead of
+it in its receive buffer is therefore popped within (k + 1) x 50 cycles of
+its arrival, because each head after a pop is offered one cycle later.
 
-When every bank has fewer than five free cells, neither bound holds. The
+For example, take links 3 and 9 with heads in bank 1, offered in cycles 0
+and 2, and bank 1 busy in every odd cycle. In cycle 1 link 3 is seen but its
+bank is busy. In cycle 2 link 3 is picked, link 9 is seen in cycle 3 while
+bank 1 is busy again, and it is picked in cycle 4 and popped in cycle 5.
+
+Control heads go on the third lane, one a cycle. Links whose control head has
+``second`` set go first, round-robin among them, and the others round-robin
+after them. A control head with ``second`` set is seen one cycle after it is
+offered and has at most 23 such heads ahead of it, so it is popped within 25
+cycles. A control head without ``second`` set has no cell behind it, so its
+wait holds up no data cell.
+
+When every bank has fewer than five free cells, the data-head bound does not hold. The
 merge then takes one data cell every five cycles while any cell is free, so
 every cell that credit allows still gets in. Data heads wait and hold the
 link with XOFF meanwhile, while control heads are still taken.
@@ -2921,7 +3004,7 @@ Reassembly
 Released packets leave on the egress stream in release order, one packet at a
 time. Beat b of a packet carries packet bytes 256b to 256b + 255, with
 ``tkeep`` as on ingress. Packets of one context leave in context order. Packets
-of different contexts may leave in any order.
+of different contexts leave in the release order of `Reorder`_.
 
 Reassembly checks that a packet's cells run from SOP to EOP and that its total
 length is 64 to 9,216 bytes. A packet that breaks this, or that has a cell with

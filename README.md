@@ -276,11 +276,12 @@ with the fabric model as it was before its copies and probation.
 | VOQ table, depth reports on one VOQ | one a cycle | 0.998 a cycle, 2.04 table operations a cycle in all | `voq_table_rate` |
 | Reorder unit accept and release, full cells | two in, 1.9 out a cycle | 2.000 in, 1.998 out | `rob_reorder` |
 | Every reorder-buffer cell usable with egress held | all 4,096 cells taken, no timeout | 4,096 taken, no timeout | `rob_full_buffer` |
-| Longest wait of a link head at the egress merge | bound of 243 cycles | 74 cycles | `rob_link_hold` |
-| Heads of the merge alone with the link in turn going first and busy banks | second-bit heads within 9 cycles and one pop in 10, any head within 243 | 7 cycles, 8 between pops, 130 cycles | `rob_merge_bound` |
-| Data cells the merge takes a cycle, bank blocks in 46 to 74% of cycles, two or more links urgent | at or above the rate before the bank blocks were registered | 0.97 to 1.93 a cycle over six mixes, each at or above the lowest rate of four traffic seeds measured at d0e696f, before the change; over the same seeds the lowest rate after the change is 0.06% and 0.35% below that in two mixes, one of which fills the buffer | `rob_merge_rate` |
+| Longest wait of a link head at the egress merge | the testbench's bound of 243 cycles for any head | 14 cycles | `rob_link_hold` |
+| Data heads of the merge alone, 6 to 24 links holding two cells, busy banks | any data head within 49 cycles, a cell with k cells ahead within (k + 1) x 50 | 48 cycles with all 24 links in one bank busy every second cycle, 145 for a cell with two ahead (bound 150) | `rob_merge_bound` |
+| Release order with reassembly held, four contexts waiting 150 cycles apart and four fresh packets | held packets first, the longest wait first | in order, ahead of the four others | `rob_held_order` |
+| Data cells the merge takes a cycle, bank blocks in 46 to 74% of cycles, two or more links urgent | at or above the rate before the bank blocks were registered | 0.97 to 1.92 a cycle over six mixes with the age order of the first lane and the release order, each at or above its floor (the test's seed); the floors are the lowest rate of four traffic seeds measured at d0e696f | `rob_merge_rate` |
 | Receive FIFO with the head held, four-word cells at the link rate, F = 100 with lost XOFF words and F = 157 | no overrun, no Nak, nothing lost | none in 42 runs each (21 seeds, endpoint and RTL far end); at most 208 and 228 words of waiting cells of 256, against 252 and 256 derived | `link_tb_xoff_f100`, `link_tb_xoff_f157` |
-| 64-byte packets on all 24 links at the link rate, link ends honouring XOFF | no overrun | 6,840 cells, no overrun, 1.87 merged a cycle, at most 135 words waiting in a FIFO (one seed) | `rob_small_cells` |
+| 64-byte packets on all 24 links at the link rate, link ends honouring XOFF | no overrun | 6,840 cells, no overrun, 1.83 merged a cycle (1.87 with the turn pointer), at most 120 words waiting in a FIFO (one seed) | `rob_small_cells` |
 | 64-byte packets from every peer with the reorder buffer full, every link held with XOFF | no overrun Nak toward fabric elements that honour XOFF | 0 overruns and 0 overrun Naks on all 24 links (612 before the receive FIFO) | `sim_xoff_fill` |
 | Reassembly output | one beat a cycle | 1.000 beats a cycle | `reasm_stream` |
 | Four peers, 9,216-byte packets, one 100 Gb/s port | at least 97% | 100.3% (unit), 100.2 Gb/s by hand at the top level | `csched_wfq_refund` |
@@ -290,7 +291,7 @@ with the fabric model as it was before its copies and probation.
 | Both directions, 95% load, all peers | no loss, no duplicate | 2,084 of 2,084 packets, 100.0% both ways, no Nak on a clean link | `sim_both_95` |
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
 | Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies); the same again with the four decision banks of the VOQ unit | `make sim-target` |
-| Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 573 cycles (947 before the dark-link rule); read at 43d2535, whose only difference from the RTL of this commit is the quiet FAILED state of a link failed by a fresh peer word, which this run does not have | `make sim-target-kill` |
+| Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 509 cycles with the age-ordered merge and held packets first (19685c8); 573 at 43d2535 (947 before the dark-link rule) | `make sim-target-kill` |
 | Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, on the RTL before the hold limit; not run on this commit | `make sim-sweep-target` |
 | Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 1,201 cycles (target-kill-05, seed 9405), the other seven 720 to 953, every seed passes, on the RTL before the dark-link rule; goodput 100.000% both ways on every seed | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
@@ -299,9 +300,9 @@ with the fabric model as it was before its copies and probation.
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | with the dark-link rule: kill both ways 458 cycles (885 before), in 484 (874), out 498 (518), in a replay 625 (1,077), return 583 (1,015); kill in read at 50b5859, the others at ff3e411, before the FAILED state lost its alignment words. Flap (500) and XOFF hold (593) were not run again | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression 70 cycles after the last word (`sim_irq_damping` at 50b5859), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
-| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 386 to 718 cycles (worst kill-10) at 50b5859, through the sweep's seed list and arguments; 487 to 1,071 (worst kill-13) before the dark-link rule | `make sim-sweep-kill` |
-| Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 781 cycles on seed 2108, 894, 1,175 and 1,126 on seeds 2203, 2204 and 2206, no loss or duplicate, the same at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
-| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,143 cycles (worst burst-05) at 50b5859, through the sweep's seed list and arguments; 733 to 1,231 (worst burst-08) before the dark-link rule | `make sim-sweep-burst` |
+| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | with the age-ordered merge and held packets first (19685c8), kill-01 to kill-08 run: every seed passes, 376 to 591 cycles (worst kill-02); on the RTL before them (7be6404) kill-01 to kill-04 gave 482, 619, 477 and 548; kill-09 to kill-16 were not run. 386 to 718 (worst kill-10) at 50b5859 on all 16 | `make sim-sweep-kill` |
+| Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 728 cycles on seed 2108, 929, 767 and 820 on seeds 2203, 2204 and 2206, no loss or duplicate, with the age-ordered merge and held packets first (19685c8); 781, 894, 1,175 and 1,126 at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
+| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | with the age-ordered merge and held packets first (19685c8), burst-01 to burst-08 run: every seed passes, 665 to 977 cycles (worst burst-06; burst-05, the worst before at 1,143, gives 665); burst-09 to burst-16 were not run. 733 to 1,143 (worst burst-05) at 50b5859 on all 16 | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 | Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, 5 queries, at 2b3367e | `csched_audit_reports` |
@@ -396,7 +397,7 @@ one netlist:
 | `aln_rob` | hierarchical | b787e83 | +46 ps | 0 | 998,309 | 115,381 |
 | `aln_rob_control` (alone) | flat | 60f751a | +346 ps | 0 | 28,034 | |
 | `aln_rob_buffer` (alone) | flat | a7393b8 | +304 ps | 0 | 378,723 | 39,735 |
-| `aln_rob_merge` (alone) | flat | 029262e | +297 ps | 0 | 211,099 | 26,527 |
+| `aln_rob_merge` (alone) | flat | bd165b6 | +382 ps | 0 | 212,057 | 26,753 |
 | `aln_top_reduced` | flat | f366f10 | +43 ps | 0 | 1,862,188 | 235,189 |
 
 The link manager meets with the dark-link timers at ff3e411, before the
@@ -474,7 +475,8 @@ of CPU on the last run, most of it in `fv_secded64` and `fv_rob`.
 | `fv_pool` | `aln_csched_pool`, 4 sources and 4 entry lanes, any pool size | k-induction, depth 6 | the bytes held (`held_o`, read as `POOL_HELD`) are the sum of the shares, and no share holds more than was charged to it since it was last cleared, so none goes below zero |
 | `fv_ltx` | `aln_ltx`, 8 ring slots, 12-bit sequences | k-induction, depth 8 | apart from a fresh bring-up, ACKD_SEQ moves only to the sequence of the Ack or Nak just received, so no slot is freed that is not acknowledged, and only forward inside the sent range |
 | `fv_lrx` | `aln_lrx`, four held cells and a receive FIFO of 32 words | k-induction, depth 10 | every verdict that advances NEXT_RCV_SEQ (a cell passed up, a malformed or a null cell) carries NEXT_RCV_SEQ, and the sequence reported to the link manager follows those verdicts, under any words from the wire |
-| `fv_merge` | `aln_rob_merge`, 2 links | PDR | every head is popped before it has waited 2 x 10 + 3 = 23 cycles |
+| `fv_merge` | `aln_rob_merge`, 2 links | PDR | every head is popped before it has waited 2 x 10 + 3 = 23 cycles, and every data head within 2 x 2 + 1 = 5 |
+| `fv_merge3` | `aln_rob_merge`, 3 links | PDR | the same at 33 and 7 cycles |
 | `fv_rob` | `aln_rob_window`, one bank of 2 contexts, a window of 8, 14-bit sequences | k-induction (Bitwuzla), depth 8 | a context's cells leave the ready list only while accepted and not yet released or dropped, never with an older accepted cell left behind, and no cell is accepted twice |
 
 The assumptions are these. The pool gets grants only within its room and at
@@ -494,10 +496,14 @@ The merge proof keeps the buffer's lanes open, never blocks one bank in two
 cycles in a row, and models each link as a receiver of four held cells that
 completes at most one cell every fourth cycle (a cell is at least four
 words). Only the header word of a head is held until its pop, the other
-words are free. The bound is the specification's 243 cycles at 24 links
-scaled by its ten cycles a link. At three links PDR had no answer after 20
-minutes and at four links after 8, so the bound is proved for two links
-only. Without the receiver model, with heads that come back faster than the
+words are free. Two bounds are proved, any head within ten cycles a link
+and three more (243 cycles at 24 links, which the control lane keeps), and a
+data head within two cycles a link and one more, the specification's 49
+cycles at 24 links. With the age order of the first data lane the proof
+passes at two links and at three (about 160 s of CPU, 15 minutes on the
+loaded machine), and at four links PDR had no answer after 17 minutes, so
+`make formal` runs two and three links (`fv_merge`, `fv_merge3`).
+Without the receiver model, with heads that come back faster than the
 wire allows, PDR found at four links a control head on link 0 passed over
 for 44 cycles while links 1 to 3 kept control heads and link 1 its second
 bit, because the control lane serves second-bit links first and its
@@ -834,29 +840,32 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   in its last 30 or so cycles in UP may not leave before the link leaves UP,
   and the peer's cells after the next entry to UP can then overrun the FIFO
   (a replay, no loss). No test covers that case. During a burst of 64-byte
-  cells on every link the merge takes 1.87 cells a cycle of its two, because
+  cells on every link the merge takes 1.83 cells a cycle of its two, because
   a link that has sent XON gets new cells a round trip later
   (`rob_small_cells`, one seed).
 - **Recovery budget.** The specification's recovery budget (Fabric and test
-  conditions) now gives a bound for the dark link (`DARK_LIMIT` and training
-  words in FAILED, so both ends of a killed link are down within 137 cycles)
-  and counts an error on a rescued cell's new path (165 cycles). It sums to
-  1,065 cycles for our cell after a kill, 1,191 for the FE's cell and 1,429
-  for an error burst, so the burst column is 154 cycles over the target on
-  paper, and the FE's cells in a burst reach 1,355. None of the columns is
-  closed, because two terms need rules of the reorder unit that are not
-  built: the merge has no per-cell bound while more than two links hold two
-  cells, and nothing releases held packets ahead of those that became ready
-  meanwhile (about 1,332 cycles for the FE's kill column with 9,216-byte
-  packets). A probation retrain on a clean link costs the far end's cells in
-  flight about 890 cycles. The design review (Review of the recovery terms)
-  gives the cases.
-- **Error-burst recovery.** The four error-burst runs and the 16 seeds of
-  `make sim-sweep-burst` meet the 1,275-cycle target with the hold limit and
-  copies, the worst seed at 1,143 cycles (burst-05), and the stage printout of the
-  harness (`dv/sim/FAILURES.md`) shows a held packet waiting 400 to 800
-  cycles for its release while the egress stream carries a beat every
-  cycle, a wait that the budget does not bound.
+  conditions) has a bound in every row now. The merge's first data lane
+  serves heads by age, so any data head is taken within 49 cycles however
+  many links hold two cells, and held packets are released before the
+  others, the longest wait first. With 9,216-byte packets the budget still
+  does not close: our cell after a kill sums to 1,326 cycles, the FE's cell
+  to 1,560, a packet with no cell on the killed link to 1,491 and an error
+  burst to 1,683, because packets that each become ready on one late cell
+  bring more beats than the egress stream carries. With 1,500-byte packets
+  both kill columns close (1,056 and 1,188) and the burst column stays 138
+  over. The merge term assumes at most three cells ahead of the worst cell
+  in its receive buffer, and an FE whose receiver hunts for alignment when
+  our first fresh word arrives fails 36 to 168 cycles later than the
+  budget's detection. A probation retrain on a clean link costs the far
+  end's cells in flight about 904 cycles. The design review (Review of the
+  merge and release order) gives the cases.
+- **Error-burst recovery.** The four error-burst runs and seeds burst-01 to
+  burst-08 of `make sim-sweep-burst` meet the 1,275-cycle target with held
+  packets released first, the worst at 977 cycles (burst-06, 929 for
+  `sim_link_err_burst_2203`). Before that order the worst of the 16 seeds was
+  1,143 (burst-05, now 665), with a held packet waiting 400 to 800 cycles for
+  its release behind packets that became ready meanwhile. The other eight
+  seeds were not run on the new order.
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
   but its worst seed (9405, 1,201 cycles) leaves only 74 cycles, and on
   the RTL before the hold limit seed 9407 missed with 1,388
