@@ -464,18 +464,6 @@ are what the spray balances on. A whole cell is written in one cycle, read a
 word a cycle for transmit, and read whole for rescue. 64 cells cover about
 2.6 us of round trip at 50 Gb/s.
 
-The write reaches the 16 word RAMs through a register, because the cell and
-the lane select fan out to all 48 register-file macros of the ring. The
-sequence counters still move in the cycle of the spray write, so a cell can
-show ready while its slot is still in that register. The transmitter does not
-start a cell whose slot is being written in the current cycle, because a RAM
-read of the slot it writes returns the old word. A new cell therefore leaves
-one cycle later than it would with an unregistered write, and a replay that
-meets the null-cell rewrite of its first slot waits one cycle. Rescue needs no
-such rule. ``aln_lmgr`` takes the end of its read-out from NEXT_TRANSMIT_SEQ
-and reads a cycle later at the earliest, so every slot it reads was written
-at least two cycles before (an assertion in ``aln_ltx`` checks this).
-
 Transmit and retry
 ~~~~~~~~~~~~~~~~~~
 

@@ -197,53 +197,16 @@ module aln_ltx
   assign ring_write_slot = spray_write ? nts[SlotBits-1:0] : rewrite_seq_q[SlotBits-1:0];
   assign ring_write_cell = spray_write ? stamped_cell : null_cell;
 
-  // Ring write stage
-  // The write is registered, because the lane select and the cell fan out to
-  // every word RAM. The sequence counters move with the unregistered write,
-  // so a cell may show ready while its slot is still in this stage. Its start
-  // is held for that cycle (slot_settling), since the RAM returns the old word
-  // on a read of the slot it writes.
-  logic ring_write_q;
-  logic [SlotBits-1:0] ring_write_slot_q;
-  aln_cell_t ring_write_cell_q;
-  logic flip_q;
-  logic [WordIndexBits-1:0] flip_word_q;
-  logic slot_settling;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_write_q      <= 1'b0;
-      ring_write_slot_q <= '0;
-      flip_q            <= 1'b0;
-      flip_word_q       <= '0;
-    end else begin
-      ring_write_q <= ring_write;
-      flip_q       <= inject_now;
-      if (ring_write) begin
-        ring_write_slot_q <= ring_write_slot;
-        flip_word_q       <= regs_i.ecc_inject.word;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ring_write) begin
-      ring_write_cell_q <= ring_write_cell;
-    end
-  end
-
-  assign slot_settling = ring_write_q && ring_write_slot_q == send_seq[SlotBits-1:0];
-
   aln_ltx_ring #(
       .Slots(Slots)
   ) u_ring (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .write_en_i         (ring_write_q),
-      .write_slot_i       (ring_write_slot_q),
-      .write_cell_i       (ring_write_cell_q),
-      .flip_en_i          (flip_q),
-      .flip_word_i        (flip_word_q),
+      .write_en_i         (ring_write),
+      .write_slot_i       (ring_write_slot),
+      .write_cell_i       (ring_write_cell),
+      .flip_en_i          (inject_now),
+      .flip_word_i        (regs_i.ecc_inject.word),
       .flip_mask_i        (inject_mask_q),
       .read_en_i          (read_en),
       .read_slot_i        (read_slot),
@@ -389,8 +352,8 @@ module aln_ltx
       .lm_pending_i       (lmgr_i.lm_pending),
       .lm_word_i          (lmgr_i.lm_word),
       .lm_sent_o          (lmgr_o.lm_sent),
-      .replay_ready_i     (replay_ready && !slot_settling),
-      .new_ready_i        (new_ready && !slot_settling),
+      .replay_ready_i     (replay_ready),
+      .new_ready_i        (new_ready),
       .cell_hold_i        (cell_hold),
       .replay_align_i     (replay_align),
       .send_seq_i         (send_seq),
@@ -513,12 +476,6 @@ module aln_ltx
   no_cell_during_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lmgr_i.copy_hold |-> !start)
   else $error("aln_ltx: cell started on link %0d during a copy", LinkIndex);
-
-  rescue_after_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lmgr_i.rescue_read && $past(
-      spray_write
-  ) |-> !(ring_write_q && ring_write_slot_q == lmgr_i.rescue_seq[SlotBits-1:0]))
-  else $error("aln_ltx: rescue read of link %0d met the write of its slot", LinkIndex);
 
   no_write_during_copy_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lmgr_i.rescue_read |-> !spray_write)

@@ -384,7 +384,7 @@ one netlist:
 | `aln_csr` | flat | 20f6c41 | +753 ps | 0 | 94,146 | 16,489 |
 | `aln_seg` | flat | b3ea1cc | +832 ps | 0 | 70,311 | 10,140 |
 | `aln_lrx` | flat | 9498458 | +193 ps | 0 | 51,433 | 7,754 |
-| `aln_ltx` | flat | 3362674 | +15 ps | 0 | 47,967 | 6,666 |
+| `aln_ltx` | flat | e51b625 | +63 ps | 0 | 41,096 | 5,525 |
 | `aln_lmgr` | flat | ff3e411 | +148 ps | 0 | 103,746 | 14,042 |
 | `aln_spray` | flat | f366f10 | +297 ps | 0 | 244,130 | 33,566 |
 | `aln_csched` | flat | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
@@ -708,7 +708,9 @@ of the transmitter to `pcs_tx_word_o` (-167 ps) and from the lane hit of
 `ring_write_i` to the write enable and write data of the ring macros (-413 ps
 on the synthesized netlist, much of it a 48-load net that placement
 buffers). The fix is to register the alignment
-interval and the ring write in `aln_ltx`. Global placement of `aln_ltx` also
+interval and the ring write in `aln_ltx`. A version with both registers met
+by 15 ps in synthesis but was taken out again, because with it error-burst
+seed burst-07 ended with a packet never delivered (see Known issues). Global placement of `aln_ltx` also
 met routing congestion (4.4% of the routing tiles overflowed after 17
 routability iterations). `syn/README.rst` (Layout) gives
 the paths, the reasons for the constraint changes and the counts of
