@@ -253,8 +253,8 @@ with the fabric model as it was before its copies and probation.
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression 70 cycles after the last word (`sim_irq_damping` at 50b5859), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
 | The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 386 to 718 cycles (worst kill-10) at 50b5859, through the sweep's seed list and arguments; 487 to 1,071 (worst kill-13) before the dark-link rule | `make sim-sweep-kill` |
-| Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 781 cycles on seed 2108, 894, 1,175 and 1,126 on seeds 2203, 2204 and 2206, no loss or duplicate, the same at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
-| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,143 cycles (worst burst-05) at 50b5859, through the sweep's seed list and arguments; 733 to 1,231 (worst burst-08) before the dark-link rule | `make sim-sweep-burst` |
+| Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 781 cycles on seed 2108, 894, 1,175 and 1,126 on seeds 2203, 2204 and 2206, no loss or duplicate, the same at 50b5859. At 3362674 seed 2206 fails its check: link 15 fails on alignment loss and never retrains (recovery 1,061 cycles, no loss or duplicate) | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
+| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,143 cycles (worst burst-05) at 50b5859, through the sweep's seed list and arguments; 733 to 1,231 (worst burst-08) before the dark-link rule. At 3362674 burst-01 to burst-12 were run (the rest not): burst-04 fails at 1,405 cycles and burst-07 ends with one packet never delivered (1,049 cycles of recovery), the other ten pass at 688 to 1,128 | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 | Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, at 2341431 | `csched_audit_reports` |
@@ -602,9 +602,13 @@ missing report. The layouts run so far:
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 7ee6dc7 | routed | +948 ps | +16 ps | 1,546 | 0 | 0 |
 | `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires | +23 ps on estimated wires | 5,053 | | |
+| `aln_ltx` (full size) | `make synth SYN_UNITS=aln_ltx` | 3362674 | synthesis only, with the ring write and the alignment compare registered | +15 ps before placement | | 47,967 after synthesis | | |
 | `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | macro and pin placement, global placement stopped after 48 minutes before it converged (congestion), no clock tree | -129 ps before placement | +1.1 ps before the clock tree | 51,340 after synthesis | | |
-| `aln_csr_timeouts_reduced`, `aln_csr_releases_reduced`, `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=<block>` | 9accd56 | first attempt only, which stopped at the macro placement of the first table | | | 1,792 to 13,914 after synthesis | | |
-| `aln_lmgr_reduced`, `aln_lrx` (full size) | `make pnr PNR_BLOCKS=<block>` | | not run | | | 42,090 and 59,413 after synthesis | | |
+| `aln_csr_timeouts_reduced` | `make pnr PNR_BLOCKS=aln_csr_timeouts_reduced` | 7be6404 | routed | +1,190 ps | +21 ps | 2,910 | 0 | 0 |
+| `aln_csr_releases_reduced` | `make pnr PNR_BLOCKS=aln_csr_releases_reduced` | 7be6404 | started after the timeouts lane, in detailed placement and still running, no figures yet | | | 11,984 after synthesis | | |
+| `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=aln_csr_links_reduced` | 9accd56 | first attempt only, which stopped at macro placement, second not run | | | 13,914 after synthesis | | |
+| `aln_lmgr_reduced` | `make pnr PNR_BLOCKS=aln_lmgr_reduced` | 7be6404 | in the resizing step after global placement and still running, no figures yet | | | 42,090 after synthesis | | |
+| `aln_lrx` (full size) | `make pnr PNR_BLOCKS=aln_lrx` | | not run | | | 59,413 after synthesis | | |
 
 The first attempt at `aln_ltx` (7ee6dc7, 46,151 cells after synthesis)
 stopped in clock tree synthesis, when hold repair reached the flow's buffer
@@ -628,9 +632,14 @@ paths of the RTL, from `regs_i.align_interval` through the alignment compare
 of the transmitter to `pcs_tx_word_o` (-167 ps) and from the lane hit of
 `ring_write_i` to the write enable and write data of the ring macros (-413 ps
 on the synthesized netlist, much of it a 48-load net that placement
-buffers). The fix is to register the alignment
-interval and the ring write in `aln_ltx`. Global placement of `aln_ltx` also
-met routing congestion (4.4% of the routing tiles overflowed after 17
+buffers). Both are registered in `aln_ltx` since 3362674. The alignment
+compare is made on the next count, and the ring write (enable, slot, cell
+and ECC injection) reaches the macros through a register, with the start of
+a cell held while its slot is still in that register. `make synth
+SYN_UNITS=aln_ltx` then gives +15 ps before placement at 47,967 cells, and
+its worst path is the peer's Ack or Nak sequence into the replay timer. The
+fixed block has not been laid out. Global placement of the earlier
+`aln_ltx` also met routing congestion (4.4% of the routing tiles overflowed after 17
 routability iterations). `syn/README.rst` (Layout) gives
 the paths, the reasons for the constraint changes and the counts of
 `make pnr-hold`.
@@ -640,9 +649,20 @@ The second attempts ran one layout at a time on a machine at a load of about
 iteration and was stopped so that `aln_ltx` could run. `aln_ltx` was stopped
 in global placement, and the other counter tables, `aln_lmgr_reduced` and
 `aln_lrx` were not run, all for lack of time.
+
+The third round ran at 7be6404 beside the layout of `aln_lmgr_reduced`, one
+block at a time, on a machine at a load of 20 to 40. The timeouts lane of
+`aln_csr` routed clean in 102 minutes. The releases lane started after it
+and `aln_lmgr_reduced` had run for over two hours, and both were still in
+placement when the table was written. The links lane and `aln_lrx` were not
+run, and `aln_ltx` with the registered ring write was left until
+`aln_lmgr_reduced` frees its memory, so no layout of it exists yet.
+
 The gate-level reset check (`make gate-reset`) passes on the routed
-`aln_reach_reduced` and on the synthesized netlists of `aln_ltx` and of the
-cell-count lane of `aln_csr` (79699bb). The reduced top's synthesized netlist
+`aln_reach_reduced` and `aln_csr_timeouts_reduced` and on the synthesized
+netlists of `aln_ltx` and of the cell-count lane of `aln_csr` (79699bb). It
+has not been run on `aln_ltx` with the registered ring write, because the
+flow has not synthesized that version. The reduced top's synthesized netlist
 (1.86 million cells) has not passed a top-level test, and no top-level test
 has been run on any synthesized netlist.
 
