@@ -672,6 +672,15 @@ The failing tests, with the reason for each, are listed in
 `dv/tests/known_issues.txt`; `make test` runs them and reports them without
 failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 
+- **Error bursts since the registered ring write** (`sim_link_err_burst_2206`,
+  seeds 9204 and 9207 of `make sim-sweep-burst`). At 3362674 seed 2206 ends
+  the burst in alignment loss instead of the retrain the test expects,
+  seed 9204 recovers in 1,405 cycles and seed 9207 leaves one packet
+  undelivered. All three passed at 50b5859. They have not been run on the
+  commit before the ring write was registered, so it is not yet known
+  whether that change or another one moved them, and the stuck packet has
+  not been traced.
+
 - **Small packets** (`sim_size_64` to `sim_size_257`). The VOQ unit now
   decides in four banks, and at 95% of one packet a beat both ways the
   block carries 80.9% of the offer toward the fabric at 64 bytes and 81.2%
