@@ -254,7 +254,7 @@ with the fabric model as it was before its copies and probation.
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
 | The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 386 to 718 cycles (worst kill-10) at 50b5859, through the sweep's seed list and arguments; 487 to 1,071 (worst kill-13) before the dark-link rule | `make sim-sweep-kill` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 781 cycles on seed 2108, 894, 1,175 and 1,126 on seeds 2203, 2204 and 2206, no loss or duplicate, the same at 50b5859. At 3362674 seed 2206 fails its check: link 15 fails on alignment loss and never retrains (recovery 1,061 cycles, no loss or duplicate) | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
-| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,143 cycles (worst burst-05) at 50b5859, through the sweep's seed list and arguments; 733 to 1,231 (worst burst-08) before the dark-link rule. At 3362674 burst-01 to burst-12 were run (the rest not): burst-04 fails at 1,405 cycles and burst-07 ends with one packet never delivered (1,049 cycles of recovery), the other ten pass at 688 to 1,128 | `make sim-sweep-burst` |
+| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes, 733 to 1,143 cycles (worst burst-05) at 50b5859, through the sweep's seed list and arguments; 733 to 1,231 (worst burst-08) before the dark-link rule. At 3362674 burst-04 fails at 1,405 cycles and burst-07 ends with one packet never delivered (1,049 cycles of recovery), and the other fourteen pass at 688 to 1,128 cycles (worst burst-06) | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 | Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, at 2341431 | `csched_audit_reports` |
