@@ -681,9 +681,13 @@ missing report. The layouts run so far:
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 7ee6dc7 | routed | +948 ps | +16 ps | 1,546 | 0 | 0 |
 | `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires | +23 ps on estimated wires | 5,053 | | |
+| `aln_ltx` (full size) | `make synth SYN_UNITS=aln_ltx` | 3362674 | synthesis only, with the ring write and the alignment compare registered, a version taken out of the RTL again (see Known issues) | +15 ps before placement | | 47,967 after synthesis | | |
 | `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | macro and pin placement, global placement stopped after 48 minutes before it converged (congestion), no clock tree | -129 ps before placement | +1.1 ps before the clock tree | 51,340 after synthesis | | |
-| `aln_csr_timeouts_reduced`, `aln_csr_releases_reduced`, `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=<block>` | 9accd56 | first attempt only, which stopped at the macro placement of the first table | | | 1,792 to 13,914 after synthesis | | |
-| `aln_lmgr_reduced`, `aln_lrx` (full size) | `make pnr PNR_BLOCKS=<block>` | | not run | | | 42,090 and 59,413 after synthesis | | |
+| `aln_csr_timeouts_reduced` | `make pnr PNR_BLOCKS=aln_csr_timeouts_reduced` | 7be6404 | routed | +1,190 ps | +21 ps | 2,910 | 0 | 0 |
+| `aln_csr_releases_reduced` | `make pnr PNR_BLOCKS=aln_csr_releases_reduced` | 7be6404 | started after the timeouts lane, in detailed placement and still running, no figures yet | | | 11,984 after synthesis | | |
+| `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=aln_csr_links_reduced` | 9accd56 | first attempt only, which stopped at macro placement, second not run | | | 13,914 after synthesis | | |
+| `aln_lmgr_reduced` | `make pnr PNR_BLOCKS=aln_lmgr_reduced` | 7be6404 | in the resizing step after global placement and still running, no figures yet | | | 42,090 after synthesis | | |
+| `aln_lrx` (full size) | `make pnr PNR_BLOCKS=aln_lrx` | | not run | | | 59,413 after synthesis | | |
 
 The first attempt at `aln_ltx` (7ee6dc7, 46,151 cells after synthesis)
 stopped in clock tree synthesis, when hold repair reached the flow's buffer
@@ -721,9 +725,20 @@ The second attempts ran one layout at a time on a machine at a load of about
 iteration and was stopped so that `aln_ltx` could run. `aln_ltx` was stopped
 in global placement, and the other counter tables, `aln_lmgr_reduced` and
 `aln_lrx` were not run, all for lack of time.
+
+The third round ran at 7be6404 beside the layout of `aln_lmgr_reduced`, one
+block at a time, on a machine at a load of 20 to 40. The timeouts lane of
+`aln_csr` routed clean in 102 minutes. The releases lane started after it
+and `aln_lmgr_reduced` had run for over two hours, and both were still in
+placement when the table was written. The links lane and `aln_lrx` were not
+run, and `aln_ltx` with the registered ring write was left until
+`aln_lmgr_reduced` frees its memory, so no layout of it exists yet.
+
 The gate-level reset check (`make gate-reset`) passes on the routed
-`aln_reach_reduced` and on the synthesized netlists of `aln_ltx` and of the
-cell-count lane of `aln_csr` (79699bb). The reduced top's synthesized netlist
+`aln_reach_reduced` and `aln_csr_timeouts_reduced` and on the synthesized
+netlists of `aln_ltx` and of the cell-count lane of `aln_csr` (79699bb). It
+has not been run on `aln_ltx` with the registered ring write, because the
+flow has not synthesized that version. The reduced top's synthesized netlist
 (1.86 million cells) has not passed a top-level test, and no top-level test
 has been run on any synthesized netlist.
 
@@ -732,6 +747,15 @@ has been run on any synthesized netlist.
 The failing tests, with the reason for each, are listed in
 `dv/tests/known_issues.txt`; `make test` runs them and reports them without
 failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
+
+- **Link transmitter timing** (`aln_ltx`). The alignment compare and the
+  ring write of the transmitter miss 425 MHz once placed (-129 and -413 ps,
+  see Reduced configuration). A version with both registered (3362674) met
+  by 15 ps in synthesis, but with it seed 9207 of `make sim-sweep-burst` left
+  one packet undelivered, seed 9204 recovered in 1,405 cycles and
+  `sim_link_err_burst_2206` lost its expected retrain, while both seeds pass
+  at 7be6404 (733 and 809 cycles). The change was taken out of the RTL, and
+  the stuck packet has not been traced.
 
 - **Small packets** (`sim_size_64` to `sim_size_257`). The VOQ unit now
   decides in four banks, and at 95% of one packet a beat both ways the
