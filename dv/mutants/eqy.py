@@ -5,6 +5,7 @@ import argparse
 import glob
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -24,6 +25,29 @@ def known_issues(root):
             if line.strip() and not line.startswith("#"):
                 names.add(line.split()[0])
     return names
+
+
+def stop_leftovers(folder):
+    """Kills what a stopped proof left running in its folder.
+
+    eqy starts its partitions from make in sessions of their own, so killing
+    the process group of eqy leaves them running.
+    """
+    marker = os.path.abspath(folder).encode()
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit() or int(entry) == os.getpid():
+            continue
+        try:
+            with open(f"/proc/{entry}/cmdline", "rb") as cmdline:
+                words = cmdline.read()
+            cwd = os.readlink(f"/proc/{entry}/cwd").encode()
+        except OSError:
+            continue
+        if marker in words or cwd.startswith(marker):
+            try:
+                os.kill(int(entry), signal.SIGKILL)
+            except ProcessLookupError:
+                pass
 
 
 def main():
@@ -106,6 +130,7 @@ def main():
                            job], log, limit, None, cwd=folder)
         seconds = time.time() - start
         if code is None:
+            stop_leftovers(folder)
             print(f"{name}: no result within {limit} s ({cpu:.0f} CPU s)")
             failed.append(name)
             outcomes[name] = ("timeout", seconds, cpu)
