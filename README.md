@@ -178,36 +178,23 @@ Coverage kinds were not cut, because the target needs line and branch
 figures (both from `--coverage-line`) and the cover points
 (`--coverage-user`), and toggle coverage is not collected.
 
-The last measurement ran the steps of the CI command one by one in a clean
-clone of 23b57ee on the shared 8-core machine, at a load of 20 to
-40, with `JOBS=2` and `TEST_JOBS=3` for `make coverage`. We stopped it after
-122 of the 201 tests for lack of time, so the mutant table and the proofs
-did not run in it. The missing steps are taken from earlier runs.
+A clean-clone run of `.ci/run` at f57e6ee with an empty HOME, on the 8-core
+machine beside two layouts, passed in 71.5 minutes wall and 305 CPU minutes
+(17,146 s user and 1,159 s system). Its steps:
 
-| Step | CPU time | Wall time here | Source |
-| --- | --- | --- | --- |
-| `make lint` | 77 s | 2.6 min | this run |
-| `make elab` | 677 s | 24.8 min | this run |
-| `make model` | about 490 s | | the message model 194 s and the pipeline model 50 s wall on two threads each |
-| `make formal` | 104 s | | an earlier run with three jobs |
-| `make coverage`, 25 instrumented binaries | 2,201 s | 41 min | this run |
-| `make coverage`, unit tests | 684 s for 118 of 142 | | this run, without `spray_basic` and the 23 `voq_*` tests |
-| `make coverage`, top-level tests | 435 s for 4 of 59 (96 to 118 s each) | | this run |
-| `make mutants-ci`, rows | 19 to 26 s a row once the cache holds its testbench, 170 s for a row that builds it first | | runs of two spray rows and seven credit-scheduler and audit rows at fcf147a |
-| `make mutants-ci`, eqy | about 1,220 s | | the proofs run alone (`dv/mutants/README.rst`) |
+| Step | CPU time | Figures |
+| --- | --- | --- |
+| `make lint elab model formal` | about 25 minutes | lint clean, elaboration clean, both Murphi models without error, nine proofs pass |
+| `make coverage`, 25 instrumented binaries | 2,427 s | built in 449 s wall |
+| `make coverage`, tests | 5,517 s | 198 passed, the nine listed in the known issues failed as listed |
+| `make mutants-ci`, 63 simulated rows | 5,966 s | 61 killed, 2 waived |
+| `make mutants-ci`, eqy proofs | 2,956 s | 13 proved, m042 and m050 not decided (listed) |
 
-Scaled to every test, the figures of this run come to about 200 CPU minutes
-before the mutant rows, and the 63 simulated rows add about 45 more (a cold
-build for each of about 13 testbenches and 25 s for every other row), which
-is more than fits. The run before these
-changes, at 36af11f, took 278 CPU minutes for the CI command with `make
-test`, `make coverage` and 61 mutant rows at a lower load. Without its
-104 CPU minutes of `make test`, and with the mutant builds at about half
-their cost (as on the spray rows), the same run would come to about
-150 CPU minutes, or 75 minutes on two cores. The two estimates differ mainly
-in the top-level tests, whose CPU time grows with the load of the machine
-(see the size tests under Measured results). Which of them holds on the CI
-machine is not known until the CI run itself has been timed.
+The last CI run before coverage and the mutants joined it did about 126 of
+these CPU minutes (`make lint elab model formal test`) in 31 minutes. At that
+rate the command above takes about 75 minutes, which is inside CI's 120, but
+on two cores as fast as ours it would take about 150, so the margin rests on
+the CI machine being as fast as it was then.
 
 Tools: Verilator 5 with `verilator_coverage`, slang, Yosys with
 `read_slang`, SymbiYosys and eqy with the ABC engine and the Yices and
@@ -582,11 +569,11 @@ figures are listed with their reasons in `dv/coverage/exclusions.tsv` (the
 functions that only run at elaboration). The summary per file and cover
 point, and the annotated sources, are written to `build/coverage`.
 
-Measured by `make coverage` at 36af11f (the RTL and tests of this commit)
-in a clean-clone run of `.ci/run` over 201 unit and top-level tests, of
-which the nine listed in the known issues failed as listed: 5,877 of 5,913
-lines (99.4%) and 6,695 of 6,767 branches (98.9%), with 75 lines and 88
-branches excluded, and all 62 cover points hit. The four cover points that
+Measured by `make coverage` at f57e6ee in a clean-clone run of `.ci/run`
+over 207 unit and top-level tests, of which the nine listed in the known
+issues failed as listed: 6,005 of 6,041 lines (99.4%) and 6,843 of 6,917
+branches (98.9%), with 75 lines and 88 branches excluded, and all 62 cover
+points hit. The four cover points that
 were missing before are raised by top-level runs of their own:
 `RING_ECC_CORRECTED` by `sim_irq_ecc_ring_corrected`, `TM_ERROR` by
 `sim_irq_tm_error`, `CONTROL_DROPPED` by `sim_irq_control_dropped` and the
@@ -656,6 +643,12 @@ deciding answer across the step. m054 clears a valid bit that `seen_q`
 never stores, and its eqy proof passes. m094 is killed by
 `voq_decision_rate` and m095 by `csched_audit_reports`. m050 is listed as equivalent
 in `dv/mutants/survivors.txt`, but its proof does not finish (`eqy_m050`).
+In the clean-clone run of `.ci/run` at f57e6ee, `make mutants-ci` decided
+the 78 rows as follows: 61 killed, 13 proved equivalent with eqy (m007, m016,
+m022, m023, m045, m046, m048, m054, m055, m056, m058, m083, m087), 2 waived
+(m033, m037) and 2 not decided (m042 and m050, whose proofs are listed as
+known issues). m065 left the table with the audit's shared generation check,
+and its fault came back on that check as m096, which is killed.
 
 ## Reduced configuration for `make pnr`
 
@@ -831,13 +824,10 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   flop, a requirement on the macros, which do not exist yet, and
   time a block's ports as if its neighbours sat at the same clock insertion
   delay, so skew between blocks is left to chip-level timing.
-- **CI scope.** CI runs `make lint elab model formal coverage mutants-ci`,
-  but this command has not been timed end to end. Our measurement stopped
-  after 122 of the 201 tests, and by its figures the run needs more than the
-  200 CPU minutes that leave a margin on two cores (see CI time). The
-  mutant rows were last run as a whole at 36af11f, and m050, m053 and m054
-  of that run, like m090 and m091, are listed as `mut_` known issues
-  without analysis.
+- **CI time.** CI runs `make lint elab model formal coverage mutants-ci`,
+  305 CPU minutes of this machine at f57e6ee (see CI time). That fits CI's
+  120 minutes only if the CI machine keeps the speed of its last runs, not on
+  two cores like ours.
 - **Coverage and proofs.** Toggle coverage is not collected. `make formal` proves the merge's
   head bound at two links only, and the reorder proof runs one bank with
   models of the dispatcher and the release engine, in which a pending
