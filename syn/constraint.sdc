@@ -17,8 +17,8 @@ set_clock_uncertainty -hold 0 [get_clocks core_clock]
 # budgeted outside the block.
 set io_max [expr {$clk_period * 0.33}]
 set io_min 20
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set data_inputs [lsearch -inline -all -not -exact $inputs [get_ports rst_ni]]
 
 # Synthesis timing gives inputs a path delay limit instead of an input delay,
 # because OpenSTA hashes all input delays into one bucket and a unit with
@@ -37,14 +37,16 @@ if {[info exists ::env(ALN_INPUT_DELAYS)] && $::env(ALN_INPUT_DELAYS)} {
     lappend clock_pins [get_full_name $pin]
   }
   lappend port_clock -reference_pin [lindex [lsort $clock_pins] 0]
-  set_input_delay -max $io_max {*}$port_clock $data_inputs
-  set_input_delay -min $io_min {*}$port_clock $data_inputs
+  set_input_delay -max $io_max {*}$port_clock $inputs
+  set_input_delay -min $io_min {*}$port_clock $inputs
 } else {
   set_max_delay [expr {$clk_period - $io_max}] -from $data_inputs
+
+  # rst_ni is released synchronously to clk_i, so its release is checked for
+  # recovery and removal at every flop. Before placement the reset net has no
+  # buffer tree yet, so synthesis timing leaves it to layout, where it gets
+  # the input delays of the other ports.
+  set_false_path -from [get_ports rst_ni]
 }
 set_output_delay -max $io_max {*}$port_clock [all_outputs]
 set_output_delay -min $io_min {*}$port_clock [all_outputs]
-
-# The reset is asynchronous at the flops and released through the reset
-# synchronizer outside this block, so it is not timed as data here.
-set_false_path -from [get_ports rst_ni]

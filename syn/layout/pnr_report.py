@@ -76,6 +76,10 @@ def utilization(work, block):
     return round(max(0.5, min(40.0, 100 * area / side**2)), 1)
 
 
+# Slow and fast corner of CORNERS in config.mk
+CORNERS = ("WC", "BC")
+
+
 def figures(work, block):
     reports = work / "reports/asap7" / block / "base"
     logs = work / "logs/asap7" / block / "base"
@@ -89,10 +93,10 @@ def figures(work, block):
             fail(f"no {corner} {check} slack in {corners}")
         return float(match.group(1 if kind == "wns" else 2))
 
+    checks = {f"{check}_{kind}_{corner.lower()}": slack(corner, check, kind)
+              for corner in CORNERS for check in ("setup", "hold") for kind in ("wns", "tns")}
     return {
-        "setup_wns": slack("WC", "setup", "wns"),
-        "setup_tns": slack("WC", "setup", "tns"),
-        "hold_wns": slack("BC", "hold", "wns"),
+        **checks,
         "cells": int(find(text, r"^cells (\d+)$", corners)),
         "area": metric(logs / "6_report.json", "finish__design__instance__area"),
         "utilization": metric(logs / "6_report.json", "finish__design__instance__utilization"),
@@ -123,17 +127,21 @@ def main():
                 fail(f"{block} is above the limit, split it into its kept submodules")
         return
 
-    header = ("Block", "Setup WNS WC", "Setup TNS WC", "Hold WNS BC", "Cells",
-              "Area (um2)", "Util %", "DRC", "Unrouted")
-    print("{:<24}{:>14}{:>14}{:>13}{:>9}{:>12}{:>8}{:>6}{:>10}".format(*header))
+    header = ("Block", "Setup WNS WC", "Setup WNS BC", "Hold WNS WC", "Hold WNS BC",
+              "Setup TNS WC", "Hold TNS BC", "Cells", "Area (um2)", "Util %", "DRC",
+              "Unrouted")
+    print("{:<26}{:>13}{:>13}{:>12}{:>12}{:>13}{:>12}{:>8}{:>11}{:>7}{:>5}{:>9}".format(*header))
     met = True
     for block in args.blocks:
         row = figures(args.work, block)
-        print(f"{block:<24}{row['setup_wns']:>14.1f}{row['setup_tns']:>14.1f}"
-              f"{row['hold_wns']:>13.1f}{row['cells']:>9}{row['area']:>12.1f}"
-              f"{100 * row['utilization']:>8.1f}{row['drc']:>6}{row['unrouted']:>10}")
-        met &= (row["setup_wns"] >= 0 and row["hold_wns"] >= 0
-                and row["drc"] == 0 and row["unrouted"] == 0)
+        print(f"{block:<26}{row['setup_wns_wc']:>13.1f}{row['setup_wns_bc']:>13.1f}"
+              f"{row['hold_wns_wc']:>12.1f}{row['hold_wns_bc']:>12.1f}"
+              f"{row['setup_tns_wc']:>13.1f}{row['hold_tns_bc']:>12.1f}"
+              f"{row['cells']:>8}{row['area']:>11.1f}{100 * row['utilization']:>7.1f}"
+              f"{row['drc']:>5}{row['unrouted']:>9}")
+        slacks = [row[f"{check}_wns_{corner.lower()}"]
+                  for corner in CORNERS for check in ("setup", "hold")]
+        met &= min(slacks) >= 0 and row["drc"] == 0 and row["unrouted"] == 0
     sys.exit(0 if met else 1)
 
 
