@@ -97,7 +97,11 @@ Units
 
 The library in ``rtl/lib`` holds what several units share: the 1R1W RAM
 wrapper, SECDED encoder and decoder, the 128-bit CRC-32 step, CRC-16, a FIFO,
-a round-robin arbiter, find-first logic and a reset synchronizer.
+a round-robin arbiter and a find-first search (``aln_ffs``). Two more library
+units are in the file lists and have unit tests, but no unit instantiates
+them at present. ``aln_ffs_rot`` finds the first set bit at or after a start
+index, wrapping to bit 0. ``aln_rst_sync`` asserts its reset output at once
+and releases it on the ``Stages``-th clock edge after the input's release.
 
 What passes between units
 -------------------------
@@ -568,9 +572,9 @@ cycles since it last received any word at all, and fails when that reaches
 cycles in a row, so the rule only fires on a dark direction. A failed link
 also announces itself at once. In FAILED it sends fresh ``LmTrain`` words,
 and the far end fails on the first one. That word leaves after the output
-pipeline and the unit in progress, so both ends of a link that went dark in
-one direction are down within ``DARK_LIMIT`` + F/2 + 30 cycles, 144 at F =
-100. No alignment word goes out in FAILED. A far end that has already
+pipeline (at most four words queued in UP) and the rest of a cell in
+progress, so both ends of a link that went dark in one direction are down
+within ``DARK_LIMIT`` + F/2 + 30 cycles, 144 at F = 100. FAILED inserts no alignment word of its own. A far end that has already
 failed and restarted waits in ALIGN, and an alignment word from our FAILED
 state would start its handshake, and its alignment watch, before our own
 attempt begins. A link that failed on a fresh training word of its peer
@@ -670,8 +674,9 @@ the age of the oldest uncopied cell, while the coarse one still serves the
 cell age limit.
 
 With these rules every cell on a troubled link has a copy on its way within
-about 510 cycles of its write, and the rest of the wait is the rescue path,
-the fabric and the destination's merge and release. The interface
+about 510 cycles of its write, or one more hold limit after a copy that
+ended early, and the rest of the wait is the rescue path, the fabric and the
+destination's merge and release. The interface
 specification adds the terms up (Fabric and test conditions, Recovery
 budget). A cell can now reach the destination twice in normal operation, so
 the reorder buffer's duplicate check carries real traffic. A late arrival is
@@ -866,10 +871,10 @@ contexts wait on a ready list per bank, and the release stage takes whole
 packets from the lists, up to two cells a cycle.
 
 Each bank has a second list for held packets. The owner stage keeps a 14-bit
-wait stamp for each of its contexts, the cycle of the context's last release
-or of the first cell it took while empty, and lists a packet as held when its
-context has waited ``HELD_AGE`` (640) cycles. A held entry carries the wait
-stamp and an ordinary entry the cycle it was listed. A scan of one context a
+wait stamp for each of its contexts, the later of the cycle of the context's
+last release and that of the first cell it took while empty, and lists a
+packet as held when its context has waited ``HELD_AGE`` (640) cycles. A held
+entry carries the wait stamp and an ordinary entry the cycle it was listed. A scan of one context a
 cycle marks the contexts whose wait has passed ``HELD_AGE``, so a stamp that
 wraps during a long wait still lists its packet as held. Each bank offers its
 first held entry if it has one, and its first ordinary entry otherwise. The
@@ -893,6 +898,14 @@ update still in flight. That stage alone adds contexts to the ready list and
 removes them, and it looks again after every insert and every release, so a
 context is never listed twice and never left off the list with a packet
 waiting.
+
+Because a context is listed only once at a time, and its next packet only by
+the release update of the one before, one context releases at most one packet
+every 9 + ceil(n / 2) cycles for packets of n cells. The update waits a cycle
+in its queue toward the dispatcher, takes three cycles to reach the bank and
+four from B0 to the owner stage, the list and the job register add a cycle
+each, and the job reads two slot pointers a cycle. Packets of one or two cells
+thus leave one context every 10 cycles, which is 22 Gb/s at 64 bytes.
 
 A data cell goes through these stages, counted from the cycle p in which the
 merge picks it. The cycles are the shortest, with the release engine idle and
@@ -1186,6 +1199,17 @@ packing timer. Every credit cell also carries the receive points of that
 source's eight contexts, and every known source gets a cell at least every
 refresh interval, with or without grants, so a lost announcement or window
 update is repeated.
+
+The refresh interval has a floor. Each of the 63 destinations sends us a
+cell at least once per ``CREDIT_REFRESH`` cycles, and a cell without entries
+still takes a cycle of the credit intake, which applies one entry a cycle,
+and of the control lane, which takes one cell a cycle. At full load the
+grants need up to 0.95 entries a cycle at 64 to 128 bytes, so the intake
+keeps up with the refresh cells only from 63 / 0.05 = 1,260 cycles on. At 63
+and below the refresh cells alone fill the control lane, and the data cells
+behind its heads never get in. The reset default of 512 is below 1,260, so
+at small packets the intake falls behind, as the interface specification
+(Applying credit cells) describes.
 
 Grant selection
 ~~~~~~~~~~~~~~~
@@ -1667,7 +1691,8 @@ At 425 MHz, 800 Gb/s is 235.3 bytes a cycle.
        starts to limit throughput above F of about 480 cycles
    * - Rate of one context
      - 256 cells of 240 bytes per window loop of 2F + 200 cycles, about
-       520 Gb/s at F = 100
+       520 Gb/s at F = 100. Below about 2,000 bytes the release of one
+       context allows less (see Reorder).
 
 The 241-byte case is the worst one for the spray, because every packet needs
 two cells and the second carries a single byte. That is why control cells have

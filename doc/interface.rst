@@ -922,7 +922,8 @@ last one, and also just before the first cell of every replay, so a receiver
 that lost framing relocks before the replayed cells. While the peer signals
 XOFF no cell starts, new or replayed, and the alignment word that leads a
 replay waits with the replay. Outside UP only alignment,
-link-management and idle words are sent (see `Link states`_).
+link-management and idle words are sent, after the words that a failure
+finds queued (see `Link states`_).
 
 Sender
 ~~~~~~
@@ -938,9 +939,12 @@ The sender keeps NEXT_TRANSMIT_SEQ (NTS, reset 0), ACKD_SEQ (reset 4095), the
 * An Ack with sequence s inside the sent range frees the ring up to s and sets
   ACKD_SEQ = s. When s differs from the old ACKD_SEQ this is *progress*, which
   clears REPLAY_NUM and restarts REPLAY_TIMER (or stops it if nothing sent
-  remains unacknowledged).
+  remains unacknowledged). An Ack during a replay lets the replay go on from
+  the first cell still unacknowledged, so the cells it freed are skipped.
 * A Nak with sequence s inside the sent range frees the ring in the same way
-  and then starts a replay, unless it left nothing unacknowledged.
+  and then starts a replay, unless it left no sent cell unacknowledged. A Nak
+  that leaves only unsent cells starts no replay and counts none in
+  ``REPLAYS``, and those cells go out as new cells.
 * An Ack or Nak outside the sent range is ignored and counted. Acks and Naks
   that arrive while the link is not UP are ignored.
 * A replay rewinds the send pointer to ACKD_SEQ + 1 and resends, in order,
@@ -1197,6 +1201,11 @@ peer missed our ``LmConfirm``, and we send it again. Every other ``LmConfirm``
 in UP is ignored, and the ``fresh`` and ``next_rcv_seq`` fields of an
 ``LmConfirm`` are not used. Outside UP only alignment, link-management and idle
 words are sent, with alignment words at the usual interval except in FAILED.
+At a failure the words already queued in UP still leave, at most four (Ack,
+Nak, flow-control, link-management or alignment words, or the first words of
+a cell, which is then finished). The alignment word of a replay that started
+in UP may follow them if it had not been queued yet. No other alignment word
+is sent in FAILED.
 
 ``DARK_LIMIT`` is 64 cycles, twice the longest gap of a lit link's receive
 valid (see `Fabric links`_). It is not a register. A link that goes dark is
@@ -1205,11 +1214,11 @@ for the alignment watch, which stays for a link that carries words but has
 lost framing.
 
 In FAILED the link sends ``LmTrain`` words with ``fresh`` = 1 from the first
-unit boundary after the failure, and no alignment words, so that a far end
-that has already restarted begins its handshake on our next attempt rather
-than on these words. The far end, if still UP or retraining, fails on the
-first of them. The first of them leaves after the words already in the
-output pipeline and the unit in progress, so both ends of a link that went
+unit boundary after the failure, and no alignment words beyond the one
+above, so that a far end that has already restarted begins its handshake on
+our next attempt rather than on these words. The far end, if still UP or retraining, fails on the
+first of them. The first of them leaves after the words queued at the
+failure and the rest of a cell among them, so both ends of a link that went
 dark in one direction have failed within DARK_LIMIT + F/2 + 30 cycles. A link that failed on a training
 word with ``fresh`` = 1 sends idle words in FAILED instead, because its far
 end has failed already. In FAILED all received words are discarded, so a
@@ -1383,14 +1392,19 @@ A retrain, or a run of replays on a link that corrupts many units, can keep a
 cell on its link for far longer than its context can wait. So a link hands
 copies of its waiting cells to the spray at every retrain, and whenever it
 has held a cell too long. No cell then waits on a link for longer than the
-hold limit before a copy of it is on its way over another link. The link
-keeps its own cells, and its retry goes on as before.
+hold limit before a copy of it is on its way over another link, except after
+a copy that ended early (see below), when a cell may wait one more
+HOLD_LIMIT. The link keeps its own cells, and its retry goes on as before.
 
 The hold limit is not a register. It is derived from the two link timers:
 
    HOLD_LIMIT = (``REPLAY_TIMEOUT`` + ``ACK_LATENCY``) / 2 + 64, rounded down
 
-which is 490 cycles at the defaults. The timer rule ``REPLAY_TIMEOUT`` >
+which is 490 cycles at the defaults. After a write of ``ACK_LATENCY`` or
+``REPLAY_TIMEOUT`` the new HOLD_LIMIT applies at once to every waiting cell,
+and the extra HOLD_LIMIT after a copy that ended early keeps the value it
+started with.
+The timer rule ``REPLAY_TIMEOUT`` >
 ``ACK_LATENCY`` + 2F + 20 (see `Timers and defaults`_) allows F up to
 (``REPLAY_TIMEOUT`` - ``ACK_LATENCY`` - 20) / 2. A clean link acknowledges a
 cell within ``ACK_LATENCY`` + F + 35 cycles of the start of its transmission
@@ -2288,11 +2302,12 @@ the receive points of S's eight contexts. A cell leaves when 52 entries are
 waiting, when the oldest entry has waited ``CREDIT_PACK`` cycles, as soon as a
 session has to be announced or a resend requested, and otherwise at least
 every ``CREDIT_REFRESH`` cycles while S is known, with or without entries.
-Such a cell repeats the session, the receive points and, from an opening that
-answered a fresh request until S is synchronized, ``session_answer`` = 1, so a
-lost announcement or window update is repaired within ``CREDIT_REFRESH``
-cycles. A window entry is valid when the context's E has been reported since
-the session opened.
+The gap is counted where the cell is built, and the cell then waits for the
+spray and its link. Such a cell repeats the session, the receive points and,
+from an opening that answered a fresh request until S is synchronized,
+``session_answer`` = 1, so a lost announcement or window update is repaired
+within ``CREDIT_REFRESH`` cycles. A window entry is valid when the context's
+E has been reported since the session opened.
 
 Grant selection
 ~~~~~~~~~~~~~~~
@@ -2806,12 +2821,16 @@ A context is ready when a whole packet sits at E, that is the cell at E has
 SOP and every cell from it to the next EOP is present. Ready packets are
 released whole to reassembly, up to two cells a cycle. E then moves past the
 EOP, the new E is reported to the credit scheduler, and the packet's payload
-bytes are released from the pool (``PACKETS_DELIVERED``).
+bytes are released from the pool (``PACKETS_DELIVERED``). One context releases
+at most one packet of n cells every 9 + ceil(n / 2) cycles, because its next
+packet is found only after E has moved. That is one packet every 10 cycles
+for packets of one or two cells (22 Gb/s for one source and class at 64
+bytes) and every 13 cycles at 1,500 bytes (390 Gb/s).
 
 Release order between contexts follows how long each context has waited. A
-context's wait starts at its last release, or at the first cell it takes while
-it holds none. A packet that becomes ready when its context has waited
-``HELD_AGE`` (640) cycles or more is *held*. Held packets are released before
+context's wait starts at the later of its last release and the first cell it
+takes while it holds none. A packet that becomes ready when its context has
+waited ``HELD_AGE`` (640) cycles or more is *held*. Held packets are released before
 any other ready packet. Among the banks, the held packet whose context has
 waited longest goes first, and within one bank held packets go in the order
 in which they became ready. The other packets go in the order in which they
@@ -3300,8 +3319,10 @@ with differences between two reads.
      - ``BUFFER_ECC_CORRECTED``
    * - Uncorrectable ECC in the reorder buffer
      - Packet dropped, or ended with the error flag
-     - ``BUFFER_ECC_UNCORRECTABLE``, ``REASM_ECC_DROPS``
-     - ``BUFFER_ECC_UNCORRECTABLE``
+     - ``BUFFER_ECC_UNCORRECTABLE``, and ``REASM_ECC_DROPS`` or
+       ``REASM_ERROR_ENDS``
+     - ``BUFFER_ECC_UNCORRECTABLE``, and ``REASM_ERROR`` (kind 1) for an end
+       with the error flag
    * - Broken packet structure at reassembly
      - Dropped, or ended with the error flag
      - ``REASM_MALFORMED``, ``REASM_ERROR_ENDS``
@@ -3545,8 +3566,8 @@ are still mapped, and the units ignore them.
      - [15:0]
      - RW
      - 512
-     - Longest gap between credit cells to a source whose windows moved,
-       cycles
+     - Longest gap between credit cells to a known source, counted where
+       the cell is built, cycles. The least supported value is 1,260.
    * - 0x064
      - ``WINDOW_CELLS``
      - [8:0]
@@ -3741,7 +3762,8 @@ accepted into the reorder buffer. The outcomes are:
    * - Reorder buffer, two bits
      - ``BUFFER_ECC_UNCORRECTABLE`` counts and its class fires (kind 0). The
        packet is dropped whole (``REASM_ECC_DROPS``, kind 1) or, if a beat of it
-       has left, ended with ``tuser.error``.
+       has left, ended with ``tuser.error`` (``REASM_ERROR_ENDS``, and
+       ``REASM_ERROR`` kind 1).
    * - Ring, one bit
      - Corrected each time the cell is read. ``RING_ECC_CORRECTED`` counts and
        its class fires on that link.

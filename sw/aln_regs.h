@@ -110,7 +110,7 @@
 #define ALN_CREDIT_PACK_CYCLES_MASK 0x0000ffffu
 #define ALN_CREDIT_PACK_RESET 0x00000020u
 
-/* Longest gap between credit cells to a source whose windows moved */
+/* Longest gap between credit cells to a known source, counted where the cell is built */
 #define ALN_CREDIT_REFRESH_OFFSET 0x060u
 #define ALN_CREDIT_REFRESH_CYCLES_LSB 0u
 #define ALN_CREDIT_REFRESH_CYCLES_MASK 0x0000ffffu
