@@ -578,9 +578,7 @@ within ``DARK_LIMIT`` + F/2 + 30 cycles, 144 at F = 100. FAILED inserts no align
 failed and restarted waits in ALIGN, and an alignment word from our FAILED
 state would start its handshake, and its alignment watch, before our own
 attempt begins. A link that failed on a fresh training word of its peer
-stays quiet in FAILED, as before, since that peer is down already. Before this change the far
-end waited for its own alignment loss, or for our training words after our
-whole rescue, and a kill took about 390 cycles to be seen at both ends.
+stays quiet in FAILED, since that peer is down already.
 
 On failure the unacknowledged cells are read out of the ring one a cycle and
 sprayed again on other links. They keep their headers, and so their context
@@ -626,13 +624,11 @@ is then set above this limit plus the rescue and a round trip of the fabric.
 Hold limit and copies
 ~~~~~~~~~~~~~~~~~~~~~
 
-A link that retrains or keeps Nak'ing used to hold its cells until it either
-recovered or failed, and the far end gave its cells up only at a failure. In
-an error burst that took anywhere from a few hundred to nearly two thousand
-cycles, depending on when in the burst the link happened to retrain or fail,
-so the recovery figure moved by hundreds of cycles with any change in timing.
-The wait of a cell on a troubled link now has a bound of its own, enforced at
-both ends of every link.
+Without a bound of its own, a link that retrains or keeps Nak'ing would hold
+its cells until it either recovered or failed, which in an error burst takes
+anywhere from a few hundred to nearly two thousand cycles. The wait of a cell
+on a troubled link therefore has a bound, enforced at both ends of every
+link.
 
 A link copies its waiting cells into the spray's third lane at every
 retrain, and whenever its oldest waiting cell has been in the ring for longer
@@ -1202,14 +1198,13 @@ update is repeated.
 
 The refresh interval has a floor. Each of the 63 destinations sends us a
 cell at least once per ``CREDIT_REFRESH`` cycles, and a cell without entries
-still takes a cycle of the credit intake, which applies one entry a cycle,
-and of the control lane, which takes one cell a cycle. At full load the
-grants need up to 0.95 entries a cycle at 64 to 128 bytes, so the intake
-keeps up with the refresh cells only from 63 / 0.05 = 1,260 cycles on. At 63
-and below the refresh cells alone fill the control lane, and the data cells
-behind its heads never get in. The reset default of 512 is below 1,260, so
-at small packets the intake falls behind, as the interface specification
-(Applying credit cells) describes.
+still takes a cycle of the control lane, which takes one cell a cycle, and of
+the credit intake, which applies one entry a cycle. At 63 and below the
+refresh cells alone fill the control lane, and the data cells behind its
+heads never get in, so the least supported value is 64. Above it the refresh
+cells of an idle chassis take 63 / ``CREDIT_REFRESH`` of the lane and of the
+intake, 12% at the default of 512. Any cell to a source restarts its refresh
+gap, so under load the refresh gives way to cells that carry grants.
 
 Grant selection
 ~~~~~~~~~~~~~~~

@@ -3567,7 +3567,7 @@ are still mapped, and the units ignore them.
      - RW
      - 512
      - Longest gap between credit cells to a known source, counted where
-       the cell is built, cycles. The least supported value is 1,260.
+       the cell is built, cycles. The least supported value is 64.
    * - 0x064
      - ``WINDOW_CELLS``
      - [8:0]
