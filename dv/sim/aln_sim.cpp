@@ -1922,35 +1922,41 @@ int Harness::run() {
   std::printf("ran %" PRIu64 " cycles\n", cycle);
 
   // Targets
-  if (failure.empty() && o_.require_goodput > 0.0) {
-    if (!drained)
-      failure = "goodput needs a drained run";
-    else if (scoreboard_.ingress_offered_bytes() > 0 && ingress_goodput < o_.require_goodput)
-      failure = "ingress goodput below the target";
-    else if (scoreboard_.egress_offered_bytes() > 0 && egress_goodput < o_.require_goodput)
-      failure = "egress goodput below the target";
+  // Every target is checked once the end checks pass, and each one missed
+  // gets a FAIL line of its own, so that a known issue can name them all.
+  std::vector<std::string> failures;
+  if (!failure.empty()) failures.push_back(failure);
+  const bool end_checks_passed = failures.empty();
+  auto target = [&](bool missed, const char* text) {
+    if (end_checks_passed && missed) failures.push_back(text);
+  };
+  if (o_.require_goodput > 0.0) {
+    target(!drained, "goodput needs a drained run");
+    target(drained && scoreboard_.ingress_offered_bytes() > 0 && ingress_goodput < o_.require_goodput,
+           "ingress goodput below the target");
+    target(drained && scoreboard_.egress_offered_bytes() > 0 && egress_goodput < o_.require_goodput,
+           "egress goodput below the target");
   }
-  if (failure.empty() && o_.require_throughput > 0.0) {
-    if (scoreboard_.ingress_offered_bytes() > 0 && ingress_throughput < o_.require_throughput)
-      failure = "ingress throughput below the target";
-    else if (scoreboard_.egress_offered_bytes() > 0 && egress_throughput < o_.require_throughput)
-      failure = "egress throughput below the target";
+  if (o_.require_throughput > 0.0) {
+    target(scoreboard_.ingress_offered_bytes() > 0 && ingress_throughput < o_.require_throughput,
+           "ingress throughput below the target");
+    target(scoreboard_.egress_offered_bytes() > 0 && egress_throughput < o_.require_throughput,
+           "egress throughput below the target");
   }
-  if (failure.empty() && o_.require_kill_recovery > 0) {
-    if (disruptions.empty())
-      failure = "kill-link recovery asked for, but no link left service";
-    else if (scoreboard_.worst_recovery() > o_.require_kill_recovery)
-      failure = "kill-link recovery above the target";
+  if (o_.require_kill_recovery > 0) {
+    target(disruptions.empty(), "kill-link recovery asked for, but no link left service");
+    target(!disruptions.empty() && scoreboard_.worst_recovery() > o_.require_kill_recovery,
+           "kill-link recovery above the target");
   }
-  if (failure.empty() && o_.require_share_error > 0.0) {
-    if (scoreboard_.port_delivered_bytes(o_.share_port) == 0)
-      failure = "nothing delivered at the share port";
-    else if (worst_share_error > o_.require_share_error)
-      failure = "a source share is further from its weighted share than the target";
+  if (o_.require_share_error > 0.0) {
+    bool nothing = scoreboard_.port_delivered_bytes(o_.share_port) == 0;
+    target(nothing, "nothing delivered at the share port");
+    target(!nothing && worst_share_error > o_.require_share_error,
+           "a source share is further from its weighted share than the target");
   }
-  if (failure.empty() && o_.require_port >= 0) {
+  if (o_.require_port >= 0) {
     double measured = gbps(scoreboard_.port_delivered_bytes(o_.require_port), window);
-    if (measured < static_cast<double>(o_.require_port_bytes)) failure = "port throughput below the requirement";
+    target(measured < static_cast<double>(o_.require_port_bytes), "port throughput below the requirement");
   }
 
   top_->final();
@@ -1958,11 +1964,11 @@ int Harness::run() {
   const char* coverage_file = std::getenv("ALN_COVERAGE_FILE");
   context_->coveragep()->write(coverage_file ? coverage_file : "coverage.dat");
 #endif
-  if (failure.empty()) {
+  if (failures.empty()) {
     std::printf("PASS %s\n", o_.name.c_str());
     return 0;
   }
-  std::printf("FAIL %s: %s\n", o_.name.c_str(), failure.c_str());
+  for (const auto& text : failures) std::printf("FAIL %s: %s\n", o_.name.c_str(), text.c_str());
   return 1;
 }
 
