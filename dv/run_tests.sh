@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Builds what the named tests need, runs them in parallel and counts the results.
-# A test listed in dv/tests/known_issues.txt may fail without failing the run;
-# it is still run and reported.
+# A test listed in dv/tests/known_issues.txt fails the run unless its log
+# shows exactly the failure lines listed for it.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$root/build}
@@ -11,6 +11,64 @@ results="$build/results"
 mkdir -p "$logs" "$results"
 known="$root/dv/tests/known_issues.txt"
 jobs=${TEST_JOBS:-$(nproc)}
+
+# Expected failure lines of the listed tests, each after its name and a tab.
+# Only entries run by this runner (kind test) can excuse a failure here.
+expected_list="$results/known_failures"
+awk '
+  function bad(text) {
+    printf "%s:%d: %s\n", FILENAME, FNR, text > "/dev/stderr"
+    failed = 1
+  }
+  function finish() {
+    if (name != "" && reasons != 1) bad(name ": needs exactly one reason line")
+    if (name != "" && kind != "none" && expects == 0) bad(name ": needs an expect line")
+    name = ""
+  }
+  /^#/ || /^[[:space:]]*$/ { next }
+  /^[^[:space:]]/ {
+    finish()
+    if (NF != 2 || $2 !~ /^(test|eqy|mutant|none)$/) {
+      bad("expected a name and its kind (test, eqy, mutant or none)")
+      next
+    }
+    if ($1 in seen) bad($1 ": listed twice")
+    seen[$1] = 1
+    name = $1
+    kind = $2
+    expects = 0
+    reasons = 0
+    next
+  }
+  name == "" { bad("an indented line outside an entry"); next }
+  $1 == "expect" && NF > 1 {
+    if (kind == "none") bad(name ": an entry of kind none expects nothing")
+    expects++
+    text = $0
+    sub(/^[[:space:]]+expect[[:space:]]+/, "", text)
+    sub(/[[:space:]]+$/, "", text)
+    if (kind == "test") print name "\t" text
+    next
+  }
+  $1 == "reason" && NF > 1 { reasons++; next }
+  { bad("expected an expect or reason line") }
+  END { finish(); exit failed }
+' "$known" > "$expected_list" || {
+  echo "dv/tests/known_issues.txt cannot be read as a list of known issues"
+  exit 1
+}
+
+# Failure lines of a log: verdicts, scoreboard errors, simulator errors and
+# assertions, crashes and every make error but the test's own exit status 1.
+failure_lines() {
+  [ -f "$1" ] || return 0
+  awk -v own="test-$2] Error 1" '
+    /^make(\[[0-9]+\])?: \*\*\* \[/ && substr($0, length($0) - length(own) + 1) == own &&
+      substr($0, length($0) - length(own), 1) ~ /[[ ]/ { next }
+    /^FAIL |^error: |%Error|%Fatal|Assertion|Segmentation fault|Aborted|core dumped|terminate called/ ||
+      /^make(\[[0-9]+\])?: \*\*\* / { sub(/[[:space:]]+$/, ""); print }
+  ' "$1" | LC_ALL=C sort
+}
 
 # CPU seconds (user and system) of the finished children of this shell, into
 # the variable named first. The builtin times must run in this shell, not in a
@@ -106,6 +164,10 @@ export root build coverage logs results
 export keep_list="${keep[*]+"${keep[*]}"}"
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'read -r -a keep <<< "$keep_list"; run_one "$1"' _ {}
 
+lines() {
+  [ -z "$1" ] || printf '%s\n' "$1"
+}
+
 passed=0
 failed=0
 known_failed=0
@@ -117,21 +179,33 @@ for name in "$@"; do
     secs=0
   }
   test_cpu=$((test_cpu + ${cpu:-0}))
-  listed=no
-  if [ -f "$known" ] && grep -qE "^$name([[:space:]]|$)" "$known"; then
-    listed=yes
-  fi
+  log="$logs/$name.log"
+  expected=$(awk -v name="$name" 'index($0, name "\t") == 1 { print substr($0, length(name) + 2) }' \
+    "$expected_list" | LC_ALL=C sort)
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
-    [ "$listed" = yes ] && unexpected_pass+=("$name")
+    [ -n "$expected" ] && unexpected_pass+=("$name")
     echo "PASS  $name (${secs}s, ${cpu:-0} CPU s)"
-  elif [ "$listed" = yes ]; then
+    continue
+  fi
+  found=$(failure_lines "$log" "$name")
+  if [ -n "$expected" ] && [ "$found" = "$expected" ]; then
     known_failed=$((known_failed + 1))
-    echo "KNOWN $name (${secs}s) fails as listed in dv/tests/known_issues.txt"
+    echo "KNOWN $name (${secs}s) fails as listed in dv/tests/known_issues.txt, log $log"
+    printf '%s\n' "$expected" | sed 's/^/      /'
+    continue
+  fi
+  failed=$((failed + 1))
+  echo "FAIL  $name (${secs}s), log $log"
+  if [ -n "$expected" ]; then
+    echo "      listed in dv/tests/known_issues.txt, but the log fails otherwise:"
+    LC_ALL=C comm -13 <(lines "$expected") <(lines "$found") | sed 's/^/      not listed: /'
+    LC_ALL=C comm -23 <(lines "$expected") <(lines "$found") | sed 's/^/      missing: /'
+  fi
+  if [ -f "$log" ]; then
+    tail -n 20 "$log" | sed 's/^/      /'
   else
-    failed=$((failed + 1))
-    echo "FAIL  $name (${secs}s), log $logs/$name.log"
-    tail -n 20 "$logs/$name.log" | sed 's/^/      /'
+    echo "      no log"
   fi
 done
 for name in "${unexpected_pass[@]+"${unexpected_pass[@]}"}"; do

@@ -11,20 +11,10 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run import (anchor_of, apply, copy_tree, read_survivors, read_table, shifted,  # noqa: E402
-                 timed)
+from run import (anchor_of, apply, copy_tree, fails_as_listed, known_issues,  # noqa: E402
+                 read_survivors, read_table, shifted, timed)
 
 WAIVERS_ALLOWED = 2
-
-
-def known_issues(root):
-    """First words of the lines of the known-issue list."""
-    names = set()
-    with open(os.path.join(root, "dv/tests/known_issues.txt")) as listing:
-        for line in listing:
-            if line.strip() and not line.startswith("#"):
-                names.add(line.split()[0])
-    return names
 
 
 def stop_leftovers(folder):
@@ -124,7 +114,7 @@ def main():
         open(job, "w").write(text)
         log = os.path.join(folder, "eqy.log")
         # A proof listed as a known issue still runs, with a short limit
-        limit = args.known_timeout if f"eqy_{name}" in known else args.timeout
+        limit = args.known_timeout if known.get(f"eqy_{name}", ("",))[0] == "eqy" else args.timeout
         start = time.time()
         code, cpu = timed(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(folder, "run"),
                            job], log, limit, None, cwd=folder)
@@ -147,9 +137,14 @@ def main():
             out.write(f"{name}\t{status}\t{seconds:.0f}\t{cpu:.0f}\n")
     print(f"eqy: {sum(1 for status, _, _ in outcomes.values() if status == 'proved')} proved,"
           f" {time.time() - started:.0f} s, {sum(cpu for _, _, cpu in outcomes.values()):.0f} CPU s")
-    listed = [name for name in failed if f"eqy_{name}" in known]
+    listed = [name for name in failed
+              if fails_as_listed(known, f"eqy_{name}", "eqy", outcomes.get(name, ("",))[0])]
     for name in listed:
-        print(f"{name}: not proved, listed as eqy_{name} in dv/tests/known_issues.txt")
+        print(f"{name}: {outcomes[name][0]}, as listed for eqy_{name} in dv/tests/known_issues.txt")
+    for name in failed:
+        if name not in listed and f"eqy_{name}" in known:
+            print(f"{name}: {outcomes.get(name, ('not run',))[0]}, but eqy_{name} in"
+                  f" dv/tests/known_issues.txt expects {' '.join(known[f'eqy_{name}'][1])}")
     failed = [name for name in failed if name not in listed]
     if failed:
         sys.exit("mutants-eqy: not proved: " + " ".join(failed))

@@ -235,10 +235,50 @@ def mutant(root, work, row, timeout, commit, base):
     return row, status, test, time.time() - start, cpu
 
 
+KNOWN_KINDS = ("test", "eqy", "mutant", "none")
+
+
 def known_issues(root):
-    """First words of the lines of the known-issue list."""
-    with open(os.path.join(root, "dv/tests/known_issues.txt")) as listing:
-        return {line.split()[0] for line in listing if line.strip() and not line.startswith("#")}
+    """Kind and expected failure lines of every entry of the known-issue list,
+    by name. A line that does not parse stops the run."""
+    path = os.path.join(root, "dv/tests/known_issues.txt")
+    entries = {}
+    reasons = {}
+    name = None
+    for number, line in enumerate(open(path), 1):
+        words = line.split()
+        where = f"{path}:{number}"
+        if not words or line.startswith("#"):
+            continue
+        if not line[0].isspace():
+            if len(words) != 2 or words[1] not in KNOWN_KINDS:
+                sys.exit(f"{where}: expected a name and its kind ({', '.join(KNOWN_KINDS)})")
+            name = words[0]
+            if name in entries:
+                sys.exit(f"{where}: {name} listed twice")
+            entries[name] = (words[1], [])
+            reasons[name] = 0
+        elif name is None:
+            sys.exit(f"{where}: an indented line outside an entry")
+        elif words[0] == "expect" and len(words) > 1:
+            if entries[name][0] == "none":
+                sys.exit(f"{where}: an entry of kind none expects nothing")
+            entries[name][1].append(line.strip()[len("expect"):].strip())
+        elif words[0] == "reason" and len(words) > 1:
+            reasons[name] += 1
+        else:
+            sys.exit(f"{where}: expected an expect or reason line")
+    for name, (kind, expected) in entries.items():
+        if reasons[name] != 1:
+            sys.exit(f"{path}: {name} needs exactly one reason line")
+        if kind != "none" and not expected:
+            sys.exit(f"{path}: {name} needs an expect line")
+    return entries
+
+
+def fails_as_listed(known, name, kind, outcome):
+    """Whether the entry name of this kind expects exactly this outcome."""
+    return known.get(name, (None, []))[0] == kind and known[name][1] == [outcome]
 
 
 def main():
@@ -350,7 +390,7 @@ def main():
     waived = [name for name in survived if survivors.get(name, "").startswith("waived")]
     equivalent = [name for name in survived if survivors.get(name, "").startswith("equivalent")]
     listed = [name for name in survived if name not in waived + equivalent
-              and f"mut_{name}" in known]
+              and fails_as_listed(known, f"mut_{name}", "mutant", "survived")]
     unlisted = [name for name in survived if name not in waived + equivalent + listed]
     for name in listed:
         print(f"{name}: survived, listed as mut_{name} in dv/tests/known_issues.txt")

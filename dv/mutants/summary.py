@@ -7,7 +7,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from eqy import WAIVERS_ALLOWED  # noqa: E402
-from run import known_issues, read_survivors, read_table  # noqa: E402
+from run import fails_as_listed, known_issues, read_survivors, read_table  # noqa: E402
 
 
 def read_results(path):
@@ -58,15 +58,15 @@ def main():
                 print(f"note: {name} is killed but still listed as a survivor")
         elif reason.startswith("equivalent") and proof == "proved":
             counts["proved equivalent"].append(name)
-        elif reason.startswith("equivalent") and f"eqy_{name}" in known:
-            # The proof does not finish or has no config, which stands in the
-            # known-issue list; the row is still undecided
+        elif reason.startswith("equivalent") and fails_as_listed(known, f"eqy_{name}", "eqy", proof):
+            # The proof fails as the known-issue list expects; the row is
+            # still undecided
             counts["not decided"].append(name)
-            print(f"{name}: equivalence not proved ({proof or 'not run'}),"
+            print(f"{name}: equivalence not proved ({proof}),"
                   f" listed as eqy_{name} in dv/tests/known_issues.txt")
         elif reason.startswith("waived") and sim == "survived":
             counts["waived"].append(name)
-        elif sim == "survived" and f"mut_{name}" in known:
+        elif sim == "survived" and fails_as_listed(known, f"mut_{name}", "mutant", "survived"):
             counts["surviving as a known issue"].append(name)
         elif sim == "survived":
             counts["not decided"].append(name)

@@ -618,7 +618,7 @@ The proof of m042 (the spray's `turn_choice_q`) now gets through eqy's
 partitioning in 33 s, but ABC's PDR does not decide the whole spray in 6 CPU
 minutes, so it stays listed
 as `eqy_m042` in `dv/tests/known_issues.txt` and `make mutants-ci` runs it
-with a limit of 120 seconds and reports it without failing.
+with a limit of 120 seconds and reports it without failing when it times out.
 `dv/mutants/README.rst` gives the time of each proof. The six new proofs
 took 1,038 s of eqy process time together, of which m055, m056 and m058 took
 950 s. In the run of 57bab68 all 47 rows to be killed were killed.
@@ -629,7 +629,7 @@ packer's spacing flag) is equivalent by reading, but its eqy proof does not
 finish yet (`eqy_m050`). m090 was missed because
 every VOQ test started its flops at zero, so `voq_power_up` starts from
 random flop and RAM contents. A survivor listed as `mut_<id>` in the known
-issues, as m053 and m054 are, is reported by `make mutants-ci` without
+issues, expecting `survived`, is reported by `make mutants-ci` without
 failing it. The rows of
 the dark-link rule and the quiet FAILED state (m075 to m077, m079, m080) are
 killed by `link_tb_dark`, and those of the owner-queue expiry (m081, m082) by
@@ -737,9 +737,12 @@ has been run on any synthesized netlist.
 
 ## Known issues
 
-The failing tests, with the reason for each, are listed in
-`dv/tests/known_issues.txt`; `make test` runs them and reports them without
-failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
+The known issues are listed in `dv/tests/known_issues.txt`, each with its
+reason and, for a test or mutant proof, the failure lines it must show.
+`make test` counts a listed test as known only when its log shows exactly
+those lines and fails on any other failure, and an entry of kind `none` (a
+budget on paper, a proof outside `make formal`) excuses nothing.
+`dv/sim/FAILURES.md` holds the top-level cases. In short:
 
 - **Link transmitter timing** (`aln_ltx`). The alignment compare and the
   ring write of the transmitter miss 425 MHz once placed (-129 and -413 ps,
