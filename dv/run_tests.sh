@@ -97,6 +97,7 @@ child_cpu() {
 # Binaries first, in one make run, so that tests sharing a binary never
 # build it twice at the same time.
 targets=()
+build_failed=0
 for name in "$@"; do
   targets+=("test-$name")
   rm -f "$results/$name"
@@ -114,9 +115,13 @@ if [ "${#prerequisites[@]}" -gt 0 ]; then
   echo "building ${#prerequisites[@]} test binaries with $jobs jobs"
   build_start=$(date +%s)
   child_cpu build_cpu
+  # A coverage run keeps any binary left from before, so a failed build
+  # fails the run here and not only through the tests
   if ! make -C "$root" --no-print-directory -j "$jobs" -k "${prerequisites[@]}" \
     > "$logs/build.log" 2>&1; then
-    echo "some test binaries did not build ($logs/build.log); their tests fail below"
+    build_failed=1
+    echo "FAIL  some test binaries did not build, log $logs/build.log"
+    tail -n 20 "$logs/build.log" | sed 's/^/      /'
   fi
   child_cpu built_cpu
   echo "binaries built in $(($(date +%s) - build_start)) s, $((built_cpu - build_cpu)) CPU s"
@@ -169,7 +174,7 @@ lines() {
 }
 
 passed=0
-failed=0
+failed=$build_failed
 known_failed=0
 test_cpu=0
 unexpected_pass=()
