@@ -738,11 +738,11 @@ has been run on any synthesized netlist.
 ## Known issues
 
 The known issues are listed in `dv/tests/known_issues.txt`, each with its
-reason and, for a test or mutant proof, the failure lines it must show.
-`make test` counts a listed test as known only when its log shows exactly
-those lines and fails on any other failure, and an entry of kind `none` (a
-budget on paper, a proof outside `make formal`) excuses nothing.
-`dv/sim/FAILURES.md` holds the top-level cases. In short:
+reason and, where a run checks it, the failure it must show (the failure
+lines of a test's log or the outcome of a mutant proof). `make test` counts a
+listed test as known only when its log shows exactly those lines, and an
+entry of kind `none` (a budget on paper, a proof outside `make formal`)
+excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 
 - **Link transmitter timing** (`aln_ltx`). The alignment compare and the
   ring write of the transmitter miss 425 MHz once placed (-129 and -413 ps,
