@@ -100,7 +100,7 @@ targets=()
 build_failed=0
 for name in "$@"; do
   targets+=("test-$name")
-  rm -f "$results/$name"
+  rm -f "$results/$name" "$logs/$name.log"
 done
 mapfile -t prerequisites < <(
   make -C "$root" --no-print-directory -pn "${targets[@]}" 2> /dev/null |
@@ -179,8 +179,8 @@ known_failed=0
 test_cpu=0
 unexpected_pass=()
 for name in "$@"; do
-  read -r status secs cpu < "$results/$name" 2> /dev/null || {
-    status=FAIL
+  read -r status secs cpu 2> /dev/null < "$results/$name" || {
+    status=MISSING
     secs=0
   }
   test_cpu=$((test_cpu + ${cpu:-0}))
@@ -194,7 +194,7 @@ for name in "$@"; do
     continue
   fi
   found=$(failure_lines "$log" "$name")
-  if [ -n "$expected" ] && [ "$found" = "$expected" ]; then
+  if [ "$status" = FAIL ] && [ -n "$expected" ] && [ "$found" = "$expected" ]; then
     known_failed=$((known_failed + 1))
     echo "KNOWN $name (${secs}s) fails as listed in dv/tests/known_issues.txt, log $log"
     printf '%s\n' "$expected" | sed 's/^/      /'
@@ -202,7 +202,8 @@ for name in "$@"; do
   fi
   failed=$((failed + 1))
   echo "FAIL  $name (${secs}s), log $log"
-  if [ -n "$expected" ]; then
+  [ "$status" = FAIL ] || echo "      no result"
+  if [ "$status" = FAIL ] && [ -n "$expected" ]; then
     echo "      listed in dv/tests/known_issues.txt, but the log fails otherwise:"
     LC_ALL=C comm -13 <(lines "$expected") <(lines "$found") | sed 's/^/      not listed: /'
     LC_ALL=C comm -23 <(lines "$expected") <(lines "$found") | sed 's/^/      missing: /'
