@@ -65,8 +65,8 @@ failure_lines() {
   awk -v own="test-$2] Error 1" '
     /^make(\[[0-9]+\])?: \*\*\* \[/ && substr($0, length($0) - length(own) + 1) == own &&
       substr($0, length($0) - length(own), 1) ~ /[[ ]/ { next }
-    /^FAIL |^error: |%Error|%Fatal|Assertion|Segmentation fault|Aborted|core dumped|terminate called/ ||
-      /^make(\[[0-9]+\])?: \*\*\* / { sub(/[[:space:]]+$/, ""); print }
+    /^FAIL |^error: |%Error|%Fatal|Assertion|^make(\[[0-9]+\])?: \*\*\* / ||
+      /Segmentation fault|Aborted|core dumped|terminate called/ { sub(/[[:space:]]+$/, ""); print }
   ' "$1" | LC_ALL=C sort
 }
 
@@ -185,8 +185,8 @@ for name in "$@"; do
   }
   test_cpu=$((test_cpu + ${cpu:-0}))
   log="$logs/$name.log"
-  expected=$(awk -v name="$name" 'index($0, name "\t") == 1 { print substr($0, length(name) + 2) }' \
-    "$expected_list" | LC_ALL=C sort)
+  expected=$(awk -v name="$name" '
+    index($0, name "\t") == 1 { print substr($0, length(name) + 2) }' "$expected_list" | LC_ALL=C sort)
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
     [ -n "$expected" ] && unexpected_pass+=("$name")

@@ -140,7 +140,8 @@ def main():
     listed = [name for name in failed
               if fails_as_listed(known, f"eqy_{name}", "eqy", outcomes.get(name, ("",))[0])]
     for name in listed:
-        print(f"{name}: {outcomes[name][0]}, as listed for eqy_{name} in dv/tests/known_issues.txt")
+        print(f"{name}: {outcomes[name][0]}, as listed for eqy_{name}"
+              f" in dv/tests/known_issues.txt")
     for name in failed:
         if name not in listed and f"eqy_{name}" in known:
             print(f"{name}: {outcomes.get(name, ('not run',))[0]}, but eqy_{name} in"

@@ -58,7 +58,8 @@ def main():
                 print(f"note: {name} is killed but still listed as a survivor")
         elif reason.startswith("equivalent") and proof == "proved":
             counts["proved equivalent"].append(name)
-        elif reason.startswith("equivalent") and fails_as_listed(known, f"eqy_{name}", "eqy", proof):
+        elif (reason.startswith("equivalent")
+              and fails_as_listed(known, f"eqy_{name}", "eqy", proof)):
             # The proof fails as the known-issue list expects; the row is
             # still undecided
             counts["not decided"].append(name)
