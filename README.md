@@ -624,9 +624,9 @@ took 1,038 s of eqy process time together, of which m055, m056 and m058 took
 950 s. In the run of 57bab68 all 47 rows to be killed were killed.
 Of the banks rows, m085, m086, m088, m089, m092 and m093 are killed by the
 VOQ unit's tests, m090 by `voq_power_up` and m091 by `voq_announce_once`,
-and m083 and m087 are proved equivalent with eqy. The VOQ row m050 (the
-packer's spacing flag) is equivalent by reading, but its eqy proof does not
-finish yet (`eqy_m050`). m090 was missed because
+and m083 and m087 are proved equivalent with eqy. So is the VOQ row m050
+(the packer's spacing flag), whose proof passes in 52 s run alone through
+`dv/mutants/eqy.py`. m090 was missed because
 every VOQ test started its flops at zero, so `voq_power_up` starts from
 random flop and RAM contents. A survivor listed as `mut_<id>` in the known
 issues, expecting `survived`, is reported by `make mutants-ci` without
@@ -642,7 +642,7 @@ m053 lets a session step kill the ops of every other source at S2, and
 deciding answer across the step. m054 clears a valid bit that `seen_q`
 never stores, and its eqy proof passes. m094 is killed by
 `voq_decision_rate` and m095 by `csched_audit_reports`. m050 is listed as equivalent
-in `dv/mutants/survivors.txt`, but its proof does not finish (`eqy_m050`).
+in `dv/mutants/survivors.txt`.
 In the clean-clone run of `.ci/run` at f57e6ee, `make mutants-ci` decided
 the 78 rows as follows: 61 killed, 13 proved equivalent with eqy (m007, m016,
 m022, m023, m045, m046, m048, m054, m055, m056, m058, m083, m087), 2 waived
@@ -840,8 +840,8 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   beyond `make formal` itself. The receiver's proof covers its verdicts, and
   the order in which its cells leave toward the merge has no proof
   (`fv_lrx_order`) and is checked only by the assertion in simulation. Two
-  mutant survivors are waived without a proof (m033, m037) and the proofs
-  of m042 and m050 do not finish (see Mutants). The expiry of owner requests was
+  mutant survivors are waived without a proof (m033, m037) and the proof
+  of m042 does not finish (see Mutants). The expiry of owner requests was
   not reviewed on paper.
 - **Detail words.** Every error class gives its detail word, but the
   credit-error, context-drop and dropped-control-cell details are checked only
