@@ -63,7 +63,8 @@ Features and their checks
      - ``csched_*``, ``csched_wfq_*``
      - ``sim_wfq_share``, ``sim_pool_9216``, ``sim_drop_credit``
    * - Registers, counters, error capture and interrupts
-     - ``csr_regs``, ``csr_regs_reduced``
+     - ``csr_regs``, ``csr_regs_reduced``, ``csr_select_again``,
+       ``csr_select_again_reduced``
      - ``sim_irq_*``, and the counter check at the end of every ``sim_*`` run
    * - Library: FIFO, arbiter, SECDED, CRC-32, CRC-16, RAM, reset synchronizer
      - ``lib_*``

@@ -4,6 +4,7 @@
 #include <cstdlib>
 #include <functional>
 #include <random>
+#include <string>
 #include <type_traits>
 #include <vector>
 
@@ -216,6 +217,11 @@ uint64_t read_window(int table, int entry, int counter) {
   return (high << 32) | low;
 }
 
+uint32_t select_value(int table, int entry, int counter) {
+  return (uint32_t(table) << ALN_CNT_SELECT_TABLE_LSB) | (uint32_t(entry) << ALN_CNT_SELECT_ENTRY_LSB) |
+         (uint32_t(counter) << ALN_CNT_SELECT_COUNTER_LSB);
+}
+
 uint32_t block_offset(int counter) { return ALN_BLOCK_MALFORMED_LENGTH_LO_OFFSET + 8 * counter; }
 uint32_t capture_offset(int error) { return ALN_CAPTURE_LINK_CRC_INFO_OFFSET + 8 * error; }
 
@@ -380,6 +386,40 @@ void test_link_counters() {
   // Counters beyond the table read as zero
   check(read_window(0, kLinks, 0) == 0, "link beyond the table", 0x304, 1, 0);
   check(read_window(0, 0, ALN_NUM_LINK_CNT) == 0, "counter beyond the table", 0x304, 1, 0);
+}
+
+// A second CNT_SELECT right behind the first abandons the first snapshot.
+// The pair is written at every phase of the sweep, and the window must show
+// the second counter within the usual wait.
+void test_select_again() {
+  const int link = 2;
+  const int first = ALN_LINK_CNT_WORDS_SENT;
+  const int second = ALN_LINK_CNT_LINK_UPS;
+  int pulses = 0;
+  driver = [&pulses] {
+    put_bits(dut->link_events_i, link * ALN_NUM_LINK_CNT + first, 1, 1);
+    ++model.link[link * ALN_NUM_LINK_CNT + first];
+    if (pulses++ % 3 == 0) {
+      put_bits(dut->link_events_i, link * ALN_NUM_LINK_CNT + second, 1, 1);
+      ++model.link[link * ALN_NUM_LINK_CNT + second];
+    }
+  };
+  idle(5 * kLinks);
+  driver = nullptr;
+  idle(2 * kLinks + 8);
+
+  const uint64_t expected = model.link[link * ALN_NUM_LINK_CNT + second];
+  for (int phase = 0; phase <= 2 * kLinks; ++phase) {
+    idle(phase);
+    access(true, ALN_CNT_SELECT_OFFSET, select_value(0, link, first));
+    Result again = access(true, ALN_CNT_SELECT_OFFSET, select_value(0, link, second));
+    Result low = access(false, ALN_CNT_VALUE_LO_OFFSET);
+    Result high = access(false, ALN_CNT_VALUE_HI_OFFSET);
+    uint64_t seen = (uint64_t(high.data) << 32) | low.data;
+    check(seen == expected, "snapshot after a second select", uint32_t(phase), seen, expected);
+    check(low.done_cycle - again.done_cycle <= uint64_t(kLinks) + 6, "wait after a second select",
+          ALN_CNT_VALUE_LO_OFFSET, low.done_cycle - again.done_cycle, kLinks + 6);
+  }
 }
 
 // Per-context counters, with runs of one context on one lane to exercise
@@ -691,6 +731,24 @@ void test_link_state() {
 int main(int argc, char** argv) {
   context.commandArgs(argc, argv);
   dut = new Valn_csr(&context);
+
+  // --test select_again runs that test alone after a reset
+  for (int index = 1; index < argc; ++index) {
+    if (std::string(argv[index]) != "--test") continue;
+    if (index + 1 >= argc || std::string(argv[index + 1]) != "select_again") {
+      std::printf("FAIL csr: unknown test\n");
+      return 1;
+    }
+    reset_and_first_access(40);
+    test_select_again();
+    dut->final();
+    if (errors) {
+      std::printf("FAIL csr select_again: %d mismatches\n", errors);
+      return 1;
+    }
+    std::printf("PASS csr select_again\n");
+    return 0;
+  }
 
   reset_and_first_access(40);
   test_reset_values();

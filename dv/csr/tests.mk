@@ -1,4 +1,4 @@
-TESTS += csr_regs csr_regs_reduced
+TESTS += csr_regs csr_regs_reduced csr_select_again csr_select_again_reduced
 
 CSR_SRCS := $(PKG_SRCS) rtl/lib/aln_ram_1r1w.sv rtl/top/aln_csr_pkg.sv rtl/top/aln_csr_sweep.sv \
   rtl/top/aln_csr_lane.sv rtl/top/aln_csr_errors.sv rtl/top/aln_csr.sv
@@ -25,3 +25,10 @@ test-csr_regs: $(BUILD)/csr_regs/Valn_csr
 test-csr_regs_reduced: $(BUILD)/csr_regs_reduced/Valn_csr
 	python3 sw/gen_regs.py --check
 	$(BUILD)/csr_regs_reduced/Valn_csr
+
+# A second CNT_SELECT right behind the first, at every phase of the sweep
+test-csr_select_again: $(BUILD)/csr_regs/Valn_csr
+	$(BUILD)/csr_regs/Valn_csr --test select_again
+
+test-csr_select_again_reduced: $(BUILD)/csr_regs_reduced/Valn_csr
+	$(BUILD)/csr_regs_reduced/Valn_csr --test select_again

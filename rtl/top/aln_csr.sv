@@ -630,9 +630,11 @@ module aln_csr
   else $error("pready before initialization finished");
 
   // Snapshot window and event inputs
+  // A new select abandons the snapshot on its way, so it ends the wait too
   snapshot_completes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      snapshot_pending_q && !select_written_q |-> ##[0:NumLinks+4] !snapshot_pending_q)
+      snapshot_pending_q && !select_written_q |->
+      ##[0:NumLinks+4] (!snapshot_pending_q || select_written_q))
   else $error("counter snapshot did not complete");
 `endif
 
