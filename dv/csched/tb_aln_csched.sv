@@ -1871,6 +1871,59 @@ module tb_aln_csched;
     check_shares_zero();
   endtask
 
+  // A reset of one and then of two cycles while the pool holds bytes. The
+  // unit must come back with an empty pool and grant again.
+  task automatic test_pool_reset();
+    int round_sources[2][3] = '{'{3, 11, 20}, '{33, 50, 61}};
+    longint unsigned start;
+    regs.need_cap = 24'd9216;
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    release_delay_low = 4000;
+    release_delay_high = 6000;
+    for (int round = 0; round < 2; round++) begin
+      foreach (round_sources[round][index]) model_start_source(round_sources[round][index]);
+      repeat (200) @(negedge clk);
+      foreach (round_sources[round][index]) begin
+        for (int count = 0; count < 8; count++) begin
+          flow_enqueue(round_sources[round][index], random_range(0, Rows - 1), 9216);
+        end
+      end
+      start = cycle;
+      while (u_dut.u_pool.held_o < 20000) begin
+        @(negedge clk);
+        if (cycle - start > 20000) fail("the pool never held 20,000 bytes");
+      end
+      $display("%s: reset over %0d edges with %0d bytes held", test_name, round + 1,
+               u_dut.u_pool.held_o);
+
+      // The sources go quiet, as the block's reset ends their sessions
+      foreach (round_sources[round][index]) model_enabled[round_sources[round][index]] = 1'b0;
+      rst_n = 1'b0;
+      repeat (round + 1) @(posedge clk);
+      cell_queue.delete();
+      release_queue.delete();
+      for (int source = 0; source < NumCards; source++) begin
+        opened_valid[source] = 1'b0;
+        lost_closed[source] = 1'b0;
+        straggler_ok[source] = 1'b0;
+        tb_share[source] = 0;
+      end
+      @(negedge clk);
+      rst_n = 1'b1;
+      start = cycle;
+      while (!init_done) begin
+        @(negedge clk);
+        if (cycle - start > 20000) fail("no init_done after the reset");
+      end
+      repeat (50) @(negedge clk);
+      if (u_dut.u_pool.held_o != 0 || u_dut.u_pool.room_o != regs.pool_bytes) begin
+        fail($sformatf("pool holds %0d with room %0d after the reset", u_dut.u_pool.held_o,
+                       u_dut.u_pool.room_o));
+      end
+    end
+  endtask
+
   // The audit re-sends the counts that lost credit cells carried
   task automatic test_audit();
     int sources[$] = '{40, 41, 42};
@@ -3422,6 +3475,15 @@ module tb_aln_csched;
 
   initial begin
     wait (setup_done);
+    if (test_name == "csched_pool_reset") begin
+      watchdog_limit = 200000;
+      test_pool_reset();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
     if (test_name == "csched_audit") begin
       watchdog_limit = 400000;
       test_audit();
@@ -3450,7 +3512,7 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_pool_reset", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source"}))
       fail("unknown test");
   end
 

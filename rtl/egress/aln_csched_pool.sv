@@ -273,6 +273,7 @@ module aln_csched_pool
 
   logic [CheckBits-1:0] share_sum;
   logic [CheckBits-1:0] charged_q [Sources];
+  logic [$clog2(TreeStages+1)-1:0] history_q;
 
   always_comb begin
     share_sum = '0;
@@ -297,9 +298,21 @@ module aln_csched_pool
     end
   end
 
+  // Samples taken before a reset do not count, because the tree is cleared
+  // with the shares. The check waits until every sample it looks back on
+  // was taken after the release.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+    end else if (32'(history_q) < TreeStages) begin
+      history_q <= history_q + 1'b1;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
   pool_is_sum_of_shares :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) CheckBits'(total) == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(history_q) == TreeStages |-> CheckBits'(total) == $past(
       share_sum, TreeStages
   ))
   else $error("aln_csched_pool: total %0d is not the sum of the shares", total);
