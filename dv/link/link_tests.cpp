@@ -164,6 +164,76 @@ Result throughput(const std::string& seed) {
   return finish(bench, ratio >= 0.99 ? "" : reason);
 }
 
+// Word counters
+
+// Every strobe is a word sent and every receive valid a word received, idle
+// words and cell words that begin with a zero byte included. The counts from
+// each RTL end are compared with the words the bench took from it and handed
+// to it, over an idle phase, a phase with the strobe always high, and cells
+// of four words whose payload is all zero.
+Result word_counts(const std::string& seed) {
+  Bench bench(base_config("word_counts", seed, true));
+  follow_xoff(bench);
+  RtlEnd* ends[2] = {bench.a.get(), bench.b.get()};
+
+  // Nothing has reached either receiver during the reset cycles of the
+  // bench, since the channel delay is longer, so received words count from
+  // zero. Sent words are counted in the cycle of their strobe.
+  uint64_t handed[2] = {0, 0};
+  uint64_t taken[2] = {0, 0};
+  uint64_t sent_before[2];
+  for (int end = 0; end < 2; ++end) {
+    expect(bench, ends[end]->lrx_event(kRxWordReceived) == 0, ends[end]->name() + " to have received no word yet");
+    sent_before[end] = ends[end]->ltx_event(kTxWordSent);
+  }
+  bench.on_rx = [&handed](int end, uint64_t, const Word&) { ++handed[end]; };
+  bench.after_step = [&]() {
+    for (int end = 0; end < 2; ++end) taken[end] += ends[end]->tx_taken ? 1 : 0;
+  };
+
+  // Idle link
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(2000);
+
+  // Strobe high in every cycle
+  bench.config.strobe_rate = 1.0;
+  bench.run(1000);
+  bench.config.strobe_rate = 0.92;
+
+  // Forty cells of four words each way, every word after the first beginning
+  // with a zero byte
+  CellMix small;
+  small.small_only = true;
+  for (Source* source : {&bench.a_source, &bench.far_source}) {
+    for (int count = 0; count < 40; ++count) {
+      SentCell cell = make_cell(bench.rng, source->src, source->dst, small, source->next_uid++);
+      for (size_t byte = 12; byte < cell.image.bytes.size(); ++byte) cell.image.bytes[byte] = 0;
+      source->queued.push_back(cell);
+    }
+  }
+  bench.drain(10000);
+  expect(bench, bench.a_sent.delivered() == 40 && bench.far_sent.delivered() == 40, "forty cells each way");
+
+  // Both directions go dark, and the last words in flight land before the
+  // counts are compared
+  bench.a_to_far.blackout = true;
+  bench.far_to_a.blackout = true;
+  bench.run(static_cast<uint64_t>(bench.config.latency) + 8);
+  for (int end = 0; end < 2; ++end) {
+    RtlEnd* rtl = ends[end];
+    uint64_t sent = rtl->ltx_event(kTxWordSent) - sent_before[end];
+    uint64_t received = rtl->lrx_event(kRxWordReceived);
+    printf("%s: %llu words taken, WORDS_SENT %llu; %llu words handed over, WORDS_RECEIVED %llu\n",
+           rtl->name().c_str(), static_cast<unsigned long long>(taken[end]), static_cast<unsigned long long>(sent),
+           static_cast<unsigned long long>(handed[end]), static_cast<unsigned long long>(received));
+    expect(bench, sent == taken[end], rtl->name() + " to count every word the PCS took");
+    expect(bench, received == handed[end], rtl->name() + " to count every word it received");
+  }
+  return finish(bench);
+}
+
 // Directed stimulus
 
 Word ack_word(int seq) { return control_word(aln::kUnitAck, static_cast<uint32_t>(seq & kSeqMask)); }
@@ -2405,6 +2475,7 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_b2b_rand_1e2",
        {"obsidian", [](const std::string& seed) { return random_run(seed, true, 1e-2, 60000); }}},
       {"link_tb_throughput", {"steady", throughput}},
+      {"link_tb_word_counts", {"tally", word_counts}},
       {"link_tb_wrap", {"wraparound", sequence_wrap}},
       {"link_tb_nak_replay", {"rewind", nak_during_replay}},
       {"link_tb_rollover", {"fourth-strike", replay_rollover}},

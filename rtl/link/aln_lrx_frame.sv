@@ -266,7 +266,7 @@ module aln_lrx_frame
       crc16_error_o      <= control && !crc16_ok;
       error_unit_o       <= unit;
       error_seq_o        <= (control && (unit == UnitAck || unit == UnitNak)) ? acknak.seq : '0;
-      word_received_o    <= word && !is_idle;
+      word_received_o    <= word;
     end
   end
 

@@ -401,7 +401,7 @@ module aln_ltx_tx
   end
 
   assign word_o = insert_align ? AlignWord : fifo_valid ? fifo_entry.word : IdleWord;
-  assign word_sent_o = strobe_i && (insert_align || fifo_valid);
+  assign word_sent_o = strobe_i;
 
 `ifndef SYNTHESIS
   no_fifo_overflow :
