@@ -1794,7 +1794,9 @@ Reset
 
 One reset clears every control register. RAM tables are cleared by
 initialization sweeps after reset, and no port takes a transfer until they
-are done. After a reset every link comes up fresh, so each peer fails its end,
+are done. Until then ``aln_top`` holds every link in DOWN by masking
+``LINK_ENABLE`` toward the link manager, and it keeps every event away from
+the counters and the error capture. After a reset every link comes up fresh, so each peer fails its end,
 rescues and comes up fresh as well, and every pair we talk to starts a new
 session. The interface specification lists what is lost on the way.
 

@@ -1143,8 +1143,9 @@ Each link has a state machine in ``aln_lmgr`` at both ends.
      - Behaviour
    * - DOWN
      - Idle words are sent and received words are discarded. The link moves
-       to ALIGN when its ``LINK_ENABLE`` bit is set and it is not suppressed
-       (see `Flap damping`_).
+       to ALIGN when its ``LINK_ENABLE`` bit is set, it is not suppressed
+       (see `Flap damping`_) and initialization is done (see `Reset and
+       initialization`_).
    * - ALIGN
      - Alignment and ``LmTrain`` words are sent. The link moves to HANDSHAKE
        at the first received alignment word.
@@ -3340,9 +3341,14 @@ free lists and context sequences) are cleared by initialization sweeps after
 ``rst_ni`` rises. From the assertion of ``rst_ni`` until every sweep is done, no
 port accepts a transfer. ``s_axis_tready_o``, ``tm_report_ready_o`` and
 ``pready_o`` stay low, and so do ``tm_dequeue_valid_o`` and ``m_axis_tvalid_o``. The sweeps take about 8,200 cycles and at most 10,000. An APB access
-started in the first cycle after reset simply waits for ``pready_o``. After
-initialization every register holds its reset value, so ``CARD_ID`` must be
-written before traffic starts.
+started in the first cycle after reset simply waits for ``pready_o``.
+
+While the sweeps run, every link is held in DOWN as if its ``LINK_ENABLE`` bit
+were clear. It sends idle words and discards every word it receives, so it
+takes no cell and the peer gets no answer to its training words. The counters
+and the error capture take no event before initialization is done. After
+initialization every counter reads zero and every register holds its reset
+value, so ``CARD_ID`` must be written before traffic starts.
 
 What a reset costs, and what each side sees:
 
@@ -3352,8 +3358,8 @@ What a reset costs, and what each side sees:
   empty.
 * Our egress TM. A packet that was leaving without its last beat is cut off,
   and the TM discards it.
-* Our links. Every link starts in DOWN and comes up fresh. The peer end either
-  loses alignment or receives an ``LmTrain`` with ``fresh`` = 1 while UP, so it
+* Our links. Every link stays in DOWN until initialization is done and then
+  comes up fresh. The peer end loses alignment while we initialize, so it
   fails its side, rescues its unacknowledged cells onto other links, and comes
   up fresh as well.
 * Peers as destinations of our traffic. Our VOQ-state cells carry ``fresh`` = 1,

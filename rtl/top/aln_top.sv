@@ -155,6 +155,14 @@ module aln_top
   logic seg_tready;
   logic voq_report_valid;
   logic voq_report_ready;
+  aln_regs_t lmgr_regs;
+  logic [NumLinks-1:0][NumLinkCounters-1:0] link_counts_gated;
+  logic [NumLinks-1:0][NumLinkErrors-1:0][ErrorKindBits-1:0] link_errors_gated;
+  logic [1:0][NumCtxCells-1:0] ctx_cell_counts_gated;
+  logic [NumCtxTimeouts-1:0] ctx_timeout_counts_gated;
+  logic [NumCtxReleases-1:0] ctx_release_counts_gated;
+  logic [NumBlockCounters-1:0][BlockIncrementBits-1:0] block_counts_gated;
+  logic [NumBlockErrors-1:0][ErrorKindBits-1:0] block_errors_gated;
 
   assign init_done = seg_init_done & voq_init_done & rob_init_done & csched_init_done &
       csr_init_done;
@@ -171,6 +179,22 @@ module aln_top
   assign s_axis_tready_o   = seg_tready & init_done_q;
   assign voq_report_valid  = tm_report_valid_i & init_done_q;
   assign tm_report_ready_o = voq_report_ready & init_done_q;
+
+  // Links stay in DOWN as if disabled until initialization is done, so they
+  // take no cell and answer no training word of the peer
+  always_comb begin
+    lmgr_regs = regs;
+    lmgr_regs.link_enable = regs.link_enable & {NumLinks{init_done_q}};
+  end
+
+  // Counters and error capture see no event before initialization is done
+  assign link_counts_gated        = init_done_q ? link_counts : '0;
+  assign link_errors_gated        = init_done_q ? link_errors : '0;
+  assign ctx_cell_counts_gated    = init_done_q ? ctx_cell_counts : '0;
+  assign ctx_timeout_counts_gated = init_done_q ? ctx_timeout_counts : '0;
+  assign ctx_release_counts_gated = init_done_q ? ctx_release_counts : '0;
+  assign block_counts_gated       = init_done_q ? block_counts : '0;
+  assign block_errors_gated       = init_done_q ? block_errors : '0;
 
   // Registers
 
@@ -193,16 +217,16 @@ module aln_top
       .regs_o     (regs),
       .irq_o      (irq_o),
 
-      .link_events_i       (link_counts),
-      .link_errors_i       (link_errors),
+      .link_events_i       (link_counts_gated),
+      .link_errors_i       (link_errors_gated),
       .ctx_cell_index_i    (ctx_cell_index),
-      .ctx_cell_events_i   (ctx_cell_counts),
+      .ctx_cell_events_i   (ctx_cell_counts_gated),
       .ctx_timeout_index_i (ctx_timeout_index),
-      .ctx_timeout_events_i(ctx_timeout_counts),
+      .ctx_timeout_events_i(ctx_timeout_counts_gated),
       .ctx_release_index_i (ctx_release_index),
-      .ctx_release_events_i(ctx_release_counts),
-      .block_events_i      (block_counts),
-      .block_errors_i      (block_errors),
+      .ctx_release_events_i(ctx_release_counts_gated),
+      .block_events_i      (block_counts_gated),
+      .block_errors_i      (block_errors_gated),
       .link_details_i      (link_details),
       .ctx_cell_details_i  (ctx_cell_details),
       .ctx_timeout_detail_i(ctx_timeout_detail),
@@ -571,7 +595,7 @@ module aln_top
   ) u_lmgr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .regs_i         (regs),
+      .regs_i         (lmgr_regs),
       .tx_i           (tx_to_lmgr),
       .tx_o           (lmgr_to_tx),
       .rx_i           (rx_to_lmgr),

@@ -219,7 +219,8 @@ The unit testbenches sit in `dv/<unit>`. The link testbench (`dv/link`)
 runs one RTL link end against an independent C++ endpoint and back to back,
 including XOFF holds, the age limit, flap damping, the error-rate retrain and
 the protocol models' counterexamples. The top-level tests are in `dv/sim`
-(traffic, resets, backpressure, the weighted-share target), `dv/sim_link`
+(traffic, resets, backpressure, the weighted-share target), `dv/sim_reset`
+(the shortest block resets with every peer sending), `dv/sim_link`
 (link kills by direction, during a replay, returns, flaps, XOFF holds, error
 bursts, kill series and control-cell drops, each with no loss or duplicate and
 a 1,275-cycle recovery limit) and `dv/sim_irq` (one error class raised from its
