@@ -47,6 +47,12 @@ Features and their checks
      - ``link_tb_*``, ``link_*``
      - ``sim_link_*``, ``sim_irq_link_kill``, ``sim_irq_damping``,
        ``sim_irq_retrain``, ``sim_irq_link_disable``
+   * - Reset and initialization: no port takes a transfer and no link gets
+       past ``LmTrain`` until the sweeps are done, every link UP again after
+       a reset in mid-traffic, an access in the first cycle after the reset
+     - ``link_tb_reset``
+     - ``sim_reset``, ``sim_reset_4src``, ``sim_reset_edge``, and the
+       initialization checks of every ``sim_*`` run
    * - Reachability and the double-buffered link table
      - ``reach_table``
      - every ``sim_*`` run (reachability cells from the fabric elements)
@@ -61,10 +67,12 @@ Features and their checks
      - every ``sim_*`` run, ``sim_irq_ecc_buffer``
    * - Credit scheduler: grants, pool, audit, shapers, strict priority and WFQ
      - ``csched_*``, ``csched_wfq_*``
-     - ``sim_wfq_share``, ``sim_pool_9216``, ``sim_drop_credit``
+     - ``sim_wfq_share``, ``sim_wfq_class``, ``sim_pool_9216``,
+       ``sim_drop_credit``
    * - Registers, counters, error capture and interrupts
      - ``csr_regs``, ``csr_regs_reduced``
-     - ``sim_irq_*``, and the counter check at the end of every ``sim_*`` run
+     - ``sim_irq_*``, ``sim_link_words``, and the counter check at the end
+       of every ``sim_*`` run
    * - Library: FIFO, arbiter, SECDED, CRC-32, CRC-16, RAM, reset synchronizer
      - ``lib_*``
      - through every unit above

@@ -160,6 +160,8 @@ struct Options {
   bool end_after_window = false;
   int share_port = -1;
   double require_share_error = 0.0;
+  int class_share_port = -1;
+  bool require_class_share = false;
   uint64_t drain = 30000;
   uint64_t settle = 3000;
   uint64_t stall_limit = 20000;
@@ -199,7 +201,8 @@ struct Options {
                "  [--ecc-inject buffer|ring:LINK@CYCLE:single|double] [--name NAME]\n"
                "  [--require-throughput F] [--require-control-kept] [--require-pool-return]\n"
                "  [--require-cells-accounted] [--peer-restart CARD@CYCLE] [--reg-at NAME=VALUE@CYCLE]\n"
-               "  [--tm-stray-close CARD,PORT,CLASS@CYCLE] [--credit-resend CYCLE]\n%s%s",
+               "  [--tm-stray-close CARD,PORT,CLASS@CYCLE] [--credit-resend CYCLE]\n"
+               "  [--class-share-port P] [--require-class-share]\n%s%s",
                Scenario::usage(), IrqCheck::usage());
   std::exit(2);
 }
@@ -275,6 +278,8 @@ Options parse(int argc, char** argv) {
     else if (arg == "--end-after-window") o.end_after_window = true;
     else if (arg == "--share-port") o.share_port = std::atoi(value().c_str());
     else if (arg == "--require-share-error") o.require_share_error = std::atof(value().c_str());
+    else if (arg == "--class-share-port") o.class_share_port = std::atoi(value().c_str());
+    else if (arg == "--require-class-share") o.require_class_share = true;
     else if (arg == "--drain") o.drain = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--stall-limit") o.stall_limit = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--watchdog") o.watchdog = std::strtoull(value().c_str(), nullptr, 0);
@@ -362,6 +367,8 @@ Options parse(int argc, char** argv) {
   if (o.own_card < 0 || o.own_card >= kNumCards) usage("own card out of range");
   if (o.share_port >= kNumPorts) usage("share port out of range");
   if (o.require_share_error > 0.0 && o.share_port < 0) usage("--require-share-error needs --share-port");
+  if (o.class_share_port >= kNumPorts) usage("class share port out of range");
+  if (o.require_class_share && o.class_share_port < 0) usage("--require-class-share needs --class-share-port");
   if (o.ports.empty()) o.ports = parse_list("0-15", kNumPorts);
   if (o.peer_ports.empty()) o.peer_ports = o.ports;
   if (o.classes.empty()) o.classes = parse_list("0-7", kNumClasses);
@@ -441,10 +448,16 @@ class Harness {
   void read_table_counter(int table, int entry, unsigned counter, std::function<void(uint64_t)> done);
   void read_block_counter(uint32_t offset, std::function<void(uint64_t)> done);
   void compare_count(const std::string& what, uint64_t seen, uint64_t expected, bool at_most = false);
+  void compare_range(const std::string& what, uint64_t seen, uint64_t low, uint64_t high);
+  void read_link_words(int link, int kind, std::function<void(uint64_t seen, uint64_t low, uint64_t high)> done);
+  void check_link_words();
+  void count_words(uint64_t cycle, uint32_t tx_strobe, uint32_t rx_valid);
+  bool words_at(int kind, int link, uint64_t cycle, uint64_t& words) const;
+  void poll_links_up(uint64_t cycle);
   void note_count(const std::string& what, uint64_t seen, const std::string& why);
   void account(const std::string& what, uint64_t seen, uint64_t low, uint64_t high);
   void account_cells();
-  void check_reset_outputs(uint64_t cycle);
+  void check_reset_outputs(uint64_t cycle, uint32_t tx_strobe, const LinkWords tx_bytes);
   void note_fabric_loss(const LostData& lost);
   void inject(EccInjection& injection, uint64_t cycle);
   void set_detail_check();
@@ -506,6 +519,21 @@ class Harness {
   BacklogFit egress_backlog_;
   // Bytes of each source delivered at the share port inside the window
   std::vector<BacklogFit> share_fits_ = std::vector<BacklogFit>(kNumCards);
+  // Bytes of each class delivered at the class share port inside the window
+  std::vector<BacklogFit> class_fits_ = std::vector<BacklogFit>(kNumClasses);
+  // Words the PCS took from each link (kind 0) and words delivered to it with
+  // the valid strobe (kind 1) since power-on, with the counts after each of
+  // the last kWordHistory edges for the counter snapshots
+  static constexpr uint64_t kWordHistory = 1024;
+  std::vector<uint64_t> word_history_ = std::vector<uint64_t>(kWordHistory * 2 * kNumLinks);
+  uint64_t words_[2][kNumLinks] = {};
+  uint64_t words_at_release_[2][kNumLinks] = {};
+  uint64_t words_at_init_[2][kNumLinks] = {};
+  uint64_t words_counted_to_ = 0;
+  // Links read UP through LINK_STATE after a block reset
+  uint32_t links_up_mask_ = 0;
+  uint64_t links_up_cycle_ = 0;
+  uint64_t next_link_poll_ = 0;
   // POOL_HELD readings after the last loss: the first of the current run of zeros
   uint64_t pool_zero_since_ = 0;
   uint64_t pool_reads_ = 0;
@@ -589,6 +617,8 @@ void Harness::start_reset(uint64_t cycle) {
   did_reset_ = true;
   reset_release_ = cycle + o_.reset_length;
   configured_ = false;
+  links_up_mask_ = 0;
+  links_up_cycle_ = 0;
   tm_->block_reset(cycle);
   sink_->block_reset();
   peers_->block_reset();
@@ -625,6 +655,16 @@ void Harness::compare_count(const std::string& what, uint64_t seen, uint64_t exp
   char line[200];
   std::snprintf(line, sizeof line, "counter %-44s %10" PRIu64 "  expected %s%" PRIu64 "%s", what.c_str(), seen,
                 at_most ? "at most " : "", expected, good ? "" : "  MISMATCH");
+  counter_lines_.push_back(line);
+  if (!good && counter_failure_.empty()) counter_failure_ = line;
+}
+
+void Harness::compare_range(const std::string& what, uint64_t seen, uint64_t low, uint64_t high) {
+  ++counter_checks_;
+  bool good = seen >= low && seen <= high;
+  char line[200];
+  std::snprintf(line, sizeof line, "counter %-44s %10" PRIu64 "  expected %" PRIu64 " to %" PRIu64 "%s", what.c_str(),
+                seen, low, high, good ? "" : "  MISMATCH");
   counter_lines_.push_back(line);
   if (!good && counter_failure_.empty()) counter_failure_ = line;
 }
@@ -753,6 +793,96 @@ void Harness::account_cells() {
     }
     account("BLOCK_CREDIT_RECEIVED_BYTES against grants", seen, totals.issued_bytes, totals.issued_bytes);
   });
+}
+
+void Harness::count_words(uint64_t cycle, uint32_t tx_strobe, uint32_t rx_valid) {
+  uint64_t* row = &word_history_[(cycle % kWordHistory) * 2 * kNumLinks];
+  for (int link = 0; link < kNumLinks; ++link) {
+    words_[0][link] += tx_strobe >> link & 1;
+    words_[1][link] += rx_valid >> link & 1;
+    row[link] = words_[0][link];
+    row[kNumLinks + link] = words_[1][link];
+  }
+  words_counted_to_ = cycle;
+}
+
+// Words of a link counted up to and including the edge of a cycle
+bool Harness::words_at(int kind, int link, uint64_t cycle, uint64_t& words) const {
+  if (cycle > words_counted_to_ || words_counted_to_ - cycle >= kWordHistory) return false;
+  words = word_history_[((cycle % kWordHistory) * 2 + static_cast<uint64_t>(kind)) * kNumLinks +
+                        static_cast<uint64_t>(link)];
+  return true;
+}
+
+// The CNT_SELECT write takes the snapshot, which is ready at most 30 cycles
+// later, so it holds no word taken after the completion of the LO read. A
+// word reaches its counter's RAM row within the input register and one sweep
+// of the 24 links, 25 cycles. The link's own pipeline from the PCS to its
+// event pulse is not given, so the snapshot must hold every word taken
+// kSnapshotLag cycles before the write.
+void Harness::read_link_words(int link, int kind, std::function<void(uint64_t seen, uint64_t low, uint64_t high)> done) {
+  constexpr uint64_t kSnapshotLag = 64;
+  unsigned counter = kind == 0 ? ALN_LINK_CNT_WORDS_SENT : ALN_LINK_CNT_WORDS_RECEIVED;
+  uint32_t select = static_cast<uint32_t>(link) << ALN_CNT_SELECT_ENTRY_LSB | counter << ALN_CNT_SELECT_COUNTER_LSB;
+  auto selected_at = std::make_shared<uint64_t>(0);
+  auto low_half = std::make_shared<uint32_t>(0);
+  auto ready_at = std::make_shared<uint64_t>(0);
+  apb_.write(ALN_CNT_SELECT_OFFSET, select, [selected_at](uint32_t, bool, uint64_t at) { *selected_at = at; });
+  apb_.read(ALN_CNT_VALUE_LO_OFFSET, [low_half, ready_at](uint32_t data, bool, uint64_t at) {
+    *low_half = data;
+    *ready_at = at;
+  });
+  apb_.read(ALN_CNT_VALUE_HI_OFFSET, [this, link, kind, selected_at, low_half, ready_at, done](uint32_t data, bool,
+                                                                                               uint64_t) {
+    uint64_t seen = static_cast<uint64_t>(data & ALN_CNT_VALUE_HI_VALUE_MASK) << 32 | *low_half;
+    uint64_t low = 0;
+    uint64_t high = 0;
+    if (*selected_at < kSnapshotLag || !words_at(kind, link, *selected_at - kSnapshotLag, low) ||
+        !words_at(kind, link, *ready_at, high)) {
+      std::string line = "counter link " + std::to_string(link) + (kind == 0 ? " WORDS_SENT" : " WORDS_RECEIVED") +
+                         " snapshot outside the harness's word history";
+      counter_lines_.push_back(line);
+      if (counter_failure_.empty()) counter_failure_ = line;
+      return;
+    }
+    done(seen, low, high);
+  });
+}
+
+// WORDS_SENT and WORDS_RECEIVED of every link, twice. Each snapshot holds
+// the words since initialization at least, and at most those since rst_ni
+// rose, because the specification leaves open whether words taken during
+// the init sweeps count. The growth between the two snapshots leaves only
+// the snapshot timing open.
+void Harness::check_link_words() {
+  struct Snapshot {
+    uint64_t seen = 0;
+    uint64_t low = 0;
+    uint64_t high = 0;
+  };
+  auto first = std::make_shared<std::vector<Snapshot>>(2 * kNumLinks);
+  for (int pass = 0; pass < 2; ++pass) {
+    for (int link = 0; link < kNumLinks; ++link) {
+      for (int kind = 0; kind < 2; ++kind) {
+        std::string name = "link " + std::to_string(link) + (kind == 0 ? " WORDS_SENT" : " WORDS_RECEIVED");
+        size_t slot = static_cast<size_t>(2 * link + kind);
+        read_link_words(link, kind, [this, pass, link, kind, name, slot, first](uint64_t seen, uint64_t low,
+                                                                                 uint64_t high) {
+          uint64_t since_init = words_at_init_[kind][link];
+          uint64_t since_release = words_at_release_[kind][link];
+          if (pass == 0) {
+            (*first)[slot] = Snapshot{seen, low, high};
+            compare_range(name + " since the reset", seen, low > since_init ? low - since_init : 0,
+                          high - since_release);
+            return;
+          }
+          const Snapshot& before = (*first)[slot];
+          uint64_t grown = seen - before.seen;
+          compare_range(name + " growth", grown, low > before.high ? low - before.high : 0, high - before.low);
+        });
+      }
+    }
+  }
 }
 
 // The harness's own counts since the last reset against the block's counters.
@@ -994,7 +1124,7 @@ void Harness::read_counters(bool drained) {
   }
 }
 
-void Harness::check_reset_outputs(uint64_t cycle) {
+void Harness::check_reset_outputs(uint64_t cycle, uint32_t tx_strobe, const LinkWords tx_bytes) {
   const char* which = nullptr;
   if (top_->s_axis_tready_o) which = "s_axis_tready";
   else if (top_->tm_report_ready_o) which = "tm_report_ready";
@@ -1006,6 +1136,67 @@ void Harness::check_reset_outputs(uint64_t cycle) {
     std::snprintf(text, sizeof text, "cycle %" PRIu64 ": %s high %s", cycle, which,
                   in_reset_ ? "while rst_ni is low" : "before initialization finished");
     scoreboard_.fail(text);
+    return;
+  }
+
+  // A link may go to ALIGN and send alignment words and fresh LmTrain words,
+  // but nothing that only HANDSHAKE or UP sends. An LmTrainAck lets the far
+  // end enter UP and send cells, which no port may take yet.
+  for (int link = 0; link < kNumLinks; ++link) {
+    if (!(tx_strobe >> link & 1)) continue;
+    uint8_t unit = tx_bytes[link][0];
+    int step = tx_bytes[link][1] & 3;
+    bool fresh = (tx_bytes[link][1] >> 2 & 1) != 0;
+    if (unit == kUnitIdle || unit == kUnitAlign) continue;
+    if (unit == kUnitLinkMgmt && step == 0 && fresh) continue;
+    char what[48];
+    if (unit >> 4 == 1) std::snprintf(what, sizeof what, "a cell (type 0x%02x)", unit);
+    else if (unit == kUnitAck) std::snprintf(what, sizeof what, "an Ack");
+    else if (unit == kUnitNak) std::snprintf(what, sizeof what, "a Nak");
+    else if (unit == kUnitFlow) std::snprintf(what, sizeof what, "a flow-control word");
+    else if (unit == kUnitLinkMgmt && step == 0) std::snprintf(what, sizeof what, "an LmTrain with fresh = 0");
+    else if (unit == kUnitLinkMgmt && step == 1) std::snprintf(what, sizeof what, "an LmTrainAck");
+    else if (unit == kUnitLinkMgmt && step == 2) std::snprintf(what, sizeof what, "an LmConfirm");
+    else std::snprintf(what, sizeof what, "a word of type 0x%02x", unit);
+    char text[160];
+    std::snprintf(text, sizeof text, "cycle %" PRIu64 ": link %d sent %s %s", cycle, link, what,
+                  in_reset_ ? "while rst_ni is low" : "before initialization finished");
+    scoreboard_.fail(text);
+    return;
+  }
+}
+
+// After a block reset every link trains again. Each one must read UP in
+// LINK_STATE within a handshake of its first alignment word after
+// initialization, with a round trip and the polling on top.
+void Harness::poll_links_up(uint64_t cycle) {
+  constexpr uint32_t kAllLinks = (1u << kNumLinks) - 1;
+  if (links_up_mask_ == kAllLinks || initializing_ || in_reset_) return;
+  uint64_t bound = reg_value("ALIGN_INTERVAL", ALN_ALIGN_INTERVAL_RESET) +
+                   reg_value("HANDSHAKE_TIMEOUT", ALN_HANDSHAKE_TIMEOUT_RESET) +
+                   2 * static_cast<uint64_t>(o_.latency) + 100;
+  if (cycle > init_done_cycle_ + bound) {
+    std::string down;
+    for (int link = 0; link < kNumLinks; ++link) {
+      if (!(links_up_mask_ >> link & 1)) down += " " + std::to_string(link);
+    }
+    scoreboard_.fail("cycle " + std::to_string(cycle) + ": links" + down + " not UP in LINK_STATE " +
+                     std::to_string(bound) + " cycles after initialization");
+    return;
+  }
+  if (!configured_ || !apb_.idle() || cycle < next_link_poll_) return;
+  next_link_poll_ = cycle + 32;
+  for (uint32_t reg = 0; reg < 3; ++reg) {
+    apb_.read(ALN_LINK_STATE_0_OFFSET + 4 * reg, [this, reg](uint32_t data, bool, uint64_t at) {
+      for (uint32_t i = 0; i < 8; ++i) {
+        if ((data >> (4 * i) & 0xf) == 3) links_up_mask_ |= 1u << (8 * reg + i);
+      }
+      if (links_up_mask_ == kAllLinks && links_up_cycle_ == 0) {
+        links_up_cycle_ = at;
+        std::printf("cycle %" PRIu64 ": every link reads UP, %" PRIu64 " cycles after initialization\n", at,
+                    at - init_done_cycle_);
+      }
+    });
   }
 }
 
@@ -1410,6 +1601,7 @@ int Harness::run() {
     if (o_.reset_at > 0 && cycle == o_.reset_at) start_reset(cycle);
     if (in_reset_ && cycle >= reset_release_) {
       in_reset_ = false;
+      std::memcpy(words_at_release_, words_, sizeof words_);
       configure(!did_reset_);
     }
 
@@ -1471,6 +1663,7 @@ int Harness::run() {
     top_->s_axis_tuser_i = static_cast<uint16_t>(tm_out.tuser);
     bool egress_ready = sink_->tready(cycle);
     top_->m_axis_tready_i = egress_ready;
+    if (did_reset_ && !tracing_ && o_.timed_writes.empty() && !reading && !stopping) poll_links_up(cycle);
     if (poll_states_ && configured_ && !reading && !stopping && apb_.idle()) {
       int reg = next_state_reg_;
       next_state_reg_ = (next_state_reg_ + 1) % 3;
@@ -1525,6 +1718,7 @@ int Harness::run() {
     if (initializing_ && !in_reset_ && pready_now) {
       initializing_ = false;
       init_done_cycle_ = cycle;
+      std::memcpy(words_at_init_, words_, sizeof words_);
       std::printf("cycle %" PRIu64 ": initialization done after %" PRIu64 " cycles\n", cycle,
                   cycle - reset_release_);
       if (cycle - reset_release_ > 10000) {
@@ -1534,7 +1728,10 @@ int Harness::run() {
       // block sends none before it is initialized.
       if (did_reset_) peers_->start_epoch();
     }
-    if (initializing_) check_reset_outputs(cycle);
+    // The stream and report outputs may rise a few cycles after pready
+    if (!initializing_ && cycle > init_done_cycle_ + 4 && !top_->tm_report_ready_o) {
+      scoreboard_.fail("cycle " + std::to_string(cycle) + ": tm_report_ready low after initialization");
+    }
     tm_in.report_ready = top_->tm_report_ready_o;
     tm_in.dequeue_valid = top_->tm_dequeue_valid_o;
     tm_in.dequeue = top_->tm_dequeue_o;
@@ -1552,12 +1749,14 @@ int Harness::run() {
     bool pslverr = top_->pslverr_o;
     for (int w = 0; w < kNumLinks * 4; ++w) tx_words[w] = top_->pcs_tx_word_o[w];
     words_to_link_bytes(tx_words, tx_bytes);
+    if (initializing_) check_reset_outputs(cycle, tx_strobe, tx_bytes);
     if (tracing_) trace_.sample_tx(cycle, tx_strobe, tx_bytes);
 
     // Edge
     top_->clk_i = 1;
     top_->eval();
     context_->timeInc(1);
+    count_words(cycle, tx_strobe, rx_valid);
 
     // Models see the handshakes of the edge
     if (!in_reset_) {
@@ -1614,6 +1813,12 @@ int Harness::run() {
               t, static_cast<double>(scoreboard_.source_port_bytes(card, o_.share_port)));
         }
       }
+      if (o_.class_share_port >= 0) {
+        for (int tclass = 0; tclass < kNumClasses; ++tclass) {
+          class_fits_[static_cast<size_t>(tclass)].add(
+              t, static_cast<double>(scoreboard_.class_port_bytes(o_.class_share_port, tclass)));
+        }
+      }
     }
 
     if (o_.progress > 0 && cycle % o_.progress == 0) {
@@ -1663,6 +1868,7 @@ int Harness::run() {
         reading = true;
         reading_since = cycle;
         read_counters(drained);
+        check_link_words();
       }
       return apb_.idle();
     };
@@ -1879,6 +2085,66 @@ int Harness::run() {
     std::printf("target source shares: worst error %.2f%% of the weighted share (target 3%%)\n",
                 100.0 * worst_share_error);
   }
+  // Class shares of one port. Two non-strict classes that stay backlogged
+  // are charged bytes that, over their weights, differ by at most
+  // 2L/w_i + 2L/w_j, with L the largest grant. The bytes of each class are
+  // its delivery rate times the window, as for the source shares.
+  std::string class_share_failure;
+  if (o_.class_share_port >= 0) {
+    int port = o_.class_share_port;
+    std::string prefix = "CLASS_WEIGHT_" + std::to_string(port);
+    uint64_t weights_lo = reg_value((prefix + "_LO").c_str(), find_reg(prefix + "_LO")->reset);
+    uint64_t weights_hi = reg_value((prefix + "_HI").c_str(), find_reg(prefix + "_HI")->reset);
+    std::string strict_name = "CLASS_STRICT_" + std::to_string(port);
+    uint32_t strict = reg_value(strict_name.c_str(), find_reg(strict_name)->reset);
+    uint64_t quantum = 1ull << reg_value("CREDIT_QUANTUM", ALN_CREDIT_QUANTUM_RESET);
+    uint64_t largest = (reg_value("NEED_CAP", ALN_NEED_CAP_RESET) + quantum - 1) / quantum * quantum;
+    std::vector<int> classes;
+    std::vector<double> weights(kNumClasses, 1.0);
+    std::vector<double> per_weight(kNumClasses, 0.0);
+    double rate_sum = 0.0;
+    double weight_sum = 0.0;
+    for (int tclass : o_.classes) {
+      uint64_t weight = (tclass < 4 ? weights_lo >> (8 * tclass) : weights_hi >> (8 * (tclass - 4))) & 0xff;
+      weights[static_cast<size_t>(tclass)] = weight == 0 ? 1.0 : static_cast<double>(weight);
+      if (strict >> tclass & 1) continue;
+      classes.push_back(tclass);
+      rate_sum += class_fits_[static_cast<size_t>(tclass)].slope();
+      weight_sum += weights[static_cast<size_t>(tclass)];
+    }
+    std::printf("class shares at egress port %d over the window, %.1f Gb/s in all, largest grant %" PRIu64 " bytes\n",
+                port, gbps(scoreboard_.port_delivered_bytes(port), window), largest);
+    std::printf("class  weight       bytes    Gb/s  weighted    rate  bytes/weight\n");
+    for (int tclass : classes) {
+      size_t c = static_cast<size_t>(tclass);
+      double rate = class_fits_[c].slope();
+      per_weight[c] = rate * static_cast<double>(window) / weights[c];
+      uint64_t bytes = scoreboard_.class_port_bytes(port, tclass);
+      std::printf("%5d  %6.0f  %10" PRIu64 "  %6.2f    %5.2f%%  %5.2f%%  %12.0f\n", tclass, weights[c], bytes,
+                  gbps(bytes, window), 100.0 * weights[c] / weight_sum,
+                  rate_sum > 0.0 ? 100.0 * rate / rate_sum : 0.0, per_weight[c]);
+    }
+    double worst = 0.0;
+    std::string worst_text = "fewer than two classes";
+    for (size_t a = 0; a < classes.size(); ++a) {
+      for (size_t b = a + 1; b < classes.size(); ++b) {
+        size_t i = static_cast<size_t>(classes[a]);
+        size_t j = static_cast<size_t>(classes[b]);
+        double gap = std::fabs(per_weight[i] - per_weight[j]);
+        double bound = 2.0 * static_cast<double>(largest) * (1.0 / weights[i] + 1.0 / weights[j]);
+        char text[200];
+        std::snprintf(text, sizeof text, "classes %zu and %zu of port %d differ by %.0f bytes per unit of weight, bound %.0f",
+                      i, j, port, gap, bound);
+        if (a == 0 && b == 1) worst_text = text;
+        if (gap / bound > worst) {
+          worst = gap / bound;
+          worst_text = text;
+        }
+        if (gap > bound && class_share_failure.empty()) class_share_failure = std::string("class shares: ") + text;
+      }
+    }
+    std::printf("target class shares: worst pair at %.2f of the share bound, %s\n", worst, worst_text.c_str());
+  }
   const std::vector<uint64_t>& disruptions = scoreboard_.disruptions();
   for (size_t i = 0; i < disruptions.size(); ++i) {
     std::printf("recovery after the disruption at cycle %" PRIu64 " (%s): longest stall of a busy context %" PRIu64
@@ -1947,6 +2213,12 @@ int Harness::run() {
       failure = "nothing delivered at the share port";
     else if (worst_share_error > o_.require_share_error)
       failure = "a source share is further from its weighted share than the target";
+  }
+  if (failure.empty() && o_.require_class_share) {
+    if (scoreboard_.port_delivered_bytes(o_.class_share_port) == 0)
+      failure = "nothing delivered at the class share port";
+    else if (!class_share_failure.empty())
+      failure = class_share_failure;
   }
   if (failure.empty() && o_.require_port >= 0) {
     double measured = gbps(scoreboard_.port_delivered_bytes(o_.require_port), window);

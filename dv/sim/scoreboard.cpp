@@ -14,6 +14,7 @@ Scoreboard::Scoreboard(int own_card, Window measure)
       contexts_(static_cast<size_t>(kNumCards) * kNumCards * kNumClasses),
       scratch_(kMaxPacketBytes + 256),
       source_port_delivered_(static_cast<size_t>(kNumCards) * kNumPorts),
+      class_port_delivered_(static_cast<size_t>(kNumPorts) * kNumClasses),
       epoch_(static_cast<size_t>(kNumCards) * kNumClasses) {}
 
 void Scoreboard::fail(const std::string& reason) {
@@ -229,6 +230,8 @@ void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
   if (at_card == own_card_ && measure_.contains(cycle)) {
     port_delivered_[port] += static_cast<uint64_t>(length);
     source_port_delivered_[static_cast<size_t>(src) * kNumPorts + static_cast<size_t>(port)] +=
+        static_cast<uint64_t>(length);
+    class_port_delivered_[static_cast<size_t>(port) * kNumClasses + static_cast<size_t>(tclass)] +=
         static_cast<uint64_t>(length);
   }
 }

@@ -147,6 +147,9 @@ class Scoreboard {
   uint64_t source_port_bytes(int src, int port) const {
     return source_port_delivered_[static_cast<size_t>(src) * kNumPorts + static_cast<size_t>(port)];
   }
+  uint64_t class_port_bytes(int port, int tclass) const {
+    return class_port_delivered_[static_cast<size_t>(port) * kNumClasses + static_cast<size_t>(tclass)];
+  }
   uint64_t egress_bytes_total() const { return egress_total_; }
   uint64_t undelivered_at_end() const { return undelivered_; }
   std::string context_table() const;
@@ -190,6 +193,7 @@ class Scoreboard {
   int64_t egress_backlog_ = 0;
   uint64_t port_delivered_[kNumPorts] = {};
   std::vector<uint64_t> source_port_delivered_;
+  std::vector<uint64_t> class_port_delivered_;
   uint64_t own_ordered_ = 0;
   uint64_t epoch_own_ordered_ = 0;
   std::vector<ContextCounts> epoch_;

@@ -195,3 +195,27 @@ SIM_ARGS_sim_unreported_voq_3114 := --seed 3114 --load 0.2 --src-cards 1-4 --cyc
   --pkt-max 256 --reg AUDIT_INTERVAL=2048 --drain 4000
 
 $(foreach name,$(SIM_CLASS_TESTS),$(eval $(call sim_test,$(name))))
+
+# A reset of one edge in mid-traffic, every peer sending toward us. No link
+# may get past LmTrain, and no stream or report port take anything, until
+# the init sweeps are done. The access that follows in the first cycle
+# after the reset waits for pready, and every link must read UP again soon
+# after initialization.
+SIM_INIT_TESTS := sim_reset_edge sim_link_words sim_wfq_class
+SIM_TESTS += $(SIM_INIT_TESTS)
+TESTS += $(SIM_INIT_TESTS)
+SIM_ARGS_sim_reset_edge := --seed 5101 --load 0.3 --reset-at 10037 --reset-length 1 --cycles 24000
+
+# WORDS_SENT and WORDS_RECEIVED of every link against the words the PCS took
+# and delivered, which every run checks at its end, here in a short run
+SIM_ARGS_sim_link_words := --seed 5102 --load 0.2 --src-cards 1-4 --cycles 14000
+
+# Eight peers keep classes 0 to 3 toward our port 8 backlogged with
+# 1,500-byte packets at four times its rate. The classes weigh 1 to 4, and
+# every pair must stay within the share bound of 2L/w_i + 2L/w_j with the
+# 2,048-byte grants of NEED_CAP.
+SIM_ARGS_sim_wfq_class := --seed 5103 --load 0 --src-cards 1-4,6-9 --peer-load 0.5 --peer-ports 8 \
+  --classes 0-3 --pkt-min 1500 --pkt-max 1500 --reg NEED_CAP=2048 --reg CLASS_WEIGHT_8_LO=0x04030201 \
+  --warmup 5000 --window 16000 --end-after-window --class-share-port 8 --require-class-share
+
+$(foreach name,$(SIM_INIT_TESTS),$(eval $(call sim_test,$(name))))
