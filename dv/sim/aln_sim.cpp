@@ -1204,7 +1204,8 @@ void Harness::poll_links_up(uint64_t cycle) {
 // packet of its context passes it. If it was the last one, the run waits out
 // the reorder timeout so that the counters see the loss.
 bool Harness::quiescent(uint64_t cycle) const {
-  uint64_t excused = scoreboard_.doomed() + scoreboard_.unnamed_allowance_left();
+  uint64_t excused =
+      scoreboard_.doomed() + scoreboard_.unnamed_allowance_left() + scoreboard_.loss_allowed_outstanding();
   return scoreboard_.outstanding() <= excused && cycle >= doomed_until_ && tm_->idle() && peers_->sources_idle();
 }
 
@@ -1855,7 +1856,8 @@ int Harness::run() {
     if (traffic_on || draining) {
       uint64_t last = std::max(scoreboard_.last_progress(), configured_at_);
       // Packets that lost a cell in the fabric are never delivered
-      uint64_t excused = scoreboard_.doomed() + scoreboard_.unnamed_allowance_left();
+      uint64_t excused =
+          scoreboard_.doomed() + scoreboard_.unnamed_allowance_left() + scoreboard_.loss_allowed_outstanding();
       if (scoreboard_.outstanding() > excused && cycle > last + o_.stall_limit && !in_reset_) {
         failure = "no packet delivered for " + std::to_string(o_.stall_limit) + " cycles with " +
                   std::to_string(scoreboard_.outstanding()) + " outstanding";

@@ -59,6 +59,7 @@ void Scoreboard::order(uint64_t id, uint64_t cycle) {
 
 void Scoreboard::mark_lost(uint64_t id, ContextStats& context) {
   PacketRecord& record = records_[id];
+  if (record.may_lose && !record.fabric_lost) --loss_allowed_outstanding_;
   record.state = kLost;
   ++context.lost;
   ++lost_;
@@ -209,6 +210,7 @@ void Scoreboard::deliver(int at_card, int src, int port, int tclass, bool error,
     charge.delivered = cycle;
   }
   context.max_latency = std::max(context.max_latency, cycle - record.ordered);
+  if (record.may_lose) --loss_allowed_outstanding_;
   record.state = kDelivered;
   ++context.delivered;
   context.delivered_bytes += static_cast<uint64_t>(length);
@@ -242,6 +244,7 @@ void Scoreboard::allow_loss_ordered_before(uint64_t cycle, int src_filter, int d
     if (record.state != kOrdered || record.ordered >= cycle) continue;
     if (src_filter >= 0 && record.src != src_filter) continue;
     if (dst_filter >= 0 && record.dst != dst_filter) continue;
+    if (!record.may_lose) ++loss_allowed_outstanding_;
     record.may_lose = true;
   }
 }
@@ -277,7 +280,11 @@ ContextCounts Scoreboard::own_context_counts(int src, int tclass) const {
   return counts;
 }
 
-void Scoreboard::allow_loss(uint64_t id) { records_[id].may_lose = true; }
+void Scoreboard::allow_loss(uint64_t id) {
+  PacketRecord& record = records_[id];
+  if (!record.may_lose && (record.state == kCreated || record.state == kOrdered)) ++loss_allowed_outstanding_;
+  record.may_lose = true;
+}
 
 void Scoreboard::allow_unnamed_losses(int dst, uint64_t count) { unnamed_allowance_.emplace_back(dst, count); }
 
@@ -292,6 +299,7 @@ bool Scoreboard::lose_in_fabric(uint64_t id) {
   PacketRecord& record = records_[id];
   if (record.state != kOrdered) return false;
   if (record.fabric_lost) return true;
+  if (record.may_lose) --loss_allowed_outstanding_;
   record.fabric_lost = true;
   record.may_lose = true;
   ++contexts_[context_key(record.src, record.dst, record.tclass)].fabric_lost;

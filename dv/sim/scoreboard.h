@@ -123,6 +123,9 @@ class Scoreboard {
   uint64_t outstanding() const { return outstanding_; }
   // Outstanding packets with a cell lost in the fabric
   uint64_t doomed() const { return doomed_; }
+  // Other outstanding packets whose loss is allowed, such as those in flight
+  // at a block reset, which no later packet of their context may ever pass
+  uint64_t loss_allowed_outstanding() const { return loss_allowed_outstanding_; }
   const std::vector<uint64_t>& disruptions() const { return disruptions_; }
   uint64_t recovery(size_t index) const { return recovery_[index].wait; }
   const RecoveryCharge& recovery_charge(size_t index) const { return recovery_[index]; }
@@ -176,6 +179,7 @@ class Scoreboard {
   uint64_t delivered_ = 0;
   uint64_t outstanding_ = 0;
   uint64_t doomed_ = 0;
+  uint64_t loss_allowed_outstanding_ = 0;
   std::vector<std::pair<int, uint64_t>> unnamed_allowance_;
   uint64_t unnamed_used_ = 0;
   uint64_t unnamed_error_ended_ = 0;
