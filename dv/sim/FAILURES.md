@@ -90,3 +90,52 @@ the adoption also marks the card's VOQs whose decisions are in flight.
   (Rescue, Hold limit and copies), and the dropped copies are in neither
   path. The fabric model follows the text, so such a run would report the
   cells as lost. No test has both links of one element out at once.
+
+## Links train and take cells during initialization
+
+- Stimulus: `make test-sim_reset_edge` (seed 5101, 30% load both ways from
+  every peer, `rst_ni` low for the one edge of cycle 10,037). Every other
+  run shows the same at power-on.
+- Expected: from the assertion of `rst_ni` until every sweep is done no
+  port takes a transfer (Reset and initialization). The receiver takes
+  cells only in UP (Link states), so in that time a link may send idle,
+  alignment and fresh `LmTrain` words only.
+- Seen on the RTL of bdfce67: at power-on link 0 sends an `LmTrainAck` at
+  cycle 58 and an `LmConfirm` at cycle 250, and link 21 acknowledges a cell
+  at cycle 476, while initialization runs until cycle 8,201. After the
+  reset of cycle 10,037 the assertion `pool_is_sum_of_shares` of
+  `aln_csched_pool` fires at cycle 10,038 (and one cycle after the release
+  of every reset of one or two edges tried, at 10,000 and 12,345 on seed
+  808). With assertions off, the links send `LmTrainAck` from cycle
+  10,149, `LmConfirm` from 10,279 and Acks from 10,505, and initialization
+  ends at 18,231. `sim_reset` (16 cycles at 22,000) sends an `LmTrainAck`
+  at 22,128 without the assertion.
+
+## Link word counters
+
+- Stimulus: `make test-sim_link_words` (seed 5102, 20% load both ways,
+  peers 1 to 4, traffic from cycle 8,426 to 14,000), and the word check at
+  the end of every run.
+- Expected: `WORDS_SENT` counts every word the PCS took and
+  `WORDS_RECEIVED` every word with the valid strobe (Counter window), to
+  within the snapshot timing.
+- Seen on the RTL of bdfce67, with the initialization check above left out in a local build:
+  `WORDS_SENT` of link 0 reads 2,649 where the PCS took 12,073 to 19,690
+  words since initialization, and between two snapshots about 1,200 cycles
+  apart `WORDS_SENT` of link 1 grows by 19 against 993 to 1,156 words
+  taken and `WORDS_RECEIVED` of link 0 by 23 against 1,003 to 1,159. All 96
+  comparisons miss.
+
+## Class shares of a port
+
+- Stimulus: `make test-sim_wfq_class` (seed 5103, peers 1 to 4 and 6 to 9
+  keep classes 0 to 3 toward our port 8 backlogged with 1,500-byte
+  packets, `CLASS_WEIGHT_8_LO` = 0x04030201, `NEED_CAP` = 2,048, window
+  from 5,000 to 21,000 cycles after configuration).
+- Expected: two non-strict classes charged bytes that, over their weights,
+  differ by at most 2L/w_i + 2L/w_j (Grant selection, Share bound), so the
+  shares come out at about 10%, 20%, 30% and 40%.
+- Seen on the RTL of bdfce67, with the initialization check above left out in a local build:
+  the port carries 99.5 Gb/s, and classes 0 to 3 get 49.97%, 49.96%, 0.07%
+  and 0.00% of it. Classes 0 and 3 differ by 235,138 bytes per unit of
+  weight against a bound of 5,120.
