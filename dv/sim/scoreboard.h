@@ -123,6 +123,9 @@ class Scoreboard {
   uint64_t outstanding() const { return outstanding_; }
   // Outstanding packets with a cell lost in the fabric
   uint64_t doomed() const { return doomed_; }
+  // Other outstanding packets whose loss is allowed, such as those in flight
+  // at a block reset, which no later packet of their context may ever pass
+  uint64_t loss_allowed_outstanding() const { return loss_allowed_outstanding_; }
   const std::vector<uint64_t>& disruptions() const { return disruptions_; }
   uint64_t recovery(size_t index) const { return recovery_[index].wait; }
   const RecoveryCharge& recovery_charge(size_t index) const { return recovery_[index]; }
@@ -146,6 +149,9 @@ class Scoreboard {
   uint64_t port_delivered_bytes(int port) const { return port_delivered_[port]; }
   uint64_t source_port_bytes(int src, int port) const {
     return source_port_delivered_[static_cast<size_t>(src) * kNumPorts + static_cast<size_t>(port)];
+  }
+  uint64_t class_port_bytes(int port, int tclass) const {
+    return class_port_delivered_[static_cast<size_t>(port) * kNumClasses + static_cast<size_t>(tclass)];
   }
   uint64_t egress_bytes_total() const { return egress_total_; }
   uint64_t undelivered_at_end() const { return undelivered_; }
@@ -173,6 +179,7 @@ class Scoreboard {
   uint64_t delivered_ = 0;
   uint64_t outstanding_ = 0;
   uint64_t doomed_ = 0;
+  uint64_t loss_allowed_outstanding_ = 0;
   std::vector<std::pair<int, uint64_t>> unnamed_allowance_;
   uint64_t unnamed_used_ = 0;
   uint64_t unnamed_error_ended_ = 0;
@@ -190,6 +197,7 @@ class Scoreboard {
   int64_t egress_backlog_ = 0;
   uint64_t port_delivered_[kNumPorts] = {};
   std::vector<uint64_t> source_port_delivered_;
+  std::vector<uint64_t> class_port_delivered_;
   uint64_t own_ordered_ = 0;
   uint64_t epoch_own_ordered_ = 0;
   std::vector<ContextCounts> epoch_;
