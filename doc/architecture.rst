@@ -574,11 +574,14 @@ also announces itself at once. In FAILED it sends fresh ``LmTrain`` words,
 and the far end fails on the first one. That word leaves after the output
 pipeline (at most four words queued in UP) and the rest of a cell in
 progress, so both ends of a link that went dark in one direction are down
-within ``DARK_LIMIT`` + F/2 + 30 cycles, 144 at F = 100. FAILED inserts no alignment word of its own. A far end that has already
-failed and restarted waits in ALIGN, and an alignment word from our FAILED
-state would start its handshake, and its alignment watch, before our own
-attempt begins. A link that failed on a fresh training word of its peer
-stays quiet in FAILED, since that peer is down already.
+within ``DARK_LIMIT`` + F/2 + 30 cycles, 144 at F = 100. FAILED sends no
+alignment word. A far end that has already failed and restarted waits in
+ALIGN, and an alignment word from our FAILED state would start its
+handshake, and its alignment watch, before our own attempt begins. The
+transmitter therefore drops the alignment word still owed to a replay, and
+one already queued at the failure leaves as an idle word. A link that failed
+on a fresh training word of its peer stays quiet in FAILED, since that peer
+is down already.
 
 On failure the unacknowledged cells are read out of the ring one a cycle and
 sprayed again on other links. They keep their headers, and so their context

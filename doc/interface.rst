@@ -1202,10 +1202,10 @@ in UP is ignored, and the ``fresh`` and ``next_rcv_seq`` fields of an
 ``LmConfirm`` are not used. Outside UP only alignment, link-management and idle
 words are sent, with alignment words at the usual interval except in FAILED.
 At a failure the words already queued in UP still leave, at most four (Ack,
-Nak, flow-control, link-management or alignment words, or the first words of
-a cell, which is then finished). The alignment word of a replay that started
-in UP may follow them if it had not been queued yet. No other alignment word
-is sent in FAILED.
+Nak, flow-control or link-management words, or the first words of a cell,
+which is then finished). No alignment word is sent in FAILED. One already
+queued leaves as an idle word, even ahead of the first cell of a replay, and
+the one owed to a replay is dropped.
 
 ``DARK_LIMIT`` is 64 cycles, twice the longest gap of a lit link's receive
 valid (see `Fabric links`_). It is not a register. A link that goes dark is
@@ -1214,9 +1214,9 @@ for the alignment watch, which stays for a link that carries words but has
 lost framing.
 
 In FAILED the link sends ``LmTrain`` words with ``fresh`` = 1 from the first
-unit boundary after the failure, and no alignment words beyond the one
-above, so that a far end that has already restarted begins its handshake on
-our next attempt rather than on these words. The far end, if still UP or retraining, fails on the
+unit boundary after the failure, and no alignment words, so that a far end
+that has already restarted begins its handshake on our next attempt rather
+than on these words. The far end, if still UP or retraining, fails on the
 first of them. The first of them leaves after the words queued at the
 failure and the rest of a cell among them, so both ends of a link that went
 dark in one direction have failed within DARK_LIMIT + F/2 + 30 cycles. A link that failed on a training

@@ -99,6 +99,7 @@ module aln_ltx_tx
   logic idle_mode;
   logic [CountBits-1:0] fifo_count;
   logic fifo_ready;
+  logic fifo_head_valid;
   logic fifo_valid;
   logic room;
 
@@ -108,6 +109,7 @@ module aln_ltx_tx
   aln_link_seq_t cell_seq_q;
   logic [15:0] align_count_q;
   logic replay_align_q;
+  logic align_allowed;
   logic wire_open_q;
   logic insert_align;
   logic head_is_align;
@@ -137,6 +139,7 @@ module aln_ltx_tx
   aln_word_t word_c;
 
   assign idle_mode = mode_i == TxModeIdle;
+  assign align_allowed = mode_i inside {TxModeTraining, TxModeUp};
 
   // Unit choice
   // Every issued word has an output FIFO entry waiting for it, so issue only
@@ -150,7 +153,7 @@ module aln_ltx_tx
   always_comb begin
     choice = IssueNone;
     if (!idle_mode && room && !unit_active_q) begin
-      if (replay_align_q && !cell_hold_i) begin
+      if (mode_i == TxModeUp && replay_align_q && !cell_hold_i) begin
         choice = IssueAlign;
       end else if (mode_i == TxModeUp && nak_pending_i) begin
         choice = IssueNak;
@@ -247,8 +250,13 @@ module aln_ltx_tx
   end
 
   // Replay alignment
+  // The word is issued only in UP and dropped when the link fails. It stays
+  // owed in training mode, because the replay that ends a retrain is asked
+  // for while our LmConfirm is still due and the mode is not yet UP.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      replay_align_q <= 1'b0;
+    end else if (!align_allowed) begin
       replay_align_q <= 1'b0;
     end else if (replay_align_i) begin
       replay_align_q <= 1'b1;
@@ -370,11 +378,14 @@ module aln_ltx_tx
       .in_valid_i (stage_c_q.valid),
       .in_ready_o (fifo_ready),
       .in_data_i  ({stage_c_q.is_cell && !stage_c_q.last, stage_c_q.align, word_c}),
-      .out_valid_o(fifo_valid),
+      .out_valid_o(fifo_head_valid),
       .out_ready_i(strobe_i && !insert_align),
       .out_data_o (fifo_entry),
       .count_o    (fifo_count)
   );
+
+  // An alignment word queued when the link fails leaves as an idle word
+  assign fifo_valid = fifo_head_valid && (align_allowed || !fifo_entry.align);
 
   // Alignment on the wire
   // The interval counts every word the PCS takes, idle words included. Once
@@ -416,6 +427,15 @@ module aln_ltx_tx
   no_cell_under_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_first |-> !cell_hold_i)
   else $error("aln_ltx_tx: cell started under XOFF or during a copy");
+
+  replay_align_only_in_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) choice == IssueAlign |-> mode_i == TxModeUp)
+  else $error("aln_ltx_tx: replay alignment word issued outside UP");
+
+  no_align_word_when_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      strobe_i && !align_allowed && fifo_head_valid && fifo_entry.align |-> !insert_align && word_o == IdleWord)
+  else $error("aln_ltx_tx: alignment word sent while the link is failed or down");
 
   cell_length_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
