@@ -278,6 +278,7 @@ void RtlEnd::monitor_word(uint64_t cycle, const Word& word) {
   }
   if (is_align) {
     if (trace_) printf("%llu %s sends align after %d words\n", (unsigned long long)cycle, name_.c_str(), words_since_align_);
+    if (state_ == kFailed && error) error(name_ + ": alignment word sent in FAILED at cycle " + std::to_string(cycle));
     ++align_words;
     words_since_align_ = 0;
     align_late_counted_ = false;
@@ -286,6 +287,7 @@ void RtlEnd::monitor_word(uint64_t cycle, const Word& word) {
     last_unit_align_ = true;
     TxUnit unit;
     unit.cycle = cycle;
+    unit.state = state_;
     unit.type = aln::kUnitAlign;
     unit.first = word;
     if (on_unit) on_unit(unit);
@@ -294,6 +296,7 @@ void RtlEnd::monitor_word(uint64_t cycle, const Word& word) {
   ++words_since_align_;
   unit_ = TxUnit{};
   unit_.cycle = cycle;
+  unit_.state = state_;
   unit_.type = word[0];
   unit_.first = word;
   unit_.length = unit_length(word);
@@ -361,8 +364,10 @@ void RtlEnd::monitor_unit(TxUnit& unit) {
                " although ACKD_SEQ is only " + std::to_string(acked_seq()));
       }
     }
+    // A replayed cell queued behind an alignment word when the link failed
+    // leaves without it
     unit.after_align = last_unit_align_;
-    if (unit.replay_start && !last_unit_align_) {
+    if (unit.replay_start && !last_unit_align_ && unit.state != kFailed) {
       report("replay from link_seq " + std::to_string(unit.seq) + " without an alignment word since the last cell");
     }
     prev_cell_seq_ = unit.seq;

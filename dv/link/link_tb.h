@@ -214,6 +214,7 @@ class Scoreboard {
 // A unit seen leaving a transmitter
 struct TxUnit {
   uint64_t cycle = 0;  // cycle of its first word
+  int state = kDown;   // link state at its first word
   uint8_t type = 0;
   int length = 1;
   Word first{};

@@ -1366,6 +1366,137 @@ Result link_enable(const std::string& seed) {
   return finish(bench);
 }
 
+// A failure just after a replay was asked for. FAILED sends no alignment
+// word, neither the one owed to the replay nor one already queued, because a
+// far end that has restarted would take it as the start of its handshake.
+
+enum class ReplayFailCause { kLinkEnable, kDark };
+
+struct ReplayFailTrial {
+  bool owed = false;  // the replay's alignment word had not left when the link left UP
+  long after_replay = 0;
+  int late_aligns = 0;
+};
+
+Result replay_then_fail(const std::string& seed, ReplayFailCause cause, int offset, ReplayFailTrial& trial) {
+  constexpr uint64_t kDarkLimit = 64;
+  BenchConfig config = base_config("replay_fail", seed, false);
+  Bench bench(config);
+  follow_xoff(bench);
+  bench.a_source.mix.full_only = true;
+  bench.far_source.mix.full_only = true;
+
+  // Alignment words of A with the state they left in, replays and the exit from UP
+  std::vector<std::pair<uint64_t, int>> aligns;
+  std::vector<uint64_t> replays;
+  uint64_t replay_count = 0;
+  uint64_t left_up = 0;
+  bool armed = false;
+  bench.a->on_unit = [&](const TxUnit& unit) {
+    if (unit.type == aln::kUnitAlign) aligns.emplace_back(unit.cycle, unit.state);
+  };
+  bench.after_step = [&]() {
+    if (bench.a->ltx_event(kTxReplayStarted) != replay_count) {
+      replay_count = bench.a->ltx_event(kTxReplayStarted);
+      replays.push_back(bench.cycle);
+    }
+    if (armed && left_up == 0 && !bench.a->up()) left_up = bench.cycle;
+  };
+
+  if (!bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up")) return finish(bench);
+  bench.run(500);
+
+  // Acks and Naks toward A are dropped, so its cells stay unacknowledged
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  bench.run(60);
+  armed = true;
+  size_t seen = replays.size();
+  if (cause == ReplayFailCause::kLinkEnable) {
+    // A Nak without progress reaches A two words into a cell, and
+    // LINK_ENABLE is cleared offset cycles after the replay starts
+    bench.run_until([&]() { return bench.a->cell_words_sent() == 2; }, 200, "a cell in progress");
+    inject_to_a(bench, nak_word(bench.a->acked_seq()));
+    bench.run_until([&]() { return replays.size() > seen; }, 100, "the replay for the Nak");
+    bench.run(static_cast<uint64_t>(offset));
+    bench.a->set_link_enable(false);
+  } else {
+    // A Nak starts REPLAY_TIMER again, and the link goes dark toward A so
+    // that A fails around the next expiry, offset cycles from it
+    inject_to_a(bench, nak_word(bench.a->acked_seq()));
+    bench.run_until([&]() { return replays.size() > seen; }, 100, "the replay for the Nak");
+    uint64_t expiry = replays.back() + static_cast<uint64_t>(config.timers.replay_timeout) + 1;
+    uint64_t dark_at = expiry + static_cast<uint64_t>(offset) - static_cast<uint64_t>(config.latency) - kDarkLimit;
+    if (dark_at > bench.cycle) bench.run(dark_at - bench.cycle);
+    bench.far_to_a.blackout = true;
+  }
+  bench.run_until([&]() { return bench.a->state() == kDown; }, 600, "A to fail and reach DOWN");
+  bench.run(20);
+  bench.far_to_a.blackout = false;
+  bench.far_to_a.filter = nullptr;
+  bench.a->set_link_enable(true);
+  if (bench.run_until([&]() { return bench.both_up(); }, 8000, "bring-up after the failure")) bench.drain(20000);
+
+  // Alignment words between the replay and the exit from UP show that the
+  // replay's own word had left
+  for (auto it = replays.rbegin(); it != replays.rend(); ++it) {
+    if (*it >= left_up) continue;
+    trial.owed = true;
+    trial.after_replay = static_cast<long>(left_up - *it);
+    for (const auto& align : aligns) {
+      if (align.first >= *it && align.first < left_up) trial.owed = false;
+    }
+    break;
+  }
+  for (const auto& align : aligns) {
+    if (align.second == kFailed || align.second == kDown) {
+      ++trial.late_aligns;
+      bench.fail("alignment word sent in " + std::string(state_name(align.second)) + " at cycle " +
+                 std::to_string(align.first) + ", " + std::to_string(static_cast<long>(align.first - left_up)) +
+                 " cycles after the link left UP");
+    }
+  }
+  if (!bench.failed()) return Result{};
+  return finish(bench);
+}
+
+Result fail_before_replay_align(const std::string& seed) {
+  // Trials whose failure found the replay's alignment word still owed
+  constexpr int kMinOwed = 4;
+  struct Sweep {
+    ReplayFailCause cause;
+    const char* name;
+    int first;
+    int last;
+  };
+  const Sweep sweeps[] = {{ReplayFailCause::kLinkEnable, "LINK_ENABLE", 0, 19}, {ReplayFailCause::kDark, "dark", -4, 19}};
+  std::string short_of;
+  for (const Sweep& sweep : sweeps) {
+    int owed = 0;
+    for (int offset = sweep.first; offset <= sweep.last; ++offset) {
+      ReplayFailTrial trial;
+      Result result = replay_then_fail(seed + "/" + sweep.name + "/" + std::to_string(offset), sweep.cause, offset, trial);
+      printf("%s %+d: left UP %ld cycles after the replay, alignment word %s\n", sweep.name, offset,
+             trial.after_replay, trial.owed ? "owed" : "sent");
+      if (!result.pass) {
+        result.reason = std::string(sweep.name) + " at offset " + std::to_string(offset) + ": " + result.reason;
+        return result;
+      }
+      if (trial.owed) ++owed;
+    }
+    printf("%s: %d failures with the replay's alignment word owed\n", sweep.name, owed);
+    if (owed < kMinOwed && short_of.empty()) {
+      short_of = std::string(sweep.name) + ": only " + std::to_string(owed) +
+                 " failures found the replay's alignment word owed";
+    }
+  }
+  Result result;
+  if (!short_of.empty()) {
+    result.pass = false;
+    result.reason = short_of;
+  }
+  return result;
+}
+
 // Training words that reach an end in UP
 
 Result training_words(const std::string& seed) {
@@ -2420,6 +2551,7 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_align", {"metronome", align_interval}},
       {"link_tb_fail_mid_cell", {"guillotine", fail_mid_cell}},
       {"link_tb_enable", {"switch", link_enable}},
+      {"link_tb_replay_fail", {"last-word", fail_before_replay_align}},
       {"link_tb_training", {"dance-card", training_words}},
       {"link_tb_xoff_hold", {"red-light", xoff_hold}},
       {"link_tb_xoff_f100",

@@ -3,7 +3,7 @@
 LINK_TB_TESTS := link_tb_bringup link_tb_ep_rand_1e4 link_tb_ep_rand_1e2 link_tb_b2b_rand_1e4 \
   link_tb_b2b_rand_1e2 link_tb_throughput link_tb_wrap link_tb_nak_replay link_tb_rollover \
   link_tb_timeout_ack link_tb_bad_ctrl link_tb_framing link_tb_dark link_tb_overrun link_tb_ecc link_tb_reset \
-  link_tb_retrain_join link_tb_align link_tb_fail_mid_cell link_tb_enable link_tb_training \
+  link_tb_retrain_join link_tb_align link_tb_fail_mid_cell link_tb_enable link_tb_replay_fail link_tb_training \
   link_tb_xoff_hold link_tb_xoff_f100 link_tb_xoff_f157 link_tb_damping link_tb_error_rate link_tb_error_fail \
   link_tb_hold_copy link_tb_retrain_copy link_tb_hold_burst \
   link_tb_model_stale_ack link_tb_model_id_reset
