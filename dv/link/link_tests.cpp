@@ -1375,7 +1375,6 @@ enum class ReplayFailCause { kLinkEnable, kDark };
 struct ReplayFailTrial {
   bool owed = false;  // the replay's alignment word had not left when the link left UP
   long after_replay = 0;
-  int late_aligns = 0;
 };
 
 Result replay_then_fail(const std::string& seed, ReplayFailCause cause, int offset, ReplayFailTrial& trial) {
@@ -1449,7 +1448,6 @@ Result replay_then_fail(const std::string& seed, ReplayFailCause cause, int offs
   }
   for (const auto& align : aligns) {
     if (align.second == kFailed || align.second == kDown) {
-      ++trial.late_aligns;
       bench.fail("alignment word sent in " + std::string(state_name(align.second)) + " at cycle " +
                  std::to_string(align.first) + ", " + std::to_string(static_cast<long>(align.first - left_up)) +
                  " cycles after the link left UP");
@@ -1468,13 +1466,15 @@ Result fail_before_replay_align(const std::string& seed) {
     int first;
     int last;
   };
-  const Sweep sweeps[] = {{ReplayFailCause::kLinkEnable, "LINK_ENABLE", 0, 19}, {ReplayFailCause::kDark, "dark", -4, 19}};
+  const Sweep sweeps[] = {{ReplayFailCause::kLinkEnable, "LINK_ENABLE", 0, 19},
+                          {ReplayFailCause::kDark, "dark", -4, 19}};
   std::string short_of;
   for (const Sweep& sweep : sweeps) {
     int owed = 0;
     for (int offset = sweep.first; offset <= sweep.last; ++offset) {
       ReplayFailTrial trial;
-      Result result = replay_then_fail(seed + "/" + sweep.name + "/" + std::to_string(offset), sweep.cause, offset, trial);
+      std::string trial_seed = seed + "/" + sweep.name + "/" + std::to_string(offset);
+      Result result = replay_then_fail(trial_seed, sweep.cause, offset, trial);
       printf("%s %+d: left UP %ld cycles after the replay, alignment word %s\n", sweep.name, offset,
              trial.after_replay, trial.owed ? "owed" : "sent");
       if (!result.pass) {
