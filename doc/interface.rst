@@ -1200,12 +1200,12 @@ an ``LmTrainAck`` of the remembered peer attempt that echoes our id means the
 peer missed our ``LmConfirm``, and we send it again. Every other ``LmConfirm``
 in UP is ignored, and the ``fresh`` and ``next_rcv_seq`` fields of an
 ``LmConfirm`` are not used. Outside UP only alignment, link-management and idle
-words are sent, with alignment words at the usual interval except in FAILED.
-At a failure the words already queued in UP still leave, at most four (Ack,
-Nak, flow-control or link-management words, or the first words of a cell,
-which is then finished). No alignment word is sent in FAILED. One already
-queued leaves as an idle word, even ahead of the first cell of a replay, and
-the one owed to a replay is dropped.
+words are sent, with alignment words at the usual interval except in FAILED,
+which sends none. At a failure the words already queued in UP still leave, at
+most four (Ack, Nak, flow-control or link-management words, or the first words
+of a cell, which is then finished). An alignment word already queued leaves as
+an idle word, even ahead of the first cell of a replay, and the one owed to a
+replay is dropped.
 
 ``DARK_LIMIT`` is 64 cycles, twice the longest gap of a lit link's receive
 valid (see `Fabric links`_). It is not a register. A link that goes dark is
