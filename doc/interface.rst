@@ -3358,7 +3358,7 @@ Reset and initialization
 
 ``rst_ni`` resets the whole block, and there is no other reset domain. Every
 control register is reset. Tables held in RAM (VOQs, flows, reorder windows,
-free lists and context sequences) are cleared by initialization sweeps after
+free lists, context sequences and counters) are cleared by initialization sweeps after
 ``rst_ni`` rises. From the assertion of ``rst_ni`` until every sweep is done, no
 port accepts a transfer. ``s_axis_tready_o``, ``tm_report_ready_o`` and
 ``pready_o`` stay low, and so do ``tm_dequeue_valid_o`` and ``m_axis_tvalid_o``. The sweeps take about 8,200 cycles and at most 10,000. An APB access
@@ -3369,7 +3369,11 @@ were clear. It sends idle words and discards every word it receives, so it
 takes no cell and the peer gets no answer to its training words. The counters
 and the error capture take no event before initialization is done. After
 initialization every counter reads zero and every register holds its reset
-value, so ``CARD_ID`` must be written before traffic starts.
+value. ``LINK_ENABLE`` resets to every link, so the links start training as
+soon as initialization is done, and a link can be UP one handshake later. A
+cell taken before ``CARD_ID`` is written is checked against ``CARD_ID`` 0, so
+software writes ``CARD_ID`` (or clears ``LINK_ENABLE``) in its first access
+after initialization.
 
 What a reset costs, and what each side sees:
 
@@ -3380,9 +3384,10 @@ What a reset costs, and what each side sees:
 * Our egress TM. A packet that was leaving without its last beat is cut off,
   and the TM discards it.
 * Our links. Every link stays in DOWN until initialization is done and then
-  comes up fresh. The peer end loses alignment while we initialize, so it
-  fails its side, rescues its unacknowledged cells onto other links, and comes
-  up fresh as well.
+  comes up fresh. The peer end fails its side at its alignment loss or its
+  replay rollover while we initialize, or at our first fresh ``LmTrain``
+  after it, rescues its unacknowledged cells onto other links, and comes up
+  fresh as well.
 * Peers as destinations of our traffic. Our VOQ-state cells carry ``fresh`` = 1,
   so every destination opens a new session, answers it, flushes our old
   contexts and releases our pool share. Cells we had in rings, and packets not
