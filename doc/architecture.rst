@@ -304,6 +304,15 @@ their next decision. The credit and charge lanes sweep their tables in the
 cycles they have no operation, and the refresh sweep visits every state row,
 so a stale row is rewritten long before the epoch can come round to it.
 
+The retirement flag of the charge row and the copy of it in the state row
+are not counts and keep their values across an adoption. A command issued
+before the adoption still retires, and the decision after its retirement
+must clear the pending bit whichever epoch the two rows carry. For example,
+when a command retires just before the adoption and the VOQ's first
+decision after it reads both rows as stale, that decision still sees the
+retirement. The retirement charges nothing in the new session, because its
+bytes are added only under the epoch the command was issued in.
+
 Send windows
 ~~~~~~~~~~~~
 

@@ -46,6 +46,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedNeedQuanta = 64'h4EED_0A47_0000_0016;
   localparam longint unsigned SeedPowerUp = 64'h90E4_0F00_0000_0017;
   localparam longint unsigned SeedAnnounceOnce = 64'hA440_0C0E_0000_0018;
+  localparam longint unsigned SeedAdoptRetire = 64'h0AD0_4E71_0000_0019;
 
   // Clock, reset and test bookkeeping
 
@@ -736,7 +737,6 @@ module tb_aln_voq;
       mirror_session[card] = header.session;
       for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
         mirror_seen[card*VoqsPerCard+offset] = 0;
-        charged[card*VoqsPerCard+offset] = 0;
       end
     end
     for (int unsigned class_index = 0; class_index < NumClasses; class_index++) begin
@@ -993,8 +993,11 @@ module tb_aln_voq;
           boundaries[card*NumClasses+class_index].delete();
           context_bytes[card*NumClasses+class_index] = 0;
         end
+        // Charges restart here rather than where the cell is taken, because
+        // a command that retires in between still charges the old session
         for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
           last_entry_valid[card*VoqsPerCard+offset] = 1'b0;
+          charged[card*VoqsPerCard+offset] = 0;
         end
       end
 
@@ -2202,6 +2205,259 @@ module tb_aln_voq;
     end
   endtask
 
+  // Retirements across an adoption
+  // A command is outstanding when the destination opens a new session and
+  // we adopt it. The command's retirement charges nothing, but it ends the
+  // command, so new packets get their command as soon as credit covers the
+  // head. The retirement lands before or after the VOQ's first decision in
+  // the new session, and some rounds step the session once more a
+  // REORDER_TIMEOUT (8,192 cycles by default) later.
+  localparam int unsigned ReorderTimeout = 8192;
+  localparam int unsigned RetirePacket = 2000;
+  localparam int unsigned ParkedAtTm = 1000000;
+  localparam int unsigned SweepTmDelay = 40;
+
+  // The credit intake and the lanes take a few cycles, the decision waits at
+  // most 64 turns of up to two cycles while only its group holds changes,
+  // and the decision and dequeue stages take a few more. We allow 64 cycles
+  // for all but the turns.
+  localparam int unsigned CommandAfterCredit = 2 * 64 + 64;
+
+  typedef enum int unsigned {
+    AdoptBeforeRetire = 0,
+    AdoptRetireUnseen = 1,
+    AdoptRetireSeen = 2
+  } adopt_order_e;
+
+  // Order of the retirement and the adoption, taken in the adoption cycle.
+  // A retirement written in that cycle still carries the old epoch.
+  int unsigned order_voq = '1;
+  bit order_retired = 1'b0;
+  adopt_order_e order_last = AdoptBeforeRetire;
+
+  always @(posedge clk) begin
+    if (rst_n && order_voq != '1) begin
+      if (u_dut.u_table.u_lanes.charge_write
+          && u_dut.u_table.u_lanes.charge_kind_2_q == aln_voq_pkg::OpRetire
+          && 32'(u_dut.u_table.u_lanes.charge_voq_2_q) == order_voq) begin
+        order_retired = 1'b1;
+      end
+      if (seg_restart_valid && 32'(seg_restart.card) == card_of(order_voq)) begin
+        if (!order_retired) begin
+          order_last = AdoptBeforeRetire;
+        end else if (u_dut.u_sched.pending_q[order_voq]) begin
+          order_last = AdoptRetireUnseen;
+        end else begin
+          order_last = AdoptRetireSeen;
+        end
+      end
+    end
+  end
+
+  // Packets parked at the TM leave when the test lets them go
+  task automatic tm_release(input int unsigned voq);
+    foreach (command_queue[index]) begin
+      if (command_queue[index].voq == voq) begin
+        command_queue[index].due = cycle;
+      end
+    end
+  endtask
+
+  task automatic adopt_next(input int unsigned card);
+    int unsigned adopted = adoptions[card];
+    int unsigned waited = 0;
+    dest_open(card, dest_session[card] + 1, 1'b0);
+    while (adoptions[card] == adopted) begin
+      step(1);
+      if (++waited > 2000) begin
+        fail($sformatf("session %0d of card %0d not adopted", dest_session[card], card));
+      end
+    end
+  endtask
+
+  task automatic wait_retired(input int unsigned voq);
+    int unsigned waited = 0;
+    while (command_open[voq]) begin
+      step(1);
+      if (++waited > 5000) begin
+        fail($sformatf("the command of VOQ %0d did not retire", voq));
+      end
+    end
+  endtask
+
+  task automatic wait_settled(input int unsigned card);
+    int unsigned waited = 0;
+    while (!(backlog_empty() && quiet() && dest_synced[card])) begin
+      step(1);
+      if (++waited > 50000) begin
+        dump_stuck();
+        fail($sformatf("traffic toward card %0d did not settle", card));
+      end
+    end
+  endtask
+
+  // Every other VOQ of the card queues an entry while no VOQ-state cell can
+  // leave, which fills the entry queues of all four banks and holds their
+  // decisions, as in voq_entry_queue
+  task automatic hold_decisions(input int unsigned card, input int unsigned except);
+    state_ready_permille = 0;
+    for (int unsigned offset = 0; offset < VoqsPerCard; offset++) begin
+      automatic int unsigned voq = card * VoqsPerCard + offset;
+      if (voq == except || tm_depth[voq] != 0 || command_open[voq]) continue;
+      tm_enqueue(voq, 64);
+    end
+    step(4 * regs.voq_state_pack_timer + 500);
+  endtask
+
+  // Two new packets need 4,000 bytes, so the destination grants 8 quanta
+  // and the allowance is min(4,096, ALLOWANCE_CAP, 2,000 + (256 - 9) x 64)
+  task automatic expect_command_on_credit(input int unsigned voq);
+    int unsigned count = command_count[voq];
+    int unsigned seen_before = mirror_seen[voq];
+    int unsigned quanta = (2 * RetirePacket + quantum() - 1) / quantum();
+    int unsigned waited = 0;
+    int unsigned covered;
+    repeat (2) tm_enqueue(voq, RetirePacket);
+    while (mirror_seen[voq] == seen_before && command_count[voq] == count) begin
+      step(1);
+      if (++waited > 20000) begin
+        fail($sformatf("VOQ %0d got no credit for its new packets", voq));
+      end
+    end
+    covered = cycle;
+    if (((mirror_seen[voq] - seen_before) & QuantaMask) != quanta) begin
+      fail($sformatf("VOQ %0d was granted %0d quanta, expected %0d", voq,
+                     (mirror_seen[voq] - seen_before) & QuantaMask, quanta));
+    end
+    wait_commands(voq, count + 1, CommandAfterCredit);
+    $display("cycle %0d: command for VOQ %0d %0d cycles after its credit", cycle, voq,
+             cycle - covered);
+    expect_allowance(voq, command_allowance_log[voq].size() - 1, quanta * quantum());
+  endtask
+
+  // One round on a command whose packets wait at the TM until the test lets
+  // them go. With retire_first the command retires while the decisions are
+  // held, so the first decision after the last adoption is the one that
+  // must see the retirement. Otherwise the VOQ is announced in the new
+  // session first and the retirement follows.
+  task automatic adopt_retire_round(input int unsigned voq, input int unsigned steps,
+                                    input bit retire_first, input bit step_after);
+    int unsigned card = card_of(voq);
+    int unsigned count = command_count[voq];
+    int unsigned first_adoption = 0;
+    int unsigned last_adoption = 0;
+    $display("cycle %0d: round of %0d steps, retirement %0s the first decision%0s", cycle, steps,
+             retire_first ? "before" : "after", step_after ? ", one more step later" : "");
+    tm_delay_min = ParkedAtTm;
+    tm_delay_max = ParkedAtTm;
+    repeat (2) tm_enqueue(voq, RetirePacket);
+    wait_commands(voq, count + 1, 5000);
+    tm_delay_min = 2;
+    tm_delay_max = 6;
+    order_voq = voq;
+    order_retired = 1'b0;
+
+    for (int unsigned step_index = 1; step_index <= steps; step_index++) begin
+      automatic bit last = step_index == steps;
+      while (step_index > 1 && cycle < first_adoption + ReorderTimeout) step(1);
+      if (last && retire_first) begin
+        hold_decisions(card, voq);
+        tm_release(voq);
+        wait_retired(voq);
+        step(100);
+        if (!order_retired || !u_dut.u_sched.pending_q[voq]) begin
+          fail($sformatf("VOQ %0d retirement was not held back from its decision", voq));
+        end
+      end
+      adopt_next(card);
+      last_adoption = cycle;
+      if (step_index == 1) first_adoption = cycle;
+      if (last && retire_first) begin
+        state_ready_permille = 1000;
+        if (order_last != AdoptRetireUnseen) begin
+          fail($sformatf("VOQ %0d adoption met retirement order %0d", voq, order_last));
+        end
+      end else begin
+        automatic int unsigned waited = 0;
+        while (!last_entry_valid[voq]) begin
+          step(1);
+          if (++waited > 5000) fail($sformatf("VOQ %0d was not announced", voq));
+        end
+        if (!command_open[voq]) fail($sformatf("VOQ %0d command left the TM early", voq));
+      end
+    end
+    if (!retire_first) begin
+      tm_release(voq);
+      wait_retired(voq);
+    end
+    wait_settled(card);
+    expect_command_on_credit(voq);
+    wait_settled(card);
+
+    if (step_after) begin
+      while (cycle < last_adoption + ReorderTimeout) step(1);
+      adopt_next(card);
+      wait_settled(card);
+      expect_command_on_credit(voq);
+      wait_settled(card);
+    end
+    order_voq = '1;
+  endtask
+
+  // The adoption is moved over the retirement one cycle at a time, with the
+  // delays of the models fixed, from before the packets leave the TM until
+  // after the retirement has been decided
+  task automatic adopt_retire_sweep(input int unsigned voq, input int unsigned span);
+    int unsigned card = card_of(voq);
+    int unsigned orders[3] = '{0, 0, 0};
+    tm_delay_min = SweepTmDelay;
+    tm_delay_max = SweepTmDelay;
+    seg_delay_min = 4;
+    seg_delay_max = 4;
+    close_delay_min = 4;
+    close_delay_max = 4;
+    for (int unsigned offset = 0; offset <= span; offset++) begin
+      automatic int unsigned count = command_count[voq];
+      repeat (2) tm_enqueue(voq, RetirePacket);
+      wait_commands(voq, count + 1, 5000);
+      order_voq = voq;
+      order_retired = 1'b0;
+      while (cycle < last_command_cycle[voq] + offset) step(1);
+      adopt_next(card);
+      wait_retired(voq);
+      orders[order_last]++;
+      wait_settled(card);
+      expect_command_on_credit(voq);
+      wait_settled(card);
+      order_voq = '1;
+    end
+    tm_delay_min = 2;
+    tm_delay_max = 6;
+    seg_delay_min = 2;
+    seg_delay_max = 8;
+    close_delay_min = 2;
+    close_delay_max = 8;
+    $display("adoptions before the retirement %0d, after it but before its decision %0d, after both %0d",
+             orders[AdoptBeforeRetire], orders[AdoptRetireUnseen], orders[AdoptRetireSeen]);
+    foreach (orders[order]) begin
+      if (orders[order] == 0) fail($sformatf("the sweep never met retirement order %0d", order));
+    end
+  endtask
+
+  task automatic test_adopt_retire();
+    int unsigned cards[$] = '{31};
+    int unsigned voq = voq_number(31, 5, 3);
+    rng_state = seed_for(SeedAdoptRetire);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    adopt_retire_round(voq, 1, 1'b1, 1'b1);
+    adopt_retire_round(voq, 1, 1'b0, 1'b1);
+    adopt_retire_round(voq, 2, 1'b1, 1'b0);
+    adopt_retire_round(voq, 2, 1'b0, 1'b0);
+    adopt_retire_sweep(voq, SweepTmDelay + 24);
+    drain_and_check(200000);
+  endtask
+
   // A destination that dropped our entries asks for them again with the
   // resend flag. Every backlogged VOQ toward it must send a fresh entry,
   // and an empty one must not.
@@ -2882,6 +3138,7 @@ module tb_aln_voq;
       else if (test_name == "voq_need_quanta") test_need_quanta();
       else if (test_name == "voq_power_up") test_power_up();
       else if (test_name == "voq_announce_once") test_announce_once();
+      else if (test_name == "voq_adopt_retire") test_adopt_retire();
       else fail("unknown test");
       check_events();
     end

@@ -237,14 +237,14 @@ module aln_voq_decide
 
   // Session rebase
   // A row last written under an older epoch belongs to a session the
-  // destination has dropped, so its counts start again from zero.
+  // destination has dropped, so its counts start again from zero. The
+  // retired bit seen is kept, as the charge row keeps its retired bit.
   always_comb begin
     base_1 = state_read;
     if (rebase_1) begin
       base_1.epoch = epoch_1;
       base_1.returned_bytes = '0;
       base_1.written_off = '0;
-      base_1.retired_seen = 1'b0;
       base_1.need_sent = '0;
       base_1.received_sent = '0;
       base_1.stamp = '0;
@@ -289,7 +289,7 @@ module aln_voq_decide
         forced: force_1_q,
         rebase: rebase_1,
         pending: pending_i,
-        retired: charge_current_1 && read_charge.retired,
+        retired: read_charge.retired,
         entry: base_1,
         depth: read_depth,
         received: credit_current_1 ? read_credit.received : '0,

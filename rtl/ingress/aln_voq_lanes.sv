@@ -455,18 +455,20 @@ module aln_voq_lanes
   end
 
   // Charge lane, stage 2: bytes and write
+  // A new epoch restarts the charged bytes but keeps the retired bit.
 
   charge_count_t count_base_2;
 
   always_comb begin
-    if (charge_reset_2_q) begin
-      count_base_2 = '0;
-    end else if (charge_valid_w1_q && charge_voq_w1_q == charge_voq_2_q) begin
+    if (charge_valid_w1_q && charge_voq_w1_q == charge_voq_2_q) begin
       count_base_2 = '{retired: charge_w1_q.retired, charged: charge_w1_q.charged};
     end else if (charge_valid_w2_q && charge_voq_w2_q == charge_voq_2_q) begin
       count_base_2 = count_w2_q;
     end else begin
       count_base_2 = count_read_2_q;
+    end
+    if (charge_reset_2_q) begin
+      count_base_2.charged = '0;
     end
   end
 

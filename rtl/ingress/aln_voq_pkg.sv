@@ -85,6 +85,8 @@ package aln_voq_pkg;
 
   // The retired bit flips at every retirement. The decision pipeline keeps
   // the value it last saw, so it can tell that a command retired since.
+  // Neither bit follows the epoch, because a command outstanding at an
+  // adoption still retires and must be seen to.
   typedef struct packed {
     aln_epoch_t   epoch;
     logic         retired;
