@@ -213,8 +213,8 @@ of its own:
      - the charge lane, one retirement a cycle, stray-packet and partial
        charges in the other cycles
    * - State
-     - epoch, returned bytes, written-off bytes, level, need, received
-       quanta, stamp
+     - epoch, returned bytes, written-off bytes, retirement flag seen, level,
+       need, received quanta, stamp
      - the decision pipeline
    * - Dequeue copy
      - epoch, ready, balance, head length
