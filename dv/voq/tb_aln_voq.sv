@@ -2437,7 +2437,7 @@ module tb_aln_voq;
     seg_delay_max = 8;
     close_delay_min = 2;
     close_delay_max = 8;
-    $display("adoptions before the retirement %0d, after it but before its decision %0d, after both %0d",
+    $display("adoptions before the retirement %0d, before its decision %0d, after both %0d",
              orders[AdoptBeforeRetire], orders[AdoptRetireUnseen], orders[AdoptRetireSeen]);
     foreach (orders[order]) begin
       if (orders[order] == 0) fail($sformatf("the sweep never met retirement order %0d", order));
