@@ -1218,10 +1218,19 @@ one for grants and the wrap sweep and one for refunds, each a short
 read-modify-write with its recent writes forwarded. The lanes never touch the
 same source or row in one cycle.
 
-A port holds at most one pick in flight, released by the grant pipeline's
-decision on it, so each choice for a port sees the tokens and tags of all its
-earlier grants. One port then gets a grant about every dozen cycles at most,
-which is far above 100 Gb/s even with 1,024-byte grants.
+A port holds at most one pick in flight. A refused pick frees its port at the
+grant pipeline's decision, since it changed no tag. A granted one keeps the
+port locked until the class choice counts the grant, which the class minimum
+reports with a mark that travels along with the keys the grant changed. The
+grant's source tag and the row's virtual time are written before that, so
+each choice for a port sees the tokens and tags of all its earlier grants. The
+picks of the port that were read before the grant reach the take while the
+lock still holds and are dropped. For example, a choice at cycle t is taken
+at t + 6 and decided at t + 11, the grant lane passes the class update on at
+t + 17, and the class keys and minimum count it at t + 21, when the port can
+be chosen again. One port therefore gets a grant every 21 cycles at most, 48
+bytes a cycle (166 Gb/s) with 1,024-byte grants, and eleven busy ports reach
+the grant pipeline's own limit of one grant every second cycle.
 
 Reservation pool
 ~~~~~~~~~~~~~~~~

@@ -2318,8 +2318,9 @@ It must reach at least 97% of ``PORT_RATE`` in that case.
 **Ports.** A port takes part while its bucket and the root bucket are zero or
 more and it has no pick in flight. Ports are served in rotation. A pick is in
 flight from the cycle it is offered until the pipeline's decision on it
-(``bit_update``), so every choice for a port sees the charges of all its
-earlier grants.
+(``bit_update``) and, when it is granted, until its class and source tag
+updates have reached the keys, so every choice for a port sees the charges of
+all its earlier grants.
 
 **Classes.** Class c of port p is strict when bit c of ``CLASS_STRICT_p`` is
 set. The strict class with the highest number that has an eligible flow is

@@ -19,6 +19,7 @@ module tb_aln_csched_grant;
   longint unsigned cycle = 0;
   longint unsigned watchdog_limit = 400000;
   string test_name;
+  string seed_name;
 
   aln_regs_t regs;
   logic [Sources-1:0] enable = '0;
@@ -596,6 +597,96 @@ module tb_aln_csched_grant;
     if (port_fill(0) < 0.95) fail($sformatf("port filled to %0.3f only", port_fill(0)));
   endtask
 
+  // Class sums and source pairs of the flows of one port against the pair
+  // bound, and each class share against what that bound leaves of it
+  function automatic void check_class_backlog(input int port, input int classes, input int sources);
+    longint unsigned class_bytes[$];
+    int unsigned weights[$];
+    int unsigned weight_sum = 0;
+    longint unsigned total = 0;
+    int unsigned largest;
+    largest = grant_size(flow_id(0, port, 0));
+    for (int tclass = 0; tclass < classes; tclass++) begin
+      longint unsigned bytes = 0;
+      for (int source = 0; source < sources; source++) begin
+        bytes += window_bytes(flow_id(source, port, tclass));
+      end
+      class_bytes.push_back(bytes);
+      weights.push_back(class_weight(flow_id(0, port, tclass)));
+      weight_sum += weights[tclass];
+      total += bytes;
+    end
+    for (int first = 0; first < classes; first++) begin
+      for (int second = first + 1; second < classes; second++) begin
+        check_sums(class_bytes[first], weights[first], class_bytes[second], weights[second],
+                   largest, "class");
+      end
+    end
+
+    // The pair bound puts share i within 2L (W - w_i + (n - 1) w_i) / (W x total)
+    // of w_i / W, for n classes of summed weight W
+    for (int tclass = 0; tclass < classes; tclass++) begin
+      real share;
+      real expected;
+      real tolerance;
+      share = real'(class_bytes[tclass]) / real'(total);
+      expected = real'(weights[tclass]) / real'(weight_sum);
+      tolerance = 2.0 * real'(largest) * real'(weight_sum - weights[tclass] +
+          (classes - 1) * weights[tclass]) / (real'(weight_sum) * real'(total));
+      $display("  class %0d share %0.3f, expected %0.3f within %0.3f", tclass, share, expected,
+               tolerance);
+      if (share > expected + tolerance || share < expected - tolerance) begin
+        fail($sformatf("class %0d share %0.3f, expected %0.3f", tclass, share, expected));
+      end
+    end
+
+    for (int tclass = 0; tclass < classes; tclass++) begin
+      for (int first = 0; first < sources; first++) begin
+        for (int second = first + 1; second < sources; second++) begin
+          check_pair(flow_id(first, port, tclass), flow_id(second, port, tclass), 1, 1, "source");
+        end
+      end
+    end
+  endfunction
+
+  // Eight sources in each of classes 0 to 3 of port 8, weighted 1 to 4, all
+  // backlogged with 1,500-byte packets and 2,048-byte needs. With several
+  // flows in a class, a pick chosen before the tag update of the grant ahead
+  // of it still finds a flow to take. At the largest port rate the port is
+  // granted as fast as the selection allows, which is where such picks would
+  // come through.
+  task automatic test_class_backlog();
+    localparam int Port = 8;
+    localparam int Classes = 4;
+    localparam int ClassSources = 8;
+    regs.need_cap = 24'd2048;
+    pick_stall_per_mille = 100;
+    for (int tclass = 0; tclass < Classes; tclass++) begin
+      regs.class_weight[Port][tclass] = 8'(tclass + 1);
+    end
+    for (int source = 0; source < ClassSources; source++) begin
+      for (int tclass = 0; tclass < Classes; tclass++) begin
+        run_cycles(random_range(0, 20));
+        start_flow(flow_id(source, Port, tclass), 2048, 1500);
+      end
+    end
+    run_cycles(5000);
+    open_window();
+    run_cycles(16000);
+    check_class_backlog(Port, Classes, ClassSources);
+    $display("  port filled to %0.3f", port_fill(Port));
+    if (port_fill(Port) < 0.95) fail($sformatf("port filled to %0.3f only", port_fill(Port)));
+    check_rate_limit(port_bytes(Port), regs.port_rate, "port 8");
+
+    regs.port_rate = 16'hFFFF;
+    run_cycles(3000);
+    open_window();
+    run_cycles(16000);
+    $display("  at the largest port rate, %0d bytes a cycle", port_bytes(Port
+             ) / (cycle - window_start));
+    check_class_backlog(Port, Classes, ClassSources);
+  endtask
+
   // Weights and the strict mask change under traffic
   task automatic test_weight_change();
     int first = flow_id(0, 0, 0);
@@ -806,7 +897,8 @@ module tb_aln_csched_grant;
       if (held > longest) longest = held;
     end
     $display("  longest wait of a pick %0d cycles", longest);
-    if (longest < 100) fail($sformatf("longest wait of a pick %0d cycles, want 100 or more", longest));
+    if (longest < 100)
+      fail($sformatf("longest wait of a pick %0d cycles, want 100 or more", longest));
   endtask
 
   task automatic test_random();
@@ -862,8 +954,10 @@ module tb_aln_csched_grant;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "csched_wfq_weights_255";
-    random_state = seed_of(test_name);
-    regs = default_regs();
+    // A named seed other than the test name, for sweeps
+    if ($value$plusargs("seed=%s", seed_name)) random_state = seed_of(seed_name);
+    else random_state = seed_of(test_name);
+    regs   = default_regs();
     enable = '1;
     for (int flow = 0; flow < Flows; flow ++) begin
       active[flow] = 1'b0;
@@ -911,6 +1005,14 @@ module tb_aln_csched_grant;
     wait (setup_done);
     if (test_name == "csched_wfq_class_shares") begin
       test_class_shares();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_wfq_class_backlog") begin
+      test_class_backlog();
       finish_test();
     end
   end
@@ -992,7 +1094,8 @@ module tb_aln_csched_grant;
     wait (setup_done);
     #1;
     if (!(test_name inside {"csched_wfq_weights_255", "csched_wfq_weights_1to4", "csched_wfq_strict",
-                            "csched_wfq_class_shares", "csched_wfq_weight_change",
+                            "csched_wfq_class_shares", "csched_wfq_class_backlog",
+                            "csched_wfq_weight_change",
                             "csched_wfq_starve", "csched_wfq_refund", "csched_wfq_refund_shares",
                             "csched_wfq_queue_full", "csched_wfq_wrap",
                             "csched_wfq_ports", "csched_wfq_pick_hold",

@@ -3,6 +3,8 @@
 // start-time fair queueing on class tags against the port's virtual time.
 // A grant and a refund of two different rows can arrive in one cycle, and a
 // sweep pulls tags left far behind up to the virtual time so they never wrap.
+// Each grant is marked through the key and minimum stages, so the selection
+// knows the first choice of the port that counts it.
 module aln_csched_class
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -23,7 +25,8 @@ module aln_csched_class
     input  row_t                                         refund_row_i,
     input  logic      [      TagBits-1:0]                refund_advance_i,
     output logic      [     NumPorts-1:0]                choice_valid_o,
-    output logic      [     NumPorts-1:0][ClassBits-1:0] choice_class_o
+    output logic      [     NumPorts-1:0][ClassBits-1:0] choice_class_o,
+    output logic      [     NumPorts-1:0]                choice_updated_o
 );
 
   localparam int unsigned Rows = RowsPerSource;
@@ -35,6 +38,11 @@ module aln_csched_class
   typedef logic [NumClasses-1:0] class_bits_t;
   typedef logic [PortIndexBits-1:0] port_t;
   typedef logic [ClassBits-1:0] class_t;
+
+  typedef struct packed {
+    logic        updated;
+    class_bits_t strict_request;
+  } choice_payload_t;
 
   function automatic logic ahead(tag_t tag, tag_t time_value);
     tag_t difference;
@@ -112,6 +120,23 @@ module aln_csched_class
     end
   end
 
+  // Grant marks
+  // Every grant is marked, strict or not, because its source tags were
+  // written by the time the mark leaves with the choice.
+  logic [NumPorts-1:0] applied_q;
+  logic [NumPorts-1:0] updated_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      applied_q <= '0;
+      updated_q <= '0;
+    end else begin
+      applied_q <= '0;
+      if (grant_i) applied_q[grant_port] <= 1'b1;
+      updated_q <= applied_q;
+    end
+  end
+
   // Keys
   logic [NumPorts-1:0][NumClasses-1:0][KeyBits-1:0] key_q;
   class_bits_t [NumPorts-1:0] candidate_q;
@@ -139,6 +164,7 @@ module aln_csched_class
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     logic wfq_found;
     class_t wfq_class;
+    choice_payload_t payload;
     class_bits_t strict_request;
     class_t strict_class;
     // The valid of the minimum pipeline is not needed, the choice is made
@@ -150,19 +176,21 @@ module aln_csched_class
     aln_csched_wfq_min #(
         .Width    (NumClasses),
         .KeyBits  (KeyBits),
-        .payload_t(class_bits_t)
+        .payload_t(choice_payload_t)
     ) u_min (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .valid_i    (1'b1),
-        .payload_i  (strict_request_q[port]),
+        .payload_i  ('{updated: updated_q[port], strict_request: strict_request_q[port]}),
         .candidate_i(candidate_q[port]),
         .key_i      (key_q[port]),
         .valid_o    (wfq_valid),
-        .payload_o  (strict_request),
+        .payload_o  (payload),
         .found_o    (wfq_found),
         .index_o    (wfq_class)
     );
+
+    assign strict_request = payload.strict_request;
 
     always_comb begin
       strict_class = '0;
@@ -171,8 +199,9 @@ module aln_csched_class
       end
     end
 
-    assign choice_valid_o[port] = |strict_request || wfq_found;
-    assign choice_class_o[port] = (|strict_request) ? strict_class : wfq_class;
+    assign choice_valid_o[port]   = |strict_request || wfq_found;
+    assign choice_class_o[port]   = (|strict_request) ? strict_class : wfq_class;
+    assign choice_updated_o[port] = payload.updated;
   end
 
 `ifndef SYNTHESIS

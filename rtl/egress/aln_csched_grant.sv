@@ -2,8 +2,9 @@
 // among those whose bucket and the root bucket are not negative, the port's
 // class by strict priority or class WFQ, and the source within that (port,
 // class) row by WFQ over the row's tags, read together and reduced by a
-// pipelined minimum. A port holds at most one pick in flight, so every
-// choice sees the tokens and tags of the grants before it.
+// pipelined minimum. A port holds at most one pick in flight, and after a
+// grant until its tag update has reached the class choice, so every choice
+// sees the tokens and tags of the grants before it.
 module aln_csched_grant
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -125,6 +126,7 @@ module aln_csched_grant
   // Class choice
   logic   [NumPorts-1:0] choice_valid;
   class_t [NumPorts-1:0] choice_class;
+  logic   [NumPorts-1:0] choice_updated;
 
   aln_csched_class #(
       .TagBits(TagBits)
@@ -140,11 +142,17 @@ module aln_csched_grant
       .refund_row_i    (class_refund_row),
       .refund_advance_i(class_refund_advance),
       .choice_valid_o  (choice_valid),
-      .choice_class_o  (choice_class)
+      .choice_class_o  (choice_class),
+      .choice_updated_o(choice_updated)
   );
 
   // Port choice
+  // A granted port stays locked until the class choice counts the grant. The
+  // lock falls in that same cycle, so the port's first read sees the new tags.
   logic [NumPorts-1:0] locked_q;
+  logic [NumPorts-1:0] settling_q;
+  logic [NumPorts-1:0] settled;
+  logic [NumPorts-1:0] port_free;
   logic [NumPorts-1:0] port_request;
   logic port_found;
   // The index is enough, the one-hot form is left unread
@@ -153,7 +161,9 @@ module aln_csched_grant
   /* verilator lint_on UNUSEDSIGNAL */
   port_t port_index;
 
-  assign port_request = choice_valid & port_ok & ~locked_q & {NumPorts{root_ok}};
+  assign settled = settling_q & choice_updated;
+  assign port_free = ~locked_q | settled;
+  assign port_request = choice_valid & port_ok & port_free & {NumPorts{root_ok}};
 
   aln_rr_arb #(
       .NumReq(NumPorts)
@@ -242,6 +252,7 @@ module aln_csched_grant
   logic [NumPorts-1:0][$clog2(LockLimit)-1:0] lock_age_q;
   port_t release_port;
   logic release_lock;
+  logic release_grant;
   logic pick_accepted;
   port_t pick_port;
 
@@ -253,13 +264,15 @@ module aln_csched_grant
   assign pick_port = pick_flow_q.row[RowBits-1:ClassBits];
   assign release_port = bit_update_i.flow.row[RowBits-1:ClassBits];
   assign release_lock = bit_update_i.valid && locked_q[release_port] &&
-      lock_flow_q[release_port] == bit_update_i.flow;
+      !settling_q[release_port] && lock_flow_q[release_port] == bit_update_i.flow;
+  assign release_grant = release_lock && grant_i.valid && grant_i.flow == bit_update_i.flow;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_flow_q <= '0;
       locked_q <= '0;
+      settling_q <= '0;
       accepted_q <= '0;
       lock_flow_q <= '0;
       lock_age_q <= '0;
@@ -271,16 +284,22 @@ module aln_csched_grant
         pick_valid_q <= 1'b0;
       end
 
-      // A lock left by a lost decision is freed after a while, which the
-      // assertion below reports
+      // A lock left by a lost decision or class update is freed after a
+      // while, which the assertion below reports
       for (int port = 0; port < NumPorts; port++) begin
         if (locked_q[port] && accepted_q[port]) lock_age_q[port] <= lock_age_q[port] + 1'b1;
         if (locked_q[port] && accepted_q[port] && lock_age_q[port] == '1) begin
-          locked_q[port] <= 1'b0;
+          locked_q[port]   <= 1'b0;
+          settling_q[port] <= 1'b0;
+        end
+        if (settled[port]) begin
+          locked_q[port]   <= 1'b0;
+          settling_q[port] <= 1'b0;
         end
       end
       if (pick_accepted) accepted_q[pick_port] <= 1'b1;
-      if (release_lock) locked_q[release_port] <= 1'b0;
+      if (release_grant) settling_q[release_port] <= 1'b1;
+      else if (release_lock) locked_q[release_port] <= 1'b0;
       if (take) begin
         locked_q[winner_port] <= 1'b1;
         accepted_q[winner_port] <= 1'b0;
@@ -348,7 +367,11 @@ module aln_csched_grant
 
   lock_released_by_decision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lock_expiring == '0)
-  else $error("aln_csched_grant: a pick got no decision");
+  else $error("aln_csched_grant: a pick got no decision, or its grant no class update");
+
+  class_update_of_settling_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (choice_updated & ~settling_q) == '0)
+  else $error("aln_csched_grant: class update of a grant that holds no lock");
 
   pick_of_enabled_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> enable_i[winner_flow.source])
