@@ -1856,13 +1856,17 @@ module tb_aln_csched;
       if (step % 5000 == 2500) begin
         held = 0;
         foreach (tb_share[source]) held += tb_share[source];
-        pool_check_bytes = regs.pool_bytes;
-        regs.pool_bytes  = 24'(random_range(17000, (held > 20000) ? held - 1000 : 20000));
+        if (regs.pool_bytes > pool_check_bytes) pool_check_bytes = regs.pool_bytes;
+        regs.pool_bytes = 24'(random_range(17000, (held > 20000) ? held - 1000 : 20000));
         $display("%s: pool %0d bytes with %0d held", test_name, regs.pool_bytes, held);
       end
-      if (step % 5000 == 4000) begin
-        regs.pool_bytes  = 24'(random_range(100000, 262144));
-        pool_check_bytes = 0;
+      if (step % 5000 == 4000) regs.pool_bytes = 24'(random_range(100000, 262144));
+      // A raise can land below the bytes still held, so the larger size stays
+      // the limit until they have come under the new one
+      if (step % 5000 >= 4000 && pool_check_bytes != 0) begin
+        held = 0;
+        foreach (tb_share[source]) held += tb_share[source];
+        if (held <= regs.pool_bytes) pool_check_bytes = 0;
       end
     end
     regs.pool_bytes  = 24'd262144;
