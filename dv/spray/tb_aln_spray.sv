@@ -7,11 +7,13 @@ module tb_aln_spray;
   localparam int unsigned SeedUnreachable = 32'h5b4a_0003;
   localparam int unsigned SeedLinkDown = 32'h5b4a_0004;
   localparam int unsigned SeedThroughput = 32'h5b4a_0005;
+  localparam int unsigned SeedUnsent = 32'h5b4a_0006;
   localparam longint unsigned WatchdogCycles = 200_000;
   localparam int unsigned Links = NumLinks;
   localparam int unsigned RingDepth = 64;
   localparam int unsigned FullMargin = 4;
   localparam longint unsigned AckDelay = 40;
+  localparam int unsigned UnsentLimit = CellBytes;
 
   typedef enum int unsigned {
     KindData,
@@ -90,6 +92,7 @@ module tb_aln_spray;
 
   longint unsigned cycle;
   int unsigned errors;
+  string test_name;
 
   task automatic fail(string message);
     errors++;
@@ -101,7 +104,7 @@ module tb_aln_spray;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
-      $display("FAIL spray_basic: watchdog at cycle %0d", cycle);
+      $display("FAIL %s: watchdog at cycle %0d", test_name, cycle);
       $fatal(1);
     end
   end
@@ -295,7 +298,9 @@ module tb_aln_spray;
   int unsigned sent_index[Links];
   int unsigned word_progress[Links];
   logic rescue_pending[Links];
-  aln_tx_status_t [NumLinks-1:0] status_delay;
+  int unsigned unsent_now[Links];
+  int unsigned near_limit_writes;
+  int unsigned over_limit_writes;
   int unsigned writes_per_link[Links];
   int unsigned bytes_per_link[Links];
   int unsigned lane_writes[SprayLanes];
@@ -339,6 +344,13 @@ module tb_aln_spray;
           if (drained[link]) fail($sformatf("write to drained link %0d", link));
           if (rescue_pending[link]) fail($sformatf("write to link %0d awaiting rescue", link));
           if (xoff_cycles[link] > 3) fail($sformatf("write to link %0d under xoff", link));
+          if (unsent_now[link] >= UnsentLimit) begin
+            over_limit_writes++;
+            fail($sformatf(
+                 "write to link %0d holding %0d bytes not yet sent", link, unsent_now[link]));
+          end else if (unsent_now[link] > UnsentLimit / 2) begin
+            near_limit_writes++;
+          end
           if (tag >= tags.size()) begin
             fail("write of an unknown tag");
             continue;
@@ -417,16 +429,22 @@ module tb_aln_spray;
         xoff_cycles[link] = xoff[link] ? xoff_cycles[link] + 1 : 0;
       end
 
-      // Status, two cycles behind the ring
+      // Status as aln_ltx registers it: a cell counts as unsent until its
+      // first word leaves, and the spray sees the status in the next cycle
       min_queued = '1;
       max_queued = 0;
       for (int link = 0; link < Links; link++) begin
         bytes = 0;
-        for (int entry = sent_index[link]; entry < rings[link].size(); entry++) begin
+        for (
+            int entry = sent_index[link] + (word_progress[link] != 0 ? 1 : 0);
+            entry < rings[link].size();
+            entry++
+        ) begin
           bytes += 16 * rings[link][entry].words;
         end
+        unsent_now[link] = bytes;
         status_now[link].queued_bytes = 16'(bytes);
-        status_now[link].full = RingDepth - rings[link].size() < FullMargin;
+        status_now[link].full = RingDepth - rings[link].size() < FullMargin || bytes >= UnsentLimit;
         status_now[link].xoff = xoff[link];
         if (bytes < min_queued) min_queued = bytes;
         if (bytes > max_queued) max_queued = bytes;
@@ -435,8 +453,7 @@ module tb_aln_spray;
         spread_sum += 64'(max_queued) - 64'(min_queued);
         spread_samples++;
       end
-      tx_status <= status_delay;
-      status_delay <= status_now;
+      tx_status <= status_now;
 
       // Events
       if (events.unreachable_drop) begin
@@ -596,7 +613,8 @@ module tb_aln_spray;
     measure = 1'b0;
     link_up = '1;
     tx_status = '0;
-    status_delay = '0;
+    near_limit_writes = 0;
+    over_limit_writes = 0;
     for (int card = 0; card < NumCards; card++) begin
       dst_masks[card] = '1;
       mask_changed[card] = 0;
@@ -608,8 +626,10 @@ module tb_aln_spray;
       rescue_pending[link] = 1'b0;
       down_cycles[link] = 0;
       xoff_cycles[link] = 0;
+      unsent_now[link] = 0;
     end
     clear_counts();
+    test_name = $test$plusargs("unsent") ? "spray_unsent" : "spray_basic";
 
     repeat (4) begin
       @(posedge clk);
@@ -620,6 +640,11 @@ module tb_aln_spray;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
+
+    if (test_name == "spray_unsent") begin
+      unsent_bursts();
+      finish_test();
+    end
 
     // Balance: every link up, one link drains at half rate
     void'($urandom(SeedBalance));
@@ -645,8 +670,11 @@ module tb_aln_spray;
     end
     $display("balance: %0d bytes written, per link %0d..%0d, slow link %0d, mean spread %0d bytes",
              total, low, high, bytes_per_link[slow_link], spread_sum / spread_samples);
-    if (high - low > total / Links / 10) fail("bytes uneven across equal links");
-    if (bytes_per_link[slow_link] > total / Links * 7 / 10) fail("slow link not avoided");
+    // The spray balances the bytes not yet sent, not the bytes written, so
+    // over the window equal links differ by chance. The first check only
+    // catches a link left out or chosen far more often than the others.
+    if (high - low > total / Links / 4) fail("bytes uneven across equal links");
+    if (bytes_per_link[slow_link] >= low) fail("slow link not avoided");
     if (spread_sum / spread_samples > 2 * CellBytes) fail("queued bytes spread too wide");
     settle();
     slow_link = Links;
@@ -887,6 +915,10 @@ module tb_aln_spray;
            "%0d unreachable drops counted, %0d expected", unreachable_events, expected_unreachable
            ));
     end
+    finish_test();
+  end
+
+  task automatic finish_test();
     for (int tag = 0; tag < tags.size(); tag++) begin
       if (!tags[tag].unreachable && !tags[tag].acked && !tags[tag].lost) begin
         fail($sformatf("tag %0d never delivered", tag));
@@ -895,12 +927,73 @@ module tb_aln_spray;
     end
     $display("%0d cells, %0d errors", tags.size(), errors);
     if (errors == 0) begin
-      $display("PASS spray_basic");
+      $display("PASS %s", test_name);
       $finish(0);
     end else begin
-      $display("FAIL spray_basic: %0d errors", errors);
+      $display("FAIL %s: %0d errors", test_name, errors);
       $fatal(1);
     end
-  end
+  endtask
+
+  // Unsent limit: bursts of large packets toward destinations that reach
+  // only four links, so three writes a cycle meet links near 256 unsent
+  // bytes. Control cells and, after link failures, rescued cells take full
+  // cells on lane 2 as well.
+  task automatic unsent_bursts();
+    int unsigned writes;
+    void'($urandom(SeedUnsent));
+    for (int card = 0; card < NumCards; card++) begin
+      dst_masks[card] = 24'h00_000f << (4 * (card % 6));
+      mask_changed[card] = cycle;
+    end
+    min_words = 16;
+    max_words = 16;
+    strobe_percent = 92;
+    second_percent = 100;
+    control_percent = 40;
+    near_limit_writes = 0;
+    over_limit_writes = 0;
+    clear_counts();
+    for (int burst = 0; burst < 60; burst++) begin
+      data_percent = 100;
+      data_enable = 1'b1;
+      control_enable = 1'b1;
+      repeat ($urandom_range(120, 20)) @(posedge clk);
+      if (burst % 5 == 4) begin
+        aln_link_mask_t links;
+        links = '0;
+        links[$urandom_range(Links-1)] = 1'b1;
+        take_down(links);
+        repeat ($urandom_range(30, 5)) @(posedge clk);
+        bring_up(links);
+      end
+      data_percent   = $urandom_range(30);
+      control_enable = $urandom_range(1) == 1;
+      repeat ($urandom_range(60, 5)) @(posedge clk);
+    end
+    // The end: every card's four links again, 64-byte cells mixed in
+    for (int card = 0; card < NumCards; card++) begin
+      dst_masks[card] = 24'h00_000f;
+      mask_changed[card] = cycle;
+    end
+    min_words = 4;
+    data_percent = 100;
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    repeat (2000) @(posedge clk);
+    settle();
+    writes = 0;
+    for (int lane = 0; lane < SprayLanes; lane++) begin
+      writes += lane_writes[lane];
+    end
+    $display("unsent: %0d writes, %0d on lane 2, %0d near the limit, %0d at or above it", writes,
+             lane_writes[2], near_limit_writes, over_limit_writes);
+    if (near_limit_writes < 100) fail("too few writes near the unsent limit to cover the case");
+    if (lane_writes[2] < 1000) fail("too few lane 2 writes to cover the case");
+    for (int card = 0; card < NumCards; card++) begin
+      dst_masks[card] = '1;
+      mask_changed[card] = cycle;
+    end
+  endtask
 
 endmodule

@@ -80,13 +80,16 @@ module aln_spray
   // A ring raises full with fewer than four free slots. We check full one
   // cycle after aln_ltx shows it and write one cycle after that, so with a
   // status that trails the ring by up to two cycles at most four of our
-  // writes to one link can be in flight unseen, one per cycle.
+  // writes to one link can be in flight unseen, one per cycle. XOFF and the
+  // full of a copy are seen as late. A cell written meanwhile waits in the
+  // ring, and a copy waits out such writes before it reads.
 
   logic alive_q;
   link_mask_t up_q;
   link_mask_t full_q;
   link_mask_t xoff_q;
   link_mask_t eligible;
+  link_mask_t open_links;
   logic [Links-1:0][QueuedWidth-1:0] queued;
 
   // The destination masks come from the reachability table in another unit,
@@ -124,8 +127,60 @@ module aln_spray
     end
   end
 
-  assign eligible  = up_q & ~full_q & ~xoff_q;
-  assign drained_o = ~up_q;
+  // Unsent bytes
+  // The byte limit cannot wait for the full flag, because one large cell
+  // crosses it. Our registered status holds the writes up to two cycles back,
+  // so we add our own writes of the last cycle and of this one, and register
+  // the room left below the limit for the next cycle. There a lane takes a
+  // link only while the room exceeds the write leaving in that cycle, so no
+  // write finds 256 bytes or more not yet sent. Sends are left out, which
+  // only keeps a link closed for up to three cycles too long.
+
+  localparam int unsigned UnsentLimit = CellBytes;
+  localparam int unsigned RoomWidth = $clog2(UnsentLimit + 1);
+  localparam int unsigned BoundWidth = QueuedWidth + 2;
+
+  typedef logic [RoomWidth-1:0] room_t;
+  typedef logic [BoundWidth-1:0] bound_t;
+
+  logic [Links-1:0][QueuedWidth-1:0] queued_q;
+  cell_bytes_t [Links-1:0] writing;
+  cell_bytes_t [Links-1:0] written_q;
+  bound_t [Links-1:0] unsent_bound;
+  room_t [Links-1:0] room_q;
+  link_mask_t room_left;
+  link_mask_t room_fits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q  <= '0;
+      written_q <= '0;
+      room_q    <= '0;
+    end else begin
+      for (int link = 0; link < Links; link++) begin
+        queued_q[link]  <= queued[link];
+        written_q[link] <= writing[link];
+        if (unsent_bound[link] >= bound_t'(UnsentLimit)) begin
+          room_q[link] <= '0;
+        end else begin
+          room_q[link] <= room_t'(bound_t'(UnsentLimit) - unsent_bound[link]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int link = 0; link < Links; link++) begin
+      unsent_bound[link] = bound_t'(queued_q[link]) + bound_t'(written_q[link]) +
+          bound_t'(writing[link]);
+      room_left[link] = room_q[link] != '0;
+      room_fits[link] = room_t'(writing[link]) < room_q[link];
+    end
+  end
+
+  assign eligible   = up_q & ~full_q & ~xoff_q & room_left;
+  assign open_links = eligible & room_fits;
+  assign drained_o  = ~up_q;
 
   // Data input
 
@@ -390,7 +445,7 @@ module aln_spray
   ) u_choose (
       .request_i({request[1], request[0], request[ControlSlot]}),
       .choice_i ({lane_choice[1], lane_choice[0], lane_choice[ControlSlot]}),
-      .open_i   (eligible),
+      .open_i   (open_links),
       .recent_i (recent),
       .grant_o  (order_grant),
       .select_o (order_select)
@@ -487,6 +542,19 @@ module aln_spray
     out_cell_q[0] <= slot_cell_q[0];
     out_cell_q[1] <= slot_cell_q[1];
     out_cell_q[ControlSlot] <= turn_open ? turn_cell_q[0] : slot_cell_q[ControlSlot];
+  end
+
+  // Lanes write distinct links, so the bytes of one link come from at most
+  // one lane
+  always_comb begin
+    for (int link = 0; link < Links; link++) begin
+      writing[link] = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (out_valid_q[lane] && out_select_q[lane][link]) begin
+          writing[link] |= write_bytes[lane];
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -623,6 +691,14 @@ module aln_spray
   assign unused_signals = ^{regs_i, data_fifo_count, control_fifo_count, control_grant_index};
 
 `ifndef SYNTHESIS
+  link_mask_t unsent_full;
+
+  always_comb begin
+    for (int link = 0; link < Links; link++) begin
+      unsent_full[link] = 32'(tx_status_i[link].queued_bytes) >= UnsentLimit;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_check
     write_one_link :
@@ -635,6 +711,11 @@ module aln_spray
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ring_write_o[lane].valid |-> (ring_write_o[lane].link_select & ~link_up_i) == '0)
     else $error("aln_spray: lane %0d writes to a link that is not up", lane);
+
+    write_below_unsent_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ring_write_o[lane].valid |-> (ring_write_o[lane].link_select & unsent_full) == '0)
+    else $error("aln_spray: lane %0d writes to a link holding 256 bytes not yet sent", lane);
 
     write_not_drained :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -406,11 +406,11 @@ module aln_ltx
   end
 
   // Spray view
-  // The ring also shows full with more than a full cell of bytes not yet sent,
+  // The ring also shows full with a full cell of bytes or more not yet sent,
   // so a cell never queues long enough behind others to reach the hold limit
   // on a clean link. A copy shows it full as well, so the spray stops
   // choosing the link while the link stays UP and keeps its reachability.
-  assign status_o.full = full || queued_bytes > UnsentLimit || lmgr_i.copy_hold;
+  assign status_o.full = full || queued_bytes >= UnsentLimit || lmgr_i.copy_hold;
   assign status_o.xoff = rx_to_tx_i.peer_xoff;
   assign status_o.queued_bytes = queued_bytes;
 
