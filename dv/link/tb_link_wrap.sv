@@ -31,6 +31,7 @@ module tb_link_wrap
     output logic full_o,
     output logic xoff_o,
     output logic [15:0] queued_bytes_o,
+    output logic [RingCountBits-1:0] held_cells_o,
 
     // PCS
     input logic pcs_tx_strobe_i,
@@ -202,6 +203,7 @@ module tb_link_wrap
   assign full_o = status.full;
   assign xoff_o = status.xoff;
   assign queued_bytes_o = status.queued_bytes;
+  assign held_cells_o = status.held_cells;
   assign cell_valid_o = rx_cell.valid;
   assign cell_data_o = rx_cell.data;
   assign link_state_o = link_state[LinkIndex];

@@ -13,7 +13,9 @@ module tb_aln_spray;
   localparam int unsigned RingDepth = 64;
   localparam int unsigned FullMargin = 4;
   localparam longint unsigned AckDelay = 40;
+  localparam longint unsigned LongAckDelay = 400;
   localparam int unsigned UnsentLimit = CellBytes;
+  localparam int unsigned HeldLimit = RingDepth - FullMargin + 1;
 
   typedef enum int unsigned {
     KindData,
@@ -301,6 +303,8 @@ module tb_aln_spray;
   int unsigned unsent_now[Links];
   int unsigned near_limit_writes;
   int unsigned over_limit_writes;
+  int unsigned near_held_writes;
+  longint unsigned ack_delay;
   int unsigned writes_per_link[Links];
   int unsigned bytes_per_link[Links];
   int unsigned lane_writes[SprayLanes];
@@ -344,6 +348,12 @@ module tb_aln_spray;
           if (drained[link]) fail($sformatf("write to drained link %0d", link));
           if (rescue_pending[link]) fail($sformatf("write to link %0d awaiting rescue", link));
           if (xoff_cycles[link] > 3) fail($sformatf("write to link %0d under xoff", link));
+          if (rings[link].size() >= HeldLimit) begin
+            over_limit_writes++;
+            fail($sformatf("write to link %0d holding %0d cells", link, rings[link].size()));
+          end else if (rings[link].size() + 4 >= HeldLimit) begin
+            near_held_writes++;
+          end
           if (unsent_now[link] >= UnsentLimit) begin
             over_limit_writes++;
             fail($sformatf(
@@ -400,7 +410,7 @@ module tb_aln_spray;
             word_progress[link] = 0;
           end
         end
-        while (sent_index[link] != 0 && cycle - rings[link][0].sent_cycle >= AckDelay) begin
+        while (sent_index[link] != 0 && cycle - rings[link][0].sent_cycle >= ack_delay) begin
           tags[rings[link][0].tag].acked   = 1'b1;
           tags[rings[link][0].tag].in_ring = 1'b0;
           void'(rings[link].pop_front());
@@ -444,6 +454,7 @@ module tb_aln_spray;
         end
         unsent_now[link] = bytes;
         status_now[link].queued_bytes = 16'(bytes);
+        status_now[link].held_cells = RingCountBits'(rings[link].size());
         status_now[link].full = RingDepth - rings[link].size() < FullMargin || bytes >= UnsentLimit;
         status_now[link].xoff = xoff[link];
         if (bytes < min_queued) min_queued = bytes;
@@ -611,10 +622,13 @@ module tb_aln_spray;
     slow_percent = 0;
     xoff = '0;
     measure = 1'b0;
+    ack_delay = AckDelay;
     link_up = '1;
     tx_status = '0;
     near_limit_writes = 0;
     over_limit_writes = 0;
+    near_held_writes = 0;
+    ack_delay = AckDelay;
     for (int card = 0; card < NumCards; card++) begin
       dst_masks[card] = '1;
       mask_changed[card] = 0;
@@ -982,13 +996,26 @@ module tb_aln_spray;
     control_enable = 1'b1;
     repeat (2000) @(posedge clk);
     settle();
+
+    // Slots: 64-byte cells only and Acks after 400 cycles, so the rings
+    // fill up to their four last free slots long before the byte limit
+    ack_delay = LongAckDelay;
+    max_words = 4;
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    repeat (3000) @(posedge clk);
+    settle();
+    ack_delay = AckDelay;
+    max_words = 16;
     writes = 0;
     for (int lane = 0; lane < SprayLanes; lane++) begin
       writes += lane_writes[lane];
     end
-    $display("unsent: %0d writes, %0d on lane 2, %0d near the limit, %0d at or above it", writes,
-             lane_writes[2], near_limit_writes, over_limit_writes);
+    $display(
+        "unsent: %0d writes, %0d on lane 2, %0d near the byte limit, %0d near the held limit, %0d at or above either",
+        writes, lane_writes[2], near_limit_writes, near_held_writes, over_limit_writes);
     if (near_limit_writes < 100) fail("too few writes near the unsent limit to cover the case");
+    if (near_held_writes < 100) fail("too few writes near the held limit to cover the case");
     if (lane_writes[2] < 1000) fail("too few lane 2 writes to cover the case");
     for (int card = 0; card < NumCards; card++) begin
       dst_masks[card] = '1;

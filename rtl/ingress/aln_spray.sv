@@ -77,12 +77,10 @@ module aln_spray
   endfunction
 
   // Reset and link status
-  // A ring raises full with fewer than four free slots. We check full one
-  // cycle after aln_ltx shows it and write one cycle after that, so with a
-  // status that trails the ring by up to two cycles at most four of our
-  // writes to one link can be in flight unseen, one per cycle. XOFF and the
-  // full of a copy are seen as late. A cell written meanwhile waits in the
-  // ring, and a copy waits out such writes before it reads.
+  // We check the status one cycle after aln_ltx shows it and write one cycle
+  // after that, so up to two of our writes to one link are not in it yet.
+  // XOFF and the full of a copy are seen that late. A cell written meanwhile
+  // waits in the ring, and a copy waits out such writes before it reads.
 
   logic alive_q;
   link_mask_t up_q;
@@ -127,43 +125,62 @@ module aln_spray
     end
   end
 
-  // Unsent bytes
-  // The byte limit cannot wait for the full flag, because one large cell
-  // crosses it. Our registered status holds the writes up to two cycles back,
-  // so we add our own writes of the last cycle and of this one, and register
-  // the room left below the limit for the next cycle. There a lane takes a
-  // link only while the room exceeds the write leaving in that cycle, so no
-  // write finds 256 bytes or more not yet sent. Sends are left out, which
-  // only keeps a link closed for up to three cycles too long.
+  // Room below the full limits
+  // A ring is full with 256 bytes or more not yet sent, or with fewer than
+  // four free slots. One large cell crosses the byte limit, so neither can
+  // wait for the full flag. We add our own writes of the last cycle and of
+  // this one to the registered bytes and cells, and register the room left
+  // below each limit for the next cycle. There a lane takes a link only
+  // while both rooms exceed the write leaving in that cycle, so no write
+  // finds its link full. Sends and Acks are left out, which only keeps a
+  // link closed for up to three cycles too long.
 
   localparam int unsigned UnsentLimit = CellBytes;
-  localparam int unsigned RoomWidth = $clog2(UnsentLimit + 1);
-  localparam int unsigned BoundWidth = QueuedWidth + 2;
+  localparam int unsigned ByteRoomWidth = $clog2(UnsentLimit + 1);
+  localparam int unsigned ByteBoundWidth = QueuedWidth + 2;
+  localparam int unsigned HeldWidth = $bits(tx_status_i[0].held_cells);
+  localparam int unsigned HeldLimit = Cfg.ring_slots - 3;
+  localparam int unsigned SlotRoomWidth = $clog2(HeldLimit + 1);
+  localparam int unsigned HeldBoundWidth = HeldWidth + 2;
 
-  typedef logic [RoomWidth-1:0] room_t;
-  typedef logic [BoundWidth-1:0] bound_t;
+  typedef logic [ByteRoomWidth-1:0] byte_room_t;
+  typedef logic [ByteBoundWidth-1:0] byte_bound_t;
+  typedef logic [SlotRoomWidth-1:0] slot_room_t;
+  typedef logic [HeldBoundWidth-1:0] held_bound_t;
 
   logic [Links-1:0][QueuedWidth-1:0] queued_q;
+  logic [Links-1:0][HeldWidth-1:0] held_q;
   cell_bytes_t [Links-1:0] writing;
   cell_bytes_t [Links-1:0] written_q;
-  bound_t [Links-1:0] unsent_bound;
-  room_t [Links-1:0] room_q;
+  link_mask_t writing_any;
+  byte_bound_t [Links-1:0] unsent_bound;
+  held_bound_t [Links-1:0] held_bound;
+  byte_room_t [Links-1:0] byte_room_q;
+  slot_room_t [Links-1:0] slot_room_q;
   link_mask_t room_left;
   link_mask_t room_fits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_q  <= '0;
-      written_q <= '0;
-      room_q    <= '0;
+      queued_q    <= '0;
+      held_q      <= '0;
+      written_q   <= '0;
+      byte_room_q <= '0;
+      slot_room_q <= '0;
     end else begin
       for (int link = 0; link < Links; link++) begin
         queued_q[link]  <= queued[link];
+        held_q[link]    <= tx_status_i[link].held_cells;
         written_q[link] <= writing[link];
-        if (unsent_bound[link] >= bound_t'(UnsentLimit)) begin
-          room_q[link] <= '0;
+        if (unsent_bound[link] >= byte_bound_t'(UnsentLimit)) begin
+          byte_room_q[link] <= '0;
         end else begin
-          room_q[link] <= room_t'(bound_t'(UnsentLimit) - unsent_bound[link]);
+          byte_room_q[link] <= byte_room_t'(byte_bound_t'(UnsentLimit) - unsent_bound[link]);
+        end
+        if (held_bound[link] >= held_bound_t'(HeldLimit)) begin
+          slot_room_q[link] <= '0;
+        end else begin
+          slot_room_q[link] <= slot_room_t'(held_bound_t'(HeldLimit) - held_bound[link]);
         end
       end
     end
@@ -171,10 +188,14 @@ module aln_spray
 
   always_comb begin
     for (int link = 0; link < Links; link++) begin
-      unsent_bound[link] = bound_t'(queued_q[link]) + bound_t'(written_q[link]) +
-          bound_t'(writing[link]);
-      room_left[link] = room_q[link] != '0;
-      room_fits[link] = room_t'(writing[link]) < room_q[link];
+      writing_any[link] = writing[link] != '0;
+      unsent_bound[link] = byte_bound_t'(queued_q[link]) + byte_bound_t'(written_q[link]) +
+          byte_bound_t'(writing[link]);
+      held_bound[link] = held_bound_t'(held_q[link]) + held_bound_t'(written_q[link] != '0) +
+          held_bound_t'(writing_any[link]);
+      room_left[link] = byte_room_q[link] != '0 && slot_room_q[link] != '0;
+      room_fits[link] = byte_room_t'(writing[link]) < byte_room_q[link] &&
+          slot_room_t'(writing_any[link]) < slot_room_q[link];
     end
   end
 
@@ -692,10 +713,12 @@ module aln_spray
 
 `ifndef SYNTHESIS
   link_mask_t unsent_full;
+  link_mask_t slots_full;
 
   always_comb begin
     for (int link = 0; link < Links; link++) begin
       unsent_full[link] = 32'(tx_status_i[link].queued_bytes) >= UnsentLimit;
+      slots_full[link]  = 32'(tx_status_i[link].held_cells) >= HeldLimit;
     end
   end
 
@@ -716,6 +739,11 @@ module aln_spray
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ring_write_o[lane].valid |-> (ring_write_o[lane].link_select & unsent_full) == '0)
     else $error("aln_spray: lane %0d writes to a link holding 256 bytes not yet sent", lane);
+
+    write_below_held_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ring_write_o[lane].valid |-> (ring_write_o[lane].link_select & slots_full) == '0)
+    else $error("aln_spray: lane %0d writes to a ring with fewer than four free slots", lane);
 
     write_not_drained :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -413,6 +413,7 @@ module aln_ltx
   assign status_o.full = full || queued_bytes >= UnsentLimit || lmgr_i.copy_hold;
   assign status_o.xoff = rx_to_tx_i.peer_xoff;
   assign status_o.queued_bytes = queued_bytes;
+  assign status_o.held_cells = RingCountBits'(nts - ackd - 1'b1);
 
   always_comb begin
     events_o = '0;

@@ -107,6 +107,7 @@ package aln_pkg;
   localparam int unsigned NumContexts = NumCards * NumClasses;
   localparam int unsigned NumFlows = NumCards * NumPorts * NumClasses;
   localparam int unsigned RingSlots = AlnCfg.ring_slots;
+  localparam int unsigned RingCountBits = $clog2(RingSlots + 1);
   localparam int unsigned BufCells = AlnCfg.buf_cells;
   localparam int unsigned BufBanks = AlnCfg.buf_banks;
   localparam int unsigned RobWindow = AlnCfg.rob_window;
@@ -504,9 +505,10 @@ package aln_pkg;
 
   // Transmitter status seen by the spray
   typedef struct packed {
-    logic        full;
-    logic        xoff;
-    logic [15:0] queued_bytes;
+    logic                     full;
+    logic                     xoff;
+    logic [15:0]              queued_bytes;
+    logic [RingCountBits-1:0] held_cells;
   } aln_tx_status_t;
 
   // Egress: received cell offered by a receiver to the merge. Second is set
