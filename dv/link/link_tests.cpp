@@ -5,7 +5,9 @@
 #include <cstdio>
 #include <deque>
 #include <map>
+#include <set>
 
+#include "Vtb_link_wrap.h"
 #include "link_bench.h"
 
 namespace linktb {
@@ -2215,6 +2217,180 @@ Result hold_burst(const std::string& seed) {
   return finish(bench);
 }
 
+// A copy that the spray takes nothing of ends early while the cells it left
+// are at or past the hold limit. The hold limit then starts no copy for one
+// more HOLD_LIMIT, and starts one as soon as that has passed. With lowered
+// timers, these are written 100 cycles into that wait, and the new
+// HOLD_LIMIT ends it.
+Result hold_backoff_run(const std::string& seed, const aln::LinkTimers& timers,
+                        const aln::LinkTimers* lowered = nullptr) {
+  BenchConfig config = base_config("hold_backoff", seed, false);
+  config.latency = 20;
+  config.timers = timers;
+  config.rescue_ready_rate = 1.0;
+  Bench bench(config);
+  follow_xoff(bench);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  CellMix full;
+  full.full_only = true;
+  const uint64_t limit = hold_limit(config.timers);
+  HoldWatch watch(bench, *bench.a, hold_bound(config.timers) + limit);
+  bench.after_step = [&]() { watch.step(); };
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  queue_cells(bench, bench.a_source, 4, full);
+  bench.drain(5000);
+  uint64_t retrains = bench.a->lmgr_event(kMgrRetrain);
+  uint64_t failures = bench.a->lmgr_event(kMgrLinkFailed);
+
+  // Ten cells out, no Ack or Nak back, and a spray that takes no copy
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  bench.config.rescue_ready_rate = 0.0;
+  int first = (bench.a->acked_seq() + 1) & kSeqMask;
+  int last = (first + 9) & kSeqMask;
+  queue_cells(bench, bench.a_source, 10, full);
+  bench.run_until([&]() { return bench.a->highest_seq == last; }, 600, "ten cells sent");
+  bench.run_until([&]() { return bench.a->full(); }, limit + 100, "the first copy");
+  bench.run_until([&]() { return !bench.a->full(); }, 32 + 16 + 40, "the copy to end early");
+  if (bench.failed()) return finish(bench);
+  uint64_t ended = bench.cycle;
+  // The early copy read at most three cells, so the oldest uncopied cell is
+  // one of the first four
+  uint64_t oldest = ended - watch.write_cycle((first + 3) & kSeqMask);
+  expect(bench, oldest > limit, "the oldest uncopied cell past the hold limit at the early end, its age " +
+                                    std::to_string(oldest));
+
+  // The spray takes cells again, and the next copy waits out the backoff
+  bench.config.rescue_ready_rate = 1.0;
+  uint64_t wait = limit;
+  if (lowered) {
+    bench.run(100);
+    bench.a->top()->ack_latency_i = static_cast<uint16_t>(lowered->ack_latency);
+    bench.a->top()->replay_timeout_i = static_cast<uint16_t>(lowered->replay_timeout);
+    wait = hold_limit(*lowered);
+  }
+  bench.run_until([&]() { return bench.a->full(); }, limit + 100, "the copy after the backoff");
+  if (bench.failed()) return finish(bench);
+  uint64_t again = bench.cycle - ended;
+  expect(bench, again >= wait && again <= wait + 19,
+         "the next copy between HOLD_LIMIT and HOLD_LIMIT + 19 cycles after the early end (HOLD_LIMIT " +
+             std::to_string(wait) + "), came after " + std::to_string(again));
+  bench.run_until([&]() { return watch.handed.size() >= 10; }, 200, "every cell copied");
+  std::set<int> handed(watch.handed.begin(), watch.handed.end());
+  for (int i = 0; i < 10; ++i) {
+    int seq = (first + i) & kSeqMask;
+    expect(bench, handed.count(seq) == 1, "cell " + std::to_string(seq) + " copied");
+  }
+  expect(bench, bench.a->up() && bench.a->lmgr_event(kMgrRetrain) == retrains, "A to stay UP without a retrain");
+  bench.far_to_a.filter = nullptr;
+  bench.drain(20000);
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == failures, "no failure");
+  printf("hold backoff: HOLD_LIMIT %llu, oldest uncopied cell %llu cycles old at the early end, next copy %llu "
+         "cycles after it\n",
+         static_cast<unsigned long long>(wait), static_cast<unsigned long long>(oldest),
+         static_cast<unsigned long long>(again));
+  return finish(bench);
+}
+
+// At the default timers, at timers whose HOLD_LIMIT lies 7 cycles above a
+// whole number of 8-cycle steps, and with the defaults lowered to
+// ACK_LATENCY 100 and REPLAY_TIMEOUT 500 (HOLD_LIMIT 364) during the wait
+Result hold_backoff(const std::string& seed) {
+  Result result = hold_backoff_run(seed, aln::LinkTimers{});
+  if (!result.pass) return result;
+  aln::LinkTimers uneven;
+  uneven.replay_timeout = 649;
+  result = hold_backoff_run(seed, uneven);
+  if (!result.pass) return result;
+  aln::LinkTimers lowered;
+  lowered.ack_latency = 100;
+  lowered.replay_timeout = 500;
+  return hold_backoff_run(seed, aln::LinkTimers{}, &lowered);
+}
+
+// Both ends carry traffic at ACK_LATENCY 700 and REPLAY_TIMEOUT 1000, so
+// cells wait far longer than the HOLD_LIMIT of the timers written next
+// (ACK_LATENCY 40, REPLAY_TIMEOUT 300). The new limit holds for every
+// waiting cell at once, so each end starts a copy within three cycles of
+// the write taking effect, and nothing is lost.
+Result hold_timer_write(const std::string& seed) {
+  BenchConfig config = base_config("hold_timer_write", seed, true);
+  config.latency = 100;
+  config.timers.ack_latency = 700;
+  config.timers.replay_timeout = 1000;
+  config.rescue_ready_rate = 1.0;
+  Bench bench(config);
+  follow_xoff(bench);
+  aln::LinkTimers lowered = config.timers;
+  lowered.ack_latency = 40;
+  lowered.replay_timeout = 300;
+  const uint64_t limit = hold_limit(lowered);
+  HoldWatch watch_a(bench, *bench.a, hold_bound(config.timers));
+  HoldWatch watch_b(bench, *bench.b, hold_bound(config.timers));
+  bench.after_step = [&]() {
+    watch_a.step();
+    watch_b.step();
+  };
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(3000);
+  if (bench.failed()) return finish(bench);
+
+  uint64_t oldest[2] = {0, 0};
+  HoldWatch* watches[2] = {&watch_a, &watch_b};
+  for (int end = 0; end < 2; ++end) {
+    for (const auto& entry : watches[end]->waiting) {
+      oldest[end] = std::max(oldest[end], bench.cycle - entry.second);
+    }
+    expect(bench, oldest[end] > limit + 8, "a waiting cell past the new HOLD_LIMIT at each end");
+  }
+  size_t runs[2] = {watch_a.run_starts.size(), watch_b.run_starts.size()};
+  for (RtlEnd* end : {bench.a.get(), bench.b.get()}) {
+    end->top()->ack_latency_i = static_cast<uint16_t>(lowered.ack_latency);
+    end->top()->replay_timeout_i = static_cast<uint16_t>(lowered.replay_timeout);
+  }
+  uint64_t written = bench.cycle;
+
+  // The copy shows full within three cycles of the limit taking effect, and
+  // its first cell is handed back after the 32-cycle wait and the reader
+  bench.run_until([&]() { return watch_a.run_starts.size() > runs[0] && watch_b.run_starts.size() > runs[1]; },
+                  1 + 3 + 32 + 6, "a copy at both ends");
+  uint64_t copied = bench.cycle - written;
+  bench.run(3000);
+  bench.drain(30000);
+  printf("hold timer write: oldest cells %llu and %llu cycles, new HOLD_LIMIT %llu, copies handed back %llu cycles "
+         "after the write\n",
+         static_cast<unsigned long long>(oldest[0]), static_cast<unsigned long long>(oldest[1]),
+         static_cast<unsigned long long>(limit), static_cast<unsigned long long>(copied));
+  return finish(bench);
+}
+
+// The transmitter shows full to the spray while it holds 256 bytes or more
+// of cells not yet sent, so a single full cell waiting is enough
+Result unsent_full(const std::string& seed) {
+  BenchConfig config = base_config("unsent_full", seed, false);
+  config.latency = 20;
+  Bench bench(config);
+  follow_xoff(bench);
+  uint64_t at_limit = 0;
+  uint64_t over_limit = 0;
+  bench.after_step = [&]() {
+    int queued = bench.a->top()->queued_bytes_o;
+    if (queued == 256) ++at_limit;
+    if (queued > 256) ++over_limit;
+    if (queued >= 256 && !bench.a->full()) {
+      bench.fail("A not full with " + std::to_string(queued) + " bytes not yet sent at cycle " +
+                 std::to_string(bench.cycle));
+    }
+  };
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  bench.run(20000);
+  bench.drain(20000);
+  expect(bench, at_limit > 100, "cycles with exactly 256 bytes not yet sent, saw " + std::to_string(at_limit));
+  printf("unsent full: %llu cycles at 256 bytes not yet sent, %llu above\n",
+         static_cast<unsigned long long>(at_limit), static_cast<unsigned long long>(over_limit));
+  return finish(bench);
+}
+
 // Counterexamples of the link protocol models (link_model_*.txt), replayed
 // against one RTL end. The far end B is played by hand: the endpoint and A
 // hear nothing of each other until the script hands over to the endpoint.
@@ -2431,6 +2607,9 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_hold_copy", {"long-wait", hold_copy}},
       {"link_tb_retrain_copy", {"carbon-copy", retrain_copy}},
       {"link_tb_hold_burst", {"hailstorm", hold_burst}},
+      {"link_tb_hold_backoff", {"cool-off", hold_backoff}},
+      {"link_tb_hold_timer_write", {"short-fuse", hold_timer_write}},
+      {"link_tb_unsent_full", {"brim", unsent_full}},
       {"link_tb_model_stale_ack", {"echo-chamber", model_stale_train_ack}},
       {"link_tb_model_id_reset", {"short-memory", model_id_after_reset}},
   };

@@ -33,8 +33,10 @@ module aln_ltx_hold
 
   localparam int unsigned StepBits = 3;
   localparam int unsigned HoldStampBits = 16;
+  localparam int unsigned HoldCycleBits = 17;
 
   typedef logic [HoldStampBits-1:0] stamp_t;
+  typedef logic [HoldCycleBits-1:0] hold_cycles_t;
 
   logic [StepBits-1:0] step_count_q;
   stamp_t clock_q;
@@ -43,6 +45,7 @@ module aln_ltx_hold
   logic [16:0] limit_cycles;
   /* verilator lint_on UNUSEDSIGNAL */
   stamp_t limit_q;
+  hold_cycles_t hold_cycles_q;
 
   logic mark_valid_q;
   aln_link_seq_t mark_q;
@@ -59,7 +62,8 @@ module aln_ltx_hold
   logic too_old;
   logic hold_q;
   logic ended_early;
-  stamp_t backoff_q;
+  logic backoff_q;
+  hold_cycles_t backoff_count_q;
 
   // Clock of 8-cycle steps
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -74,15 +78,18 @@ module aln_ltx_hold
     end
   end
 
-  // Hold limit in clock steps, (REPLAY_TIMEOUT + ACK_LATENCY) / 2 + 64. It is
-  // registered, because it only follows the registers.
+  // Hold limit, (REPLAY_TIMEOUT + ACK_LATENCY) / 2 + 64, in clock steps for
+  // the age and in cycles for the backoff. It is registered, because it only
+  // follows the registers.
   assign limit_cycles = 17'(replay_timeout_i) + 17'(ack_latency_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      limit_q <= '0;
+      limit_q       <= '0;
+      hold_cycles_q <= '0;
     end else begin
-      limit_q <= stamp_t'(limit_cycles[16:4]) + stamp_t'(8);
+      limit_q       <= stamp_t'(limit_cycles[16:4]) + stamp_t'(8);
+      hold_cycles_q <= hold_cycles_t'(limit_cycles[16:1]) + hold_cycles_t'(64);
     end
   end
 
@@ -141,20 +148,25 @@ module aln_ltx_hold
   // A copy in progress or just ended masks it, because the mark reaches the
   // head read a cycle later. After a copy that ended early the next one waits
   // a whole hold limit, or a link that is the only way to a destination would
-  // spend its time in copies that the spray cannot take.
+  // spend its time in copies that the spray cannot take. The backoff counts
+  // cycles against the current limit, so a timer write moves its end too.
   assign age = clock_q - head_stamp;
   assign too_old = read_valid_q && uncopied && read_slot_q == head_slot && age > limit_q;
   assign ended_early = copy_done_i && copy_end_i != next_transmit_seq_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      backoff_q <= '0;
+      backoff_q       <= 1'b0;
+      backoff_count_q <= '0;
     end else if (reset_sequence_i) begin
-      backoff_q <= '0;
+      backoff_q       <= 1'b0;
+      backoff_count_q <= '0;
     end else if (ended_early) begin
-      backoff_q <= limit_q;
-    end else if (backoff_q != '0 && step_count_q == '1) begin
-      backoff_q <= backoff_q - 1'b1;
+      backoff_q       <= 1'b1;
+      backoff_count_q <= '0;
+    end else if (backoff_q) begin
+      backoff_q       <= backoff_count_q + 1'b1 < hold_cycles_q;
+      backoff_count_q <= backoff_count_q + 1'b1;
     end
   end
 
@@ -162,7 +174,7 @@ module aln_ltx_hold
     if (!rst_ni) begin
       hold_q <= 1'b0;
     end else begin
-      hold_q <= too_old && backoff_q == '0 && !copy_hold_i && !copy_done_i && !reset_sequence_i;
+      hold_q <= too_old && !backoff_q && !copy_hold_i && !copy_done_i && !reset_sequence_i;
     end
   end
 
@@ -181,12 +193,53 @@ module aln_ltx_hold
       first_uncopied - acked_seq_i - 1'b1 <= next_transmit_seq_i - acked_seq_i - 1'b1)
   else $error("aln_ltx_hold: first uncopied cell outside ACKD_SEQ + 1 .. NTS");
 
-  // The oldest uncopied cell of a live link never gets four steps past the
-  // limit without a copy under way, unless the last copy ended early
+  // Cycles since the last early end and since the limit last changed, both
+  // saturating
+  hold_cycles_t since_early_q;
+  logic [1:0] since_change_q;
+  stamp_t limit_seen_q;
+  logic limit_changed;
+
+  assign limit_changed = limit_q != limit_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_early_q  <= '1;
+      since_change_q <= '1;
+      limit_seen_q   <= '0;
+    end else begin
+      limit_seen_q <= limit_q;
+      if (reset_sequence_i) begin
+        since_early_q <= '1;
+      end else if (ended_early) begin
+        since_early_q <= '0;
+      end else if (since_early_q != '1) begin
+        since_early_q <= since_early_q + 1'b1;
+      end
+      if (limit_changed) begin
+        since_change_q <= '0;
+      end else if (since_change_q != '1) begin
+        since_change_q <= since_change_q + 1'b1;
+      end
+    end
+  end
+
+  // The oldest uncopied cell of a live link is copied by the time its age is
+  // two steps past the limit, because the copy starts two cycles after the
+  // cell passes it. After an early end the copy waits one hold limit and
+  // those two cycles, and after a timer write that lowers the limit only the
+  // two cycles.
   copy_by_hold_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      live_i && too_old && age > limit_q + stamp_t'(4) + backoff_q |-> copy_hold_i)
+      live_i && too_old && age > limit_q + stamp_t'(2) &&
+      since_early_q > hold_cycles_q + hold_cycles_t'(2) && !limit_changed &&
+      since_change_q >= 2'd2 |-> copy_hold_i)
   else $error("aln_ltx_hold: uncopied cell held past the hold limit");
+
+  // After an early end the hold starts no copy for one hold limit
+  no_hold_in_backoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> since_early_q >= hold_cycles_q)
+  else $error("aln_ltx_hold: copy started within a hold limit of an early end");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
