@@ -434,14 +434,24 @@ that is no longer UP is turned back into the rescue path, so a cell is never
 caught between the two.
 
 The final stage reads the link state as registered in the cycle before.
-A ring therefore raises full while it has fewer than four free slots (61
-cells held), because up to four of our writes to one link can be on their way
-before the spray sees the flag, one a cycle. A ring also raises full while it
-holds 256 bytes or more that have not been sent, so a new cell waits for at
-most a few cell times in the ring. Without that, a link that the spray keeps
-busy would queue cells until queueing alone brought them to the hold limit,
-and every copy would add to the load. An assertion in the transmitter
-checks that no write ever finds all 64 slots held. The
+A ring raises full while it has fewer than four free slots (61 cells held),
+and while it holds 256 bytes or more that have not been sent, so a new cell
+waits for at most a few cell times in the ring. Without the byte limit, a
+link that the spray keeps busy would queue cells until queueing alone
+brought them to the hold limit, and every copy would add to the load. The
+full flag itself comes too late for both limits, because two of our writes
+to a link are not yet in the status we read, and one full cell crosses the
+byte limit. So each transmitter also reports its unsent bytes and held
+cells, and for every link we add our own writes of the last cycle and of
+the current one and register the room left below each limit. In the next
+cycle a lane takes a link only while both rooms exceed the write leaving
+then. This costs one three-operand add per link and limit in its own stage
+and two short compares ahead of the final choice. Sends and Acks are left
+out of the room, which only keeps a link closed for up to three cycles too
+long. For example, a link whose only unsent cell is a full one has no room,
+and it opens again three cycles after that cell starts to leave. Assertions in the spray check every write against the status of
+its cycle. XOFF and the full of a copy still arrive a cycle late, and a cell
+written meanwhile just waits in the ring. The
 candidates of each lane are single links, so a clash between two lanes is a
 compare of two candidates, and all of these are made in parallel. Only a short
 chain of picks then runs through the three lanes. A link that leaves UP in the
@@ -653,7 +663,10 @@ A copy is optional, because the ring keeps the cells. So a copy that the
 spray stops taking for 16 cycles ends at the next unread cell. This matters
 when the copying link is the only usable one of a destination: it shows full
 while it copies, so without the give-up the reader would wait for it for
-ever.
+ever. The hold limit then waits one HOLD_LIMIT before it copies again. That
+wait counts cycles against the limit of the moment, so a timer write that
+lowers the limit shortens it, just as it brings every waiting cell closer
+to its copy.
 
 A link that fails in a burst comes back into it, and we want it to retrain
 soon, so that both ends relock, without a count that was tuned on one run.

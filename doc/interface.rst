@@ -1390,7 +1390,11 @@ The hold limit is not a register. It is derived from the two link timers:
 
    HOLD_LIMIT = (``REPLAY_TIMEOUT`` + ``ACK_LATENCY``) / 2 + 64, rounded down
 
-which is 490 cycles at the defaults. The timer rule ``REPLAY_TIMEOUT`` >
+which is 490 cycles at the defaults. A write of ``ACK_LATENCY`` or
+``REPLAY_TIMEOUT`` changes HOLD_LIMIT at once for every waiting cell and for
+the wait after an early end (see below). A cell that is already past the new
+limit starts a copy at once, and the link shows full to the spray at most 3
+cycles after the written value takes effect. The timer rule ``REPLAY_TIMEOUT`` >
 ``ACK_LATENCY`` + 2F + 20 (see `Timers and defaults`_) allows F up to
 (``REPLAY_TIMEOUT`` - ``ACK_LATENCY`` - 20) / 2. A clean link acknowledges a
 cell within ``ACK_LATENCY`` + F + 35 cycles of the start of its transmission
@@ -1449,8 +1453,9 @@ for example because the copying link is the only usable link of their
 destination. A copied cell that the spray still holds then may land on its
 own link again, as a new cell, which only makes another duplicate. After a
 copy that ended early the hold limit starts no copy for one more
-HOLD_LIMIT, so that such a link still sends most of the time. A rescue never
-ends early.
+HOLD_LIMIT cycles, so that such a link still sends most of the time. A copy
+that falls due meanwhile starts when they have passed, and the link shows
+full to the spray at most 3 cycles later. A rescue never ends early.
 
 A failure or a retrain at any stage of a copy joins it. The copy goes on
 without a second 32-cycle wait, and once the link has failed it serves as
@@ -3024,7 +3029,11 @@ while its ring has fewer than four free slots, while it holds 256 bytes or
 more of cells not yet sent, and while a copy of its cells is under way (see
 `Hold limit and copies`_). The byte limit keeps the wait of a new cell in
 the ring to a few cell times, so that queueing alone never brings a cell on
-a clean link to the hold limit. The block prefers
+a clean link to the hold limit. No cell is ever written to a ring with fewer
+than four free slots or with 256 bytes or more not yet sent. XOFF and the
+start of a copy reach the spray a cycle late, so a link can still take a
+cell in each of their first two cycles, and that cell waits in the ring.
+The block prefers
 the usable links with the fewest bytes queued and not yet sent, but the exact
 choice is not specified. A cell counts as not yet sent from its write until
 its first word leaves. The third lane picks its link first in every cycle,

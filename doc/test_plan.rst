@@ -34,8 +34,8 @@ Features and their checks
      - ``voq_*``
      - ``sim_both_*``, ``sim_reset*``, ``sim_drop_voq_state``,
        ``sim_irq_tm_error``
-   * - Spraying, fencing of links that leave UP, rescue lane
-     - ``spray_basic``
+   * - Spraying, fencing of links that leave UP or are full, rescue lane
+     - ``spray_basic``, ``spray_unsent``
      - ``sim_kill_link``, ``sim_link_kill_*``, ``sim_link_kill_series``
    * - Link transmitter and receiver: CRC, sequence, Ack and Nak, replay,
        REPLAY_NUM, flow control, ring ECC
