@@ -1115,8 +1115,10 @@ Result ring_ecc(const std::string& seed) {
   bench.run(2 * config.latency + 20);
 
   // Holds a cell in the ring under XOFF and flips bits of one of its words.
-  // Rescued cells written again go out first, because a ring with more than
-  // a full cell unsent shows full and takes no further write.
+  // Rescued cells written again go out first, because a ring with a full
+  // cell or more unsent shows full and takes no further write. For the same
+  // reason the short cell queued behind is written only once the full one
+  // starts to leave.
   auto hold_and_flip = [&](int word, int bits, bool skip) {
     bench.run_until([&]() { return bench.a_source.rescued.empty() && bench.a_source.queued.empty(); }, 2000,
                     "the rescued cells written again");
@@ -1126,9 +1128,10 @@ Result ring_ecc(const std::string& seed) {
     size_t before = bench.a_sent.life_cells().size();
     queue_cells(bench, bench.a_source, 1, full);
     queue_cells(bench, bench.a_source, 1, small);
-    bench.run_until([&]() { return bench.a_sent.life_cells().size() == before + 2; }, 50, "two writes");
+    bench.run_until([&]() { return bench.a_sent.life_cells().size() == before + 1; }, 50, "the full cell written");
     bench.run(6);
     expect(bench, bench.a->xoff(), "XOFF to hold the cell in the ring");
+    expect(bench, bench.a_sent.life_cells().size() == before + 1, "the short cell held back while the ring is full");
     int seq = static_cast<int>(before & kSeqMask);
     uint8_t mask[17] = {};
     int low = word == 0 ? 40 : 0;
