@@ -308,8 +308,11 @@ their next decision. The credit and charge lanes sweep their tables in the
 cycles they have no operation, and the refresh sweep visits every state row,
 so a stale row is rewritten long before the epoch can come round to it.
 
-The retirement flag of the charge row and the copy of it in the state row
-are not counts and keep their values across an adoption. A command issued
+Every retirement inverts the retirement flag of the charge row. A decision
+that finds the flag different from its copy in the state row clears the
+pending bit and copies the flag. The two bits are not counts and keep their
+values across an adoption, and no rewrite at a new epoch (lane sweep, charge
+write on a stale row, decision rebase) changes either. A command issued
 before the adoption still retires, and the decision after its retirement
 must clear the pending bit whichever epoch the two rows carry. For example,
 when a command retires just before the adoption and the VOQ's first
