@@ -499,6 +499,8 @@ class Harness {
   std::string counter_failure_;
   uint64_t counter_checks_ = 0;
   uint64_t malformed_base_[3] = {};
+  uint64_t dropped_base_[2] = {};
+  bool dropped_base_asked_ = false;
   uint64_t link_malformed_ = 0;
   uint64_t doomed_until_ = 0;
   uint64_t fabric_failures_[kNumLinks] = {};
@@ -1009,10 +1011,14 @@ void Harness::read_counters(bool drained) {
       }
     });
   }
-  for (uint32_t offset : {ALN_BLOCK_CONTROL_DROPPED_LO_OFFSET, ALN_BLOCK_STATE_DROPPED_LO_OFFSET}) {
-    std::string name = offset == ALN_BLOCK_CONTROL_DROPPED_LO_OFFSET ? "BLOCK_CONTROL_DROPPED" : "BLOCK_STATE_DROPPED";
-    read_block_counter(offset, [this, name](uint64_t seen) {
-      if (o_.require_control_kept) {
+  for (int kind = 0; kind < 2; ++kind) {
+    uint32_t offset = kind == 0 ? ALN_BLOCK_CONTROL_DROPPED_LO_OFFSET : ALN_BLOCK_STATE_DROPPED_LO_OFFSET;
+    std::string name = kind == 0 ? "BLOCK_CONTROL_DROPPED" : "BLOCK_STATE_DROPPED";
+    read_block_counter(offset, [this, name, kind](uint64_t seen) {
+      if (o_.require_control_kept && dropped_base_asked_) {
+        note_count(name, seen, "");
+        compare_count(name + " inside the measure window", seen - dropped_base_[kind], 0);
+      } else if (o_.require_control_kept) {
         compare_count(name, seen, 0);
       } else {
         note_count(name, seen, "");
@@ -1621,6 +1627,15 @@ int Harness::run() {
       scoreboard_.set_measure(measure_);
       std::printf("cycle %" PRIu64 ": configured, traffic until %" PRIu64 ", measured from %" PRIu64 "\n",
                   cycle, traffic_end, from);
+    }
+    // Control drops count from the open of the measure window. Every link
+    // comes up after initialization, and the peers' first VOQ-state cells
+    // arrive together and may overflow the credit intake, which asks for
+    // them again.
+    if (o_.require_control_kept && traffic_on && !dropped_base_asked_ && cycle >= measure_.from) {
+      dropped_base_asked_ = true;
+      read_block_counter(ALN_BLOCK_CONTROL_DROPPED_LO_OFFSET, [this](uint64_t value) { dropped_base_[0] = value; });
+      read_block_counter(ALN_BLOCK_STATE_DROPPED_LO_OFFSET, [this](uint64_t value) { dropped_base_[1] = value; });
     }
     if (traffic_on && cycle >= traffic_end) {
       traffic_on = false;

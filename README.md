@@ -667,9 +667,10 @@ link replicates them, and every other unit at the reduced configuration,
 split into its kept submodules where it is still above 40,000 cells
 (`syn/README.rst`, Layout, gives the cell counts and the choice). The flow is
 found through `FLOW_HOME` or `ORFS_FLOW`, and `make pnr-report` prints setup
-WNS and TNS at the slow corner, hold WNS at the fast corner, cells, area,
-utilization, router DRC count and unrouted nets for each block, failing on a
-missing report. The layouts run so far:
+and hold WNS at the slow (WC) and the fast (BC) corner, setup TNS at the slow
+and hold TNS at the fast corner, cells, area, utilization, router DRC count
+and unrouted nets for each block. It fails on a missing report and on
+negative slack at either corner. The layouts run so far:
 
 | Block | Make target | Commit | Stage reached | Setup WNS (WC) | Hold WNS (BC) | Cells | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
