@@ -1069,7 +1069,8 @@ void Harness::read_counters(bool drained) {
   // read takes about 30 cycles a counter, so a run with many sources reads our
   // own contexts, those of the lowest four sending peers and every context
   // with a loss.
-  // Copies the fabric end made toward us reach our reorder unit twice
+  // Copies the fabric end made toward us, and our own copies of cells to
+  // ourselves, reach our reorder unit twice
   bool no_disruption = scoreboard_.disruptions().empty();
   uint64_t copied = 0;
   for (int link = 0; link < kNumLinks; ++link) copied += fabric_->link_status(link).cells_copied;
@@ -1122,8 +1123,9 @@ void Harness::read_counters(bool drained) {
         }
       });
       if (no_disruption) {
-        read_table_counter(kContextTable, entry, ALN_CTX_CNT_DUPLICATES, [this, prefix, copied](uint64_t seen) {
-          compare_count(prefix + "DUPLICATES", seen, copied, copied > 0);
+        uint64_t allowed = copied + (src == o_.own_card ? peers_->looped_duplicates() : 0);
+        read_table_counter(kContextTable, entry, ALN_CTX_CNT_DUPLICATES, [this, prefix, allowed](uint64_t seen) {
+          compare_count(prefix + "DUPLICATES", seen, allowed, allowed > 0);
         });
       }
     }

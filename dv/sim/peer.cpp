@@ -150,6 +150,7 @@ void LoopbackMonitor::block_reset() {
   grant_updates_ = 0;
   quanta_ = 0;
   for (auto& flow : flows_) flow = Flow();
+  for (auto& seen : seen_) seen.clear();
 }
 
 void LoopbackMonitor::observe(const WireCell& cell, uint64_t cycle) {
@@ -159,6 +160,17 @@ void LoopbackMonitor::observe(const WireCell& cell, uint64_t cycle) {
     return;
   }
   CellHeader h = decode_header(cell);
+  if (h.unit == kUnitData) {
+    // A hold-limit copy of ours reaches our own reorder unit twice. The slot
+    // half the sequence space behind is cleared, so a wrap is no duplicate.
+    std::vector<int8_t>& seen = seen_[h.tclass];
+    if (seen.empty()) seen.assign(kCtxSeqMask + 1, 0);
+    int8_t mark = static_cast<int8_t>(h.session + 1);
+    if (seen[static_cast<size_t>(h.ctx_seq)] == mark) ++duplicates_;
+    seen[static_cast<size_t>(h.ctx_seq)] = mark;
+    seen[static_cast<size_t>((h.ctx_seq + (kCtxSeqMask + 1) / 2) & kCtxSeqMask)] = 0;
+    return;
+  }
   if (h.unit != kUnitCredit && h.unit != kUnitVoqState) return;
   if (h.src_card != own_card_) {
     scoreboard_.fail(at_cycle(cycle) + "looped-back control cell with a foreign src_card");

@@ -105,6 +105,8 @@ class LoopbackMonitor {
   // Our fresh VOQ-state cells, and our credit cells seen before we synchronized
   uint64_t fresh_state_cells() const { return fresh_state_; }
   uint64_t credit_cells_unsynced() const { return credit_unsynced_; }
+  // Data cells of ours looped back more than once, our own copies among them
+  uint64_t duplicates() const { return duplicates_; }
 
  private:
   struct Flow {
@@ -122,6 +124,9 @@ class LoopbackMonitor {
   uint64_t quanta_ = 0;
   uint64_t fresh_state_ = 0;
   uint64_t credit_unsynced_ = 0;
+  uint64_t duplicates_ = 0;
+  // Session + 1 of the last looped data cell of each class and sequence
+  std::vector<int8_t> seen_[kNumClasses];
   Flow flows_[kNumPorts * kNumClasses];
 };
 
@@ -134,6 +139,7 @@ class PeerSet {
   void add_packet(int src, int port, int tclass, int length, uint64_t cycle);
   void tick(uint64_t cycle);
   // Our block was reset; loopback accounting restarts
+  uint64_t looped_duplicates() const { return loopback_.duplicates(); }
   void block_reset();
   // Counts compared with the block's counters restart with its reset
   void start_epoch();
