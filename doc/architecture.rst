@@ -1209,6 +1209,16 @@ flow returns unused come off its tags and go back into the buckets. That is
 what lets four sources with 9,216-byte packets fill a port although each of
 their grants is 16,384 bytes.
 
+A return comes back late, after the source has used the rest of its credit,
+and by then the virtual time has often moved past the tag less the returned
+bytes. Clamping the tag at the virtual time alone would charge the flow for
+bytes it never used, and the source that loses every tie would lose most. So
+each flow and each class also keeps a carry, the part of a refund that the
+tag could not take back, and its next grant advances the tag by that much
+less. A carry only grows with refunds and is bounded by the flow's credit not
+yet used (the specification derives the bound), so a flow that was idle gains
+nothing from it.
+
 The tags of a row are read together, so they sit in 64 narrow RAMs, one per
 source with 128 rows, and a tag update touches a single RAM. A choice runs
 through the class minimum of each port (eight keys), the port rotation, the row
@@ -1216,7 +1226,10 @@ read, a clamp of each tag to the row's virtual time and a minimum over 64 in
 three stages of four-way compares. Tag updates have two lanes of their own,
 one for grants and the wrap sweep and one for refunds, each a short
 read-modify-write with its recent writes forwarded. The lanes never touch the
-same source or row in one cycle.
+same source or row in one cycle. The carries sit in a second RAM per source
+of 128 x 20 bits, which only the updates read, and go through the lanes
+beside the tags. The update stage forms the sums with the carry beside the
+compares, so the carry adds one term to an add there and no add in series.
 
 A port holds at most one pick in flight, released by the grant pipeline's
 decision on it, so each choice for a port sees the tokens and tags of all its
@@ -1545,6 +1558,9 @@ is registered before it is used.
      - 64 RAMs (one per source) of 128 x 32 bits, one tag per (port, class)
      - One row read a cycle across all 64, two tag updates a cycle on
        different sources
+   * - Source carries
+     - 64 RAMs (one per source) of 128 x 20 bits, beside the tags
+     - Read and written by the two tag updates only
    * - Seen counts
      - Five tables of 512 x 32 bits (two accept lanes, seen bytes, job cells,
        settled point with its gap mark), each with a copy

@@ -2331,31 +2331,54 @@ the port by WFQ with the weights of ``CLASS_WEIGHT_p_LO`` and
 of their source card in ``SOURCE_WEIGHT_n``. Both WFQ levels are start-time fair
 queueing with the same rules, written here for flows:
 
-* every flow has a 32-bit tag T and every row a virtual time V, all 0 after
-  reset,
+* every flow has a 32-bit tag T and a carry C, and every row a virtual time
+  V, all 0 after reset,
 * a flow's key is (T - V) >> 4 when T - V, read as a signed 32-bit number, is
   not negative, and 0 otherwise, capped at 2^24 - 1,
 * the eligible flow with the smallest key is chosen, the lowest source number
   on a tie,
-* a grant of B bytes sets S = max(T, V), then T = S + A(B, w) and V = S,
-* a refund of R bytes sets T = max(T - A(R, w), V),
+* a grant of B bytes sets S = max(T, V) and D = min(C, A(B, w)), then
+  T = S + A(B, w) - D, C = C - D and V = S,
+* a refund of R bytes sets T = max(T - A(R, w), V) and adds to C the part of
+  A(R, w) that T could not take back, which is V - (T - A(R, w)) when
+  T - A(R, w) < V <= T and all of A(R, w) when T < V,
 * A(B, w) = (B x round(2^20 / w)) >> 16, where a weight of 0 counts as 1.
 
 At weight 1 a tag counts 16 units a byte, and at weight 255 a 512-byte grant
 moves it by 32 units. The class level uses the port's virtual time and the
-class weight, and strict classes keep their tags.
+class weight, and strict classes keep their tags and carries.
+
+**Carry.** A return usually arrives after V has moved on, because the flow
+waited for its credit to be used. The carry keeps what the tag could not
+take back, so T - C moves by exactly A(B, w) - A(R, w) over a grant of B and
+a refund of R while T stays ahead of V. For example, a flow of weight 4 at
+T = 1,000 with V = 0 that returns 548 bytes (A = 2,192) goes to T = 0 and
+C = 1,192, and its next grant of 2,048 bytes (A = 8,192) from S = 0 leaves
+T = 7,000 and C = 0, as if the whole return had been taken off T.
+
+A carry grows only with refunds, never with time, so an idle flow cannot bank
+credit. It is also bounded by the flow's credit not yet used (in flight or
+held at the source), which is at most the largest grant L after a grant. Let
+U be that credit and take C + A(U, w). A grant that empties the carry makes
+it A(U + B, w) <= A(L, w), a grant that the carry covers moves A(B, w) from C
+into A(U, w), and a refund or a used byte lowers it. So the flow carry never
+exceeds A(L, w). It is held in 20 bits and saturates at 2^20 - 1 units, which
+covers L / w up to 65,535 bytes (four times the default ``NEED_CAP`` at
+weight 1). A class's unused credit is held in the pool, at most 2^24 - 1
+bytes, so its carry of 28 bits never saturates. A saturated carry drops the
+excess, so the flow is charged more than it used, never less.
 
 **Share bound.** Take two flows i and j of one row that stay eligible through
 an interval, with weights w_i and w_j, and let L be the largest grant
 (``NEED_CAP`` rounded up to a quantum). The bytes each one is charged in the
 interval (granted less refunded), divided by its weight, differ by at most
 2L/w_i + 2L/w_j. One L/w of each is the bound of start-time fair queueing, and
-the other covers refunds still on their way and picks made before a tag update
-was written. The same holds for two non-strict classes of a port with class
-weights. For example, with weights 255 and 1 and 2,048-byte grants, the
-second flow gets one grant for every 255 of the first, give or take two. The
-bound scales with L, so a share measured over a short window needs small
-grants. With 16 sources weighted 1 to 4 (four at each weight) into one
+the other covers refunds still on their way or held in the carry and picks
+made before a tag update was written. The same holds for two non-strict
+classes of a port with class weights. For example, with weights 255 and 1 and
+2,048-byte grants, the second flow gets one grant for every 255 of the first,
+give or take two. The bound scales with L, so a share measured over a short
+window needs small grants. With 16 sources weighted 1 to 4 (four at each weight) into one
 100 Gb/s port, a weight-1 source gets about 29 KB in 40,000 cycles, which is
 less than two grants at the default ``NEED_CAP``. The weighted-share target is
 therefore measured with ``NEED_CAP`` at 2,048 bytes.
@@ -2369,8 +2392,8 @@ until the queue has room, so it does not hold the rows it leads.
 **Registers.** ``CLASS_STRICT_p``, ``CLASS_WEIGHT_p_LO/HI`` and
 ``SOURCE_WEIGHT_n`` can be written at any time. A new strict mask is used by
 the choices from a few cycles after the write. A new weight is used from the
-next grant or refund of that flow or class, and tags already built up are
-kept, so the first share after a change can be off by up to one grant.
+next grant or refund of that flow or class, and tags and carries already built
+up are kept, so the first share after a change can be off by up to one grant.
 Nothing stalls and no grant is lost or repeated.
 
 **Tag wrap.** A tag left more than 2^31 units behind V would read as ahead. A

@@ -2238,6 +2238,158 @@ module tb_aln_csched;
     if (tag_bytes != bucket_bytes) fail("tag refund bytes differ from the bucket refunds");
   endtask
 
+  // Tag charge with late returns
+  // One flow of weight 1 takes 2,048-byte grants and gives part of each back
+  // only after a flow of weight 4 in its row has moved the virtual time on
+  // with grants of its own. The testbench makes one thing happen at a time
+  // and never lets the virtual time pass the first flow's tag, so the rule of
+  // the specification gives every tag exactly. The first flow's tag must then
+  // end at the advance of its grants less that of its returns.
+  localparam int ChargeSource = 20;
+  localparam int ChargeOther = 21;
+  localparam int ChargeRow = 1 * NumClasses + 2;
+  localparam int unsigned ChargeGrant = 2048;
+  localparam int unsigned ChargeFinal = 8192;
+  localparam int unsigned ChargeRounds = 40;
+
+  longint charge_tag_model  [2];
+  longint charge_carry_model[2];
+  longint charge_time_model;
+
+  function automatic longint spec_advance(input longint bytes, input int weight);
+    longint divisor;
+    longint reciprocal;
+    divisor = (weight == 0) ? 1 : weight;
+    reciprocal = ((longint'(1) << 20) + divisor / 2) / divisor;
+    return (bytes * reciprocal) >>> 16;
+  endfunction
+
+  function automatic void model_charge_grant(input int index, input longint advance);
+    longint start;
+    longint taken;
+    start = (charge_tag_model[index] > charge_time_model) ? charge_tag_model[index] :
+        charge_time_model;
+    taken = (charge_carry_model[index] < advance) ? charge_carry_model[index] : advance;
+    charge_tag_model[index] = start + advance - taken;
+    charge_carry_model[index] -= taken;
+    charge_time_model = start;
+  endfunction
+
+  function automatic void model_charge_refund(input int index, input longint advance);
+    if (charge_tag_model[index] - advance >= charge_time_model) begin
+      charge_tag_model[index] -= advance;
+    end else begin
+      charge_carry_model[index] += (charge_tag_model[index] >= charge_time_model) ?
+          charge_time_model - (charge_tag_model[index] - advance) : advance;
+      charge_tag_model[index] = charge_time_model;
+    end
+  endfunction
+
+  function automatic longint charge_tag(input int index);
+    if (index == 0) return longint'(u_dut.u_grant.u_tags.g_ram[ChargeSource].u_tags.memory[ChargeRow]);
+    return longint'(u_dut.u_grant.u_tags.g_ram[ChargeOther].u_tags.memory[ChargeRow]);
+  endfunction
+
+  function automatic int unsigned other_bytes();
+    return random_range(1, 4) * quantum();
+  endfunction
+
+  // One grant of a flow that asks for the given bytes, after which the flow
+  // asks for nothing
+  task automatic charge_grant(input int source, input aln_session_t session,
+                              inout logic [15:0] stamp, inout logic [23:0] issued,
+                              input longint returned, input int unsigned bytes,
+                              output longint granted_bytes);
+    CreditCell message;
+    logic [23:0] granted;
+    send_entries(source, 1'b0, session, one(
+                 make_entry(ChargeRow, LevelLow, bytes, stamp++, issued, 32'(returned))));
+    next_grant(source, 2000, message);
+    granted = granted_for(message, ChargeRow, 1'b1);
+    granted_bytes = longint'(granted - issued) * quantum();
+    issued = granted;
+    send_entries(source, 1'b0, session, one(
+                 make_entry(ChargeRow, LevelEmpty, 0, stamp++, issued, 32'(returned))));
+    wait_input_idle();
+    repeat (30) @(negedge clk);
+  endtask
+
+  task automatic test_tag_charge();
+    int sources[2] = '{ChargeSource, ChargeOther};
+    int weights[2];
+    aln_session_t sessions[2];
+    logic [23:0] issued[2];
+    logic [15:0] stamps[2];
+    longint returned = 0;
+    longint granted_bytes;
+    longint charge = 0;
+    int unsigned clamps = 0;
+    regs.pool_bytes = 24'(MaxPool);
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    regs.source_weight[ChargeOther] = 8'd4;
+    foreach (sources[index]) begin
+      weights[index] = int'(regs.source_weight[sources[index]]);
+      raw_sync(sources[index], sessions[index]);
+      issued[index] = '0;
+      stamps[index] = 16'd2;
+      charge_tag_model[index] = 0;
+      charge_carry_model[index] = 0;
+    end
+    charge_time_model = 0;
+
+    for (int round = 0; round < ChargeRounds; round++) begin
+      int unsigned return_bytes;
+      bit clamp;
+
+      // Grant of the flow, the unused part comes back later
+      charge_grant(sources[0], sessions[0], stamps[0], issued[0], returned, ChargeGrant,
+                   granted_bytes);
+      if (granted_bytes != ChargeGrant) fail("grant size of the flow");
+      model_charge_grant(0, spec_advance(granted_bytes, weights[0]));
+      charge += spec_advance(granted_bytes, weights[0]);
+
+      // The other flow moves the virtual time up to at most the flow's tag,
+      // or stops short now and then
+      forever begin
+        if (charge_tag_model[1] > charge_tag_model[0] || chance(40)) break;
+        charge_grant(sources[1], sessions[1], stamps[1], issued[1], 0, other_bytes(),
+                     granted_bytes);
+        model_charge_grant(1, spec_advance(granted_bytes, weights[1]));
+      end
+
+      // Late return
+      return_bytes = random_range(256, 1792);
+      returned += return_bytes;
+      clamp = charge_tag_model[0] - spec_advance(return_bytes, weights[0]) < charge_time_model;
+      if (clamp) clamps++;
+      model_charge_refund(0, spec_advance(return_bytes, weights[0]));
+      charge -= spec_advance(return_bytes, weights[0]);
+      send_entries(sources[0], 1'b0, sessions[0], one(
+                   make_entry(ChargeRow, LevelEmpty, 0, stamps[0]++, issued[0], 32'(returned))));
+      wait_input_idle();
+      repeat (30) @(negedge clk);
+      foreach (sources[index]) begin
+        if (charge_tag(index) != charge_tag_model[index]) begin
+          $display("round %0d: tag of source %0d is %0d, the rule gives %0d", round,
+                   sources[index], charge_tag(index), charge_tag_model[index]);
+          fail("tag differs from the rule");
+        end
+      end
+    end
+
+    // A last grant takes up the carry
+    charge_grant(sources[0], sessions[0], stamps[0], issued[0], returned, ChargeFinal,
+                 granted_bytes);
+    model_charge_grant(0, spec_advance(granted_bytes, weights[0]));
+    charge += spec_advance(granted_bytes, weights[0]);
+    if (charge_carry_model[0] != 0) fail("carry left after the last grant");
+    $display("%s: %0d rounds, %0d returns below the virtual time", test_name, ChargeRounds, clamps);
+    $display("%s: tag %0d, used bytes charged %0d", test_name, charge_tag(0), charge);
+    if (clamps == 0) fail("no return came back below the virtual time");
+    if (charge_tag(0) != charge) fail("tag charge differs from the used bytes");
+  endtask
+
   // ---------------------------------------------------------------------
   // Pool-byte audit
   // ---------------------------------------------------------------------
@@ -3450,7 +3602,7 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_tag_charge", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source"}))
       fail("unknown test");
   end
 
@@ -3477,6 +3629,15 @@ module tb_aln_csched;
     if (test_name == "csched_tag_refunds") begin
       watchdog_limit = 200000;
       test_tag_refunds();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_tag_charge") begin
+      watchdog_limit = 200000;
+      test_tag_charge();
       finish_test();
     end
   end

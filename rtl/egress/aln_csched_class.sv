@@ -3,6 +3,8 @@
 // start-time fair queueing on class tags against the port's virtual time.
 // A grant and a refund of two different rows can arrive in one cycle, and a
 // sweep pulls tags left far behind up to the virtual time so they never wrap.
+// The part of a refund that would take a tag below the virtual time is kept
+// in the class's carry and taken off its next grant.
 module aln_csched_class
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -29,12 +31,18 @@ module aln_csched_class
   localparam int unsigned Rows = RowsPerSource;
   localparam int unsigned KeyBits = 24;
   localparam int unsigned KeyShift = 4;
+  localparam int unsigned CarryBits = 28;
 
   typedef logic [TagBits-1:0] tag_t;
   typedef logic [KeyBits-1:0] key_t;
+  typedef logic [CarryBits-1:0] carry_t;
   typedef logic [NumClasses-1:0] class_bits_t;
   typedef logic [PortIndexBits-1:0] port_t;
   typedef logic [ClassBits-1:0] class_t;
+
+  function automatic carry_t saturated(tag_t sum);
+    return (sum[TagBits-1:CarryBits] != '0) ? '1 : carry_t'(sum);
+  endfunction
 
   function automatic logic ahead(tag_t tag, tag_t time_value);
     tag_t difference;
@@ -54,6 +62,7 @@ module aln_csched_class
   endfunction
 
   tag_t [Rows-1:0] tag_q;
+  carry_t [Rows-1:0] carry_q;
   tag_t [NumPorts-1:0] time_q;
   logic [Rows-1:0] strict;
 
@@ -82,19 +91,40 @@ module aln_csched_class
   assign grant_time = time_q[grant_port];
   assign grant_ahead = ahead(grant_tag, grant_time);
   assign grant_start = grant_ahead ? grant_tag : grant_time;
-  assign grant_from_tag = grant_tag + grant_advance_i;
-  assign grant_from_time = grant_time + grant_advance_i;
   assign refund_port = refund_row_i[RowBits-1:ClassBits];
-  assign refund_rest = tag_q[refund_row_i] - refund_advance_i;
   assign refund_time = time_q[refund_port];
-  assign refund_ahead = ahead(tag_q[refund_row_i] - refund_advance_i, refund_time);
   assign sweep_port = sweep_row_q[RowBits-1:ClassBits];
   assign sweep_hit = (grant_i && grant_row_i == sweep_row_q) ||
       (refund_i && refund_row_i == sweep_row_q);
 
+  // Carries
+  carry_t grant_carry;
+  tag_t   grant_carry_left;
+  logic   grant_carry_covers;
+  tag_t   refund_tag;
+  logic   refund_tag_ahead;
+  carry_t refund_carry;
+  tag_t   refund_carry_sum;
+
+  assign grant_carry = carry_q[grant_row_i];
+  assign grant_carry_left = tag_t'(grant_carry) - grant_advance_i;
+  assign grant_carry_covers = !grant_carry_left[TagBits-1];
+  assign grant_from_tag = grant_tag + grant_advance_i - tag_t'(grant_carry);
+  assign grant_from_time = grant_time + grant_advance_i - tag_t'(grant_carry);
+  assign refund_tag = tag_q[refund_row_i];
+  assign refund_rest = refund_tag - refund_advance_i;
+  assign refund_ahead = ahead(refund_tag - refund_advance_i, refund_time);
+  assign refund_tag_ahead = ahead(refund_tag, refund_time);
+  assign refund_carry = carry_q[refund_row_i];
+  // The part below the virtual time, all of it when the tag is behind
+  assign refund_carry_sum = refund_tag_ahead ?
+      tag_t'(refund_carry) + refund_time + refund_advance_i - refund_tag :
+      tag_t'(refund_carry) + refund_advance_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_q <= '0;
+      carry_q <= '0;
       time_q <= '0;
       sweep_row_q <= '0;
     end else begin
@@ -104,9 +134,16 @@ module aln_csched_class
       end
       if (refund_i && !strict[refund_row_i]) begin
         tag_q[refund_row_i] <= refund_ahead ? refund_rest : refund_time;
+        if (!refund_ahead) carry_q[refund_row_i] <= saturated(refund_carry_sum);
       end
       if (grant_i && !strict[grant_row_i]) begin
-        tag_q[grant_row_i] <= grant_ahead ? grant_from_tag : grant_from_time;
+        if (grant_carry_covers) begin
+          tag_q[grant_row_i]   <= grant_start;
+          carry_q[grant_row_i] <= carry_t'(grant_carry_left);
+        end else begin
+          tag_q[grant_row_i]   <= grant_ahead ? grant_from_tag : grant_from_time;
+          carry_q[grant_row_i] <= '0;
+        end
         time_q[grant_port] <= grant_start;
       end
     end
@@ -182,6 +219,14 @@ module aln_csched_class
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_i && refund_i |-> grant_row_i != refund_row_i)
   else $error("aln_csched_class: grant and refund of one class in one cycle");
+
+  grant_charge_not_negative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_i && !strict[grant_row_i] && !grant_carry_covers |->
+      ahead(
+      grant_ahead ? grant_from_tag : grant_from_time, grant_start
+  ))
+  else $error("aln_csched_class: grant took the tag below its start");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -3,8 +3,10 @@
 // choice while a tag update reads and writes a single RAM. Two update lanes
 // run side by side, one for grants and the wrap sweep and one for refunds,
 // each advancing a tag by bytes times a constant reciprocal of the weight and
-// passing the class part on. The lanes never touch one source or one row in
-// the same cycle.
+// passing the class part on. Beside each tag a carry holds the part of a
+// refund that would have taken the tag below the virtual time, and the next
+// grant of the flow is charged that much less. The lanes never touch one
+// source or one row in the same cycle.
 module aln_csched_wfq_tags
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -49,8 +51,10 @@ module aln_csched_wfq_tags
   localparam int unsigned SweepInterval = 16;
   localparam int unsigned ForwardDepth = 3;
   localparam int unsigned HistoryDepth = 8;
+  localparam int unsigned CarryBits = 20;
 
   typedef logic [TagBits-1:0] tag_t;
+  typedef logic [CarryBits-1:0] carry_t;
   typedef logic [BytesBits-1:0] bytes_t;
   typedef logic [RecipBits-1:0] recip_t;
   typedef logic [ProductBits-1:0] product_t;
@@ -83,6 +87,7 @@ module aln_csched_wfq_tags
     logic valid;
     flow_t flow;
     tag_t tag;
+    carry_t carry;
   } write_t;
 
   // round(2^20 / weight), a weight of 0 counting as 1
@@ -106,6 +111,10 @@ module aln_csched_wfq_tags
     tag_t difference;
     difference = tag - time_value;
     return !difference[TagBits-1];
+  endfunction
+
+  function automatic carry_t saturated(tag_t sum);
+    return (sum[TagBits-1:CarryBits] != '0) ? '1 : carry_t'(sum);
   endfunction
 
   function automatic tag_t advance_of(product_t low, product_t high);
@@ -225,6 +234,7 @@ module aln_csched_wfq_tags
   // Read stage: each event takes its source's RAM, the row read takes the rest
   event_t [  Lanes-1:0] event_q;
   tag_t   [Sources-1:0] ram_data;
+  carry_t [Sources-1:0] carry_data;
   write_t [  Lanes-1:0] write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,6 +252,7 @@ module aln_csched_wfq_tags
     row_t event_row;
     row_t write_row;
     tag_t write_tag;
+    carry_t write_carry;
 
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       assign event_read[lane] = event_q[lane].valid && event_q[lane].flow.source == source_t'(source);
@@ -253,6 +264,8 @@ module aln_csched_wfq_tags
     assign write_row = lane_write[GrantLane] ? write_q[GrantLane].flow.row :
         write_q[RefundLane].flow.row;
     assign write_tag = lane_write[GrantLane] ? write_q[GrantLane].tag : write_q[RefundLane].tag;
+    assign write_carry = lane_write[GrantLane] ? write_q[GrantLane].carry :
+        write_q[RefundLane].carry;
 
     aln_ram_1r1w #(
         .Depth (Rows),
@@ -265,6 +278,20 @@ module aln_csched_wfq_tags
         .rd_en_i  (|event_read || read_valid_i),
         .rd_addr_i(|event_read ? event_row : read_row_i),
         .rd_data_o(ram_data[source])
+    );
+
+    // Only the tag updates read the carries
+    aln_ram_1r1w #(
+        .Depth (Rows),
+        .data_t(carry_t)
+    ) u_carries (
+        .clk_i    (clk_i),
+        .wr_en_i  (!init_done_q || |lane_write),
+        .wr_addr_i(init_done_q ? write_row : init_row_q),
+        .wr_data_i(init_done_q ? write_carry : '0),
+        .rd_en_i  (|event_read),
+        .rd_addr_i(event_row),
+        .rd_data_o(carry_data[source])
     );
   end
 
@@ -302,6 +329,7 @@ module aln_csched_wfq_tags
   // Multiply stage
   step_t [Lanes-1:0] event_s3_q;
   tag_t [Lanes-1:0] tag_s3_q;
+  carry_t [Lanes-1:0] carry_s3_q;
   product_t [Lanes-1:0] source_low_q;
   product_t [Lanes-1:0] source_high_q;
   product_t [Lanes-1:0] class_low_q;
@@ -311,6 +339,7 @@ module aln_csched_wfq_tags
     if (!rst_ni) begin
       event_s3_q <= '0;
       tag_s3_q <= '0;
+      carry_s3_q <= '0;
       source_low_q <= '0;
       source_high_q <= '0;
       class_low_q <= '0;
@@ -323,6 +352,7 @@ module aln_csched_wfq_tags
             flow : event_s2_q[lane].flow
         };
         tag_s3_q[lane] <= ram_data[event_s2_q[lane].flow.source];
+        carry_s3_q[lane] <= carry_data[event_s2_q[lane].flow.source];
         source_low_q[lane] <= product_t'(event_s2_q[lane].bytes[HalfBits-1:0]) *
             product_t'(source_recip_q[lane]);
         source_high_q[lane] <= product_t'(event_s2_q[lane].bytes[BytesBits-1:HalfBits]) *
@@ -336,20 +366,23 @@ module aln_csched_wfq_tags
   end
 
   // Advance stage
-  step_t [Lanes-1:0] event_s4_q;
-  tag_t  [Lanes-1:0] tag_s4_q;
-  tag_t  [Lanes-1:0] source_advance_q;
-  tag_t  [Lanes-1:0] class_advance_q;
+  step_t  [Lanes-1:0] event_s4_q;
+  tag_t   [Lanes-1:0] tag_s4_q;
+  carry_t [Lanes-1:0] carry_s4_q;
+  tag_t   [Lanes-1:0] source_advance_q;
+  tag_t   [Lanes-1:0] class_advance_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_s4_q <= '0;
       tag_s4_q <= '0;
+      carry_s4_q <= '0;
       source_advance_q <= '0;
       class_advance_q <= '0;
     end else begin
       event_s4_q <= event_s3_q;
       tag_s4_q   <= tag_s3_q;
+      carry_s4_q <= carry_s3_q;
       for (int lane = 0; lane < Lanes; lane++) begin
         source_advance_q[lane] <= advance_of(source_low_q[lane], source_high_q[lane]);
         class_advance_q[lane]  <= advance_of(class_low_q[lane], class_high_q[lane]);
@@ -362,43 +395,74 @@ module aln_csched_wfq_tags
   // of this one are forwarded, the newest first.
   write_t [HistoryDepth-1:0][Lanes-1:0] history_q;
   tag_t [Lanes-1:0] current;
+  carry_t [Lanes-1:0] current_carry;
   tag_t [Lanes-1:0] row_time;
   tag_t [Lanes-1:0] start;
   tag_t [Lanes-1:0] rest;
+  tag_t [Lanes-1:0] carry_sum;
+  tag_t [Lanes-1:0] carry_left;
+  tag_t [Lanes-1:0] charged;
   tag_t [Lanes-1:0] updated;
+  carry_t [Lanes-1:0] updated_carry;
   logic [Lanes-1:0] current_ahead;
   logic [Lanes-1:0] rest_ahead;
+  logic [Lanes-1:0] carry_covers;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       current[lane] = tag_s4_q[lane];
+      current_carry[lane] = carry_s4_q[lane];
       for (int depth = ForwardDepth - 1; depth >= 0; depth--) begin
         for (int other = 0; other < Lanes; other++) begin
           if (history_q[depth][other].valid &&
               history_q[depth][other].flow == event_s4_q[lane].flow) begin
             current[lane] = history_q[depth][other].tag;
+            current_carry[lane] = history_q[depth][other].carry;
           end
         end
       end
       for (int other = 0; other < Lanes; other++) begin
         if (write_q[other].valid && write_q[other].flow == event_s4_q[lane].flow) begin
           current[lane] = write_q[other].tag;
+          current_carry[lane] = write_q[other].carry;
         end
       end
 
       row_time[lane] = row_time_q[event_s4_q[lane].flow.row];
       // The sums for both outcomes of each compare are formed beside it, which
-      // keeps a single add on the path after the forwarding mux
+      // keeps a single add on the path after the forwarding mux, or one add
+      // of three terms where the carry joins it
       current_ahead[lane] = ahead(current[lane], row_time[lane]);
       start[lane] = current_ahead[lane] ? current[lane] : row_time[lane];
       rest[lane] = current[lane] - source_advance_q[lane];
       rest_ahead[lane] = ahead(current[lane] - source_advance_q[lane], row_time[lane]);
+
+      // The part of a refund below the virtual time goes to the carry, all
+      // of it when the tag is already behind
+      carry_sum[lane] = current_ahead[lane] ?
+          tag_t'(current_carry[lane]) + row_time[lane] + source_advance_q[lane] - current[lane] :
+          tag_t'(current_carry[lane]) + source_advance_q[lane];
+
+      // Grant less the carry
+      carry_left[lane] = tag_t'(current_carry[lane]) - source_advance_q[lane];
+      carry_covers[lane] = !carry_left[lane][TagBits-1];
+      charged[lane] = current_ahead[lane] ?
+          current[lane] + source_advance_q[lane] - tag_t'(current_carry[lane]) :
+          row_time[lane] + source_advance_q[lane] - tag_t'(current_carry[lane]);
+
       unique case (event_s4_q[lane].kind)
-        KindGrant:
-        updated[lane] = current_ahead[lane] ? current[lane] + source_advance_q[lane] :
-            row_time[lane] + source_advance_q[lane];
-        KindRefund: updated[lane] = rest_ahead[lane] ? rest[lane] : row_time[lane];
-        default: updated[lane] = start[lane];
+        KindGrant: begin
+          updated[lane] = carry_covers[lane] ? start[lane] : charged[lane];
+          updated_carry[lane] = carry_covers[lane] ? carry_t'(carry_left[lane]) : '0;
+        end
+        KindRefund: begin
+          updated[lane] = rest_ahead[lane] ? rest[lane] : row_time[lane];
+          updated_carry[lane] = rest_ahead[lane] ? current_carry[lane] : saturated(carry_sum[lane]);
+        end
+        default: begin
+          updated[lane] = start[lane];
+          updated_carry[lane] = current_carry[lane];
+        end
       endcase
     end
   end
@@ -419,6 +483,7 @@ module aln_csched_wfq_tags
         write_q[lane].valid <= event_s4_q[lane].valid;
         write_q[lane].flow  <= event_s4_q[lane].flow;
         write_q[lane].tag   <= updated[lane];
+        write_q[lane].carry <= updated_carry[lane];
       end
       history_q <= {history_q[HistoryDepth-2:0], write_q};
       if (event_s4_q[GrantLane].valid && event_s4_q[GrantLane].kind == KindGrant) begin
@@ -486,6 +551,14 @@ module aln_csched_wfq_tags
       start[GrantLane], row_time[GrantLane]
   ))
   else $error("aln_csched_wfq_tags: virtual time moved backwards");
+
+  grant_charge_not_negative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_s4_q[GrantLane].valid && event_s4_q[GrantLane].kind == KindGrant |->
+      ahead(
+      updated[GrantLane], start[GrantLane]
+  ))
+  else $error("aln_csched_wfq_tags: grant took the tag below its start");
 
   grants_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i.valid |=> !grant_i.valid)
