@@ -1860,9 +1860,10 @@ module tb_aln_csched;
         regs.pool_bytes  = 24'(random_range(17000, (held > 20000) ? held - 1000 : 20000));
         $display("%s: pool %0d bytes with %0d held", test_name, regs.pool_bytes, held);
       end
+      // The new size can also be below the bytes held, which are never cut
       if (step % 5000 == 4000) begin
+        pool_check_bytes = regs.pool_bytes;
         regs.pool_bytes  = 24'(random_range(100000, 262144));
-        pool_check_bytes = 0;
       end
     end
     regs.pool_bytes  = 24'd262144;
