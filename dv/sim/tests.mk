@@ -45,19 +45,21 @@ SIM_ARGS_sim_kill_link := --seed 909 --load 0.5 --kill-link 7@20000 --cycles 350
 SIM_ARGS_sim_long_latency := --seed 1010 --load 0.95 --latency 552 --cycles 30000 \
   --reg ACK_LATENCY=600 --reg REPLAY_TIMEOUT=1800 --reg REORDER_TIMEOUT=18432
 
-# Sixteen peers send 256-byte packets into port 0 at four times its 100 Gb/s.
-# Their weights run 1, 2, 3, 4 in the order of the source list (cards 0, 4,
-# 9 and 13 weigh 1, cards 3, 8, 12 and 16 weigh 4). Every card caps its need
-# at 2,048 bytes, because a grant is a whole need and a weight-1 source only
-# gets about 29 KB in the window. The run stops when the 40,000-cycle window
-# closes, since the backlog would take three windows to drain.
+# Sixteen peers send 1,500-byte packets into port 0 at four times its
+# 100 Gb/s. Their weights run 1, 2, 3, 4 in the order of the source list
+# (cards 0, 4, 9 and 13 weigh 1, cards 3, 8, 12 and 16 weigh 4). Every card
+# caps its need at 2,048 bytes, because a grant is a whole need and a
+# weight-1 source only gets about 29 KB in the window. Each grant then carries
+# one packet and 548 bytes come back as a return, so the shares depend on
+# the refunds. The run stops when the 40,000-cycle window closes, since the
+# backlog would take three windows to drain.
 SIM_WFQ_SHARE_ARGS := --load 0 --src-cards 0-4,6-16 --peer-load 0.5 \
-  --peer-ports 0 --classes 0 --pkt-min 256 --pkt-max 256 --reg NEED_CAP=2048 \
+  --peer-ports 0 --classes 0 --pkt-min 1500 --pkt-max 1500 --reg NEED_CAP=2048 \
   --reg SOURCE_WEIGHT_0=0x04030201 --reg SOURCE_WEIGHT_1=0x03020101 \
   --reg SOURCE_WEIGHT_2=0x03020104 --reg SOURCE_WEIGHT_3=0x03020104 \
   --reg SOURCE_WEIGHT_4=0x01010104 --warmup 5000 --window 40000 --end-after-window \
   --share-port 0 --require-share-error 0.03
-SIM_ARGS_sim_wfq_share := --seed 1616 $(SIM_WFQ_SHARE_ARGS)
+SIM_ARGS_sim_wfq_share := --seed 1655 $(SIM_WFQ_SHARE_ARGS)
 
 # The error-burst scenario of the link runs on another seed, without its
 # recovery bound, so that only delivery and the end checks apply

@@ -251,9 +251,11 @@ target runs were read from that run; other rows keep the figures of the
 commit at which they were last read. The pool-byte audit changed again at
 2b3367e (answers that follow reorder's jobs to the pool). On that RTL only
 the credit-scheduler, seen-count and reorder unit tests and the loss runs
-below were run, with `make lint` and `make elab`. The size sweep, `sim_wfq_share`, the
-weighted-share sweep and the kill target sweep were measured on the RTL of
-ced41ad with the harness of 5ba39c7. The sweep of the goodput target run
+below were run, with `make lint` and `make elab`. The size sweep and the kill
+target sweep were measured on the RTL of ced41ad with the harness of 5ba39c7.
+`sim_wfq_share` and the weighted-share sweep, now with 1,500-byte packets, were
+measured on the RTL of ff163ee, which keeps the part of a refund below the
+virtual time in a carry. The sweep of the goodput target run
 (`make sim-sweep-target`) is of the RTL of 25ebbdb, before the hold limit,
 with the fabric model as it was before its copies and probation.
 
@@ -272,8 +274,9 @@ with the fabric model as it was before its copies and probation.
 | 64-byte packets from every peer with the reorder buffer full, every link held with XOFF | no overrun Nak toward fabric elements that honour XOFF | 0 overruns and 0 overrun Naks on all 24 links (612 before the receive FIFO) | `sim_xoff_fill` |
 | Reassembly output | one beat a cycle | 1.000 beats a cycle | `reasm_stream` |
 | Four peers, 9,216-byte packets, one 100 Gb/s port | at least 97% | 100.3% (unit), 100.2 Gb/s by hand at the top level | `csched_wfq_refund` |
-| Weighted shares of 16 sources into one port, by delivery rate over the window | within 3% of the weighted share | worst 0.97% | `sim_wfq_share` |
-| Same on 8 seeds | within 3% of the weighted share | worst 0.62% (share-06, seed 9506), every seed passes; the bytes counted inside the window would give 4.53% (seed 9501), one 2,048-byte grant of a weight-1 source (`dv/sim/README.rst`, Measures) | `make sim-sweep-share` |
+| Weighted shares of 16 sources into one port, 1,500-byte packets (548 bytes returned per grant), by delivery rate over the window | within 3% of the weighted share | worst 0.06% (seed 1655); 6.44% without the refund carry | `sim_wfq_share` |
+| Same on 8 seeds | within 3% of the weighted share | worst 0.74% (share-02, seed 9502), every seed passes, 1.87% (share-03) without the refund carry; the bytes counted inside the window would give 3.31% (share-05), one packet of a weight-1 source (`dv/sim/README.rst`, Measures). With 256-byte packets, which return nothing, the same seeds give 2.61% (share-03, the weight-4 source that loses every tie) with and without the carry, run by hand with the sweep script | `make sim-sweep-share` |
+| Tag of a flow whose 2,048-byte grants return 256 to 1,792 bytes after the virtual time has moved on (unit) | the rule of the specification, the tag charge equal to the used bytes over the weight | every tag as the rule gives it over 40 rounds, 38 returns below the virtual time | `csched_tag_charge` |
 | Four peers, 9,216-byte packets into one port, pool cut to 32 KB | port at 50 Gb/s or more | 99.1 Gb/s | `sim_pool_9216` |
 | Both directions, 95% load, all peers | no loss, no duplicate | 2,084 of 2,084 packets, 100.0% both ways, no Nak on a clean link | `sim_both_95` |
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
@@ -888,6 +891,8 @@ failing. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   (`make sim-sweep-target-kill`). The weighted share meets its target on
   all 8 seeds since the harness takes it from each source's delivery rate.
   Counting the bytes inside the window made the figure depend on where the
-  window's edges fall in a weight-1 source's 2,048-byte grants, and missed
-  on 4 of 8 seeds. The goodput target sweep has not been run on this
+  window's edges fall in a weight-1 source's grants, and missed on 4 of 8
+  seeds at 256-byte packets. The weight-4 source with the highest number,
+  which loses every tie, is the worst on most seeds, at 2.61% below its
+  share on share-03 with 256-byte packets. The goodput target sweep has not been run on this
   commit.
