@@ -2245,10 +2245,14 @@ module tb_aln_csched;
   // with grants of its own. The testbench makes one thing happen at a time
   // and never lets the virtual time pass the first flow's tag, so the rule of
   // the specification gives every tag exactly. The first flow's tag must then
-  // end at the advance of its grants less that of its returns.
+  // end at the advance of its grants less that of its returns. The class
+  // version puts the second flow in the next class of the port, and checks
+  // the class tags with class weights 1 and 4 in the same way.
   localparam int ChargeSource = 20;
   localparam int ChargeOther = 21;
-  localparam int ChargeRow = 1 * NumClasses + 2;
+  localparam int ChargePort = 1;
+  localparam int ChargeClass = 2;
+  localparam int ChargeRow = ChargePort * NumClasses + ChargeClass;
   localparam int unsigned ChargeGrant = 2048;
   localparam int unsigned ChargeFinal = 8192;
   localparam int unsigned ChargeRounds = 40;
@@ -2286,8 +2290,10 @@ module tb_aln_csched;
     end
   endfunction
 
-  function automatic longint charge_tag(input int index);
-    if (index == 0) return longint'(u_dut.u_grant.u_tags.g_ram[ChargeSource].u_tags.memory[ChargeRow]);
+  function automatic longint charge_tag(input int index, input bit class_level);
+    if (class_level) return longint'(u_dut.u_grant.u_class.tag_q[ChargeRow+index]);
+    if (index == 0)
+      return longint'(u_dut.u_grant.u_tags.g_ram[ChargeSource].u_tags.memory[ChargeRow]);
     return longint'(u_dut.u_grant.u_tags.g_ram[ChargeOther].u_tags.memory[ChargeRow]);
   endfunction
 
@@ -2297,26 +2303,27 @@ module tb_aln_csched;
 
   // One grant of a flow that asks for the given bytes, after which the flow
   // asks for nothing
-  task automatic charge_grant(input int source, input aln_session_t session,
+  task automatic charge_grant(input int source, input int row, input aln_session_t session,
                               inout logic [15:0] stamp, inout logic [23:0] issued,
                               input longint returned, input int unsigned bytes,
                               output longint granted_bytes);
     CreditCell message;
     logic [23:0] granted;
     send_entries(source, 1'b0, session, one(
-                 make_entry(ChargeRow, LevelLow, bytes, stamp++, issued, 32'(returned))));
+                 make_entry(row, LevelLow, bytes, stamp++, issued, 32'(returned))));
     next_grant(source, 2000, message);
-    granted = granted_for(message, ChargeRow, 1'b1);
+    granted = granted_for(message, row, 1'b1);
     granted_bytes = longint'(granted - issued) * quantum();
     issued = granted;
     send_entries(source, 1'b0, session, one(
-                 make_entry(ChargeRow, LevelEmpty, 0, stamp++, issued, 32'(returned))));
+                 make_entry(row, LevelEmpty, 0, stamp++, issued, 32'(returned))));
     wait_input_idle();
     repeat (30) @(negedge clk);
   endtask
 
-  task automatic test_tag_charge();
+  task automatic test_tag_charge(input bit class_level);
     int sources[2] = '{ChargeSource, ChargeOther};
+    int rows[2] = '{ChargeRow, class_level ? ChargeRow + 1 : ChargeRow};
     int weights[2];
     aln_session_t sessions[2];
     logic [23:0] issued[2];
@@ -2326,11 +2333,13 @@ module tb_aln_csched;
     longint charge = 0;
     int unsigned clamps = 0;
     regs.pool_bytes = 24'(MaxPool);
-    regs.port_rate = 16'(MaxRate);
-    regs.root_rate = 16'(MaxRate);
-    regs.source_weight[ChargeOther] = 8'd4;
+    regs.port_rate  = 16'(MaxRate);
+    regs.root_rate  = 16'(MaxRate);
+    if (class_level) regs.class_weight[ChargePort][ChargeClass+1] = 8'd4;
+    else regs.source_weight[ChargeOther] = 8'd4;
     foreach (sources[index]) begin
-      weights[index] = int'(regs.source_weight[sources[index]]);
+      weights[index] = class_level ? int'(regs.class_weight[ChargePort][ChargeClass+index]) :
+          int'(regs.source_weight[sources[index]]);
       raw_sync(sources[index], sessions[index]);
       issued[index] = '0;
       stamps[index] = 16'd2;
@@ -2344,7 +2353,7 @@ module tb_aln_csched;
       bit clamp;
 
       // Grant of the flow, the unused part comes back later
-      charge_grant(sources[0], sessions[0], stamps[0], issued[0], returned, ChargeGrant,
+      charge_grant(sources[0], rows[0], sessions[0], stamps[0], issued[0], returned, ChargeGrant,
                    granted_bytes);
       if (granted_bytes != ChargeGrant) fail("grant size of the flow");
       model_charge_grant(0, spec_advance(granted_bytes, weights[0]));
@@ -2354,7 +2363,7 @@ module tb_aln_csched;
       // or stops short now and then
       forever begin
         if (charge_tag_model[1] > charge_tag_model[0] || chance(40)) break;
-        charge_grant(sources[1], sessions[1], stamps[1], issued[1], 0, other_bytes(),
+        charge_grant(sources[1], rows[1], sessions[1], stamps[1], issued[1], 0, other_bytes(),
                      granted_bytes);
         model_charge_grant(1, spec_advance(granted_bytes, weights[1]));
       end
@@ -2371,24 +2380,25 @@ module tb_aln_csched;
       wait_input_idle();
       repeat (30) @(negedge clk);
       foreach (sources[index]) begin
-        if (charge_tag(index) != charge_tag_model[index]) begin
-          $display("round %0d: tag of source %0d is %0d, the rule gives %0d", round,
-                   sources[index], charge_tag(index), charge_tag_model[index]);
+        if (charge_tag(index, class_level) != charge_tag_model[index]) begin
+          $display("round %0d: tag of source %0d row %0d is %0d, the rule gives %0d", round,
+                   sources[index], rows[index], charge_tag(index, class_level),
+                   charge_tag_model[index]);
           fail("tag differs from the rule");
         end
       end
     end
 
     // A last grant takes up the carry
-    charge_grant(sources[0], sessions[0], stamps[0], issued[0], returned, ChargeFinal,
+    charge_grant(sources[0], rows[0], sessions[0], stamps[0], issued[0], returned, ChargeFinal,
                  granted_bytes);
     model_charge_grant(0, spec_advance(granted_bytes, weights[0]));
     charge += spec_advance(granted_bytes, weights[0]);
     if (charge_carry_model[0] != 0) fail("carry left after the last grant");
     $display("%s: %0d rounds, %0d returns below the virtual time", test_name, ChargeRounds, clamps);
-    $display("%s: tag %0d, used bytes charged %0d", test_name, charge_tag(0), charge);
+    $display("%s: tag %0d, used bytes charged %0d", test_name, charge_tag(0, class_level), charge);
     if (clamps == 0) fail("no return came back below the virtual time");
-    if (charge_tag(0) != charge) fail("tag charge differs from the used bytes");
+    if (charge_tag(0, class_level) != charge) fail("tag charge differs from the used bytes");
   endtask
 
   // ---------------------------------------------------------------------
@@ -3603,7 +3613,7 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_tag_charge", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_tag_charge", "csched_class_tag_charge", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source"}))
       fail("unknown test");
   end
 
@@ -3638,7 +3648,12 @@ module tb_aln_csched;
     wait (setup_done);
     if (test_name == "csched_tag_charge") begin
       watchdog_limit = 200000;
-      test_tag_charge();
+      test_tag_charge(1'b0);
+      finish_test();
+    end
+    if (test_name == "csched_class_tag_charge") begin
+      watchdog_limit = 200000;
+      test_tag_charge(1'b1);
       finish_test();
     end
   end

@@ -2,7 +2,8 @@ CSCHED_TESTS := csched_grant csched_quantum csched_pool csched_stamp csched_pack
   csched_session csched_session_traffic csched_lost csched_returned csched_shaping \
   csched_open_burst csched_entry_rate csched_late_fresh csched_lost_announce \
   csched_pool_write csched_audit csched_refund csched_overflow csched_lane_rate \
-  csched_lane_skew csched_tag_refunds csched_tag_charge csched_audit_single csched_audit_repeat \
+  csched_lane_skew csched_tag_refunds csched_tag_charge csched_class_tag_charge \
+  csched_audit_single csched_audit_repeat \
   csched_audit_late_tail csched_audit_session csched_audit_range csched_audit_reports \
   csched_audit_busy \
   csched_audit_idle_tail csched_audit_session_traffic csched_audit_invalid \

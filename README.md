@@ -276,7 +276,8 @@ with the fabric model as it was before its copies and probation.
 | Four peers, 9,216-byte packets, one 100 Gb/s port | at least 97% | 100.3% (unit), 100.2 Gb/s by hand at the top level | `csched_wfq_refund` |
 | Weighted shares of 16 sources into one port, 1,500-byte packets (548 bytes returned per grant), by delivery rate over the window | within 3% of the weighted share | worst 0.06% (seed 1655); 6.44% without the refund carry | `sim_wfq_share` |
 | Same on 8 seeds | within 3% of the weighted share | worst 0.74% (share-02, seed 9502), every seed passes, 1.87% (share-03) without the refund carry; the bytes counted inside the window would give 3.31% (share-05), one packet of a weight-1 source (`dv/sim/README.rst`, Measures). With 256-byte packets, which return nothing, the same seeds give 2.61% (share-03, the weight-4 source that loses every tie) with and without the carry, run by hand with the sweep script | `make sim-sweep-share` |
-| Tag of a flow whose 2,048-byte grants return 256 to 1,792 bytes after the virtual time has moved on (unit) | the rule of the specification, the tag charge equal to the used bytes over the weight | every tag as the rule gives it over 40 rounds, 38 returns below the virtual time | `csched_tag_charge` |
+| Tag of a flow whose 2,048-byte grants return 256 to 1,792 bytes after the virtual time has moved on (unit) | the rule of the specification, the tag charge equal to the used bytes over the weight | every tag as the rule gives it over 40 rounds, 38 returns below the virtual time, final tag equal to the charge of the used bytes | `csched_tag_charge` |
+| Same for the class tags of two classes of one port, class weights 1 and 4 (unit) | the same | every class tag as the rule gives it over 40 rounds, 35 returns below the port's virtual time, final tag equal to the charge | `csched_class_tag_charge` |
 | Four peers, 9,216-byte packets into one port, pool cut to 32 KB | port at 50 Gb/s or more | 99.1 Gb/s | `sim_pool_9216` |
 | Both directions, 95% load, all peers | no loss, no duplicate | 2,084 of 2,084 packets, 100.0% both ways, no Nak on a clean link | `sim_both_95` |
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
