@@ -2364,9 +2364,9 @@ it A(U + B, w) <= A(L, w), a grant that the carry covers moves A(B, w) from C
 into A(U, w), and a refund or a used byte lowers it. So the flow carry never
 exceeds A(L, w). It is held in 20 bits and saturates at 2^20 - 1 units, which
 covers L / w up to 65,535 bytes (four times the default ``NEED_CAP`` at
-weight 1). A class's unused credit is held in the pool, at most 2^24 - 1
-bytes, so its carry of 28 bits never saturates. A saturated carry drops the
-excess, so the flow is charged more than it used, never less.
+weight 1). A saturated carry drops the excess, so the flow is charged more
+than it used, never less. A class's unused credit is held in the pool, at
+most 2^24 - 1 bytes, so its carry of 28 bits never overflows.
 
 **Share bound.** Take two flows i and j of one row that stay eligible through
 an interval, with weights w_i and w_j, and let L be the largest grant

@@ -40,10 +40,6 @@ module aln_csched_class
   typedef logic [PortIndexBits-1:0] port_t;
   typedef logic [ClassBits-1:0] class_t;
 
-  function automatic carry_t saturated(tag_t sum);
-    return (sum[TagBits-1:CarryBits] != '0) ? '1 : carry_t'(sum);
-  endfunction
-
   function automatic logic ahead(tag_t tag, tag_t time_value);
     tag_t difference;
     difference = tag - time_value;
@@ -103,8 +99,9 @@ module aln_csched_class
   logic   grant_carry_covers;
   tag_t   refund_tag;
   logic   refund_tag_ahead;
+  tag_t   refund_time_advance;
   carry_t refund_carry;
-  tag_t   refund_carry_sum;
+  carry_t refund_carry_sum;
 
   assign grant_carry = carry_q[grant_row_i];
   assign grant_carry_left = tag_t'(grant_carry) - grant_advance_i;
@@ -116,10 +113,15 @@ module aln_csched_class
   assign refund_ahead = ahead(refund_tag - refund_advance_i, refund_time);
   assign refund_tag_ahead = ahead(refund_tag, refund_time);
   assign refund_carry = carry_q[refund_row_i];
-  // The part below the virtual time, all of it when the tag is behind
+  assign refund_time_advance = refund_time + refund_advance_i;
+
+  // The part below the virtual time, all of it when the tag is behind. The
+  // time and advance are added beside the row mux, so one add of three terms
+  // follows it. A class carry stays below A(POOL_BYTES, w) < 2^28, and the
+  // sum is cut to 28 bits without saturation, which could only lose carry.
   assign refund_carry_sum = refund_tag_ahead ?
-      tag_t'(refund_carry) + refund_time + refund_advance_i - refund_tag :
-      tag_t'(refund_carry) + refund_advance_i;
+      carry_t'(tag_t'(refund_carry) + refund_time_advance - refund_tag) :
+      carry_t'(tag_t'(refund_carry) + refund_advance_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,7 +136,7 @@ module aln_csched_class
       end
       if (refund_i && !strict[refund_row_i]) begin
         tag_q[refund_row_i] <= refund_ahead ? refund_rest : refund_time;
-        if (!refund_ahead) carry_q[refund_row_i] <= saturated(refund_carry_sum);
+        if (!refund_ahead) carry_q[refund_row_i] <= refund_carry_sum;
       end
       if (grant_i && !strict[grant_row_i]) begin
         if (grant_carry_covers) begin
