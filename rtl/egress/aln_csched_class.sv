@@ -135,8 +135,8 @@ module aln_csched_class
         tag_q[sweep_row_q] <= time_q[sweep_port];
       end
       if (refund_i && !strict[refund_row_i]) begin
-        tag_q[refund_row_i] <= refund_ahead ? refund_rest : refund_time;
-        if (!refund_ahead) carry_q[refund_row_i] <= refund_carry_sum;
+        tag_q[refund_row_i]   <= refund_ahead ? refund_rest : refund_time;
+        carry_q[refund_row_i] <= refund_ahead ? refund_carry : refund_carry_sum;
       end
       if (grant_i && !strict[grant_row_i]) begin
         if (grant_carry_covers) begin
