@@ -254,8 +254,8 @@ the credit-scheduler, seen-count and reorder unit tests and the loss runs
 below were run, with `make lint` and `make elab`. The size sweep and the kill
 target sweep were measured on the RTL of ced41ad with the harness of 5ba39c7.
 `sim_wfq_share` and the weighted-share sweep, now with 1,500-byte packets, were
-measured on the RTL of ff163ee, which keeps the part of a refund below the
-virtual time in a carry. The sweep of the goodput target run
+measured on the RTL of 1033861, which keeps the part of a refund below the
+virtual time in a carry, and the 256-byte comparison on ff163ee. The sweep of the goodput target run
 (`make sim-sweep-target`) is of the RTL of 25ebbdb, before the hold limit,
 with the fabric model as it was before its copies and probation.
 
