@@ -12,6 +12,8 @@ module tb_aln_csched_grant;
   // The flow pipeline decides a pick four cycles after taking it and takes
   // at most one pick every second cycle
   localparam int unsigned DecideCycles = 4;
+  // Shortest spacing of the grants of one port
+  localparam longint unsigned PortGrantCycles = 21;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -302,6 +304,18 @@ module tb_aln_csched_grant;
     end
   endfunction
 
+  // Grant spacing of one watched port
+  int watch_port = -1;
+  int watch_flow = 0;
+  longint unsigned port_grants = 0;
+  longint unsigned port_gaps = 0;
+  longint unsigned last_port_grant = 0;
+  longint unsigned shortest_port_gap = 0;
+  longint unsigned longest_port_gap = 0;
+  longint unsigned row_refunds_with_grant = 0;
+
+  // The count has already moved on to the next cycle here, so a pick taken
+  // in this cycle is decided DecideCycles - 1 counts later
   always @(posedge clk) begin
     cycle++;
     if (cycle > watchdog_limit) fail("watchdog expired");
@@ -309,13 +323,33 @@ module tb_aln_csched_grant;
     if (rst_n && pick_valid && pick_ready) begin
       took_last = 1'b1;
       picks_taken++;
-      picks.push_back('{due: cycle + DecideCycles, flow : int'(pick_flow)});
+      picks.push_back('{due: cycle + DecideCycles - 1, flow : int'(pick_flow)});
     end
     if (!rst_n && pick_valid !== 1'b0) fail("pick offered in reset");
+
+    if (rst_n && grant.valid && port_of(int'(grant.flow)) == watch_port) begin
+      if (port_grants != 0) begin
+        if (port_gaps == 0 || cycle - last_port_grant < shortest_port_gap) begin
+          shortest_port_gap = cycle - last_port_grant;
+        end
+        if (cycle - last_port_grant > longest_port_gap) longest_port_gap = cycle - last_port_grant;
+        port_gaps++;
+      end
+      port_grants++;
+      last_port_grant = cycle;
+      watch_flow = int'(grant.flow);
+      if (refund.valid && refund.flow.row == grant.flow.row) row_refunds_with_grant++;
+    end
   end
 
   // Session change of one source, applied at the next decision
   int clear_request = -1;
+
+  // Refunds of 16 bytes beside the model's own, left out of its pool and
+  // share counts, either of a flow named here or of each flow of the watched
+  // port in the cycle of its decision
+  int extra_refund_flow = -1;
+  bit refund_at_decision = 1'b0;
 
   // A VOQ-state entry is applied first, then a pick whose time has come is
   // decided, which may see that entry
@@ -336,6 +370,11 @@ module tb_aln_csched_grant;
         for (int row = 0; row < Rows; row++) model_eligible[clear_request*Rows+row] = 1'b0;
         clear_request = -1;
       end
+      if (refund_at_decision && picks.size() != 0) begin
+        if (picks[0].due <= cycle && port_of(picks[0].flow) == watch_port) begin
+          extra_refund_flow = picks[0].flow;
+        end
+      end
       begin
         int oldest = -1;
         foreach (source_events[index]) begin
@@ -348,6 +387,12 @@ module tb_aln_csched_grant;
           decide_entry(source_events[oldest]);
           source_events.delete(oldest);
         end
+      end
+      if (extra_refund_flow >= 0 && !refund.valid) begin
+        refund.valid = 1'b1;
+        refund.flow = flow_t'(extra_refund_flow);
+        refund.bytes = grant_bytes_t'(16);
+        extra_refund_flow = -1;
       end
       if (picks.size() != 0 && picks[0].due <= cycle) begin
         decide_pick(picks.pop_front().flow);
@@ -687,6 +732,127 @@ module tb_aln_csched_grant;
     check_class_backlog(Port, Classes, ClassSources);
   endtask
 
+  function automatic void clear_port_gaps();
+    port_grants = 0;
+    port_gaps = 0;
+    shortest_port_gap = 0;
+    longest_port_gap = 0;
+  endfunction
+
+  task automatic wait_port_grant(input longint unsigned limit);
+    longint unsigned seen = port_grants;
+    longint unsigned start = cycle;
+    while (port_grants == seen) begin
+      if (cycle - start > limit)
+        fail($sformatf("no grant of port %0d in %0d cycles", watch_port, limit));
+      @(negedge clk);
+    end
+  endtask
+
+  function automatic void check_port_gaps(input string step, input longint unsigned longest);
+    $display("  %s: %0d grants of port %0d, %0d to %0d cycles apart", step, port_grants,
+             watch_port, shortest_port_gap, longest_port_gap);
+    if (port_gaps < 20)
+      fail($sformatf("%s: only %0d grants of port %0d", step, port_grants, watch_port));
+    if (shortest_port_gap < PortGrantCycles) begin
+      fail($sformatf(
+           "%s: grants %0d cycles apart, %0d at least", step, shortest_port_gap, PortGrantCycles));
+    end
+    if (longest_port_gap > longest) begin
+      fail($sformatf("%s: grants %0d cycles apart, %0d at most", step, longest_port_gap, longest));
+    end
+  endfunction
+
+  // One cycle of reset. The flow pipeline loses its picks with it, and the
+  // sources report again.
+  task automatic pulse_reset();
+    rst_n = 1'b0;
+    picks.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int flow = 0; flow < Flows; flow ++) begin
+      if (active[flow]) begin
+        source_events.push_back('{due: cycle, flow : flow, refund_bytes: 0, report: 1'b1});
+      end
+    end
+  endtask
+
+  // Three backlogged flows in classes 1 and 2 of port 0 at the largest rates,
+  // where the port is granted as fast as the selection allows. Then, at every
+  // offset from a grant's decision to past its class update: the class of
+  // that grant goes in or out of strict, the class and source weights change,
+  // and a one-cycle reset hits. Last, refunds of the same row arrive at every
+  // offset from a grant. A grant whose class update frees no lock would stop
+  // the port, and a lock freed before that update would let grants come
+  // closer than the limit.
+  task automatic test_mark_window();
+    localparam int Port = 0;
+    localparam int Offsets = 16;
+    int flows[$];
+    regs.port_rate = 16'hFFFF;
+    regs.root_rate = 16'hFFFF;
+    flows = '{flow_id(0, Port, 1), flow_id(1, Port, 1), flow_id(2, Port, 2)};
+    foreach (flows[index]) start_flow(flows[index], 1024, 0);
+    watch_port = Port;
+    run_cycles(2000);
+    clear_port_gaps();
+    run_cycles(4000);
+    check_port_gaps("alone", 2 * PortGrantCycles);
+    if (shortest_port_gap != PortGrantCycles) fail("port alone not granted at its limit");
+
+    // Strict mask
+    clear_port_gaps();
+    for (int offset = 0; offset < Offsets; offset++) begin
+      for (int turn = 0; turn < 2; turn++) begin
+        wait_port_grant(2 * PortGrantCycles);
+        run_cycles(offset);
+        regs.class_strict[Port][class_of(watch_flow)] =
+            !regs.class_strict[Port][class_of(watch_flow)];
+      end
+    end
+    regs.class_strict[Port] = '0;
+    check_port_gaps("strict mask writes", 2 * PortGrantCycles);
+
+    // Weights
+    clear_port_gaps();
+    for (int offset = 0; offset < Offsets; offset++) begin
+      for (int turn = 0; turn < 2; turn++) begin
+        wait_port_grant(2 * PortGrantCycles);
+        run_cycles(offset);
+        regs.class_weight[Port][class_of(watch_flow)] = 8'(random_range(0, 255));
+        regs.source_weight[source_of(watch_flow)] = 8'(random_range(0, 255));
+      end
+    end
+    check_port_gaps("weight writes", 2 * PortGrantCycles);
+
+    // Reset
+    for (int offset = 0; offset < Offsets; offset++) begin
+      wait_port_grant(2 * PortGrantCycles);
+      run_cycles(offset);
+      pulse_reset();
+      wait_port_grant(1000);
+    end
+    clear_port_gaps();
+    run_cycles(2000);
+    check_port_gaps("after resets", 2 * PortGrantCycles);
+
+    // Refunds of the granted flow, in the cycle of the decision and after it
+    clear_port_gaps();
+    refund_at_decision = 1'b1;
+    run_cycles(2000);
+    refund_at_decision = 1'b0;
+    for (int offset = 0; offset < Offsets; offset++) begin
+      for (int turn = 0; turn < 2; turn++) begin
+        wait_port_grant(2 * PortGrantCycles);
+        run_cycles(offset);
+        extra_refund_flow = watch_flow;
+      end
+    end
+    check_port_gaps("refunds", 2 * PortGrantCycles);
+    $display("  %0d refunds of the granted row in the cycle of the grant", row_refunds_with_grant);
+    if (row_refunds_with_grant == 0) fail("no refund of the granted row in the cycle of a grant");
+  endtask
+
   // Weights and the strict mask change under traffic
   task automatic test_weight_change();
     int first = flow_id(0, 0, 0);
@@ -1019,6 +1185,14 @@ module tb_aln_csched_grant;
 
   initial begin
     wait (setup_done);
+    if (test_name == "csched_wfq_mark_window") begin
+      test_mark_window();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
     if (test_name == "csched_wfq_weight_change") begin
       test_weight_change();
       finish_test();
@@ -1095,7 +1269,7 @@ module tb_aln_csched_grant;
     #1;
     if (!(test_name inside {"csched_wfq_weights_255", "csched_wfq_weights_1to4", "csched_wfq_strict",
                             "csched_wfq_class_shares", "csched_wfq_class_backlog",
-                            "csched_wfq_weight_change",
+                            "csched_wfq_mark_window", "csched_wfq_weight_change",
                             "csched_wfq_starve", "csched_wfq_refund", "csched_wfq_refund_shares",
                             "csched_wfq_queue_full", "csched_wfq_wrap",
                             "csched_wfq_ports", "csched_wfq_pick_hold",
