@@ -1262,19 +1262,45 @@ one for grants and the wrap sweep and one for refunds, each a short
 read-modify-write with its recent writes forwarded. The lanes never touch the
 same source or row in one cycle.
 
-A port holds at most one pick in flight. A refused pick frees its port at the
-grant pipeline's decision, since it changed no tag. A granted one keeps the
-port locked until the class choice counts the grant, which the class minimum
-reports with a mark that travels along with the keys the grant changed. The
-grant's source tag and the row's virtual time are written before that, so
-each choice for a port sees the tokens and tags of all its earlier grants. The
-picks of the port that were read before the grant reach the take while the
-lock still holds and are dropped. For example, a choice at cycle t is taken
-at t + 6 and decided at t + 11, the grant lane passes the class update on at
-t + 17, and the class keys and minimum count it at t + 21, when the port can
-be chosen again. One port therefore gets a grant every 21 cycles at most, 48
-bytes a cycle (166 Gb/s) with 1,024-byte grants, and eleven busy ports reach
-the grant pipeline's own limit of one grant every second cycle.
+A port holds at most one pick in flight. The take locks the port, and from the
+next cycle the port is left out of the rotation. A refused pick frees its port
+at the grant pipeline's decision, since it changed no tag. A granted one keeps
+the port locked until the class choice counts the grant. Every grant sends a
+mark through the class update, the class keys and the class minimum of its
+port, and the port is freed in the cycle the mark leaves the minimum with the
+port's class choice. The mark does not depend on the grant's class, the strict
+mask, the weights or whether a class key changed. A grant in a strict class
+changes no class tag, and its class may also turn strict or back between the
+decision and the update, but its mark goes through all the same. The grant's
+source tag and the row's virtual time are written before the mark leaves, so
+each choice for a port sees the tokens and tags of all its earlier grants.
+
+Between its choice and its take a port is not locked yet, and the rotation can
+choose it again in each of those cycles, though only in a cycle that no other
+port asked for. These picks reach the take while the lock holds and are
+dropped there. A dropped pick never reaches the grant pipeline, so it takes no
+decision slot.
+
+For example, a port chosen at cycle t is taken at t + 6 and left out of the
+rotation from t + 7. The pipeline decides at t + 11, the grant lane passes the
+class update on at t + 17, and the mark leaves the class minimum at t + 21,
+when the port can be chosen again. Picks of the port chosen from t + 1 to
+t + 6 are dropped at t + 7 to t + 12. A port alone therefore reaches 48 bytes
+a cycle (166 Gb/s) with 1,024-byte grants. The grant pipeline takes a pick
+every second cycle at most, so at least eleven busy ports are needed to fill
+it. Winners are also dropped when the pick register is still full, and their
+ports have to be chosen again, so in practice more are needed. An
+instrumented run of the selection testbench at the largest rates, with
+256-byte grants, gave 0.44 grants a cycle with eleven busy ports and 0.5 with
+sixteen.
+
+The path from the take to the mark has a fixed length, because the pipeline
+decides four cycles after it accepts the pick and the grant lane never waits
+for the refund lane or the sweep. A lock whose pick gets no decision, or whose
+grant gets no mark, is freed 64 cycles after the pipeline accepted the pick,
+which an assertion reports as an error. The mark comes 14 cycles after the
+acceptance, so this limit never frees a lock before its mark. A reset clears
+the locks, the marks and both pipelines together.
 
 Reservation pool
 ~~~~~~~~~~~~~~~~

@@ -2333,11 +2333,17 @@ bucket below zero. For example four sources with 9,216-byte packets into one
 It must reach at least 97% of ``PORT_RATE`` in that case.
 
 **Ports.** A port takes part while its bucket and the root bucket are zero or
-more and it has no pick in flight. Ports are served in rotation. A pick is in
-flight from the cycle it is offered until the pipeline's decision on it
-(``bit_update``) and, when it is granted, until its class and source tag
-updates have reached the keys, so every choice for a port sees the charges of
-all its earlier grants.
+more and it has no pick in flight. Ports are served in rotation. The selection
+takes a pick six cycles after it chose the port, and the pick is in flight
+from the next cycle until the pipeline's decision on it (``bit_update``). When
+it is granted, it stays in flight until its class and source tag updates have
+reached the class choice. This holds for every grant, in a strict class or
+not, whatever ``CLASS_STRICT_p`` and the weights are at the class update, and
+whether or not the update changes a class tag. Every choice for a port
+therefore sees the charges of all its earlier grants. A port can be chosen
+again between its choice and the take. Such a pick is dropped at the take and
+uses no decision of the pipeline. One port is granted at most once every 21
+cycles.
 
 **Classes.** Class c of port p is strict when bit c of ``CLASS_STRICT_p`` is
 set. The strict class with the highest number that has an eligible flow is
@@ -2368,9 +2374,9 @@ an interval, with weights w_i and w_j, and let L be the largest grant
 (``NEED_CAP`` rounded up to a quantum). The bytes each one is charged in the
 interval (granted less refunded), divided by its weight, differ by at most
 2L/w_i + 2L/w_j. One L/w of each is the bound of start-time fair queueing, and
-the other covers refunds still on their way and picks made before a tag update
-was written. The same holds for two non-strict classes of a port with class
-weights. For example, with weights 255 and 1 and 2,048-byte grants, the
+the other covers refunds still on their way. The same holds for two non-strict
+classes of a port with class weights. For example, with weights 255 and 1 and
+2,048-byte grants, the
 second flow gets one grant for every 255 of the first, give or take two. The
 bound scales with L, so a share measured over a short window needs small
 grants. With 16 sources weighted 1 to 4 (four at each weight) into one
