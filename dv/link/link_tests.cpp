@@ -2385,6 +2385,84 @@ Result retrain_copy(const std::string& seed) {
   return finish(bench);
 }
 
+// A retrain whose copy the spray takes nothing of ends it early, and the
+// retrain then lasts longer than one more HOLD_LIMIT, because the far end's
+// training words are lost. The hold limit starts no copy in RETRAIN, and on
+// the return to UP the copy that fell due meanwhile shows full within three
+// cycles.
+Result retrain_early_end(const std::string& seed) {
+  BenchConfig config = base_config("retrain_early_end", seed, false);
+  config.latency = 20;
+  config.rescue_ready_rate = 1.0;
+  Bench bench(config);
+  follow_xoff(bench);
+  bench.a_source.generate = false;
+  bench.far_source.generate = false;
+  DampConfig damp;
+  damp.err_window = 100000;
+  damp.err_threshold = 3;
+  bench.a->set_damping(damp);
+  CellMix full;
+  full.full_only = true;
+  const uint64_t limit = hold_limit(config.timers);
+  HoldWatch watch(bench, *bench.a, 100000);
+  bench.after_step = [&]() { watch.step(); };
+  bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
+  queue_cells(bench, bench.a_source, 4, full);
+  bench.drain(5000);
+
+  // Ten cells out without Acks, then three bad Acks retrain A while the
+  // spray takes nothing and the far end's training words are lost
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak, aln::kUnitLinkMgmt});
+  bench.config.rescue_ready_rate = 0.0;
+  int first = (bench.a->acked_seq() + 1) & kSeqMask;
+  int last = (first + 9) & kSeqMask;
+  queue_cells(bench, bench.a_source, 10, full);
+  bench.run_until([&]() { return bench.a->highest_seq == last; }, 600, "ten cells sent");
+  for (int i = 0; i < 3; ++i) {
+    inject_to_a(bench, flip_bit(ack_word(bench.a->next_rcv_seq()), 40));
+    bench.run(10);
+  }
+  bench.run_until([&]() { return bench.a->state() == kRetrain; }, 100, "the error-rate retrain");
+  uint64_t entered = watch.retrain_at;
+  bench.run_until([&]() { return bench.a->full(); }, 100, "the copy of the retrain");
+  bench.run_until([&]() { return !bench.a->full(); }, 32 + 16 + 40, "the copy to end early");
+  if (bench.failed()) return finish(bench);
+  uint64_t ended = bench.cycle;
+
+  // One HOLD_LIMIT and more in RETRAIN with the cells past the limit
+  bench.run(limit + 200);
+  expect(bench, bench.a->state() == kRetrain, "A still in RETRAIN " + std::to_string(bench.cycle - entered) +
+                                                  " cycles after the retrain started");
+  expect(bench, !bench.a->full(), "no copy in RETRAIN after the early end");
+  if (bench.failed()) return finish(bench);
+
+  // The training words get through and the retrain completes
+  bench.config.rescue_ready_rate = 1.0;
+  bench.far_to_a.filter = drop_types({aln::kUnitAck, aln::kUnitNak});
+  bench.run_until([&]() { return bench.a->up(); }, 1000, "A in UP after the retrain");
+  if (bench.failed()) return finish(bench);
+  uint64_t up_at = bench.cycle;
+  bench.run_until([&]() { return bench.a->full(); }, 10, "the copy on the return to UP");
+  uint64_t copy_at = bench.cycle;
+  expect(bench, copy_at - up_at <= 3, "the copy within three cycles of UP, came after " +
+                                          std::to_string(copy_at - up_at));
+  bench.run_until([&]() { return watch.handed.size() >= 10; }, 400, "every cell copied");
+  std::set<int> handed(watch.handed.begin(), watch.handed.end());
+  for (int i = 0; i < 10; ++i) {
+    int seq = (first + i) & kSeqMask;
+    expect(bench, handed.count(seq) == 1, "cell " + std::to_string(seq) + " copied");
+  }
+  bench.far_to_a.filter = nullptr;
+  bench.drain(20000);
+  expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == 0, "no failure");
+  printf("retrain early end: copy ended early %llu cycles into the retrain, UP after %llu, copy %llu cycles "
+         "after UP\n",
+         static_cast<unsigned long long>(ended - entered), static_cast<unsigned long long>(up_at - entered),
+         static_cast<unsigned long long>(copy_at - up_at));
+  return finish(bench);
+}
+
 // Two RTL ends through a burst that corrupts a fifth of the units both ways.
 // Every cell of either end is acknowledged or handed back within the hold
 // bound of its write, whether its link retrains, fails or keeps Nak'ing.
@@ -2424,10 +2502,11 @@ Result hold_burst(const std::string& seed) {
 // A copy that the spray takes nothing of ends early while the cells it left
 // are at or past the hold limit. The hold limit then starts no copy for one
 // more HOLD_LIMIT, and starts one as soon as that has passed. With lowered
-// timers, these are written 100 cycles into that wait, and the new
-// HOLD_LIMIT ends it.
+// timers, these are written write_after cycles into that wait, and the new
+// HOLD_LIMIT ends it. A write that comes after the new HOLD_LIMIT has passed
+// ends the wait at once, and the copy shows full within three cycles of it.
 Result hold_backoff_run(const std::string& seed, const aln::LinkTimers& timers,
-                        const aln::LinkTimers* lowered = nullptr) {
+                        const aln::LinkTimers* lowered = nullptr, uint64_t write_after = 100) {
   BenchConfig config = base_config("hold_backoff", seed, false);
   config.latency = 20;
   config.timers = timers;
@@ -2467,18 +2546,28 @@ Result hold_backoff_run(const std::string& seed, const aln::LinkTimers& timers,
   // The spray takes cells again, and the next copy waits out the backoff
   bench.config.rescue_ready_rate = 1.0;
   uint64_t wait = limit;
+  uint64_t written = 0;
+  bool write_ends_wait = false;
   if (lowered) {
-    bench.run(100);
+    bench.run(write_after);
     bench.a->top()->ack_latency_i = static_cast<uint16_t>(lowered->ack_latency);
     bench.a->top()->replay_timeout_i = static_cast<uint16_t>(lowered->replay_timeout);
+    written = bench.cycle;
     wait = hold_limit(*lowered);
+    write_ends_wait = write_after >= wait;
   }
   bench.run_until([&]() { return bench.a->full(); }, limit + 100, "the copy after the backoff");
   if (bench.failed()) return finish(bench);
   uint64_t again = bench.cycle - ended;
-  expect(bench, again >= wait && again <= wait + 19,
-         "the next copy between HOLD_LIMIT and HOLD_LIMIT + 19 cycles after the early end (HOLD_LIMIT " +
-             std::to_string(wait) + "), came after " + std::to_string(again));
+  if (write_ends_wait) {
+    expect(bench, bench.cycle - written <= 3,
+           "the next copy within three cycles of the timer write that ends the wait, came " +
+               std::to_string(bench.cycle - written) + " cycles after the write");
+  } else {
+    expect(bench, again >= wait && again <= wait + 19,
+           "the next copy between HOLD_LIMIT and HOLD_LIMIT + 19 cycles after the early end (HOLD_LIMIT " +
+               std::to_string(wait) + "), came after " + std::to_string(again));
+  }
   bench.run_until([&]() { return watch.handed.size() >= 10; }, 200, "every cell copied");
   std::set<int> handed(watch.handed.begin(), watch.handed.end());
   for (int i = 0; i < 10; ++i) {
@@ -2490,15 +2579,18 @@ Result hold_backoff_run(const std::string& seed, const aln::LinkTimers& timers,
   bench.drain(20000);
   expect(bench, bench.a->lmgr_event(kMgrLinkFailed) == failures, "no failure");
   printf("hold backoff: HOLD_LIMIT %llu, oldest uncopied cell %llu cycles old at the early end, next copy %llu "
-         "cycles after it\n",
+         "cycles after it%s\n",
          static_cast<unsigned long long>(wait), static_cast<unsigned long long>(oldest),
-         static_cast<unsigned long long>(again));
+         static_cast<unsigned long long>(again),
+         write_ends_wait ? (", " + std::to_string(ended + again - written) + " cycles after the timer write").c_str()
+                         : "");
   return finish(bench);
 }
 
 // At the default timers, at timers whose HOLD_LIMIT lies 7 cycles above a
 // whole number of 8-cycle steps, and with the defaults lowered to
-// ACK_LATENCY 100 and REPLAY_TIMEOUT 500 (HOLD_LIMIT 364) during the wait
+// ACK_LATENCY 100 and REPLAY_TIMEOUT 500 (HOLD_LIMIT 364) 100 and 400 cycles
+// into the wait
 Result hold_backoff(const std::string& seed) {
   Result result = hold_backoff_run(seed, aln::LinkTimers{});
   if (!result.pass) return result;
@@ -2509,7 +2601,9 @@ Result hold_backoff(const std::string& seed) {
   aln::LinkTimers lowered;
   lowered.ack_latency = 100;
   lowered.replay_timeout = 500;
-  return hold_backoff_run(seed, aln::LinkTimers{}, &lowered);
+  result = hold_backoff_run(seed, aln::LinkTimers{}, &lowered);
+  if (!result.pass) return result;
+  return hold_backoff_run(seed, aln::LinkTimers{}, &lowered, 400);
 }
 
 // Both ends carry traffic at ACK_LATENCY 700 and REPLAY_TIMEOUT 1000, so
@@ -2814,6 +2908,7 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_retrain_copy", {"carbon-copy", retrain_copy}},
       {"link_tb_hold_burst", {"hailstorm", hold_burst}},
       {"link_tb_hold_backoff", {"cool-off", hold_backoff}},
+      {"link_tb_retrain_early_end", {"long-haul", retrain_early_end}},
       {"link_tb_hold_timer_write", {"short-fuse", hold_timer_write}},
       {"link_tb_unsent_full", {"brim", unsent_full}},
       {"link_tb_model_stale_ack", {"echo-chamber", model_stale_train_ack}},

@@ -316,7 +316,7 @@ module aln_ltx
       .replay_timeout_i   (regs_i.replay_timeout),
       .ack_latency_i      (regs_i.ack_latency),
       .reset_sequence_i   (lmgr_i.reset_sequence),
-      .live_i             (lmgr_i.mode inside {TxModeTraining, TxModeUp}),
+      .up_i               (lmgr_i.mode == TxModeUp),
       .write_i            (spray_write && !lmgr_i.reset_sequence),
       .acked_seq_i        (ackd),
       .next_transmit_seq_i(nts),

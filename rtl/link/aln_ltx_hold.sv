@@ -14,9 +14,9 @@ module aln_ltx_hold
     input logic [15:0] replay_timeout_i,
     input logic [15:0] ack_latency_i,
     input logic reset_sequence_i,
-    // Assertions only: the link is in HANDSHAKE, UP or RETRAIN
+    // Assertions only: the transmitter is in UP
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic live_i,
+    input logic up_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic          write_i,
@@ -63,6 +63,7 @@ module aln_ltx_hold
   logic hold_q;
   logic ended_early;
   logic backoff_q;
+  logic in_backoff;
   hold_cycles_t backoff_count_q;
 
   // Clock of 8-cycle steps
@@ -150,6 +151,8 @@ module aln_ltx_hold
   // a whole hold limit, or a link that is the only way to a destination would
   // spend its time in copies that the spray cannot take. The backoff counts
   // cycles against the current limit, so a timer write moves its end too.
+  // The count is compared again as it is used, so a write that ends the
+  // backoff acts as fast as one that makes a waiting cell too old.
   assign age = clock_q - head_stamp;
   assign too_old = read_valid_q && uncopied && read_slot_q == head_slot && age > limit_q;
   assign ended_early = copy_done_i && copy_end_i != next_transmit_seq_i;
@@ -170,11 +173,13 @@ module aln_ltx_hold
     end
   end
 
+  assign in_backoff = backoff_q && backoff_count_q < hold_cycles_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
     end else begin
-      hold_q <= too_old && !backoff_q && !copy_hold_i && !copy_done_i && !reset_sequence_i;
+      hold_q <= too_old && !in_backoff && !copy_hold_i && !copy_done_i && !reset_sequence_i;
     end
   end
 
@@ -199,6 +204,7 @@ module aln_ltx_hold
   logic [1:0] since_change_q;
   stamp_t limit_seen_q;
   logic limit_changed;
+  logic up_q;
 
   assign limit_changed = limit_q != limit_seen_q;
 
@@ -207,8 +213,10 @@ module aln_ltx_hold
       since_early_q  <= '1;
       since_change_q <= '1;
       limit_seen_q   <= '0;
+      up_q           <= 1'b0;
     end else begin
       limit_seen_q <= limit_q;
+      up_q         <= up_i;
       if (reset_sequence_i) begin
         since_early_q <= '1;
       end else if (ended_early) begin
@@ -224,14 +232,15 @@ module aln_ltx_hold
     end
   end
 
-  // The oldest uncopied cell of a live link is copied by the time its age is
-  // two steps past the limit, because the copy starts two cycles after the
-  // cell passes it. After an early end the copy waits one hold limit and
+  // The oldest uncopied cell of a link in UP is copied by the time its age
+  // is two steps past the limit, because the copy starts two cycles after
+  // the cell passes it. After an early end the copy waits one hold limit and
   // those two cycles, and after a timer write that lowers the limit only the
-  // two cycles.
+  // two cycles. RETRAIN copies only on entry, so a copy that falls due there
+  // starts in the cycle after the return to UP.
   copy_by_hold_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      live_i && too_old && age > limit_q + stamp_t'(2) &&
+      up_i && up_q && too_old && age > limit_q + stamp_t'(2) &&
       since_early_q > hold_cycles_q + hold_cycles_t'(2) && !limit_changed &&
       since_change_q >= 2'd2 |-> copy_hold_i)
   else $error("aln_ltx_hold: uncopied cell held past the hold limit");
