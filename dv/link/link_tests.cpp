@@ -2390,8 +2390,8 @@ Result retrain_copy(const std::string& seed) {
 // training words are lost. The hold limit starts no copy in RETRAIN, and on
 // the return to UP the copy that fell due meanwhile shows full within three
 // cycles.
-Result retrain_early_end(const std::string& seed) {
-  BenchConfig config = base_config("retrain_early_end", seed, false);
+Result retrain_backoff(const std::string& seed) {
+  BenchConfig config = base_config("retrain_backoff", seed, false);
   config.latency = 20;
   config.rescue_ready_rate = 1.0;
   Bench bench(config);
@@ -2908,7 +2908,7 @@ const std::map<std::string, TestCase>& all_tests() {
       {"link_tb_retrain_copy", {"carbon-copy", retrain_copy}},
       {"link_tb_hold_burst", {"hailstorm", hold_burst}},
       {"link_tb_hold_backoff", {"cool-off", hold_backoff}},
-      {"link_tb_retrain_early_end", {"long-haul", retrain_early_end}},
+      {"link_tb_retrain_backoff", {"long-haul", retrain_backoff}},
       {"link_tb_hold_timer_write", {"short-fuse", hold_timer_write}},
       {"link_tb_unsent_full", {"brim", unsent_full}},
       {"link_tb_model_stale_ack", {"echo-chamber", model_stale_train_ack}},

@@ -7,7 +7,7 @@ LINK_TB_TESTS := link_tb_bringup link_tb_ep_rand_1e4 link_tb_ep_rand_1e2 link_tb
   link_tb_xoff_hold link_tb_xoff_f100 link_tb_xoff_f157 link_tb_damping link_tb_error_rate link_tb_error_fail \
   link_tb_hold_copy link_tb_retrain_copy link_tb_hold_burst \
   link_tb_model_stale_ack link_tb_model_id_reset
-LINK_TB_TESTS += link_tb_hold_backoff link_tb_hold_timer_write link_tb_unsent_full link_tb_retrain_early_end
+LINK_TB_TESTS += link_tb_hold_backoff link_tb_hold_timer_write link_tb_unsent_full link_tb_retrain_backoff
 TESTS += $(LINK_TB_TESTS)
 
 LINK_TB_BUILD := $(BUILD)/link_tb_model
