@@ -451,21 +451,30 @@ A ring raises full while it has fewer than four free slots (61 cells held),
 and while it holds 256 bytes or more that have not been sent, so a new cell
 waits for at most a few cell times in the ring. Without the byte limit, a
 link that the spray keeps busy would queue cells until queueing alone
-brought them to the hold limit, and every copy would add to the load. The
-full flag itself comes too late for both limits, because two of our writes
-to a link are not yet in the status we read, and one full cell crosses the
-byte limit. So each transmitter also reports its unsent bytes and held
-cells, and for every link we add our own writes of the last cycle and of
-the current one and register the room left below each limit. In the next
-cycle a lane takes a link only while both rooms exceed the write leaving
-then. This costs one three-operand add per link and limit in its own stage
-and two short compares ahead of the final choice. Sends and Acks are left
-out of the room, which only keeps a link closed for up to three cycles too
-long. For example, a link whose only unsent cell is a full one has no room,
-and it opens again three cycles after that cell starts to leave. Assertions in the spray check every write against the status of
-its cycle. XOFF and the full of a copy still arrive a cycle late, and a cell
-written meanwhile just waits in the ring. The
-candidates of each lane are single links, so a clash between two lanes is a
+brought them to the hold limit, and every copy would add to the load.
+
+The full flag comes too late for both limits. The transmitter registers it
+and we register it again, so our writes of the cycle it describes and of the
+next one are not in it, and one full cell crosses the byte limit. So each
+transmitter also reports its unsent bytes and held cells, and we keep our
+own room below each limit instead. For every link we add our writes of the
+last cycle and of the current one to the registered counts and register the
+room left. In the next cycle a lane takes a link only while both rooms
+exceed the write leaving then. The final choice thus reads counts that the
+transmitter showed two cycles earlier, plus our writes of those two cycles
+and of its own. A new cell lands behind at most 240 bytes not yet sent, 17
+cycles of the link, and a ring never holds more than 61 cells. The last
+three slots are no longer needed for writes in flight, and the level stays
+where the specification puts it. The room costs one three-operand add per
+link and limit in its own stage and two short compares ahead of the final
+choice. Sends and Acks are left out of it, which keeps a link closed for up
+to three cycles too long. For example, a link whose only unsent cell is a
+full one has no room, and it opens again three cycles after that cell starts
+to leave, long before the cell has left. Assertions in the spray check every
+write against the status of its cycle. XOFF and the full of a copy still
+arrive a cycle late, and a cell written meanwhile just waits in the ring.
+
+The candidates of each lane are single links, so a clash between two lanes is a
 compare of two candidates, and all of these are made in parallel. Only a short
 chain of picks then runs through the three lanes. A link that leaves UP in the
 current cycle cancels just the lane that chose it, and that lane chooses again
@@ -663,8 +672,9 @@ and the transmitter share the ring's read port. Control words still go out,
 and a link in UP stays UP.
 
 The hold limit sits just above the Ack time of a clean link at the largest
-fabric latency the timer rule allows, so a clean link never reaches it, and
-it scales with the timers at long latencies. It is below the replay timer,
+fabric latency the timer rule allows, so a clean link reaches it there only
+with a cell that waited more than 31 cycles in its ring, and it scales with
+the timers at long latencies. It is below the replay timer,
 so a cell that has not moved for a whole replay timeout has always been
 copied first. We made the hold a copy and not a retrain for that reason: a
 single corrupted cell at F = 100 reaches the limit, and a copy costs that
@@ -678,7 +688,11 @@ while it copies, so without the give-up the reader would wait for it for
 ever. The hold limit then waits one HOLD_LIMIT before it copies again. That
 wait counts cycles against the limit of the moment, so a timer write that
 lowers the limit shortens it, just as it brings every waiting cell closer
-to its copy.
+to its copy. The count is compared with the limit where the hold uses it, so
+a write that ends the wait starts the copy as soon as one that makes a
+waiting cell too old. A retrain copies only on entry, so when its copy ends
+early the cells left wait for the return to UP, where a copy that fell due
+meanwhile starts at once.
 
 A link that fails in a burst comes back into it, and we want it to retrain
 soon, so that both ends relock, without a count that was tuned on one run.
@@ -1769,10 +1783,10 @@ F = 100:
      - 4
      - one cell a cycle
    * - Re-spray queueing
-     - 108
+     - 38
      -
-     - 108
-     - unsent limit of 256 bytes
+     - 38
+     - room below 256 bytes unsent, counting our writes
    * - Re-send on the FE's other link
      -
      - 406
@@ -1795,7 +1809,7 @@ F = 100:
      - age order of the first data lane, 49 cycles a head
    * - Packets ahead
      - 324
-     - 425
+     - 388
      - 324
      - held packets first, one per held context
    * - Reorder release
@@ -1804,9 +1818,9 @@ F = 100:
      - 60
      - two cells a cycle
    * - Sum
-     - 1,326
-     - 1,560
-     - 1,683
+     - 1,256
+     - 1,523
+     - 1,613
      -
 
 The FE's cell used to be the worst one by far. The FE kept sending into a
@@ -1816,20 +1830,19 @@ traffic then left one cell after another on its one other link to us, about
 FAILED both ends are down within 144 cycles, and the FE's ring holds only the
 cells of one Ack round and those 144 cycles, which it sends again in 406.
 
-The table now has a bound in every row, but no column closes with 9,216-byte
-packets. The packets-ahead row is the reason in the kill columns. Every held
-packet becomes ready on one late cell, and 36 beats a packet is more than the
-egress stream can carry at the rate the late cells come in. Take the FE's
-re-send after a kill: up to 20 held packets can complete on its last 20
-cells, one every 17.4 cycles, and each needs 36 cycles of the stream, so the
-last one finds 353 beats ahead of it, one more packet being released and
-perhaps one of another bank. Packets with no cell on the killed link then
-wait behind the held ones, up to 1,491 cycles. At 1,500 bytes the same terms
-are a few dozen beats and both kill columns close with 87 cycles or more to
-spare. The burst column is
-84 over even without that row, so it needs a shorter detection or a cheaper
-error on the new path. The FE's cells in a burst take longer still (1,710
-cycles), because the FE starts its hold limit only when it sends a cell,
+The table now has a bound in every row, but with 9,216-byte packets only our
+cell's kill column closes, by 19 cycles. The packets-ahead row is the reason
+in the FE's column. Every held packet becomes ready on one late cell, and 36
+beats a packet is more than the egress stream can carry at the rate the late
+cells come in. Take the FE's re-send after a kill: up to 18 held packets can
+complete on its last 18 cells, one every 17.4 cycles, and each needs 36
+cycles of the stream, so the last one finds 316 beats ahead of it, one more
+packet being released and perhaps one of another bank. Packets with no cell
+on the killed link then wait behind the held ones, up to 1,419 cycles. At
+1,500 bytes the same terms are a few dozen beats and both kill columns close
+with 87 cycles or more to spare. The burst column is 14 over even without
+that row, so it needs a shorter detection or a cheaper error on the new
+path. The FE's cells in a burst take longer still (1,673 cycles), because the FE starts its hold limit only when it sends a cell,
 after the trip from the source. A run at a 2.6 us round trip must still show
 no loss or duplicate, and its throughput is reported.
 

@@ -1356,7 +1356,7 @@ The probation rule sets no constant of its own, and this is what it costs:
   and the probation rule adds retrains.
 * It acts only on a link that holds a cell past the hold limit. On a clean
   link at F = 100 a cell is acknowledged within 348 cycles of starting to
-  leave and waits at most 87 cycles before that, against a hold limit of at
+  leave and waits at most 38 cycles before that, against a hold limit of at
   least 482 cycles. A cell that needed a Nak round is held, and so is every
   cell of an XOFF hold longer than the limit, because the hold limit counts
   cycles under XOFF. At a cell error probability of 1e-4 and full cells
@@ -1394,30 +1394,30 @@ cell on its link for far longer than its context can wait. So a link hands
 copies of its waiting cells to the spray at every retrain, and whenever it
 has held a cell too long. No cell then waits on a link for longer than the
 hold limit before a copy of it is on its way over another link, except after
-a copy that ended early (see below), when a cell may wait one more
-HOLD_LIMIT. The link keeps its own cells, and its retry goes on as before.
+a copy that ended early (see below). A cell may then wait one more
+HOLD_LIMIT, or to the end of the retrain in which the copy ended. The link
+keeps its own cells, and its retry goes on as before.
 
 The hold limit is not a register. It is derived from the two link timers:
 
    HOLD_LIMIT = (``REPLAY_TIMEOUT`` + ``ACK_LATENCY``) / 2 + 64, rounded down
 
-which is 490 cycles at the defaults. After a write of ``ACK_LATENCY`` or
-``REPLAY_TIMEOUT`` the new HOLD_LIMIT applies at once to every waiting cell
-and to the wait after an early end (see below). A cell that is already past
-the new limit starts a copy at once, and the link shows full to the spray at
-most 3 cycles after the written value takes effect. The timer rule ``REPLAY_TIMEOUT`` >
+which is 490 cycles at the defaults. The timer rule ``REPLAY_TIMEOUT`` >
 ``ACK_LATENCY`` + 2F + 20 (see `Timers and defaults`_) allows F up to
 (``REPLAY_TIMEOUT`` - ``ACK_LATENCY`` - 20) / 2. A clean link acknowledges a
 cell within ``ACK_LATENCY`` + F + 35 cycles of the start of its transmission
 (the cell itself, the trip to the FE, the AckNak timer, the unit in progress
 there and the trip back), which is 348 cycles at F = 100 and
 (``REPLAY_TIMEOUT`` + ``ACK_LATENCY``) / 2 + 25 at that largest F. A copy can
-start 8 cycles before the limit (see below), so the limit leaves 134 cycles
-for the cell's wait in the ring at F = 100, which covers the longest wait
-that the limit of unsent bytes allows (87 cycles, see `Spraying`_), and 31
-cycles at the largest F. In the run at a 2.6 us round trip HOLD_LIMIT is
-1,264 against a clean Ack of 1,188, so a cell that waited more than 68 cycles
-in a clean ring is copied there. Such copies cost bandwidth only. A cell that
+fall due 8 cycles before the limit (see below), so the limit leaves 134
+cycles for the cell's wait in the ring at F = 100 and 31 cycles at the
+largest F. A cell on a clean link waits at most 38 cycles before it starts
+to leave: the 240 bytes not yet sent that the spray lets ahead of it (17
+cycles at 14.7 bytes a cycle, see `Spraying`_), the unit in progress (17)
+and about 4 cycles of alignment and control words. So at F = 100 a clean
+link copies no cell outside an XOFF hold, and at the largest F a cell that
+waited more than 31 cycles can be copied. In the run at a 2.6 us round trip HOLD_LIMIT is 1,264 against a
+clean Ack of 1,188, which leaves 68 cycles. Such copies cost bandwidth only. A cell that
 needs one Nak round is acknowledged about 504 cycles after it starts to leave
 at F = 100, so it is usually copied as well, which costs a short pause of
 the link's cells. At a cell error probability of 1e-4 this happens a few
@@ -1434,14 +1434,22 @@ ACKD_SEQ reaches or passes COPY_SEQ - 1, and in DOWN.
 A copy of the uncopied cells starts:
 
 * on every entry to RETRAIN, whatever its cause,
-* in UP, when the oldest uncopied cell has been in the ring for more than
-  HOLD_LIMIT cycles. Every cycle counts toward the age, including cycles
-  under XOFF. The age is kept in steps of 8 cycles from the cell's write, so
-  the copy starts between HOLD_LIMIT - 8 and HOLD_LIMIT + 16 cycles after
-  the write (482 to 506 at the defaults), and the link shows full to the
-  spray at most 3 cycles later. Within one ``ERR_WINDOW`` after a failure
-  the held cell retrains the link instead (see `Error-rate retrain`_), and
-  the retrain copies.
+* in UP, when a copy falls due.
+
+A copy falls due in the first cycle in which the oldest uncopied cell has
+been in the ring for more than HOLD_LIMIT cycles and, if the last copy ended
+early, more than HOLD_LIMIT cycles have passed since it ended. Both take the
+HOLD_LIMIT of the timers in that cycle, so a write of ``ACK_LATENCY`` or
+``REPLAY_TIMEOUT`` applies at once to every waiting cell and to the wait
+after an early end. Every cycle counts toward both, including cycles under
+XOFF. The age is kept in steps of 8 cycles from the cell's write, so
+without an early end a copy falls due between HOLD_LIMIT - 8 and
+HOLD_LIMIT + 16 cycles after the write of the oldest uncopied cell (482 to
+506 at the defaults). The link shows full to the spray at most 3 cycles
+after the copy falls due, whether the age, the end of the wait or a timer
+write made it due. A copy that falls due in RETRAIN starts on the return to
+UP. Within one ``ERR_WINDOW`` after a failure a copy that falls due retrains
+the link instead (see `Error-rate retrain`_), and the retrain copies.
 
 From the start of a copy until it has been read, the link shows full to the
 spray, so the spray stops choosing it, and the link starts no cell, new or
@@ -1463,10 +1471,12 @@ next unread cell, when the spray has taken none of its cells for 16 cycles,
 for example because the copying link is the only usable link of their
 destination. A copied cell that the spray still holds then may land on its
 own link again, as a new cell, which only makes another duplicate. After a
-copy that ended early the hold limit starts no copy for one more
-HOLD_LIMIT cycles, so that such a link still sends most of the time. A copy
-that falls due meanwhile starts when they have passed, and the link shows
-full to the spray at most 3 cycles later. A rescue never ends early.
+copy that ended early the next one waits one more HOLD_LIMIT, so that such a
+link still sends most of the time. For example, at the defaults a copy that
+ends early in cycle 1,000 with cells past the limit is followed by a copy
+that falls due in cycle 1,491 and shows full to the spray by cycle 1,494. A
+write in cycle 1,400 that lowers HOLD_LIMIT to 364 makes it due at once, and
+the link shows full by cycle 1,403. A rescue never ends early.
 
 A failure or a retrain at any stage of a copy joins it. The copy goes on
 without a second 32-cycle wait, and once the link has failed it serves as
@@ -1707,14 +1717,14 @@ different paths, so the kill has a column for each.
        its rescue on one link, which takes longer than the read-out, so only
        the pipeline counts there.
    * - Re-spray queueing
-     - 108
+     - 38
      -
-     - 108
-     - The spray puts the cell on a link that is not full. That link has at
-       most 256 bytes not yet sent, up to four writes that the spray had
-       decided before it saw the flag can land ahead of the cell (1,280
-       bytes, 87 cycles at 14.7 bytes a cycle), the unit in progress takes up
-       to 17 cycles and alignment and control words about 4.
+     - 38
+     - The spray writes a cell only to a link that then has less than 256
+       bytes not yet sent, counting its own writes of the last two cycles, so
+       at most 240 bytes are ahead of the cell (17 cycles at 14.7 bytes a
+       cycle). The unit in progress takes up to 17 cycles and alignment and
+       control words about 4.
    * - Re-send on the FE's other link
      -
      - 406
@@ -1753,7 +1763,7 @@ different paths, so the kill has a column for each.
        cells ahead of it in its receive buffer, 4 x 50 cycles
    * - Packets ahead
      - 324
-     - 425
+     - 388
      - 324
      - Held packets go first and the others in ready order (see
        `Reorder`_). At another card the packets of our cell's disruption are
@@ -1761,11 +1771,11 @@ different paths, so the kill has a column for each.
        most 7 x 36 beats of them, held or not, 36 of the packet being
        released and, if it is not held, 36 of another bank's packet while
        its bank waits a turn. Toward us the FE's ring window of 381 cycles, with a
-       packet's spray and queueing (164), is 545 cycles, in which our 24
+       packet's spray and queueing (56 + 38), is 475 cycles, in which our 24
        links bring at most 331 payload bytes a cycle, the cells of at most
-       20 packets of 9,216 bytes, each with its last cell in the FE's ring
-       (which holds 21 full cells). Those last cells can be the last 20 of
-       the re-send, 17.4 cycles apart, so 19 x (36 - 17.4) + 36 + 36 beats.
+       18 packets of 9,216 bytes, each with its last cell in the FE's ring
+       (which holds 21 full cells). Those last cells can be the last 18 of
+       the re-send, 17.4 cycles apart, so 17 x (36 - 17.4) + 36 + 36 beats.
    * - Reorder release
      - 60
      - 60
@@ -1773,14 +1783,14 @@ different paths, so the kill has a column for each.
      - Release of up to two cells a cycle (the 39 cells of a 9,216-byte
        packet in 20 cycles), its pipeline and the 36 beats of the packet
    * - **Sum**
-     - **1,326**
-     - **1,560**
-     - **1,683**
+     - **1,256**
+     - **1,523**
+     - **1,613**
      -
    * - **Margin to 1,275**
-     - **-51**
-     - **-285**
-     - **-408**
+     - **19**
+     - **-248**
+     - **-338**
      -
 
 Every term in the table is enforced by a timer or a rule, with three
@@ -1799,21 +1809,22 @@ A packet with no cell on the disrupted link can wait too, because held
 packets go ahead of it. It became ready with a wait below ``HELD_AGE``, and
 it then waits for every held packet of the stretch and the one being
 released, and one packet of another bank: 9 x 36 beats after our cell's
-disruption and 22 x 36 after the FE's. Its longest wait is therefore 639 +
-324 + 60 = 1,023 cycles at another card and 639 + 792 + 60 = 1,491 toward
+disruption and 20 x 36 after the FE's. Its longest wait is therefore 639 +
+324 + 60 = 1,023 cycles at another card and 639 + 720 + 60 = 1,419 toward
 us.
 
-So the budget does not close in any column when every packet is 9,216 bytes
-long. The term of packets ahead is what the packet size sets: one beat a
-cycle cannot keep up with packets that each become ready on a single cell.
+So when every packet is 9,216 bytes long the budget closes only for our cell
+after a kill, by 19 cycles. The term of packets ahead is what the packet
+size sets: one beat a cycle cannot keep up with packets that each become
+ready on a single cell.
 With packets of 1,500 bytes (6 beats) that term is 54 beats for our cell and
 for the burst. For the FE's cell it is 69 x (6 - 5.4) + 12 = 53, because the
 FE's ring then holds at most 70 last cells of five words, 5.4 cycles apart,
 and a packet with no cell on the link waits at most 639 + 432 + 60 = 1,131.
-Keeping the other terms at their 9,216-byte values, the sums are 1,056, 1,188
-and 1,413, so both kill columns close, by 219 and 87 cycles, and the burst
-column stays 138 over. The burst column without the term of packets ahead is
-1,359, so it does not close for any packet size until the detection of a
+Keeping the other terms at their 9,216-byte values, the sums are 986, 1,188
+and 1,343, so both kill columns close, by 289 and 87 cycles, and the burst
+column stays 68 over. The burst column without the term of packets ahead is
+1,289, so it does not close for any packet size until the detection of a
 burst (the hold limit) or the error on the new path shrinks. The sweeps
 measure far less than these sums (see the README), because the terms almost
 never meet at their worst.
@@ -1852,7 +1863,7 @@ The other disruptions fit the same terms:
   stamps a cell only when it starts to send it, so the trip from the source
   to the FE (F/2 + 51, with the unit in progress on the burst link) comes
   before its hold limit. That path sums to 56 + 101 + 509 + 32 + 68 + 4 + 17
-  + 17 + 56 + 165 + 200 + 425 + 60 = 1,710 cycles, and it is open with the
+  + 17 + 56 + 165 + 200 + 388 + 60 = 1,673 cycles, and it is open with the
   burst column.
 
 An egress stream that holds the egress TM's ready low adds its hold to the
@@ -2851,8 +2862,8 @@ released.
 
 ``HELD_AGE`` is a constant. It lies above the longest wait of a context whose
 cells all take clean links, one Nak round included (ingress 56, re-spray
-queueing 108, the unit in progress 17, one Nak round 165 and the merge 200,
-which is 546 cycles). Ages are taken modulo 16,384 cycles, and a scan of one
+queueing 38, the unit in progress 17, one Nak round 165 and the merge 200,
+which is 476 cycles). Ages are taken modulo 16,384 cycles, and a scan of one
 context a cycle in every bank marks a context once its wait passes
 ``HELD_AGE``, so a wait longer than the wrap still makes its packet held.
 Between held packets, and between other packets, the order is kept only for
@@ -3046,11 +3057,16 @@ while its ring has fewer than four free slots, while it holds 256 bytes or
 more of cells not yet sent, and while a copy of its cells is under way (see
 `Hold limit and copies`_). The byte limit keeps the wait of a new cell in
 the ring to a few cell times, so that queueing alone never brings a cell on
-a clean link to the hold limit. No cell is ever written to a ring with fewer
-than four free slots or with 256 bytes or more not yet sent. XOFF and the
-start of a copy reach the spray a cycle late, so a link can still take a
-cell in each of their first two cycles, and that cell waits in the ring.
-The block prefers
+a clean link to the hold limit. The spray decides each write a cycle ahead,
+from each link's unsent bytes and held cells as the transmitter showed them
+two cycles before that decision, plus its own writes to the link since then.
+So no cell is ever written to a ring with fewer than four free slots or with
+256 bytes or more not yet sent, and a new cell has at most 240 bytes not yet
+sent ahead of it. Sends and Acks since then are not counted, so a link that
+stops being full for its bytes or slots takes no cell in its first three
+cycles after. XOFF and the start of a copy reach the spray a cycle late, so
+a link can still take a cell in each of their first two cycles, and that
+cell waits in the ring. The block prefers
 the usable links with the fewest bytes queued and not yet sent, but the exact
 choice is not specified. A cell counts as not yet sent from its write until
 its first word leaves. The third lane picks its link first in every cycle,
