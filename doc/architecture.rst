@@ -1835,16 +1835,17 @@ cell's kill column closes, by 19 cycles. The packets-ahead row is the reason
 in the FE's column. Every held packet becomes ready on one late cell, and 36
 beats a packet is more than the egress stream can carry at the rate the late
 cells come in. Take the FE's re-send after a kill: up to 18 held packets can
-complete on its last 18 cells, one every 17.4 cycles, and each needs 36
-cycles of the stream, so the last one finds 316 beats ahead of it, one more
-packet being released and perhaps one of another bank. Packets with no cell
-on the killed link then wait behind the held ones, up to 1,419 cycles. At
-1,500 bytes the same terms are a few dozen beats and both kill columns close
-with 87 cycles or more to spare. The burst column is 14 over even without
-that row, so it needs a shorter detection or a cheaper error on the new
-path. The FE's cells in a burst take longer still (1,673 cycles), because the FE starts its hold limit only when it sends a cell,
-after the trip from the source. A run at a 2.6 us round trip must still show
-no loss or duplicate, and its throughput is reported.
+complete on its last 18 cells, one every 17.4 cycles, and each needs 36 cycles
+of the stream, so the last one finds 316 beats ahead of it, one more packet
+being released and perhaps one of another bank. Packets with no cell on the
+killed link then wait behind the held ones, up to 1,419 cycles. At 1,500 bytes
+the same terms are a few dozen beats and both kill columns close with 87
+cycles or more to spare. The burst column is 14 over even without that row, so
+it needs a shorter detection or a cheaper error on the new path. The FE's
+cells in a burst take longer still (1,673 cycles), because the FE starts its
+hold limit only when it sends a cell, after the trip from the source. A run at
+a 2.6 us round trip must still show no loss or duplicate, and its throughput
+is reported.
 
 Timing
 ------

@@ -1409,20 +1409,20 @@ cell within ``ACK_LATENCY`` + F + 35 cycles of the start of its transmission
 (the cell itself, the trip to the FE, the AckNak timer, the unit in progress
 there and the trip back), which is 348 cycles at F = 100 and
 (``REPLAY_TIMEOUT`` + ``ACK_LATENCY``) / 2 + 25 at that largest F. A copy can
-fall due 8 cycles before the limit (see below), so the limit leaves 134
-cycles for the cell's wait in the ring at F = 100 and 31 cycles at the
-largest F. A cell on a clean link waits at most 38 cycles before it starts
-to leave: the 240 bytes not yet sent that the spray lets ahead of it (17
-cycles at 14.7 bytes a cycle, see `Spraying`_), the unit in progress (17)
-and about 4 cycles of alignment and control words. So at F = 100 a clean
-link copies no cell outside an XOFF hold, and at the largest F a cell that
-waited more than 31 cycles can be copied. In the run at a 2.6 us round trip HOLD_LIMIT is 1,264 against a
-clean Ack of 1,188, which leaves 68 cycles. Such copies cost bandwidth only. A cell that
-needs one Nak round is acknowledged about 504 cycles after it starts to leave
-at F = 100, so it is usually copied as well, which costs a short pause of
-the link's cells. At a cell error probability of 1e-4 this happens a few
-times per link in 200,000 cycles, so a destination counts some context
-``DUPLICATES`` in a run without any disruption.
+fall due 8 cycles before the limit (see below), so the limit leaves 134 cycles
+for the cell's wait in the ring at F = 100 and 31 cycles at the largest F. A
+cell on a clean link waits at most 38 cycles before it starts to leave: the
+240 bytes not yet sent that the spray lets ahead of it (17 cycles at 14.7
+bytes a cycle, see `Spraying`_), the unit in progress (17) and about 4 cycles
+of alignment and control words. So at F = 100 a clean link copies no cell
+outside an XOFF hold, and at the largest F a cell that waited more than 31
+cycles can be copied. Such copies cost bandwidth only. In the run at a 2.6 us
+round trip HOLD_LIMIT is 1,264 against a clean Ack of 1,188, which leaves 68
+cycles. A cell that needs one Nak round is acknowledged about 504 cycles after
+it starts to leave at F = 100, so it is usually copied as well, which costs a
+short pause of the link's cells. At a cell error probability of 1e-4 this
+happens a few times per link in 200,000 cycles, so a destination counts some
+context ``DUPLICATES`` in a run without any disruption.
 
 Each end keeps a copy mark COPY_SEQ. While a mark is held, the cells
 ACKD_SEQ + 1 to COPY_SEQ - 1 have been copied, and the *uncopied* cells are
@@ -1720,11 +1720,10 @@ different paths, so the kill has a column for each.
      - 38
      -
      - 38
-     - The spray writes a cell only to a link that then has less than 256
-       bytes not yet sent, counting its own writes of the last two cycles, so
-       at most 240 bytes are ahead of the cell (17 cycles at 14.7 bytes a
-       cycle). The unit in progress takes up to 17 cycles and alignment and
-       control words about 4.
+     - The spray counts its own writes that the link does not show yet, so
+       a cell lands behind at most 240 bytes not yet sent (see `Spraying`_),
+       16.3 cycles at 14.7 bytes a cycle, taken as 17. The unit in progress
+       takes up to 17 cycles and alignment and control words about 4.
    * - Re-send on the FE's other link
      -
      - 406
