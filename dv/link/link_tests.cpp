@@ -2518,7 +2518,8 @@ Result hold_backoff_run(const std::string& seed, const aln::LinkTimers& timers,
   CellMix full;
   full.full_only = true;
   const uint64_t limit = hold_limit(config.timers);
-  HoldWatch watch(bench, *bench.a, hold_bound(config.timers) + limit);
+  const uint64_t longest = lowered ? std::max(limit, hold_limit(*lowered)) : limit;
+  HoldWatch watch(bench, *bench.a, hold_bound(config.timers) + longest);
   bench.after_step = [&]() { watch.step(); };
   bench.run_until([&]() { return bench.both_up(); }, 4000, "bring-up");
   queue_cells(bench, bench.a_source, 4, full);
@@ -2556,13 +2557,19 @@ Result hold_backoff_run(const std::string& seed, const aln::LinkTimers& timers,
     wait = hold_limit(*lowered);
     write_ends_wait = write_after >= wait;
   }
-  bench.run_until([&]() { return bench.a->full(); }, limit + 100, "the copy after the backoff");
+  bench.run_until([&]() { return bench.a->full(); }, 2 * limit + 400, "the copy after the backoff");
   if (bench.failed()) return finish(bench);
   uint64_t again = bench.cycle - ended;
   if (write_ends_wait) {
     expect(bench, bench.cycle - written <= 3,
            "the next copy within three cycles of the timer write that ends the wait, came " +
                std::to_string(bench.cycle - written) + " cycles after the write");
+  } else if (lowered && hold_limit(*lowered) > limit) {
+    // Raised as the wait ends, the old or the new limit may end it
+    uint64_t raised = hold_limit(*lowered);
+    expect(bench, again >= limit && again <= raised + 19,
+           "the next copy between the old HOLD_LIMIT and the new one + 19 cycles after the early end, came after " +
+               std::to_string(again));
   } else {
     expect(bench, again >= wait && again <= wait + 19,
            "the next copy between HOLD_LIMIT and HOLD_LIMIT + 19 cycles after the early end (HOLD_LIMIT " +
@@ -2588,9 +2595,10 @@ Result hold_backoff_run(const std::string& seed, const aln::LinkTimers& timers,
 }
 
 // At the default timers, at timers whose HOLD_LIMIT lies 7 cycles above a
-// whole number of 8-cycle steps, and with the defaults lowered to
-// ACK_LATENCY 100 and REPLAY_TIMEOUT 500 (HOLD_LIMIT 364) 100 and 400 cycles
-// into the wait
+// whole number of 8-cycle steps, with the defaults lowered to ACK_LATENCY
+// 100 and REPLAY_TIMEOUT 500 (HOLD_LIMIT 364) 100 and 400 cycles into the
+// wait, and raised to ACK_LATENCY 400 and REPLAY_TIMEOUT 1000 (HOLD_LIMIT
+// 764) in each cycle around the end of the wait
 Result hold_backoff(const std::string& seed) {
   Result result = hold_backoff_run(seed, aln::LinkTimers{});
   if (!result.pass) return result;
@@ -2603,7 +2611,17 @@ Result hold_backoff(const std::string& seed) {
   lowered.replay_timeout = 500;
   result = hold_backoff_run(seed, aln::LinkTimers{}, &lowered);
   if (!result.pass) return result;
-  return hold_backoff_run(seed, aln::LinkTimers{}, &lowered, 400);
+  result = hold_backoff_run(seed, aln::LinkTimers{}, &lowered, 400);
+  if (!result.pass) return result;
+  aln::LinkTimers raised;
+  raised.ack_latency = 400;
+  raised.replay_timeout = 1000;
+  const uint64_t limit = hold_limit(aln::LinkTimers{});
+  for (uint64_t write_after = limit - 3; write_after <= limit + 1; ++write_after) {
+    result = hold_backoff_run(seed, aln::LinkTimers{}, &raised, write_after);
+    if (!result.pass) return result;
+  }
+  return result;
 }
 
 // Both ends carry traffic at ACK_LATENCY 700 and REPLAY_TIMEOUT 1000, so

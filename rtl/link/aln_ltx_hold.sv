@@ -150,9 +150,9 @@ module aln_ltx_hold
   // head read a cycle later. After a copy that ended early the next one waits
   // a whole hold limit, or a link that is the only way to a destination would
   // spend its time in copies that the spray cannot take. The backoff counts
-  // cycles against the current limit, so a timer write moves its end too.
-  // The count is compared again as it is used, so a write that ends the
-  // backoff acts as fast as one that makes a waiting cell too old.
+  // cycles from the early end and is compared with the current limit where
+  // the hold uses it, so a timer write moves its end either way, as fast as
+  // it makes a waiting cell too old. The count saturates above any limit.
   assign age = clock_q - head_stamp;
   assign too_old = read_valid_q && uncopied && read_slot_q == head_slot && age > limit_q;
   assign ended_early = copy_done_i && copy_end_i != next_transmit_seq_i;
@@ -167,8 +167,7 @@ module aln_ltx_hold
     end else if (ended_early) begin
       backoff_q       <= 1'b1;
       backoff_count_q <= '0;
-    end else if (backoff_q) begin
-      backoff_q       <= backoff_count_q + 1'b1 < hold_cycles_q;
+    end else if (backoff_q && backoff_count_q != '1) begin
       backoff_count_q <= backoff_count_q + 1'b1;
     end
   end
@@ -202,11 +201,11 @@ module aln_ltx_hold
   // saturating
   hold_cycles_t since_early_q;
   logic [1:0] since_change_q;
-  stamp_t limit_seen_q;
+  hold_cycles_t limit_seen_q;
   logic limit_changed;
   logic up_q;
 
-  assign limit_changed = limit_q != limit_seen_q;
+  assign limit_changed = hold_cycles_q != limit_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,7 +214,7 @@ module aln_ltx_hold
       limit_seen_q   <= '0;
       up_q           <= 1'b0;
     end else begin
-      limit_seen_q <= limit_q;
+      limit_seen_q <= hold_cycles_q;
       up_q         <= up_i;
       if (reset_sequence_i) begin
         since_early_q <= '1;
@@ -245,9 +244,10 @@ module aln_ltx_hold
       since_change_q >= 2'd2 |-> copy_hold_i)
   else $error("aln_ltx_hold: uncopied cell held past the hold limit");
 
-  // After an early end the hold starts no copy for one hold limit
+  // After an early end the hold starts no copy until more than one hold
+  // limit has passed, the limit of the cycle it decided in
   no_hold_in_backoff :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> since_early_q >= hold_cycles_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> since_early_q > limit_seen_q)
   else $error("aln_ltx_hold: copy started within a hold limit of an early end");
   /* verilator lint_on SYNCASYNCNET */
 `endif
