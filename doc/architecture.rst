@@ -686,11 +686,10 @@ spray stops taking for 16 cycles ends at the next unread cell. This matters
 when the copying link is the only usable one of a destination: it shows full
 while it copies, so without the give-up the reader would wait for it for
 ever. The hold limit then waits one HOLD_LIMIT before it copies again. That
-wait counts cycles against the limit of the moment, so a timer write that
-lowers the limit shortens it, just as it brings every waiting cell closer
-to its copy. The count is compared with the limit where the hold uses it, so
-a write that ends the wait starts the copy as soon as one that makes a
-waiting cell too old. A retrain copies only on entry, so when its copy ends
+wait counts cycles from the early end and compares them with the limit where
+the hold uses it, so a timer write moves its end either way, just as it moves
+every waiting cell's copy, and a write that ends the wait starts the copy as
+soon as one that makes a waiting cell too old. A retrain copies only on entry, so when its copy ends
 early the cells left wait for the return to UP, where a copy that fell due
 meanwhile starts at once.
 

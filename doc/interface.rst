@@ -1436,20 +1436,20 @@ A copy of the uncopied cells starts:
 * on every entry to RETRAIN, whatever its cause,
 * in UP, when a copy falls due.
 
-A copy falls due in the first cycle in which the oldest uncopied cell has
-been in the ring for more than HOLD_LIMIT cycles and, if the last copy ended
-early, more than HOLD_LIMIT cycles have passed since it ended. Both take the
-HOLD_LIMIT of the timers in that cycle, so a write of ``ACK_LATENCY`` or
-``REPLAY_TIMEOUT`` applies at once to every waiting cell and to the wait
-after an early end. Every cycle counts toward both, including cycles under
-XOFF. The age is kept in steps of 8 cycles from the cell's write, so
-without an early end a copy falls due between HOLD_LIMIT - 8 and
-HOLD_LIMIT + 16 cycles after the write of the oldest uncopied cell (482 to
-506 at the defaults). The link shows full to the spray at most 3 cycles
-after the copy falls due, whether the age, the end of the wait or a timer
-write made it due. A copy that falls due in RETRAIN starts on the return to
-UP. Within one ``ERR_WINDOW`` after a failure a copy that falls due retrains
-the link instead (see `Error-rate retrain`_), and the retrain copies.
+A copy falls due in the first cycle in which the oldest uncopied cell has been
+in the ring for more than HOLD_LIMIT cycles and, if the last copy ended early,
+more than HOLD_LIMIT cycles have passed since it ended. Both take HOLD_LIMIT
+from the timers of the cycle before, so a write of ``ACK_LATENCY`` or
+``REPLAY_TIMEOUT`` applies from the next cycle to every waiting cell and to
+the wait after an early end, which it can shorten or extend. Every cycle
+counts toward both, including cycles under XOFF. The age is kept in steps of 8
+cycles from the cell's write, so without an early end a copy falls due between
+HOLD_LIMIT - 8 and HOLD_LIMIT + 16 cycles after the write of the oldest
+uncopied cell (482 to 506 at the defaults). The link shows full to the spray 2
+cycles after the copy falls due, whether the age, the end of the wait or a
+timer write made it due. A copy that falls due in RETRAIN starts on the return
+to UP. Within one ``ERR_WINDOW`` after a failure a copy that falls due
+retrains the link instead (see `Error-rate retrain`_), and the retrain copies.
 
 From the start of a copy until it has been read, the link shows full to the
 spray, so the spray stops choosing it, and the link starts no cell, new or
@@ -1474,9 +1474,10 @@ own link again, as a new cell, which only makes another duplicate. After a
 copy that ended early the next one waits one more HOLD_LIMIT, so that such a
 link still sends most of the time. For example, at the defaults a copy that
 ends early in cycle 1,000 with cells past the limit is followed by a copy
-that falls due in cycle 1,491 and shows full to the spray by cycle 1,494. A
-write in cycle 1,400 that lowers HOLD_LIMIT to 364 makes it due at once, and
-the link shows full by cycle 1,403. A rescue never ends early.
+that falls due in cycle 1,491 and shows full to the spray in cycle 1,493. A
+write that takes effect in cycle 1,400 and lowers HOLD_LIMIT to 364 makes it
+due in cycle 1,401, and the link shows full in cycle 1,403. A rescue never
+ends early.
 
 A failure or a retrain at any stage of a copy joins it. The copy goes on
 without a second 32-cycle wait, and once the link has failed it serves as
