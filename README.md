@@ -872,12 +872,12 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   conditions) has a bound in every row now. The merge's first data lane
   serves heads by age, so any data head is taken within 49 cycles however
   many links hold two cells, and held packets are released before the
-  others, the longest wait first. With 9,216-byte packets the budget still
-  does not close: our cell after a kill sums to 1,326 cycles, the FE's cell
-  to 1,560, a packet with no cell on the killed link to 1,491 and an error
-  burst to 1,683, because packets that each become ready on one late cell
+  others, the longest wait first. With 9,216-byte packets the budget closes
+  only for our cell after a kill (1,256 cycles). The FE's cell sums to
+  1,523, a packet with no cell on the killed link to 1,419 and an error
+  burst to 1,613, because packets that each become ready on one late cell
   bring more beats than the egress stream carries. With 1,500-byte packets
-  both kill columns close (1,056 and 1,188) and the burst column stays 138
+  both kill columns close (986 and 1,188) and the burst column stays 68
   over. The merge term assumes at most three cells ahead of the worst cell
   in its receive buffer, and an FE whose receiver hunts for alignment when
   our first fresh word arrives fails 36 to 168 cycles later than the
