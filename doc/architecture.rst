@@ -1288,7 +1288,8 @@ one for grants and the wrap sweep and one for refunds, each a short
 read-modify-write with its recent writes forwarded. The lanes never touch the
 same source or row in one cycle. The carries sit in a second RAM per source
 of 128 x 20 bits, which only the updates read, and go through the lanes
-beside the tags. The update stage forms the sums with the carry beside the
+beside the tags. The class carries, 28 bits for each of the 128 rows, are
+flops beside the class tags. The update stage forms the sums with the carry beside the
 compares, so the carry adds one term to an add there and no add in series.
 
 A port holds at most one pick in flight. The take locks the port, and from the

@@ -2120,3 +2120,128 @@ changed.
      - Corrected.
      - Fixed in the specification and the architecture document.
 
+
+Review of the defect fixes
+--------------------------
+
+The fixes of the retirement seen across an adoption, the class lock of the
+grant selection, the refund carry, the spray's own writes and the hold-limit
+backoff, and the links held in DOWN during initialization were reviewed on
+paper against the requirements and the changed plan only. The review came
+after the RTL of each fix was written, so each finding was then checked
+against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - TL-1
+     - The plan kept the retirement flag and its copy across an adoption
+       but did not say how a decision sees a retirement. Read as a flag
+       that a retirement sets, nothing clears it and the second command of
+       every VOQ is never seen to retire.
+     - Low, unclear text
+     - Every retirement inverts the flag, and a decision that finds flag
+       and copy different clears the pending bit and copies the flag. No
+       rewrite at a new epoch changes either bit.
+     - Stated in the architecture document. The RTL inverts the flag.
+       ``voq_adopt_retire`` runs two commands per VOQ.
+   * - TL-2
+     - The class lock ends when a mark travelling with the changed keys
+       reaches the class minimum. A grant of a strict class changes no key,
+       so read as written its port stays locked for good, also when
+       ``CLASS_STRICT_p`` is written between decision and class update.
+     - High, hang (text open to it)
+     - Every grant sends its mark through the class update, whatever its
+       class, the strict mask and the weights.
+     - The RTL already marks every grant. Stated in both documents.
+       ``csched_wfq_mark_window`` writes the strict mask, the weights and
+       a one-cycle reset at every offset and sends refunds of the row.
+   * - TL-3
+     - The plan did not say at which cycle a pick takes its port out of the
+       rotation, or whether the picks dropped at the take use decision
+       slots, so the 21-cycle figure could not be checked.
+     - Low, unclear text
+     - The port leaves the rotation at its take, six cycles after the
+       choice, and a dropped pick uses no decision slot. One port is
+       granted at most once every 21 cycles.
+     - Stated in both documents. ``csched_wfq_mark_window`` checks the
+       21-cycle spacing. The claim that eleven busy ports fill the grant
+       rate was corrected (sixteen reach 0.50 grants a cycle).
+   * - TL-4
+     - A weight-1 flow that built a carry of A(16,384, 1) gets its weight
+       raised to 255. Its next 255 grants leave its tag at V, so it takes
+       every grant of its row for about 142,000 cycles.
+     - Medium, share target missed after a weight write
+     - Keep the weight of a carry beside it and drop the carry at a grant
+       or refund that finds another weight.
+     - Open. The specification's bound after a weight change is off by up
+       to w_new / w_old grants with a carry held. No test.
+   * - TL-5
+     - At class level the tag can lead its charge by the class's unused
+       credit (up to ``POOL_BYTES`` over w), which exceeds 2L/w_i + 2L/w_j
+       for class weights 1 and 100 with 9,216-byte packets.
+     - Medium, stated bound wrong
+     - State the class bound with the unused credit in place of the second
+       L/w.
+     - Open. No test.
+   * - TL-6
+     - L is defined as ``NEED_CAP`` rounded up to a quantum, but a head
+       longer than ``NEED_CAP`` is granted whole. At ``NEED_CAP`` 2,048 the
+       bound for weights 1 and 4 is 17% of a weight-1 share, so the 3%
+       target rests on the measurement, not on the bound.
+     - Low, number not derived
+     - Define L as the larger of ``NEED_CAP`` and the longest head, and say
+       the target is measured.
+     - Open. ``sim_wfq_share`` measures it.
+   * - TL-7
+     - The storage table placed only the source carries, and an idle flow
+       that returned a whole grant gains one grant at its next.
+     - Low, specification error
+     - Place the class carries and state the gain of one grant, which the
+       L/w term covers.
+     - Class carries are placed in the architecture document. The gain
+       is not stated yet.
+   * - TL-8
+     - The specification kept the old HOLD_LIMIT for the wait after an
+       early end, while the RTL counts against the current one, and the
+       start window of the next copy was not stated.
+     - Medium, specification and design disagree
+     - One rule: a copy falls due when the oldest uncopied cell is older
+       than HOLD_LIMIT and, after an early end, more than HOLD_LIMIT cycles
+       have passed, both with the timers of the cycle before.
+     - Fixed in ``aln_ltx_hold`` (a lowering showed full a cycle late, a
+       raise at the end of the wait was missed) and stated.
+       ``link_tb_hold_backoff``, ``link_tb_hold_timer_write`` and
+       ``link_tb_retrain_backoff``.
+   * - TL-9
+     - The plan did not say that the spray adds its own writes to the
+       status it reads, and the recovery budget still counted four writes
+       landing unseen (1,280 bytes, 87 and 108 cycles).
+     - Low, rule not stated
+     - State the age of the counts and the writes added. A re-sprayed cell
+       has at most 240 bytes ahead, 38 cycles of queueing.
+     - Stated, and the recovery budget recomputed (our cell after a kill
+       1,256 cycles at 9,216 bytes). ``spray_unsent``.
+   * - TL-10
+     - The specification said the peer loses alignment while we
+       initialize, which holds only for an ``ALIGN_LOSS`` below the length
+       of the sweeps.
+     - Low, specification error
+     - The peer fails at its alignment loss or replay rollover, or at our
+       first fresh ``LmTrain`` after initialization.
+     - Stated. No test with a long ``ALIGN_LOSS``.
+   * - TL-11
+     - ``LINK_ENABLE`` resets to every link, so links train as soon as
+       initialization ends and a cell taken before ``CARD_ID`` is written
+       is checked against 0. The text said only "before traffic starts".
+     - Low, unclear text
+     - Software writes ``CARD_ID`` (or clears ``LINK_ENABLE``) in its first
+       access after initialization. The counter tables join the list of
+       swept tables.
+     - Stated. No test writes ``CARD_ID`` late.
