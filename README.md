@@ -798,9 +798,9 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   256-byte packets at 20% load, VOQ 23/13/7 gets no VOQ-state entry after
   its depth report at cycle 8,685, so its one packet is never granted and
   the run does not drain within its 4,000 cycles. The cause is not found.
-  It was seen on the VOQ unit with one decision pipeline and has not been
-  run again on the decision banks. Until it is explained this is a possible
-  hang of a VOQ until the refresh sweep.
+  It fails the same way on the decision banks and with a retirement seen
+  across an adoption. Until it is explained this is a possible hang of a
+  VOQ until the refresh sweep.
 - **Review findings open.** R4-16 is fixed by the four decision banks, and
   of their review VB-2 (credit intake rate), VB-3 (control words at 241
   bytes) and VB-9 (credit bursts beyond the intake) are open, and VB-4 only
@@ -891,6 +891,38 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   1,143 (burst-05, now 665), with a held packet waiting 400 to 800 cycles for
   its release behind packets that became ready meanwhile. The other eight
   seeds were not run on the new order.
+- **Bring-up after initialization.** The links are held in DOWN until the
+  initialization sweeps are done, so at power-up and after a reset every
+  link comes up together and the peers' first VOQ-state cells overflow the
+  credit intake (about 420 to 650 dropped in the size runs, each asked for
+  again). `--require-control-kept` therefore counts drops from the open of
+  the measure window. The peers keep spending credit of the old session for
+  the whole initialization, so a reset loses more packets (all of them
+  allowed) than when links came up early.
+- **Review of the defect fixes.** TL-4 (a carry kept across a weight
+  write), TL-5 (class bound with unused credit), TL-6 (L for heads longer
+  than `NEED_CAP`) and the gain of TL-7 are open (design review, Review of
+  the defect fixes), and TL-10 and TL-11 are stated without a test.
+- **Grant rate of one port.** A granted port stays locked until its class
+  choice counts the grant, so one port gets at most one grant every 21
+  cycles and reaches 100 Gb/s only with grants of 618 bytes or more on
+  average. Sixteen busy ports reach the total of one grant every second
+  cycle, eleven reach 0.44 (a probe of the selection testbench).
+- **Harness peers and the refresh rule.** The peers of the harness send a
+  credit cell for the refresh only when their windows moved, where the
+  specification asks for one every `CREDIT_REFRESH` cycles to every known
+  source, so the control load of the size runs leaves out those cells.
+- **Spray balance check.** With the real status delay in its model,
+  `spray_basic` checks equal links within 25% of their mean and a slow link
+  below every equal link. The 25% is a coarse bound, not derived (the worst
+  of 18 seeds was about 16%).
+- **Timing of the changed units.** Alone, `aln_csched_class` misses by
+  149 ps with the refund carry (168 ps before it) and `aln_voq_decide` by
+  287 ps (153 ps before the retirement change), both on port-to-port paths
+  whose inputs get two thirds of the period in a unit run. `aln_csched` as a
+  whole met by 436 ps with the class lock and before the carry, and was not
+  synthesized with the carry. `aln_spray` with its own writes counted was
+  not synthesized.
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
   but its worst seed (9405, 1,201 cycles) leaves only 74 cycles, and on
   the RTL before the hold limit seed 9407 missed with 1,388
