@@ -676,17 +676,17 @@ and hold TNS at the fast corner, cells, area, utilization, router DRC count
 and unrouted nets for each block. It fails on a missing report and on
 negative slack at either corner. The layouts run so far:
 
-| Block | Make target | Commit | Stage reached | Setup WNS (WC) | Hold WNS (BC) | Cells | DRC | Unrouted |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 7ee6dc7 | routed | +948 ps | +16 ps | 1,546 | 0 | 0 |
-| `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires | +23 ps on estimated wires | 5,053 | | |
-| `aln_ltx` (full size) | `make synth SYN_UNITS=aln_ltx` | 3362674 | synthesis only, with the ring write and the alignment compare registered, a version taken out of the RTL again (see Known issues) | +15 ps before placement | | 47,967 after synthesis | | |
-| `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | macro and pin placement, global placement stopped after 48 minutes before it converged (congestion), no clock tree | -129 ps before placement | +1.1 ps before the clock tree | 51,340 after synthesis | | |
-| `aln_csr_timeouts_reduced` | `make pnr PNR_BLOCKS=aln_csr_timeouts_reduced` | 7be6404 | routed | +1,190 ps | +21 ps | 2,910 | 0 | 0 |
-| `aln_csr_releases_reduced` | `make pnr PNR_BLOCKS=aln_csr_releases_reduced` | 7be6404 | started after the timeouts lane, in detailed placement and still running, no figures yet | | | 11,984 after synthesis | | |
-| `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=aln_csr_links_reduced` | 9accd56 | first attempt only, which stopped at macro placement, second not run | | | 13,914 after synthesis | | |
-| `aln_lmgr_reduced` | `make pnr PNR_BLOCKS=aln_lmgr_reduced` | 7be6404 | in the resizing step after global placement and still running, no figures yet | | | 42,090 after synthesis | | |
-| `aln_lrx` (full size) | `make pnr PNR_BLOCKS=aln_lrx` | | not run | | | 59,413 after synthesis | | |
+| Block | Make target | Commit | Stage reached | Setup WNS (WC) | Setup WNS (BC) | Hold WNS (WC) | Hold WNS (BC) | Cells | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 2c51d71 | routed | +902 ps | +1,243 ps | +48 ps | +32 ps | 1,231 | 0 | 0 |
+| `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires |  |  | +23 ps on estimated wires | 5,053 | | |
+| `aln_ltx` (full size) | `make synth SYN_UNITS=aln_ltx` | 3362674 | synthesis only, with the ring write and the alignment compare registered, a version taken out of the RTL again (see Known issues) | +15 ps before placement |  |  | | 47,967 after synthesis | | |
+| `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | macro and pin placement, global placement stopped after 48 minutes before it converged (congestion), no clock tree | -129 ps before placement |  |  | +1.1 ps before the clock tree | 51,340 after synthesis | | |
+| `aln_csr_timeouts_reduced` | `make pnr PNR_BLOCKS=aln_csr_timeouts_reduced` | 2c51d71 | routed | +1,066 ps | +1,271 ps | +38 ps | +27 ps | 2,925 | 0 | 0 |
+| `aln_csr_releases_reduced` | `make pnr PNR_BLOCKS=aln_csr_releases_reduced` | 7be6404 | stopped in detailed placement, no figures | |  |  | | 11,984 after synthesis | | |
+| `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=aln_csr_links_reduced` | 9accd56 | first attempt only, which stopped at macro placement, second not run | |  |  | | 13,914 after synthesis | | |
+| `aln_lmgr_reduced` | `make pnr PNR_BLOCKS=aln_lmgr_reduced` | 7be6404 | stopped in the resizing step after global placement, no figures | |  |  | | 42,090 after synthesis | | |
+| `aln_lrx` (full size) | `make pnr PNR_BLOCKS=aln_lrx` | | not run | |  |  | | 59,413 after synthesis | | |
 
 The first attempt at `aln_ltx` (7ee6dc7, 46,151 cells after synthesis)
 stopped in clock tree synthesis, when hold repair reached the flow's buffer
@@ -728,13 +728,21 @@ in global placement, and the other counter tables, `aln_lmgr_reduced` and
 The third round ran at 7be6404 beside the layout of `aln_lmgr_reduced`, one
 block at a time, on a machine at a load of 20 to 40. The timeouts lane of
 `aln_csr` routed clean in 102 minutes. The releases lane started after it
-and `aln_lmgr_reduced` had run for over two hours, and both were still in
-placement when the table was written. The links lane and `aln_lrx` were not
+and `aln_lmgr_reduced` had run for over two hours, and both were stopped in
+placement. The links lane and `aln_lrx` were not
 run, and `aln_ltx` with the registered ring write was left until
 `aln_lmgr_reduced` frees its memory, so no layout of it exists yet.
 
+The two routed blocks were laid out again at 2c51d71 with the release of
+`rst_ni` timed from the port reference like the other inputs (recovery at
+WC, removal at BC), and `make pnr-report` now checks setup and hold at both
+corners. Each took about 8 minutes on 2 threads beside the CI run. The
+other blocks were not laid out again, and the units that this change set
+touched in RTL (`aln_ltx`, `aln_lrx`, `aln_spray`, `aln_voq`, `aln_csched`,
+`aln_top`) have no layout.
+
 The gate-level reset check (`make gate-reset`) passes on the routed
-`aln_reach_reduced` and `aln_csr_timeouts_reduced` and on the synthesized
+`aln_reach_reduced` and `aln_csr_timeouts_reduced` of 2c51d71 and on the synthesized
 netlists of `aln_ltx` and of the cell-count lane of `aln_csr` (79699bb). It
 has not been run on `aln_ltx` with the registered ring write, because the
 flow has not synthesized that version. The reduced top's synthesized netlist
