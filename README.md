@@ -899,6 +899,13 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   1,143 (burst-05, now 665), with a held packet waiting 400 to 800 cycles for
   its release behind packets that became ready meanwhile. The other eight
   seeds were not run on the new order.
+- **Merge head bound after bring-up** (`sim_kill_link`). At cycle 9,627,
+  about 1,400 cycles after initialization, a head of link 1 waits 243
+  cycles in the egress merge against its bound of 49 and the assertion
+  stops the run. It passes on the RTL before the spray counts its own
+  writes and fails from that change on, with the links held in DOWN during
+  initialization. The cause is not traced, so a merge stall at bring-up is
+  possible.
 - **Bring-up after initialization.** The links are held in DOWN until the
   initialization sweeps are done, so at power-up and after a reset every
   link comes up together and the peers' first VOQ-state cells overflow the
