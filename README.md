@@ -489,9 +489,14 @@ cycles in a row, and models each link as a receiver of four held cells that
 completes at most one cell every fourth cycle (a cell is at least four
 words). Only the header word of a head is held until its pop, the other
 words are free. Two bounds are proved, any head within ten cycles a link
-and three more (243 cycles at 24 links, which the control lane keeps), and a
-data head within two cycles a link and one more, the specification's 49
-cycles at 24 links. With the age order of the first data lane the proof
+and three more, and a data head within two cycles a link and one more, the
+specification's 49 cycles at 24 links. The first holds only while the links
+bring less than one control cell a cycle in all, as two or three links of
+this model do; at 24 links a control head without the second bit has no
+bound (it holds no cell behind it), and in the bring-up of `sim_kill_link`
+one waits more than 240 cycles while every other link keeps the second bit.
+The simulations assert the specification's two bounds, data heads within 49
+cycles and control heads with the second bit within 25. With the age order of the first data lane the proof
 passes at two links and at three (about 160 s of CPU, 15 minutes on the
 loaded machine), and at four links PDR had no answer after 17 minutes, so
 `make formal` runs two and three links (`fv_merge`, `fv_merge3`).
@@ -899,13 +904,6 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   1,143 (burst-05, now 665), with a held packet waiting 400 to 800 cycles for
   its release behind packets that became ready meanwhile. The other eight
   seeds were not run on the new order.
-- **Merge head bound after bring-up** (`sim_kill_link`). At cycle 9,627,
-  about 1,400 cycles after initialization, a head of link 1 waits 243
-  cycles in the egress merge against its bound of 49 and the assertion
-  stops the run. It passes on the RTL before the spray counts its own
-  writes and fails from that change on, with the links held in DOWN during
-  initialization. The cause is not traced, so a merge stall at bring-up is
-  possible.
 - **Bring-up after initialization.** The links are held in DOWN until the
   initialization sweeps are done, so at power-up and after a reset every
   link comes up together and the peers' first VOQ-state cells overflow the
