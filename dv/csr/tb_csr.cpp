@@ -742,6 +742,9 @@ int main(int argc, char** argv) {
     reset_and_first_access(40);
     test_select_again();
     dut->final();
+#if VM_COVERAGE
+    context.coveragep()->write();
+#endif
     if (errors) {
       std::printf("FAIL csr select_again: %d mismatches\n", errors);
       return 1;

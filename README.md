@@ -319,24 +319,24 @@ no Nak or overrun on a clean link, no control cell dropped and every
 VOQ-state and credit cell accounted for (`dv/sim/README.rst`, Checks). Each
 size is its own test over a 16,700-cycle window.
 
-For the sizes that miss, the table gives the lowest figure of four seeds:
-the test's own and the three of `make -k sim-sweep-sizes` (9601 to 9603).
-The 1,500 and 9,216-byte rows are from the test's own seed. Offered rates
-are those of the test's own seed, and the peers' rate toward us varies by
-about 1 Gb/s with the seed.
+Every row is from the test's own seed, measured in `make coverage` at
+1ebf39f; the seeds of `make -k sim-sweep-sizes` (9601 to 9603) were not run
+on this RTL. Throughput above 100% is backlog from the warmup that drains
+inside the window. The peers' rate toward us varies by about 1 Gb/s with the
+seed.
 
 | Size (bytes) | Offered in, out | Goodput in, out | Throughput in, out | Other findings | Test |
 | --- | --- | --- | --- | --- | --- |
-| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 80.9%, 77.1% | with the four decision banks of the VOQ unit, on the test's own seed only; before them 70.5%, 72.7% over four seeds, with 3 VOQ-state cells dropped at the scheduler input on seed 3064 | `sim_size_64` (known issue) |
-| 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 70.5%, 68.7% | | `sim_size_65` (known issue) |
-| 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 69.0%, 71.7% | | `sim_size_127` (known issue) |
-| 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 69.1%, 71.4% | 2 VOQ-state cells dropped at the scheduler input on seed 30128, none on the others | `sim_size_128` (known issue) |
-| 240 | 760.0, 772.2 Gb/s | 100.000%, 100.000% | 62.3%, 74.4% | | `sim_size_240` (known issue) |
-| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 81.2%, 76.9% | with the four decision banks, on the test's own seed only, none dropped at the scheduler input; before them 62.0%, 72.8% over four seeds | `sim_size_241` (known issue) |
-| 256 | 760.0, 771.1 Gb/s | 100.000%, 100.000% | 63.7%, 73.8% | | `sim_size_256` (known issue) |
-| 257 | 415.1, 421.2 Gb/s | 100.000%, 100.000% | 78.5%, 99.6% | the direction from the fabric meets the target on every seed | `sim_size_257` (known issue) |
-| 1,500 | 759.7, 774.2 Gb/s | 100.000%, 100.000% | 101.4%, 100.0% | | `sim_size_1500` |
-| 9,216 | 760.0, 782.7 Gb/s | 100.000%, 100.000% | 100.2%, 100.0% | | `sim_size_9216` |
+| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 81.0%, 76.5% | no VOQ-state cell dropped | `sim_size_64` (known issue) |
+| 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 80.7%, 71.9% | | `sim_size_65` (known issue) |
+| 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 81.6%, 76.8% | | `sim_size_127` (known issue) |
+| 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 81.7%, 78.9% | | `sim_size_128` (known issue) |
+| 240 | 760.0, 772.2 Gb/s | 100.000%, 100.000% | 81.4%, 78.4% | | `sim_size_240` (known issue) |
+| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 79.2%, 73.3% | | `sim_size_241` (known issue) |
+| 256 | 760.0, 771.1 Gb/s | 100.000%, 100.000% | 81.5%, 79.2% | | `sim_size_256` (known issue) |
+| 257 | 415.1, 421.2 Gb/s | 100.000%, 100.000% | 103.0%, 103.8% | | `sim_size_257` |
+| 1,500 | 759.7, 774.2 Gb/s | 100.000%, 100.000% | 103.0%, 103.0% | | `sim_size_1500` |
+| 9,216 | 760.0, 782.7 Gb/s | 100.000%, 100.000% | 103.0%, 102.2% | | `sim_size_9216` |
 
 No run showed a Nak or an overrun on a clean link, a loss or a duplicate.
 The runs of 64 to 257 bytes reach 100% goodput only because the backlog
@@ -772,20 +772,17 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   at 7be6404 (733 and 809 cycles). The change was taken out of the RTL, and
   the stuck packet has not been traced.
 
-- **Small packets** (`sim_size_64` to `sim_size_257`). The VOQ unit now
+- **Small packets** (`sim_size_64` to `sim_size_256`). The VOQ unit
   decides in four banks, and at 95% of one packet a beat both ways the
-  block carries 80.9% of the offer toward the fabric at 64 bytes and 81.2%
-  at 241 bytes (71.3% and 62.0% with one decision pipeline), and 77.1% and
-  76.9% from it (one seed a size; the other sizes were not run again). What
-  limits 64 bytes now is not established. The credit intake takes one grant
-  entry a cycle while small packets bring about one grant each (design
-  review VB-2). The peers of the harness now send a VOQ-state entry for a
-  change of ``received`` alone, but the sizes other than 64 and 241 bytes
-  were measured before that and before the banks. At 241 bytes the data and control cells need about
-  25.6 link words a cycle against 22.1, a ceiling of about 77% of the offer
-  (VB-3). At 257 bytes the harness now offers what the streams carry at
-  two beats a packet (415.1 Gb/s), and the direction from the fabric meets
-  the target while the direction toward it reaches 78.5%.
+  block carries 79% to 82% of the offer toward the fabric and 72% to 79%
+  from it at 64 to 256 bytes (the test's own seed a size, `make coverage`
+  at 1ebf39f). What limits these sizes is not established. The credit
+  intake takes one grant entry a cycle while small packets bring about one
+  grant each (design review VB-2). At 241 bytes the data and control cells
+  need about 25.6 link words a cycle against 22.1, a ceiling of about 77%
+  of the offer (VB-3). At 257 bytes the harness offers what the streams
+  carry at two beats a packet (415.1 Gb/s), and both directions meet the
+  target.
   The announcements after an adoption are paced to one every second cycle
   (VB-9), because at full rate their grants came back faster than the
   credit intake takes them, the merge dropped credit cells, and VOQs held
