@@ -985,8 +985,9 @@ The contexts sit in eight banks by class xor the low three card bits, so the
 eight classes of a card, and one class of eight neighbouring cards, use
 different banks. A bank takes one insert or one other operation a cycle. At
 241-byte packets (two inserts and one release each) that is a third of a
-packet a cycle, about what one context needs at its window limit (256 cells
-per 2F + 200 cycles). Two such contexts in one bank share it.
+packet a cycle. One context releases at most one packet every 10 cycles at
+this size, so it uses under a third of its bank, and about three busy
+contexts fill one.
 
 Buffer
 ~~~~~~

@@ -1279,7 +1279,8 @@ Entering RETRAIN stops REPLAY_TIMER, keeps the peer's flow-control state
 (see `Sender`_) and starts a copy of the uncopied cells. When the retrain
 completes the link returns to UP and replays from ACKD_SEQ + 1, once its copy
 has been read out, and REPLAY_TIMER starts again when the first cell of that
-replay leaves. An end
+replay leaves. That replay counts in ``REPLAYS`` even when it resends no
+cell. An end
 that finds the peer inconsistent fails, comes up fresh, and so fails the
 other end as well. A retrain that does not complete within
 ``HANDSHAKE_TIMEOUT`` fails the link.
@@ -1691,7 +1692,9 @@ different paths, so the kill has a column for each.
        have failed by DARK_LIMIT + F/2 + 30. On a link that still carries
        words the hold limit starts a copy at most HOLD_LIMIT + 16 + 3 cycles
        after the cell was written. A retrain, for any cause, can only start
-       it earlier.
+       it earlier. After a copy of the link that ended early, the budget does
+       not hold, because a cell may then wait one more HOLD_LIMIT (see
+       `Hold limit and copies`_).
    * - Leaving the link
      - 32
      - 32

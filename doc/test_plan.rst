@@ -76,7 +76,9 @@ Features and their checks
        of every ``sim_*`` run
    * - Library: FIFO, arbiter, SECDED, CRC-32, CRC-16, RAM, reset synchronizer
      - ``lib_*``
-     - through every unit above
+     - through every unit above, except ``aln_ffs_rot`` and
+       ``aln_rst_sync``, which no unit uses and only ``lib_ffs`` and
+       ``lib_rst_sync`` run
 
 Coverage
 --------

@@ -598,7 +598,8 @@ module aln_rob_window
   assign nonempty_o = nonempty_q;
 
   // Wait stamps
-  // A context's wait starts at its release or at its first cell while empty.
+  // A context's wait starts at the later of its last release and its first
+  // cell while empty.
   // A packet listed by a release starts a new wait, so it is never held. A
   // scan marks every context whose wait has passed HeldAge, one context a
   // cycle, so a wait that outlasts the stamp's wrap still counts as held.
