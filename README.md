@@ -375,10 +375,10 @@ one netlist:
 | `aln_reasm` | flat | 20f6c41 | +811 ps | 0 | 117,605 | 14,997 |
 | `aln_csr` | flat | 20f6c41 | +753 ps | 0 | 94,146 | 16,489 |
 | `aln_seg` | flat | b3ea1cc | +832 ps | 0 | 70,311 | 10,140 |
-| `aln_lrx` | flat | 9498458 | +193 ps | 0 | 51,433 | 7,754 |
-| `aln_ltx` | flat | e51b625 | +63 ps | 0 | 41,096 | 5,525 |
+| `aln_lrx` | flat | 3eabc72 | +166 ps | 0 | 51,432 | 7,753 |
+| `aln_ltx` | flat | 3eabc72 | +60 ps | 0 | 41,350 | 5,546 |
 | `aln_lmgr` | flat | ff3e411 | +148 ps | 0 | 103,746 | 14,042 |
-| `aln_spray` | flat | f366f10 | +297 ps | 0 | 244,130 | 33,566 |
+| `aln_spray` | flat | 3eabc72 | +231 ps | 0 | 248,863 | 34,168 |
 | `aln_csched` | flat | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
 | `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
 | `aln_csched_audit` (alone) | flat | 2b3367e | +363 ps | 0 | 17,717 | 2,600 |
@@ -436,8 +436,11 @@ clear input to the aged-start flag. At db9ca40 it missed by 193 ps, while the E 
 still forwarded at S2.
 The buffer alone meets by 304 ps at a7393b8, whose RTL is that of 6aae4fc
 (it missed by 72 ps before, on its SECDED flags and the second lane's
-allocation). `aln_csched` and `aln_spray` were not run
-again after their detail-word registers. The reduced top (`aln_top_reduced`)
+allocation). `aln_csched` was not run again after its detail-word registers
+and the class and flow refund carries, nor `aln_voq` after its retirement
+change. `aln_spray` meets at 3eabc72 with its own writes counted toward a
+full link, with the worst path from a link's byte room to the cell turned
+back. The reduced top (`aln_top_reduced`)
 meets at f366f10, flat, with its worst path from a reorder-buffer bank to the
 release unit's byte count. That netlist was mapped in 2,114 s of Yosys and
 timed in about 30 minutes of OpenROAD with 16 GB allowed, so it predates the
@@ -931,8 +934,8 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   287 ps (153 ps before the retirement change), both on port-to-port paths
   whose inputs get two thirds of the period in a unit run. `aln_csched` as a
   whole met by 436 ps with the class lock and before the carry, and was not
-  synthesized with the carry. `aln_spray` with its own writes counted was
-  not synthesized.
+  synthesized with the carry. `aln_spray` with its own writes counted
+  meets by 231 ps (3eabc72).
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
   but its worst seed (9405, 1,201 cycles) leaves only 74 cycles, and on
   the RTL before the hold limit seed 9407 missed with 1,388
