@@ -466,9 +466,9 @@ room left. In the next cycle a lane takes a link only while both rooms
 exceed the write leaving then. The final choice thus reads counts that the
 transmitter showed two cycles earlier, plus our writes of those two cycles
 and of its own. A new cell lands behind at most 240 bytes not yet sent, 17
-cycles of the link, and a ring never holds more than 61 cells. The last
-three slots are no longer needed for writes in flight, and the level stays
-where the specification puts it. The room costs one three-operand add per
+cycles of the link, and a ring never holds more than 61 cells, so the
+last three slots stay free and the full level is where the specification
+puts it. The room costs one three-operand add per
 link and limit in its own stage and two short compares ahead of the final
 choice. Sends and Acks are left out of it, which keeps a link closed for up
 to three cycles too long. For example, a link whose only unsent cell is a

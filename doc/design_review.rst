@@ -2171,8 +2171,7 @@ against the RTL.
        choice, and a dropped pick uses no decision slot. One port is
        granted at most once every 21 cycles.
      - Stated in both documents. ``csched_wfq_mark_window`` checks the
-       21-cycle spacing. The claim that eleven busy ports fill the grant
-       rate was corrected (sixteen reach 0.50 grants a cycle).
+       21-cycle spacing. Sixteen busy ports reach 0.50 grants a cycle.
    * - TL-4
      - A weight-1 flow that built a carry of A(16,384, 1) gets its weight
        raised to 255. Its next 255 grants leave its tag at V, so it takes

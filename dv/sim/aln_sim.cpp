@@ -529,7 +529,6 @@ class Harness {
   static constexpr uint64_t kWordHistory = 1024;
   std::vector<uint64_t> word_history_ = std::vector<uint64_t>(kWordHistory * 2 * kNumLinks);
   uint64_t words_[2][kNumLinks] = {};
-  uint64_t words_at_release_[2][kNumLinks] = {};
   uint64_t words_at_init_[2][kNumLinks] = {};
   uint64_t words_counted_to_ = 0;
   // Links read UP through LINK_STATE after a block reset
@@ -852,10 +851,8 @@ void Harness::read_link_words(int link, int kind, std::function<void(uint64_t se
 }
 
 // WORDS_SENT and WORDS_RECEIVED of every link, twice. Each snapshot holds
-// the words since initialization at least, and at most those since rst_ni
-// rose, because the specification leaves open whether words taken during
-// the init sweeps count. The growth between the two snapshots leaves only
-// the snapshot timing open.
+// the words since initialization ended, because the counters take no event
+// before. Only the snapshot timing is left open.
 void Harness::check_link_words() {
   struct Snapshot {
     uint64_t seen = 0;
@@ -871,11 +868,10 @@ void Harness::check_link_words() {
         read_link_words(link, kind, [this, pass, link, kind, name, slot, first](uint64_t seen, uint64_t low,
                                                                                  uint64_t high) {
           uint64_t since_init = words_at_init_[kind][link];
-          uint64_t since_release = words_at_release_[kind][link];
           if (pass == 0) {
             (*first)[slot] = Snapshot{seen, low, high};
-            compare_range(name + " since the reset", seen, low > since_init ? low - since_init : 0,
-                          high - since_release);
+            compare_range(name + " since initialization", seen, low > since_init ? low - since_init : 0,
+                          high - since_init);
             return;
           }
           const Snapshot& before = (*first)[slot];
@@ -1147,22 +1143,21 @@ void Harness::check_reset_outputs(uint64_t cycle, uint32_t tx_strobe, const Link
     return;
   }
 
-  // A link may go to ALIGN and send alignment words and fresh LmTrain words,
-  // but nothing that only HANDSHAKE or UP sends. An LmTrainAck lets the far
-  // end enter UP and send cells, which no port may take yet.
+  // Every link is held in DOWN and sends idle words only
   for (int link = 0; link < kNumLinks; ++link) {
     if (!(tx_strobe >> link & 1)) continue;
     uint8_t unit = tx_bytes[link][0];
     int step = tx_bytes[link][1] & 3;
     bool fresh = (tx_bytes[link][1] >> 2 & 1) != 0;
-    if (unit == kUnitIdle || unit == kUnitAlign) continue;
-    if (unit == kUnitLinkMgmt && step == 0 && fresh) continue;
+    if (unit == kUnitIdle) continue;
     char what[48];
     if (unit >> 4 == 1) std::snprintf(what, sizeof what, "a cell (type 0x%02x)", unit);
     else if (unit == kUnitAck) std::snprintf(what, sizeof what, "an Ack");
     else if (unit == kUnitNak) std::snprintf(what, sizeof what, "a Nak");
     else if (unit == kUnitFlow) std::snprintf(what, sizeof what, "a flow-control word");
-    else if (unit == kUnitLinkMgmt && step == 0) std::snprintf(what, sizeof what, "an LmTrain with fresh = 0");
+    else if (unit == kUnitAlign) std::snprintf(what, sizeof what, "an alignment word");
+    else if (unit == kUnitLinkMgmt && step == 0)
+      std::snprintf(what, sizeof what, "an LmTrain with fresh = %d", fresh ? 1 : 0);
     else if (unit == kUnitLinkMgmt && step == 1) std::snprintf(what, sizeof what, "an LmTrainAck");
     else if (unit == kUnitLinkMgmt && step == 2) std::snprintf(what, sizeof what, "an LmConfirm");
     else std::snprintf(what, sizeof what, "a word of type 0x%02x", unit);
@@ -1610,7 +1605,6 @@ int Harness::run() {
     if (o_.reset_at > 0 && cycle == o_.reset_at) start_reset(cycle);
     if (in_reset_ && cycle >= reset_release_) {
       in_reset_ = false;
-      std::memcpy(words_at_release_, words_, sizeof words_);
       configure(!did_reset_);
     }
 

@@ -741,10 +741,10 @@ placement. The links lane and `aln_lrx` were not
 run, and `aln_ltx` with the registered ring write was left until
 `aln_lmgr_reduced` frees its memory, so no layout of it exists yet.
 
-The two routed blocks were laid out again at 2c51d71 with the release of
-`rst_ni` timed from the port reference like the other inputs (recovery at
-WC, removal at BC), and `make pnr-report` now checks setup and hold at both
-corners. Each took about 8 minutes on 2 threads beside the CI run. The
+The two routed blocks were laid out at 2c51d71 with the release of
+`rst_ni` timed from the port reference like the other inputs (recovery and
+removal at both corners, inside the setup and hold figures), and
+`make pnr-report` checks setup and hold at both corners. Each took about 8 minutes on 2 threads beside the CI run. The
 other blocks were not laid out again, and the units that this change set
 touched in RTL (`aln_ltx`, `aln_lrx`, `aln_spray`, `aln_voq`, `aln_csched`,
 `aln_top`) have no layout.
@@ -811,8 +811,7 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   256-byte packets at 20% load, VOQ 23/13/7 gets no VOQ-state entry after
   its depth report at cycle 8,685, so its one packet is never granted and
   the run does not drain within its 4,000 cycles. The cause is not found.
-  It fails the same way on the decision banks and with a retirement seen
-  across an adoption. Until it is explained this is a possible hang of a
+  Until it is explained this is a possible hang of a
   VOQ until the refresh sweep.
 - **Review findings open.** R4-16 is fixed by the four decision banks, and
   of their review VB-2 (credit intake rate), VB-3 (control words at 241
@@ -910,8 +909,8 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   credit intake (about 420 to 650 dropped in the size runs, each asked for
   again). `--require-control-kept` therefore counts drops from the open of
   the measure window. The peers keep spending credit of the old session for
-  the whole initialization, so a reset loses more packets (all of them
-  allowed) than when links came up early.
+  the whole initialization and those packets are lost (all of them
+  allowed).
 - **Review of the defect fixes.** TL-4 (a carry kept across a weight
   write), TL-5 (class bound with unused credit), TL-6 (L for heads longer
   than `NEED_CAP`) and the gain of TL-7 are open (design review, Review of
@@ -930,8 +929,8 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   below every equal link. The 25% is a coarse bound, not derived (the worst
   of 18 seeds was about 16%).
 - **Timing of the changed units.** Alone, `aln_csched_class` misses by
-  149 ps with the refund carry (168 ps before it) and `aln_voq_decide` by
-  287 ps (153 ps before the retirement change), both on port-to-port paths
+  149 ps with the refund carry and `aln_voq_decide` by 287 ps with the
+  retirement seen across an adoption, both on port-to-port paths
   whose inputs get two thirds of the period in a unit run. `aln_csched` as a
   whole met by 436 ps with the class lock and before the carry, and was not
   synthesized with the carry. `aln_spray` with its own writes counted

@@ -12,7 +12,11 @@ came from counting bytes inside the window, and the sweep passes on all
 Measures). The kill target on seed 9407 (1,388 cycles on the RTL of
 25ebbdb, before the hold limit) gives 853 cycles on ced41ad, and
 `make sim-sweep-target-kill` passes on all 8 seeds (worst 1,201 cycles,
-seed 9405).
+seed 9405). The links that trained during initialization, the word
+counters and the class shares of a port (`sim_reset_edge`,
+`sim_link_words`, `sim_wfq_class`, all seen on bdfce67) pass since links
+are held in DOWN until initialization is done, the counters count every
+word, and a granted port waits for its class keys.
 
 ## Egress release after a stall
 
@@ -66,19 +70,14 @@ the adoption also marks the card's VOQs whose decisions are in flight.
 - Expected: goodput and throughput of at least 99.5% both ways, no control
   cell dropped, every VOQ-state and credit cell accounted for, the run
   drained (Fabric and test conditions, VOQ-state entries).
-- Seen on the RTL of ced41ad: throughput toward the fabric 69% to 71% at 64
-  to 128 bytes, 62% to 64% at 240 to 256 bytes and 78.5% at 257 bytes
-  (offered 415.1 Gb/s, the streams' limit for two beats). From the fabric
-  69% to 78% up to 256 bytes, and 99.6% to 100.1% at 257 bytes, which
-  passes. Goodput is 100% on every run only because the drain delivers the
-  backlog. The backlog grows from the start of the window (cycle 13,400).
-  Commands trail their credit by 6,000 to 8,000 cycles, because the VOQ
-  unit decides one changed VOQ a cycle against two to three table writes a
-  packet. Seeds 3064 and 30128 also dropped 3 and 2 VOQ-state cells at the
-  credit scheduler's input (`BLOCK_STATE_DROPPED`), which the specification
-  allows only for longer excesses than a steady load (Destination side).
-  The worst figure of each size is in the README and in
-  `dv/tests/known_issues.txt`.
+- Seen on the RTL of 1ebf39f (`make coverage`, the test's own seed only):
+  throughput toward the fabric 79.2% to 81.7% at 64 to 256 bytes and from
+  it 71.9% to 79.2%. At 257 bytes (offered 415.1 Gb/s, the streams' limit
+  for two beats) both directions pass. Goodput is 100% on every run only
+  because the drain delivers the backlog, which grows from the start of the
+  window (cycle 13,400). No control cell was dropped inside the window.
+  What limits these sizes is not established. The figures of each size are
+  in the README and in `dv/tests/known_issues.txt`.
 
 ## Copies dropped by a fabric element (found by reading, not run)
 
@@ -90,52 +89,3 @@ the adoption also marks the card's VOQs whose decisions are in flight.
   (Rescue, Hold limit and copies), and the dropped copies are in neither
   path. The fabric model follows the text, so such a run would report the
   cells as lost. No test has both links of one element out at once.
-
-## Links train and take cells during initialization
-
-- Stimulus: `make test-sim_reset_edge` (seed 5101, 30% load both ways from
-  every peer, `rst_ni` low for the one edge of cycle 10,037). Every other
-  run shows the same at power-on.
-- Expected: from the assertion of `rst_ni` until every sweep is done no
-  port takes a transfer (Reset and initialization). The receiver takes
-  cells only in UP (Link states), so in that time a link may send idle,
-  alignment and fresh `LmTrain` words only.
-- Seen on the RTL of bdfce67: at power-on link 0 sends an `LmTrainAck` at
-  cycle 58 and an `LmConfirm` at cycle 250, and link 21 acknowledges a cell
-  at cycle 476, while initialization runs until cycle 8,201. After the
-  reset of cycle 10,037 the assertion `pool_is_sum_of_shares` of
-  `aln_csched_pool` fires at cycle 10,038 (and one cycle after the release
-  of every reset of one or two edges tried, at 10,000 and 12,345 on seed
-  808). With assertions off, the links send `LmTrainAck` from cycle
-  10,149, `LmConfirm` from 10,279 and Acks from 10,505, and initialization
-  ends at 18,231. `sim_reset` (16 cycles at 22,000) sends an `LmTrainAck`
-  at 22,128 without the assertion.
-
-## Link word counters
-
-- Stimulus: `make test-sim_link_words` (seed 5102, 20% load both ways,
-  peers 1 to 4, traffic from cycle 8,426 to 14,000), and the word check at
-  the end of every run.
-- Expected: `WORDS_SENT` counts every word the PCS took and
-  `WORDS_RECEIVED` every word with the valid strobe (Counter window), to
-  within the snapshot timing.
-- Seen on the RTL of bdfce67, with the initialization check above left out in a local build:
-  `WORDS_SENT` of link 0 reads 2,649 where the PCS took 12,073 to 19,690
-  words since initialization, and between two snapshots about 1,200 cycles
-  apart `WORDS_SENT` of link 1 grows by 19 against 993 to 1,156 words
-  taken and `WORDS_RECEIVED` of link 0 by 23 against 1,003 to 1,159. All 96
-  comparisons miss.
-
-## Class shares of a port
-
-- Stimulus: `make test-sim_wfq_class` (seed 5103, peers 1 to 4 and 6 to 9
-  keep classes 0 to 3 toward our port 8 backlogged with 1,500-byte
-  packets, `CLASS_WEIGHT_8_LO` = 0x04030201, `NEED_CAP` = 2,048, window
-  from 5,000 to 21,000 cycles after configuration).
-- Expected: two non-strict classes charged bytes that, over their weights,
-  differ by at most 2L/w_i + 2L/w_j (Grant selection, Share bound), so the
-  shares come out at about 10%, 20%, 30% and 40%.
-- Seen on the RTL of bdfce67, with the initialization check above left out in a local build:
-  the port carries 99.5 Gb/s, and classes 0 to 3 get 49.97%, 49.96%, 0.07%
-  and 0.00% of it. Classes 0 and 3 differ by 235,138 bytes per unit of
-  weight against a bound of 5,120.
