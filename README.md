@@ -254,9 +254,8 @@ commit at which they were last read. The pool-byte audit changed again at
 the credit-scheduler, seen-count and reorder unit tests and the loss runs
 below were run, with `make lint` and `make elab`. The size sweep and the kill
 target sweep were measured on the RTL of ced41ad with the harness of 5ba39c7.
-`sim_wfq_share` and the weighted-share sweep, now with 1,500-byte packets, were
-measured on the RTL of 1033861, which keeps the part of a refund below the
-virtual time in a carry, and the 256-byte comparison on ff163ee. The sweep of the goodput target run
+`sim_wfq_share` (at 3eabc72, in `make coverage`) and the weighted-share
+sweep (at a4636d8) use 1,500-byte packets. The sweep of the goodput target run
 (`make sim-sweep-target`) is of the RTL of 25ebbdb, before the hold limit,
 with the fabric model as it was before its copies and probation.
 
@@ -275,8 +274,8 @@ with the fabric model as it was before its copies and probation.
 | 64-byte packets from every peer with the reorder buffer full, every link held with XOFF | no overrun Nak toward fabric elements that honour XOFF | 0 overruns and 0 overrun Naks on all 24 links (612 before the receive FIFO) | `sim_xoff_fill` |
 | Reassembly output | one beat a cycle | 1.000 beats a cycle | `reasm_stream` |
 | Four peers, 9,216-byte packets, one 100 Gb/s port | at least 97% | 100.3% (unit), 100.2 Gb/s by hand at the top level | `csched_wfq_refund` |
-| Weighted shares of 16 sources into one port, 1,500-byte packets (548 bytes returned per grant), by delivery rate over the window | within 3% of the weighted share | worst 0.06% (seed 1655); 6.44% without the refund carry | `sim_wfq_share` |
-| Same on 8 seeds | within 3% of the weighted share | worst 0.74% (share-02, seed 9502), every seed passes, 1.87% (share-03) without the refund carry; the bytes counted inside the window would give 3.31% (share-05), one packet of a weight-1 source (`dv/sim/README.rst`, Measures). With 256-byte packets, which return nothing, the same seeds give 2.61% (share-03, the weight-4 source that loses every tie) with and without the carry, run by hand with the sweep script | `make sim-sweep-share` |
+| Weighted shares of 16 sources into one port, 1,500-byte packets (548 bytes returned per grant), by delivery rate over the window | within 3% of the weighted share | worst 0.09% (seed 1655) | `sim_wfq_share` |
+| Same on 8 seeds | within 3% of the weighted share | worst 0.75% (share-05, seed 9505), every seed passes. With 256-byte packets, which return nothing, the same seeds gave 2.61% (share-03, the weight-4 source that loses every tie) at ff163ee, run by hand with the sweep script | `make sim-sweep-share` |
 | Tag of a flow whose 2,048-byte grants return 256 to 1,792 bytes after the virtual time has moved on (unit) | the rule of the specification, the tag charge equal to the used bytes over the weight | every tag as the rule gives it over 40 rounds, 38 returns below the virtual time, final tag equal to the charge of the used bytes | `csched_tag_charge` |
 | Same for the class tags of two classes of one port, class weights 1 and 4 (unit) | the same | every class tag as the rule gives it over 40 rounds, 35 returns below the port's virtual time, final tag equal to the charge | `csched_class_tag_charge` |
 | Four peers, 9,216-byte packets into one port, pool cut to 32 KB | port at 50 Gb/s or more | 99.1 Gb/s | `sim_pool_9216` |
