@@ -581,12 +581,12 @@ figures are listed with their reasons in `dv/coverage/exclusions.tsv` (the
 functions that only run at elaboration). The summary per file and cover
 point, and the annotated sources, are written to `build/coverage`.
 
-Measured by `make coverage` at f57e6ee in a clean-clone run of `.ci/run`
-over 207 unit and top-level tests, of which the nine listed in the known
-issues failed as listed: 6,005 of 6,041 lines (99.4%) and 6,843 of 6,917
-branches (98.9%), with 75 lines and 88 branches excluded, and all 62 cover
-points hit. The four cover points that
-were missing before are raised by top-level runs of their own:
+Measured by `make coverage` at 3eabc72 in a clean-clone run of `.ci/run`
+over 227 unit and top-level tests, of which the eight listed in the known
+issues failed as listed: 6,122 of 6,159 lines (99.4%) and 6,991 of 7,064
+branches (99.0%), with 75 lines and 88 branches excluded, and all 62 cover
+points hit. Four of the cover points are raised by top-level runs of their
+own:
 `RING_ECC_CORRECTED` by `sim_irq_ecc_ring_corrected`, `TM_ERROR` by
 `sim_irq_tm_error`, `CONTROL_DROPPED` by `sim_irq_control_dropped` and the
 move from ALIGN to FAILED by `sim_irq_link_disable`. A cover point that no
