@@ -499,6 +499,7 @@ class Harness {
   std::string counter_failure_;
   uint64_t counter_checks_ = 0;
   uint64_t malformed_base_[3] = {};
+  bool malformed_base_due_ = false;
   uint64_t dropped_base_[2] = {};
   bool dropped_base_asked_ = false;
   uint64_t link_malformed_ = 0;
@@ -527,9 +528,14 @@ class Harness {
   // the valid strobe (kind 1) since power-on, with the counts after each of
   // the last kWordHistory edges for the counter snapshots
   static constexpr uint64_t kWordHistory = 1024;
+  // Words taken this many cycles before a counter snapshot or the end of
+  // initialization must be counted, because the link's pipeline from the PCS
+  // to its event is not given
+  static constexpr uint64_t kSnapshotLag = 64;
   std::vector<uint64_t> word_history_ = std::vector<uint64_t>(kWordHistory * 2 * kNumLinks);
   uint64_t words_[2][kNumLinks] = {};
   uint64_t words_at_init_[2][kNumLinks] = {};
+  uint64_t words_before_init_[2][kNumLinks] = {};
   uint64_t words_counted_to_ = 0;
   // Links read UP through LINK_STATE after a block reset
   uint32_t links_up_mask_ = 0;
@@ -604,11 +610,10 @@ void Harness::configure(bool first) {
     configured_at_ = cycle;
   });
 
-  // Cells for our card that arrived while CARD_ID still held its reset value
-  // were rightly counted as malformed, so the end of the run compares from here.
-  for (int kind = 0; kind < 3; ++kind) {
-    read_block_counter(kMalformedOffsets[kind], [this, kind](uint64_t value) { malformed_base_[kind] = value; });
-  }
+  // Cells for our card that arrived while CARD_ID still held another value
+  // were rightly counted as malformed, so the end of the run compares from
+  // bases read once those counts have reached the counters.
+  malformed_base_due_ = true;
 }
 
 void Harness::start_reset(uint64_t cycle) {
@@ -822,7 +827,6 @@ bool Harness::words_at(int kind, int link, uint64_t cycle, uint64_t& words) cons
 // event pulse is not given, so the snapshot must hold every word taken
 // kSnapshotLag cycles before the write.
 void Harness::read_link_words(int link, int kind, std::function<void(uint64_t seen, uint64_t low, uint64_t high)> done) {
-  constexpr uint64_t kSnapshotLag = 64;
   unsigned counter = kind == 0 ? ALN_LINK_CNT_WORDS_SENT : ALN_LINK_CNT_WORDS_RECEIVED;
   uint32_t select = static_cast<uint32_t>(link) << ALN_CNT_SELECT_ENTRY_LSB | counter << ALN_CNT_SELECT_COUNTER_LSB;
   auto selected_at = std::make_shared<uint64_t>(0);
@@ -852,7 +856,8 @@ void Harness::read_link_words(int link, int kind, std::function<void(uint64_t se
 
 // WORDS_SENT and WORDS_RECEIVED of every link, twice. Each snapshot holds
 // the words since initialization ended, because the counters take no event
-// before. Only the snapshot timing is left open.
+// before, and may hold those of its last kSnapshotLag cycles, which were
+// still in the link's pipeline. Otherwise only the snapshot timing is open.
 void Harness::check_link_words() {
   struct Snapshot {
     uint64_t seen = 0;
@@ -868,10 +873,11 @@ void Harness::check_link_words() {
         read_link_words(link, kind, [this, pass, link, kind, name, slot, first](uint64_t seen, uint64_t low,
                                                                                  uint64_t high) {
           uint64_t since_init = words_at_init_[kind][link];
+          uint64_t before_init = words_before_init_[kind][link];
           if (pass == 0) {
             (*first)[slot] = Snapshot{seen, low, high};
             compare_range(name + " since initialization", seen, low > since_init ? low - since_init : 0,
-                          high - since_init);
+                          high - before_init);
             return;
           }
           const Snapshot& before = (*first)[slot];
@@ -947,6 +953,11 @@ void Harness::read_counters(bool drained) {
                        [this](uint64_t seen) { compare_count("BLOCK_TM_NO_COMMANDS", seen, 0); });
   }
   auto malformed_total = std::make_shared<uint64_t>(0);
+  if (malformed_base_due_) {
+    std::string line = "malformed counters: bases never read after configuration";
+    counter_lines_.push_back(line);
+    if (counter_failure_.empty()) counter_failure_ = line;
+  }
   for (int kind = 0; kind < 3; ++kind) {
     read_block_counter(kMalformedOffsets[kind], [this, kind, malformed_total](uint64_t seen) {
       uint64_t since = seen - malformed_base_[kind];
@@ -1731,6 +1742,13 @@ int Harness::run() {
       initializing_ = false;
       init_done_cycle_ = cycle;
       std::memcpy(words_at_init_, words_, sizeof words_);
+      for (int kind = 0; kind < 2; ++kind) {
+        for (int link = 0; link < kNumLinks; ++link) {
+          if (!words_at(kind, link, cycle - kSnapshotLag, words_before_init_[kind][link])) {
+            scoreboard_.fail("initialization ended outside the harness's word history");
+          }
+        }
+      }
       std::printf("cycle %" PRIu64 ": initialization done after %" PRIu64 " cycles\n", cycle,
                   cycle - reset_release_);
       if (cycle - reset_release_ > 10000) {
@@ -1793,6 +1811,12 @@ int Harness::run() {
           write.done = true;
           apb_.write(find_reg(write.name)->offset, write.value);
           std::printf("cycle %" PRIu64 ": %s written with 0x%08x\n", cycle, write.name.c_str(), write.value);
+        }
+      }
+      if (malformed_base_due_ && configured_ && cycle >= configured_at_ + kSnapshotLag) {
+        malformed_base_due_ = false;
+        for (int kind = 0; kind < 3; ++kind) {
+          read_block_counter(kMalformedOffsets[kind], [this, kind](uint64_t value) { malformed_base_[kind] = value; });
         }
       }
       for (auto& resend : o_.credit_resends) {
