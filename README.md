@@ -378,7 +378,7 @@ one netlist:
 | `aln_ltx` | flat | 3eabc72 | +60 ps | 0 | 41,350 | 5,546 |
 | `aln_lmgr` | flat | ff3e411 | +148 ps | 0 | 103,746 | 14,042 |
 | `aln_spray` | flat | 3eabc72 | +231 ps | 0 | 248,863 | 34,168 |
-| `aln_csched` | flat | f366f10 | +436 ps | 0 | 1,124,563 | 127,308 |
+| `aln_csched` | flat | cf9058b | +436 ps | 0 | 1,236,157 | 140,225 |
 | `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
 | `aln_csched_audit` (alone) | flat | 2b3367e | +363 ps | 0 | 17,717 | 2,600 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
@@ -435,9 +435,10 @@ clear input to the aged-start flag. At db9ca40 it missed by 193 ps, while the E 
 still forwarded at S2.
 The buffer alone meets by 304 ps at a7393b8, whose RTL is that of 6aae4fc
 (it missed by 72 ps before, on its SECDED flags and the second lane's
-allocation). `aln_csched` was not run again after its detail-word registers
-and the class and flow refund carries, nor `aln_voq` after its retirement
-change. `aln_spray` meets at 3eabc72 with its own writes counted toward a
+allocation). `aln_csched` meets as a whole at cf9058b with the class lock
+and the refund carries, its worst path in the VOQ-state packer's age
+registers, and its timing run needs 14 GB (`SYN_TIMING_GB`). `aln_voq` was
+not run again after its retirement change. `aln_spray` meets at 3eabc72 with its own writes counted toward a
 full link, with the worst path from a link's byte room to the cell turned
 back. The reduced top (`aln_top_reduced`)
 meets at f366f10, flat, with its worst path from a reorder-buffer bank to the
@@ -827,17 +828,17 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   cycle that `sim_size_64` brings.
 - **Timing.** The reorder unit meets 425 MHz before placement by 46 ps as a
   whole at b787e83, with the seen counts in RAMs, before the expiry of owner
-  requests in its dispatcher, which meets alone. `aln_voq` and `aln_csched` were not synthesized again after the
-  pool-byte audit and the small-packet changes, only the audit's new
-  modules and the VOQ unit's decision bank and packer alone. The
+  requests in its dispatcher, which meets alone. `aln_voq` was not
+  synthesized as a whole again after the pool-byte audit and the
+  small-packet changes, only the audit's new modules and the VOQ unit's
+  decision bank and packer alone. The
   packer (`aln_voq_state`) missed by 449 ps alone at ce796ac, from a bank's
   queue head through the placement of the four entries to a card's count.
   With a two-entry queue per bank at its input and a registered stale
   check it meets by 133 ps alone at ee8671b, its worst path now running
   from the card of the cell waiting in the RAMs (`build_card_q`) through
   the read choice to `report_read_o`. Its ports are timed with the port
-  budget, so the figure inside the whole unit may differ. `aln_spray` was
-  not synthesized again after its detail-word registers. The
+  budget, so the figure inside the whole unit may differ. The
   reduced top's figure is of an older commit. Each unit's ports are assumed
   to be registered at both ends, so a path from one unit's port to another's
   is timed only in the whole-unit runs. Hold is reported only by the
@@ -932,10 +933,9 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 - **Timing of the changed units.** Alone, `aln_csched_class` misses by
   149 ps with the refund carry and `aln_voq_decide` by 287 ps with the
   retirement seen across an adoption, both on port-to-port paths
-  whose inputs get two thirds of the period in a unit run. `aln_csched` as a
-  whole met by 436 ps with the class lock and before the carry, and was not
-  synthesized with the carry. `aln_spray` with its own writes counted
-  meets by 231 ps (3eabc72).
+  whose inputs get two thirds of the period in a unit run. As a whole,
+  `aln_csched` meets by 436 ps (cf9058b) and `aln_spray` by 231 ps
+  (3eabc72); `aln_voq` was not synthesized as a whole with the change.
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
   but its worst seed (9405, 1,201 cycles) leaves only 74 cycles, and on
   the RTL before the hold limit seed 9407 missed with 1,388
