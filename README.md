@@ -293,7 +293,7 @@ with the fabric model as it was before its copies and probation.
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
 | The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | 381 to 730 cycles (worst kill-01) on all 16 at ecf5ea7. Fifteen seeds pass; kill-15 (seed 9115) meets the recovery target (632) but fails its drain, because a VOQ of ours toward card 30 gets no command for 20,000 cycles (see Known issues, a VOQ that is never reported) | `make sim-sweep-kill` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 728 cycles on seed 2108, 929, 767 and 820 on seeds 2203, 2204 and 2206, no loss or duplicate, with the age-ordered merge and held packets first (19685c8); 781, 894, 1,175 and 1,126 at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
-| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | with the age-ordered merge and held packets first (19685c8), burst-01 to burst-08 run: every seed passes, 665 to 977 cycles (worst burst-06; burst-05, the worst before at 1,143, gives 665); burst-09 to burst-16 were not run. 733 to 1,143 (worst burst-05) at 50b5859 on all 16 | `make sim-sweep-burst` |
+| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes at 4c5c31f, 632 to 944 cycles (worst burst-10) | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 | Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, 5 queries, at 2b3367e | `csched_audit_reports` |
@@ -898,13 +898,10 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   budget's detection. A probation retrain on a clean link costs the far
   end's cells in flight about 904 cycles. The design review (Review of the
   merge and release order) gives the cases.
-- **Error-burst recovery.** The four error-burst runs and seeds burst-01 to
-  burst-08 of `make sim-sweep-burst` meet the 1,275-cycle target with held
-  packets released first, the worst at 977 cycles (burst-06, 929 for
-  `sim_link_err_burst_2203`). Before that order the worst of the 16 seeds was
-  1,143 (burst-05, now 665), with a held packet waiting 400 to 800 cycles for
-  its release behind packets that became ready meanwhile. The other eight
-  seeds were not run on the new order.
+- **Error-burst recovery.** The four error-burst runs and all 16 seeds of
+  `make sim-sweep-burst` meet the 1,275-cycle target (worst 944 cycles,
+  burst-10, at 4c5c31f), while the recovery budget on paper does not close
+  for a burst (see Recovery budget).
 - **Bring-up after initialization.** The links are held in DOWN until the
   initialization sweeps are done, so at power-up and after a reset every
   link comes up together and the peers' first VOQ-state cells overflow the
