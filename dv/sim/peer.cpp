@@ -99,7 +99,6 @@ struct PeerSet::Peer {
   DestContext contexts[kNumClasses];
   std::deque<int> credit_pending;
   uint64_t credit_first = 0;
-  bool window_moved = false;
   uint64_t last_credit_cell = 0;
   bool announce = false;
   bool announce_answer = false;
@@ -613,7 +612,7 @@ void PeerSet::dest_emit_credit(Peer& peer, uint64_t cycle, bool force) {
   bool due = force || peer.announce ||
              peer.credit_pending.size() >= static_cast<size_t>(kCreditEntriesPerCell) ||
              (!peer.credit_pending.empty() && cycle - peer.credit_first >= params_.credit_pack_timer) ||
-             (peer.window_moved && cycle - peer.last_credit_cell >= params_.credit_refresh);
+             cycle - peer.last_credit_cell >= params_.credit_refresh;
   if (!due || !peer.known) return;
   CreditCell credit;
   credit.src_card = peer.card;
@@ -643,7 +642,6 @@ void PeerSet::dest_emit_credit(Peer& peer, uint64_t cycle, bool force) {
   if (!peer.synced) ++counters_.credit_cells_out_unsynced;
   counters_.credit_entries_out += credit.entries.size();
   peer.announce = false;
-  peer.window_moved = false;
   peer.last_credit_cell = cycle;
   if (!peer.credit_pending.empty()) peer.credit_first = cycle;
 }
@@ -726,7 +724,6 @@ void PeerSet::dest_release(Peer& peer, int tclass, uint64_t cycle) {
     context.held -= cells;
     context.receive_point = (context.receive_point + static_cast<uint32_t>(cells)) & kCtxSeqMask;
     context.reported = true;
-    peer.window_moved = true;
     peer.pool_used -= std::min(static_cast<uint64_t>(length), peer.pool_used);
     peer.grants_dirty = true;
     scoreboard_.deliver(peer.card, params_.own_card, port, tclass, false, packet_.data(), length,
@@ -763,7 +760,6 @@ void PeerSet::dest_timeouts(Peer& peer, uint64_t cycle) {
     context.receive_point = next & kCtxSeqMask;
     context.reported = true;
     context.timer_start = cycle;
-    peer.window_moved = true;
     peer.pool_used -= std::min(dropped, peer.pool_used);
     ++counters_.timeout_loss;
     dest_release(peer, tclass, cycle);

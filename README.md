@@ -919,10 +919,6 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   cycles and reaches 100 Gb/s only with grants of 618 bytes or more on
   average. Sixteen busy ports reach the total of one grant every second
   cycle, eleven reach 0.44 (a probe of the selection testbench).
-- **Harness peers and the refresh rule.** The peers of the harness send a
-  credit cell for the refresh only when their windows moved, where the
-  specification asks for one every `CREDIT_REFRESH` cycles to every known
-  source, so the control load of the size runs leaves out those cells.
 - **Spray balance check.** With the real status delay in its model,
   `spray_basic` checks equal links within 25% of their mean and a slow link
   below every equal link. The 25% is a coarse bound, not derived (the worst
