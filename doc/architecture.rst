@@ -303,8 +303,11 @@ commands.
 Rows carry a 4-bit epoch of their card, and a row of an older epoch reads as
 zero counts, so an adoption drops every balance toward the card at once. The
 adoption also marks the card's non-empty VOQs dirty in one row write, and
-their decisions announce them in the new session. Empty VOQs are rebased by
-their next decision. The credit and charge lanes sweep their tables in the
+their decisions announce them in the new session. A lane write in the cycle
+of that row write still marks its VOQ. For example, the first depth report
+of an empty VOQ can land in the adoption cycle, and without its mark the VOQ
+would wait for the refresh sweep. Empty VOQs are rebased by their next
+decision. The credit and charge lanes sweep their tables in the
 cycles they have no operation, and the refresh sweep visits every state row,
 so a stale row is rewritten long before the epoch can come round to it.
 

@@ -188,8 +188,8 @@ SIM_ARGS_sim_irq_link_disable := --seed 3113 --load 0.2 $(SIM_CLASS_COMMON) --li
   --reg-at LINK_ENABLE=0xffff7f@13000 --reg-at LINK_ENABLE=0xffffff@14000 \
   --reg-at LINK_ENABLE=0xffff7f@17000 --check-irq LINK_FAILED:0:7 --irq-detail 0x17
 
-# Packets of 64 to 256 bytes at 20% load leave VOQ 23/13/7 without a
-# VOQ-state entry, so one packet is never granted (dv/sim/FAILURES.md)
+# Packets of 64 to 256 bytes at 20% load. The first depth report of VOQ
+# 23/13/7 is written in the cycle in which card 23's session is adopted.
 SIM_CLASS_TESTS += sim_unreported_voq_3114
 SIM_TESTS += sim_unreported_voq_3114
 TESTS += sim_unreported_voq_3114

@@ -47,6 +47,7 @@ module tb_aln_voq;
   localparam longint unsigned SeedPowerUp = 64'h90E4_0F00_0000_0017;
   localparam longint unsigned SeedAnnounceOnce = 64'hA440_0C0E_0000_0018;
   localparam longint unsigned SeedAdoptRetire = 64'h0AD0_4E71_0000_0019;
+  localparam longint unsigned SeedAdoptReport = 64'h0AD0_4E90_0000_001A;
 
   // Clock, reset and test bookkeeping
 
@@ -2458,6 +2459,101 @@ module tb_aln_voq;
     drain_and_check(200000);
   endtask
 
+  // Depth reports in the cycle of a session change
+  // A report written in the cycle in which its card takes a resend request or
+  // adopts a session must still get its VOQ decided. Each round gives a new
+  // packet to an empty VOQ one cycle later than the round before, so some
+  // round meets the change cycle itself. The refresh sweep is off, because
+  // it would repair a lost change only about 65,000 cycles later.
+  //
+  // Without the sweep a stale row is not rewritten, so 16 adoptions would
+  // bring a card's epoch round to the value of an old row. The resend
+  // requests therefore find the offset of the change cycle, and the
+  // adoptions sweep only a few cycles either side of it.
+  localparam int unsigned ResendSweepSpan = 40;
+  localparam int unsigned AdoptSweepSide = 4;
+
+  int unsigned meet_voq = '1;
+  bit meet_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && meet_voq != '1 && ((u_dut.row_valid && u_dut.row_restart) || u_dut.resend)
+        && 32'(u_dut.row_card) == card_of(meet_voq) && u_dut.u_table.u_lanes.report_valid_q
+        && 32'(u_dut.u_table.u_lanes.report_voq) == meet_voq) begin
+      meet_seen = 1'b1;
+    end
+  end
+
+  task automatic report_at_change(input int unsigned voq, input int unsigned offset,
+                                  input bit resend, output bit met);
+    int unsigned card = card_of(voq);
+    int unsigned changed;
+    int unsigned waited = 0;
+    meet_voq = voq;
+    meet_seen = 1'b0;
+    if (resend) begin
+      automatic int unsigned none[$];
+      resend_request = 1'b1;
+      network_send(credit_cell_for(card, dest_session[card], 1'b0, none));
+      resend_request = 1'b0;
+    end else begin
+      dest_open(card, dest_session[card] + 1, 1'b0);
+    end
+    changed = cycle;
+    step(offset);
+    tm_enqueue(voq, 200);
+    while (!(last_entry_valid[voq] && last_entry_cycle[voq] > changed
+             && last_entry[voq].level != LevelEmpty)) begin
+      step(1);
+      if (++waited > 3 * regs.voq_state_pack_timer + 2000) begin
+        fail($sformatf("VOQ %0d sent no entry for a report %0d cycles after the %0s", voq,
+                       offset, resend ? "resend request" : "new session"));
+      end
+    end
+    met = meet_seen;
+    meet_voq = '1;
+    wait_settled(card);
+  endtask
+
+  task automatic test_adopt_report();
+    int unsigned card = 33;
+    int unsigned cards[$] = '{33};
+    int unsigned position = 1;
+    int unsigned met_offset = 0;
+    int unsigned resend_met = 0;
+    int unsigned adopt_met = 0;
+    bit met;
+    rng_state = seed_for(SeedAdoptReport);
+    open_sessions(cards);
+    while (!backlog_empty() || !quiet()) step(1);
+    regs.voq_refresh_step = 16'd0;
+
+    for (int unsigned offset = 0; offset <= ResendSweepSpan; offset++) begin
+      report_at_change(voq_number(card, position % NumPorts, position / NumPorts), offset, 1'b1,
+                       met);
+      position++;
+      if (met) begin
+        resend_met++;
+        met_offset = offset;
+      end
+    end
+    if (resend_met == 0) fail("no report was written in the cycle of a resend request");
+
+    for (int unsigned offset = met_offset - AdoptSweepSide; offset <= met_offset + AdoptSweepSide;
+         offset++) begin
+      report_at_change(voq_number(card, position % NumPorts, position / NumPorts), offset, 1'b0,
+                       met);
+      position++;
+      if (met) adopt_met++;
+    end
+    if (adopt_met == 0) fail("no report was written in the cycle of an adoption");
+    $display("reports in the change cycle: %0d of resend requests, %0d of adoptions", resend_met,
+             adopt_met);
+
+    regs.voq_refresh_step = 16'd8;
+    drain_and_check(100000);
+  endtask
+
   // A destination that dropped our entries asks for them again with the
   // resend flag. Every backlogged VOQ toward it must send a fresh entry,
   // and an empty one must not.
@@ -3139,6 +3235,7 @@ module tb_aln_voq;
       else if (test_name == "voq_power_up") test_power_up();
       else if (test_name == "voq_announce_once") test_announce_once();
       else if (test_name == "voq_adopt_retire") test_adopt_retire();
+      else if (test_name == "voq_adopt_report") test_adopt_report();
       else fail("unknown test");
       check_events();
     end

@@ -5,7 +5,7 @@ VOQ_TESTS := voq_cells voq_basic voq_return voq_need_cap voq_close_first voq_win
   voq_adopt_backlog voq_table_rate voq_context_burst voq_adopt_inflight \
   voq_resend voq_hot_voq voq_refresh_share voq_charge_per_packet \
   voq_received_entry voq_decision_rate voq_entry_queue voq_need_quanta voq_power_up \
-  voq_announce_once voq_adopt_retire
+  voq_announce_once voq_adopt_retire voq_adopt_report
 TESTS += $(VOQ_TESTS)
 
 VOQ_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/ingress/aln_voq_pkg.sv rtl/ingress/aln_voq_cells.sv \

@@ -68,7 +68,10 @@ module aln_voq_dirty
   // Bitmap
   // A mark in the cycle of a pick wins, because the decision that was just
   // picked read the tables before that write. An adoption or a resend request
-  // marks the card's non-empty VOQs, so they are announced at once.
+  // marks the card's non-empty VOQs, so they are announced at once. The lane
+  // marks come after that row write, because a row built from the old bits
+  // would drop a mark of the same cycle, such as the first report of an
+  // empty VOQ, until the refresh sweep.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dirty_q <= '0;
@@ -76,14 +79,14 @@ module aln_voq_dirty
       if (pick) begin
         dirty_q[pick_voq] <= 1'b0;
       end
+      if (rebase_valid_i) begin
+        dirty_q[32'(rebase_card_i)*BankRowBits+:BankRowBits] <=
+            dirty_q[32'(rebase_card_i)*BankRowBits+:BankRowBits] | rebase_row;
+      end
       for (int lane = 0; lane < NumTableLanes; lane++) begin
         if (mark_valid_i[lane]) begin
           dirty_q[mark_voq_i[lane]] <= 1'b1;
         end
-      end
-      if (rebase_valid_i) begin
-        dirty_q[32'(rebase_card_i)*BankRowBits+:BankRowBits] <=
-            dirty_q[32'(rebase_card_i)*BankRowBits+:BankRowBits] | rebase_row;
       end
     end
   end

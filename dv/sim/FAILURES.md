@@ -42,23 +42,14 @@ A VOQ whose first decision was in flight when its card was adopted got no
 VOQ-state entry on seed 2202 (`sim_err_burst_2202`); fixed in fd7ed96, where
 the adoption also marks the card's VOQs whose decisions are in flight.
 
-## VOQ without a VOQ-state entry on seed 3114
-
-- Stimulus: `make test-sim_unreported_voq_3114` (seed 3114, our traffic at
-  20% load in packets of 64 to 256 bytes toward every card, four peers
-  sending toward us, traffic until cycle 22,000).
-- Expected: a VOQ whose depth report the block has taken is reported to its
-  destination in a VOQ-state entry, is granted and issues its command, so
-  the run drains (Source side, VOQ-state cells).
-- Seen: our TM reports VOQ 23/13/7 with 228 bytes at cycle 8,685 and the
-  block takes the report. `--trace-voq 23,13,7` shows no VOQ-state entry
-  for that VOQ at card 23 up to cycle 26,000, no grant and no command, and
-  its one packet is the only one left when the drain ends. Every other
-  packet is delivered within 4,000 cycles of the end of traffic. The same
-  packet was still held at cycle 52,000 in a run with the 30,000-cycle
-  drain. The cause is not yet found. The case resembles the VOQ whose
-  decision was in flight at its card's adoption, fixed earlier, since
-  traffic starts while the destinations open their sessions.
+A VOQ of `sim_unreported_voq_3114` (23/13/7) and one of seed kill-15 of
+`make sim-sweep-kill` (30/12/5, seed 9115) got no VOQ-state entry until
+the refresh sweep. In both runs the VOQ's first depth report was written in
+the cycle in which its card's first session was adopted (cycles 8,686 and
+9,494). The adoption's row write into the bank's dirty bitmap was built from
+the old bits and overwrote the report's mark, and a resend request's row
+write could do the same. The lane marks now win over that row write, so
+seed 3114 drains and kill-15 passes with a recovery of 604 cycles.
 
 ## Small packets
 
