@@ -247,10 +247,10 @@ Measured by `make test` unless another target is named. Unit figures come from
 the unit testbenches, which drive the unit alone. Every test named passed, or
 failed exactly as listed in the known issues, in a clean-clone run of
 `.ci/run` at CI_COMMIT. The seed sweeps are outside CI and give the commit
-they were run at: the weighted-share sweep at a4636d8, the kill and
-error-burst sweeps and the goodput target sweep at ecf5ea7, the kill target
-sweep at 79d6cba (ecf5ea7 with the peers' credit refresh), all on the same
-RTL. The figures of the other rows were read from the test's log at the
+they were run at: the kill sweep at 467fa51, and on the RTL before its
+change to the VOQ unit's dirty bitmap the weighted-share sweep at a4636d8,
+the error-burst sweep and the goodput target sweep at ecf5ea7 and the kill
+target sweep at 79d6cba (ecf5ea7 with the peers' credit refresh). The figures of the other rows were read from the test's log at the
 commit that the row names, or, where it names none, at an earlier commit
 whose RTL may predate the last changes; the size sweep of
 `make -k sim-sweep-sizes` was last run on the RTL of ced41ad.
@@ -287,7 +287,7 @@ whose RTL may predate the last changes; the size sweep of
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | with the dark-link rule: kill both ways 458 cycles (885 before), in 484 (874), out 498 (518), in a replay 625 (1,077), return 583 (1,015); kill in read at 50b5859, the others at ff3e411, before the FAILED state lost its alignment words. Flap (500) and XOFF hold (593) were not run again | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression 70 cycles after the last word (`sim_irq_damping` at 50b5859), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
-| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | 381 to 740 cycles (worst kill-06) at 467fa51, and all 16 seeds pass. At ecf5ea7 kill-15 (seed 9115) failed its drain, because a report of ours toward card 30 lost its mark in the cycle of the card's adoption | `make sim-sweep-kill` |
+| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | 381 to 740 cycles (worst kill-06) at 467fa51, and all 16 seeds pass | `make sim-sweep-kill` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 728 cycles on seed 2108, 929, 767 and 820 on seeds 2203, 2204 and 2206, no loss or duplicate, with the age-ordered merge and held packets first (19685c8); 781, 894, 1,175 and 1,126 at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
 | The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes at 4c5c31f, 632 to 944 cycles (worst burst-10) | `make sim-sweep-burst` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
