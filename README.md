@@ -916,7 +916,11 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   retirement seen across an adoption, both on port-to-port paths
   whose inputs get two thirds of the period in a unit run. As a whole,
   `aln_csched` meets by 436 ps (cf9058b) and `aln_spray` by 231 ps
-  (3eabc72); `aln_voq` was not synthesized as a whole with the change.
+  (3eabc72). `aln_voq` has no whole-unit figure with the change: its split
+  run at f64d9b9 mapped every part but stopped with an uncaught Yosys
+  exception while reading the mapped parts back for the whole-unit
+  netlist, with the memory cap at 8 GB and again at 12 GB. The cause was
+  not established.
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
   the worst at 683 cycles (seed 9405, `make sim-sweep-target-kill`). The
   recovery target holds on these seeds, not by construction (see Recovery
