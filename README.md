@@ -246,7 +246,7 @@ bytes, so the figure can never exceed 100%.
 Measured by `make test` unless another target is named. Unit figures come from
 the unit testbenches, which drive the unit alone. Every test named passed, or
 failed exactly as listed in the known issues, in a clean-clone run of
-`.ci/run` at CI_COMMIT. The seed sweeps are outside CI and give the commit
+`.ci/run` at 1fef1f9. The seed sweeps are outside CI and give the commit
 they were run at: the kill sweep at 467fa51, and on the RTL before its
 change to the VOQ unit's dirty bitmap the weighted-share sweep at a4636d8,
 the error-burst sweep and the goodput target sweep at ecf5ea7 and the kill
@@ -315,23 +315,23 @@ VOQ-state and credit cell accounted for (`dv/sim/README.rst`, Checks). Each
 size is its own test over a 16,700-cycle window.
 
 Every row is from the test's own seed, measured in `make coverage` at
-1ebf39f; the seeds of `make -k sim-sweep-sizes` (9601 to 9603) were not run
+1fef1f9; the seeds of `make -k sim-sweep-sizes` (9601 to 9603) were not run
 on this RTL. Throughput above 100% is backlog from the warmup that drains
 inside the window. The peers' rate toward us varies by about 1 Gb/s with the
 seed.
 
 | Size (bytes) | Offered in, out | Goodput in, out | Throughput in, out | Other findings | Test |
 | --- | --- | --- | --- | --- | --- |
-| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 81.0%, 76.5% | no VOQ-state cell dropped | `sim_size_64` (known issue) |
-| 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 80.7%, 71.9% | | `sim_size_65` (known issue) |
-| 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 81.6%, 76.8% | | `sim_size_127` (known issue) |
-| 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 81.7%, 78.9% | | `sim_size_128` (known issue) |
-| 240 | 760.0, 772.2 Gb/s | 100.000%, 100.000% | 81.4%, 78.4% | | `sim_size_240` (known issue) |
-| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 79.2%, 73.3% | | `sim_size_241` (known issue) |
-| 256 | 760.0, 771.1 Gb/s | 100.000%, 100.000% | 81.5%, 79.2% | | `sim_size_256` (known issue) |
-| 257 | 415.1, 421.2 Gb/s | 100.000%, 100.000% | 103.0%, 103.8% | | `sim_size_257` |
-| 1,500 | 759.7, 774.2 Gb/s | 100.000%, 100.000% | 103.0%, 103.0% | | `sim_size_1500` |
-| 9,216 | 760.0, 782.7 Gb/s | 100.000%, 100.000% | 103.0%, 102.2% | | `sim_size_9216` |
+| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 81.0%, 74.0% | no VOQ-state cell dropped | `sim_size_64` (known issue) |
+| 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 80.7%, 76.9% | | `sim_size_65` (known issue) |
+| 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 81.8%, 78.1% | | `sim_size_127` (known issue) |
+| 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 81.9%, 74.3% | | `sim_size_128` (known issue) |
+| 240 | 760.0, 772.2 Gb/s | 100.000%, 100.000% | 81.4%, 72.7% | | `sim_size_240` (known issue) |
+| 241 | 760.0, 772.7 Gb/s | 100.000%, 100.000% | 78.8%, 69.8% | | `sim_size_241` (known issue) |
+| 256 | 760.0, 771.1 Gb/s | 100.000%, 100.000% | 81.6%, 77.2% | | `sim_size_256` (known issue) |
+| 257 | 415.1, 421.2 Gb/s | 100.000%, 100.000% | 102.9%, 103.8% | | `sim_size_257` |
+| 1,500 | 759.7, 774.2 Gb/s | 100.000%, 100.000% | 103.5%, 103.1% | | `sim_size_1500` |
+| 9,216 | 760.0, 782.7 Gb/s | 100.000%, 100.000% | 103.0%, 102.4% | | `sim_size_9216` |
 
 No run showed a Nak or an overrun on a clean link, a loss or a duplicate.
 The runs of 64 to 257 bytes reach 100% goodput only because the backlog
@@ -578,8 +578,8 @@ figures are listed with their reasons in `dv/coverage/exclusions.tsv` (the
 functions that only run at elaboration). The summary per file and cover
 point, and the annotated sources, are written to `build/coverage`.
 
-Measured by `make coverage` at 3eabc72 in a clean-clone run of `.ci/run`
-over 227 unit and top-level tests, of which the eight listed in the known
+Measured by `make coverage` at 1fef1f9 in a clean-clone run of `.ci/run`
+over 228 unit and top-level tests, of which the seven listed in the known
 issues failed as listed: 6,122 of 6,159 lines (99.4%) and 6,991 of 7,064
 branches (99.0%), with 75 lines and 88 branches excluded, and all 62 cover
 points hit. Four of the cover points are raised by top-level runs of their
@@ -628,7 +628,10 @@ partitioning in 33 s, but ABC's PDR does not decide the whole spray in 6 CPU
 minutes, so it stays listed
 as `eqy_m042` in `dv/tests/known_issues.txt` and `make mutants-ci` runs it
 with a limit of 120 seconds and reports it without failing when it times out.
-`dv/mutants/README.rst` gives the time of each proof. The six new proofs
+`dv/mutants/README.rst` gives the time of each proof. In the clean-clone CI
+run at 1fef1f9, `make mutants-ci` killed 61 rows, proved 14 equivalent
+(m007, m016, m022, m023, m045, m046, m048, m050, m054, m055, m056, m058, m083,
+m087), left m033 and m037 waived and m042 undecided as listed. The six new proofs
 took 1,038 s of eqy process time together, of which m055, m056 and m058 took
 950 s. In the run of 57bab68 all 47 rows to be killed were killed.
 Of the banks rows, m085, m086, m088, m089, m092 and m093 are killed by the
@@ -773,9 +776,9 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 
 - **Small packets** (`sim_size_64` to `sim_size_256`). The VOQ unit
   decides in four banks, and at 95% of one packet a beat both ways the
-  block carries 79% to 82% of the offer toward the fabric and 72% to 79%
+  block carries 79% to 82% of the offer toward the fabric and 70% to 78%
   from it at 64 to 256 bytes (the test's own seed a size, `make coverage`
-  at 1ebf39f). What limits these sizes is not established. The credit
+  at 1fef1f9). What limits these sizes is not established. The credit
   intake takes one grant entry a cycle while small packets bring about one
   grant each (design review VB-2). At 241 bytes the data and control cells
   need about 25.6 link words a cycle against 22.1, a ceiling of about 77%

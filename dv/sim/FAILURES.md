@@ -61,9 +61,9 @@ seed 3114 drains and kill-15 passes with a recovery of 604 cycles.
 - Expected: goodput and throughput of at least 99.5% both ways, no control
   cell dropped, every VOQ-state and credit cell accounted for, the run
   drained (Fabric and test conditions, VOQ-state entries).
-- Seen on the RTL of 1ebf39f (`make coverage`, the test's own seed only):
-  throughput toward the fabric 79.2% to 81.7% at 64 to 256 bytes and from
-  it 71.9% to 79.2%. At 257 bytes (offered 415.1 Gb/s, the streams' limit
+- Seen on the RTL of 1fef1f9 (`make coverage`, the test's own seed only):
+  throughput toward the fabric 78.8% to 81.9% at 64 to 256 bytes and from
+  it 69.8% to 78.1%. At 257 bytes (offered 415.1 Gb/s, the streams' limit
   for two beats) both directions pass. Goodput is 100% on every run only
   because the drain delivers the backlog, which grows from the start of the
   window (cycle 13,400). No control cell was dropped inside the window.
