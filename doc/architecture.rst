@@ -446,6 +446,23 @@ its own recent writes and picks distinct links for the cells of the cycle. The
 third lane carries cells turned back from a failing link, then rescued cells,
 then VOQ-state and credit cells.
 
+The third lane takes the reader's rescued and copied cells ahead of VOQ-state
+and credit cells, which share it round-robin, through a FIFO of two cells into
+one decision slot. Cells turned back from a link that left UP wait in a queue
+of six, whose head takes the lane whenever it has an open link. A copied cell
+carries the index of the link it was copied from through the reader's FIFO
+and all of these stages, and every mask lookup for it leaves that link out
+unless no other link is left or the cell has waited 16 cycles for its lane.
+The copying link shows full only while its copy is read. When the read ends
+its last cells are still in the lane, and the link, which has sent
+everything and now has no unsent bytes, would be everyone's first choice, so
+without the exclusion those cells would go straight back to it as new cells.
+The 16 cycles are the reader's own give-up, and they bound what a copied
+cell adds to the wait of the cells behind it, for example while every other
+link of its destination is under XOFF. The exclusion costs a 6-bit tag per
+stage and an AND, an OR reduce and a select ahead of the registered
+candidates.
+
 When a link leaves UP it is taken out of the choice first. The spray then
 signals when no write toward it can still be in its pipeline, and only then
 does ``aln_lmgr`` read the ring for rescue. A write that still reaches a link
@@ -713,9 +730,10 @@ copy. A second stamp RAM beside the ring, on a clock of 8-cycle steps, gives
 the age of the oldest uncopied cell, while the coarse one still serves the
 cell age limit.
 
-With these rules every cell on a troubled link has a copy on its way within
-about 510 cycles of its write, or one more hold limit after a copy that
-ended early, and the rest of the wait is the rescue path, the fabric and the
+With these rules every cell on a troubled link has a copy on its way over
+another link within about 510 cycles of its write, or one more hold limit
+after a copy that ended early, as long as another link of its destination is
+usable within 16 cycles, and the rest of the wait is the rescue path, the fabric and the
 destination's merge and release. The interface
 specification adds the terms up (Fabric and test conditions, Recovery
 budget). A cell can now reach the destination twice in normal operation, so

@@ -2244,3 +2244,74 @@ against the RTL.
        access after initialization. The counter tables join the list of
        swept tables.
      - Stated. No test writes ``CARD_ID`` late.
+
+
+Review of the copy exclusion
+----------------------------
+
+The rule that a copied cell avoids the link it was copied from was reviewed
+on paper, before its RTL was written, by a reviewer who had only the
+requirements and the plan. The plan first had the cell avoid its link for as
+long as another link of its destination stayed in the mask.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - CR-1
+     - Destination D is reached only over links 0 and 1, and link 1 is held
+       under XOFF. Link 0's copy reads cell X toward D last, and X waits in
+       the third lane's one decision slot for link 1 although link 0 is free
+       again. A kill of link 2 queues its whole rescue behind X, link 1's
+       own copy then waits for the reader, and the lane stays blocked until
+       a cell age limit fails a healthy link.
+     - High, third lane blocked
+     - A copied cell avoids its link only until it has waited 16 cycles for
+       its lane, the reader's own give-up, so it adds at most 16 cycles to
+       the cells behind it.
+     - Adopted before the RTL was written. Spray unit tests for the wait
+       and for the cells behind it.
+   * - CR-2
+     - Links 1 and 3 both stop acknowledging. A cell copied from 1 to 3 is
+       copied back from 3 to 1 at link 3's hold limit, or rescued back to
+       link 1 when link 3 fails, and each hop costs about 540 cycles.
+     - Low, two disruptions
+     - State it as outside the recovery budget, which assumes one
+       disruption.
+     - Stated in the specification (Recovery budget). No design change.
+   * - CR-3
+     - A harness check that a cell is not sent twice on one link fires
+       falsely on a cell rescued back from a killed link, on the bounce of
+       CR-2, on context sequences that wrap and on control cells that repeat
+       byte for byte.
+     - Medium, check unsound
+     - Compare a send with the latest earlier send of the same data cell
+       under another link sequence, within a time window, and leave out
+       control cells and links with a DOWN in between.
+     - Taken into the harness check.
+   * - CR-4
+     - The recovery budget, the architecture's 510-cycle sentence, the
+       early-end example and the table of requests that meet did not state
+       the new exceptions or the third lane's stages.
+     - Low, text incomplete
+     - Amend every one of them.
+     - Stated in both documents.
+   * - CR-5
+     - The FE model drops its copies while its other link is not UP but
+       still moves its copy mark, so a later rescue of that link skips the
+       dropped cells.
+     - Low, test model
+     - The FE makes no copy while its other link is not UP.
+     - Open. Predates the copy exclusion and has another cause.
+   * - CR-6
+     - A link that is the only one toward D retrains. It is no longer UP,
+       D's mask is empty, and its copied cells are counted as unreachable
+       drops although its ring keeps and replays them.
+     - Low, counter misleads
+     - Drop such copies without counting them, or state the count.
+     - Open. Predates the copy exclusion and has another cause.

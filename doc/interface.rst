@@ -1396,8 +1396,10 @@ copies of its waiting cells to the spray at every retrain, and whenever it
 has held a cell too long. No cell then waits on a link for longer than the
 hold limit before a copy of it is on its way over another link, except after
 a copy that ended early (see below). A cell may then wait one more
-HOLD_LIMIT, or to the end of the retrain in which the copy ended. The link
-keeps its own cells, and its retry goes on as before.
+HOLD_LIMIT, or to the end of the retrain in which the copy ended. A copy
+needs another usable link of the cell's destination, and a copied cell that
+finds none for 16 cycles goes back on its own link. The link keeps its own
+cells, and its retry goes on as before.
 
 The hold limit is not a register. It is derived from the two link timers:
 
@@ -1466,12 +1468,19 @@ link acknowledges, replays and frees them as before, so a copied cell can
 reach its destination twice, and the destination drops the later arrival as
 a context duplicate.
 
+A copied cell carries the link it was copied from, and the spray does not
+write it to that link while the destination's link mask holds another link
+(see `Spraying`_), whether the copy ended early or not and whether it
+started in UP or in RETRAIN. So every cell of a copy goes out on another link
+as soon as one of them is usable. A copied cell goes back on its own link,
+as a new cell that makes another duplicate, only when no other link of its
+destination has taken it within 16 cycles (all full or under XOFF) or the
+mask holds no other link.
+
 Copies and rescues share one reader, which serves the links round-robin and
 reads at most 64 cells for one link in a turn. A copy ends early, at the
 next unread cell, when the spray has taken none of its cells for 16 cycles,
-for example because the copying link is the only usable link of their
-destination. A copied cell that the spray still holds then may land on its
-own link again, as a new cell, which only makes another duplicate. After a
+for example because no other link of their destination is usable. After a
 copy that ended early the next one waits one more HOLD_LIMIT, so that such a
 link still sends most of the time. For example, at the defaults a copy that
 ends early in cycle 1,000 with cells past the limit is followed by a copy
@@ -1664,6 +1673,11 @@ at the head of its context. After a kill there are two such cells, one of ours
 on its way to the FE and one of the FE's on its way to us, and they take
 different paths, so the kill has a column for each.
 
+The budget covers one disruption at a time. Two troubled links together can
+pass a cell back and forth, for example a cell copied from link 1 to link 3
+and copied or rescued back to link 1 when link 3 is held too, and each such
+hop adds about one hold limit.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 9 9 9 53
@@ -1692,9 +1706,12 @@ different paths, so the kill has a column for each.
        have failed by DARK_LIMIT + F/2 + 30. On a link that still carries
        words the hold limit starts a copy at most HOLD_LIMIT + 16 + 3 cycles
        after the cell was written. A retrain, for any cause, can only start
-       it earlier. After a copy of the link that ended early, the budget does
-       not hold, because a cell may then wait one more HOLD_LIMIT (see
-       `Hold limit and copies`_).
+       it earlier. Every copied cell goes out on another link of its
+       destination, which a single disruption leaves usable. After a copy
+       of the link that ended early, the budget does not hold, because a
+       cell may then wait one more HOLD_LIMIT, and it does not hold for a
+       copied cell that found no other usable link for 16 cycles and went
+       back on its own link (see `Hold limit and copies`_).
    * - Leaving the link
      - 32
      - 32
@@ -3107,6 +3124,13 @@ are two data cells in packet order and one rescued, copied or control cell. On
 that third lane cells turned back from a failing link go first, then rescued
 and copied cells, then VOQ-state and credit cells in turn.
 
+A copied cell is not written to the link it was copied from while its
+destination's link mask holds another link, so it waits for one of those to
+be usable. Once it has waited 16 cycles for its lane (in the decision slot
+or at the head of the turned-back cells) its own link is allowed as well,
+which bounds how long it can hold the third lane. A rescued cell may take
+any link of its destination.
+
 A cell whose destination has no link in its mask is dropped and counted
 (``unreachable_drop``). A cell whose usable links are only full or under XOFF
 waits. The block issues no command toward an unreachable destination, so a
@@ -3213,6 +3237,13 @@ Where requests meet
    * - Several links failing or copying together
      - Read one link at a time, round-robin over the links, at most 64 cells
        for one link in a turn
+   * - End of a copy's read and its last cells still in the spray
+     - The copying link takes none of them while another link of their
+       destination is usable within 16 cycles
+   * - Reachability change leaving only the copying link toward D, and a
+       copied cell toward D waiting
+     - The cell may take its own link from the cycle after the change
+       reaches the spray
    * - Session restart toward D while a packet toward D is being segmented
      - Applied at the end of that packet
    * - VOQ-state entry and grant decision on one flow within four cycles
