@@ -138,11 +138,7 @@ main() {
     cat "${netlists[@]}" > "$out/$top.v" || return 1
     cat "${macros[@]}" > "$out/$top.macros.v" || return 1
     rm -f "$out/parts/elaborated.il"
-    (
-      ulimit -v $((memory_gb * 1024 * 1024))
-      ALN_TOP=$top ALN_LIBDIR=$work/lib ALN_OUT=$out \
-        exec timeout 3600 yosys -q -l "$out/yosys.stat.log" -c "$src/syn/synth_stat.tcl"
-    ) > "$out/yosys.stat.stdout" 2>&1
+    python3 "$src/syn/split_stat.py" "$out" "$top" > "$out/split_stat.log" 2>&1
   }
 
   # Macro models and timing of one netlist

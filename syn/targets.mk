@@ -13,7 +13,7 @@ SYN_PART_JOBS ?= 2
 # Memory cap in GB of every Yosys and OpenROAD run, and the units whose
 # OpenROAD run may take more
 SYN_MEMORY_GB ?= 8
-SYN_TIMING_GB ?= aln_rob=12 aln_voq=12 aln_csched=14 aln_top_reduced=16
+SYN_TIMING_GB ?= aln_rob=12 aln_voq=16 aln_csched=14 aln_top_reduced=16
 
 SYN_ENV = ALN_SYN_HIERARCHICAL="$(SYN_HIERARCHICAL)" ALN_SYN_SPLIT="$(SYN_SPLIT)" \
   ALN_SYN_PART_JOBS=$(SYN_PART_JOBS) \
