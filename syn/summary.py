@@ -24,15 +24,22 @@ def find(path, pattern, what, after=None):
     return match
 
 
-def first_path(path):
-    """Start, end and slack of the worst path in a report_checks listing."""
+def worst_path(path):
+    """Start, end and slack of the worst path in a report_checks listing.
+
+    The listing is grouped by path group (the input delay limit and the clock),
+    so the worst path need not come first.
+    """
     text = open(path, errors="replace").read() if os.path.exists(path) else ""
     if "No paths found" in text:
         return ("-", "-", None)
-    start = find(path, r"^Startpoint: (\S+)", "startpoint").group(1)
-    end = find(path, r"^Endpoint: (\S+)", "endpoint").group(1)
-    slack = float(find(path, r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", "slack").group(1))
-    return (start, end, slack)
+    find(path, r"^Startpoint: (\S+)", "startpoint")
+    paths = re.findall(r"^Startpoint: (\S+).*?^Endpoint: (\S+).*?^\s*(-?[\d.]+)\s+slack "
+                       r"\((?:MET|VIOLATED)\)", text, re.M | re.S)
+    if len(paths) != text.count("\nStartpoint: ") + text.startswith("Startpoint: "):
+        raise ReportError(f"unparsed path in {os.path.basename(path)}")
+    start, end, slack = min(paths, key=lambda entry: float(entry[2]))
+    return (start, end, float(slack))
 
 
 def unit_row(out, unit):
@@ -66,7 +73,7 @@ def unit_row(out, unit):
     if mode != "flat":
         find(os.path.join(folder, f"{top}.instances.rpt"), r"^Endpoints in \S+$",
              "submodule paths")
-    start, end, path_slack = first_path(os.path.join(folder, f"{top}.paths.rpt"))
+    start, end, path_slack = worst_path(os.path.join(folder, f"{top}.paths.rpt"))
     if path_slack is not None and abs(path_slack - worst) > 1.0:
         raise ReportError(f"worst path slack {path_slack} differs from worst slack {worst}")
     return [unit, mode, f"{worst:.0f}", f"{tns:.0f}", str(cells), f"{area:.0f}",
