@@ -375,10 +375,11 @@ one netlist:
 | `aln_lmgr` | flat | ff3e411 | +148 ps | 0 | 103,746 | 14,042 |
 | `aln_spray` | flat | 3eabc72 | +231 ps | 0 | 248,863 | 34,168 |
 | `aln_csched` | flat | cf9058b | +436 ps | 0 | 1,236,157 | 140,225 |
-| `aln_voq` | split | 45230af | +139 ps | 0 | 908,369 | 112,536 |
+| `aln_voq` | split | c52fea6 | +2 ps | 0 | 1,331,947 | 155,912 |
+| `aln_voq_table` (alone, the lanes and the four decision banks) | flat | c52fea6 | +73 ps | 0 | 290,748 | 34,383 |
 | `aln_csched_audit` (alone) | flat | 2b3367e | +363 ps | 0 | 17,717 | 2,600 |
 | `aln_voq_report` (alone) | flat | 04de9b2 | +752 ps | 0 | 5,335 | 773 |
-| `aln_voq_decide` (alone, one decision bank) | flat | fc59599 | +117 ps | 0 | 45,589 | 6,215 |
+| `aln_voq_decide` (alone, one decision bank) | flat | c52fea6 | -247 ps | -1,073 | 47,414 | 6,277 |
 | `aln_voq_state` (alone, VOQ-state packer) | flat | ee8671b | +133 ps | 0 | 71,744 | 9,532 |
 | `aln_rob_seen` (alone) | flat | 2b3367e | +1,014 ps | 0 | 23,620 | 3,356 |
 | `aln_rob` | hierarchical | b787e83 | +46 ps | 0 | 998,309 | 115,381 |
@@ -395,8 +396,20 @@ FAILED, and the registered word strobe toward the manager).
 
 The link transmitter and manager meet since their events, detail words and
 counter pulses leave through registers (one cycle later at the registers,
-as the specification now states). The whole `aln_voq` meets with its worst
-path on the segmenter's old-command query (`seg_old_voq_i` to `seg_old_o`).
+as the specification now states).
+
+The VOQ unit meets as a whole at c52fea6, with the retirement seen across an
+adoption, by 2 ps. Its worst path runs inside the VOQ-state packer, from the
+read pointer of a bank's intake queue to a card's entry count. Every path that
+ends in the lanes or the decision banks (`u_table`) has 73 ps or more, the
+worst from the register input to a state-table write. A decision bank alone
+misses by 247 ps, but only on the path from its `force_open_i` input to its
+`read_voq_o` output. A unit run gives each of those ports a third of the
+period outside the bank, whereas inside the unit the first is a compare of
+a register and the second drives the read addresses of the lane RAMs, both
+in `aln_voq_table`, which meets alone by 73 ps. The parts of the whole run
+were mapped in 33 minutes of Yosys, and OpenROAD timed the 1.33 million
+cells in 12 minutes with 16 GB allowed.
 
 The reorder unit meets as a whole at b787e83, hierarchical, by 46 ps, with
 the seen counts in RAMs. Its worst path runs from the reorder timeout
@@ -433,8 +446,7 @@ The buffer alone meets by 304 ps at a7393b8, whose RTL is that of 6aae4fc
 (it missed by 72 ps before, on its SECDED flags and the second lane's
 allocation). `aln_csched` meets as a whole at cf9058b with the class lock
 and the refund carries, its worst path in the VOQ-state packer's age
-registers, and its timing run needs 14 GB (`SYN_TIMING_GB`). `aln_voq` was
-not run again after its retirement change. `aln_spray` meets at 3eabc72 with its own writes counted toward a
+registers, and its timing run needs 14 GB (`SYN_TIMING_GB`). `aln_spray` meets at 3eabc72 with its own writes counted toward a
 full link, with the worst path from a link's byte room to the cell turned
 back. The reduced top (`aln_top_reduced`)
 meets at f366f10, flat, with its worst path from a reorder-buffer bank to the
@@ -915,15 +927,12 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   below every equal link. The 25% is a coarse bound, not derived (the worst
   of 18 seeds was about 16%).
 - **Timing of the changed units.** Alone, `aln_csched_class` misses by
-  149 ps with the refund carry and `aln_voq_decide` by 287 ps with the
+  149 ps with the refund carry and `aln_voq_decide` by 247 ps with the
   retirement seen across an adoption, both on port-to-port paths
   whose inputs get two thirds of the period in a unit run. As a whole,
-  `aln_csched` meets by 436 ps (cf9058b) and `aln_spray` by 231 ps
-  (3eabc72). `aln_voq` has no whole-unit figure with the change: its split
-  run at f64d9b9 mapped every part but stopped with an uncaught Yosys
-  exception while reading the mapped parts back for the whole-unit
-  netlist, with the memory cap at 8 GB and again at 12 GB. The cause was
-  not established.
+  `aln_csched` meets by 436 ps (cf9058b), `aln_spray` by 231 ps
+  (3eabc72) and `aln_voq` by 2 ps (c52fea6). The VOQ unit's margin is thin,
+  and placement has not been tried on it.
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
   the worst at 683 cycles (seed 9405, `make sim-sweep-target-kill`). The
   recovery target holds on these seeds, not by construction (see Recovery
