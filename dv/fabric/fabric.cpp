@@ -1,4 +1,4 @@
-// Fabric model: 12 fabric elements with two links to every adapter
+// Fabric model: fabric elements with two links to every adapter
 #include <algorithm>
 #include <cstdio>
 #include <memory>
@@ -441,6 +441,10 @@ class Fabric : public FabricIf {
     if (cell_words(header.payload_bytes) != header.len_words) {
       note_error(link, "cell with %d payload bytes in %d words", header.payload_bytes,
                  header.len_words);
+      return;
+    }
+    if (header.dst_card >= kNumCards) {
+      note_error(link, "cell toward card %d, beyond the chassis", header.dst_card);
       return;
     }
     ++units_[cell.bytes[0]].accepted_from_us;

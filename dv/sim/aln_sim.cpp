@@ -134,7 +134,7 @@ struct StrayClose {
 struct Options {
   std::string name = "aln_sim";
   uint64_t seed = 1;
-  int own_card = 5;
+  int own_card = kDefaultOwnCard;
   double load = 0.5;
   double peer_load = -1.0;
   double cell_err = 0.0;
@@ -254,8 +254,8 @@ Options parse(int argc, char** argv) {
       o.src_cards = parse_list(value(), kNumCards);
       o.src_cards_given = true;
     }
-    else if (arg == "--ports") o.ports = parse_list(value(), kNumPorts);
-    else if (arg == "--peer-ports") o.peer_ports = parse_list(value(), kNumPorts);
+    else if (arg == "--ports") o.ports = parse_list(value(), kBuildPorts);
+    else if (arg == "--peer-ports") o.peer_ports = parse_list(value(), kBuildPorts);
     else if (arg == "--classes") o.classes = parse_list(value(), kNumClasses);
     else if (arg == "--kill-link") {
       std::string text = value();
@@ -365,11 +365,11 @@ Options parse(int argc, char** argv) {
   if (o.packet_min < kMinPacketBytes || o.packet_max > kMaxPacketBytes || o.packet_min > o.packet_max)
     usage("packet sizes must lie in 64..9216");
   if (o.own_card < 0 || o.own_card >= kNumCards) usage("own card out of range");
-  if (o.share_port >= kNumPorts) usage("share port out of range");
+  if (o.share_port >= kBuildPorts) usage("share port out of range");
   if (o.require_share_error > 0.0 && o.share_port < 0) usage("--require-share-error needs --share-port");
-  if (o.class_share_port >= kNumPorts) usage("class share port out of range");
+  if (o.class_share_port >= kBuildPorts) usage("class share port out of range");
   if (o.require_class_share && o.class_share_port < 0) usage("--require-class-share needs --class-share-port");
-  if (o.ports.empty()) o.ports = parse_list("0-15", kNumPorts);
+  if (o.ports.empty()) o.ports = parse_list("0-" + std::to_string(kBuildPorts - 1), kBuildPorts);
   if (o.peer_ports.empty()) o.peer_ports = o.ports;
   if (o.classes.empty()) o.classes = parse_list("0-7", kNumClasses);
   if (o.loopback_only) {
@@ -377,7 +377,7 @@ Options parse(int argc, char** argv) {
     o.src_cards.clear();
     o.peer_load = 0.0;
   } else {
-    if (o.dst_cards.empty()) o.dst_cards = parse_list("0-63", kNumCards);
+    if (o.dst_cards.empty()) o.dst_cards = parse_list("0-" + std::to_string(kNumCards - 1), kNumCards);
     if (!o.src_cards_given) {
       for (int card = 0; card < kNumCards; ++card) {
         if (card != o.own_card) o.src_cards.push_back(card);
@@ -1200,11 +1200,12 @@ void Harness::poll_links_up(uint64_t cycle) {
   }
   if (!configured_ || !apb_.idle() || cycle < next_link_poll_) return;
   next_link_poll_ = cycle + 32;
-  for (uint32_t reg = 0; reg < 3; ++reg) {
+  for (uint32_t reg = 0; reg < (kNumLinks + 7) / 8; ++reg) {
     apb_.read(ALN_LINK_STATE_0_OFFSET + 4 * reg, [this, reg](uint32_t data, bool, uint64_t at) {
       for (uint32_t i = 0; i < 8; ++i) {
         if ((data >> (4 * i) & 0xf) == 3) links_up_mask_ |= 1u << (8 * reg + i);
       }
+      links_up_mask_ &= kAllLinks;
       if (links_up_mask_ == kAllLinks && links_up_cycle_ == 0) {
         links_up_cycle_ = at;
         std::printf("cycle %" PRIu64 ": every link reads UP, %" PRIu64 " cycles after initialization\n", at,
@@ -1689,7 +1690,7 @@ int Harness::run() {
     if (did_reset_ && !tracing_ && o_.timed_writes.empty() && !reading && !stopping) poll_links_up(cycle);
     if (poll_states_ && configured_ && !reading && !stopping && apb_.idle()) {
       int reg = next_state_reg_;
-      next_state_reg_ = (next_state_reg_ + 1) % 3;
+      next_state_reg_ = (next_state_reg_ + 1) % ((kNumLinks + 7) / 8);
       apb_.read(ALN_LINK_STATE_0_OFFSET + 4u * static_cast<uint32_t>(reg),
                 [this, reg](uint32_t data, bool, uint64_t at) { trace_.link_states(at, reg, data); });
     }

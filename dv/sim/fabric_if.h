@@ -10,9 +10,17 @@
 
 namespace aln {
 
+#ifdef ALN_REDUCED
+constexpr int kNumLinks = 4;
+constexpr int kNumFabricElements = 2;
+constexpr int kNumCards = 4;
+constexpr int kDefaultOwnCard = 1;
+#else
 constexpr int kNumLinks = 24;
 constexpr int kNumFabricElements = 12;
 constexpr int kNumCards = 64;
+constexpr int kDefaultOwnCard = 5;
+#endif
 constexpr int kWordBytes = 16;
 
 // Raw cell as on the wire: len_words 4..16, bytes[0..16*len_words-1], CRC included

@@ -240,6 +240,7 @@ void RecoveryTrace::link_states(uint64_t cycle, int reg, uint32_t value) {
   register_read_[reg] = cycle;
   for (int n = 0; n < 8; ++n) {
     int link = 8 * reg + n;
+    if (link >= kNumLinks) break;
     int state = static_cast<int>((value >> (4 * n)) & 0xf);
     int old = register_state_[link];
     if (state == old) continue;

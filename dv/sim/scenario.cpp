@@ -31,7 +31,7 @@ void Scenario::fail_parse(const std::string& option, const std::string& value) c
 }
 
 const char* Scenario::usage() {
-  return "fabric scenario options (cycles are absolute, L is one of our links 0..23):\n"
+  return "fabric scenario options (cycles are absolute, L is one of our links, 0..23 or 0..3 when reduced):\n"
          "  --link-kill L@C[:both|in|out]   link dark from C on, both ways or one (in is toward us)\n"
          "  --link-return L@C               a dark link carries words again from C\n"
          "  --kill-in-replay L@C[:DELAY]    corrupt a cell each way at C, kill DELAY cycles after the\n"

@@ -25,3 +25,23 @@ $(SIM_DIR)/aln_sim: $(SIM_CPP) $(SIM_HEADERS) $(SIM_FABRIC_SRCS) $(SIM_FABRIC_HE
 	  -MAKEFLAGS "$(SIM_OPT)" -Mdir $(SIM_DIR) -o aln_sim $(SIM_CPP) $(SIM_FABRIC_SRCS) \
 	  > $(BUILD)/sim_build.log 2>&1 || \
 	  { tail -n 60 $(BUILD)/sim_build.log; exit 1; }
+
+# The same harness around the reduced build (4 cards, 2 ports, 4 links, 2
+# fabric elements), for runs that need few links. make sim-reduced builds
+# obj_dir_reduced/aln_sim.
+SIM_REDUCED_DIR ?= $(ROOT)/obj_dir_reduced
+SIM_REDUCED_BIN = $(SIM_REDUCED_DIR)/aln_sim
+SIM_REDUCED_RTL := $(shell grep -v '^\s*\(//\|+\|$$\)' $(REDUCED_F))
+
+.PHONY: sim-reduced
+sim-reduced: $(SIM_REDUCED_BIN)
+
+$(SIM_REDUCED_BIN): $(SIM_CPP) $(SIM_HEADERS) $(SIM_FABRIC_SRCS) $(SIM_FABRIC_HEADERS) $(SIM_REDUCED_RTL) $(REDUCED_F) \
+  sw/aln_regs.h
+	@if [ -z "$(SIM_FABRIC_SRCS)" ]; then echo "aln_sim needs the fabric model in dv/fabric"; exit 1; fi
+	mkdir -p $(BUILD)
+	$(VERILATOR) --cc --exe --build $(VFLAGS_COMMON) $(SIM_VFLAGS) -j $(JOBS) $(LINT_WAIVERS) \
+	  -CFLAGS "$(SIM_CFLAGS) -DALN_REDUCED" -LDFLAGS -lz --top-module aln_top -f $(REDUCED_F) \
+	  -MAKEFLAGS "$(SIM_OPT)" -Mdir $(SIM_REDUCED_DIR) -o aln_sim $(SIM_CPP) $(SIM_FABRIC_SRCS) \
+	  > $(BUILD)/sim_reduced_build.log 2>&1 || \
+	  { tail -n 60 $(BUILD)/sim_reduced_build.log; exit 1; }

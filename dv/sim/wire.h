@@ -23,7 +23,14 @@ enum Unit : uint8_t {
   kUnitLinkMgmt = 0x25,
 };
 
+// Values of the port field. The reduced build's cards have only the first
+// two ports, and the harness sends to no other.
 constexpr int kNumPorts = 16;
+#ifdef ALN_REDUCED
+constexpr int kBuildPorts = 2;
+#else
+constexpr int kBuildPorts = 16;
+#endif
 constexpr int kNumClasses = 8;
 constexpr int kHeaderBytes = 12;
 constexpr int kCellPayloadBytes = 240;

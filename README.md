@@ -137,6 +137,7 @@ each unit test from the coverage run.
 | `make coverage` | `make test` with `COVERAGE=1`, then line, branch and cover point figures (see Coverage) |
 | `make mutants-ci` | every row of the mutant table: eqy proofs of the rows listed as equivalent, every other row simulated, then the counts (see Mutants) |
 | `make sim` | builds the top-level harness `obj_dir/aln_sim` |
+| `make sim-reduced` | builds the same harness around the reduced build, `obj_dir_reduced/aln_sim` |
 | `make sim-target`, `make sim-target-kill` | the 200,000-cycle target runs, outside CI |
 | `make -j3 sim-sizes-long`, `make sim-loss-long` | the packet-size sweep over 200,000 cycles a size, and fabric losses for 100,000 cycles, outside CI |
 | `make sim-sweep-recovery` | the kill run over 40,000 cycles and the error burst on 16 named seeds each, outside CI |
