@@ -199,6 +199,11 @@ class Fabric : public FabricIf {
     last_event_[link] = now_;
   }
 
+  void lose_acks(int link, bool lose) override {
+    endpoints_[link]->lose_acks(lose);
+    last_event_[link] = now_;
+  }
+
   void add_drop_rule(const DropRule& rule) override {
     drop_rules_.push_back(rule);
     drop_seen_.push_back(0);
@@ -295,6 +300,7 @@ class Fabric : public FabricIf {
           << from_us_[link].corrupted() << "/" << to_us_[link].corrupted() << " overrun naks "
           << c.overrun_naks_received << " clean-link naks " << clean_naks_[link] << " overruns under XOFF "
           << xoff_overruns_[link] << " copies " << c.copies << " (" << c.cells_copied << " cells)";
+      if (c.acks_lost > 0) out << " Acks and Naks lost " << c.acks_lost;
       if (!endpoints_[link]->last_failure().empty()) {
         out << " last failure: " << endpoints_[link]->last_failure();
       }

@@ -439,11 +439,19 @@ Word LinkEndpoint::transmit() {
       nak[14] = static_cast<uint8_t>(crc & 0xff);
       nak[15] = static_cast<uint8_t>(crc >> 8);
     }
+    if (lose_acks_) {
+      ++counters_.acks_lost;
+      return idle;
+    }
     return nak;
   }
   if (ack_pending_) {
     ack_pending_ = false;
     ack_timer_on_ = false;
+    if (lose_acks_) {
+      ++counters_.acks_lost;
+      return idle;
+    }
     return control_word(kUnitAck, (nrs_ - 1) & 0xfff);
   }
   if (flow_pending_) {

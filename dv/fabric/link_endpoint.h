@@ -54,6 +54,7 @@ struct EndpointCounters {
   uint64_t error_rate_retrains = 0;
   uint64_t error_rate_failures = 0;
   uint64_t probation_retrains = 0;
+  uint64_t acks_lost = 0;
 };
 
 enum class LinkState { kDown, kAlign, kHandshake, kUp, kRetrain };
@@ -90,6 +91,10 @@ class LinkEndpoint {
   // with XOFF and a cell that still arrives in sequence is an overrun.
   void hold_receive(bool hold);
   bool receive_held() const { return hold_receive_; }
+
+  // While set, the Ack and Nak words this end sends are lost on the wire.
+  // The end goes on as if they had left.
+  void lose_acks(bool lose) { lose_acks_ = lose; }
   bool peer_xoff() const { return peer_xoff_; }
 
   // Called for every Ack or Nak taken while UP, with the Nak's overrun flag
@@ -200,6 +205,7 @@ class LinkEndpoint {
   bool flow_pending_ = true;
   uint64_t last_flow_ = 0;
   bool hold_receive_ = false;
+  bool lose_acks_ = false;
   bool nak_overrun_ = false;
 };
 

@@ -184,6 +184,9 @@ class FabricIf {
   virtual void corrupt_next_cell(int link, LinkDirection direction, bool payload_only = false) = 0;
   // The fabric element holds the link off with XOFF, its receive buffers full
   virtual void hold_receive(int link, bool hold) = 0;
+  // The Acks and Naks of the fabric element toward us on the link are lost
+  // on the wire, as idle words
+  virtual void lose_acks(int link, bool lose) = 0;
   // Control cells dropped inside the fabric, in both directions
   virtual void add_drop_rule(const DropRule& rule) = 0;
   virtual uint64_t dropped_cells(int rule) const = 0;

@@ -38,6 +38,8 @@ const char* Scenario::usage() {
          "                                  fabric's Nak, inside our replay (default 74)\n"
          "  --link-flap L@C:DARK:PERIOD:N   N times, every PERIOD cycles, dark both ways for DARK cycles\n"
          "  --link-xoff L@C:LEN             the fabric element holds the link off with XOFF for LEN cycles\n"
+         "  --lose-acks L@C:LEN             the fabric element's Acks and Naks toward us on the link are\n"
+         "                                  lost for LEN cycles\n"
          "  --error-burst L@C:LEN:RATE[:both|in|out]  cell error probability RATE for LEN cycles\n"
          "  --kill-series L,L,...@C:GAP     kill the links one after another, GAP cycles apart\n"
          "  --corrupt-cells L@C:N:GAP[:both|in|out]  corrupt a payload word of the next cell, N times,\n"
@@ -59,7 +61,7 @@ int Scenario::parse(int argc, char** argv, int i) {
   static const char* kOptions[] = {"--link-kill",   "--link-return", "--kill-in-replay", "--link-flap",
                                    "--link-xoff",   "--error-burst", "--kill-series",    "--drop-cells",
                                    "--malformed",   "--expect-damped", "--expect-retrain", "--expect-up",
-                                   "--lose-data",   "--corrupt-cells", "--lose-data-rate"};
+                                   "--lose-data",   "--corrupt-cells", "--lose-data-rate", "--lose-acks"};
   bool known = false;
   for (const char* name : kOptions) known = known || option == name;
   if (!known) return 0;
@@ -152,6 +154,16 @@ int Scenario::parse(int argc, char** argv, int i) {
     add(event);
     event.cycle = cycle + number(tail[1]);
     event.action = Action::kRelease;
+    event.disruption = false;
+    add(event);
+  } else if (option == "--lose-acks") {
+    if (tail.size() < 2) fail_parse(option, value);
+    event.action = Action::kLoseAcks;
+    event.disruption = true;
+    event.length = number(tail[1]);
+    add(event);
+    event.cycle = cycle + number(tail[1]);
+    event.action = Action::kKeepAcks;
     event.disruption = false;
     add(event);
   } else if (option == "--error-burst") {
@@ -263,6 +275,12 @@ void Scenario::tick(uint64_t cycle, FabricIf& fabric) {
       case Action::kRelease:
         fabric.hold_receive(event.link, false);
         break;
+      case Action::kLoseAcks:
+        fabric.lose_acks(event.link, true);
+        break;
+      case Action::kKeepAcks:
+        fabric.lose_acks(event.link, false);
+        break;
       case Action::kCorrupt:
         fabric.corrupt_next_cell(event.link, event.direction, event.payload_only);
         break;
@@ -363,6 +381,8 @@ std::string Scenario::describe(const Event& event) {
              std::to_string(event.length) + " cycles";
     case Action::kHold:
       return "XOFF hold of " + link + " for " + std::to_string(event.length) + " cycles";
+    case Action::kLoseAcks:
+      return "Acks and Naks toward us on " + link + " lost for " + std::to_string(event.length) + " cycles";
     default:
       return link;
   }

@@ -55,7 +55,7 @@ class Scenario {
   const std::vector<CellHeader>& malformed_headers() const { return malformed_headers_; }
 
  private:
-  enum class Action { kDark, kLight, kErrorRate, kHold, kRelease, kCorrupt, kMalformed };
+  enum class Action { kDark, kLight, kErrorRate, kHold, kRelease, kCorrupt, kMalformed, kLoseAcks, kKeepAcks };
 
   struct Event {
     uint64_t cycle = 0;
