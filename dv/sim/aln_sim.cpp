@@ -22,6 +22,7 @@
 #include "irq_check.h"
 #include "peer.h"
 #include "recovery_trace.h"
+#include "respray_check.h"
 #include "rng.h"
 #include "rx_watch.h"
 #include "scenario.h"
@@ -171,6 +172,7 @@ struct Options {
   bool require_control_kept = false;
   bool require_cells_accounted = false;
   bool require_pool_return = false;
+  bool require_held_copies = false;
   std::vector<std::pair<int, uint64_t>> peer_restarts;
   uint64_t require_kill_recovery = 0;
   uint64_t require_port_bytes = 0;
@@ -202,7 +204,7 @@ struct Options {
                "  [--require-throughput F] [--require-control-kept] [--require-pool-return]\n"
                "  [--require-cells-accounted] [--peer-restart CARD@CYCLE] [--reg-at NAME=VALUE@CYCLE]\n"
                "  [--tm-stray-close CARD,PORT,CLASS@CYCLE] [--credit-resend CYCLE]\n"
-               "  [--class-share-port P] [--require-class-share]\n%s%s",
+               "  [--class-share-port P] [--require-class-share] [--require-held-copies]\n%s%s",
                Scenario::usage(), IrqCheck::usage());
   std::exit(2);
 }
@@ -288,6 +290,7 @@ Options parse(int argc, char** argv) {
     else if (arg == "--require-control-kept") o.require_control_kept = true;
     else if (arg == "--require-cells-accounted") o.require_cells_accounted = true;
     else if (arg == "--require-pool-return") o.require_pool_return = true;
+    else if (arg == "--require-held-copies") o.require_held_copies = true;
     else if (arg == "--peer-restart") {
       std::string text = value();
       size_t at = text.find('@');
@@ -464,6 +467,7 @@ class Harness {
   void set_cause_check();
   void alignment_cause(int link, uint64_t align_loss, uint64_t& last, uint64_t& limit, std::string& what) const;
   uint32_t reg_value(const char* name, uint32_t reset) const;
+  uint64_t held_copy_bound() const;
   uint64_t pool_lost_bytes() const;
   uint64_t pool_release_bound() const;
   void poll_pool();
@@ -483,6 +487,7 @@ class Harness {
   std::unique_ptr<TrafficSource> peer_traffic_;
   RxWatch rx_watch_;
   RecoveryTrace trace_;
+  std::unique_ptr<ResprayCheck> respray_;
   bool tracing_ = false;
   bool poll_states_ = false;
   int next_state_reg_ = 0;
@@ -626,6 +631,7 @@ void Harness::start_reset(uint64_t cycle) {
   links_up_mask_ = 0;
   links_up_cycle_ = 0;
   tm_->block_reset(cycle);
+  respray_->block_reset(cycle);
   sink_->block_reset();
   peers_->block_reset();
   apb_.abandon();
@@ -1356,6 +1362,18 @@ uint32_t Harness::reg_value(const char* name, uint32_t reset) const {
   return value;
 }
 
+// A held cell has a copy leaving on another link by the sum of the error
+// burst's terms of the recovery budget up to the re-spray: the hold limit's
+// start of the copy (HOLD_LIMIT + 16 + 3 after the write), the 32-cycle wait
+// before the ring is read, one other link ahead at the reader (68), the
+// reader's pipeline (4) and the queueing on the new link (38). Counted from
+// the cell's first send, which is no earlier than its write.
+uint64_t Harness::held_copy_bound() const {
+  uint64_t hold_limit = (reg_value("REPLAY_TIMEOUT", ALN_REPLAY_TIMEOUT_RESET) +
+                         reg_value("ACK_LATENCY", ALN_ACK_LATENCY_RESET)) / 2 + 64;
+  return hold_limit + 16 + 3 + 32 + 68 + 4 + 38;
+}
+
 // Bytes the pool still holds for cells lost in the fabric in their source's
 // current session, when the audit has not yet released them
 uint64_t Harness::pool_lost_bytes() const {
@@ -1524,6 +1542,14 @@ int Harness::run() {
     disruption_links_.push_back(kill.first);
   }
   o_.scenario.apply(*fabric_);
+  ResprayCheck::Params respray;
+  respray.reach_age = reg_value("REACH_AGE", ALN_REACH_AGE_RESET);
+  if (o_.require_held_copies) {
+    respray.held_copy_bound = held_copy_bound();
+    std::printf("held copies: a copy on another link within %" PRIu64 " cycles of a cell's first send\n",
+                respray.held_copy_bound);
+  }
+  respray_ = std::make_unique<ResprayCheck>(respray, [this](const std::string& text) { scoreboard_.fail(text); });
 
   // Runs with a disruption follow the cells and link states for the stage
   // printout. LINK_STATE is read over APB whenever the bus is free, except in
@@ -1714,6 +1740,7 @@ int Harness::run() {
     }
     fabric_->drive(cycle, &rx_valid, rx_bytes, &tx_strobe);
     if (tracing_) trace_.sample_rx(cycle, rx_valid, rx_bytes);
+    respray_->sample_rx(cycle, rx_valid, rx_bytes);
     // Failures and retrains at the fabric end are printed for the record
     for (int link = 0; link < kNumLinks; ++link) {
       FabricLinkStatus status = fabric_->link_status(link);
@@ -1782,6 +1809,8 @@ int Harness::run() {
     words_to_link_bytes(tx_words, tx_bytes);
     if (initializing_) check_reset_outputs(cycle, tx_strobe, tx_bytes);
     if (tracing_) trace_.sample_tx(cycle, tx_strobe, tx_bytes);
+    respray_->sample_tx(cycle, tx_strobe, tx_bytes);
+    respray_->settle(cycle);
 
     // Edge
     top_->clk_i = 1;
@@ -1932,6 +1961,8 @@ int Harness::run() {
     }
   }
   if (failure.empty() && cycle >= watchdog) failure = "cycle watchdog at " + std::to_string(watchdog);
+  respray_->settle(cycle, true);
+  if (failure.empty() && scoreboard_.error_count() > 0) failure = scoreboard_.first_error();
   if (failure.empty() && !configured_at_) failure = "block never configured";
 
   std::printf("%s", scoreboard_.waiting_contexts(16).c_str());
@@ -2209,6 +2240,7 @@ int Harness::run() {
   std::printf("%s\n", flow_summary.c_str());
   std::printf("%s\n", report_summary.c_str());
   std::printf("%s\n", pool_summary);
+  std::printf("%s", respray_->report().c_str());
   std::printf("ingress TM: %" PRIu64 " commands, %" PRIu64 " reports, deepest VOQ %" PRIu64
               " bytes, %" PRIu64 " beats, %" PRIu64 " cycles with a beat waiting for tready, "
               "%.1f commands open on average, %" PRIu64 " cycles with a report waiting for ready, "
