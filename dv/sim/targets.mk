@@ -29,8 +29,6 @@ $(SIM_DIR)/aln_sim: $(SIM_CPP) $(SIM_HEADERS) $(SIM_FABRIC_SRCS) $(SIM_FABRIC_HE
 # The same harness around the reduced build (4 cards, 2 ports, 4 links, 2
 # fabric elements), for runs that need few links. make sim-reduced builds
 # obj_dir_reduced/aln_sim.
-SIM_REDUCED_DIR ?= $(ROOT)/obj_dir_reduced
-SIM_REDUCED_BIN = $(SIM_REDUCED_DIR)/aln_sim
 SIM_REDUCED_RTL := $(shell grep -v '^\s*\(//\|+\|$$\)' $(REDUCED_F))
 
 .PHONY: sim-reduced

@@ -221,3 +221,28 @@ SIM_ARGS_sim_wfq_class := --seed 5103 --load 0 --src-cards 1-4,6-9 --peer-load 0
   --warmup 5000 --window 16000 --end-after-window --class-share-port 8 --require-class-share
 
 $(foreach name,$(SIM_INIT_TESTS),$(eval $(call sim_test,$(name))))
+
+# Runs on the reduced build (make sim-reduced), whose four links let one
+# disturbed link carry a large share of the traffic
+SIM_REDUCED_DIR ?= $(ROOT)/obj_dir_reduced
+SIM_REDUCED_BIN = $(SIM_REDUCED_DIR)/aln_sim
+SIM_REDUCED_TESTS := sim_copy_other_link
+TESTS += $(SIM_REDUCED_TESTS)
+
+# Our TM offers 5% toward the three other cards in packets of 64 to 9,216
+# bytes, and the peers as much toward us. The fabric end of link 1 loses its
+# Acks and Naks from cycle 1,850 for 3,000 cycles, so the hold limit copies
+# the cells of link 1 while the other links stay nearly idle. No copied cell
+# may go back on link 1, and every cell that link 1 holds unacknowledged must
+# have a copy leaving on another link within the held-copy bound (651 cycles
+# at the default timers, see the README).
+SIM_ARGS_sim_copy_other_link := --seed 2401 --load 0.05 --dst-cards 0,2,3 --lose-acks 1@1850:3000 \
+  --cycles 8000 --require-held-copies
+
+define sim_reduced_test
+.PHONY: test-$(1)
+test-$(1): $(SIM_REDUCED_BIN)
+	$(SIM_REDUCED_BIN) --name $(1) $(SIM_ARGS_$(1))
+endef
+
+$(foreach name,$(SIM_REDUCED_TESTS),$(eval $(call sim_reduced_test,$(name))))
