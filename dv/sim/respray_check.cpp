@@ -29,6 +29,7 @@ constexpr int kStepConfirm = 2;
 constexpr uint64_t kKindMask = 3ull << 60;
 constexpr uint64_t kDataKey = 1ull << 60;
 constexpr uint64_t kVoqStateKey = 2ull << 60;
+constexpr int kEpochLsb = 56;
 
 bool control_crc_ok(const uint8_t* word) {
   uint16_t crc = crc16_ibm3740(word, 14);
@@ -267,6 +268,7 @@ void ResprayCheck::close_span(int link, uint64_t at) {
 }
 
 void ResprayCheck::block_reset(uint64_t cycle) {
+  ++resets_;
   for (int link = 0; link < kNumLinks; ++link) {
     Link& state = links_[link];
     if (state.up) leave_up(link, cycle);
@@ -329,6 +331,8 @@ void ResprayCheck::cell_sent(int link, const WireCell& cell, uint64_t start) {
     ++unidentified_[static_cast<uint8_t>(header.unit)];
     return;
   }
+  // Sessions and stamps start again after a block reset
+  key |= (resets_ & 0xf) << kEpochLsb;
   if (replay) {
     ++replays_;
     return;

@@ -153,6 +153,7 @@ class ResprayCheck {
   std::vector<Suspect> suspects_;
   std::priority_queue<HeldDue, std::vector<HeldDue>, std::greater<HeldDue>> held_due_;
   uint64_t next_prune_ = 0;
+  uint64_t resets_ = 0;
 
   // Totals for the report
   uint64_t cells_[256] = {};
