@@ -1,4 +1,4 @@
-// Fabric model: 12 fabric elements with two links to every adapter
+// Fabric model: fabric elements with two links to every adapter
 #include <algorithm>
 #include <cstdio>
 #include <memory>
@@ -199,6 +199,11 @@ class Fabric : public FabricIf {
     last_event_[link] = now_;
   }
 
+  void lose_acks(int link, bool lose) override {
+    endpoints_[link]->lose_acks(lose);
+    last_event_[link] = now_;
+  }
+
   void add_drop_rule(const DropRule& rule) override {
     drop_rules_.push_back(rule);
     drop_seen_.push_back(0);
@@ -295,6 +300,7 @@ class Fabric : public FabricIf {
           << from_us_[link].corrupted() << "/" << to_us_[link].corrupted() << " overrun naks "
           << c.overrun_naks_received << " clean-link naks " << clean_naks_[link] << " overruns under XOFF "
           << xoff_overruns_[link] << " copies " << c.copies << " (" << c.cells_copied << " cells)";
+      if (c.acks_lost > 0) out << " Acks and Naks lost " << c.acks_lost;
       if (!endpoints_[link]->last_failure().empty()) {
         out << " last failure: " << endpoints_[link]->last_failure();
       }
@@ -441,6 +447,10 @@ class Fabric : public FabricIf {
     if (cell_words(header.payload_bytes) != header.len_words) {
       note_error(link, "cell with %d payload bytes in %d words", header.payload_bytes,
                  header.len_words);
+      return;
+    }
+    if (header.dst_card >= kNumCards) {
+      note_error(link, "cell toward card %d, beyond the chassis", header.dst_card);
       return;
     }
     ++units_[cell.bytes[0]].accepted_from_us;
