@@ -134,7 +134,25 @@ void RtlEnd::sample(uint64_t cycle) {
   cell_taken = top_->cell_valid_o && top_->cell_pop_i;
   if (cell_taken) cell_out = wide_to_cell(top_->cell_data_o);
   rescue_taken = top_->rescue_valid_o && top_->rescue_ready_i;
-  if (rescue_taken) rescue_out = wide_to_cell(top_->rescue_cell_o);
+  if (rescue_taken) {
+    rescue_out = wide_to_cell(top_->rescue_cell_o);
+    rescue_copy = top_->rescue_copy_o;
+    rescue_copy_link = top_->rescue_copy_link_o;
+  }
+
+  // A copy names this link. A rescued cell is read in FAILED, and no test
+  // holds the reader's output through a whole failure and bring-up, so a
+  // cell handed back in UP or RETRAIN is a copy.
+  if (rescue_taken && top_->rst_ni && error) {
+    if (rescue_copy && rescue_copy_link != kLinkIndex) {
+      error(name_ + ": copied cell names link " + std::to_string(rescue_copy_link) + " at cycle " +
+            std::to_string(cycle));
+    }
+    if (!rescue_copy && (state == kUp || state == kRetrain)) {
+      error(name_ + ": cell handed back in " + state_name(state) + " without its link at cycle " +
+            std::to_string(cycle));
+    }
+  }
 
   if (trace_ && (top_->ltx_events_o & ~1u)) printf("%llu %s ltx events %02x\n", (unsigned long long)cycle, name_.c_str(), top_->ltx_events_o);
   for (int bit = 0; bit < kTxEventCount; ++bit) ltx_events_[bit] += (top_->ltx_events_o >> bit) & 1;

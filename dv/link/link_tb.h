@@ -268,6 +268,9 @@ class RtlEnd {
   WireCell cell_out;
   bool rescue_taken = false;
   WireCell rescue_out;
+  // The handed-back cell is a copy, and the link it names
+  bool rescue_copy = false;
+  int rescue_copy_link = 0;
 
   int state() const { return state_; }
   // Words of the cell now leaving that have been sent, 0 between units

@@ -51,6 +51,8 @@ module tb_link_wrap
     output logic rescue_valid_o,
     input logic rescue_ready_i,
     output aln_cell_t rescue_cell_o,
+    output logic rescue_copy_o,
+    output logic [LinkIndexBits-1:0] rescue_copy_link_o,
 
     // Observation
     output aln_link_seq_t acked_seq_o,
@@ -132,6 +134,7 @@ module tb_link_wrap
   aln_ltx_detail_t ltx_detail;
   aln_lrx_detail_t lrx_detail;
   aln_lmgr_detail_t [NumLinks-1:0] lmgr_detail;
+  aln_copy_tag_t rescue_tag;
   // The merge priority bit has no user in this bench
   /* verilator lint_off UNUSEDSIGNAL */
   aln_rx_cell_t rx_cell;
@@ -195,6 +198,7 @@ module tb_link_wrap
       .rescue_valid_o(rescue_valid_o),
       .rescue_ready_i(rescue_ready_i),
       .rescue_cell_o(rescue_cell_o),
+      .rescue_tag_o(rescue_tag),
       .events_o(lmgr_events),
       .detail_o(lmgr_detail)
   );
@@ -208,6 +212,8 @@ module tb_link_wrap
   assign cell_data_o = rx_cell.data;
   assign link_state_o = link_state[LinkIndex];
   assign link_up_o = link_up[LinkIndex];
+  assign rescue_copy_o = rescue_tag.valid;
+  assign rescue_copy_link_o = rescue_tag.link;
   assign acked_seq_o = tx_to_lmgr[LinkIndex].acked_seq;
   assign next_transmit_seq_o = tx_to_lmgr[LinkIndex].next_transmit_seq;
   assign next_rcv_seq_o = rx_to_lmgr[LinkIndex].next_rcv_seq;

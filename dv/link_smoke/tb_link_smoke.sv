@@ -94,6 +94,7 @@ module tb_link_smoke;
   aln_rx_cell_t cell_a;
   logic rescue_valid_a;
   aln_cell_t rescue_cell_a;
+  aln_copy_tag_t rescue_tag_a;
 
   // End B
   logic strobe_b;
@@ -117,6 +118,7 @@ module tb_link_smoke;
   aln_rx_cell_t cell_b;
   logic rescue_valid_b;
   aln_cell_t rescue_cell_b;
+  aln_copy_tag_t rescue_tag_b;
 
   // Only link 0 of each link manager is wired
   for (genvar link = 1; link < NumLinks; link++) begin : g_unused
@@ -181,6 +183,7 @@ module tb_link_smoke;
       .rescue_valid_o (rescue_valid_a),
       .rescue_ready_i (rescue_ready_a),
       .rescue_cell_o  (rescue_cell_a),
+      .rescue_tag_o   (rescue_tag_a),
       .events_o       (lmgr_events_a),
       .detail_o       (lmgr_detail_a)
   );
@@ -233,6 +236,7 @@ module tb_link_smoke;
       .rescue_valid_o (rescue_valid_b),
       .rescue_ready_i (rescue_ready_b),
       .rescue_cell_o  (rescue_cell_b),
+      .rescue_tag_o   (rescue_tag_b),
       .events_o       (lmgr_events_b),
       .detail_o       (lmgr_detail_b)
   );
@@ -321,6 +325,18 @@ module tb_link_smoke;
   function automatic void fail(string reason);
     if (failure == "") begin
       failure = reason;
+    end
+  endfunction
+
+  // A copy names the one link. A rescued cell is read in FAILED, so a cell
+  // handed back in UP or RETRAIN is a copy.
+  function automatic void check_hand_back(string name, logic taken, aln_copy_tag_t tag,
+                                          aln_link_state_e state);
+    if (taken && tag.valid && tag.link != '0) begin
+      fail($sformatf("%s handed back a copy naming link %0d", name, tag.link));
+    end
+    if (taken && !tag.valid && state inside {LinkUp, LinkRetrain}) begin
+      fail($sformatf("%s handed back a cell in %s without its link", name, state.name()));
     end
   endfunction
 
@@ -423,6 +439,8 @@ module tb_link_smoke;
       if (drive_a.cell_pop && rst_a_n) dir_ba.deliver(cell_a.data);
       if (rescue_valid_a && rescue_ready_a && rst_a_n) dir_ab.rescue(rescue_cell_a);
       if (rescue_valid_b && rescue_ready_b && rst_b_n) dir_ba.rescue(rescue_cell_b);
+      check_hand_back("A", rescue_valid_a && rescue_ready_a && rst_a_n, rescue_tag_a, state_a[0]);
+      check_hand_back("B", rescue_valid_b && rescue_ready_b && rst_b_n, rescue_tag_b, state_b[0]);
       if (lmgr_to_tx_a[0].reset_sequence && dir_ab.epoch_written != 0) dir_ab.new_epoch();
       if (lmgr_to_tx_b[0].reset_sequence && dir_ba.epoch_written != 0) dir_ba.new_epoch();
       if (rst_a_n && rst_b_n) begin

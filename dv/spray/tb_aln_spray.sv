@@ -55,6 +55,7 @@ module tb_aln_spray;
   logic rescue_valid;
   logic rescue_ready;
   aln_cell_t rescue_cell;
+  aln_copy_tag_t rescue_tag;
   aln_link_mask_t [NumCards-1:0] dst_masks;
   aln_link_mask_t link_up;
   aln_tx_status_t [NumLinks-1:0] tx_status;
@@ -78,6 +79,7 @@ module tb_aln_spray;
       .rescue_valid_i    (rescue_valid),
       .rescue_ready_o    (rescue_ready),
       .rescue_cell_i     (rescue_cell),
+      .rescue_tag_i      (rescue_tag),
       .dst_link_mask_i   (dst_masks),
       .link_up_i         (link_up),
       .tx_status_i       (tx_status),
@@ -275,6 +277,7 @@ module tb_aln_spray;
   initial begin
     rescue_valid = 1'b0;
     rescue_cell  = '0;
+    rescue_tag   = '0;
     forever begin
       logic accepted;
       @(posedge clk);

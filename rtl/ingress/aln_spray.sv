@@ -3,7 +3,9 @@
 // slot that holds its best few links, recomputed every cycle from a registered
 // link order and the cell's destination mask, and the last stage gives the
 // lanes of one cycle distinct open links. A write whose link leaves UP in the
-// cycle it goes out is turned back into a small queue that feeds lane 2.
+// cycle it goes out is turned back into a small queue that feeds lane 2. A
+// copied cell carries the link it was copied from and keeps off that link for
+// a while, unless its destination has no other.
 module aln_spray
   import aln_pkg::*;
 #(
@@ -23,6 +25,7 @@ module aln_spray
     input logic rescue_valid_i,
     output logic rescue_ready_o,
     input aln_cell_t rescue_cell_i,
+    input aln_copy_tag_t rescue_tag_i,
     input aln_link_mask_t [NumCards-1:0] dst_link_mask_i,
     input aln_link_mask_t link_up_i,
     input aln_tx_status_t [NumLinks-1:0] tx_status_i,
@@ -42,6 +45,13 @@ module aln_spray
   localparam int unsigned QueuedWidth = $bits(tx_status_i[0].queued_bytes);
   localparam int unsigned CellBytesWidth = $clog2(CellBytes + 1);
 
+  // A copied cell avoids its own link until it has waited this long in the
+  // decision slot or at the head of the turn-back queue. It is the reader's
+  // give-up on a stalled copy, and it bounds how much longer a copied cell
+  // can hold lane 2 than a cell without a tag would.
+  localparam int unsigned CopyWaitLimit = 16;
+  localparam int unsigned CopyWaitWidth = $clog2(CopyWaitLimit + 1);
+
   // Turn-back queue. Every cell in the output stage holds a slot here in
   // case its link goes down, so new cells enter the output stage only while
   // the queue has room for the whole stage.
@@ -57,10 +67,17 @@ module aln_spray
   typedef logic [Choices-1:0][Links-1:0] choices_t;
   typedef logic [CellBytesWidth-1:0] cell_bytes_t;
 
+  typedef logic [CopyWaitWidth-1:0] copy_wait_t;
+
   typedef struct packed {
     logic second;
     aln_cell_t [1:0] data;
   } pair_t;
+
+  typedef struct packed {
+    aln_copy_tag_t tag;
+    aln_cell_t     data;
+  } control_entry_t;
 
   function automatic link_mask_t mask_of(aln_word_t first_word,
                                          aln_link_mask_t [NumCards-1:0] masks);
@@ -70,6 +87,14 @@ module aln_spray
       return masks[card[CardIndexWidth-1:0]];
     end
     return '0;
+  endfunction
+
+  // The mask without the copied-from link, while that leaves a link and the
+  // cell has not waited out the limit
+  function automatic link_mask_t copy_mask(link_mask_t mask, aln_copy_tag_t tag, logic waited);
+    link_mask_t others;
+    others = mask & ~(link_mask_t'(1) << tag.link);
+    return (tag.valid && !waited && others != '0) ? others : mask;
   endfunction
 
   function automatic cell_bytes_t bytes_of(aln_word_t first_word);
@@ -236,16 +261,16 @@ module aln_spray
   );
 
   // Rescue and control input
-  // Rescued cells go first, and VOQ-state and credit cells share what is
-  // left round-robin.
+  // Rescued and copied cells go first, and VOQ-state and credit cells share
+  // what is left round-robin. Only copied cells carry a tag.
 
   logic control_fifo_ready;
   logic control_accept;
   logic [1:0] control_grant;
   logic control_grant_valid;
   logic control_grant_index;
-  aln_cell_t control_in;
-  aln_cell_t control_head;
+  control_entry_t control_in;
+  control_entry_t control_head;
   logic control_head_valid;
   logic control_pop;
   logic [1:0] control_fifo_count;
@@ -269,17 +294,19 @@ module aln_spray
   assign credit_ready_o = control_accept && !rescue_valid_i && control_grant[1];
 
   always_comb begin
+    control_in.tag = '0;
     if (rescue_valid_i) begin
-      control_in = rescue_cell_i;
+      control_in.tag  = rescue_tag_i;
+      control_in.data = rescue_cell_i;
     end else if (control_grant[0]) begin
-      control_in = voq_state_cell_i;
+      control_in.data = voq_state_cell_i;
     end else begin
-      control_in = credit_cell_i;
+      control_in.data = credit_cell_i;
     end
   end
 
   aln_fifo #(
-      .data_t(aln_cell_t),
+      .data_t(control_entry_t),
       .Depth (2)
   ) u_control_fifo (
       .clk_i      (clk_i),
@@ -299,6 +326,7 @@ module aln_spray
   logic [Lanes-1:0] out_valid_q;
   link_mask_t [Lanes-1:0] out_select_q;
   aln_cell_t [Lanes-1:0] out_cell_q;
+  aln_copy_tag_t out_tag_q;
   logic [Lanes-1:0] write_valid;
   logic [Lanes-1:0][Links-1:0] write_select;
   logic [Lanes-1:0][CellBytesWidth-1:0] write_bytes;
@@ -323,27 +351,44 @@ module aln_spray
   // parallel, fresh candidates for the cell it already holds, so the choice
   // made one cycle later is never older than one cycle. The incoming cell's
   // mask is looked up here rather than when it was queued, because a cell
-  // can wait in the input queue for a long time.
+  // can wait in the input queue for a long time. A copied cell in the control
+  // slot gets the mask without its own link, and the full mask once it has
+  // waited out the limit.
 
   logic [Slots-1:0] slot_valid_q;
   aln_cell_t [Slots-1:0] slot_cell_q;
   link_mask_t [Slots-1:0] slot_mask_q;
   choices_t [Slots-1:0] slot_choice_q;
+  aln_copy_tag_t control_tag_q;
+  copy_wait_t control_wait_q;
+  logic control_waited;
   aln_cell_t [Slots-1:0] incoming;
   link_mask_t [Slots-1:0] incoming_mask;
+  link_mask_t [Slots-1:0] held_mask;
   logic [Slots-1:0] incoming_valid;
   choices_t [Slots-1:0] incoming_choice;
   choices_t [Slots-1:0] held_choice;
 
   assign incoming[0] = data_head.data[0];
   assign incoming[1] = data_head.data[1];
-  assign incoming[ControlSlot] = control_head;
+  assign incoming[ControlSlot] = control_head.data;
   assign incoming_valid[0] = data_head_valid;
   assign incoming_valid[1] = data_head_valid && data_head.second;
   assign incoming_valid[ControlSlot] = control_head_valid;
+  assign control_waited = 32'(control_wait_q) == CopyWaitLimit;
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_pick
-    assign incoming_mask[slot] = mask_of(incoming[slot][0], dst_mask_q);
+    if (slot == ControlSlot) begin : g_copy
+      assign incoming_mask[slot] = copy_mask(
+          mask_of(incoming[slot][0], dst_mask_q), control_head.tag, 1'b0
+      );
+      assign held_mask[slot] = copy_mask(
+          mask_of(slot_cell_q[slot][0], dst_mask_q), control_tag_q, control_waited
+      );
+    end else begin : g_data
+      assign incoming_mask[slot] = mask_of(incoming[slot][0], dst_mask_q);
+      assign held_mask[slot] = mask_of(slot_cell_q[slot][0], dst_mask_q);
+    end
 
     aln_spray_pick #(
         .Links  (Links),
@@ -367,13 +412,18 @@ module aln_spray
   // Turn-back queue state
   // The head's mask is looked up in the cycle after it became head and its
   // candidates one cycle later, so the head waits two cycles before it can go.
+  // A copied cell keeps its tag here, and its wait restarts at the head.
 
   aln_cell_t turn_cell_q[TurnDepth];
+  aln_copy_tag_t turn_tag_q[TurnDepth];
   logic [TurnCountWidth-1:0] turn_count_q;
   link_mask_t turn_mask_q;
   choices_t turn_choice_q;
   choices_t turn_choice;
   logic [1:0] turn_age_q;
+  copy_wait_t turn_wait_q;
+  logic turn_waited;
+  link_mask_t turn_head_mask;
   logic turn_mask_known;
   logic turn_ready;
 
@@ -388,6 +438,10 @@ module aln_spray
 
   assign turn_mask_known = turn_count_q != '0 && turn_age_q != 2'd0;
   assign turn_ready = turn_count_q != '0 && turn_age_q == 2'd2;
+  assign turn_waited = 32'(turn_wait_q) == CopyWaitLimit;
+  assign turn_head_mask = copy_mask(
+      mask_of(turn_cell_q[0][0], dst_mask_q), turn_tag_q[0], turn_waited
+  );
 
   // Unreachable drops, one a cycle
 
@@ -527,7 +581,7 @@ module aln_spray
           slot_choice_q[slot] <= incoming_choice[slot];
         end else begin
           slot_valid_q[slot]  <= slot_valid_q[slot] && !slot_leave[slot];
-          slot_mask_q[slot]   <= mask_of(slot_cell_q[slot][0], dst_mask_q);
+          slot_mask_q[slot]   <= held_mask[slot];
           slot_choice_q[slot] <= held_choice[slot];
         end
       end
@@ -539,6 +593,20 @@ module aln_spray
       if (slot_load[slot]) begin
         slot_cell_q[slot] <= incoming[slot];
       end
+    end
+    if (slot_load[ControlSlot]) begin
+      control_tag_q <= control_head.tag;
+    end
+  end
+
+  // Cycles the control slot's cell has waited
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_wait_q <= '0;
+    end else if (slot_load[ControlSlot] || !slot_valid_q[ControlSlot]) begin
+      control_wait_q <= '0;
+    end else if (!control_waited) begin
+      control_wait_q <= control_wait_q + 1'b1;
     end
   end
 
@@ -563,6 +631,7 @@ module aln_spray
     out_cell_q[0] <= slot_cell_q[0];
     out_cell_q[1] <= slot_cell_q[1];
     out_cell_q[ControlSlot] <= turn_open ? turn_cell_q[0] : slot_cell_q[ControlSlot];
+    out_tag_q <= turn_open ? turn_tag_q[0] : control_tag_q;
   end
 
   // Lanes write distinct links, so the bytes of one link come from at most
@@ -608,12 +677,14 @@ module aln_spray
     if (turn_pop) begin
       for (int entry = 0; entry < TurnDepth - 1; entry++) begin
         turn_cell_q[entry] <= turn_cell_q[entry+1];
+        turn_tag_q[entry]  <= turn_tag_q[entry+1];
       end
     end
     position = 32'(turn_count_q) - 32'(turn_pop);
     for (int lane = 0; lane < Lanes; lane++) begin
       if (turned[lane] && position < TurnDepth) begin
         turn_cell_q[position] <= out_cell_q[lane];
+        turn_tag_q[position]  <= (lane == ControlSlot) ? out_tag_q : '0;
         position++;
       end
     end
@@ -623,16 +694,23 @@ module aln_spray
     if (!rst_ni) begin
       turn_count_q  <= '0;
       turn_age_q    <= '0;
+      turn_wait_q   <= '0;
       turn_mask_q   <= '0;
       turn_choice_q <= '0;
     end else begin
       turn_count_q  <= turn_count_next;
-      turn_mask_q   <= mask_of(turn_cell_q[0][0], dst_mask_q);
+      turn_mask_q   <= turn_head_mask;
       turn_choice_q <= turn_choice;
       if (turn_head_change || turn_count_next == '0) begin
-        turn_age_q <= '0;
-      end else if (turn_age_q != 2'd2) begin
-        turn_age_q <= turn_age_q + 1'b1;
+        turn_age_q  <= '0;
+        turn_wait_q <= '0;
+      end else begin
+        if (turn_age_q != 2'd2) begin
+          turn_age_q <= turn_age_q + 1'b1;
+        end
+        if (!turn_waited) begin
+          turn_wait_q <= turn_wait_q + 1'b1;
+        end
       end
     end
   end
@@ -722,7 +800,87 @@ module aln_spray
     end
   end
 
+  // Copied cells on their own link
+  // We rebuild the full mask and the wait that the lane 2 candidates of each
+  // cycle were taken from, in step with the registered masks and candidates,
+  // and judge every write of a copied cell to its own link by them. The mask
+  // of the write's own cycle would race with a table swap.
+  int unsigned check_slot_wait;
+  int unsigned check_turn_wait;
+  link_mask_t check_slot_mask_q;
+  logic check_slot_late_q;
+  link_mask_t check_slot_choice_mask_q;
+  logic check_slot_choice_late_q;
+  link_mask_t check_turn_mask_q;
+  logic check_turn_late_q;
+  link_mask_t check_turn_choice_mask_q;
+  logic check_turn_choice_late_q;
+  link_mask_t check_slot_own;
+  link_mask_t check_turn_own;
+  logic check_own_allowed;
+  logic check_own_allowed_q;
+
+  always_comb begin
+    check_slot_own = link_mask_t'(1) << control_tag_q.link;
+    check_turn_own = link_mask_t'(1) << turn_tag_q[0].link;
+    if (turn_open) begin
+      check_own_allowed = check_turn_choice_late_q ||
+          (check_turn_choice_mask_q & ~check_turn_own) == '0;
+    end else begin
+      check_own_allowed = check_slot_choice_late_q ||
+          (check_slot_choice_mask_q & ~check_slot_own) == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_slot_wait <= 0;
+      check_turn_wait <= 0;
+      check_slot_mask_q <= '0;
+      check_slot_late_q <= 1'b0;
+      check_slot_choice_mask_q <= '0;
+      check_slot_choice_late_q <= 1'b0;
+      check_turn_mask_q <= '0;
+      check_turn_late_q <= 1'b0;
+      check_turn_choice_mask_q <= '0;
+      check_turn_choice_late_q <= 1'b0;
+      check_own_allowed_q <= 1'b0;
+    end else begin
+      if (slot_load[ControlSlot]) begin
+        check_slot_wait <= 0;
+        check_slot_mask_q <= mask_of(incoming[ControlSlot][0], dst_mask_q);
+        check_slot_late_q <= 1'b0;
+        check_slot_choice_mask_q <= mask_of(incoming[ControlSlot][0], dst_mask_q);
+        check_slot_choice_late_q <= 1'b0;
+      end else begin
+        if (check_slot_wait < CopyWaitLimit) begin
+          check_slot_wait <= check_slot_wait + 1;
+        end
+        check_slot_mask_q <= mask_of(slot_cell_q[ControlSlot][0], dst_mask_q);
+        check_slot_late_q <= check_slot_wait >= CopyWaitLimit;
+        check_slot_choice_mask_q <= check_slot_mask_q;
+        check_slot_choice_late_q <= check_slot_late_q;
+      end
+      if (turn_head_change || turn_count_next == '0) begin
+        check_turn_wait <= 0;
+      end else if (check_turn_wait < CopyWaitLimit) begin
+        check_turn_wait <= check_turn_wait + 1;
+      end
+      check_turn_mask_q <= mask_of(turn_cell_q[0][0], dst_mask_q);
+      check_turn_late_q <= check_turn_wait >= CopyWaitLimit;
+      check_turn_choice_mask_q <= check_turn_mask_q;
+      check_turn_choice_late_q <= check_turn_late_q;
+      check_own_allowed_q <= check_own_allowed;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
+  copy_off_own_link :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_write_o[ControlSlot].valid && out_tag_q.valid &&
+      ring_write_o[ControlSlot].link_select[out_tag_q.link] |-> check_own_allowed_q)
+  else $error("aln_spray: copied cell written to its own link %0d early", out_tag_q.link);
+
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_check
     write_one_link :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ring_write_o[lane].valid |-> $onehot(
@@ -794,8 +952,15 @@ module aln_spray
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rescue_valid_i && !rescue_ready_o && alive_q |=> rescue_valid_i && $stable(
       rescue_cell_i
+  ) && $stable(
+      rescue_tag_i
   ))
   else $error("aln_spray: rescue cell changed before ready");
+
+  copy_tag_names_link :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rescue_valid_i && rescue_tag_i.valid |-> 32'(rescue_tag_i.link) < Links)
+  else $error("aln_spray: copied cell tagged with link %0d", rescue_tag_i.link);
 
   voq_state_input_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -29,6 +29,7 @@ module aln_lmgr
     output logic rescue_valid_o,
     input logic rescue_ready_i,
     output aln_cell_t rescue_cell_o,
+    output aln_copy_tag_t rescue_tag_o,
     output aln_lmgr_events_t [NumLinks-1:0] events_o,
     output aln_lmgr_detail_t [NumLinks-1:0] detail_o
 );
@@ -223,6 +224,7 @@ module aln_lmgr
       .rescue_valid_o     (rescue_valid_o),
       .rescue_ready_i     (rescue_ready_i),
       .rescue_cell_o      (rescue_cell_o),
+      .rescue_tag_o       (rescue_tag_o),
       .rescued_o          (rescued),
       .ecc_drop_o         (ecc_drop)
   );

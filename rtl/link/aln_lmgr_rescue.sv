@@ -3,7 +3,9 @@
 // copy mark or ACKD_SEQ + 1 up to the written pointer) are read from its ring
 // one cell a cycle and handed to the spray for another link. Cells with an
 // uncorrectable ECC error and null cells are dropped here. A copy that the
-// spray stops taking ends early, because the ring keeps the cells.
+// spray stops taking ends early, because the ring keeps the cells. Every
+// copied cell leaves with the link it was copied from, so that the spray can
+// keep it off that link.
 module aln_lmgr_rescue
   import aln_pkg::*;
 (
@@ -20,9 +22,10 @@ module aln_lmgr_rescue
     output aln_link_seq_t                  read_seq_o,
     output aln_link_mask_t                 done_o,
 
-    output logic      rescue_valid_o,
-    input  logic      rescue_ready_i,
-    output aln_cell_t rescue_cell_o,
+    output logic          rescue_valid_o,
+    input  logic          rescue_ready_i,
+    output aln_cell_t     rescue_cell_o,
+    output aln_copy_tag_t rescue_tag_o,
 
     output aln_link_mask_t rescued_o,
     output aln_link_mask_t ecc_drop_o
@@ -32,6 +35,11 @@ module aln_lmgr_rescue
   localparam int unsigned CountBits = $clog2(OutDepth + 1);
   localparam int unsigned StallLimit = 16;
   localparam int unsigned StallBits = $clog2(StallLimit + 1);
+
+  typedef struct packed {
+    aln_copy_tag_t tag;
+    aln_cell_t     data;
+  } out_entry_t;
 
   logic busy_q;
   logic [LinkIndexBits-1:0] link_q;
@@ -54,6 +62,8 @@ module aln_lmgr_rescue
   logic response_ecc;
   logic response_null;
   logic push;
+  out_entry_t push_entry;
+  out_entry_t out_entry;
   aln_link_mask_t rescued_q;
   aln_link_mask_t ecc_drop_q;
   logic fifo_ready;
@@ -135,6 +145,9 @@ module aln_lmgr_rescue
   assign response_null = response_cell[0][7:0] == UnitNull;
   assign push = response && !response_ecc && !response_null;
 
+  // A link that fails during its copy hands on the rest as rescued cells
+  assign push_entry = '{tag: '{valid: copy_i[link_q], link: link_q}, data: response_cell};
+
   // Events leave a cycle after the answer, when the ring's registered ECC
   // detail of a dropped cell is valid
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,7 +166,7 @@ module aln_lmgr_rescue
   assign ecc_drop_o = ecc_drop_q;
 
   aln_fifo #(
-      .data_t(aln_cell_t),
+      .data_t(out_entry_t),
       .Depth (OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
@@ -161,12 +174,15 @@ module aln_lmgr_rescue
       .flush_i    (1'b0),
       .in_valid_i (push),
       .in_ready_o (fifo_ready),
-      .in_data_i  (response_cell),
+      .in_data_i  (push_entry),
       .out_valid_o(rescue_valid_o),
       .out_ready_i(rescue_ready_i),
-      .out_data_o (rescue_cell_o),
+      .out_data_o (out_entry),
       .count_o    (fifo_count)
   );
+
+  assign rescue_cell_o = out_entry.data;
+  assign rescue_tag_o  = out_entry.tag;
 
 `ifndef SYNTHESIS
   // Lint reads disable iff as a synchronous use of the reset, which it is not

@@ -906,6 +906,13 @@ package aln_pkg;
   typedef logic [VoqIndexBits-1:0] aln_voq_index_t;
   typedef logic [CtxIndexBits-1:0] aln_ctx_index_t;
 
+  // Link a copied cell was read from, carried with it from the link manager
+  // to the spray. A rescued cell has none.
+  typedef struct packed {
+    logic                     valid;
+    logic [LinkIndexBits-1:0] link;
+  } aln_copy_tag_t;
+
   // Reorder unit events. Cell outcomes come per merge lane, never two for one
   // context in a cycle, and timeouts and skips share the context field.
   typedef enum logic [2:0] {

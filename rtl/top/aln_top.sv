@@ -89,6 +89,7 @@ module aln_top
   logic rescue_valid;
   logic rescue_ready;
   aln_cell_t rescue_cell;
+  aln_copy_tag_t rescue_tag;
 
   // Egress
   logic credit_in_valid;
@@ -538,6 +539,7 @@ module aln_top
       .rescue_valid_i    (rescue_valid),
       .rescue_ready_o    (rescue_ready),
       .rescue_cell_i     (rescue_cell),
+      .rescue_tag_i      (rescue_tag),
       .dst_link_mask_i   (dst_link_mask),
       .link_up_i         (link_up),
       .tx_status_i       (tx_status),
@@ -606,6 +608,7 @@ module aln_top
       .rescue_valid_o (rescue_valid),
       .rescue_ready_i (rescue_ready),
       .rescue_cell_o  (rescue_cell),
+      .rescue_tag_o   (rescue_tag),
       .events_o       (lmgr_events),
       .detail_o       (lmgr_detail)
   );
