@@ -8,6 +8,7 @@ module tb_aln_spray;
   localparam int unsigned SeedLinkDown = 32'h5b4a_0004;
   localparam int unsigned SeedThroughput = 32'h5b4a_0005;
   localparam int unsigned SeedUnsent = 32'h5b4a_0006;
+  localparam int unsigned SeedCopyRandom = 32'h5b4a_0007;
   localparam longint unsigned WatchdogCycles = 200_000;
   localparam int unsigned Links = NumLinks;
   localparam int unsigned RingDepth = 64;
@@ -39,7 +40,17 @@ module tb_aln_spray;
     logic in_ring;
     logic acked;
     int unsigned rescues;
+    aln_copy_tag_t copy;
+    longint unsigned accepted_cycle;
+    longint unsigned written_cycle;
+    int unsigned writes;
+    int unsigned link;
   } tag_info_t;
+
+  typedef struct {
+    aln_cell_t data;
+    aln_copy_tag_t tag;
+  } rescue_entry_t;
 
   logic clk;
   logic rst_n;
@@ -148,6 +159,11 @@ module tb_aln_spray;
     info.lost = 1'b0;
     info.acked = 1'b0;
     info.rescues = 0;
+    info.copy = '0;
+    info.accepted_cycle = 0;
+    info.written_cycle = 0;
+    info.writes = 0;
+    info.link = 0;
     tags.push_back(info);
     if (info.unreachable) begin
       expected_unreachable++;
@@ -172,6 +188,7 @@ module tb_aln_spray;
   int unsigned slow_link;
   int unsigned slow_percent;
   aln_link_mask_t xoff;
+  aln_link_mask_t paused;
 
   // Data driver
 
@@ -272,9 +289,10 @@ module tb_aln_spray;
 
   // Rescue driver, fed by the ring model when a link fails
 
-  aln_cell_t rescue_queue[$];
+  rescue_entry_t rescue_queue[$];
 
   initial begin
+    rescue_entry_t entry;
     rescue_valid = 1'b0;
     rescue_cell  = '0;
     rescue_tag   = '0;
@@ -288,8 +306,10 @@ module tb_aln_spray;
       end
       rescue_valid = 1'b0;
       if (rst_n && !rescue_hold && rescue_queue.size() != 0) begin
+        entry = rescue_queue.pop_front();
         rescue_valid = 1'b1;
-        rescue_cell  = rescue_queue.pop_front();
+        rescue_cell = entry.data;
+        rescue_tag = entry.tag;
       end
     end
   end
@@ -390,7 +410,15 @@ module tb_aln_spray;
               data_on_control_lane++;
             end
           end
+          if (tags[tag].copy.valid && link == int'(tags[tag].copy.link)) begin
+            check_own_link(tag);
+          end else if (tags[tag].copy.valid) begin
+            copy_writes_other++;
+          end
           tags[tag].in_ring = 1'b1;
+          tags[tag].writes++;
+          tags[tag].written_cycle = cycle;
+          tags[tag].link = link;
           rings[link].push_back('{tag: tag,
                                 words: int'(cell_header(ring_write[lane].data[0]).len_words),
                                 sent_cycle: 0, data: ring_write[lane].data});
@@ -401,9 +429,16 @@ module tb_aln_spray;
         end
       end
 
+      // Intake of rescued and copied cells
+      if (rescue_valid && rescue_ready) begin
+        tag = rescue_cell[1][31:0];
+        if (tag < tags.size()) tags[tag].accepted_cycle = cycle;
+      end
+
       // Sending, acks and rescue
       for (int link = 0; link < Links; link++) begin
-        if (link_up[link] && !xoff[link] && sent_index[link] < rings[link].size() && $urandom_range(
+        if (link_up[link] && !xoff[link] && !paused[link] &&
+            sent_index[link] < rings[link].size() && $urandom_range(
                 99
             ) < ((link == slow_link) ? slow_percent : strobe_percent)) begin
           word_progress[link]++;
@@ -421,8 +456,9 @@ module tb_aln_spray;
         end
         if (rescue_pending[link] && drained[link]) begin
           for (int entry = 0; entry < rings[link].size(); entry++) begin
-            rescue_queue.push_back(rings[link][entry].data);
+            rescue_queue.push_back('{data: rings[link][entry].data, tag: '0});
             tags[rings[link][entry].tag].in_ring = 1'b0;
+            tags[rings[link][entry].tag].copy = '0;
             tags[rings[link][entry].tag].rescues++;
           end
           rings[link].delete();
@@ -498,6 +534,36 @@ module tb_aln_spray;
     end
     masks_seen <= dst_masks;
   end
+
+  // Copied cells on their own link
+  // A copied cell may go back to its own link only when its mask has no other
+  // link, or once it has waited out the spray's limit in the decision slot.
+  // Its wait is counted here from its intake, which can only make it look
+  // longer, so the check is loose for a cell that queued behind another.
+  localparam longint unsigned CopyOwnCycles = 18;
+
+  int unsigned copy_writes_other;
+  int unsigned copy_writes_own_only;
+  int unsigned copy_writes_own_late;
+
+  task automatic check_own_link(int unsigned tag);
+    aln_card_t card;
+    aln_link_mask_t others;
+    card   = tags[tag].card;
+    others = dst_masks[card] & ~(aln_link_mask_t'(1) << tags[tag].copy.link);
+    if (others == '0) begin
+      copy_writes_own_only++;
+    end else if (cycle - tags[tag].accepted_cycle >= CopyOwnCycles) begin
+      copy_writes_own_late++;
+    end else if (cycle - mask_changed[card] > MaskSettleCycles) begin
+      fail($sformatf(
+           "copied cell tag %0d back on its own link %0d %0d cycles after intake",
+           tag,
+           tags[tag].copy.link,
+           cycle - tags[tag].accepted_cycle
+           ));
+    end
+  endtask
 
   /* verilator lint_on BLKSEQ */
 
@@ -624,6 +690,10 @@ module tb_aln_spray;
     slow_link = Links;
     slow_percent = 0;
     xoff = '0;
+    paused = '0;
+    copy_writes_other = 0;
+    copy_writes_own_only = 0;
+    copy_writes_own_late = 0;
     measure = 1'b0;
     ack_delay = AckDelay;
     link_up = '1;
@@ -646,7 +716,13 @@ module tb_aln_spray;
       unsent_now[link] = 0;
     end
     clear_counts();
-    test_name = $test$plusargs("unsent") ? "spray_unsent" : "spray_basic";
+    if ($test$plusargs("unsent")) begin
+      test_name = "spray_unsent";
+    end else if ($test$plusargs("copy")) begin
+      test_name = "spray_copy";
+    end else begin
+      test_name = "spray_basic";
+    end
 
     repeat (4) begin
       @(posedge clk);
@@ -660,6 +736,12 @@ module tb_aln_spray;
 
     if (test_name == "spray_unsent") begin
       unsent_bursts();
+      finish_test();
+    end
+
+    if (test_name == "spray_copy") begin
+      copy_cases();
+      copy_random();
       finish_test();
     end
 
@@ -934,6 +1016,332 @@ module tb_aln_spray;
     end
     finish_test();
   end
+
+  // Copied cells
+  // Links and cards of the directed cases. A copied cell toward CopyCard was
+  // copied from OwnLink, and each link has a card of its own through which
+  // the cases queue bytes on it.
+  localparam int unsigned OwnLink = 6;
+  localparam int unsigned OtherLink = 11;
+  localparam int unsigned ThirdLink = 17;
+  localparam int unsigned OutsideLink = 20;
+  localparam aln_card_t CopyCard = 6'd30;
+  localparam aln_card_t OwnOnlyCard = 6'd31;
+  localparam aln_card_t ControlCard = 6'd32;
+  localparam aln_card_t LinkCardBase = 6'd36;
+  // From intake to the write of a copied cell that goes at once, and the
+  // window of one that waited out the spray's limit in the decision slot
+  localparam longint unsigned CopyAtOnceCycles = 6;
+  localparam longint unsigned CopyLateMin = CopyOwnCycles;
+  localparam longint unsigned CopyLateMax = CopyOwnCycles + 6;
+  // From the turn-back to the write of a copy that waited out the limit at
+  // the head of the turn-back queue
+  localparam longint unsigned TurnLateMin = 18;
+  localparam longint unsigned TurnLateMax = 24;
+
+  function automatic aln_link_mask_t link_bit(int unsigned link);
+    return aln_link_mask_t'(1) << link;
+  endfunction
+
+  function automatic int unsigned offer_rescue(aln_card_t card, int unsigned words, logic copied,
+                                               int unsigned from);
+    int unsigned   tag;
+    aln_copy_tag_t copy;
+    copy = '{valid: copied, link: LinkIndexBits'(from)};
+    tag = new_tag(KindRescue, card);
+    tags[tag].copy = copy;
+    rescue_queue.push_back('{data: make_cell(tag, KindRescue, card, LenWordsBits'(words)),
+                           tag: copy});
+    return tag;
+  endfunction
+
+  task automatic wait_written(int unsigned tag, string what);
+    int unsigned waited;
+    waited = 0;
+    while (tags[tag].writes == 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail($sformatf("%s: tag %0d never written", what, tag));
+        return;
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  // Queues bytes on a paused link through its own card
+  task automatic queue_on(int unsigned link, int unsigned words);
+    int unsigned tag;
+    tag = offer_rescue(LinkCardBase + aln_card_t'(link), words, 1'b0, 0);
+    wait_written(tag, "queued cell");
+  endtask
+
+  task automatic expect_link(int unsigned tag, string what, int unsigned link);
+    if (tags[tag].writes != 0 && tags[tag].link != link) begin
+      fail($sformatf(
+           "%s: tag %0d written to link %0d, expected %0d", what, tag, tags[tag].link, link));
+    end
+  endtask
+
+  function automatic longint unsigned waited_of(int unsigned tag);
+    return tags[tag].written_cycle - tags[tag].accepted_cycle;
+  endfunction
+
+  // Turned back: the copy's first link leaves UP as the write goes out, and
+  // its own link, the least loaded, opens just then. The copy goes on to the
+  // third link, or, with that one under XOFF from then on, waits out the
+  // limit at the head of the turn-back queue and takes its own.
+  task automatic turn_back_case(logic third_blocked);
+    int unsigned tag;
+    aln_link_mask_t seen;
+    logic turned_once;
+    longint unsigned turned_cycle;
+    string what;
+    what = third_blocked ? "turned-back copy, third link under XOFF" : "turned-back copy";
+    @(negedge clk);
+    paused = link_bit(OtherLink) | link_bit(ThirdLink);
+    queue_on(OtherLink, 4);
+    queue_on(ThirdLink, 8);
+    @(negedge clk);
+    xoff = link_bit(OwnLink);
+    repeat (5) @(posedge clk);
+    tag = offer_rescue(CopyCard, 4, 1'b1, OwnLink);
+    seen = '0;
+    turned_once = 1'b0;
+    turned_cycle = 0;
+    for (int waited = 0; waited < 200 && !turned_once; waited++) begin
+      @(negedge clk);
+      if (ring_write[2].valid && ring_write[2].data[1][31:0] == tag) begin
+        seen = ring_write[2].link_select;
+        if (seen[OwnLink]) fail($sformatf("%s: chosen for its own link under XOFF", what));
+        note_turned(seen);
+        link_up = link_up & ~seen;
+        for (int link = 0; link < Links; link++) begin
+          if (seen[link]) rescue_pending[link] = 1'b1;
+        end
+        xoff = third_blocked ? link_bit(ThirdLink) : '0;
+        turned_cycle = cycle;
+        turned_once = 1'b1;
+      end
+    end
+    if (!turned_once) fail($sformatf("%s: first write never seen", what));
+    wait_written(tag, what);
+    if (third_blocked) begin
+      expect_link(tag, what, OwnLink);
+      if (tags[tag].written_cycle - turned_cycle < TurnLateMin ||
+          tags[tag].written_cycle - turned_cycle > TurnLateMax) begin
+        fail($sformatf(
+             "%s: written %0d cycles after the turn-back",
+             what,
+             tags[tag].written_cycle - turned_cycle
+             ));
+      end
+    end else begin
+      expect_link(tag, what, ThirdLink);
+    end
+    $display("%s: written to link %0d %0d cycles after the turn-back", what, tags[tag].link,
+             tags[tag].written_cycle - turned_cycle);
+    @(negedge clk);
+    xoff = '0;
+    bring_up(seen);
+    @(negedge clk);
+    paused = '0;
+    settle();
+  endtask
+
+  task automatic copy_cases();
+    int unsigned tag;
+    int unsigned control_before;
+    card_limit = NumCards;
+    card_allowed = '0;
+    card_allowed[ControlCard] = 1'b1;
+    data_enable = 1'b0;
+    control_enable = 1'b0;
+    control_percent = 100;
+    for (int link = 0; link < Links; link++) begin
+      dst_masks[LinkCardBase+link] = link_bit(link);
+    end
+    dst_masks[CopyCard] = link_bit(OwnLink) | link_bit(OtherLink) | link_bit(ThirdLink);
+    dst_masks[OwnOnlyCard] = link_bit(OwnLink);
+    repeat (10) @(posedge clk);
+
+    // The least-loaded link of the mask is the copy's own
+    @(negedge clk);
+    paused = link_bit(OtherLink) | link_bit(ThirdLink);
+    queue_on(OtherLink, 4);
+    queue_on(ThirdLink, 4);
+    repeat (10) @(posedge clk);
+    tag = offer_rescue(CopyCard, 4, 1'b1, OwnLink);
+    wait_written(tag, "copy, own link least loaded");
+    if (tags[tag].link == OwnLink) begin
+      fail($sformatf(
+           "copy went back to its own link %0d with links %0d and %0d open",
+           OwnLink,
+           OtherLink,
+           ThirdLink
+           ));
+    end
+    $display("copy, own link least loaded: written to link %0d after %0d cycles", tags[tag].link,
+             waited_of(tag));
+
+    // A rescued cell, and a copy from a link outside the mask, take the
+    // least-loaded link
+    repeat (30) @(posedge clk);
+    tag = offer_rescue(CopyCard, 4, 1'b0, 0);
+    wait_written(tag, "rescued cell");
+    expect_link(tag, "rescued cell", OwnLink);
+    repeat (30) @(posedge clk);
+    tag = offer_rescue(CopyCard, 4, 1'b1, OutsideLink);
+    wait_written(tag, "copy from outside the mask");
+    expect_link(tag, "copy from outside the mask", OwnLink);
+    @(negedge clk);
+    paused = '0;
+    settle();
+
+    // The own link is the only link of the destination
+    tag = offer_rescue(OwnOnlyCard, 4, 1'b1, OwnLink);
+    wait_written(tag, "copy, own link only");
+    expect_link(tag, "copy, own link only", OwnLink);
+    if (waited_of(tag) > CopyAtOnceCycles) begin
+      fail($sformatf("copy with only its own link waited %0d cycles", waited_of(tag)));
+    end
+    $display("copy, own link only: written after %0d cycles", waited_of(tag));
+    settle();
+
+    // The other links are under XOFF. The copy waits out the limit, and the
+    // control cells behind it follow at once.
+    @(negedge clk);
+    xoff = link_bit(OtherLink) | link_bit(ThirdLink);
+    repeat (5) @(posedge clk);
+    tag = offer_rescue(CopyCard, 4, 1'b1, OwnLink);
+    control_enable = 1'b1;
+    wait_written(tag, "copy, other links under XOFF");
+    expect_link(tag, "copy, other links under XOFF", OwnLink);
+    if (waited_of(tag) < CopyLateMin || waited_of(tag) > CopyLateMax) begin
+      fail($sformatf("copy with its other links under XOFF written after %0d cycles", waited_of(tag)
+           ));
+    end
+    $display("copy, other links under XOFF: written after %0d cycles", waited_of(tag));
+    control_before = lane_writes[2];
+    repeat (20) @(posedge clk);
+    if (lane_writes[2] - control_before < 16) begin
+      fail($sformatf(
+           "%0d control cells written in the 20 cycles after the copy",
+           lane_writes[2] - control_before
+           ));
+    end
+    control_enable = 1'b0;
+    @(negedge clk);
+    xoff = '0;
+    settle();
+
+    // The other links are full
+    @(negedge clk);
+    paused = link_bit(OtherLink) | link_bit(ThirdLink);
+    queue_on(OtherLink, 16);
+    queue_on(ThirdLink, 16);
+    repeat (10) @(posedge clk);
+    tag = offer_rescue(CopyCard, 4, 1'b1, OwnLink);
+    wait_written(tag, "copy, other links full");
+    expect_link(tag, "copy, other links full", OwnLink);
+    if (waited_of(tag) < CopyLateMin || waited_of(tag) > CopyLateMax) begin
+      fail($sformatf("copy with its other links full written after %0d cycles", waited_of(tag)));
+    end
+    $display("copy, other links full: written after %0d cycles", waited_of(tag));
+    @(negedge clk);
+    paused = '0;
+    settle();
+
+    turn_back_case(1'b0);
+    turn_back_case(1'b1);
+
+    for (int link = 0; link < Links; link++) begin
+      dst_masks[LinkCardBase+link] = '1;
+    end
+    dst_masks[CopyCard] = '1;
+    dst_masks[OwnOnlyCard] = '1;
+    card_allowed = '1;
+  endtask
+
+  // Random copies among data, control cells, rescues, XOFF and failures.
+  // Most cards reach four links and every eighth only one. A copy names a
+  // link of its mask or, now and then, one outside it. The write check above
+  // judges each copy. A rescue of a link that went down hands its cells back
+  // without a tag, as the link manager does for a FAILED link.
+  logic copy_enable;
+  int unsigned copy_percent;
+
+  initial begin
+    aln_card_t   card;
+    int unsigned from;
+    copy_enable  = 1'b0;
+    copy_percent = 0;
+    forever begin
+      @(negedge clk);
+      if (rst_n && copy_enable && rescue_queue.size() < 4 && $urandom_range(
+              99
+          ) < copy_percent) begin
+        card = random_card();
+        do begin
+          from = $urandom_range(Links - 1);
+        end while (!dst_masks[card][from] && $urandom_range(
+            7
+        ) != 0);
+        void'(offer_rescue(card, $urandom_range(max_words, min_words), 1'b1, from));
+      end
+    end
+  end
+
+  task automatic copy_random();
+    void'($urandom(SeedCopyRandom));
+    for (int card = 0; card < NumCards; card++) begin
+      dst_masks[card] = 24'h00_000f << (4 * (card % 6));
+      if (card % 8 == 7) begin
+        dst_masks[card] = 24'h00_0001 << (4 * (card % 6));
+      end
+    end
+    card_limit = NumCards;
+    card_allowed = '1;
+    min_words = 4;
+    max_words = 16;
+    strobe_percent = 92;
+    data_percent = 50;
+    second_percent = 50;
+    control_percent = 20;
+    copy_percent = 30;
+    data_enable = 1'b1;
+    control_enable = 1'b1;
+    copy_enable = 1'b1;
+    for (int round = 0; round < 120; round++) begin
+      repeat ($urandom_range(80, 20)) @(posedge clk);
+      @(negedge clk);
+      case (round % 4)
+        0: xoff = 24'hee_eeee;
+        1: xoff = '0;
+        2: begin
+          aln_link_mask_t links;
+          links = link_bit($urandom_range(Links - 1));
+          take_down(links);
+          repeat ($urandom_range(30, 5)) @(posedge clk);
+          bring_up(links);
+        end
+        default: xoff = aln_link_mask_t'($urandom) & 24'h55_5555;
+      endcase
+    end
+    @(negedge clk);
+    xoff = '0;
+    copy_enable = 1'b0;
+    settle();
+    $display(
+        "random copies: %0d written to another link, %0d to their own as the only one, %0d to their own after the limit",
+        copy_writes_other, copy_writes_own_only, copy_writes_own_late);
+    if (copy_writes_other < 500) fail("too few copies written to cover the case");
+    if (copy_writes_own_only < 20) fail("too few copies with only their own link");
+    if (copy_writes_own_late < 10) fail("too few copies that waited out the limit");
+    for (int card = 0; card < NumCards; card++) begin
+      dst_masks[card] = '1;
+    end
+  endtask
 
   task automatic finish_test();
     for (int tag = 0; tag < tags.size(); tag++) begin

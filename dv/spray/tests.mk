@@ -1,4 +1,4 @@
-TESTS += spray_basic spray_unsent
+TESTS += spray_basic spray_unsent spray_copy
 
 SPRAY_SRCS := $(PKG_SRCS) rtl/lib/aln_fifo.sv rtl/lib/aln_ffs.sv rtl/lib/aln_rr_arb.sv \
   rtl/ingress/aln_spray_rank.sv rtl/ingress/aln_spray_pick.sv rtl/ingress/aln_spray_choose.sv \
@@ -10,9 +10,12 @@ $(BUILD)/spray_basic/Vtb_aln_spray: $(SPRAY_SRCS) dv/spray/tb_aln_spray.sv
 	  $(SPRAY_SRCS) dv/spray/tb_aln_spray.sv > $(BUILD)/spray_basic.build.log 2>&1 || \
 	  { cat $(BUILD)/spray_basic.build.log; exit 1; }
 
-.PHONY: test-spray_basic test-spray_unsent
+.PHONY: test-spray_basic test-spray_unsent test-spray_copy
 test-spray_basic: $(BUILD)/spray_basic/Vtb_aln_spray
 	$(BUILD)/spray_basic/Vtb_aln_spray
 
 test-spray_unsent: $(BUILD)/spray_basic/Vtb_aln_spray
 	$(BUILD)/spray_basic/Vtb_aln_spray +unsent
+
+test-spray_copy: $(BUILD)/spray_basic/Vtb_aln_spray
+	$(BUILD)/spray_basic/Vtb_aln_spray +copy
