@@ -20,7 +20,7 @@ UNITS = {
     "spray": {
         "files": ["rtl/ingress/aln_spray.sv", "rtl/ingress/aln_spray_rank.sv",
                   "rtl/ingress/aln_spray_pick.sv", "rtl/ingress/aln_spray_choose.sv"],
-        "tests": ["spray_basic"],
+        "tests": ["spray_basic", "spray_copy"],
     },
     "lib": {
         "files": ["rtl/lib/aln_fifo.sv", "rtl/lib/aln_rr_arb.sv", "rtl/lib/aln_ffs.sv",
