@@ -1,4 +1,5 @@
-// Cover points of the spray: links leaving it with cells queued
+// Cover points of the spray: links leaving it with cells queued, and copied
+// cells kept off their own link
 module aln_cover_spray #(
     parameter int unsigned Links = 24,
     parameter int unsigned QueuedWidth = 16,
@@ -8,7 +9,12 @@ module aln_cover_spray #(
     input logic rst_ni,
     input logic [Links-1:0] link_up,
     input logic [Links-1:0][QueuedWidth-1:0] queued,
-    input logic [Lanes-1:0] turned
+    input logic [Lanes-1:0] turned,
+    input logic slot_copy,
+    input logic slot_waited,
+    input logic out_copy,
+    input logic turn_head_copy,
+    input logic turn_waited
 );
 
   logic [Links-1:0] link_up_q;
@@ -34,6 +40,16 @@ module aln_cover_spray #(
   // A write that met its link leaving UP goes back to lane 2
   cell_turned_back : cover property (@(posedge clk_i) disable iff (!rst_ni) turned != '0);
 
+  // Copied cells that waited out the limit, and one turned back
+  copy_waited_in_slot : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_copy && slot_waited);
+
+  copy_turned_back : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      turned[Lanes-1] && out_copy);
+
+  copy_waited_at_turn_head : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_head_copy && turn_waited);
+
 endmodule
 
 bind aln_spray aln_cover_spray #(
@@ -41,9 +57,14 @@ bind aln_spray aln_cover_spray #(
     .QueuedWidth(QueuedWidth),
     .Lanes      (Lanes)
 ) u_cover (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .link_up(link_up_i),
-    .queued (queued),
-    .turned (turned)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .link_up       (link_up_i),
+    .queued        (queued),
+    .turned        (turned),
+    .slot_copy     (slot_valid_q[ControlSlot] && control_tag_q.valid),
+    .slot_waited   (control_waited),
+    .out_copy      (out_tag_q.valid),
+    .turn_head_copy(turn_count_q != '0 && turn_tag_q[0].valid),
+    .turn_waited   (turn_waited)
 );
