@@ -2274,8 +2274,8 @@ long as another link of its destination stayed in the mask.
      - A copied cell avoids its link only until it has waited 16 cycles for
        its lane, the reader's own give-up, so it adds at most 16 cycles to
        the cells behind it.
-     - Adopted before the RTL was written. Spray unit tests for the wait
-       and for the cells behind it.
+     - Adopted before the RTL was written. ``spray_copy`` checks the wait
+       under XOFF and full links and the control cells behind it.
    * - CR-2
      - Links 1 and 3 both stop acknowledging. A cell copied from 1 to 3 is
        copied back from 3 to 1 at link 3's hold limit, or rescued back to
@@ -2290,10 +2290,11 @@ long as another link of its destination stayed in the mask.
        CR-2, on context sequences that wrap and on control cells that repeat
        byte for byte.
      - Medium, check unsound
-     - Compare a send with the latest earlier send of the same data cell
-       under another link sequence, within a time window, and leave out
-       control cells and links with a DOWN in between.
-     - Taken into the harness check.
+     - Compare a send with the latest earlier send of the same cell under
+       another link sequence, name a cell by its whole contents, and leave
+       out credit cells, which can repeat, and links with a DOWN in between.
+     - Taken into the placement check of the top-level harness, which also
+       names VOQ-state cells by their first entry's stamp.
    * - CR-4
      - The recovery budget, the architecture's 510-cycle sentence, the
        early-end example and the table of requests that meet did not state
