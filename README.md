@@ -74,7 +74,8 @@ its own or in the top-level harness:
   failure of a link that reaches the threshold again within one window of a
   retrain, a hold limit that copies the cells a link keeps too long to other
   links (and retrains a link on probation after a failure), a copy of the
-  waiting cells at every retrain, flap damping (`DAMP_*`), and rescue of a
+  waiting cells at every retrain, copied cells kept off the link they came
+  from for up to 16 cycles, flap damping (`DAMP_*`), and rescue of a
   failed link's uncopied cells. Each receiver holds four cells toward the
   egress merge and a FIFO of 256 words behind them that covers the XOFF
   round trip, so a peer that honours XOFF never overruns it.
