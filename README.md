@@ -374,8 +374,8 @@ one netlist:
 | `aln_seg` | flat | b3ea1cc | +832 ps | 0 | 70,311 | 10,140 |
 | `aln_lrx` | flat | 3eabc72 | +166 ps | 0 | 51,432 | 7,753 |
 | `aln_ltx` | flat | 3eabc72 | +60 ps | 0 | 41,350 | 5,546 |
-| `aln_lmgr` | flat | ff3e411 | +148 ps | 0 | 103,746 | 14,042 |
-| `aln_spray` | flat | 3eabc72 | +231 ps | 0 | 248,863 | 34,168 |
+| `aln_lmgr` | flat | b69eaf9 | +153 ps | 0 | 104,000 | 14,071 |
+| `aln_spray` | flat | b69eaf9 | +205 ps | 0 | 239,793 | 33,600 |
 | `aln_csched` | flat | cf9058b | +436 ps | 0 | 1,236,157 | 140,225 |
 | `aln_voq` | split | c52fea6 | +2 ps | 0 | 1,331,947 | 155,912 |
 | `aln_voq_table` (alone, the lanes and the four decision banks) | flat | c52fea6 | +73 ps | 0 | 290,748 | 34,383 |
@@ -390,8 +390,8 @@ one netlist:
 | `aln_rob_merge` (alone) | flat | bd165b6 | +382 ps | 0 | 212,057 | 26,753 |
 | `aln_top_reduced` | flat | f366f10 | +43 ps | 0 | 1,862,188 | 235,189 |
 
-The link manager meets with the dark-link timers at ff3e411, before the
-quiet FAILED state (one flop and one term of the transmit mode). The link
+The link manager and the spray meet at b69eaf9, where the reader tags each
+copied cell with its link and the spray keeps it off that link. The link
 transmitter and receiver were not synthesized again after their one-term
 changes for the dark-link rule (the mode that suppresses alignment words in
 FAILED, and the registered word strobe toward the manager).
@@ -448,9 +448,8 @@ The buffer alone meets by 304 ps at a7393b8, whose RTL is that of 6aae4fc
 (it missed by 72 ps before, on its SECDED flags and the second lane's
 allocation). `aln_csched` meets as a whole at cf9058b with the class lock
 and the refund carries, its worst path in the VOQ-state packer's age
-registers, and its timing run needs 14 GB (`SYN_TIMING_GB`). `aln_spray` meets at 3eabc72 with its own writes counted toward a
-full link, with the worst path from a link's byte room to the cell turned
-back. The reduced top (`aln_top_reduced`)
+registers, and its timing run needs 14 GB (`SYN_TIMING_GB`). `aln_spray` meets at b69eaf9 by 205 ps, with the worst
+path from a link's slot room to the candidates of a decision slot. The reduced top (`aln_top_reduced`)
 meets at f366f10, flat, with its worst path from a reorder-buffer bank to the
 release unit's byte count. That netlist was mapped in 2,114 s of Yosys and
 timed in about 30 minutes of OpenROAD with 16 GB allowed, so it predates the
@@ -932,8 +931,8 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   149 ps with the refund carry and `aln_voq_decide` by 247 ps with the
   retirement seen across an adoption, both on port-to-port paths
   whose inputs get two thirds of the period in a unit run. As a whole,
-  `aln_csched` meets by 436 ps (cf9058b), `aln_spray` by 231 ps
-  (3eabc72) and `aln_voq` by 2 ps (c52fea6). The VOQ unit's margin is thin,
+  `aln_csched` meets by 436 ps (cf9058b), `aln_spray` by 205 ps
+  (b69eaf9) and `aln_voq` by 2 ps (c52fea6). The VOQ unit's margin is thin,
   and placement has not been tried on it.
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
   the worst at 683 cycles (seed 9405, `make sim-sweep-target-kill`). The
