@@ -467,6 +467,7 @@ class Harness {
   void set_cause_check();
   void alignment_cause(int link, uint64_t align_loss, uint64_t& last, uint64_t& limit, std::string& what) const;
   uint32_t reg_value(const char* name, uint32_t reset) const;
+  uint64_t hold_limit() const;
   uint64_t held_copy_bound() const;
   uint64_t pool_lost_bytes() const;
   uint64_t pool_release_bound() const;
@@ -1362,17 +1363,18 @@ uint32_t Harness::reg_value(const char* name, uint32_t reset) const {
   return value;
 }
 
+uint64_t Harness::hold_limit() const {
+  return (reg_value("REPLAY_TIMEOUT", ALN_REPLAY_TIMEOUT_RESET) + reg_value("ACK_LATENCY", ALN_ACK_LATENCY_RESET)) / 2 +
+         64;
+}
+
 // A held cell has a copy leaving on another link by the sum of the error
 // burst's terms of the recovery budget up to the re-spray: the hold limit's
 // start of the copy (HOLD_LIMIT + 16 + 3 after the write), the 32-cycle wait
 // before the ring is read, one other link ahead at the reader (68), the
 // reader's pipeline (4) and the queueing on the new link (38). Counted from
 // the cell's first send, which is no earlier than its write.
-uint64_t Harness::held_copy_bound() const {
-  uint64_t hold_limit = (reg_value("REPLAY_TIMEOUT", ALN_REPLAY_TIMEOUT_RESET) +
-                         reg_value("ACK_LATENCY", ALN_ACK_LATENCY_RESET)) / 2 + 64;
-  return hold_limit + 16 + 3 + 32 + 68 + 4 + 38;
-}
+uint64_t Harness::held_copy_bound() const { return hold_limit() + 16 + 3 + 32 + 68 + 4 + 38; }
 
 // Bytes the pool still holds for cells lost in the fabric in their source's
 // current session, when the audit has not yet released them
@@ -1546,8 +1548,15 @@ int Harness::run() {
   respray.reach_age = reg_value("REACH_AGE", ALN_REACH_AGE_RESET);
   if (o_.require_held_copies) {
     respray.held_copy_bound = held_copy_bound();
-    std::printf("held copies: a copy on another link within %" PRIu64 " cycles of a cell's first send\n",
-                respray.held_copy_bound);
+    respray.hold_limit = hold_limit();
+    // After an early end the next copy falls due HOLD_LIMIT + 1 later and
+    // shows full 2 cycles after that. Its read-out counts in full (64 cells
+    // and 4 cycles, as after a kill), because that copy falls due at the
+    // same cycle whenever its cells were written.
+    respray.copy_terms = 3 + 32 + 68 + 64 + 4 + 38;
+    std::printf("held copies: a copy on another link within %" PRIu64 " cycles of a cell's first send, or %" PRIu64
+                " cycles after an early end of its link's copy\n",
+                respray.held_copy_bound, respray.hold_limit + respray.copy_terms);
   }
   respray_ = std::make_unique<ResprayCheck>(respray, [this](const std::string& text) { scoreboard_.fail(text); });
 

@@ -21,6 +21,16 @@ constexpr uint64_t kWriteSlack = 16;
 constexpr uint64_t kMaskSlack = 32;
 // The spray writes no cell behind this many bytes not yet sent
 constexpr uint64_t kUnsentLimit = 256;
+// A copy ends early 16 cycles after the spray took its last cell, and the
+// reader learns of it through its 4-cycle pipeline. The taken cell's first
+// word on its new link comes after the take, so its first word plus 20 is
+// no earlier than the end.
+constexpr uint64_t kEarlyEndLag = 16 + 4;
+// While a copy is read the spray takes one of its cells at least every 16
+// cycles, and a taken cell starts within 38 cycles on its new link, so the
+// cells of one copy start less than 71 cycles apart. Copies of one link
+// start at least HOLD_LIMIT apart, except at the entry to a retrain.
+constexpr uint64_t kCopyGap = 128;
 constexpr uint64_t kPrunePeriod = 4096;
 constexpr uint64_t kHorizon = 65536;
 constexpr int kSeqMask = 0xfff;
@@ -188,6 +198,10 @@ void ResprayCheck::our_training_word(uint64_t cycle, int link, const uint8_t* wo
       state.up = true;
       state.reach.clear();
       if (state.life_up == 0) state.life_up = cycle;
+      if (!state.retrains.empty() && state.retrains.back().open) {
+        state.retrains.back().open = false;
+        state.retrains.back().until = cycle;
+      }
     }
     return;
   }
@@ -198,6 +212,7 @@ void ResprayCheck::our_training_word(uint64_t cycle, int link, const uint8_t* wo
     state.fresh_since_cell = true;
     state.life_up = 0;
     state.fabric_acks.clear();
+    state.retrains.clear();
   }
 }
 
@@ -218,6 +233,7 @@ void ResprayCheck::leave_up(int link, uint64_t at) {
   state.up = false;
   state.reach.clear();
   close_span(link, at);
+  state.retrains.push_back(Stretch{at, 0, true});
 }
 
 // Our Ack or Nak carries NEXT_RCV_SEQ - 1, so every reachability cell it
@@ -277,6 +293,7 @@ void ResprayCheck::block_reset(uint64_t cycle) {
     state.life_up = 0;
     state.peer_attempt = -1;
     state.fabric_acks.clear();
+    state.retrains.clear();
     state.tx.words_left = 0;
     state.rx.words_left = 0;
     state.rx.aligned = false;
@@ -348,28 +365,21 @@ void ResprayCheck::cell_sent(int link, const WireCell& cell, uint64_t start) {
     Record& record = found->second;
     for (size_t n = 0; n < record.held.size();) {
       const Placement& held = record.held[n];
-      bool late = params_.held_copy_bound > 0 && start > held.first_tx + params_.held_copy_bound;
-      if (held.link == link || start < held.earliest_write || late) {
+      if (held.link == link || start < held.earliest_write || start > held.deadline) {
         ++n;
         continue;
       }
-      uint64_t wait = start > held.first_tx ? start - held.first_tx : 0;
-      if (wait > held_worst_) {
-        held_worst_ = wait;
-        char text[300];
-        std::snprintf(text, sizeof text, "%s, first sent on link %d as cell 0x%03x at cycle %" PRIu64
-                      ", on link %d at cycle %" PRIu64,
-                      describe(key).c_str(), held.link, held.seq, held.first_tx, link, start);
-        held_worst_text_ = text;
-      }
+      note_wait(key, held, link, start);
       record.held.erase(record.held.begin() + static_cast<long>(n));
     }
     const Placement& before = record.placements.back();
     if (before.link != link) {
+      links_[before.link].replaced.push_back(Replaced{start, before.life, before.seq});
       ++other_link_placements_;
     } else if (before.life != state.life) {
       ++same_link_after_down_;
     } else {
+      links_[link].replaced.push_back(Replaced{start, before.life, before.seq});
       suspects_.push_back(Suspect{key, before, placement, start + kLeaveLag});
     }
   }
@@ -382,8 +392,21 @@ void ResprayCheck::cell_sent(int link, const WireCell& cell, uint64_t start) {
   for (const Placement& other : record.placements) {
     if (other.link != link && other.first_tx >= placement.earliest_write) return;
   }
+  placement.deadline = start + params_.held_copy_bound;
   record.held.push_back(placement);
-  held_due_.push(HeldDue{start + params_.held_copy_bound, key, placement});
+  held_due_.push(HeldDue{placement.deadline, key, placement});
+}
+
+void ResprayCheck::note_wait(uint64_t key, const Placement& held, int link, uint64_t start) {
+  if (start > held.first_tx + params_.held_copy_bound) ++held_past_bound_;
+  uint64_t wait = start > held.first_tx ? start - held.first_tx : 0;
+  if (wait <= held_worst_) return;
+  held_worst_ = wait;
+  char text[300];
+  std::snprintf(text, sizeof text,
+                "%s, first sent on link %d as cell 0x%03x at cycle %" PRIu64 ", on link %d at cycle %" PRIu64,
+                describe(key).c_str(), held.link, held.seq, held.first_tx, link, start);
+  held_worst_text_ = text;
 }
 
 int ResprayCheck::other_link_reaching(int skip, int dst, uint64_t from, uint64_t to, uint64_t now) const {
@@ -423,6 +446,45 @@ bool ResprayCheck::fabric_acked(int link, const Placement& placement, uint64_t b
   return false;
 }
 
+// A copy reads its link's uncopied cells in sequence order, and only cells
+// written before it started. So a copy that stopped short of this placement
+// sent only earlier cells of the link again, none of them before the
+// placement's earliest write. The latest of them bounds the early end from
+// above. The next copy then falls due HOLD_LIMIT after the end, or on the
+// return to UP if the end fell in a retrain. Returns the new deadline, or 0.
+uint64_t ResprayCheck::after_early_end(const Placement& placement, uint64_t now, uint64_t& early_end) const {
+  const Link& state = links_[placement.link];
+  if (state.life != placement.life) return 0;
+  std::vector<Replaced> cells;
+  for (const Replaced& cell : state.replaced) {
+    if (cell.life == placement.life) cells.push_back(cell);
+  }
+  std::sort(cells.begin(), cells.end(), [](const Replaced& a, const Replaced& b) { return a.at < b.at; });
+
+  // One copy per run of cells sent again
+  uint64_t latest = 0;
+  for (size_t first = 0; first < cells.size();) {
+    size_t last = first;
+    bool short_of = cells[first].at > placement.earliest_write;
+    for (;; ++last) {
+      int ahead = (placement.seq - cells[last].seq) & kSeqMask;
+      if (ahead == 0 || ahead >= kSeqHalf) short_of = false;
+      if (last + 1 == cells.size() || cells[last + 1].at > cells[last].at + kCopyGap) break;
+    }
+    if (short_of) latest = cells[last].at;
+    first = last + 1;
+  }
+  if (latest == 0) return 0;
+
+  early_end = latest + kEarlyEndLag;
+  uint64_t start = early_end + params_.hold_limit;
+  for (const Stretch& stretch : state.retrains) {
+    if (stretch.from > early_end || (!stretch.open && stretch.until <= early_end)) continue;
+    start = std::max(start, stretch.open ? now : stretch.until);
+  }
+  return start + params_.copy_terms;
+}
+
 void ResprayCheck::decide_suspect(const Suspect& suspect, uint64_t now) {
   auto found = records_.find(suspect.key);
   if (found == records_.end()) return;
@@ -454,30 +516,63 @@ void ResprayCheck::decide_held(const HeldDue& due, uint64_t now) {
            p.first_tx == placement.first_tx;
   });
   if (held == record.held.end()) return;
+  int link = placement.link;
+  bool decided = links_[link].life != placement.life || fabric_acked(link, *held, due.due);
+
+  // Later deadline after an early end
+  if (!decided) {
+    uint64_t early_end = 0;
+    uint64_t deadline = after_early_end(*held, now, early_end);
+    if (deadline > held->deadline) {
+      if (held->early_end == 0) ++held_early_end_;
+      held->deadline = deadline;
+      held->early_end = early_end;
+    }
+  }
+  if (!decided && held->deadline > due.due) {
+    for (const Placement& other : record.placements) {
+      if (other.link != link && other.first_tx >= held->earliest_write && other.first_tx <= held->deadline) {
+        note_wait(due.key, *held, other.link, other.first_tx);
+        record.held.erase(held);
+        return;
+      }
+    }
+    held_due_.push(HeldDue{held->deadline, due.key, *held});
+    return;
+  }
+
+  Placement late = *held;
   record.held.erase(held);
   ++held_checked_;
-  int link = placement.link;
-  if (links_[link].life != placement.life) {
+  if (links_[link].life != late.life) {
     ++held_failed_link_;
     return;
   }
-  if (fabric_acked(link, placement, due.due)) {
+  if (decided) {
     ++held_acked_;
     return;
   }
-  int other = other_link_reaching(link, record.dst, placement.earliest_write, due.due, now);
+  int other = other_link_reaching(link, record.dst, late.earliest_write, due.due, now);
   if (other < 0) {
     ++held_alone_;
     return;
   }
   ++held_late_;
-  char text[600];
-  std::snprintf(text, sizeof text,
-                "cycle %" PRIu64 ": %s first sent on link %d as cell 0x%03x at cycle %" PRIu64
-                " has no Ack from the fabric end and no copy on another link within %" PRIu64
-                " cycles, while link %d had card %d in its mask",
-                due.due, describe(due.key).c_str(), link, placement.seq, placement.first_tx, params_.held_copy_bound, other,
-                record.dst);
+  char text[700];
+  if (late.early_end == 0) {
+    std::snprintf(text, sizeof text,
+                  "cycle %" PRIu64 ": %s first sent on link %d as cell 0x%03x at cycle %" PRIu64
+                  " has no Ack from the fabric end and no copy on another link within %" PRIu64
+                  " cycles, while link %d had card %d in its mask",
+                  due.due, describe(due.key).c_str(), link, late.seq, late.first_tx, params_.held_copy_bound, other,
+                  record.dst);
+  } else {
+    std::snprintf(text, sizeof text,
+                  "cycle %" PRIu64 ": %s first sent on link %d as cell 0x%03x at cycle %" PRIu64
+                  " has no Ack from the fabric end and no copy on another link by then, the bound after an early "
+                  "end of the link's copy at cycle %" PRIu64 " at the latest, while link %d had card %d in its mask",
+                  due.due, describe(due.key).c_str(), link, late.seq, late.first_tx, late.early_end, other, record.dst);
+  }
   fail_(text);
 }
 
@@ -498,11 +593,37 @@ void ResprayCheck::settle(uint64_t now, bool last) {
   while (!held_due_.empty() && (last || held_due_.top().due + kLeaveLag <= now)) {
     HeldDue due = held_due_.top();
     held_due_.pop();
-    if (due.due > now) continue;
-    decide_held(due, now);
+    if (due.due <= now) {
+      decide_held(due, now);
+      continue;
+    }
+    // Due after the end of the run
+    auto found = records_.find(due.key);
+    if (found == records_.end()) continue;
+    const Placement& placement = due.placement;
+    for (const Placement& held : found->second.held) {
+      if (held.link != placement.link || held.seq != placement.seq || held.life != placement.life ||
+          held.first_tx != placement.first_tx) {
+        continue;
+      }
+      if (links_[held.link].life != held.life) {
+        ++held_checked_;
+        ++held_failed_link_;
+      } else if (fabric_acked(held.link, held, now)) {
+        ++held_checked_;
+        ++held_acked_;
+      } else {
+        ++held_undecided_;
+      }
+      break;
+    }
   }
   if (now < next_prune_ || last) return;
   next_prune_ = now + kPrunePeriod;
+  for (Link& link : links_) {
+    auto old = [now](const Replaced& cell) { return cell.at + kHorizon < now; };
+    link.replaced.erase(std::remove_if(link.replaced.begin(), link.replaced.end(), old), link.replaced.end());
+  }
   for (auto record = records_.begin(); record != records_.end();) {
     if (record->second.last_seen + kHorizon < now && record->second.held.empty()) {
       record = records_.erase(record);
@@ -528,11 +649,14 @@ std::string ResprayCheck::report() const {
   if (params_.held_copy_bound == 0) return out;
   length = std::snprintf(
       text, sizeof text,
-      "held copies: bound %" PRIu64 " cycles, %" PRIu64 " placements without a copy on another link by then, of "
-      "which %" PRIu64 " were acknowledged, %" PRIu64 " had no other link surely reaching their destination, %" PRIu64
-      " were on a link that failed and %" PRIu64 " were late; longest wait for a copy %" PRIu64 " cycles%s%s\n",
-      params_.held_copy_bound, held_checked_, held_acked_, held_alone_, held_failed_link_, held_late_, held_worst_,
-      held_worst_text_.empty() ? "" : ", ", held_worst_text_.c_str());
+      "held copies: bound %" PRIu64 " cycles, %" PRIu64 " placements given a later bound after an early end, of "
+      "which %" PRIu64 " had their copy past the first; %" PRIu64 " placements without a copy on another link in "
+      "time, of which %" PRIu64 " were acknowledged, %" PRIu64 " had no other link surely reaching their "
+      "destination, %" PRIu64 " were on a link that failed and %" PRIu64 " were late; %" PRIu64
+      " left undecided at the end; longest wait for a copy %" PRIu64 " cycles%s%s\n",
+      params_.held_copy_bound, held_early_end_, held_past_bound_, held_checked_, held_acked_, held_alone_,
+      held_failed_link_, held_late_, held_undecided_, held_worst_, held_worst_text_.empty() ? "" : ", ",
+      held_worst_text_.c_str());
   out.append(text, static_cast<size_t>(std::max(length, 0)));
   return out;
 }

@@ -22,7 +22,8 @@ namespace aln {
 // fails when a new placement lands on the link of the cell's latest earlier
 // placement in the same life while another link surely held the
 // destination in its mask. Optionally every placement that its link does not
-// acknowledge must be followed by a placement on another link within a bound.
+// acknowledge must be followed by a placement on another link within a bound,
+// or within a later one after a copy of its link that ended early.
 class ResprayCheck {
  public:
   struct Params {
@@ -30,6 +31,10 @@ class ResprayCheck {
     // Cycles from a placement's first word to the first word of a copy on
     // another link, 0 when the run does not ask for it
     uint64_t held_copy_bound = 0;
+    // After an early end: the wait for the next copy, and the cycles from
+    // that copy's start to the first word on another link
+    uint64_t hold_limit = 0;
+    uint64_t copy_terms = 0;
   };
 
   using Fail = std::function<void(const std::string&)>;
@@ -52,6 +57,10 @@ class ResprayCheck {
   struct Placement {
     uint64_t first_tx = 0;
     uint64_t earliest_write = 0;
+    // Held placements only: the cycle by which a copy must leave, and the
+    // latest early end that moved it
+    uint64_t deadline = 0;
+    uint64_t early_end = 0;
     uint32_t life = 0;
     uint16_t seq = 0;
     int8_t link = 0;
@@ -87,6 +96,20 @@ class ResprayCheck {
     uint64_t from = 0;
     uint64_t until = 0;
     uint64_t mask = 0;
+  };
+
+  // A cell of this link that went out again under a new link sequence, on
+  // this link or another
+  struct Replaced {
+    uint64_t at = 0;
+    uint32_t life = 0;
+    uint16_t seq = 0;
+  };
+
+  struct Stretch {
+    uint64_t from = 0;
+    uint64_t until = 0;
+    bool open = true;
   };
 
   struct PendingReach {
@@ -125,6 +148,9 @@ class ResprayCheck {
     std::vector<Span> spans;
     // Acks and Naks of the fabric end in this life (cycle, sequence)
     std::vector<std::pair<uint64_t, int>> fabric_acks;
+    std::vector<Replaced> replaced;
+    // Stretches out of UP in this life
+    std::vector<Stretch> retrains;
   };
 
   void tx_word(uint64_t cycle, int link, const uint8_t* word);
@@ -141,6 +167,8 @@ class ResprayCheck {
   // [from, to], judged at now; the link is returned, or -1
   int other_link_reaching(int skip, int dst, uint64_t from, uint64_t to, uint64_t now) const;
   bool fabric_acked(int link, const Placement& placement, uint64_t by) const;
+  uint64_t after_early_end(const Placement& placement, uint64_t now, uint64_t& early_end) const;
+  void note_wait(uint64_t key, const Placement& held, int link, uint64_t start);
   void decide_suspect(const Suspect& suspect, uint64_t now);
   void decide_held(const HeldDue& held, uint64_t now);
   static bool identify(const WireCell& cell, const CellHeader& header, uint64_t& key);
@@ -170,6 +198,9 @@ class ResprayCheck {
   uint64_t held_alone_ = 0;
   uint64_t held_failed_link_ = 0;
   uint64_t held_late_ = 0;
+  uint64_t held_early_end_ = 0;
+  uint64_t held_past_bound_ = 0;
+  uint64_t held_undecided_ = 0;
   uint64_t held_worst_ = 0;
   std::string held_worst_text_;
 };
