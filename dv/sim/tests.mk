@@ -235,7 +235,8 @@ TESTS += $(SIM_REDUCED_TESTS)
 # the cells of link 1 while the other links stay nearly idle. No copied cell
 # may go back on link 1, and every cell that link 1 holds unacknowledged must
 # have a copy leaving on another link within the held-copy bound (651 cycles
-# at the default timers, see the README).
+# at the default timers, or 699 after an early end of link 1's copy, see the
+# README).
 SIM_ARGS_sim_copy_other_link := --seed 2401 --load 0.05 --dst-cards 0,2,3 --lose-acks 1@1850:3000 \
   --cycles 8000 --require-held-copies
 
