@@ -226,7 +226,7 @@ $(foreach name,$(SIM_INIT_TESTS),$(eval $(call sim_test,$(name))))
 # disturbed link carry a large share of the traffic
 SIM_REDUCED_DIR ?= $(ROOT)/obj_dir_reduced
 SIM_REDUCED_BIN = $(SIM_REDUCED_DIR)/aln_sim
-SIM_REDUCED_TESTS := sim_copy_other_link
+SIM_REDUCED_TESTS := sim_copy_other_link sim_copy_after_nak
 TESTS += $(SIM_REDUCED_TESTS)
 
 # Our TM offers 5% toward the three other cards in packets of 64 to 9,216
@@ -239,6 +239,13 @@ TESTS += $(SIM_REDUCED_TESTS)
 # README).
 SIM_ARGS_sim_copy_other_link := --seed 2401 --load 0.05 --dst-cards 0,2,3 --lose-acks 1@1850:3000 \
   --cycles 8000 --require-held-copies
+
+# Both directions at 15% in packets of 64 to 9,216 bytes, with 1e-4 cell
+# errors and no disruption. A cell that needs a Nak round is acknowledged
+# about 504 cycles after it starts, past the hold limit, so its link copies
+# it. The copying link has nothing left to send and is the least loaded when
+# its last copied cells reach the spray, yet none of them may go back on it.
+SIM_ARGS_sim_copy_after_nak := --seed 2504 --load 0.15 --cell-err 1e-4 --cycles 30000
 
 define sim_reduced_test
 .PHONY: test-$(1)
