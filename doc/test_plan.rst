@@ -37,9 +37,11 @@ Features and their checks
    * - Spraying, fencing of links that leave UP or are full, rescue lane
      - ``spray_basic``, ``spray_unsent``
      - ``sim_kill_link``, ``sim_link_kill_*``, ``sim_link_kill_series``
-   * - Hold-limit copies on another link, never back on the copying link
-     -
-     - ``sim_copy_other_link``, and the placement check of every ``sim_*``
+   * - Hold-limit copies on another link in time, never back on the
+       copying link
+     - ``spray_copy``
+     - ``sim_copy_other_link`` (with the held-copy check),
+       ``sim_copy_after_nak``, and the placement check of every ``sim_*``
        run
    * - Link transmitter and receiver: CRC, sequence, Ack and Nak, replay,
        REPLAY_NUM, flow control, ring ECC
