@@ -698,11 +698,11 @@ negative slack at either corner. The layouts run so far:
 
 | Block | Make target | Commit | Stage reached | Setup WNS (WC) | Setup WNS (BC) | Hold WNS (WC) | Hold WNS (BC) | Cells | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 2c51d71 | routed | +902 ps | +1,243 ps | +48 ps | +32 ps | 1,231 | 0 | 0 |
+| `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 4c1b527 | routed | +902 ps | +1,243 ps | +48 ps | +32 ps | 1,231 | 0 | 0 |
 | `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires |  |  | +23 ps on estimated wires | 5,053 | | |
 | `aln_ltx` (full size) | `make synth SYN_UNITS=aln_ltx` | 3362674 | synthesis only, with the ring write and the alignment compare registered, a version taken out of the RTL again (see Known issues) | +15 ps before placement |  |  | | 47,967 after synthesis | | |
 | `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | macro and pin placement, global placement stopped after 48 minutes before it converged (congestion), no clock tree | -129 ps before placement |  |  | +1.1 ps before the clock tree | 51,340 after synthesis | | |
-| `aln_csr_timeouts_reduced` | `make pnr PNR_BLOCKS=aln_csr_timeouts_reduced` | 2c51d71 | routed | +1,066 ps | +1,271 ps | +38 ps | +27 ps | 2,925 | 0 | 0 |
+| `aln_csr_timeouts_reduced` | `make pnr PNR_BLOCKS=aln_csr_timeouts_reduced` | 4c1b527 | routed | +1,066 ps | +1,271 ps | +38 ps | +27 ps | 2,925 | 0 | 0 |
 | `aln_csr_releases_reduced` | `make pnr PNR_BLOCKS=aln_csr_releases_reduced` | 7be6404 | stopped in detailed placement, no figures | |  |  | | 11,984 after synthesis | | |
 | `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=aln_csr_links_reduced` | 9accd56 | first attempt only, which stopped at macro placement, second not run | |  |  | | 13,914 after synthesis | | |
 | `aln_lmgr_reduced` | `make pnr PNR_BLOCKS=aln_lmgr_reduced` | 7be6404 | stopped in the resizing step after global placement, no figures | |  |  | | 42,090 after synthesis | | |
@@ -753,16 +753,21 @@ placement. The links lane and `aln_lrx` were not
 run, and `aln_ltx` with the registered ring write was left until
 `aln_lmgr_reduced` frees its memory, so no layout of it exists yet.
 
-The two routed blocks were laid out at 2c51d71 with the release of
-`rst_ni` timed from the port reference like the other inputs (recovery and
-removal at both corners, inside the setup and hold figures), and
-`make pnr-report` checks setup and hold at both corners. Each took about 8 minutes on 2 threads beside the CI run. The
-other blocks were not laid out again, and the units that this change set
-touched in RTL (`aln_ltx`, `aln_lrx`, `aln_spray`, `aln_voq`, `aln_csched`,
-`aln_top`) have no layout.
+The two routed blocks were laid out again at 4c1b527, from the RTL,
+constraints and flow of the copy tag and the VOQ figures, with the release
+of `rst_ni` timed from the port reference like the other inputs (recovery
+and removal at both corners, inside the setup and hold figures), and
+`make pnr-report` checks setup and hold at both corners. The flow's
+synthesized netlists of both blocks at 4c1b527 equal those of 2c51d71, their
+previous layout, once the source-file attributes are set aside, and the
+routed figures are the same to the picosecond. No script or patch of an ECO
+is kept, because no layout was ever changed by one. The other blocks were not
+laid out again, and the units touched in RTL since their runs (`aln_ltx`,
+`aln_lrx`, `aln_spray`, `aln_lmgr`, `aln_voq`, `aln_csched`, `aln_top`) have
+no layout.
 
 The gate-level reset check (`make gate-reset`) passes on the routed
-`aln_reach_reduced` and `aln_csr_timeouts_reduced` of 2c51d71 and on the synthesized
+`aln_reach_reduced` and `aln_csr_timeouts_reduced` of 4c1b527 and on the synthesized
 netlists of `aln_ltx` and of the cell-count lane of `aln_csr` (79699bb). It
 has not been run on `aln_ltx` with the registered ring write, because the
 flow has not synthesized that version. The reduced top's synthesized netlist
