@@ -292,6 +292,8 @@ whose RTL may predate the last changes; the size sweep of
 | The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | 381 to 740 cycles (worst kill-06) at 467fa51, and all 16 seeds pass | `make sim-sweep-kill` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 728 cycles on seed 2108, 929, 767 and 820 on seeds 2203, 2204 and 2206, no loss or duplicate, with the age-ordered merge and held packets first (19685c8); 781, 894, 1,175 and 1,126 at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
 | The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes at 4c5c31f, 632 to 944 cycles (worst burst-10) | `make sim-sweep-burst` |
+| Reduced build, 5% load, the fabric end of link 1 sends no Ack or Nak for 3,000 cycles | no copied cell back on the link it came from while another link reaches its destination, and a copy on another link within 651 cycles of a held cell's first send, or within the later bound after a copy that ended early (`dv/sim/README.rst`, Checks) | no cell back on link 1, every held cell copied in time, at 4c1b527: longest wait 652 cycles on the test's seed 2401, for a cell that a copy ended early before (later bound 869), and 529 to 559 cycles on seeds 2402 to 2406, run by hand with the test's arguments | `sim_copy_other_link` |
+| Reduced build, 15% load, 1e-4 cell errors | copies after a Nak round go to another link | 8 copies, none back on its own link (seed 2504), and seed 2505 by hand the same, at 4c1b527 | `sim_copy_after_nak` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
 | Murphi pipeline model | finish within 5 minutes, no error | 141,610 states, 50 s, no error | `make model` |
 | Pool-byte audit, lost, repeated and late reports over eight contexts (unit) | every lost byte released once, never before reorder has passed its cell | 19 releases, all lost bytes back, share exact, 200 reports of which 42 lost, 36 repeated and 25 late, 5 queries, at 2b3367e | `csched_audit_reports` |
@@ -923,6 +925,37 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   write), TL-5 (class bound with unused credit), TL-6 (L for heads longer
   than `NEED_CAP`) and the gain of TL-7 are open (design review, Review of
   the defect fixes), and TL-10 and TL-11 are stated without a test.
+- **Copies on few links.** A copy ends early when the spray has taken none
+  of its cells for 16 cycles, and with full cells and three other links that
+  happens while those links are merely busy with the copy's own cells, each
+  closed for about 20 cycles by one 256-byte cell. On `sim_copy_other_link`
+  (reduced build, seed 2401) link 1's copy from cycle 3,122 ended early at
+  3,206 this way, and its next cell waited one more HOLD_LIMIT, as the
+  specification allows. So on the reduced build, or toward a destination
+  reached by few links, the recovery budget's copy terms often do not hold.
+  The 16 cycles were not derived from the time a busy link takes to reopen
+  (up to about 41 cycles), and were not changed.
+- **Copy review findings open.** CR-5 (the FE model drops its copies while
+  its other link is not UP but still moves its copy mark) and CR-6 (copies of
+  a retraining link that is the only one toward a destination are counted as
+  unreachable drops) are open (design review, Review of the copy exclusion).
+- **Placement and held-copy checks.** The placement check does not see when
+  the other links of a destination are full, so it fails a copied cell that
+  legally went back on its own link after 16 cycles of full links. A one-off
+  reduced run at 50% load with an error burst on link 1 and 1e-4 cell errors
+  (seed 2502, not a test) fails it at cycle 10,862 on link 2 this way, by all
+  signs falsely (no assertion of the spray fired). The held-copy check cannot
+  see a copy that ended early before it sent any cell again, counts the
+  placements still due when a run ends as undecided in its summary instead
+  of failing them, and does not allow for a copied cell that went back on
+  its own link. Only the two reduced copy tests ask for the held-copy check.
+- **Peer session hold-off.** The peer model remembers a session request
+  that arrives during its hold-off and opens the session when the hold-off
+  ends, where the specification drops the request. With traffic to cycle
+  10,000 on seed 2301, `sim_copy_other_link`'s arguments stall for want of a
+  delivery, and pass with the model changed as the specification says (a
+  local run). The test stops its traffic at cycle 8,000, and the model is
+  unchanged because the change reaches every run.
 - **Grant rate of one port.** A granted port stays locked until its class
   choice counts the grant, so one port gets at most one grant every 21
   cycles and reaches 100 Gb/s only with grants of 618 bytes or more on
