@@ -948,7 +948,7 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   see a copy that ended early before it sent any cell again, counts the
   placements still due when a run ends as undecided in its summary instead
   of failing them, and does not allow for a copied cell that went back on
-  its own link. Only the two reduced copy tests ask for the held-copy check.
+  its own link. Only `sim_copy_other_link` asks for the held-copy check.
 - **Peer session hold-off.** The peer model remembers a session request
   that arrives during its hold-off and opens the session when the hold-off
   ends, where the specification drops the request. With traffic to cycle
