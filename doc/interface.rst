@@ -3129,9 +3129,9 @@ destination's link mask holds another link, so it waits for one of those to
 be usable. Once it has waited 16 cycles for its lane (in the decision slot
 or at the head of the turned-back cells) its own link is allowed as well,
 which bounds how long it can hold the third lane. The masks and candidates
-of the choice are registered, so such a cell reaches its own link at the
-earliest 21 cycles after it entered the decision slot. A rescued cell may
-take any link of its destination.
+of the choice are registered, so its own link enters its candidates two
+cycles after its wait reaches 16 cycles. A rescued cell may take any link
+of its destination.
 
 A cell whose destination has no link in its mask is dropped and counted
 (``unreachable_drop``). A cell whose usable links are only full or under XOFF
