@@ -249,9 +249,10 @@ Measured by `make test` unless another target is named. Unit figures come from
 the unit testbenches, which drive the unit alone. Every test named passed, or
 failed exactly as listed in the known issues, in a clean-clone run of
 `.ci/run` at 1fef1f9. The seed sweeps are outside CI and give the commit
-they were run at: the kill sweep at 467fa51, and on the RTL before its
+they were run at: the error-burst sweep at 59dacd5, with the copy tag, the
+kill sweep at 467fa51, and on the RTL before its
 change to the VOQ unit's dirty bitmap the weighted-share sweep at a4636d8,
-the error-burst sweep and the goodput target sweep at ecf5ea7 and the kill
+the goodput target sweep at ecf5ea7 and the kill
 target sweep at 79d6cba (ecf5ea7 with the peers' credit refresh). The figures of the other rows were read from the test's log at the
 commit that the row names, or, where it names none, at an earlier commit
 whose RTL may predate the last changes; the size sweep of
@@ -291,7 +292,7 @@ whose RTL may predate the last changes; the size sweep of
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
 | The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | 381 to 740 cycles (worst kill-06) at 467fa51, and all 16 seeds pass | `make sim-sweep-kill` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 728 cycles on seed 2108, 929, 767 and 820 on seeds 2203, 2204 and 2206, no loss or duplicate, with the age-ordered merge and held packets first (19685c8); 781, 894, 1,175 and 1,126 at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
-| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes at 4c5c31f, 632 to 944 cycles (worst burst-10) | `make sim-sweep-burst` |
+| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes at 59dacd5 (the RTL of the copy tag), 657 to 1,064 cycles (worst burst-04); 632 to 944 at 4c5c31f, and the rise between the two was not analysed | `make sim-sweep-burst` |
 | Reduced build, 5% load, the fabric end of link 1 sends no Ack or Nak for 3,000 cycles | no copied cell back on the link it came from while another link reaches its destination, and a copy on another link within 651 cycles of a held cell's first send, or within the later bound after a copy that ended early (`dv/sim/README.rst`, Checks) | no cell back on link 1, every held cell copied in time, at 4c1b527: longest wait 652 cycles on the test's seed 2401, for a cell that a copy ended early before (later bound 869), and 529 to 559 cycles on seeds 2402 to 2406, run by hand with the test's arguments | `sim_copy_other_link` |
 | Reduced build, 15% load, 1e-4 cell errors | copies after a Nak round go to another link | 8 copies, none back on its own link (seed 2504), and seed 2505 by hand the same, at 4c1b527 | `sim_copy_after_nak` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
@@ -910,8 +911,8 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   end's cells in flight about 904 cycles. The design review (Review of the
   merge and release order) gives the cases.
 - **Error-burst recovery.** The four error-burst runs and all 16 seeds of
-  `make sim-sweep-burst` meet the 1,275-cycle target (worst 944 cycles,
-  burst-10, at 4c5c31f), while the recovery budget on paper does not close
+  `make sim-sweep-burst` meet the 1,275-cycle target (worst 1,064 cycles,
+  burst-04, at 59dacd5), while the recovery budget on paper does not close
   for a burst (see Recovery budget).
 - **Bring-up after initialization.** The links are held in DOWN until the
   initialization sweeps are done, so at power-up and after a reset every
