@@ -61,7 +61,7 @@ seed 3114 drains and kill-15 passes with a recovery of 604 cycles.
 - Expected: goodput and throughput of at least 99.5% both ways, no control
   cell dropped, every VOQ-state and credit cell accounted for, the run
   drained (Fabric and test conditions, VOQ-state entries).
-- Seen on the RTL of 1fef1f9 (`make coverage`, the test's own seed only):
+- Seen on the RTL of 07b2044 (`make coverage`, the test's own seed only):
   throughput toward the fabric 78.8% to 81.9% at 64 to 256 bytes and from
   it 69.8% to 78.1%. At 257 bytes (offered 415.1 Gb/s, the streams' limit
   for two beats) both directions pass. Goodput is 100% on every run only
