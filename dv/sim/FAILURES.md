@@ -16,7 +16,11 @@ seed 9405). The links that trained during initialization, the word
 counters and the class shares of a port (`sim_reset_edge`,
 `sim_link_words`, `sim_wfq_class`, all seen on bdfce67) pass since links
 are held in DOWN until initialization is done, the counters count every
-word, and a granted port waits for its class keys.
+word, and a granted port waits for its class keys. Copied cells that went back
+out on the link they were copied from while another link reached their
+destination (`sim_copy_other_link` at cycle 2,608 and `sim_copy_after_nak`
+at 18,787, both on the reduced build at b4a66c2) pass since every copied
+cell carries its link through the spray.
 
 ## Egress release after a stall
 
