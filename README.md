@@ -282,8 +282,8 @@ whose RTL may predate the last changes; the size sweep of
 | Four peers, 9,216-byte packets into one port, pool cut to 32 KB | port at 50 Gb/s or more | 99.1 Gb/s | `sim_pool_9216` |
 | Both directions, 95% load, all peers | no loss, no duplicate | 2,084 of 2,084 packets, 100.0% both ways, no Nak on a clean link | `sim_both_95` |
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
-| Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies); the same again with the four decision banks of the VOQ unit | `make sim-target` |
-| Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 509 cycles with the age-ordered merge and held packets first (19685c8); 573 at 43d2535 (947 before the dark-link rule) | `make sim-target-kill` |
+| Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies); the same again with the four decision banks of the VOQ unit, and at 59dacd5 with the copy tag, where 172 copied cells went to other links and none back to its own | `make sim-target` |
+| Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 371 cycles at 59dacd5, with the copy tag; 509 with the age-ordered merge and held packets first (19685c8); 573 at 43d2535 (947 before the dark-link rule) | `make sim-target-kill` |
 | Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, at ecf5ea7 | `make sim-sweep-target` |
 | Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 683 cycles (target-kill-05, seed 9405), the other seven 398 to 664, every seed passes, goodput 100.000% both ways on every seed, at 79d6cba | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
