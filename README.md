@@ -251,11 +251,9 @@ Measured by `make test` unless another target is named. Unit figures come from
 the unit testbenches, which drive the unit alone. Every test named passed, or
 failed exactly as listed in the known issues, in a clean-clone run of
 `.ci/run` at 07b2044. The seed sweeps are outside CI and give the commit
-they were run at: the error-burst and kill sweeps at 59dacd5, with the copy
-tag, and on the RTL before its
-change to the VOQ unit's dirty bitmap the weighted-share sweep at a4636d8,
-the goodput target sweep at ecf5ea7 and the kill
-target sweep at 79d6cba (ecf5ea7 with the peers' credit refresh). The figures of the other rows were read from the test's log at the
+they were run at: the error-burst, kill, goodput target and kill target
+sweeps at 59dacd5, with the copy tag, and the weighted-share sweep at
+a4636d8, on the RTL before the change to the VOQ unit's dirty bitmap. The figures of the other rows were read from the test's log at the
 commit that the row names, or, where it names none, at an earlier commit
 whose RTL may predate the last changes; the size sweep of
 `make -k sim-sweep-sizes` was last run on the RTL of ced41ad.
@@ -284,8 +282,8 @@ whose RTL may predate the last changes; the size sweep of
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
 | Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies); the same again with the four decision banks of the VOQ unit, and at 59dacd5 with the copy tag, where 172 copied cells went to other links and none back to its own | `make sim-target` |
 | Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 371 cycles at 59dacd5, with the copy tag; 509 with the age-ordered merge and held packets first (19685c8); 573 at 43d2535 (947 before the dark-link rule) | `make sim-target-kill` |
-| Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, at ecf5ea7 | `make sim-sweep-target` |
-| Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 683 cycles (target-kill-05, seed 9405), the other seven 398 to 664, every seed passes, goodput 100.000% both ways on every seed, at 79d6cba | `make sim-sweep-target-kill` |
+| Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, at 59dacd5 | `make sim-sweep-target` |
+| Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 683 cycles (target-kill-05, seed 9405), the other seven 398 to 664, every seed passes, goodput 100.000% both ways on every seed, at 59dacd5, the same figures as at 79d6cba | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
 | 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_HELD` 0 within the release bound | at 2b3367e: 5, 3 and 3 cells lost, no other packet lost and none duplicated, `POOL_HELD` 0 from 19,427, 11,887 and 8,756 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted. The same arguments on more seeds, run by hand through no make target: `sim_loss_95` on 4131 and 4141 passes (8,701 and 28,864 cycles after the last loss) and on 4111 fails, because the run does not drain within its 40,000 cycles although `POOL_HELD` is 0 from 8,632 cycles after the last loss (not yet analysed); `sim_loss_reports` on 4112, 4132 and 4142 passes (14,197, 20,445 and 9,657 cycles); `sim_loss_restart` on 4113 passes (10,692 cycles), and 4133 and 4143 were not run for lack of time. The worst delay from a loss to `POOL_HELD` 0 is on seed 4141, whose loss at cycle 13,630 was released at 43,010, about 1,000 cycles after the traffic ended. Its context kept receiving cells less than `REORDER_TIMEOUT` apart, so its timeout fired only after the traffic ended, which is the case the bound counts from the loss (review finding PC-4). Seed 4132 (20,445 cycles) is the same case | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
 | 1e-4 of the data cells toward us lost in the fabric for 100,000 cycles at 95% both ways, then idle | the same | 10 cells lost, 10 packets declared lost and no other, no duplicate, `POOL_HELD` 0 from cycle 112,642, 26,246 cycles after the last loss (bound 27,024), seed 4201, at 2b3367e | `make sim-loss-long` |
@@ -976,7 +974,7 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   (b69eaf9) and `aln_voq` by 2 ps (c52fea6). The VOQ unit's margin is thin,
   and placement has not been tried on it.
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
-  the worst at 683 cycles (seed 9405, `make sim-sweep-target-kill`). The
+  the worst at 683 cycles (seed 9405, `make sim-sweep-target-kill` at 59dacd5). The
   recovery target holds on these seeds, not by construction (see Recovery
   budget). The weighted share meets its target on
   all 8 seeds since the harness takes it from each source's delivery rate.
