@@ -1397,9 +1397,8 @@ has held a cell too long. No cell then waits on a link for longer than the
 hold limit before a copy of it is on its way over another link, except after
 a copy that ended early (see below). A cell may then wait one more
 HOLD_LIMIT, or to the end of the retrain in which the copy ended. A copy
-needs another usable link of the cell's destination, and a copied cell that
-finds none for 16 cycles goes back on its own link. The link keeps its own
-cells, and its retry goes on as before.
+also needs another usable link toward the cell's destination (see below).
+The link keeps its own cells, and its retry goes on as before.
 
 The hold limit is not a register. It is derived from the two link timers:
 
@@ -1468,14 +1467,11 @@ link acknowledges, replays and frees them as before, so a copied cell can
 reach its destination twice, and the destination drops the later arrival as
 a context duplicate.
 
-A copied cell carries the link it was copied from, and the spray does not
-write it to that link while the destination's link mask holds another link
-(see `Spraying`_), whether the copy ended early or not and whether it
-started in UP or in RETRAIN. So every cell of a copy goes out on another link
-as soon as one of them is usable. A copied cell goes back on its own link,
-as a new cell that makes another duplicate, only when no other link of its
-destination has taken it within 16 cycles (all full or under XOFF) or the
-mask holds no other link.
+Every cell of a copy goes out on another link of its destination as soon
+as one is usable, whether the copy ended early or not and whether it
+started in UP or in RETRAIN. It goes back on its own link, as a new cell
+that makes another duplicate, only after 16 cycles without another usable
+link or when its destination's mask holds no other link (see `Spraying`_).
 
 Copies and rescues share one reader, which serves the links round-robin and
 reads at most 64 cells for one link in a turn. A copy ends early, at the
