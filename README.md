@@ -251,9 +251,7 @@ Measured by `make test` unless another target is named. Unit figures come from
 the unit testbenches, which drive the unit alone. Every test named passed, or
 failed exactly as listed in the known issues, in a clean-clone run of
 `.ci/run` at 07b2044. The seed sweeps are outside CI and give the commit
-they were run at: the error-burst, kill, goodput target and kill target
-sweeps at 59dacd5, with the copy tag, and the weighted-share sweep at
-a4636d8, on the RTL before the change to the VOQ unit's dirty bitmap. The figures of the other rows were read from the test's log at the
+they were run at: every sweep of the table at 59dacd5, with the copy tag. The figures of the other rows were read from the test's log at the
 commit that the row names, or, where it names none, at an earlier commit
 whose RTL may predate the last changes; the size sweep of
 `make -k sim-sweep-sizes` was last run on the RTL of ced41ad.
@@ -274,7 +272,7 @@ whose RTL may predate the last changes; the size sweep of
 | Reassembly output | one beat a cycle | 1.000 beats a cycle | `reasm_stream` |
 | Four peers, 9,216-byte packets, one 100 Gb/s port | at least 97% | 100.3% (unit), 100.2 Gb/s by hand at the top level | `csched_wfq_refund` |
 | Weighted shares of 16 sources into one port, 1,500-byte packets (548 bytes returned per grant), by delivery rate over the window | within 3% of the weighted share | worst 0.09% (seed 1655) | `sim_wfq_share` |
-| Same on 8 seeds | within 3% of the weighted share | worst 0.75% (share-05, seed 9505), every seed passes. With 256-byte packets, which return nothing, the same seeds gave 2.61% (share-03, the weight-4 source that loses every tie) at ff163ee, run by hand with the sweep script | `make sim-sweep-share` |
+| Same on 8 seeds | within 3% of the weighted share | worst 0.75% (share-05, seed 9505), every seed passes, at 59dacd5. With 256-byte packets, which return nothing, the same seeds gave 2.61% (share-03, the weight-4 source that loses every tie) at ff163ee, run by hand with the sweep script | `make sim-sweep-share` |
 | Tag of a flow whose 2,048-byte grants return 256 to 1,792 bytes after the virtual time has moved on (unit) | the rule of the specification, the tag charge equal to the used bytes over the weight | every tag as the rule gives it over 40 rounds, 38 returns below the virtual time, final tag equal to the charge of the used bytes | `csched_tag_charge` |
 | Same for the class tags of two classes of one port, class weights 1 and 4 (unit) | the same | every class tag as the rule gives it over 40 rounds, 35 returns below the port's virtual time, final tag equal to the charge | `csched_class_tag_charge` |
 | Four peers, 9,216-byte packets into one port, pool cut to 32 KB | port at 50 Gb/s or more | 99.1 Gb/s | `sim_pool_9216` |
