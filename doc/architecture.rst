@@ -1346,6 +1346,27 @@ instrumented run of the selection testbench at the largest rates, with
 256-byte grants, gave 0.44 grants a cycle with eleven busy ports and 0.5 with
 sixteen.
 
+A flow refused for pool room holds the pipeline's claim on the room, and
+other flows are granted only while the room covers their grant plus the
+claim. The refused pick keeps its tags, but the choice need not come back to
+it. An equal key in its row goes to the lower source number, another class of
+its port can have a smaller key, and other ports take their turns. Each of
+those picks is refused for the claim, so no virtual time moves, and a pool
+smaller than two of the largest grants stops for good even when it is empty.
+So the pipeline reports the claimant to the selection, registered, once the
+room covers the claim, and the selection steers to it. A steer bit, set when
+that report holds and the claimant's eligibility bit and source are open,
+replaces the port requests by the claimant's port bit whenever that port asks,
+turns the row read into the claimant's row and masks its candidates down to
+the claimant's source. The steered pick goes through the take and the
+pipeline unchanged, so the lock, the buckets and the fresh decision still
+apply, and its grant ends the claim. After a steered choice the steer waits
+the six cycles to the take, because choices of the port in between would only
+be dropped there. With a release at r, the room shows it at r + 1, the report
+at r + 2 and the steer at r + 3, and the pick is taken at r + 9 and decided
+at r + 14. A granted pick of the port already in flight frees the port up to
+21 cycles after its own choice, which gives 34 cycles at most.
+
 The path from the take to the mark has a fixed length, because the pipeline
 decides four cycles after it accepts the pick and the grant lane never waits
 for the refund lane or the sweep. A lock whose pick gets no decision, or whose

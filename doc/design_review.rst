@@ -298,9 +298,9 @@ in the known-issues list of the README.
        large need while small needs keep taking the freed pool bytes.
      - Medium, starvation
      - The rotation stops at the first flow that does not fit until it fits.
-     - Fixed. A refused pick keeps its tags, so the flow stays first in its
-       row, and the claim rule holds the pool room for it.
-       ``csched_wfq_starve``.
+     - Fixed. The claim rule holds the pool room for a refused flow, and
+       the selection steers to it once the room covers the claim (Review of
+       the claim steering). ``csched_wfq_starve``.
    * - R3-7
      - A timeout that moves E to one past the highest present cell can land
        inside a packet whose end is only late, and the late EOP then sits at
@@ -2316,3 +2316,82 @@ long as another link of its destination stayed in the mask.
      - Low, counter misleads
      - Drop such copies without counting them, or state the count.
      - Open. Predates the copy exclusion and has another cause.
+
+Review of the claim steering
+----------------------------
+
+The flow pipeline's claim on the pool room could stop every grant for good,
+because nothing made the selection offer the claimant again. The steer to the
+claimant was reviewed on paper, before its RTL was written, by a reviewer who
+had only the requirements and the plan. The plan then said only that the
+claimant is steered to while the room covers its claim, and that its grant
+ends the claim.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - CS-1
+     - ``POOL_BYTES`` 9,728. The claimant of 9,216 bytes loses its session,
+       or its VOQ empties, so it is no longer eligible and never granted.
+       A claim that ends only at the claimant's grant then keeps every
+       other grant above 512 bytes out for good.
+     - High, grants stop
+     - The claim also ends when a decision or an entry finds the claimant
+       not eligible, and at a session opening or loss of its source.
+     - Stated in the specification (Destination side). The flow pipeline
+       already ended the claim in these cases.
+   * - CS-2
+     - The claimant's need grows from 9,216 to 16,384 bytes after it
+       claimed. If the claim kept 9,216, the steer would stay on while the
+       claimant never fits and small grants take the room above the claim.
+     - High, starvation
+     - Each refusal of the claimant for room sets the claim to the grant it
+       was refused, and a claim larger than ``POOL_BYTES`` ends.
+     - Stated in the specification. The flow pipeline already updated the
+       claim at each refusal.
+   * - CS-3
+     - A 16,384-byte claim is held, and ``POOL_BYTES`` is written to 9,728.
+       The claim never fits, so the steer never starts, and every other
+       flow is refused for it.
+     - High, grants stop
+     - A claim larger than ``POOL_BYTES`` ends at once.
+     - Fixed in the flow pipeline. ``csched_claim_pool_write``.
+   * - CS-4
+     - ``POOL_BYTES`` 9,728. The source TM drops a flow's head packet
+       outside a command and reports a larger head, so the flow keeps a
+       1,024-byte balance that it can spend only after another grant.
+       Another flow claims 9,216 bytes, the room stops at 8,704, and neither
+       flow can be granted again.
+     - Medium, grants stop
+     - Return a VOQ's balance when a depth report raises ``head_length``
+       above it while no command is outstanding.
+     - Open. It needs a change of the source rules in the VOQ unit, outside
+       the steer, and a TM that drops a head packet outside a command.
+       Listed in the README's known issues.
+   * - CS-5
+     - The plan's latency of the steered decision left out the two
+       registered reports and the root bucket.
+     - Low, text wrong
+     - State 14 cycles from the release with the port free and 34 with a
+       granted pick of the port in flight, plus bucket refill and dropped
+       winners.
+     - Stated in both documents.
+   * - CS-6
+     - The steer chooses the claimant's port again in each of the six cycles
+       before its pick reaches the take. Those picks are dropped, and while
+       the steered pick keeps being refused the other ports get few picks.
+     - Low, throughput
+     - The steer waits six cycles after a steered choice.
+     - Fixed in the selection.
+   * - CS-7
+     - The plan's rotation, strict priority and R3-6 text contradicted the
+       steer, and it did not say which of two refused flows takes the claim.
+     - Low, text incomplete
+     - Reword them and add the claim to the table of requests that meet.
+     - Stated in the specification and in R3-6.

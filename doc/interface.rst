@@ -2321,7 +2321,13 @@ both cases the next offer decides on fresh state, and a flow with
 outstanding credit is never left out of the choice. A flow refused for lack of
 pool room holds a claim on the room, and other flows are granted only while
 the room covers their grant plus that claim, so a large need is not starved by
-small ones.
+small ones. One claim is held at a time, by the first flow refused for room
+while none is held, and each later refusal of the claimant for room sets the
+claim to the grant it was refused. The claim ends when the claimant is
+granted, when a decision or an entry finds it no longer eligible, when a
+session of its source opens or is lost, and when the claim is larger than
+``POOL_BYTES``. While the room covers the claim, the selection offers the
+claimant ahead of every other flow (`Grant selection`_).
 
 Window reports for a source are ignored for 63 cycles after its session opens
 or closes, because older reports may still be on their way from reorder.
@@ -2360,7 +2366,8 @@ bucket below zero. For example four sources with 9,216-byte packets into one
 It must reach at least 97% of ``PORT_RATE`` in that case.
 
 **Ports.** A port takes part while its bucket and the root bucket are zero or
-more and it has no pick in flight. Ports are served in rotation. The selection
+more and it has no pick in flight. Ports are served in rotation, apart from the
+claimant's port while the selection steers to it (see Refusals). The selection
 takes a pick six cycles after it chose the port, and the pick is in flight
 from the next cycle until the pipeline's decision on it (``bit_update``). When
 it is granted, it stays in flight until its class and source tag updates have
@@ -2434,10 +2441,37 @@ less than two grants at the default ``NEED_CAP``. The weighted-share target is
 therefore measured with ``NEED_CAP`` at 2,048 bytes.
 
 **Refusals.** A pick refused by the pipeline leaves the flow's tags as they
-were, so a flow refused for pool room stays first in its row and is offered
-again until it fits, while the claim rule above keeps others from taking the
-room it waits for. A source whose credit queue is full is left out of every row
-until the queue has room, so it does not hold the rows it leads.
+were. That alone does not bring a claimant back. Another flow of its row with
+an equal key and a lower source number, a class of its port with a smaller key
+or a strict class, and the other ports can each keep winning, and the pipeline
+refuses each of them for the claim, so no grant moves a virtual time again.
+The selection therefore steers to the claimant while the room covers the
+claim, the claimant is eligible and its source is synchronized with room in
+its credit queue. The claimant's port is chosen ahead of the rotation whenever
+it takes part, the row read is the claimant's row whatever the class choice
+would give, strict classes included, and the claimant is the only candidate of
+that read. After a steered choice the steer waits six cycles, until the pick
+has reached the take, and the rotation serves the other ports meanwhile. The
+steered pick is taken and decided like any other pick, so the buckets and the
+port lock apply to it, and its grant ends the claim and the steer.
+
+For example, take ``POOL_BYTES`` 16,384 and 9,216-byte grants to sources 0
+and 1 of (port 9, class 7), with room for one grant. After a grant each their
+tags are equal, and source 1 holds the claim. Source 2 then asks in (port 9,
+class 6), whose class key is smaller. The choice alone would offer only source
+0 (equal key, lower number) and source 2 (smaller class key), and both are
+refused because 9,216 bytes and the claim exceed the room. Once the pool has
+released the grant before, the room covers the claim, source 1 is steered to
+and granted, and the next flow refused for room takes the claim.
+
+From the cycle a release makes the room cover the claim, the claimant is
+decided within 14 cycles when its port takes part, and within 34 when a
+granted pick of its port is already in flight. A bucket below zero adds the
+time it takes to refill, and each winner dropped at a full pick register adds
+a cycle. While the room is below the claim no flow can be granted at all, and
+the room grows as the pool releases. A source whose credit queue is full is
+left out of every row until the queue has room, so it does not hold the rows
+it leads.
 
 **Registers.** ``CLASS_STRICT_p``, ``CLASS_WEIGHT_p_LO/HI`` and
 ``SOURCE_WEIGHT_n`` can be written at any time. A new strict mask is used by
@@ -3258,6 +3292,18 @@ Where requests meet
    * - ``POOL_BYTES`` write and a grant decision in one cycle
      - The decision uses the size from before the write. Reservations held
        are kept.
+   * - ``POOL_BYTES`` written below a held claim
+     - The claim ends. The claimant claims again at its next refusal for
+       room if its grant is within the new size.
+   * - Two flows refused for pool room while no claim is held
+     - The first decision takes the claim, and the second flow is refused
+       for it
+   * - Claim held and a session opening or loss of the claimant's source
+     - The claim ends with the session step
+   * - Claimant steered to while a pick of its port is between choice and
+       take or in flight
+     - That pick is taken or dropped and decided as before, and the steer
+       chooses the port once it takes part again
    * - Full VOQ-state queue and an arriving cell
      - The cell is dropped and its source asked to resend
    * - Entries of different lanes in one cycle

@@ -34,6 +34,7 @@ module tb_aln_csched_grant;
   logic pick_valid;
   logic pick_ready = 1'b0;
   flow_t pick_flow;
+  claim_t claim;
 
   // The model gives one update and one refund a cycle, on the port of the
   // entry lane that owns the flow's source
@@ -59,6 +60,7 @@ module tb_aln_csched_grant;
       .grant_i       (grant),
       .refund_i      (lane_refunds),
       .tag_refund_i  (refund),
+      .claim_i       (claim),
       .pick_valid_o  (pick_valid),
       .pick_ready_i  (pick_ready),
       .pick_flow_o   (pick_flow)
@@ -163,6 +165,7 @@ module tb_aln_csched_grant;
   longint unsigned last_grant_cycle[Flows];
   longint unsigned longest_gap[Flows];
   longint unsigned base_charged[Flows];
+  longint unsigned base_grants[Flows];
 
   int unsigned turnaround = 24;
   int unsigned round_trip = 300;
@@ -197,6 +200,11 @@ module tb_aln_csched_grant;
   int claim_flow = 0;
   int unsigned claim_bytes = 0;
   bit took_last = 1'b0;
+
+  // The claim as the flow pipeline reports it, once the room covers it
+  assign claim.valid = claim_valid &&
+      longint'(claim_bytes) + pool_used <= longint'(regs.pool_bytes);
+  assign claim.flow = flow_t'(claim_flow);
   longint unsigned picks_taken = 0;
   longint unsigned grants_total = 0;
 
@@ -412,6 +420,7 @@ module tb_aln_csched_grant;
     window_start = cycle;
     for (int flow = 0; flow < Flows; flow ++) begin
       base_charged[flow] = charged(flow);
+      base_grants[flow] = grant_count[flow];
       longest_gap[flow] = 0;
       last_grant_cycle[flow] = cycle;
     end
@@ -1045,6 +1054,115 @@ module tb_aln_csched_grant;
     end
   endtask
 
+  // Claims
+  // A grant holds the pool for the round trip and delivery, and a claimant is
+  // decided at most 40 cycles after the room covers it: 16 from the room to
+  // the decision and one lock time of its port (21) for a refused pick of
+  // that port already in flight. The claimant's report needs the turnaround
+  // on top when it was the last flow granted.
+  localparam int unsigned ClaimLatency = 40;
+
+  function automatic longint unsigned claim_turn();
+    return longint'(round_trip + delivery + ClaimLatency + turnaround);
+  endfunction
+
+  // Runs with every flow backlogged and fails if the unit goes longer than
+  // one claim turn without a grant
+  task automatic run_claimed(input int unsigned cycles);
+    longint unsigned last_any;
+    longint unsigned longest_any = 0;
+    longint unsigned grants_before;
+    last_any = cycle;
+    repeat (cycles) begin
+      grants_before = grants_total;
+      @(negedge clk);
+      if (grants_total != grants_before) begin
+        if (cycle - last_any > longest_any) longest_any = cycle - last_any;
+        last_any = cycle;
+      end
+    end
+    if (cycle - last_any > longest_any) longest_any = cycle - last_any;
+    $display("  %0d grants, longest time without a grant %0d cycles, limit %0d", grants_total,
+             longest_any, claim_turn());
+    if (longest_any > claim_turn()) fail("grants stopped");
+  endtask
+
+  function automatic void check_claim_flows(input int flows[$], input int unsigned least_grants);
+    foreach (flows[index]) begin
+      longint unsigned grants;
+      grants = grant_count[flows[index]] - base_grants[flows[index]];
+      $display("  flow %0d: %0d grants", flows[index], grants);
+      if (grants < least_grants) begin
+        fail($sformatf("flow %0d got %0d grants, fewer than %0d", flows[index], grants, least_grants
+             ));
+      end
+    end
+  endfunction
+
+  // Two sources of one row with 9,216-byte grants and room for one. After
+  // a grant each, the tags tie and the lower source wins the row, while the
+  // other may hold the claim. Each gets half the grants less the share bound
+  // of four grants.
+  task automatic test_claim_tie();
+    int flows[$];
+    regs.need_cap   = 24'd9216;
+    regs.pool_bytes = 24'd16384;
+    flows.push_back(flow_id(0, 9, 7));
+    flows.push_back(flow_id(1, 9, 7));
+    foreach (flows[index]) start_flow(flows[index], 9216, 9216);
+    run_cycles(2000);
+    open_window();
+    run_claimed(20000);
+    check_pair(flows[0], flows[1], 1, 1, "source");
+    check_claim_flows(flows, 20000 / (2 * claim_turn()) - 4);
+  endtask
+
+  // The same row, and from the window on a third source in class 6 of the
+  // port, whose class key is smaller than that of the claimant's class.
+  // Class 6 gets half the grants and each source of class 7 a quarter, less
+  // the share bounds.
+  task automatic test_claim_class();
+    int flows[$];
+    regs.need_cap   = 24'd9216;
+    regs.pool_bytes = 24'd16384;
+    flows.push_back(flow_id(0, 9, 7));
+    flows.push_back(flow_id(1, 9, 7));
+    foreach (flows[index]) start_flow(flows[index], 9216, 9216);
+    run_cycles(2000);
+    wait (claim_valid && claim_flow == flows[1]);
+    flows.push_back(flow_id(2, 9, 6));
+    start_flow(flows[2], 9216, 9216);
+    open_window();
+    run_claimed(24000);
+    check_pair(flows[0], flows[1], 1, 1, "source");
+    check_sums(window_bytes(flows[0]) + window_bytes(flows[1]), 1, window_bytes(flows[2]), 1, 9216,
+               "class");
+    check_claim_flows(flows, 24000 / (4 * claim_turn()) - 6);
+  endtask
+
+  // Flows of several sources, ports and classes with needs up to NEED_CAP
+  // and the smallest legal pool, so nearly every grant waits for a claim
+  task automatic test_claim_random();
+    int flows[$];
+    regs.need_cap   = 24'd9216;
+    regs.pool_bytes = 24'd9216 + 24'd512;
+    regs.port_rate  = 16'hFFFF;
+    regs.root_rate  = 16'hFFFF;
+    for (int index = 0; index < 24; index++) begin
+      int flow;
+      flow = flow_id(int'(random_range(0, 7)), int'(random_range(0, 3)), int'(random_range(0, 7)));
+      if (!active[flow]) begin
+        start_flow(flow, random_range(1, 18) * 512, 0);
+        flows.push_back(flow);
+      end
+    end
+    run_cycles(2000);
+    open_window();
+    run_claimed(60000);
+    $display("  %0d flows", flows.size());
+    check_claim_flows(flows, 1);
+  endtask
+
   // Many flows, random weights and rates, backpressure and session changes
   // A pick that waits for pick_ready longer than the lock limit keeps its
   // port locked, because the lock only ages once its pick is taken
@@ -1136,6 +1254,7 @@ module tb_aln_csched_grant;
       last_grant_cycle[flow] = 0;
       longest_gap[flow] = 0;
       base_charged[flow] = 0;
+      base_grants[flow] = 0;
     end
     reset_dut();
     setup_done = 1'b1;
@@ -1266,6 +1385,30 @@ module tb_aln_csched_grant;
 
   initial begin
     wait (setup_done);
+    if (test_name == "csched_wfq_claim_tie") begin
+      test_claim_tie();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_wfq_claim_class") begin
+      test_claim_class();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_wfq_claim_random") begin
+      test_claim_random();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
     #1;
     if (!(test_name inside {"csched_wfq_weights_255", "csched_wfq_weights_1to4", "csched_wfq_strict",
                             "csched_wfq_class_shares", "csched_wfq_class_backlog",
@@ -1273,7 +1416,8 @@ module tb_aln_csched_grant;
                             "csched_wfq_starve", "csched_wfq_refund", "csched_wfq_refund_shares",
                             "csched_wfq_queue_full", "csched_wfq_wrap",
                             "csched_wfq_ports", "csched_wfq_pick_hold",
-                            "csched_wfq_random"}))
+                            "csched_wfq_random", "csched_wfq_claim_tie",
+                            "csched_wfq_claim_class", "csched_wfq_claim_random"}))
       fail("unknown test");
   end
 

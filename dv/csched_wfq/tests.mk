@@ -1,7 +1,8 @@
 CSCHED_WFQ_TESTS := csched_wfq_weights_255 csched_wfq_weights_1to4 csched_wfq_strict \
   csched_wfq_class_shares csched_wfq_class_backlog csched_wfq_weight_change csched_wfq_starve \
   csched_wfq_refund csched_wfq_refund_shares csched_wfq_queue_full csched_wfq_wrap \
-  csched_wfq_ports csched_wfq_random csched_wfq_pick_hold csched_wfq_mark_window
+  csched_wfq_ports csched_wfq_random csched_wfq_pick_hold csched_wfq_mark_window \
+  csched_wfq_claim_tie csched_wfq_claim_class csched_wfq_claim_random
 TESTS += $(CSCHED_WFQ_TESTS)
 
 CSCHED_WFQ_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_csched_pkg.sv \

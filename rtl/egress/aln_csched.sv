@@ -72,6 +72,7 @@ module aln_csched
   logic demand_valid;
   logic issued_valid;
   bit_update_t bit_update;
+  claim_t claim;
   bit_update_t [EntryLanes-1:0] entry_update;
   source_event_t column_clear;
   grant_t grant;
@@ -175,6 +176,7 @@ module aln_csched
       .bit_update_o      (bit_update),
       .grant_o           (grant),
       .push_o            (push),
+      .claim_o           (claim),
       .pool_full_o       (pool_full),
       .pool_full_detail_o(pool_full_detail),
       .audit_repaired_o  (audit_repaired)
@@ -192,6 +194,7 @@ module aln_csched
       .grant_i       (grant),
       .refund_i      (refund),
       .tag_refund_i  (tag_refund),
+      .claim_i       (claim),
       .pick_valid_o  (pick_valid),
       .pick_ready_i  (pick_ready),
       .pick_flow_o   (pick_flow)

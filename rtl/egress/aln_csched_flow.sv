@@ -36,6 +36,7 @@ module aln_csched_flow
     output bit_update_t bit_update_o,
     output grant_t grant_o,
     output credit_push_t push_o,
+    output claim_t claim_o,
     output logic pool_full_o,
     output aln_credit_detail_t pool_full_detail_o,
     output logic audit_repaired_o
@@ -363,7 +364,10 @@ module aln_csched_flow
         end
       end
 
+      // A pool made smaller than the claim would never let it fit
       if (clear && claim_flow_q.source == clear_source) begin
+        claim_valid_q <= 1'b0;
+      end else if (claim_valid_q && claim_bytes_q > ClaimSumBits'(regs_i.pool_bytes)) begin
         claim_valid_q <= 1'b0;
       end else if (entry_update_i[lane_of(
               claim_flow_q
@@ -390,6 +394,19 @@ module aln_csched_flow
   end
 
   assign enable_o = enable_q;
+
+  // Claim for the selection
+  // The claimant is offered ahead of every other flow once the room covers
+  // its claim, because the choice alone may never come back to it while
+  // others are refused for the claim and no virtual time moves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_o <= '0;
+    end else begin
+      claim_o.valid <= claim_valid_q && claim_bytes_q <= ClaimSumBits'(room_i);
+      claim_o.flow  <= claim_flow_q;
+    end
+  end
 
   // Decide stage outputs
   always_comb begin

@@ -4,7 +4,9 @@
 // class) row by WFQ over the row's tags, read together and reduced by a
 // pipelined minimum. A port holds at most one pick in flight, and after a
 // grant until its tag update has reached the class choice, so every choice
-// sees the tokens and tags of the grants before it.
+// sees the tokens and tags of the grants before it. A flow holding a pool
+// claim that the room covers is steered to: its port goes first and its row
+// read has the claimant as the only candidate.
 module aln_csched_grant
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -20,6 +22,7 @@ module aln_csched_grant
     input  grant_t                         grant_i,
     input  grant_t        [EntryLanes-1:0] refund_i,
     input  grant_t                         tag_refund_i,
+    input  claim_t                         claim_i,
     output logic                           pick_valid_o,
     input  logic                           pick_ready_i,
     output flow_t                          pick_flow_o
@@ -32,6 +35,8 @@ module aln_csched_grant
   localparam int unsigned KeyBits = 24;
   localparam int unsigned KeyShift = 4;
   localparam int unsigned LockLimit = 64;
+  localparam int unsigned SteerWait = 6;
+  localparam int unsigned SteerWaitBits = $clog2(SteerWait + 1);
 
   typedef logic [TagBits-1:0] tag_t;
   typedef logic [KeyBits-1:0] key_t;
@@ -146,6 +151,29 @@ module aln_csched_grant
       .choice_updated_o(choice_updated)
   );
 
+  // Claim steering
+  // Tags and rotation are left as they are, so the steer only changes which
+  // flow the pipeline decides on next.
+  logic steer_q;
+  row_t steer_row_q;
+  logic [NumPorts-1:0] steer_port_q;
+  row_bits_t steer_source_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steer_q <= 1'b0;
+      steer_row_q <= '0;
+      steer_port_q <= '0;
+      steer_source_q <= '0;
+    end else begin
+      steer_q <= claim_i.valid && eligible_q[claim_i.flow.row][claim_i.flow.source] &&
+          open_sources[claim_i.flow.source];
+      steer_row_q <= claim_i.flow.row;
+      steer_port_q <= NumPorts'(1) << claim_i.flow.row[RowBits-1:ClassBits];
+      steer_source_q <= row_bits_t'(1) << claim_i.flow.source;
+    end
+  end
+
   // Port choice
   // A granted port stays locked until the class choice counts the grant. The
   // lock falls in that same cycle, so the port's first read sees the new tags.
@@ -154,6 +182,9 @@ module aln_csched_grant
   logic [NumPorts-1:0] settled;
   logic [NumPorts-1:0] port_free;
   logic [NumPorts-1:0] port_request;
+  logic steer;
+  logic [NumPorts-1:0] port_choice;
+  logic [SteerWaitBits-1:0] steer_wait_q;
   logic port_found;
   // The index is enough, the one-hot form is left unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -164,32 +195,52 @@ module aln_csched_grant
   assign settled = settling_q & choice_updated;
   assign port_free = ~locked_q | settled;
   assign port_request = choice_valid & port_ok & port_free & {NumPorts{root_ok}};
+  assign steer = steer_q && steer_wait_q == '0 && |(port_request & steer_port_q);
+  assign port_choice = steer ? steer_port_q : port_request;
+
+  // A steered choice is taken six cycles later. Choosing the port again in
+  // between would only make picks that the take drops, so the steer waits
+  // and the rotation serves the other ports.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steer_wait_q <= '0;
+    end else if (steer) begin
+      steer_wait_q <= SteerWaitBits'(SteerWait);
+    end else if (steer_wait_q != '0) begin
+      steer_wait_q <= steer_wait_q - 1'b1;
+    end
+  end
 
   aln_rr_arb #(
       .NumReq(NumPorts)
   ) u_port_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (port_request),
+      .req_i        (port_choice),
       .advance_i    (1'b1),
       .grant_valid_o(port_found),
       .grant_o      (port_onehot),
       .grant_index_o(port_index)
   );
 
+  row_bits_t read_sources_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-      read_row_q   <= '0;
+      read_valid_q   <= 1'b0;
+      read_row_q     <= '0;
+      read_sources_q <= '0;
     end else begin
-      read_valid_q <= port_found;
-      read_row_q   <= {port_index, choice_class[port_index]};
+      read_valid_q   <= port_found;
+      read_row_q     <= steer ? steer_row_q : {port_index, choice_class[port_index]};
+      read_sources_q <= steer ? steer_source_q : '1;
     end
   end
 
   // Row read and keys
   logic row_valid_q;
   row_t row_q;
+  row_bits_t row_sources_q;
   logic key_valid_q;
   row_t key_row_q;
   row_bits_t key_candidate_q;
@@ -199,6 +250,7 @@ module aln_csched_grant
     if (!rst_ni) begin
       row_valid_q <= 1'b0;
       row_q <= '0;
+      row_sources_q <= '0;
       key_valid_q <= 1'b0;
       key_row_q <= '0;
       key_candidate_q <= '0;
@@ -206,9 +258,10 @@ module aln_csched_grant
     end else begin
       row_valid_q <= read_valid_q;
       row_q <= read_row_q;
+      row_sources_q <= read_sources_q;
       key_valid_q <= row_valid_q;
       key_row_q <= row_q;
-      key_candidate_q <= eligible_q[row_q] & open_sources & ~read_taken;
+      key_candidate_q <= eligible_q[row_q] & open_sources & ~read_taken & row_sources_q;
       for (int column = 0; column < Columns; column++) begin
         key_q[column] <= key_of(read_tags[column], read_time);
       end
@@ -372,6 +425,17 @@ module aln_csched_grant
   class_update_of_settling_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (choice_updated & ~settling_q) == '0)
   else $error("aln_csched_grant: class update of a grant that holds no lock");
+
+  steered_port_requests :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      steer |-> port_found && port_index == steer_row_q[RowBits-1:ClassBits])
+  else $error("aln_csched_grant: steer to a claimant whose port does not take part");
+
+  steered_read_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_q |-> $onehot(
+      row_sources_q
+  ) || row_sources_q == '1)
+  else $error("aln_csched_grant: steered read with more than the claimant");
 
   pick_of_enabled_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> enable_i[winner_flow.source])

@@ -157,6 +157,12 @@ package aln_csched_pkg;
     grant_bytes_t bytes;
   } grant_t;
 
+  // Pool claim that the room covers, for the selection to offer
+  typedef struct packed {
+    logic valid;
+    flow_t flow;
+  } claim_t;
+
   typedef struct packed {
     logic              valid;
     source_t           source;
