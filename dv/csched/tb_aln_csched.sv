@@ -3472,6 +3472,207 @@ module tb_aln_csched;
     if (audit_releases < 10 || reports_late == 0 || reports_lost == 0) fail("weak run");
   endtask
 
+  // Pool claims
+  // Every flow asks for 9,216-byte packets with NEED_CAP 9,216 and POOL_BYTES
+  // 16,384, so the pool holds one grant at a time. The source releases each
+  // packet a fixed delay after its credit cell, as reorder would, and asks
+  // again as soon as the cell arrives. The pool still holds its grant then,
+  // so that request is refused and the flow becomes the claimant. The other
+  // flows join after it with tags that put them ahead of it in the selection.
+  localparam int ClaimPort = 9;
+  localparam int unsigned ClaimPacket = 9216;
+  localparam int unsigned ClaimPool = 16384;
+  localparam int unsigned ClaimPackets = 12;
+  localparam int unsigned ClaimReleaseDelay = 300;
+
+  // A grant waits for the release of the grant before it, which takes the
+  // credit cell of that grant, the release delay, and the decision on the
+  // claimant once the room is back
+  localparam int unsigned ClaimGapLimit = BuildCycles + ClaimReleaseDelay + EntryToGrantCycles;
+
+  int claim_sources[$];
+  int claim_rows[$];
+  int unsigned claim_grants_start[$];
+  int unsigned claim_grants_seen[$];
+  bit claim_watch = 1'b0;
+  int unsigned claim_issued_seen = 0;
+  int unsigned claim_refusals_seen = 0;
+  longint unsigned claim_grant_cycle = 0;
+  longint unsigned claim_gap_max = 0;
+  int claim_last_source = -1;
+  int claim_last_row = -1;
+  longint unsigned claim_last_cell_cycle = 0;
+
+  function automatic string claim_last_grant();
+    if (claim_last_source < 0) return "no grant seen";
+    return $sformatf("last grant to source %0d row %0d (its grant %0d) in a cell at cycle %0d",
+                     claim_last_source, claim_last_row,
+                     flow_of(claim_last_source, claim_last_row).grants, claim_last_cell_cycle);
+  endfunction
+
+  // Gaps between the unit's grants while a watched flow has packets waiting
+  always @(negedge clk) begin
+    if (claim_watch) begin
+      automatic bit waiting = 1'b0;
+      foreach (claim_sources[index]) begin
+        FlowModel flow;
+        flow = flow_of(claim_sources[index], claim_rows[index]);
+        if (flow.grants != claim_grants_seen[index]) begin
+          claim_grants_seen[index] = flow.grants;
+          claim_last_source = claim_sources[index];
+          claim_last_row = claim_rows[index];
+          claim_last_cell_cycle = cycle;
+        end
+        if (flow.depth != 0) waiting = 1'b1;
+      end
+
+      if (count_credit_issued != claim_issued_seen) begin
+        if (cycle - claim_grant_cycle > claim_gap_max) claim_gap_max = cycle - claim_grant_cycle;
+        claim_issued_seen = count_credit_issued;
+        claim_refusals_seen = count_pool_full;
+        claim_grant_cycle = cycle;
+      end else if (waiting && cycle - claim_grant_cycle > longint'(ClaimGapLimit)) begin
+        report_stuck_flows();
+        fail($sformatf("no grant for %0d cycles after the one at cycle %0d, %0d pool refusals, %s",
+                       cycle - claim_grant_cycle, claim_grant_cycle,
+                       count_pool_full - claim_refusals_seen, claim_last_grant()));
+      end
+    end
+  end
+
+  task automatic claim_setup(input int sources[$]);
+    regs.need_cap = 24'(ClaimPacket);
+    regs.pool_bytes = 24'(ClaimPool);
+    regs.port_rate = 16'(MaxRate);
+    regs.root_rate = 16'(MaxRate);
+    release_delay_low = ClaimReleaseDelay;
+    release_delay_high = ClaimReleaseDelay;
+    drop_per_mille = 0;
+    foreach (sources[index]) model_start_source(sources[index]);
+    repeat (400) @(negedge clk);
+    foreach (sources[index]) begin
+      if (!source_adopted[sources[index]]) begin
+        fail($sformatf("source %0d has no session", sources[index]));
+      end
+    end
+  endtask
+
+  // One packet, granted and released before the next step
+  task automatic claim_single(input int source, input int row);
+    int unsigned grants;
+    longint unsigned start;
+    grants = flow_of(source, row).grants;
+    flow_enqueue(source, row, ClaimPacket);
+    start = cycle;
+    while (flow_of(source, row).grants == grants || release_queue.size() != 0) begin
+      @(negedge clk);
+      if (cycle - start > 2000) fail($sformatf("single packet of source %0d", source));
+    end
+  endtask
+
+  // The watch starts with the first backlog, as if a grant had just been made
+  task automatic claim_backlog(input int source, input int row);
+    if (!claim_watch) begin
+      claim_issued_seen = count_credit_issued;
+      claim_refusals_seen = count_pool_full;
+      claim_grant_cycle = cycle;
+    end
+    claim_sources.push_back(source);
+    claim_rows.push_back(row);
+    claim_grants_start.push_back(flow_of(source, row).grants);
+    claim_grants_seen.push_back(flow_of(source, row).grants);
+    claim_watch = 1'b1;
+    for (int count = 0; count < ClaimPackets; count++) flow_enqueue(source, row, ClaimPacket);
+  endtask
+
+  // A pool refusal of the source after its first grant of the backlog
+  task automatic claim_wait_claimant(input int source, input int row);
+    longint unsigned start;
+    int unsigned grants = 0;
+    int unsigned refusals;
+    foreach (claim_sources[index]) begin
+      if (claim_sources[index] == source && claim_rows[index] == row) begin
+        grants = claim_grants_start[index];
+      end
+    end
+    start = cycle;
+    while (flow_of(source, row).grants == grants) begin
+      @(negedge clk);
+      if (cycle - start > 2000) fail($sformatf("no first grant for source %0d", source));
+    end
+    refusals = detail_seen[DetailPoolFull];
+    while (detail_seen[DetailPoolFull] == refusals ||
+           int'(last_detail[DetailPoolFull].card) != source) begin
+      @(negedge clk);
+      if (cycle - start > 2000) fail($sformatf("source %0d was never refused", source));
+    end
+  endtask
+
+  // Every watched flow must get its whole backlog granted, at most
+  // ClaimGapLimit cycles apart over all flows
+  task automatic claim_finish();
+    longint unsigned start;
+    longint unsigned limit;
+    bit missing;
+    start = cycle;
+    limit = longint'(claim_sources.size() * ClaimPackets) * ClaimGapLimit;
+    do begin
+      @(negedge clk);
+      missing = 1'b0;
+      foreach (claim_sources[index]) begin
+        if (flow_of(claim_sources[index], claim_rows[index]).grants - claim_grants_start[index] <
+            ClaimPackets) begin
+          missing = 1'b1;
+        end
+      end
+      if (missing && cycle - start > limit) begin
+        foreach (claim_sources[index]) begin
+          $display("  source %0d row %0d: %0d grants", claim_sources[index], claim_rows[index],
+                   flow_of(claim_sources[index], claim_rows[index]).grants);
+        end
+        fail($sformatf("grants missing after %0d cycles, %s", limit, claim_last_grant()));
+      end
+    end while (missing);
+    claim_watch = 1'b0;
+
+    wait_model_drained(20000);
+    check_shares_zero();
+    $display("%s: %0d grants in %0d cycles, largest gap %0d cycles (limit %0d), pool refusals %0d",
+             test_name, count_credit_issued, cycle - start, claim_gap_max, ClaimGapLimit,
+             count_pool_full);
+  endtask
+
+  // Four sources in one row with one grant each at the same virtual time.
+  // Source 3 claims, and sources 0 to 2 then tie with it on their keys. With
+  // only one or two sources ahead of it the claimant is still offered now and
+  // then between their picks, which hides the stall.
+  task automatic test_claim_tie();
+    int sources[$] = '{0, 1, 2, 3};
+    int row = ClaimPort * NumClasses + 7;
+    claim_setup(sources);
+    claim_single(0, row);
+    claim_single(1, row);
+    claim_single(2, row);
+    claim_backlog(3, row);
+    claim_wait_claimant(3, row);
+    claim_backlog(0, row);
+    claim_backlog(1, row);
+    claim_backlog(2, row);
+    claim_finish();
+  endtask
+
+  // Source 1 in class 7 claims with the key of one grant, and sources 2 and
+  // 3 then join classes 6 and 5 of the port with key 0
+  task automatic test_claim_class();
+    int sources[$] = '{1, 2, 3};
+    claim_setup(sources);
+    claim_backlog(1, ClaimPort * NumClasses + 7);
+    claim_wait_claimant(1, ClaimPort * NumClasses + 7);
+    claim_backlog(2, ClaimPort * NumClasses + 6);
+    claim_backlog(3, ClaimPort * NumClasses + 5);
+    claim_finish();
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -3678,7 +3879,7 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_pool_reset", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_tag_charge", "csched_class_tag_charge", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_pool_reset", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_tag_charge", "csched_class_tag_charge", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source", "csched_claim_tie", "csched_claim_class"}))
       fail("unknown test");
   end
 
@@ -3850,6 +4051,20 @@ module tb_aln_csched;
     if (test_name == "csched_audit_late_answer") begin
       watchdog_limit = 400000;
       test_audit_late_answer();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (setup_done);
+    if (test_name == "csched_claim_tie") begin
+      watchdog_limit = 100000;
+      test_claim_tie();
+      finish_test();
+    end
+    if (test_name == "csched_claim_class") begin
+      watchdog_limit = 100000;
+      test_claim_class();
       finish_test();
     end
   end
