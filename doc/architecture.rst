@@ -1353,19 +1353,21 @@ it. An equal key in its row goes to the lower source number, another class of
 its port can have a smaller key, and other ports take their turns. Each of
 those picks is refused for the claim, so no virtual time moves, and a pool
 smaller than two of the largest grants stops for good even when it is empty.
-So the pipeline reports the claimant to the selection, registered, once the
-room covers the claim, and the selection steers to it. A steer bit, set when
-that report holds and the claimant's eligibility bit and source are open,
-replaces the port requests by the claimant's port bit whenever that port asks,
-turns the row read into the claimant's row and masks its candidates down to
-the claimant's source. The steered pick goes through the take and the
-pipeline unchanged, so the lock, the buckets and the fresh decision still
-apply, and its grant ends the claim. After a steered choice the steer waits
-the six cycles to the take, because choices of the port in between would only
-be dropped there. With a release at r, the room shows it at r + 1, the report
-at r + 2 and the steer at r + 3, and the pick is taken at r + 9 and decided
-at r + 14. A granted pick of the port already in flight frees the port up to
-21 cycles after its own choice, which gives 34 cycles at most.
+So the pipeline reports the claimant to the selection, from the cycle of the
+decision that makes the claim, and the selection steers to it. A steer bit,
+set while the claim is held and the claimant's source is open, replaces the
+port requests by the claimant's port bit whenever that port asks, turns the
+row read into the claimant's row and masks its candidates down to the
+claimant's source. The steered pick goes through the take and the pipeline
+unchanged, so the lock, the buckets and the fresh decision still apply, and
+its grant ends the claim. From the cycle after the decision that makes the
+claim only the steer chooses that port while the claimant's source is open,
+and the take drops a pick of another flow of the port that was chosen
+before, so no other flow of the port can hold it while the claim lasts. They
+lose little, because once the room covers the claim the claimant is granted
+at its next decision, and until then only grants that leave the claim
+covered can be made. For example, a refused claimant decided at d is chosen
+at d + 1, taken at d + 7, accepted by d + 8 and decided by d + 12.
 
 The path from the take to the mark has a fixed length, because the pipeline
 decides four cycles after it accepts the pick and the grant lane never waits

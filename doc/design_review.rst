@@ -2325,7 +2325,7 @@ because nothing made the selection offer the claimant again. The steer to the
 claimant was reviewed on paper, before its RTL was written, by a reviewer who
 had only the requirements and the plan. The plan then said only that the
 claimant is steered to while the room covers its claim, and that its grant
-ends the claim.
+ends the claim. It now steers for as long as the claim is held (CS-5).
 
 .. list-table::
    :header-rows: 1
@@ -2375,20 +2375,28 @@ ends the claim.
        the steer, and a TM that drops a head packet outside a command.
        Listed in the README's known issues.
    * - CS-5
-     - The plan's latency of the steered decision left out the two
-       registered reports and the root bucket.
+     - The plan's latency of the steered decision left out the registered
+       reports, the root bucket and a pick of the claimant's port chosen just
+       before the steer, which can be granted and hold the port for 21
+       cycles.
      - Low, text wrong
-     - State 14 cycles from the release with the port free and 34 with a
-       granted pick of the port in flight, plus bucket refill and dropped
-       winners.
-     - Stated in both documents.
+     - Report the claim from the decision that makes it, steer while it is
+       held, and drop at the take a pick of another flow of the port chosen
+       before the claim. State 12 cycles plus bucket refill and waits at the
+       pick register.
+     - Fixed in the flow pipeline and the selection, stated in both
+       documents. A probe of the credit scheduler testbench measured at most
+       12 cycles in the claim tests, and 17 in ``csched_pool_write`` with the
+       cycles of negative buckets taken out.
    * - CS-6
-     - The steer chooses the claimant's port again in each of the six cycles
-       before its pick reaches the take. Those picks are dropped, and while
-       the steered pick keeps being refused the other ports get few picks.
+     - The steer chooses the claimant's port again in each cycle before its
+       pick reaches the take. Those picks are dropped, and while the steered
+       pick keeps being refused the other ports get fewer choices.
      - Low, throughput
-     - The steer waits six cycles after a steered choice.
-     - Fixed in the selection.
+     - Let the steer wait until the take.
+     - Not adopted. A wait makes each steered winner dropped at a full pick
+       register cost seven cycles instead of one, and while the room is
+       below the claim no other flow can be granted anyway.
    * - CS-7
      - The plan's rotation, strict priority and R3-6 text contradicted the
        steer, and it did not say which of two refused flows takes the claim.

@@ -2326,8 +2326,8 @@ while none is held, and each later refusal of the claimant for room sets the
 claim to the grant it was refused. The claim ends when the claimant is
 granted, when a decision or an entry finds it no longer eligible, when a
 session of its source opens or is lost, and when the claim is larger than
-``POOL_BYTES``. While the room covers the claim, the selection offers the
-claimant ahead of every other flow (`Grant selection`_).
+``POOL_BYTES``. While the claim is held, the selection offers the claimant
+ahead of every other flow (`Grant selection`_).
 
 Window reports for a source are ignored for 63 cycles after its session opens
 or closes, because older reports may still be on their way from reorder.
@@ -2445,15 +2445,19 @@ were. That alone does not bring a claimant back. Another flow of its row with
 an equal key and a lower source number, a class of its port with a smaller key
 or a strict class, and the other ports can each keep winning, and the pipeline
 refuses each of them for the claim, so no grant moves a virtual time again.
-The selection therefore steers to the claimant while the room covers the
-claim, the claimant is eligible and its source is synchronized with room in
-its credit queue. The claimant's port is chosen ahead of the rotation whenever
-it takes part, the row read is the claimant's row whatever the class choice
-would give, strict classes included, and the claimant is the only candidate of
-that read. After a steered choice the steer waits six cycles, until the pick
-has reached the take, and the rotation serves the other ports meanwhile. The
-steered pick is taken and decided like any other pick, so the buckets and the
-port lock apply to it, and its grant ends the claim and the steer.
+The selection therefore steers to the claimant while the claim is held and
+the claimant's source is synchronized with room in its credit queue. The
+claimant's port is chosen ahead of the rotation in every cycle in which it
+takes part, the row read is the claimant's row whatever the class choice would
+give, strict classes included, and the claimant is the only candidate of that
+read. The steered pick is taken and decided like any other pick, so the
+buckets and the port lock apply to it, and its grant ends the claim and the
+steer. The choices of the port between the steered choice and its take are
+dropped at the take, like any repeated choice of a port, and so is a pick of
+another flow of the port chosen before the claim was made. While the room is
+below the claim no flow can be granted at all, so the steer then only brings
+the claimant's refusals, which ``POOL_FULL`` counts, about one every 12
+cycles.
 
 For example, take ``POOL_BYTES`` 16,384 and 9,216-byte grants to sources 0
 and 1 of (port 9, class 7), with room for one grant. After a grant each their
@@ -2464,14 +2468,14 @@ refused because 9,216 bytes and the claim exceed the room. Once the pool has
 released the grant before, the room covers the claim, source 1 is steered to
 and granted, and the next flow refused for room takes the claim.
 
-From the cycle a release makes the room cover the claim, the claimant is
-decided within 14 cycles when its port takes part, and within 34 when a
-granted pick of its port is already in flight. A bucket below zero adds the
-time it takes to refill, and each winner dropped at a full pick register adds
-a cycle. While the room is below the claim no flow can be granted at all, and
-the room grows as the pool releases. A source whose credit queue is full is
-left out of every row until the queue has room, so it does not hold the rows
-it leads.
+A refused pick of the claimant frees its port at the decision, the steer
+chooses the port in the next cycle, and the pick is decided 11 or 12 cycles
+after that decision. So from the first cycle in which the room covers the
+claim, the claimant is decided within 12 cycles. A bucket below zero adds the
+time it takes to refill, and a steered winner that meets a full pick
+register, or its flow's audit visit in the pipeline, adds the cycles it
+waits. A source whose credit queue is full is left out of every row until the
+queue has room, so it does not hold the rows it leads.
 
 **Registers.** ``CLASS_STRICT_p``, ``CLASS_WEIGHT_p_LO/HI`` and
 ``SOURCE_WEIGHT_n`` can be written at any time. A new strict mask is used by
@@ -3300,10 +3304,9 @@ Where requests meet
        for it
    * - Claim held and a session opening or loss of the claimant's source
      - The claim ends with the session step
-   * - Claimant steered to while a pick of its port is between choice and
-       take or in flight
-     - That pick is taken or dropped and decided as before, and the steer
-       chooses the port once it takes part again
+   * - Claim made while a pick of another flow of the claimant's port is
+       between choice and take
+     - That pick is dropped at the take
    * - Full VOQ-state queue and an arriving cell
      - The cell is dropped and its source asked to resend
    * - Entries of different lanes in one cycle

@@ -3661,6 +3661,48 @@ module tb_aln_csched;
     claim_finish();
   endtask
 
+  // Source 3 claims 16,384 bytes while source 4 holds a grant on another
+  // port, and sources 0 to 2 join tied with it and ahead of it. Before the
+  // holder's grant is released, the pool is cut to 9,728 bytes with NEED_CAP
+  // 9,216, which the old claim can never fit. The claim must end at the
+  // write, and the needs the sources then send, as their refresh would, must
+  // all be granted.
+  task automatic test_claim_pool_write();
+    int sources[$] = '{0, 1, 2, 3, 4};
+    int row = ClaimPort * NumClasses + 7;
+    int holder_row = 2 * NumClasses + 7;
+    int unsigned refusals;
+    longint unsigned start;
+    claim_setup(sources);
+    regs.pool_bytes = 24'd24576;
+    for (int source = 0; source < 4; source++) claim_single(source, row);
+    regs.need_cap = 24'd16384;
+    flow_enqueue(4, holder_row, ClaimPacket);
+    start = cycle;
+    while (flow_of(4, holder_row).grants == 0) begin
+      @(negedge clk);
+      if (cycle - start > 2000) fail("no grant for the holder");
+    end
+    refusals = detail_seen[DetailPoolFull];
+    claim_backlog(3, row);
+    while (detail_seen[DetailPoolFull] == refusals || int'(last_detail[DetailPoolFull].card) != 3)
+    begin
+      @(negedge clk);
+      if (cycle - start > 2000) fail("source 3 was never refused");
+    end
+    claim_backlog(0, row);
+    claim_backlog(1, row);
+    claim_backlog(2, row);
+    repeat (100) @(negedge clk);
+    if (flow_of(4, holder_row).depth != 0 || release_queue.size() == 0) begin
+      fail("the holder's grant was released before the pool write");
+    end
+    regs.pool_bytes = 24'd9728;
+    regs.need_cap = 24'(ClaimPacket);
+    for (int source = 0; source < 4; source++) flow_update(source, flow_of(source, row), 1'b1);
+    claim_finish();
+  endtask
+
   // Source 1 in class 7 claims with the key of one grant, and sources 2 and
   // 3 then join classes 6 and 5 of the port with key 0
   task automatic test_claim_class();
@@ -3879,7 +3921,7 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_pool_reset", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_tag_charge", "csched_class_tag_charge", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source", "csched_claim_tie", "csched_claim_class"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_pool_reset", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_tag_charge", "csched_class_tag_charge", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source", "csched_claim_tie", "csched_claim_class", "csched_claim_pool_write"}))
       fail("unknown test");
   end
 
@@ -4065,6 +4107,11 @@ module tb_aln_csched;
     if (test_name == "csched_claim_class") begin
       watchdog_limit = 100000;
       test_claim_class();
+      finish_test();
+    end
+    if (test_name == "csched_claim_pool_write") begin
+      watchdog_limit = 100000;
+      test_claim_pool_write();
       finish_test();
     end
   end

@@ -201,10 +201,9 @@ module tb_aln_csched_grant;
   int unsigned claim_bytes = 0;
   bit took_last = 1'b0;
 
-  // The claim as the flow pipeline reports it, once the room covers it
-  assign claim.valid = claim_valid &&
-      longint'(claim_bytes) + pool_used <= longint'(regs.pool_bytes);
-  assign claim.flow = flow_t'(claim_flow);
+  // The claim as the flow pipeline reports it
+  assign claim.valid = claim_valid;
+  assign claim.flow  = flow_t'(claim_flow);
   longint unsigned picks_taken = 0;
   longint unsigned grants_total = 0;
 

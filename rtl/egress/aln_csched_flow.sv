@@ -298,6 +298,10 @@ module aln_csched_flow
   // are not starved by small ones. A claim that can never fit is not made.
   logic claim_valid_q;
   flow_t claim_flow_q;
+  logic claim_valid_next;
+  flow_t claim_flow_next;
+  logic [ClaimSumBits-1:0] claim_bytes_next;
+  bit_update_t claim_entry;
 
   source_t source;
   logic active;
@@ -364,49 +368,51 @@ module aln_csched_flow
         end
       end
 
+      claim_valid_q <= claim_valid_next;
+      claim_flow_q  <= claim_flow_next;
+      claim_bytes_q <= claim_bytes_next;
+    end
+  end
+
+  // Claim update
+  // The next state goes to the selection as well, so that the claimant's
+  // port is steered to from the first cycle it is free again.
+  assign claim_entry = entry_update_i[lane_of(claim_flow_q)];
+
+  always_comb begin
+    claim_valid_next = claim_valid_q;
+    claim_flow_next  = claim_flow_q;
+    claim_bytes_next = claim_bytes_q;
+    if (clear && claim_flow_q.source == clear_source) begin
+      claim_valid_next = 1'b0;
+    end else if (claim_valid_q && claim_bytes_q > ClaimSumBits'(regs_i.pool_bytes)) begin
       // A pool made smaller than the claim would never let it fit
-      if (clear && claim_flow_q.source == clear_source) begin
-        claim_valid_q <= 1'b0;
-      end else if (claim_valid_q && claim_bytes_q > ClaimSumBits'(regs_i.pool_bytes)) begin
-        claim_valid_q <= 1'b0;
-      end else if (entry_update_i[lane_of(
-              claim_flow_q
-          )].valid && !entry_update_i[lane_of(
-              claim_flow_q
-          )].eligible && entry_update_i[lane_of(
-              claim_flow_q
-          )].flow == claim_flow_q) begin
-        claim_valid_q <= 1'b0;
-      end else if (clean && !f4_q.audit) begin
-        if (claim_valid_q && claim_flow_q == f4_q.flow) begin
-          if (grant || !eligible_f4_q || !can_claim) begin
-            claim_valid_q <= 1'b0;
-          end else if (!fits) begin
-            claim_bytes_q <= ClaimSumBits'(grant_bytes_f4_q);
-          end
-        end else if (!claim_valid_q && grant_considered && !fits && can_claim) begin
-          claim_valid_q <= 1'b1;
-          claim_flow_q  <= f4_q.flow;
-          claim_bytes_q <= ClaimSumBits'(grant_bytes_f4_q);
+      claim_valid_next = 1'b0;
+    end else if (claim_entry.valid && !claim_entry.eligible && claim_entry.flow == claim_flow_q)
+    begin
+      claim_valid_next = 1'b0;
+    end else if (clean && !f4_q.audit) begin
+      if (claim_valid_q && claim_flow_q == f4_q.flow) begin
+        if (grant || !eligible_f4_q || !can_claim) begin
+          claim_valid_next = 1'b0;
+        end else if (!fits) begin
+          claim_bytes_next = ClaimSumBits'(grant_bytes_f4_q);
         end
+      end else if (!claim_valid_q && grant_considered && !fits && can_claim) begin
+        claim_valid_next = 1'b1;
+        claim_flow_next  = f4_q.flow;
+        claim_bytes_next = ClaimSumBits'(grant_bytes_f4_q);
       end
     end
   end
 
   assign enable_o = enable_q;
 
-  // Claim for the selection
-  // The claimant is offered ahead of every other flow once the room covers
-  // its claim, because the choice alone may never come back to it while
-  // others are refused for the claim and no virtual time moves.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      claim_o <= '0;
-    end else begin
-      claim_o.valid <= claim_valid_q && claim_bytes_q <= ClaimSumBits'(room_i);
-      claim_o.flow  <= claim_flow_q;
-    end
-  end
+  // The selection offers the claimant ahead of every other flow, because its
+  // choice alone may never come back to it while others are refused for the
+  // claim and no virtual time moves
+  assign claim_o.valid = claim_valid_next;
+  assign claim_o.flow = claim_flow_next;
 
   // Decide stage outputs
   always_comb begin

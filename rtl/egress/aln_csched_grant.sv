@@ -4,9 +4,9 @@
 // class) row by WFQ over the row's tags, read together and reduced by a
 // pipelined minimum. A port holds at most one pick in flight, and after a
 // grant until its tag update has reached the class choice, so every choice
-// sees the tokens and tags of the grants before it. A flow holding a pool
-// claim that the room covers is steered to: its port goes first and its row
-// read has the claimant as the only candidate.
+// sees the tokens and tags of the grants before it. While a flow holds the
+// pipeline's pool claim, the selection steers to it: its port goes first and
+// its row read has the claimant as the only candidate.
 module aln_csched_grant
   import aln_pkg::*;
   import aln_csched_pkg::*;
@@ -35,8 +35,6 @@ module aln_csched_grant
   localparam int unsigned KeyBits = 24;
   localparam int unsigned KeyShift = 4;
   localparam int unsigned LockLimit = 64;
-  localparam int unsigned SteerWait = 6;
-  localparam int unsigned SteerWaitBits = $clog2(SteerWait + 1);
 
   typedef logic [TagBits-1:0] tag_t;
   typedef logic [KeyBits-1:0] key_t;
@@ -152,8 +150,9 @@ module aln_csched_grant
   );
 
   // Claim steering
-  // Tags and rotation are left as they are, so the steer only changes which
-  // flow the pipeline decides on next.
+  // The claimant's port is chosen in every cycle it asks until the take locks
+  // it. The repeat choices are dropped at the take, and a winner dropped at a
+  // full pick register is followed by the next one a cycle later.
   logic steer_q;
   row_t steer_row_q;
   logic [NumPorts-1:0] steer_port_q;
@@ -166,8 +165,7 @@ module aln_csched_grant
       steer_port_q <= '0;
       steer_source_q <= '0;
     end else begin
-      steer_q <= claim_i.valid && eligible_q[claim_i.flow.row][claim_i.flow.source] &&
-          open_sources[claim_i.flow.source];
+      steer_q <= claim_i.valid && open_sources[claim_i.flow.source];
       steer_row_q <= claim_i.flow.row;
       steer_port_q <= NumPorts'(1) << claim_i.flow.row[RowBits-1:ClassBits];
       steer_source_q <= row_bits_t'(1) << claim_i.flow.source;
@@ -184,7 +182,6 @@ module aln_csched_grant
   logic [NumPorts-1:0] port_request;
   logic steer;
   logic [NumPorts-1:0] port_choice;
-  logic [SteerWaitBits-1:0] steer_wait_q;
   logic port_found;
   // The index is enough, the one-hot form is left unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -195,21 +192,8 @@ module aln_csched_grant
   assign settled = settling_q & choice_updated;
   assign port_free = ~locked_q | settled;
   assign port_request = choice_valid & port_ok & port_free & {NumPorts{root_ok}};
-  assign steer = steer_q && steer_wait_q == '0 && |(port_request & steer_port_q);
+  assign steer = steer_q && |(port_request & steer_port_q);
   assign port_choice = steer ? steer_port_q : port_request;
-
-  // A steered choice is taken six cycles later. Choosing the port again in
-  // between would only make picks that the take drops, so the steer waits
-  // and the rotation serves the other ports.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      steer_wait_q <= '0;
-    end else if (steer) begin
-      steer_wait_q <= SteerWaitBits'(SteerWait);
-    end else if (steer_wait_q != '0) begin
-      steer_wait_q <= steer_wait_q - 1'b1;
-    end
-  end
 
   aln_rr_arb #(
       .NumReq(NumPorts)
@@ -297,6 +281,7 @@ module aln_csched_grant
   // The keys are a few cycles old, so the winner is checked again here
   // against the lock and tokens of its port and any tag update in flight.
   port_t winner_port;
+  logic winner_steered_off;
   logic take;
   logic pick_valid_q;
   flow_t pick_flow_q;
@@ -309,10 +294,14 @@ module aln_csched_grant
   logic pick_accepted;
   port_t pick_port;
 
+  // A pick of the claimant's port chosen before the steer began is another
+  // flow's, and is dropped so that it cannot hold the port past the claim
   assign winner_port = winner_row[RowBits-1:ClassBits];
+  assign winner_steered_off = steer_q && steer_port_q[winner_port] &&
+      (winner_row != steer_row_q || !steer_source_q[winner_column]);
   assign take = winner_valid && winner_found && (!pick_valid_q || pick_ready_i) &&
       !locked_q[winner_port] && port_ok[winner_port] && root_ok && open_sources[winner_column] &&
-      !winner_busy;
+      !winner_busy && !winner_steered_off;
   assign pick_accepted = pick_valid_q && pick_ready_i;
   assign pick_port = pick_flow_q.row[RowBits-1:ClassBits];
   assign release_port = bit_update_i.flow.row[RowBits-1:ClassBits];
