@@ -125,6 +125,14 @@ struct CreditResend {
   bool done = false;
 };
 
+// A peer VOQ toward us kept backlogged from a given cycle
+struct PeerFlow {
+  int card = 0;
+  int port = 0;
+  int tclass = 0;
+  uint64_t start = 0;
+};
+
 // A closing report from the TM for a VOQ that has no command
 struct StrayClose {
   int voq = 0;
@@ -184,6 +192,7 @@ struct Options {
   std::vector<TimedWrite> timed_writes;
   std::vector<StrayClose> stray_closes;
   std::vector<CreditResend> credit_resends;
+  std::vector<PeerFlow> peer_flows;
   Scenario scenario;
   IrqCheck irq;
 };
@@ -204,7 +213,8 @@ struct Options {
                "  [--require-throughput F] [--require-control-kept] [--require-pool-return]\n"
                "  [--require-cells-accounted] [--peer-restart CARD@CYCLE] [--reg-at NAME=VALUE@CYCLE]\n"
                "  [--tm-stray-close CARD,PORT,CLASS@CYCLE] [--credit-resend CYCLE]\n"
-               "  [--class-share-port P] [--require-class-share] [--require-held-copies]\n%s%s",
+               "  [--class-share-port P] [--require-class-share] [--require-held-copies]\n"
+               "  [--peer-flow CARD,PORT,CLASS@CYCLE]\n%s%s",
                Scenario::usage(), IrqCheck::usage());
   std::exit(2);
 }
@@ -352,6 +362,16 @@ Options parse(int argc, char** argv) {
       stray.cycle = std::strtoull(text.substr(at + 1).c_str(), nullptr, 0);
       o.stray_closes.push_back(stray);
     }
+    else if (arg == "--peer-flow") {
+      std::string text = value();
+      size_t at = text.find('@');
+      if (at == std::string::npos) usage("--peer-flow wants CARD,PORT,CLASS@CYCLE");
+      std::vector<int> parts = parse_list(text.substr(0, at), kNumCards);
+      if (parts.size() != 3 || parts[1] >= kBuildPorts || parts[2] >= kNumClasses) {
+        usage("--peer-flow wants CARD,PORT,CLASS@CYCLE");
+      }
+      o.peer_flows.push_back({parts[0], parts[1], parts[2], std::strtoull(text.substr(at + 1).c_str(), nullptr, 0)});
+    }
     else if (arg == "--credit-resend") o.credit_resends.push_back({std::strtoull(value().c_str(), nullptr, 0), false});
     else if (arg == "--trace-voq") {
       std::vector<int> parts = parse_list(value(), kNumCards);
@@ -392,6 +412,20 @@ Options parse(int argc, char** argv) {
     }
     o.src_cards = sources;
     if (o.peer_load < 0.0) o.peer_load = o.load;
+  }
+
+  // Peer flows replace the peers' random traffic toward us
+  if (!o.peer_flows.empty()) {
+    if (o.loopback_only) usage("--peer-flow and --loopback-only exclude each other");
+    if (!o.src_cards_given) o.src_cards.clear();
+    for (const auto& flow : o.peer_flows) {
+      if (flow.card == o.own_card) usage("--peer-flow needs a card other than our own");
+      bool listed = std::find(o.src_cards.begin(), o.src_cards.end(), flow.card) != o.src_cards.end();
+      if (!listed && o.src_cards_given) usage("--peer-flow needs a card of --src-cards");
+      if (!listed) o.src_cards.push_back(flow.card);
+    }
+    std::sort(o.src_cards.begin(), o.src_cards.end());
+    o.peer_load = 0.0;
   }
   for (const auto& restart : o.peer_restarts) {
     if (std::find(o.src_cards.begin(), o.src_cards.end(), restart.first) == o.src_cards.end()) {
@@ -486,6 +520,8 @@ class Harness {
   std::unique_ptr<PeerSet> peers_;
   std::unique_ptr<TrafficSource> ingress_traffic_;
   std::unique_ptr<TrafficSource> peer_traffic_;
+  Rng flow_rng_;
+  std::vector<uint64_t> flow_packets_;
   RxWatch rx_watch_;
   RecoveryTrace trace_;
   std::unique_ptr<ResprayCheck> respray_;
@@ -1611,6 +1647,11 @@ int Harness::run() {
   egress.cards = o_.src_cards;
   egress.ports = o_.peer_ports;
   peer_traffic_ = std::make_unique<TrafficSource>(egress, o_.seed * 31 + 5);
+  flow_rng_.reseed(o_.seed * 31 + 6);
+  flow_packets_.assign(o_.peer_flows.size(), 0);
+  // A peer flow stays above its need cap by one packet, so that the need it
+  // reports never drops below the cap while a packet is being replaced
+  const uint64_t flow_floor = peer_params.need_cap + static_cast<uint64_t>(o_.packet_max);
 
   const uint64_t power_on_reset = 8;
   uint64_t traffic_start = 0;
@@ -1701,6 +1742,14 @@ int Harness::run() {
       peer_traffic_->tick([&](int card, int port, int tclass, int length) {
         peers_->add_packet(card, port, tclass, length, cycle);
       });
+      for (size_t i = 0; i < o_.peer_flows.size(); ++i) {
+        const PeerFlow& flow = o_.peer_flows[i];
+        if (cycle < flow.start) continue;
+        while (peers_->queued_bytes(flow.card, flow.port, flow.tclass) < flow_floor) {
+          peers_->add_packet(flow.card, flow.port, flow.tclass, flow_rng_.range(o_.packet_min, o_.packet_max), cycle);
+          ++flow_packets_[i];
+        }
+      }
     }
 
     // Drive before the edge
@@ -1933,8 +1982,8 @@ int Harness::run() {
       uint64_t excused =
           scoreboard_.doomed() + scoreboard_.unnamed_allowance_left() + scoreboard_.loss_allowed_outstanding();
       if (scoreboard_.outstanding() > excused && cycle > last + o_.stall_limit && !in_reset_) {
-        failure = "no packet delivered for " + std::to_string(o_.stall_limit) + " cycles with " +
-                  std::to_string(scoreboard_.outstanding()) + " outstanding";
+        failure = "no packet delivered for " + std::to_string(o_.stall_limit) + " cycles (last at cycle " +
+                  std::to_string(last) + ") with " + std::to_string(scoreboard_.outstanding()) + " outstanding";
         break;
       }
     }
@@ -2260,6 +2309,14 @@ int Harness::run() {
   std::printf("egress sink: %" PRIu64 " packets (%" PRIu64 " with error flag)\n", sink_->packets(),
               sink_->error_packets());
   std::printf("%s", peers_->stats().c_str());
+  for (size_t i = 0; i < o_.peer_flows.size(); ++i) {
+    const PeerFlow& flow = o_.peer_flows[i];
+    std::printf("peer flow %d,%d,%d from cycle %" PRIu64 ": %" PRIu64 " packets offered, %" PRIu64
+                " delivered in context %d->%d c%d, last credit at cycle %" PRIu64 "\n",
+                flow.card, flow.port, flow.tclass, flow.start, flow_packets_[i],
+                scoreboard_.own_context_counts(flow.card, flow.tclass).delivered, flow.card, o_.own_card, flow.tclass,
+                peers_->last_credit(flow.card, flow.port, flow.tclass));
+  }
   std::printf("fabric: %s\n", fabric_->stats().c_str());
   std::string scenario_report = o_.scenario.report(*fabric_);
   if (!scenario_report.empty()) std::printf("%s\n", scenario_report.c_str());

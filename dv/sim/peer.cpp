@@ -85,6 +85,7 @@ struct SrcVoq {
   uint32_t reported_received = 0;
   uint32_t reported_returned = 0;
   bool queued = false;
+  uint64_t credit_cycle = 0;
 };
 
 struct PeerSet::Peer {
@@ -840,6 +841,7 @@ void PeerSet::src_credit(Peer& peer, const CreditCell& credit, uint64_t cycle) {
       continue;
     }
     voq.last_seen = e.granted;
+    voq.credit_cycle = cycle;
     voq.received = (voq.received + delta) & kQuantaMask;
     ++grant_updates_;
     quanta_in_ += delta;
@@ -1018,6 +1020,14 @@ uint64_t PeerSet::queued_packets() const {
   uint64_t total = 0;
   for (const auto& peer : peers_) total += peer->queued_packets;
   return total;
+}
+
+uint64_t PeerSet::queued_bytes(int src, int port, int tclass) const {
+  return peers_[static_cast<size_t>(src)]->voqs[port * kNumClasses + tclass].depth;
+}
+
+uint64_t PeerSet::last_credit(int src, int port, int tclass) const {
+  return peers_[static_cast<size_t>(src)]->voqs[port * kNumClasses + tclass].credit_cycle;
 }
 
 PeerCounters PeerSet::totals() const {

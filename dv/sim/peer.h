@@ -155,6 +155,10 @@ class PeerSet {
 
   bool sources_idle() const;
   uint64_t queued_packets() const;
+  // Bytes queued at peer src's VOQ toward our port and class
+  uint64_t queued_bytes(int src, int port, int tclass) const;
+  // Cycle of the last credit cell that raised that VOQ's count, 0 if none
+  uint64_t last_credit(int src, int port, int tclass) const;
   PeerCounters totals() const;
   int max_adoptions() const;
   // Exact form checked at the end of a drained run, per VOQ of ours toward

@@ -203,7 +203,7 @@ $(foreach name,$(SIM_CLASS_TESTS),$(eval $(call sim_test,$(name))))
 # the init sweeps are done. The access that follows in the first cycle
 # after the reset waits for pready, and every link must read UP again soon
 # after initialization.
-SIM_INIT_TESTS := sim_reset_edge sim_link_words sim_wfq_class
+SIM_INIT_TESTS := sim_reset_edge sim_link_words sim_wfq_class sim_pool_claim
 SIM_TESTS += $(SIM_INIT_TESTS)
 TESTS += $(SIM_INIT_TESTS)
 SIM_ARGS_sim_reset_edge := --seed 5101 --load 0.3 --reset-at 10037 --reset-length 1 --cycles 24000
@@ -219,6 +219,19 @@ SIM_ARGS_sim_link_words := --seed 5102 --load 0.2 --src-cards 1-4 --cycles 14000
 SIM_ARGS_sim_wfq_class := --seed 5103 --load 0 --src-cards 1-4,6-9 --peer-load 0.5 --peer-ports 8 \
   --classes 0-3 --pkt-min 1500 --pkt-max 1500 --reg NEED_CAP=2048 --reg CLASS_WEIGHT_8_LO=0x04030201 \
   --warmup 5000 --window 16000 --end-after-window --class-share-port 8 --require-class-share
+
+# Cards 0 and 1 keep class 7 of our port 9 backlogged with 9,216-byte
+# packets from the start of traffic, and card 2 class 6 from cycle 9,116. Our
+# TM sends nothing. NEED_CAP and a 16 KB pool make every grant 9,216 bytes
+# and leave room for one, so a flow refused for room holds a claim that keeps
+# every other flow out until it is granted itself. Card 2 starts inside a
+# stretch in which a class 7 flow waits for room on this seed, and a change
+# of the harness's timing can move that stretch. Deliveries may never pause
+# for 4,000 cycles (more than twelve packet times at the port), and the
+# drain must deliver every packet the peers offered.
+SIM_ARGS_sim_pool_claim := --seed 5104 --load 0 --reg CREDIT_QUANTUM=9 --reg NEED_CAP=9216 \
+  --reg POOL_BYTES=16384 --pkt-min 9216 --pkt-max 9216 --peer-flow 0,9,7@0 --peer-flow 1,9,7@0 \
+  --peer-flow 2,9,6@9116 --cycles 30000 --stall-limit 4000 --drain 10000
 
 $(foreach name,$(SIM_INIT_TESTS),$(eval $(call sim_test,$(name))))
 
