@@ -226,7 +226,7 @@ $(foreach name,$(SIM_INIT_TESTS),$(eval $(call sim_test,$(name))))
 # disturbed link carry a large share of the traffic
 SIM_REDUCED_DIR ?= $(ROOT)/obj_dir_reduced
 SIM_REDUCED_BIN = $(SIM_REDUCED_DIR)/aln_sim
-SIM_REDUCED_TESTS := sim_copy_other_link sim_copy_after_nak
+SIM_REDUCED_TESTS := sim_copy_other_link sim_copy_after_nak sim_pool_claim_small sim_pool_claim_large
 TESTS += $(SIM_REDUCED_TESTS)
 
 # Our TM offers 5% toward the three other cards in packets of 64 to 9,216
@@ -246,6 +246,30 @@ SIM_ARGS_sim_copy_other_link := --seed 2401 --load 0.05 --dst-cards 0,2,3 --lose
 # it. The copying link has nothing left to send and is the least loaded when
 # its last copied cells reach the spray, yet none of them may go back on it.
 SIM_ARGS_sim_copy_after_nak := --seed 2504 --load 0.15 --cell-err 1e-4 --cycles 30000
+
+# A flow refused for pool room must be offered again and granted once it
+# fits. The pool is cut to 17,992 bytes with NEED_CAP at 9,267 and 512-byte
+# quanta, so a grant is at most 9,728 bytes and a claim of that size leaves
+# room for no grant above 8,264 bytes. Our TM offers 5% and the peers 10%
+# toward every port and class, in packets of 64 to 9,216 bytes, with 1e-4
+# cell errors, the Acks and Naks of link 1 lost from cycle 15,000 for 3,000
+# cycles and link 2 killed at 25,000. The run must drain, with every packet
+# toward us delivered.
+SIM_ARGS_sim_pool_claim_small := --seed 2608 --load 0.05 --peer-load 0.1 --reg POOL_BYTES=17992 \
+  --reg NEED_CAP=9267 --reg CREDIT_QUANTUM=9 --cell-err 1e-4 --lose-acks 1@15000:3000 \
+  --kill-link 2@25000 --cycles 40000
+
+# The same rule with grants of up to 64,512 bytes (NEED_CAP 64,349 and
+# 1,024-byte quanta) in a pool of 89,525 bytes, which holds one of them with
+# 25,013 bytes to spare. Our TM and the peers use classes 0 and 1 only, and
+# the peers send 40% toward both ports, so that the 12 flows toward us build
+# backlogs past NEED_CAP. Link 2 loses its Acks and Naks from cycle 20,000
+# for 3,000 cycles and link 3 is killed at 25,000. The backlog left at cycle
+# 30,000 takes about 50,000 cycles to deliver at the 150 to 170 Gb/s that
+# this pool carries, hence the long drain.
+SIM_ARGS_sim_pool_claim_large := --seed 2701 --load 0.05 --peer-load 0.4 --classes 0-1 \
+  --reg POOL_BYTES=89525 --reg NEED_CAP=64349 --reg CREDIT_QUANTUM=10 --cell-err 1e-4 \
+  --lose-acks 2@20000:3000 --kill-link 3@25000 --cycles 30000 --drain 60000
 
 define sim_reduced_test
 .PHONY: test-$(1)

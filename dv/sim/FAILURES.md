@@ -55,6 +55,24 @@ the old bits and overwrote the report's mark, and a resend request's row
 write could do the same. The lane marks now win over that row write, so
 seed 3114 drains and kill-15 passes with a recovery of 604 cycles.
 
+## Grants stop behind a pool claim
+
+- Stimulus: `sim_pool_claim_small` and `sim_pool_claim_large` on the
+  reduced build. The pool is 17,992 bytes with grants of up to 9,728 bytes,
+  or 89,525 bytes with grants of up to 64,512 bytes, and the peers keep many
+  flows backlogged toward us, with cell errors, lost Acks and a link kill.
+- Expected: a flow refused for pool room holds a claim, stays first in its
+  row and is granted once the room covers it (Destination side, Grant
+  selection). Every packet toward us is delivered and the run drains.
+- Seen on f5d32c6: no credit from us reaches a peer after cycle 28,500
+  (small) or 12,100 (large), while the peers still hold 145 and 509 packets
+  toward us and our TM 10 and 14 toward our own card. Nothing more is
+  delivered once our TM's traffic has drained, and the stall limit ends the
+  runs at cycles 60,080 and 50,427. When POOL_BYTES is raised to 262,144
+  during the stall, in runs by hand, the grants resume within 1,000 cycles.
+  The harness sees only the ports, so which flow holds the claim and why it
+  is not offered again is not shown.
+
 ## Small packets
 
 - Stimulus: `make test-sim_size_N` and `make -k sim-sweep-sizes` for N = 64,
