@@ -3510,6 +3510,42 @@ module tb_aln_csched;
                      flow_of(claim_last_source, claim_last_row).grants, claim_last_cell_cycle);
   endfunction
 
+  // Claim latency, read inside the unit: from the first cycle in which the
+  // room covers the claim to the claimant's decision, leaving out cycles in
+  // which a bucket is below zero or the claimant's source is closed. The
+  // steer gives 12 cycles, and a full pick register or an audit of the flow
+  // in the pipeline can hold the steered pick up to four more.
+  localparam int unsigned ClaimDecideLimit = 16;
+
+  longint unsigned claim_covered = 0;
+  bit claim_covering = 1'b0;
+  longint unsigned claim_latency_max = 0;
+
+  always @(negedge clk) begin
+    if (claim_watch) begin
+      automatic aln_csched_pkg::flow_t claimant = u_dut.u_flow.claim_flow_q;
+      automatic bit decided = u_dut.u_flow.grant_o.valid && u_dut.u_flow.grant_o.flow == claimant;
+      if (claim_covering && decided) begin
+        if (cycle - claim_covered > claim_latency_max) claim_latency_max = cycle - claim_covered;
+        if (cycle - claim_covered > longint'(ClaimDecideLimit)) begin
+          fail($sformatf("claimant decided %0d cycles after the room covered its claim",
+                         cycle - claim_covered));
+        end
+        claim_covering = 1'b0;
+      end else if (u_dut.u_flow.claim_valid_q &&
+                   u_dut.u_flow.claim_bytes_q <= u_dut.u_flow.room_i) begin
+        automatic bit held_back = !u_dut.u_grant.root_ok ||
+            !u_dut.u_grant.port_ok[claimant.row[aln_csched_pkg::RowBits-1:ClassBits]] ||
+            !u_dut.u_grant.open_sources[claimant.source];
+        if (!claim_covering) claim_covered = cycle;
+        else if (held_back) claim_covered++;
+        claim_covering = 1'b1;
+      end else begin
+        claim_covering = 1'b0;
+      end
+    end
+  end
+
   // Gaps between the unit's grants while a watched flow has packets waiting
   always @(negedge clk) begin
     if (claim_watch) begin
@@ -3640,6 +3676,8 @@ module tb_aln_csched;
     $display("%s: %0d grants in %0d cycles, largest gap %0d cycles (limit %0d), pool refusals %0d",
              test_name, count_credit_issued, cycle - start, claim_gap_max, ClaimGapLimit,
              count_pool_full);
+    $display("%s: claimant decided at most %0d cycles after the room covered its claim (limit %0d)",
+             test_name, claim_latency_max, ClaimDecideLimit);
   endtask
 
   // Four sources in one row with one grant each at the same virtual time.

@@ -92,7 +92,9 @@ its own or in the top-level harness:
 - The credit scheduler: entries and grants in separate pipelines, up to four
   VOQ-state entries a cycle in four lanes split by flow behind a 64-cell
   queue, with resend requests on overflow, sessions changed in one cycle,
-  need-sized grants from a reservation pool whose size can be written at any time, the credit audit,
+  need-sized grants from a reservation pool whose size can be written at any time,
+  a claim on the pool room for a flow refused for it, with the selection
+  steered to that flow until it is granted, the credit audit,
   the pool-byte audit from context reports in VOQ-state cells and reorder's seen bytes,
   port and root shapers charged per grant and refunded with returned bytes,
   strict priority (`CLASS_STRICT_p`) and WFQ (`CLASS_WEIGHT_p_LO/HI`) over the

@@ -20,7 +20,11 @@ word, and a granted port waits for its class keys. Copied cells that went back
 out on the link they were copied from while another link reached their
 destination (`sim_copy_other_link` at cycle 2,608 and `sim_copy_after_nak`
 at 18,787, both on the reduced build at b4a66c2) pass since every copied
-cell carries its link through the spray.
+cell carries its link through the spray. The runs whose grants stopped for
+good behind a pool claim (`sim_pool_claim` from cycle 9,470 on the full
+build, `sim_pool_claim_small` from about 28,500 and `sim_pool_claim_large`
+from about 12,100 on the reduced build, all at f5d32c6) pass since the
+selection steers to the flow that holds the claim.
 
 ## Egress release after a stall
 
@@ -54,24 +58,6 @@ the cycle in which its card's first session was adopted (cycles 8,686 and
 the old bits and overwrote the report's mark, and a resend request's row
 write could do the same. The lane marks now win over that row write, so
 seed 3114 drains and kill-15 passes with a recovery of 604 cycles.
-
-## Grants stop behind a pool claim
-
-- Stimulus: `sim_pool_claim_small` and `sim_pool_claim_large` on the
-  reduced build. The pool is 17,992 bytes with grants of up to 9,728 bytes,
-  or 89,525 bytes with grants of up to 64,512 bytes, and the peers keep many
-  flows backlogged toward us, with cell errors, lost Acks and a link kill.
-- Expected: a flow refused for pool room holds a claim, stays first in its
-  row and is granted once the room covers it (Destination side, Grant
-  selection). Every packet toward us is delivered and the run drains.
-- Seen on f5d32c6: no credit from us reaches a peer after cycle 28,500
-  (small) or 12,100 (large), while the peers still hold 145 and 509 packets
-  toward us and our TM 10 and 14 toward our own card. Nothing more is
-  delivered once our TM's traffic has drained, and the stall limit ends the
-  runs at cycles 60,080 and 50,427. When POOL_BYTES is raised to 262,144
-  during the stall, in runs by hand, the grants resume within 1,000 cycles.
-  The harness sees only the ports, so which flow holds the claim and why it
-  is not offered again is not shown.
 
 ## Small packets
 
