@@ -2345,7 +2345,9 @@ ends the claim. It now steers for as long as the claim is held (CS-5).
      - The claim also ends when a decision or an entry finds the claimant
        not eligible, and at a session opening or loss of its source.
      - Stated in the specification (Destination side). The flow pipeline
-       already ended the claim in these cases.
+       already ended the claim in these cases. ``csched_claim_lost`` removes
+       the claimant's card, and fails on a copy whose claim outlives the
+       session.
    * - CS-2
      - The claimant's need grows from 9,216 to 16,384 bytes after it
        claimed. If the claim kept 9,216, the steer would stay on while the
@@ -2361,7 +2363,8 @@ ends the claim. It now steers for as long as the claim is held (CS-5).
        flow is refused for it.
      - High, grants stop
      - A claim larger than ``POOL_BYTES`` ends at once.
-     - Fixed in the flow pipeline. ``csched_claim_pool_write``.
+     - Fixed in the flow pipeline. ``csched_claim_pool_write``, which fails
+       on a copy without the rule.
    * - CS-4
      - ``POOL_BYTES`` 9,728. The source TM drops a flow's head packet
        outside a command and reports a larger head, so the flow keeps a

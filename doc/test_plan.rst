@@ -74,7 +74,7 @@ Features and their checks
    * - Credit scheduler: grants, pool, audit, shapers, strict priority and WFQ
      - ``csched_*``, ``csched_wfq_*``
      - ``sim_wfq_share``, ``sim_wfq_class``, ``sim_pool_9216``,
-       ``sim_drop_credit``, ``sim_pool_claim_small``,
+       ``sim_drop_credit``, ``sim_pool_claim``, ``sim_pool_claim_small``,
        ``sim_pool_claim_large``
    * - Registers, counters, error capture and interrupts
      - ``csr_regs``, ``csr_regs_reduced``, ``csr_select_again``,

@@ -3741,6 +3741,76 @@ module tb_aln_csched;
     claim_finish();
   endtask
 
+  // Source 4 holds a grant on another port for 3,000 cycles, source 3 is
+  // refused and claims, and sources 0 to 2 are refused for the claim. Card 3
+  // is then removed, and its session is closed as lost. The claim must end
+  // with the session, so the others are granted once the holder's bytes are
+  // released.
+  task automatic test_claim_lost();
+    int sources[$] = '{0, 1, 2, 3, 4};
+    int row = ClaimPort * NumClasses + 7;
+    int holder_row = 2 * NumClasses + 7;
+    int unsigned refusals;
+    int unsigned lost;
+    longint unsigned start;
+    bit granted;
+    regs.source_lost_timeout = 24'd700;
+    claim_setup(sources);
+    release_delay_low  = 3000;
+    release_delay_high = 3000;
+    flow_enqueue(4, holder_row, ClaimPacket);
+    start = cycle;
+    while (flow_of(4, holder_row).delivered == 0) begin
+      @(negedge clk);
+      if (cycle - start > 2000) fail("the holder sent nothing");
+    end
+    release_delay_low  = ClaimReleaseDelay;
+    release_delay_high = ClaimReleaseDelay;
+
+    refusals = detail_seen[DetailPoolFull];
+    for (int count = 0; count < ClaimPackets; count++) flow_enqueue(3, row, ClaimPacket);
+    while (detail_seen[DetailPoolFull] == refusals || int'(last_detail[DetailPoolFull].card) != 3)
+    begin
+      @(negedge clk);
+      if (cycle - start > 2000) fail("source 3 was never refused");
+    end
+    for (int source = 0; source < 3; source++) begin
+      claim_sources.push_back(source);
+      claim_rows.push_back(row);
+      claim_grants_start.push_back(flow_of(source, row).grants);
+      claim_grants_seen.push_back(flow_of(source, row).grants);
+      for (int count = 0; count < ClaimPackets; count++) flow_enqueue(source, row, ClaimPacket);
+    end
+
+    lost = count_source_lost;
+    model_enabled[3] = 1'b0;
+    src_reachable[3] = 1'b0;
+    start = cycle;
+    while (count_source_lost == lost) begin
+      @(negedge clk);
+      if (cycle - start > regs.source_lost_timeout + 200) fail("source 3 was not closed");
+    end
+
+    // The holder's release lets the others in
+    start = cycle;
+    do begin
+      @(negedge clk);
+      granted = 1'b0;
+      for (int source = 0; source < 3; source++) begin
+        if (flow_of(source, row).grants != claim_grants_start[source]) granted = 1'b1;
+      end
+      if (!granted && cycle - start > 3000) begin
+        fail($sformatf("no grant %0d cycles after the claimant's session closed, %0d pool refusals",
+                       cycle - start, count_pool_full));
+      end
+    end while (!granted);
+    claim_issued_seen = count_credit_issued;
+    claim_refusals_seen = count_pool_full;
+    claim_grant_cycle = cycle;
+    claim_watch = 1'b1;
+    claim_finish();
+  endtask
+
   // Source 1 in class 7 claims with the key of one grant, and sources 2 and
   // 3 then join classes 6 and 5 of the port with key 0
   task automatic test_claim_class();
@@ -3959,7 +4029,7 @@ module tb_aln_csched;
   initial begin
     wait (setup_done);
     #1;
-    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_pool_reset", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_tag_charge", "csched_class_tag_charge", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source", "csched_claim_tie", "csched_claim_class", "csched_claim_pool_write"}))
+    if (!(test_name inside {"csched_grant", "csched_quantum", "csched_pool", "csched_stamp", "csched_pack", "csched_session", "csched_session_traffic", "csched_lost", "csched_returned", "csched_shaping", "csched_open_burst", "csched_entry_rate", "csched_late_fresh", "csched_lost_announce", "csched_pool_write", "csched_pool_reset", "csched_audit", "csched_refund", "csched_overflow", "csched_lane_rate", "csched_lane_skew", "csched_tag_refunds", "csched_tag_charge", "csched_class_tag_charge", "csched_audit_single", "csched_audit_busy", "csched_audit_repeat", "csched_audit_late_tail", "csched_audit_session", "csched_audit_range", "csched_audit_reports", "csched_audit_idle_tail", "csched_audit_session_traffic", "csched_audit_invalid", "csched_audit_sync_report", "csched_audit_cap", "csched_audit_answer_load", "csched_audit_late_answer", "csched_audit_step_other_source", "csched_claim_tie", "csched_claim_class", "csched_claim_pool_write", "csched_claim_lost"}))
       fail("unknown test");
   end
 
@@ -4150,6 +4220,11 @@ module tb_aln_csched;
     if (test_name == "csched_claim_pool_write") begin
       watchdog_limit = 100000;
       test_claim_pool_write();
+      finish_test();
+    end
+    if (test_name == "csched_claim_lost") begin
+      watchdog_limit = 100000;
+      test_claim_lost();
       finish_test();
     end
   end

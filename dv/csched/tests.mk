@@ -8,7 +8,7 @@ CSCHED_TESTS := csched_grant csched_quantum csched_pool csched_stamp csched_pack
   csched_audit_busy \
   csched_audit_idle_tail csched_audit_session_traffic csched_audit_invalid \
   csched_audit_sync_report csched_audit_cap csched_audit_answer_load csched_audit_late_answer \
-  csched_audit_step_other_source csched_claim_tie csched_claim_class csched_claim_pool_write
+  csched_audit_step_other_source csched_claim_tie csched_claim_class csched_claim_pool_write csched_claim_lost
 TESTS += $(CSCHED_TESTS)
 
 CSCHED_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_csched_pkg.sv \

@@ -278,6 +278,9 @@ whose RTL may predate the last changes; the size sweep of
 | Tag of a flow whose 2,048-byte grants return 256 to 1,792 bytes after the virtual time has moved on (unit) | the rule of the specification, the tag charge equal to the used bytes over the weight | every tag as the rule gives it over 40 rounds, 38 returns below the virtual time, final tag equal to the charge of the used bytes | `csched_tag_charge` |
 | Same for the class tags of two classes of one port, class weights 1 and 4 (unit) | the same | every class tag as the rule gives it over 40 rounds, 35 returns below the port's virtual time, final tag equal to the charge | `csched_class_tag_charge` |
 | Four peers, 9,216-byte packets into one port, pool cut to 32 KB | port at 50 Gb/s or more | 99.1 Gb/s | `sim_pool_9216` |
+| A flow refused for pool room while others lead its row (three sources tied with it) or its port (two classes with smaller keys), or while `POOL_BYTES` is cut below its claim, with 9,216-byte grants and room for one (unit) | every packet granted, no pause between grants beyond the testbench's bound of 410 cycles, the claimant decided within 16 cycles of the room covering its claim | 51, 36 and 53 grants, largest pause 357, 350 and 357 cycles, claimant decided within 12, 11 and 12 cycles; all three stop granting on f5d32c6 | `csched_claim_tie`, `csched_claim_class`, `csched_claim_pool_write` |
+| Cards 0 and 1 keep class 7 of port 9 backlogged with 9,216-byte packets and card 2 class 6, with a 16 KB pool that takes one grant | every packet delivered, no pause of 4,000 cycles | 18, 18 and 32 packets offered and delivered; deliveries stop at cycle 9,470 on f5d32c6 | `sim_pool_claim` |
+| Reduced build, legal pools of 17,992 and 89,525 bytes that hold one grant of up to 9,728 and 64,512 bytes, random traffic, cell errors, lost Acks and a link kill | every packet toward us delivered, the run drained | both drain with every packet delivered; grants stop on f5d32c6 at about cycles 28,500 and 12,100 | `sim_pool_claim_small`, `sim_pool_claim_large` |
 | Both directions, 95% load, all peers | no loss, no duplicate | 2,084 of 2,084 packets, 100.0% both ways, no Nak on a clean link | `sim_both_95` |
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
 | Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies); the same again with the four decision banks of the VOQ unit, and at 59dacd5 with the copy tag, where 172 copied cells went to other links and none back to its own | `make sim-target` |
@@ -957,6 +960,20 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   delivery, and pass with the model changed as the specification says (a
   local run). The test stops its traffic at cycle 8,000, and the model is
   unchanged because the change reaches every run.
+- **Pool claims.** A flow refused for pool room holds a claim, and the
+  selection steers to it until it is granted. Review finding CS-4 is open: a
+  source TM that drops a head packet outside a command and reports a larger
+  head leaves the VOQ a balance that it can spend only after another grant.
+  Nothing returns that balance, and with the smallest legal pool one such
+  VOQ can keep the room below a claim for good (design review, Review of the
+  claim steering). Mending it takes a change of the source rules in the VOQ
+  unit. The claim tests of the selection testbench (`csched_wfq_claim_*`)
+  pass with the steer turned off as well, because that testbench's timing
+  lets the claimant in between the others' picks, so the stall itself is
+  shown only by the credit scheduler testbench and the top-level runs.
+  `sim_pool_claim` starts card 2 at a cycle taken from a sweep of start
+  cycles on f5d32c6 that stalled, and a change of the harness's timing can
+  move the stretch in which the old design stalls.
 - **Grant rate of one port.** A granted port stays locked until its class
   choice counts the grant, so one port gets at most one grant every 21
   cycles and reaches 100 Gb/s only with grants of 618 bytes or more on
