@@ -382,7 +382,7 @@ one netlist:
 | `aln_ltx` | flat | 3eabc72 | +60 ps | 0 | 41,350 | 5,546 |
 | `aln_lmgr` | flat | b69eaf9 | +153 ps | 0 | 104,000 | 14,071 |
 | `aln_spray` | flat | b69eaf9 | +205 ps | 0 | 239,793 | 33,600 |
-| `aln_csched` | flat | cf9058b | +436 ps | 0 | 1,236,157 | 140,225 |
+| `aln_csched` | flat | 311a850 | +402 ps | 0 | 1,243,170 | 141,046 |
 | `aln_voq` | split | c52fea6 | +2 ps | 0 | 1,331,947 | 155,912 |
 | `aln_voq_table` (alone, the lanes and the four decision banks) | flat | c52fea6 | +73 ps | 0 | 290,748 | 34,383 |
 | `aln_csched_audit` (alone) | flat | 2b3367e | +363 ps | 0 | 17,717 | 2,600 |
@@ -452,9 +452,10 @@ clear input to the aged-start flag. At db9ca40 it missed by 193 ps, while the E 
 still forwarded at S2.
 The buffer alone meets by 304 ps at a7393b8, whose RTL is that of 6aae4fc
 (it missed by 72 ps before, on its SECDED flags and the second lane's
-allocation). `aln_csched` meets as a whole at cf9058b with the class lock
-and the refund carries, its worst path in the VOQ-state packer's age
-registers, and its timing run needs 14 GB (`SYN_TIMING_GB`). `aln_spray` meets at b69eaf9 by 205 ps, with the worst
+allocation). `aln_csched` meets as a whole at 311a850 with the claim
+steer, its worst path in the credit packer's age registers
+(`u_pack`), so every path through the steer has at least 402 ps, and its
+timing run needs 14 GB (`SYN_TIMING_GB`). `aln_spray` meets at b69eaf9 by 205 ps, with the worst
 path from a link's slot room to the candidates of a decision slot. The reduced top (`aln_top_reduced`)
 meets at f366f10, flat, with its worst path from a reorder-buffer bank to the
 release unit's byte count. That netlist was mapped in 2,114 s of Yosys and
@@ -987,7 +988,7 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   149 ps with the refund carry and `aln_voq_decide` by 247 ps with the
   retirement seen across an adoption, both on port-to-port paths
   whose inputs get two thirds of the period in a unit run. As a whole,
-  `aln_csched` meets by 436 ps (cf9058b), `aln_spray` by 205 ps
+  `aln_csched` meets by 402 ps (311a850), `aln_spray` by 205 ps
   (b69eaf9) and `aln_voq` by 2 ps (c52fea6). The VOQ unit's margin is thin,
   and placement has not been tried on it.
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
