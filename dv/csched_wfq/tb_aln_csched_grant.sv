@@ -302,6 +302,9 @@ module tb_aln_csched_grant;
     entry_update.valid = 1'b1;
     entry_update.flow = flow_t'(entry.flow);
     entry_update.eligible = model_eligible[entry.flow];
+    if (claim_valid && claim_flow == entry.flow && !model_eligible[entry.flow]) begin
+      claim_valid = 1'b0;
+    end
     if (entry.refund_bytes != 0) begin
       refund.valid = 1'b1;
       refund.flow  = flow_t'(entry.flow);
@@ -375,6 +378,7 @@ module tb_aln_csched_grant;
         column_clear.source = source_t'(clear_request);
         enable[clear_request] = 1'b0;
         for (int row = 0; row < Rows; row++) model_eligible[clear_request*Rows+row] = 1'b0;
+        if (claim_valid && source_of(claim_flow) == clear_request) claim_valid = 1'b0;
         clear_request = -1;
       end
       if (refund_at_decision && picks.size() != 0) begin
