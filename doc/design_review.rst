@@ -298,9 +298,9 @@ in the known-issues list of the README.
        large need while small needs keep taking the freed pool bytes.
      - Medium, starvation
      - The rotation stops at the first flow that does not fit until it fits.
-     - Fixed. A refused pick keeps its tags, so the flow stays first in its
-       row, and the claim rule holds the pool room for it.
-       ``csched_wfq_starve``.
+     - Fixed. The claim rule holds the pool room for a refused flow, and
+       the selection steers to it once the room covers the claim (Review of
+       the claim steering). ``csched_wfq_starve``.
    * - R3-7
      - A timeout that moves E to one past the highest present cell can land
        inside a packet whose end is only late, and the late EOP then sits at
@@ -2316,3 +2316,93 @@ long as another link of its destination stayed in the mask.
      - Low, counter misleads
      - Drop such copies without counting them, or state the count.
      - Open. Predates the copy exclusion and has another cause.
+
+Review of the claim steering
+----------------------------
+
+The flow pipeline's claim on the pool room could stop every grant for good,
+because nothing made the selection offer the claimant again. The steer to the
+claimant was reviewed on paper, before its RTL was written, by a reviewer who
+had only the requirements and the plan. The plan then said only that the
+claimant is steered to while the room covers its claim, and that its grant
+ends the claim. It now steers for as long as the claim is held (CS-5).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - CS-1
+     - ``POOL_BYTES`` 9,728. The claimant of 9,216 bytes loses its session,
+       or its VOQ empties, so it is no longer eligible and never granted.
+       A claim that ends only at the claimant's grant then keeps every
+       other grant above 512 bytes out for good.
+     - High, grants stop
+     - The claim also ends when a decision or an entry finds the claimant
+       not eligible, and at a session opening or loss of its source.
+     - Stated in the specification (Destination side). The flow pipeline
+       already ended the claim in these cases. ``csched_claim_lost`` removes
+       the claimant's card, and fails on a copy whose claim outlives the
+       session.
+   * - CS-2
+     - The claimant's need grows from 9,216 to 16,384 bytes after it
+       claimed. If the claim kept 9,216, the steer would stay on while the
+       claimant never fits and small grants take the room above the claim.
+     - High, starvation
+     - Each refusal of the claimant for room sets the claim to the grant it
+       was refused, and a claim larger than ``POOL_BYTES`` ends.
+     - Stated in the specification. The flow pipeline already updated the
+       claim at each refusal.
+   * - CS-3
+     - A 16,384-byte claim is held, and ``POOL_BYTES`` is written to 9,728.
+       The claim never fits, so the steer never starts, and every other
+       flow is refused for it.
+     - High, grants stop
+     - A claim larger than ``POOL_BYTES`` ends at once.
+     - Fixed in the flow pipeline. ``csched_claim_pool_write``, which fails
+       on a copy without the rule.
+   * - CS-4
+     - ``POOL_BYTES`` 9,728. The source TM drops a flow's head packet
+       outside a command and reports a larger head, so the flow keeps a
+       1,024-byte balance that it can spend only after another grant.
+       Another flow claims 9,216 bytes, the room stops at 8,704, and neither
+       flow can be granted again.
+     - Medium, grants stop
+     - Return a VOQ's balance when a depth report raises ``head_length``
+       above it while no command is outstanding.
+     - Open. It needs a change of the source rules in the VOQ unit, outside
+       the steer, and a TM that drops a head packet outside a command.
+       Listed in the README's known issues.
+   * - CS-5
+     - The plan's latency of the steered decision left out the registered
+       reports, the root bucket and a pick of the claimant's port chosen just
+       before the steer, which can be granted and hold the port for 21
+       cycles.
+     - Low, text wrong
+     - Report the claim from the decision that makes it, steer while it is
+       held, and drop at the take a pick of another flow of the port chosen
+       before the claim. State 12 cycles plus bucket refill and waits at the
+       pick register.
+     - Fixed in the flow pipeline and the selection, stated in both
+       documents. A probe of the credit scheduler testbench measured at most
+       12 cycles in the claim tests, and 17 in ``csched_pool_write`` with the
+       cycles of negative buckets taken out.
+   * - CS-6
+     - The steer chooses the claimant's port again in each cycle before its
+       pick reaches the take. Those picks are dropped, and while the steered
+       pick keeps being refused the other ports get fewer choices.
+     - Low, throughput
+     - Let the steer wait until the take.
+     - Not adopted. A wait makes each steered winner dropped at a full pick
+       register cost seven cycles instead of one, and while the room is
+       below the claim no other flow can be granted anyway.
+   * - CS-7
+     - The plan's rotation, strict priority and R3-6 text contradicted the
+       steer, and it did not say which of two refused flows takes the claim.
+     - Low, text incomplete
+     - Reword them and add the claim to the table of requests that meet.
+     - Stated in the specification and in R3-6.

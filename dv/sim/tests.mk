@@ -203,7 +203,7 @@ $(foreach name,$(SIM_CLASS_TESTS),$(eval $(call sim_test,$(name))))
 # the init sweeps are done. The access that follows in the first cycle
 # after the reset waits for pready, and every link must read UP again soon
 # after initialization.
-SIM_INIT_TESTS := sim_reset_edge sim_link_words sim_wfq_class
+SIM_INIT_TESTS := sim_reset_edge sim_link_words sim_wfq_class sim_pool_claim
 SIM_TESTS += $(SIM_INIT_TESTS)
 TESTS += $(SIM_INIT_TESTS)
 SIM_ARGS_sim_reset_edge := --seed 5101 --load 0.3 --reset-at 10037 --reset-length 1 --cycles 24000
@@ -220,13 +220,26 @@ SIM_ARGS_sim_wfq_class := --seed 5103 --load 0 --src-cards 1-4,6-9 --peer-load 0
   --classes 0-3 --pkt-min 1500 --pkt-max 1500 --reg NEED_CAP=2048 --reg CLASS_WEIGHT_8_LO=0x04030201 \
   --warmup 5000 --window 16000 --end-after-window --class-share-port 8 --require-class-share
 
+# Cards 0 and 1 keep class 7 of our port 9 backlogged with 9,216-byte
+# packets from the start of traffic, and card 2 class 6 from cycle 9,116. Our
+# TM sends nothing. NEED_CAP and a 16 KB pool make every grant 9,216 bytes
+# and leave room for one, so a flow refused for room holds a claim that keeps
+# every other flow out until it is granted itself. Card 2 starts inside a
+# stretch in which a class 7 flow waits for room on this seed, and a change
+# of the harness's timing can move that stretch. Deliveries may never pause
+# for 4,000 cycles (more than twelve packet times at the port), and the
+# drain must deliver every packet the peers offered.
+SIM_ARGS_sim_pool_claim := --seed 5104 --load 0 --reg CREDIT_QUANTUM=9 --reg NEED_CAP=9216 \
+  --reg POOL_BYTES=16384 --pkt-min 9216 --pkt-max 9216 --peer-flow 0,9,7@0 --peer-flow 1,9,7@0 \
+  --peer-flow 2,9,6@9116 --cycles 30000 --stall-limit 4000 --drain 10000
+
 $(foreach name,$(SIM_INIT_TESTS),$(eval $(call sim_test,$(name))))
 
 # Runs on the reduced build (make sim-reduced), whose four links let one
 # disturbed link carry a large share of the traffic
 SIM_REDUCED_DIR ?= $(ROOT)/obj_dir_reduced
 SIM_REDUCED_BIN = $(SIM_REDUCED_DIR)/aln_sim
-SIM_REDUCED_TESTS := sim_copy_other_link sim_copy_after_nak
+SIM_REDUCED_TESTS := sim_copy_other_link sim_copy_after_nak sim_pool_claim_small sim_pool_claim_large
 TESTS += $(SIM_REDUCED_TESTS)
 
 # Our TM offers 5% toward the three other cards in packets of 64 to 9,216
@@ -246,6 +259,30 @@ SIM_ARGS_sim_copy_other_link := --seed 2401 --load 0.05 --dst-cards 0,2,3 --lose
 # it. The copying link has nothing left to send and is the least loaded when
 # its last copied cells reach the spray, yet none of them may go back on it.
 SIM_ARGS_sim_copy_after_nak := --seed 2504 --load 0.15 --cell-err 1e-4 --cycles 30000
+
+# A flow refused for pool room must be offered again and granted once it
+# fits. The pool is cut to 17,992 bytes with NEED_CAP at 9,267 and 512-byte
+# quanta, so a grant is at most 9,728 bytes and a claim of that size leaves
+# room for no grant above 8,264 bytes. Our TM offers 5% and the peers 10%
+# toward every port and class, in packets of 64 to 9,216 bytes, with 1e-4
+# cell errors, the Acks and Naks of link 1 lost from cycle 15,000 for 3,000
+# cycles and link 2 killed at 25,000. The run must drain, with every packet
+# toward us delivered.
+SIM_ARGS_sim_pool_claim_small := --seed 2608 --load 0.05 --peer-load 0.1 --reg POOL_BYTES=17992 \
+  --reg NEED_CAP=9267 --reg CREDIT_QUANTUM=9 --cell-err 1e-4 --lose-acks 1@15000:3000 \
+  --kill-link 2@25000 --cycles 40000
+
+# The same rule with grants of up to 64,512 bytes (NEED_CAP 64,349 and
+# 1,024-byte quanta) in a pool of 89,525 bytes, which holds one of them with
+# 25,013 bytes to spare. Our TM and the peers use classes 0 and 1 only, and
+# the peers send 40% toward both ports, so that the 12 flows toward us build
+# backlogs past NEED_CAP. Link 2 loses its Acks and Naks from cycle 20,000
+# for 3,000 cycles and link 3 is killed at 25,000. The backlog left at cycle
+# 30,000 takes about 50,000 cycles to deliver at the 150 to 170 Gb/s that
+# this pool carries, hence the long drain.
+SIM_ARGS_sim_pool_claim_large := --seed 2701 --load 0.05 --peer-load 0.4 --classes 0-1 \
+  --reg POOL_BYTES=89525 --reg NEED_CAP=64349 --reg CREDIT_QUANTUM=10 --cell-err 1e-4 \
+  --lose-acks 2@20000:3000 --kill-link 3@25000 --cycles 30000 --drain 60000
 
 define sim_reduced_test
 .PHONY: test-$(1)

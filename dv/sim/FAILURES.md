@@ -20,7 +20,11 @@ word, and a granted port waits for its class keys. Copied cells that went back
 out on the link they were copied from while another link reached their
 destination (`sim_copy_other_link` at cycle 2,608 and `sim_copy_after_nak`
 at 18,787, both on the reduced build at b4a66c2) pass since every copied
-cell carries its link through the spray.
+cell carries its link through the spray. The runs whose grants stopped for
+good behind a pool claim (`sim_pool_claim` from cycle 9,470 on the full
+build, `sim_pool_claim_small` from about 28,500 and `sim_pool_claim_large`
+from about 12,100 on the reduced build, all at f5d32c6) pass since the
+selection steers to the flow that holds the claim.
 
 ## Egress release after a stall
 
