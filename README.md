@@ -274,19 +274,19 @@ whose RTL may predate the last changes; the size sweep of
 | Reassembly output | one beat a cycle | 1.000 beats a cycle | `reasm_stream` |
 | Four peers, 9,216-byte packets, one 100 Gb/s port | at least 97% | 100.3% (unit), 100.2 Gb/s by hand at the top level | `csched_wfq_refund` |
 | Weighted shares of 16 sources into one port, 1,500-byte packets (548 bytes returned per grant), by delivery rate over the window | within 3% of the weighted share | worst 0.09% (seed 1655) | `sim_wfq_share` |
-| Same on 8 seeds | within 3% of the weighted share | worst 0.75% (share-05, seed 9505), every seed passes, at 5a42516 with the claim steer, the same figures as at 59dacd5. With 256-byte packets, which return nothing, the same seeds gave 2.61% (share-03, the weight-4 source that loses every tie) at ff163ee, run by hand with the sweep script | `make sim-sweep-share` |
+| Same on 8 seeds | within 3% of the weighted share | worst 0.75% (share-05, seed 9505), every seed passes, at 4d177d1 with the claim steer, the same figures as at 59dacd5. With 256-byte packets, which return nothing, the same seeds gave 2.61% (share-03, the weight-4 source that loses every tie) at ff163ee, run by hand with the sweep script | `make sim-sweep-share` |
 | Tag of a flow whose 2,048-byte grants return 256 to 1,792 bytes after the virtual time has moved on (unit) | the rule of the specification, the tag charge equal to the used bytes over the weight | every tag as the rule gives it over 40 rounds, 38 returns below the virtual time, final tag equal to the charge of the used bytes | `csched_tag_charge` |
 | Same for the class tags of two classes of one port, class weights 1 and 4 (unit) | the same | every class tag as the rule gives it over 40 rounds, 35 returns below the port's virtual time, final tag equal to the charge | `csched_class_tag_charge` |
 | Four peers, 9,216-byte packets into one port, pool cut to 32 KB | port at 50 Gb/s or more | 99.1 Gb/s | `sim_pool_9216` |
 | A flow refused for pool room while others lead its row (three sources tied with it) or its port (two classes with smaller keys), or while `POOL_BYTES` is cut below its claim, with 9,216-byte grants and room for one (unit) | every packet granted, no pause between grants beyond the testbench's bound of 410 cycles, the claimant decided within 16 cycles of the room covering its claim | 51, 36 and 53 grants, largest pause 357, 350 and 357 cycles, claimant decided within 12, 11 and 12 cycles; all three stop granting on f5d32c6 | `csched_claim_tie`, `csched_claim_class`, `csched_claim_pool_write` |
 | Cards 0 and 1 keep class 7 of port 9 backlogged with 9,216-byte packets and card 2 class 6, with a 16 KB pool that takes one grant | every packet delivered, no pause of 4,000 cycles | 18, 18 and 32 packets offered and delivered; deliveries stop at cycle 9,470 on f5d32c6 | `sim_pool_claim` |
-| Reduced build, legal pools of 17,992 and 89,525 bytes that hold one grant of up to 9,728 and 64,512 bytes, random traffic, cell errors, lost Acks and a link kill | every packet toward us delivered, the run drained | both drain with every packet delivered; grants stop on f5d32c6 at about cycles 28,500 and 12,100. Run by hand at 5a42516 with the tests' arguments, 14 seeds of the first and 17 of the second drain, among them the eight on which f5d32c6 stops (61, 62, 2603 and 2608, and 52, 57, 59 and 2701). Seeds 1 to 3 of the first at 25% from the peers, which stop on f5d32c6, deliver every packet but need a drain of up to 200,000 cycles, because that load is about three times what the 17,992-byte pool carries (68 Gb/s delivered) | `sim_pool_claim_small`, `sim_pool_claim_large` |
+| Reduced build, legal pools of 17,992 and 89,525 bytes that hold one grant of up to 9,728 and 64,512 bytes, random traffic, cell errors, lost Acks and a link kill | every packet toward us delivered, the run drained | both drain with every packet delivered; grants stop on f5d32c6 at about cycles 28,500 and 12,100. Run by hand at 4d177d1 with the tests' arguments, 14 seeds of the first and 17 of the second drain, among them the eight on which f5d32c6 stops (61, 62, 2603 and 2608, and 52, 57, 59 and 2701). Seeds 1 to 3 of the first at 25% from the peers, which stop on f5d32c6, deliver every packet but need a drain of up to 200,000 cycles, because that load is about three times what the 17,992-byte pool carries (68 Gb/s delivered) | `sim_pool_claim_small`, `sim_pool_claim_large` |
 | Both directions, 95% load, all peers | no loss, no duplicate | 2,084 of 2,084 packets, 100.0% both ways, no Nak on a clean link | `sim_both_95` |
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
 | Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies); the same again with the four decision banks of the VOQ unit, and at 59dacd5 with the copy tag, where 172 copied cells went to other links and none back to its own | `make sim-target` |
 | Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 371 cycles at 59dacd5, with the copy tag; 509 with the age-ordered merge and held packets first (19685c8); 573 at 43d2535 (947 before the dark-link rule) | `make sim-target-kill` |
-| Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, at 5a42516 with the claim steer, as at 59dacd5 | `make sim-sweep-target` |
-| Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 683 cycles (target-kill-05, seed 9405), the other seven 398 to 664, every seed passes, goodput 100.000% both ways on every seed, at 5a42516 with the claim steer, the same figures as at 59dacd5 and 79d6cba | `make sim-sweep-target-kill` |
+| Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, at 4d177d1 with the claim steer, as at 59dacd5 | `make sim-sweep-target` |
+| Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 683 cycles (target-kill-05, seed 9405), the other seven 398 to 664, every seed passes, goodput 100.000% both ways on every seed, at 4d177d1 with the claim steer, the same figures as at 59dacd5 and 79d6cba | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
 | 1e-4 of the data cells toward us lost in the fabric for 30,000 cycles at 95% both ways, then idle | every packet with a lost cell declared lost, nothing else lost or duplicated, pool back at `POOL_HELD` 0 within the release bound | at 2b3367e: 5, 3 and 3 cells lost, no other packet lost and none duplicated, `POOL_HELD` 0 from 19,427, 11,887 and 8,756 cycles after the last loss (release bounds 27,024, 19,856 and 27,024 cycles), the second run with every tenth VOQ-state cell toward us dropped, the third with card 9's source restarted. The same arguments on more seeds, run by hand through no make target: `sim_loss_95` on 4131 and 4141 passes (8,701 and 28,864 cycles after the last loss) and on 4111 fails, because the run does not drain within its 40,000 cycles although `POOL_HELD` is 0 from 8,632 cycles after the last loss (not yet analysed); `sim_loss_reports` on 4112, 4132 and 4142 passes (14,197, 20,445 and 9,657 cycles); `sim_loss_restart` on 4113 passes (10,692 cycles), and 4133 and 4143 were not run for lack of time. The worst delay from a loss to `POOL_HELD` 0 is on seed 4141, whose loss at cycle 13,630 was released at 43,010, about 1,000 cycles after the traffic ended. Its context kept receiving cells less than `REORDER_TIMEOUT` apart, so its timeout fired only after the traffic ended, which is the case the bound counts from the loss (review finding PC-4). Seed 4132 (20,445 cycles) is the same case | `sim_loss_95`, `sim_loss_reports`, `sim_loss_restart` |
 | 1e-4 of the data cells toward us lost in the fabric for 100,000 cycles at 95% both ways, then idle | the same | 10 cells lost, 10 packets declared lost and no other, no duplicate, `POOL_HELD` 0 from cycle 112,642, 26,246 cycles after the last loss (bound 27,024), seed 4201, at 2b3367e | `make sim-loss-long` |
@@ -705,11 +705,11 @@ negative slack at either corner. The layouts run so far:
 
 | Block | Make target | Commit | Stage reached | Setup WNS (WC) | Setup WNS (BC) | Hold WNS (WC) | Hold WNS (BC) | Cells | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 5a42516 | routed | +902 ps | +1,243 ps | +48 ps | +32 ps | 1,231 | 0 | 0 |
+| `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 4d177d1 | routed | +902 ps | +1,243 ps | +48 ps | +32 ps | 1,231 | 0 | 0 |
 | `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires |  |  | +23 ps on estimated wires | 5,053 | | |
 | `aln_ltx` (full size) | `make synth SYN_UNITS=aln_ltx` | 3362674 | synthesis only, with the ring write and the alignment compare registered, a version taken out of the RTL again (see Known issues) | +15 ps before placement |  |  | | 47,967 after synthesis | | |
 | `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | macro and pin placement, global placement stopped after 48 minutes before it converged (congestion), no clock tree | -129 ps before placement |  |  | +1.1 ps before the clock tree | 51,340 after synthesis | | |
-| `aln_csr_timeouts_reduced` | `make pnr PNR_BLOCKS=aln_csr_timeouts_reduced` | 5a42516 | routed | +1,066 ps | +1,271 ps | +38 ps | +27 ps | 2,925 | 0 | 0 |
+| `aln_csr_timeouts_reduced` | `make pnr PNR_BLOCKS=aln_csr_timeouts_reduced` | 4d177d1 | routed | +1,066 ps | +1,271 ps | +38 ps | +27 ps | 2,925 | 0 | 0 |
 | `aln_csr_releases_reduced` | `make pnr PNR_BLOCKS=aln_csr_releases_reduced` | 7be6404 | stopped in detailed placement, no figures | |  |  | | 11,984 after synthesis | | |
 | `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=aln_csr_links_reduced` | 9accd56 | first attempt only, which stopped at macro placement, second not run | |  |  | | 13,914 after synthesis | | |
 | `aln_lmgr_reduced` | `make pnr PNR_BLOCKS=aln_lmgr_reduced` | 7be6404 | stopped in the resizing step after global placement, no figures | |  |  | | 42,090 after synthesis | | |
@@ -760,13 +760,13 @@ placement. The links lane and `aln_lrx` were not
 run, and `aln_ltx` with the registered ring write was left until
 `aln_lmgr_reduced` frees its memory, so no layout of it exists yet.
 
-The two routed blocks were laid out again at 5a42516, from the RTL,
+The two routed blocks were laid out again at 4d177d1, from the RTL,
 constraints and flow of the claim steer, with the release of `rst_ni` timed
 from the port reference like the other inputs (recovery and removal at both
 corners, inside the setup and hold figures), and `make pnr-report` checks
 setup and hold at both corners. The steer changes only `aln_csched`, which
 neither block contains. The flow's synthesized netlists of both blocks at
-5a42516 equal those of f5d32c6 once the source-file attributes are set
+4d177d1 equal those of f5d32c6 once the source-file attributes are set
 aside, and the routed figures are those of the layouts at 4c1b527 and
 2c51d71 to the picosecond. No script or patch of an ECO is kept, because no
 layout was ever changed by one. The other blocks were not laid out again,
@@ -774,7 +774,7 @@ and the units touched in RTL since their runs (`aln_ltx`, `aln_lrx`,
 `aln_spray`, `aln_lmgr`, `aln_voq`, `aln_csched`, `aln_top`) have no layout.
 
 The gate-level reset check (`make gate-reset`) passes on the routed
-`aln_reach_reduced` and `aln_csr_timeouts_reduced` of 5a42516 and on the synthesized
+`aln_reach_reduced` and `aln_csr_timeouts_reduced` of 4d177d1 and on the synthesized
 netlists of `aln_ltx` and of the cell-count lane of `aln_csr` (79699bb). It
 has not been run on `aln_ltx` with the registered ring write, because the
 flow has not synthesized that version. The reduced top's synthesized netlist
@@ -992,7 +992,7 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   (b69eaf9) and `aln_voq` by 2 ps (c52fea6). The VOQ unit's margin is thin,
   and placement has not been tried on it.
 - **Targets over seeds.** The kill target sweep passes on all 8 seeds,
-  the worst at 683 cycles (seed 9405, `make sim-sweep-target-kill` at 5a42516). The
+  the worst at 683 cycles (seed 9405, `make sim-sweep-target-kill` at 4d177d1). The
   recovery target holds on these seeds, not by construction (see Recovery
   budget). The weighted share meets its target on
   all 8 seeds since the harness takes it from each source's delivery rate.
