@@ -253,7 +253,7 @@ Measured by `make test` unless another target is named. Unit figures come from
 the unit testbenches, which drive the unit alone. Every test named passed, or
 failed exactly as listed in the known issues, in a clean-clone run of
 `.ci/run` at 07b2044. The seed sweeps are outside CI and give the commit
-they were run at: every sweep of the table at 59dacd5, with the copy tag. The figures of the other rows were read from the test's log at the
+they were run at: every sweep of the table at 4d177d1, with the claim steer. The figures of the other rows were read from the test's log at the
 commit that the row names, or, where it names none, at an earlier commit
 whose RTL may predate the last changes; the size sweep of
 `make -k sim-sweep-sizes` was last run on the RTL of ced41ad.
@@ -293,9 +293,9 @@ whose RTL may predate the last changes; the size sweep of
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | with the dark-link rule: kill both ways 458 cycles (885 before), in 484 (874), out 498 (518), in a replay 625 (1,077), return 583 (1,015); kill in read at 50b5859, the others at ff3e411, before the FAILED state lost its alignment words. Flap (500) and XOFF hold (593) were not run again | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression 70 cycles after the last word (`sim_irq_damping` at 50b5859), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
-| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | 421 to 696 cycles (worst kill-11) at 59dacd5, and all 16 seeds pass; 381 to 740 at 467fa51 | `make sim-sweep-kill` |
+| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | 421 to 696 cycles (worst kill-11) at 4d177d1, and all 16 seeds pass, the same figures as at 59dacd5; 381 to 740 at 467fa51 | `make sim-sweep-kill` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 728 cycles on seed 2108, 929, 767 and 820 on seeds 2203, 2204 and 2206, no loss or duplicate, with the age-ordered merge and held packets first (19685c8); 781, 894, 1,175 and 1,126 at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
-| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes at 59dacd5 (the RTL of the copy tag), 657 to 1,064 cycles (worst burst-04); 632 to 944 at 4c5c31f, and the rise between the two was not analysed | `make sim-sweep-burst` |
+| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes at 4d177d1, 657 to 1,064 cycles (worst burst-04), the same figures as at 59dacd5 (the RTL of the copy tag); 632 to 944 at 4c5c31f, and the rise between the two was not analysed | `make sim-sweep-burst` |
 | Reduced build, 5% load, the fabric end of link 1 sends no Ack or Nak for 3,000 cycles | no copied cell back on the link it came from while another link reaches its destination, and a copy on another link within 651 cycles of a held cell's first send, or within the later bound after a copy that ended early (`dv/sim/README.rst`, Checks) | no cell back on link 1, every held cell copied in time, at 4c1b527: longest wait 652 cycles on the test's seed 2401, for a cell that a copy ended early before (later bound 869), and 529 to 559 cycles on seeds 2402 to 2406, run by hand with the test's arguments | `sim_copy_other_link` |
 | Reduced build, 15% load, 1e-4 cell errors | copies after a Nak round go to another link | 8 copies, none back on its own link (seed 2504), and seed 2505 by hand the same, at 4c1b527 | `sim_copy_after_nak` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
@@ -916,7 +916,7 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   merge and release order) gives the cases.
 - **Error-burst recovery.** The four error-burst runs and all 16 seeds of
   `make sim-sweep-burst` meet the 1,275-cycle target (worst 1,064 cycles,
-  burst-04, at 59dacd5), while the recovery budget on paper does not close
+  burst-04, at 4d177d1), while the recovery budget on paper does not close
   for a burst (see Recovery budget).
 - **Bring-up after initialization.** The links are held in DOWN until the
   initialization sweeps are done, so at power-up and after a reset every
