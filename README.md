@@ -283,8 +283,8 @@ whose RTL may predate the last changes; the size sweep of
 | Reduced build, legal pools of 17,992 and 89,525 bytes that hold one grant of up to 9,728 and 64,512 bytes, random traffic, cell errors, lost Acks and a link kill | every packet toward us delivered, the run drained | both drain with every packet delivered; grants stop on f5d32c6 at about cycles 28,500 and 12,100. Run by hand at 4d177d1 with the tests' arguments, 14 seeds of the first and 17 of the second drain, among them the eight on which f5d32c6 stops (61, 62, 2603 and 2608, and 52, 57, 59 and 2701). Seeds 1 to 3 of the first at 25% from the peers, which stop on f5d32c6, deliver every packet but need a drain of up to 200,000 cycles, because that load is about three times what the 17,992-byte pool carries (68 Gb/s delivered) | `sim_pool_claim_small`, `sim_pool_claim_large` |
 | Both directions, 95% load, all peers | no loss, no duplicate | 2,084 of 2,084 packets, 100.0% both ways, no Nak on a clean link | `sim_both_95` |
 | Ingress only, 95%, 1e-4 cell errors, link 7 killed | 99.5% goodput, 1,275-cycle recovery | 100.0%, 404 cycles | `sim_ingress_95` |
-| Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies); the same again with the four decision banks of the VOQ unit, and at 59dacd5 with the copy tag, where 172 copied cells went to other links and none back to its own | `make sim-target` |
-| Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 371 cycles at 59dacd5, with the copy tag; 509 with the age-ordered merge and held packets first (19685c8); 573 at 43d2535 (947 before the dark-link rule) | `make sim-target-kill` |
+| Goodput at 95% load both ways, 1e-4 cell errors, all peers, 200,000 cycles | 99.5% of the offer, no loss or duplicate | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (770.3 Gb/s offered), 18,639 of 18,639 packets, no packet lost or duplicated; copies after single errors give context duplicates, which are dropped (specification, Hold limit and copies); the same again with the four decision banks of the VOQ unit, and at 59dacd5 with the copy tag, where 172 copied cells went to other links and none back to its own; the same figures at 4d177d1 with the claim steer | `make sim-target` |
+| Same with link 7 killed at cycle 20,000 | 1,275-cycle recovery, no loss or duplicate | 100.000% both ways, no packet lost or duplicated, longest stall of a busy context 371 cycles at 4d177d1 with the claim steer, as at 59dacd5 with the copy tag; 509 with the age-ordered merge and held packets first (19685c8); 573 at 43d2535 (947 before the dark-link rule) | `make sim-target-kill` |
 | Goodput target run on 8 seeds | 99.5% of the offer | worst 100.000% of both directions, every seed passes, at 4d177d1 with the claim steer, as at 59dacd5 | `make sim-sweep-target` |
 | Kill target run on 8 seeds | 1,275-cycle recovery, 99.5% goodput | worst 683 cycles (target-kill-05, seed 9405), the other seven 398 to 664, every seed passes, goodput 100.000% both ways on every seed, at 4d177d1 with the claim steer, the same figures as at 59dacd5 and 79d6cba | `make sim-sweep-target-kill` |
 | 241-byte packets at 95%, all peers | 99.5% goodput | 100.000% ingress (760.0 Gb/s offered), 100.000% egress (772.3 Gb/s offered), no VOQ-state cell dropped, drained; goodput counts what the drain delivers, and the throughput inside the window is far lower (`sim_size_241` below) | `sim_241_95` |
