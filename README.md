@@ -182,9 +182,9 @@ Coverage kinds were not cut, because the target needs line and branch
 figures (both from `--coverage-line`) and the cover points
 (`--coverage-user`), and toggle coverage is not collected.
 
-The last clean-clone run of `.ci/run`, at 07b2044 with an empty HOME on the
-8-core machine beside two seed sweeps, passed in 31.5 minutes wall and 147
-CPU minutes (8,084 s user and 763 s system). The steps below are those of an
+The last clean-clone run of `.ci/run`, at 745c20d with an empty HOME on the
+8-core machine beside two seed runs, passed in 26.8 minutes wall and 128
+CPU minutes (7,259 s user and 420 s system). The steps below are those of an
 earlier run at f57e6ee, which took 71.5 minutes wall and 305 CPU minutes
 (17,146 s user and 1,159 s system) beside two layouts:
 
@@ -252,7 +252,7 @@ bytes, so the figure can never exceed 100%.
 Measured by `make test` unless another target is named. Unit figures come from
 the unit testbenches, which drive the unit alone. Every test named passed, or
 failed exactly as listed in the known issues, in a clean-clone run of
-`.ci/run` at 07b2044. The seed sweeps are outside CI and give the commit
+`.ci/run` at 745c20d. The seed sweeps are outside CI and give the commit
 they were run at: every sweep of the table at 4d177d1, with the claim steer. The figures of the other rows were read from the test's log at the
 commit that the row names, or, where it names none, at an earlier commit
 whose RTL may predate the last changes; the size sweep of
@@ -323,14 +323,15 @@ VOQ-state and credit cell accounted for (`dv/sim/README.rst`, Checks). Each
 size is its own test over a 16,700-cycle window.
 
 Every row is from the test's own seed, measured in `make coverage` at
-07b2044, which gave the same figures as at 1fef1f9; the seeds of `make -k sim-sweep-sizes` (9601 to 9603) were not run
+745c20d, which gave the figures of 07b2044 and 1fef1f9 at every size but
+64 bytes (81.0% and 74.0% at 07b2044); the seeds of `make -k sim-sweep-sizes` (9601 to 9603) were not run
 on this RTL. Throughput above 100% is backlog from the warmup that drains
 inside the window. The peers' rate toward us varies by about 1 Gb/s with the
 seed.
 
 | Size (bytes) | Offered in, out | Goodput in, out | Throughput in, out | Other findings | Test |
 | --- | --- | --- | --- | --- | --- |
-| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 81.0%, 74.0% | no VOQ-state cell dropped | `sim_size_64` (known issue) |
+| 64 | 206.7, 210.2 Gb/s | 100.000%, 100.000% | 81.2%, 76.4% | no VOQ-state cell dropped | `sim_size_64` (known issue) |
 | 65 | 209.9, 213.4 Gb/s | 100.000%, 100.000% | 80.7%, 76.9% | | `sim_size_65` (known issue) |
 | 127 | 410.2, 416.9 Gb/s | 100.000%, 100.000% | 81.8%, 78.1% | | `sim_size_127` (known issue) |
 | 128 | 413.4, 418.6 Gb/s | 100.000%, 100.000% | 81.9%, 74.3% | | `sim_size_128` (known issue) |
@@ -598,9 +599,9 @@ figures are listed with their reasons in `dv/coverage/exclusions.tsv` (the
 functions that only run at elaboration). The summary per file and cover
 point, and the annotated sources, are written to `build/coverage`.
 
-Measured by `make coverage` at 07b2044 in a clean-clone run of `.ci/run`
-over 231 unit and top-level tests, of which the seven listed in the known
-issues failed as listed: 6,191 of 6,225 lines (99.5%) and 7,075 of 7,145
+Measured by `make coverage` at 745c20d in a clean-clone run of `.ci/run`
+over 241 unit and top-level tests, of which the seven listed in the known
+issues failed as listed: 6,217 of 6,250 lines (99.5%) and 7,107 of 7,176
 branches (99.0%), with 75 lines and 88 branches excluded, and all 65 cover
 points hit. Four of the cover points are raised by top-level runs of their
 own:
@@ -649,7 +650,7 @@ minutes, so it stays listed
 as `eqy_m042` in `dv/tests/known_issues.txt` and `make mutants-ci` runs it
 with a limit of 120 seconds and reports it without failing when it times out.
 `dv/mutants/README.rst` gives the time of each proof. In the clean-clone CI
-run at 07b2044, `make mutants-ci` killed 61 rows, proved 14 equivalent
+run at 745c20d, `make mutants-ci` killed 61 rows, proved 14 equivalent
 (m007, m016, m022, m023, m045, m046, m048, m050, m054, m055, m056, m058, m083,
 m087), left m033 and m037 waived and m042 undecided as listed. The six new proofs
 took 1,038 s of eqy process time together, of which m055, m056 and m058 took
@@ -803,7 +804,7 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   decides in four banks, and at 95% of one packet a beat both ways the
   block carries 79% to 82% of the offer toward the fabric and 70% to 78%
   from it at 64 to 256 bytes (the test's own seed a size, `make coverage`
-  at 07b2044). What limits these sizes is not established. The credit
+  at 745c20d). What limits these sizes is not established. The credit
   intake takes one grant entry a cycle while small packets bring about one
   grant each (design review VB-2). At 241 bytes the data and control cells
   need about 25.6 link words a cycle against 22.1, a ceiling of about 77%
@@ -864,7 +865,7 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   time a block's ports as if its neighbours sat at the same clock insertion
   delay, so skew between blocks is left to chip-level timing.
 - **CI time.** CI runs `make lint elab model formal coverage mutants-ci`,
-  147 CPU minutes of this machine at 07b2044 and 305 at f57e6ee (see CI
+  128 CPU minutes of this machine at 745c20d and 305 at f57e6ee (see CI
   time). That fits CI's 120 minutes only if the CI machine keeps the speed of
   its last runs, not on two cores like ours.
 - **Coverage and proofs.** Toggle coverage is not collected. `make formal` proves the merge's
