@@ -33,20 +33,35 @@ synth-timing:
 synth-summary:
 	python3 syn/summary.py $(BUILD)/syn/out $(SYN_UNITS)
 
-# Layout with the OpenROAD flow, one block after another, outside CI
-# A block named UNIT_reduced is the unit at the reduced configuration, any
-# other name is the module of that name at full size.
+# Layout with the OpenROAD flow, block by block, outside CI
+# A block named MODULE_reduced is the module at the reduced configuration, any
+# other name is the module of that name at full size. Every unit is a block,
+# or is laid out as the blocks of its kept submodules.
 ORFS_FLOW ?= $(if $(FLOW_HOME),$(FLOW_HOME)/Makefile)
-PNR_BLOCKS ?= aln_ltx aln_lrx aln_reach_reduced aln_lmgr_reduced aln_csr_cells_reduced \
-  aln_csr_timeouts_reduced aln_csr_releases_reduced aln_csr_links_reduced
+PNR_LINK_BLOCKS ?= aln_ltx aln_lrx aln_lmgr_reduced
+PNR_INGRESS_BLOCKS ?= aln_voq_table_reduced aln_voq_sched_reduced aln_voq_issue_reduced \
+  aln_voq_slots_reduced aln_voq_window_reduced aln_voq_credit_reduced aln_voq_report_reduced \
+  aln_voq_state_reduced
+PNR_EGRESS_BLOCKS ?= aln_reach_reduced aln_csched_session_reduced aln_csched_entry_reduced \
+  aln_csched_flow_reduced aln_csched_grant_reduced aln_csched_audit_reduced \
+  aln_csched_pool_reduced aln_csched_pack_reduced aln_rob_merge_reduced aln_rob_window_reduced \
+  aln_rob_buffer_reduced aln_rob_release_reduced aln_rob_control_reduced aln_rob_timeout_reduced \
+  aln_rob_seen_reduced
+PNR_CSR_BLOCKS ?= aln_csr_cells_reduced aln_csr_timeouts_reduced aln_csr_releases_reduced \
+  aln_csr_links_reduced aln_csr_errors_reduced
+PNR_BLOCKS ?= $(PNR_LINK_BLOCKS) $(PNR_INGRESS_BLOCKS) $(PNR_EGRESS_BLOCKS) $(PNR_CSR_BLOCKS)
 PNR_WORK ?= $(BUILD)/pnr
-PNR_THREADS ?= 3
 
-# Largest synthesized block that goes on to placement
-PNR_MAX_CELLS ?= 40000
-PNR_MAX_CELLS_aln_ltx ?= 60000
-PNR_MAX_CELLS_aln_lrx ?= 60000
-PNR_MAX_CELLS_aln_lmgr_reduced ?= 45000
+# Blocks laid out side by side, the threads of each, and the memory (GB of
+# virtual memory) and wall-clock hours after which a block counts as failed
+PNR_JOBS ?= 2
+PNR_THREADS ?= 4
+PNR_MEMORY_GB ?= 11
+PNR_HOURS ?= 8
+
+# Largest synthesized block that goes on to placement, about what routes in
+# 24 GB. A larger block stops after synthesis and counts as failed.
+PNR_MAX_CELLS ?= 60000
 
 # A submodule laid out on its own is named after its instance and gets the
 # module and the parameters of that instance.
@@ -84,16 +99,24 @@ $(PNR_WORK)/macros/fakeregfile_128x64_%.lib: syn/layout/macro_hold.py
 	python3 syn/layout/macro_hold.py $(pnr_nldm)/fakeregfile_128x64.lib \
 	  $(pnr_nldm)/asap7sc7p5t_SEQ_RVT_$(pnr_flops_$*)_nldm_220123.lib $* $@
 
-.PHONY: pnr pnr-synth pnr-report pnr-hold
+.PHONY: pnr pnr-blocks pnr-synth pnr-report pnr-hold
+# Every block runs to its end, whatever became of the others, and the report
+# at the end fails when any block failed or missed.
 pnr: $(PNR_MACRO_LIBS)
 	@test -n "$(ORFS_FLOW)" && test -f "$(ORFS_FLOW)" || \
 	  { echo "pnr: no OpenROAD flow found, set ORFS_FLOW to its flow/Makefile"; exit 1; }
-	$(foreach block,$(PNR_BLOCKS),$(call pnr_make,$(block)) synth && \
-	  python3 syn/layout/pnr_report.py --max-cells $(call pnr_limit,$(block)) \
-	    $(PNR_WORK) $(block) && \
-	  utilization=$$(python3 syn/layout/pnr_report.py --utilization $(PNR_WORK) $(block)) && \
-	  $(call pnr_make,$(block)) CORE_UTILIZATION=$$utilization finish && ) true
+	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-blocks
 	python3 syn/layout/pnr_report.py $(PNR_WORK) $(PNR_BLOCKS)
+
+pnr-blocks: $(addprefix pnr-block-,$(PNR_BLOCKS))
+
+pnr-block-%: $(PNR_MACRO_LIBS)
+	@mkdir -p $(PNR_WORK)/block_logs
+	@echo "pnr: $* started, log in $(PNR_WORK)/block_logs/$*.log"
+	@$(call pnr_env,$*) ORFS_FLOW=$(ORFS_FLOW) PNR_WORK=$(PNR_WORK) \
+	  PNR_MEMORY_GB=$(PNR_MEMORY_GB) PNR_HOURS=$(PNR_HOURS) \
+	  bash syn/layout/pnr_block.sh $* $(call pnr_limit,$*) > $(PNR_WORK)/block_logs/$*.log 2>&1; \
+	  tail -n 1 $(PNR_WORK)/block_logs/$*.log
 
 pnr-report:
 	python3 syn/layout/pnr_report.py $(PNR_WORK) $(PNR_BLOCKS)

@@ -41,13 +41,14 @@ def synth_cells(work, block):
 MACRO_NAME = "fakeregfile_128x64"
 MACRO_WIDTH = 8.36
 MACRO_HEIGHT = 33.6
-MACRO_HALO = 2.0
+MACRO_HALO_X = 2.0
+MACRO_HALO_Y = 2.0
 
 
 def tiling_side(macros, cell_area):
     """Smallest square core that holds the macros in rows and the cells at 40%."""
-    width = MACRO_WIDTH + 2 * MACRO_HALO
-    height = MACRO_HEIGHT + 2 * MACRO_HALO
+    width = MACRO_WIDTH + 2 * MACRO_HALO_X
+    height = MACRO_HEIGHT + 2 * MACRO_HALO_Y
     side = height
     while (int(side // width) * int(side // height) < macros
            or side**2 < macros * width * height + cell_area / 0.40):
@@ -105,6 +106,27 @@ def figures(work, block):
     }
 
 
+# Results of the flow's stages, in order
+STAGES = (("1_synth.odb", "synthesis"), ("2_floorplan.odb", "floorplan"),
+          ("3_place.odb", "placement"), ("4_cts.odb", "clock tree"),
+          ("5_1_grt.odb", "global routing"), ("5_route.odb", "detailed routing"),
+          ("6_final.odb", "final report"))
+
+
+def block_status(work, block):
+    """Outcome that make pnr wrote for the block, or why there is none."""
+    path = work / "status" / block
+    if not path.is_file():
+        return "not run"
+    return path.read_text().strip()
+
+
+def last_stage(work, block):
+    results = work / "results/asap7" / block / "base"
+    done = [name for result, name in STAGES if (results / result).is_file()]
+    return done[-1] if done else "none"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--max-cells", type=int)
@@ -133,6 +155,11 @@ def main():
     print("{:<26}{:>13}{:>13}{:>12}{:>12}{:>13}{:>12}{:>8}{:>11}{:>7}{:>5}{:>9}".format(*header))
     met = True
     for block in args.blocks:
+        outcome = block_status(args.work, block)
+        if outcome != "finished":
+            print(f"{block:<26}  {outcome} (last stage done: {last_stage(args.work, block)})")
+            met = False
+            continue
         row = figures(args.work, block)
         print(f"{block:<26}{row['setup_wns_wc']:>13.1f}{row['setup_wns_bc']:>13.1f}"
               f"{row['hold_wns_wc']:>12.1f}{row['hold_wns_bc']:>12.1f}"
