@@ -14,6 +14,8 @@ rtl/top/aln_csr_sweep.sv
 rtl/top/aln_csr_lane.sv
 rtl/top/aln_csr_errors.sv
 rtl/top/aln_csr.sv
+rtl/ingress/aln_seg_control.sv
+rtl/ingress/aln_seg_slice.sv
 rtl/ingress/aln_seg.sv
 rtl/ingress/aln_voq_pkg.sv
 rtl/ingress/aln_voq_cells.sv

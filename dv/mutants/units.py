@@ -14,7 +14,8 @@ UNITS = {
         "tests": ["reasm_stream"],
     },
     "seg": {
-        "files": ["rtl/ingress/aln_seg.sv"],
+        "files": ["rtl/ingress/aln_seg.sv", "rtl/ingress/aln_seg_control.sv",
+                  "rtl/ingress/aln_seg_slice.sv"],
         "tests": ["seg_basic"],
     },
     "spray": {

@@ -1,7 +1,7 @@
 TESTS += seg_basic
 
 SEG_SRCS := $(PKG_SRCS) rtl/lib/aln_fifo.sv rtl/lib/aln_ffs.sv rtl/lib/aln_ram_1r1w.sv \
-  rtl/ingress/aln_seg.sv
+  rtl/ingress/aln_seg_control.sv rtl/ingress/aln_seg_slice.sv rtl/ingress/aln_seg.sv
 
 $(BUILD)/seg_basic/Vtb_aln_seg: $(SEG_SRCS) dv/seg/tb_aln_seg.sv
 	mkdir -p $(BUILD)/seg_basic
