@@ -434,6 +434,24 @@ cell, or two when the residue wraps or the packet ends. The segmenter stamps
 the 14-bit context sequence and the pair's session into each header and
 reports every packet to ``aln_voq``.
 
+The segmenter is a control module and four identical data slices, so that
+each part can be laid out as a block of its own. ``aln_seg_control`` holds
+everything but the packet bytes: the handshakes of the input buffer and
+stage A, the residue count, the byte and cell counts, the sequence RAM, the
+sessions and stale bits, and both cell headers. Each ``aln_seg_slice`` holds
+32 bits of every 16-byte lane, the same bits in every lane, through the input
+buffer, stage A, the residue and the two output cells. It runs the lane
+multiplexers from the control's residue count and takes its push, pop and
+advance strobes. A slice keeps its own buffer pointers, which stay equal to
+the control's because they see the same pushes and pops. It clears the bytes
+outside ``tkeep`` as they enter its buffer, so the slices store no ``tkeep``.
+``aln_seg`` itself only wires the parts together. For example, the header
+fills bits 0 to 95 of a cell's word 0, so lane k of the payload sits at cell
+bits 96 + 128k up, and that shift is done by the wiring. With two slices of
+64 bits a slice had 40,520 cells after the layout flow's synthesis, above
+what a block may have, and with four it has 20,075 (``make pnr-synth`` at
+c0dca61).
+
 Spraying
 ~~~~~~~~
 
