@@ -11,7 +11,10 @@ module aln_seg
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // The control reads only the card number of the register struct
+    /* verilator lint_off UNUSEDSIGNAL */
     input aln_regs_t regs_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic s_axis_tvalid_i,
     output logic s_axis_tready_o,
     input logic [BeatBits-1:0] s_axis_tdata_i,
@@ -62,7 +65,7 @@ module aln_seg
   ) u_control (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .regs_i         (regs_i),
+      .card_id_i      (regs_i.card_id),
       .s_axis_tvalid_i(s_axis_tvalid_i),
       .s_axis_tready_o(s_axis_tready_o),
       .s_axis_tkeep_i (s_axis_tkeep_i),

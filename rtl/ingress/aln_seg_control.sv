@@ -14,7 +14,7 @@ module aln_seg_control
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input aln_regs_t regs_i,
+    input aln_card_t card_id_i,
     input logic s_axis_tvalid_i,
     output logic s_axis_tready_o,
     input logic [BeatBytes-1:0] s_axis_tkeep_i,
@@ -304,7 +304,7 @@ module aln_seg_control
     first_header.unit           = UnitData;
     first_header.len_words      = cell_words(first_payload);
     first_header.session        = a_session;
-    first_header.src_card       = regs_i.card_id;
+    first_header.src_card       = card_id_i;
     first_header.sop            = a_first_q;
     first_header.eop            = first_eop;
     first_header.dst_card       = a_beat_q.user.voq.card;
@@ -440,7 +440,7 @@ module aln_seg_control
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{fifo_count, keep_hole_onehot, regs_i};
+  assign unused_inputs = ^{fifo_count, keep_hole_onehot};
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
