@@ -60,6 +60,9 @@ rtl/egress/aln_rob_control.sv
 rtl/egress/aln_rob_timeout.sv
 rtl/egress/aln_rob_seen.sv
 rtl/egress/aln_rob.sv
+rtl/egress/aln_reasm_pkg.sv
+rtl/egress/aln_reasm_control.sv
+rtl/egress/aln_reasm_slice.sv
 rtl/egress/aln_reasm.sv
 rtl/egress/aln_csched_pkg.sv
 rtl/egress/aln_csched_cells.sv

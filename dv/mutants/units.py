@@ -10,7 +10,8 @@ UNITS = {
         "tests": ["reach_table"],
     },
     "reasm": {
-        "files": ["rtl/egress/aln_reasm.sv"],
+        "files": ["rtl/egress/aln_reasm.sv", "rtl/egress/aln_reasm_control.sv",
+                  "rtl/egress/aln_reasm_slice.sv"],
         "tests": ["reasm_stream"],
     },
     "seg": {

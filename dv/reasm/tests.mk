@@ -1,6 +1,7 @@
 TESTS += reasm_stream
 
-REASM_SRCS := $(PKG_SRCS) rtl/egress/aln_reasm.sv
+REASM_SRCS := $(PKG_SRCS) rtl/egress/aln_reasm_pkg.sv rtl/egress/aln_reasm_control.sv \
+  rtl/egress/aln_reasm_slice.sv rtl/egress/aln_reasm.sv
 
 $(BUILD)/reasm_stream/Vtb_aln_reasm: $(REASM_SRCS) dv/reasm/tb_aln_reasm.sv
 	mkdir -p $(BUILD)/reasm_stream
