@@ -1166,6 +1166,38 @@ the packet length on the way. A broken packet is dropped whole if nothing of
 it has left yet, and otherwise it is ended at once with the error flag in
 ``tuser``.
 
+Nearly all of the unit is payload, which is bitwise regular across the 128
+bits of a chunk, so the payload is cut into four identical slices
+(``aln_reasm_slice``) and the rest sits in ``aln_reasm_control``. A slice
+carries 32 bits of every chunk (bits 32s to 32s + 31 of each chunk for slice
+s) through the pair register, the rotation to the write position, the ring
+and the output beat register. The control unit keeps the header checks, the
+ring positions and fill counts, the beat descriptors with ``tkeep``,
+``tlast`` and ``tuser``, the drop and error decisions and both handshakes. It
+hands every slice the same selects and enables, so no slice logic depends on
+the slice index. ``aln_reasm`` itself is only the wiring between them.
+
+.. list-table:: Reassembly submodules
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Module
+     - Count
+     - Contents
+   * - ``aln_reasm_control``
+     - 1
+     - Header checks, input and output control registers, positions, fill,
+       beat descriptors, events
+   * - ``aln_reasm_slice``
+     - 4
+     - 32 bits of each chunk in the pair register, the ring of four beats
+       and the output beat
+
+We chose four slices because a slice of 32 bits is 30,691 cells after the
+layout flow's synthesis (16 bits give 14,751, and the control unit is 3,819),
+which keeps each layout block below 35,000 cells (``make pnr-synth`` at
+a73a45c).
+
 Credit scheduling
 ~~~~~~~~~~~~~~~~~
 
