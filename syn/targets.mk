@@ -39,10 +39,12 @@ synth-summary:
 # or is laid out as the blocks of its kept submodules.
 ORFS_FLOW ?= $(if $(FLOW_HOME),$(FLOW_HOME)/Makefile)
 PNR_LINK_BLOCKS ?= aln_ltx aln_lrx aln_lmgr_reduced
-PNR_INGRESS_BLOCKS ?= aln_voq_table_reduced aln_voq_sched_reduced aln_voq_issue_reduced \
+PNR_INGRESS_BLOCKS ?= aln_seg_control_reduced aln_seg_slice_reduced aln_voq_table_reduced \
+  aln_voq_sched_reduced aln_voq_issue_reduced \
   aln_voq_slots_reduced aln_voq_window_reduced aln_voq_credit_reduced aln_voq_report_reduced \
   aln_voq_state_reduced
-PNR_EGRESS_BLOCKS ?= aln_reach_reduced aln_csched_session_reduced aln_csched_entry_reduced \
+PNR_EGRESS_BLOCKS ?= aln_reach_reduced aln_reasm_control_reduced aln_reasm_slice_reduced \
+  aln_csched_session_reduced aln_csched_entry_reduced \
   aln_csched_flow_reduced aln_csched_grant_reduced aln_csched_audit_reduced \
   aln_csched_pool_reduced aln_csched_pack_reduced aln_rob_merge_reduced aln_rob_window_reduced \
   aln_rob_buffer_reduced aln_rob_release_reduced aln_rob_control_reduced aln_rob_timeout_reduced \
@@ -63,8 +65,11 @@ PNR_HOURS ?= 8
 # 24 GB. A larger block stops after synthesis and counts as failed.
 PNR_MAX_CELLS ?= 60000
 
-# A submodule laid out on its own is named after its instance and gets the
-# module and the parameters of that instance.
+# A submodule laid out on its own is named after its module, or after its
+# instance where instances differ, and gets the module and the parameters of
+# that instance. One block stands for identical instances.
+PNR_PARAMS_aln_seg_slice_reduced ?= Width 32
+PNR_PARAMS_aln_reasm_slice_reduced ?= SliceBits 32
 PNR_TOP_aln_csr_cells_reduced ?= aln_csr_lane
 PNR_PARAMS_aln_csr_cells_reduced ?= Entries 32 Columns 4 CountBits 48
 PNR_TOP_aln_csr_timeouts_reduced ?= aln_csr_lane
