@@ -30,9 +30,15 @@ rtl/ingress/aln_voq_credit.sv
 rtl/ingress/aln_voq_report.sv
 rtl/ingress/aln_voq_state.sv
 rtl/ingress/aln_voq.sv
+rtl/ingress/aln_spray_pkg.sv
 rtl/ingress/aln_spray_rank.sv
 rtl/ingress/aln_spray_pick.sv
 rtl/ingress/aln_spray_choose.sv
+rtl/ingress/aln_spray_room.sv
+rtl/ingress/aln_spray_intake.sv
+rtl/ingress/aln_spray_turn.sv
+rtl/ingress/aln_spray_control.sv
+rtl/ingress/aln_spray_slice.sv
 rtl/ingress/aln_spray.sv
 rtl/link/aln_ltx_ring.sv
 rtl/link/aln_ltx_retry.sv

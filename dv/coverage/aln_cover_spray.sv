@@ -52,7 +52,7 @@ module aln_cover_spray #(
 
 endmodule
 
-bind aln_spray aln_cover_spray #(
+bind aln_spray_control aln_cover_spray #(
     .Links      (Links),
     .QueuedWidth(QueuedWidth),
     .Lanes      (Lanes)
@@ -65,6 +65,6 @@ bind aln_spray aln_cover_spray #(
     .slot_copy     (slot_valid_q[ControlSlot] && control_tag_q.valid),
     .slot_waited   (control_waited),
     .out_copy      (out_tag_q.valid),
-    .turn_head_copy(turn_count_q != '0 && turn_tag_q[0].valid),
-    .turn_waited   (turn_waited)
+    .turn_head_copy(turn_count != '0 && turn_head_tag.valid),
+    .turn_waited   (u_turn.waited)
 );

@@ -18,7 +18,10 @@ UNITS = {
         "tests": ["seg_basic"],
     },
     "spray": {
-        "files": ["rtl/ingress/aln_spray.sv", "rtl/ingress/aln_spray_rank.sv",
+        "files": ["rtl/ingress/aln_spray_pkg.sv", "rtl/ingress/aln_spray.sv",
+                  "rtl/ingress/aln_spray_control.sv", "rtl/ingress/aln_spray_intake.sv",
+                  "rtl/ingress/aln_spray_room.sv", "rtl/ingress/aln_spray_turn.sv",
+                  "rtl/ingress/aln_spray_slice.sv", "rtl/ingress/aln_spray_rank.sv",
                   "rtl/ingress/aln_spray_pick.sv", "rtl/ingress/aln_spray_choose.sv"],
         "tests": ["spray_basic", "spray_copy"],
     },

@@ -1,7 +1,9 @@
 TESTS += spray_basic spray_unsent spray_copy
 
 SPRAY_SRCS := $(PKG_SRCS) rtl/lib/aln_fifo.sv rtl/lib/aln_ffs.sv rtl/lib/aln_rr_arb.sv \
-  rtl/ingress/aln_spray_rank.sv rtl/ingress/aln_spray_pick.sv rtl/ingress/aln_spray_choose.sv \
+  rtl/ingress/aln_spray_pkg.sv rtl/ingress/aln_spray_rank.sv rtl/ingress/aln_spray_pick.sv \
+  rtl/ingress/aln_spray_choose.sv rtl/ingress/aln_spray_room.sv rtl/ingress/aln_spray_intake.sv \
+  rtl/ingress/aln_spray_turn.sv rtl/ingress/aln_spray_control.sv rtl/ingress/aln_spray_slice.sv \
   rtl/ingress/aln_spray.sv
 
 $(BUILD)/spray_basic/Vtb_aln_spray: $(SPRAY_SRCS) dv/spray/tb_aln_spray.sv

@@ -1,6 +1,6 @@
-# m042: turn_choice_q leaves reset all ones, but it is reloaded every cycle
-# and read only by turn_open, which also needs a turn-back cell waiting, and
-# the turn-back count resets to 0. The spray runs on the reduced build with
+# m042: the turn-back queue's choice_q leaves reset all ones, but it is
+# reloaded every cycle and read only by turn_open, which also needs a
+# turn-back cell waiting, and the turn-back count resets to 0. The spray runs on the reduced build with
 # only word 0 of its cells at the ports, flops at their reset values and the
 # FIFO slots at zero.
 #
@@ -12,7 +12,7 @@
 # partition. This partitions in about half a minute, but PDR does not
 # finish on the whole spray.
 [gold]
-read_slang -D ALN_REDUCED @ROOT@/rtl/pkg/aln_pkg.sv @ROOT@/rtl/lib/aln_fifo.sv @ROOT@/rtl/lib/aln_ffs.sv @ROOT@/rtl/lib/aln_rr_arb.sv @ROOT@/rtl/ingress/aln_spray_rank.sv @ROOT@/rtl/ingress/aln_spray_pick.sv @ROOT@/rtl/ingress/aln_spray_choose.sv @ROOT@/rtl/ingress/aln_spray.sv @ROOT@/dv/mutants/eqy/aln_eqy_spray_env.sv --top aln_eqy_spray_env
+read_slang -D ALN_REDUCED @ROOT@/rtl/pkg/aln_pkg.sv @ROOT@/rtl/lib/aln_fifo.sv @ROOT@/rtl/lib/aln_ffs.sv @ROOT@/rtl/lib/aln_rr_arb.sv @ROOT@/rtl/ingress/aln_spray_pkg.sv @ROOT@/rtl/ingress/aln_spray_rank.sv @ROOT@/rtl/ingress/aln_spray_pick.sv @ROOT@/rtl/ingress/aln_spray_choose.sv @ROOT@/rtl/ingress/aln_spray_room.sv @ROOT@/rtl/ingress/aln_spray_intake.sv @ROOT@/rtl/ingress/aln_spray_turn.sv @ROOT@/rtl/ingress/aln_spray_control.sv @ROOT@/rtl/ingress/aln_spray_slice.sv @ROOT@/rtl/ingress/aln_spray.sv @ROOT@/dv/mutants/eqy/aln_eqy_spray_env.sv --top aln_eqy_spray_env
 prep -top aln_eqy_spray_env
 flatten
 memory_map
@@ -26,7 +26,7 @@ rename -hide w:* i:* o:* %u %d
 opt_clean -purge
 
 [gate]
-read_slang -D ALN_REDUCED @GATE@/rtl/pkg/aln_pkg.sv @GATE@/rtl/lib/aln_fifo.sv @GATE@/rtl/lib/aln_ffs.sv @GATE@/rtl/lib/aln_rr_arb.sv @GATE@/rtl/ingress/aln_spray_rank.sv @GATE@/rtl/ingress/aln_spray_pick.sv @GATE@/rtl/ingress/aln_spray_choose.sv @GATE@/rtl/ingress/aln_spray.sv @GATE@/dv/mutants/eqy/aln_eqy_spray_env.sv --top aln_eqy_spray_env
+read_slang -D ALN_REDUCED @GATE@/rtl/pkg/aln_pkg.sv @GATE@/rtl/lib/aln_fifo.sv @GATE@/rtl/lib/aln_ffs.sv @GATE@/rtl/lib/aln_rr_arb.sv @GATE@/rtl/ingress/aln_spray_pkg.sv @GATE@/rtl/ingress/aln_spray_rank.sv @GATE@/rtl/ingress/aln_spray_pick.sv @GATE@/rtl/ingress/aln_spray_choose.sv @GATE@/rtl/ingress/aln_spray_room.sv @GATE@/rtl/ingress/aln_spray_intake.sv @GATE@/rtl/ingress/aln_spray_turn.sv @GATE@/rtl/ingress/aln_spray_control.sv @GATE@/rtl/ingress/aln_spray_slice.sv @GATE@/rtl/ingress/aln_spray.sv @GATE@/dv/mutants/eqy/aln_eqy_spray_env.sv --top aln_eqy_spray_env
 prep -top aln_eqy_spray_env
 flatten
 memory_map
