@@ -55,7 +55,6 @@ module aln_spray_control
   localparam int unsigned QueuedWidth = $bits(tx_status_i[0].queued_bytes);
   localparam int unsigned CellBytesWidth = $clog2(CellBytes + 1);
 
-
   // Turn-back queue. New cells enter the output stage only while the queue
   // has room for the whole stage.
   localparam int unsigned TurnDepth = SprayTurnDepth;

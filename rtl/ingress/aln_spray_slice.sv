@@ -111,7 +111,7 @@ module aln_spray_slice
   // Output stage
 
   part_t [Lanes-1:0] lane_q;
-  part_t turn_q[TurnDepth];
+  part_t [TurnDepth-1:0] turn_q;
 
   always_ff @(posedge clk_i) begin
     lane_q[0] <= slot_q[0];
@@ -122,18 +122,36 @@ module aln_spray_slice
   assign lane_o = lane_q;
 
   // Turn-back queue
+  // A write selects its lane in one AND-OR level and takes precedence over
+  // the shift. The selects depend on the final choice, which arrives late,
+  // so they only drive the last multiplexer ahead of each flop.
 
-  always_ff @(posedge clk_i) begin
-    if (turn_shift_i) begin
-      for (int entry = 0; entry < TurnDepth - 1; entry++) begin
-        turn_q[entry] <= turn_q[entry+1];
-      end
-    end
+  part_t [TurnDepth-1:0] turn_in;
+  part_t [TurnDepth-1:0] turn_after;
+  logic  [TurnDepth-1:0] turn_written;
+
+  always_comb begin
     for (int entry = 0; entry < TurnDepth; entry++) begin
+      turn_in[entry] = '0;
       for (int lane = 0; lane < Lanes; lane++) begin
         if (turn_write_i[entry][lane]) begin
-          turn_q[entry] <= lane_q[lane];
+          turn_in[entry] |= lane_q[lane];
         end
+      end
+      turn_written[entry] = turn_write_i[entry] != '0;
+    end
+    for (int entry = 0; entry < TurnDepth - 1; entry++) begin
+      turn_after[entry] = turn_q[entry+1];
+    end
+    turn_after[TurnDepth-1] = turn_q[TurnDepth-1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < TurnDepth; entry++) begin
+      if (turn_written[entry]) begin
+        turn_q[entry] <= turn_in[entry];
+      end else if (turn_shift_i) begin
+        turn_q[entry] <= turn_after[entry];
       end
     end
   end
