@@ -122,9 +122,9 @@ module aln_spray_slice
   assign lane_o = lane_q;
 
   // Turn-back queue
-  // A write selects its lane in one AND-OR level and takes precedence over
-  // the shift. The selects depend on the final choice, which arrives late,
-  // so they only drive the last multiplexer ahead of each flop.
+  // A write takes precedence over the shift. Its selects depend on the final
+  // choice, which arrives late, so they drive only the last multiplexers
+  // ahead of each flop. At most one lane writes an entry.
 
   part_t [TurnDepth-1:0] turn_in;
   part_t [TurnDepth-1:0] turn_after;
@@ -132,11 +132,12 @@ module aln_spray_slice
 
   always_comb begin
     for (int entry = 0; entry < TurnDepth; entry++) begin
-      turn_in[entry] = '0;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (turn_write_i[entry][lane]) begin
-          turn_in[entry] |= lane_q[lane];
-        end
+      if (turn_write_i[entry][2]) begin
+        turn_in[entry] = lane_q[2];
+      end else if (turn_write_i[entry][1]) begin
+        turn_in[entry] = lane_q[1];
+      end else begin
+        turn_in[entry] = lane_q[0];
       end
       turn_written[entry] = turn_write_i[entry] != '0;
     end
@@ -148,10 +149,8 @@ module aln_spray_slice
 
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < TurnDepth; entry++) begin
-      if (turn_written[entry]) begin
-        turn_q[entry] <= turn_in[entry];
-      end else if (turn_shift_i) begin
-        turn_q[entry] <= turn_after[entry];
+      if (turn_written[entry] || turn_shift_i) begin
+        turn_q[entry] <= turn_written[entry] ? turn_in[entry] : turn_after[entry];
       end
     end
   end
