@@ -504,6 +504,48 @@ current cycle cancels just the lane that chose it, and that lane chooses again
 in the next cycle. The destination masks from ``aln_reach`` are registered on
 entry as well, so a table swap reaches the choice one cycle later.
 
+Most of the spray's flops hold whole cells: two pairs in the data FIFO, two
+cells in the control FIFO, three decision slots, three output lanes and six
+turn-back entries, 18 cells of 2,048 bits. The choice never looks inside a
+cell beyond its destination card and its length in words, and the unit is
+split along that line. ``aln_spray_control`` keeps a copy of those two fields
+beside every stored cell and does all of the choosing. The cell store is eight
+instances of ``aln_spray_slice``, each holding two words of every stored cell,
+and every slice follows the same loads and selects from the control.
+``aln_spray`` itself only wires them, and one layout block stands for all
+eight slices.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``aln_spray_control``
+     - Registered link state and destination masks, the link order, the
+       candidates and drops of the slots, the final choice, the output
+       stage's valid and link, the events and the detail, with the intake
+       (``aln_spray_intake``), the room below the full limits
+       (``aln_spray_room``) and the turn-back queue (``aln_spray_turn``) as
+       submodules
+   * - ``aln_spray_slice``
+     - Two words of every cell in the input FIFOs, the slots, the output
+       lanes and the turn-back queue, and the multiplexers between them
+
+Each slice keeps its own copy of the two input FIFOs, pointers included. The
+control's FIFOs of headers take the same pushes and pops, which keeps all
+copies in step, and an assertion in the slice checks that a pop always finds a
+cell. No slice feeds anything back to the control, because the header copies
+are all it needs, and the slices are the same whatever words they hold. At the
+reduced configuration the flow's synthesis (``make pnr-synth``, at a9c6c52)
+gives 24,058 cells for a slice of two words and 4,550 for the control. A slice
+of four words has 49,211 cells, above what a layout block can hold here.
+
+The selects of a turn-back write come from the final choice and arrive
+late. The slice therefore picks the written lane first and puts a single
+multiplexer between that and the shift, right ahead of each flop, with the
+write and the shift together as its enable.
+
 Link layer
 ----------
 
