@@ -42,7 +42,7 @@ PNR_LINK_BLOCKS ?= aln_ltx aln_lrx aln_lmgr_reduced
 PNR_INGRESS_BLOCKS ?= aln_seg_control_reduced aln_seg_slice_reduced aln_voq_table_reduced \
   aln_voq_sched_reduced aln_voq_issue_reduced \
   aln_voq_slots_reduced aln_voq_window_reduced aln_voq_credit_reduced aln_voq_report_reduced \
-  aln_voq_state_reduced
+  aln_voq_state_reduced aln_spray_control_reduced aln_spray_slice_reduced
 PNR_EGRESS_BLOCKS ?= aln_reach_reduced aln_reasm_control_reduced aln_reasm_slice_reduced \
   aln_csched_session_reduced aln_csched_entry_reduced \
   aln_csched_flow_reduced aln_csched_grant_reduced aln_csched_audit_reduced \
@@ -69,6 +69,7 @@ PNR_MAX_CELLS ?= 60000
 # instance where instances differ, and gets the module and the parameters of
 # that instance. One block stands for identical instances.
 PNR_PARAMS_aln_seg_slice_reduced ?= Width 32
+PNR_PARAMS_aln_spray_slice_reduced ?= Words 2
 PNR_PARAMS_aln_reasm_slice_reduced ?= SliceBits 32
 PNR_TOP_aln_csr_cells_reduced ?= aln_csr_lane
 PNR_PARAMS_aln_csr_cells_reduced ?= Entries 32 Columns 4 CountBits 48
