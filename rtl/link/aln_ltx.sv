@@ -100,6 +100,9 @@ module aln_ltx
   logic inject_armed_q;
   aln_ecc_word_t inject_mask;
   aln_ecc_word_t inject_mask_q;
+  logic [7:0] inject_bit0_q;
+  logic [7:0] inject_bit1_q;
+  logic inject_double_q;
   logic inject_now;
   logic cell_sent;
   logic word_sent;
@@ -165,13 +168,14 @@ module aln_ltx
   end
 
   // Error injection
-  // The mask is decoded from the register a cycle ahead, because the fields
-  // stay fixed while an injection is armed. Only new data cells from the two
-  // data lanes take it, never control, rescued or null cells.
+  // The mask is decoded from the register fields two cycles ahead of the
+  // RAM write, one cycle ahead of the spray write that takes it, because the
+  // fields stay fixed while an injection is armed. Only new data cells from
+  // the two data lanes take it, never control, rescued or null cells.
   always_comb begin
     for (int position = 0; position < EccWordBits; position++) begin
-      inject_mask[position] = 32'(regs_i.ecc_inject.bit0) == position ||
-          (regs_i.ecc_inject.double_bit && 32'(regs_i.ecc_inject.bit1) == position);
+      inject_mask[position] = 32'(inject_bit0_q) == position ||
+          (inject_double_q && 32'(inject_bit1_q) == position);
     end
   end
 
@@ -180,10 +184,16 @@ module aln_ltx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inject_armed_q <= 1'b0;
-      inject_mask_q  <= '0;
+      inject_armed_q  <= 1'b0;
+      inject_mask_q   <= '0;
+      inject_bit0_q   <= '0;
+      inject_bit1_q   <= '0;
+      inject_double_q <= 1'b0;
     end else begin
-      inject_mask_q <= inject_mask;
+      inject_bit0_q   <= regs_i.ecc_inject.bit0;
+      inject_bit1_q   <= regs_i.ecc_inject.bit1;
+      inject_double_q <= regs_i.ecc_inject.double_bit;
+      inject_mask_q   <= inject_mask;
       if (regs_i.ecc_inject.arm_ring) begin
         inject_armed_q <= 32'(regs_i.ecc_inject.link) == LinkIndex;
       end else if (inject_now) begin
@@ -197,16 +207,51 @@ module aln_ltx
   assign ring_write_slot = spray_write ? nts[SlotBits-1:0] : rewrite_seq_q[SlotBits-1:0];
   assign ring_write_cell = spray_write ? stamped_cell : null_cell;
 
+  // Ring write stage
+  // The write reaches the word RAMs through a register, because the lane hit
+  // of the spray write and the stamped cell fan out to every word RAM. The
+  // sequence counters, the lengths and the stamps still move in the cycle of
+  // the spray write, so a cell can start while its slot is still in this
+  // register. The ring forwards the register to a transmit read of that slot
+  // (see aln_ltx_ring), so every transmit read returns what it returned with
+  // the write unregistered. Rescue and copy reads are not forwarded: they
+  // never read a slot whose write is still here (rescue_after_write).
+  logic ring_write_q;
+  logic [SlotBits-1:0] ring_write_slot_q;
+  aln_cell_t ring_write_cell_q;
+  logic flip_q;
+  logic [WordIndexBits-1:0] flip_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_write_q       <= 1'b0;
+      ring_write_slot_q  <= '0;
+      flip_q             <= 1'b0;
+    end else begin
+      ring_write_q       <= ring_write;
+      ring_write_slot_q  <= ring_write_slot;
+      flip_q             <= inject_now;
+    end
+  end
+
+  // The slot, the cell and the flipped word are taken in every cycle, so the
+  // write enable drives no flop enables; they count only with ring_write_q
+  // and flip_q.
+  always_ff @(posedge clk_i) begin
+    ring_write_cell_q <= ring_write_cell;
+    flip_word_q       <= regs_i.ecc_inject.word;
+  end
+
   aln_ltx_ring #(
       .Slots(Slots)
   ) u_ring (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .write_en_i         (ring_write),
-      .write_slot_i       (ring_write_slot),
-      .write_cell_i       (ring_write_cell),
-      .flip_en_i          (inject_now),
-      .flip_word_i        (regs_i.ecc_inject.word),
+      .write_en_i         (ring_write_q),
+      .write_slot_i       (ring_write_slot_q),
+      .write_cell_i       (ring_write_cell_q),
+      .flip_en_i          (flip_q),
+      .flip_word_i        (flip_word_q),
       .flip_mask_i        (inject_mask_q),
       .read_en_i          (read_en),
       .read_slot_i        (read_slot),
@@ -477,6 +522,13 @@ module aln_ltx
   no_cell_during_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lmgr_i.copy_hold |-> !start)
   else $error("aln_ltx: cell started on link %0d during a copy", LinkIndex);
+
+  // A rescue or copy read takes the RAM words, so the write of its slot, a
+  // spray write or a null-cell rewrite, must have left the write register
+  rescue_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lmgr_i.rescue_read |-> !(ring_write_q && ring_write_slot_q == lmgr_i.rescue_seq[SlotBits-1:0]))
+  else $error("aln_ltx: rescue read of link %0d met the write of its slot", LinkIndex);
 
   no_write_during_copy_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lmgr_i.rescue_read |-> !spray_write)

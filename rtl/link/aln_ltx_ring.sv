@@ -2,7 +2,10 @@
 // A cell is written whole into one slot, the transmitter reads one word a
 // cycle and the link manager reads a whole cell a cycle for rescue. Read data
 // leaves the RAMs registered and is decoded here, so both read results are
-// valid the cycle after the read.
+// valid the cycle after the read. The write comes from the transmitter's
+// write register, a cycle after the spray write, and a transmit read of the
+// slot being written in its cycle takes the written word (forwarding), so a
+// transmit read sees every spray write of the cycles before it.
 module aln_ltx_ring
   import aln_pkg::*;
 #(
@@ -55,12 +58,21 @@ module aln_ltx_ring
   logic [CellWords-1:0] rescue_words;
   logic [WordIndexBits-1:0] read_word_q;
   logic [LenWordsBits-1:0] rescue_len_q;
+  aln_ecc_word_t [CellWords-1:0] stored_code;
+  logic forward_q;
+  aln_word_t forward_data;
+  logic forward_single;
+  logic forward_double;
+  logic [EccBits-1:0] forward_syndrome;
+  aln_word_t forward_data_q;
+  logic forward_single_q;
+  logic forward_double_q;
+  logic [EccBits-1:0] forward_syndrome_q;
 
   // Word RAMs
   for (genvar word = 0; word < CellWords; word++) begin : g_word
     logic read_en;
     logic [SlotBits-1:0] read_slot;
-    aln_ecc_word_t stored_code;
 
     aln_secded_enc #(
         .DataWidth(WordBits)
@@ -69,7 +81,7 @@ module aln_ltx_ring
         .code_o(write_code[word])
     );
 
-    assign stored_code = write_code[word] ^
+    assign stored_code[word] = write_code[word] ^
         ((flip_en_i && flip_word_i == WordIndexBits'(word)) ? flip_mask_i : '0);
 
     // Rescue reads every word RAM, a transmit read only its own word
@@ -83,7 +95,7 @@ module aln_ltx_ring
         .clk_i    (clk_i),
         .wr_en_i  (write_en_i),
         .wr_addr_i(write_slot_i),
-        .wr_data_i(stored_code),
+        .wr_data_i(stored_code[word]),
         .rd_en_i  (read_en),
         .rd_addr_i(read_slot),
         .rd_data_o(read_code[word])
@@ -116,11 +128,42 @@ module aln_ltx_ring
     end
   end
 
+  // Forwarding
+  // A RAM read of the slot it writes in the same cycle returns the old word.
+  // A transmit read of the slot being written therefore takes the word from
+  // the write, decoded here as the RAM word would be in the next cycle, so an
+  // injected flip shows as it does from the RAM. Rescue reads never meet the
+  // spray write of their slot, and the transmitter asserts it.
+  aln_secded_dec #(
+      .DataWidth(WordBits)
+  ) u_forward_dec (
+      .code_i      (stored_code[read_word_i]),
+      .data_o      (forward_data),
+      .single_err_o(forward_single),
+      .double_err_o(forward_double),
+      .syndrome_o  (forward_syndrome)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= 1'b0;
+    end else begin
+      forward_q <= read_en_i && write_en_i && read_slot_i == write_slot_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    forward_data_q     <= forward_data;
+    forward_single_q   <= forward_single;
+    forward_double_q   <= forward_double;
+    forward_syndrome_q <= forward_syndrome;
+  end
+
   // Transmit word
-  assign read_data_o = decoded[read_word_q];
-  assign read_single_err_o = single_err[read_word_q];
-  assign read_double_err_o = double_err[read_word_q];
-  assign read_syndrome_o = syndrome[read_word_q];
+  assign read_data_o = forward_q ? forward_data_q : decoded[read_word_q];
+  assign read_single_err_o = forward_q ? forward_single_q : single_err[read_word_q];
+  assign read_double_err_o = forward_q ? forward_double_q : double_err[read_word_q];
+  assign read_syndrome_o = forward_q ? forward_syndrome_q : syndrome[read_word_q];
 
   // Rescue cell
   // Words past the cell length hold whatever the spray wrote there, so their

@@ -108,6 +108,8 @@ module aln_ltx_tx
   logic [LenWordsBits-1:0] cell_len_q;
   aln_link_seq_t cell_seq_q;
   logic [15:0] align_count_q;
+  logic [15:0] align_count_d;
+  logic align_due_q;
   logic replay_align_q;
   logic align_allowed;
   logic wire_open_q;
@@ -394,20 +396,36 @@ module aln_ltx_tx
   // sends no alignment word, so a far end that has already restarted does
   // not take its training words as the start of a handshake.
   assign head_is_align = fifo_valid && fifo_entry.align;
-  assign insert_align = !idle_mode && mode_i != TxModeFailed && align_count_q >= align_interval_i &&
-      !wire_open_q && !head_is_align;
+  assign insert_align = !idle_mode && mode_i != TxModeFailed && align_due_q && !wire_open_q &&
+      !head_is_align;
 
+  always_comb begin
+    align_count_d = align_count_q;
+    if (strobe_i) begin
+      if (insert_align || head_is_align) begin
+        align_count_d = '0;
+      end else if (align_count_q != '1) begin
+        align_count_d = align_count_q + 1'b1;
+      end
+    end
+  end
+
+  // The compare with ALIGN_INTERVAL is made on the next count and registered,
+  // because from the register port straight into the word mux it missed
+  // timing. Under a fixed interval the due flag is the compare of the count
+  // as before, so the spacing stays exact, and a new interval decides from
+  // one cycle later than it did.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       align_count_q <= '0;
+      align_due_q   <= 1'b0;
       wire_open_q   <= 1'b0;
-    end else if (strobe_i) begin
-      if (insert_align || head_is_align) begin
-        align_count_q <= '0;
-      end else if (align_count_q != '1) begin
-        align_count_q <= align_count_q + 1'b1;
+    end else begin
+      align_count_q <= align_count_d;
+      align_due_q   <= align_count_d >= align_interval_i;
+      if (strobe_i) begin
+        wire_open_q <= !insert_align && fifo_valid && fifo_entry.continues;
       end
-      wire_open_q <= !insert_align && fifo_valid && fifo_entry.continues;
     end
   end
 
