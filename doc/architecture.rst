@@ -519,6 +519,41 @@ are what the spray balances on. A whole cell is written in one cycle, read a
 word a cycle for transmit, and read whole for rescue. 64 cells cover about
 2.6 us of round trip at 50 Gb/s.
 
+The write reaches the 16 word RAMs through a register, because the lane hit
+of the spray write and the stamped cell fan out to all 48 register-file
+macros of the ring, and with the SECDED encoders and the injection flip in
+the same cycle that path missed 425 MHz from the spray's ports. The register
+holds the slot, the stamped (or null) cell and the injection flip, and the
+encoders sit behind it. Everything else still moves in the cycle of the
+spray write: NEXT_TRANSMIT_SEQ, the cell's length, its age and hold stamps,
+the unsent bytes and the status the spray sees. So the ring's contents are
+those of an unregistered write a cycle late, and two rules keep that from
+showing:
+
+- A transmit read of the slot that the register writes in the same cycle
+  would get the old word, because a RAM read of the slot it writes returns
+  the old word. The ring forwards the register to it instead: it takes the
+  read word from the encoded write, flip included, and decodes it as the RAM
+  word would be decoded a cycle later. Every transmit read therefore returns
+  what it returned with the write unregistered, a new cell starts in the
+  cycle after its write as before, and the link's words on the wire are
+  unchanged to the cycle.
+- Rescue and copy reads take whole cells from the RAMs and are not
+  forwarded. ``aln_lmgr`` takes the end of its read-out from
+  NEXT_TRANSMIT_SEQ and reads a cycle later at the earliest, and no spray
+  write reaches the link while it reads, so every slot it reads was written
+  at least two cycles before and has left the register. A null-cell rewrite
+  also lands a cycle later, but it follows a cell that was being sent, and
+  the reader starts some 32 cycles after the link stopped starting cells,
+  when the rewrite of the last cell has long landed. An assertion in
+  ``aln_ltx`` checks that no rescue or copy read meets a write of its slot in
+  the register.
+
+The injection mask goes through one more register, a copy of the
+``ECC_INJECT`` fields, so the RAM write a cycle after the spray write stores
+the flip of the fields as they were in the cycle before the spray write, as
+it did with the write unregistered.
+
 Transmit and retry
 ~~~~~~~~~~~~~~~~~~
 
@@ -594,7 +629,11 @@ and only error Naks count toward the error-rate retrain below.
 Units are parsed back to back by their first byte and the cell length. After a
 framing error the receiver throws words away until the next alignment word.
 Alignment words go out every 128 words and before every replay, so a receiver
-that lost framing relocks quickly. When no alignment word arrives for 320
+that lost framing relocks quickly. The transmitter compares the next count of
+words with ``ALIGN_INTERVAL`` and registers the result, because the
+compare from the register port straight into the output word missed timing.
+The spacing stays exact, and a new interval applies from one cycle later than
+other register writes. When no alignment word arrives for 320
 cycles (2.5 intervals) the link is declared dark.
 
 Link states and rescue

@@ -919,7 +919,11 @@ boundary the transmitter picks the next unit in this order:
 
 An alignment word is due once ``ALIGN_INTERVAL`` words have been sent since the
 last one, and also just before the first cell of every replay, so a receiver
-that lost framing relocks before the replayed cells. While the peer signals
+that lost framing relocks before the replayed cells. A new
+``ALIGN_INTERVAL`` decides whether an alignment word is due from the second
+cycle after its write on, one cycle later than other registers take effect
+(see `Registers`_). The spacing of alignment words under a fixed interval is
+exact. While the peer signals
 XOFF no cell starts, new or replayed, and the alignment word that leads a
 replay waits with the replay. Outside UP only alignment,
 link-management and idle words are sent, after the words that a failure
@@ -3540,7 +3544,8 @@ change, and bits above a field's width read as zero and ignore writes. A write
 to a read-only register is ignored without an error, and a write-only (WO)
 register reads as zero. An address that maps to no
 register answers with ``pslverr_o`` and has no effect. A written value takes
-effect in the next cycle. Every access completes without wait states once the
+effect in the next cycle. ``ALIGN_INTERVAL`` decides the alignment
+words from the second cycle after its write (see `Transmit order`_). Every access completes without wait states once the
 block is initialized, except a read of ``CNT_VALUE_LO`` or ``CNT_VALUE_HI``
 while a counter snapshot is being taken (see `Counter window`_). Read data,
 ``pready_o`` and ``pslverr_o`` come from flops, so a read returns the register
