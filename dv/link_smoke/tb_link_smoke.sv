@@ -478,9 +478,16 @@ module tb_link_smoke;
     end
   end
 
-  // Flips bits of one word of a ring slot at A after the cell was written
+  // Flips bits of one word of a ring slot at A after the cell was written.
+  // The transmitter writes its ring through a register, so the cell reaches
+  // the RAM a cycle after the spray write, and a flip made before that would
+  // be overwritten. The flip waits until the slot has left the register.
   task automatic flip_ring_bits(int unsigned slot, int unsigned word, int unsigned bits);
     aln_ecc_word_t mask;
+    while (u_a_ltx.ring_write_q && 32'(u_a_ltx.ring_write_slot_q) == slot) begin
+      @(posedge clk);
+      #1;
+    end
     mask = '0;
     mask[17] = 1'b1;
     if (bits > 1) begin
