@@ -75,6 +75,7 @@ rtl/egress/aln_csched_pack.sv
 rtl/egress/aln_csched_pool.sv
 rtl/egress/aln_csched_audit.sv
 rtl/egress/aln_csched_session.sv
+rtl/egress/aln_csched_report.sv
 rtl/egress/aln_csched.sv
 rtl/egress/aln_reach.sv
 rtl/top/aln_top.sv

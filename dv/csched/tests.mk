@@ -17,7 +17,7 @@ CSCHED_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_csched_pkg.sv \
   rtl/egress/aln_csched_wfq_min.sv rtl/egress/aln_csched_shaper.sv \
   rtl/egress/aln_csched_class.sv rtl/egress/aln_csched_wfq_tags.sv \
   rtl/egress/aln_csched_grant.sv rtl/egress/aln_csched_pool.sv rtl/egress/aln_csched_audit.sv \
-  rtl/egress/aln_csched_pack.sv rtl/egress/aln_csched.sv
+  rtl/egress/aln_csched_pack.sv rtl/egress/aln_csched_report.sv rtl/egress/aln_csched.sv
 
 # Loops over the 64 sources are left rolled, because unrolling them makes the
 # C++ compile take minutes

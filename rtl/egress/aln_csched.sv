@@ -41,18 +41,8 @@ module aln_csched
     $error("aln_csched: configuration differs from the package build");
   end
 
-  // Register copy
-  // The configuration is registered once where it enters, so that no path
-  // of the scheduler starts at the block's input ports.
-  aln_regs_t regs_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      regs_q <= '0;
-    end else begin
-      regs_q <= regs_i;
-    end
-  end
+  // Configuration as registered by u_report
+  aln_regs_t regs;
 
   logic init_done;
   logic step_valid;
@@ -104,7 +94,7 @@ module aln_csched
   aln_csched_session u_session (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .regs_i                (regs_q),
+      .regs_i                (regs),
       .init_done_i           (init_done),
       .voq_state_valid_i     (voq_state_valid_i),
       .voq_state_ready_o     (voq_state_ready_o),
@@ -127,7 +117,7 @@ module aln_csched
   aln_csched_entry u_entry (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .regs_i              (regs_q),
+      .regs_i              (regs),
       .init_done_o         (init_done),
       .step_valid_i        (step_valid),
       .step_i              (step),
@@ -158,7 +148,7 @@ module aln_csched
   aln_csched_flow u_flow (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .regs_i            (regs_q),
+      .regs_i            (regs),
       .init_done_i       (init_done),
       .pick_valid_i      (pick_valid),
       .pick_ready_o      (pick_ready),
@@ -185,7 +175,7 @@ module aln_csched
   aln_csched_grant u_grant (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .regs_i        (regs_q),
+      .regs_i        (regs),
       .enable_i      (enable),
       .queue_room_i  (queue_room),
       .bit_update_i  (bit_update),
@@ -203,7 +193,7 @@ module aln_csched
   aln_csched_audit u_audit (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .regs_i         (regs_q),
+      .regs_i         (regs),
       .report_valid_i (report_valid),
       .report_source_i(report_source),
       .report_i       (report),
@@ -216,7 +206,7 @@ module aln_csched
   aln_csched_pool u_pool (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .regs_i    (regs_q),
+      .regs_i    (regs),
       .grant_i   (grant),
       .returned_i(returned),
       .clear_i   (share_clear),
@@ -230,7 +220,7 @@ module aln_csched
   aln_csched_pack u_pack (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .regs_i        (regs_q),
+      .regs_i        (regs),
       .push_i        (push),
       .control_i     (pack_control),
       .resend_i      (resend),
@@ -241,78 +231,29 @@ module aln_csched
       .credit_cell_o (credit_cell_o)
   );
 
+  aln_csched_report u_report (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .regs_i                (regs_i),
+      .regs_o                (regs),
+      .session_opened_i      (session_opened),
+      .stale_state_i         (stale_state),
+      .stale_detail_i        (stale_detail),
+      .wrong_session_i       (wrong_session),
+      .wrong_session_detail_i(wrong_session_detail),
+      .pool_full_i           (pool_full),
+      .pool_full_detail_i    (pool_full_detail),
+      .source_lost_i         (source_lost),
+      .source_lost_detail_i  (source_lost_detail),
+      .credit_issued_i       (grant.valid),
+      .credit_returned_i     (credit_returned),
+      .audit_repaired_i      (audit_repaired),
+      .state_dropped_i       (state_dropped),
+      .state_dropped_detail_i(state_dropped_detail),
+      .events_o              (events_o),
+      .detail_o              (detail_o)
+  );
+
   assign init_done_o = init_done;
-
-  // Events
-  // EntryLanes can report the same kind of event in one cycle. Such events are
-  // held in a count and given out one a cycle, so every one is counted.
-  localparam int unsigned PendingBits = 10;
-
-  typedef logic [PendingBits-1:0] pending_t;
-
-  function automatic pending_t spread(pending_t pending, logic [EntryLanes-1:0] events);
-    pending_t next;
-    next = pending;
-    if (pending <= pending_t'((1 << PendingBits) - 1 - EntryLanes)) begin
-      for (int lane = 0; lane < EntryLanes; lane++) begin
-        next = next + pending_t'(events[lane]);
-      end
-    end
-    if (next != '0) next = next - 1'b1;
-    return next;
-  endfunction
-
-  pending_t stale_pending_q;
-  pending_t returned_pending_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_pending_q <= '0;
-      returned_pending_q <= '0;
-      events_o <= '0;
-    end else begin
-      stale_pending_q <= spread(stale_pending_q, stale_state);
-      returned_pending_q <= spread(returned_pending_q, credit_returned);
-      events_o.session_opened <= session_opened;
-      events_o.stale_state <= stale_pending_q != '0 || stale_state != '0;
-      events_o.wrong_session <= wrong_session;
-      events_o.pool_full <= pool_full;
-      events_o.source_lost <= source_lost;
-      events_o.credit_issued <= grant.valid;
-      events_o.credit_returned <= returned_pending_q != '0 || credit_returned != '0;
-      events_o.audit_repaired <= audit_repaired;
-      events_o.state_dropped <= state_dropped;
-    end
-  end
-
-  // Detail word
-  // The word is that of the lowest kind firing, and of the lowest lane for a
-  // stale entry. A stale pulse given out later from the count repeats the
-  // last stale word, since only the first error of a class is captured.
-  aln_credit_detail_t stale_first;
-  aln_credit_detail_t stale_last_q;
-
-  always_comb begin
-    stale_first = '0;
-    for (int lane = EntryLanes - 1; lane >= 0; lane--) begin
-      if (stale_state[lane]) stale_first = stale_detail[lane];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_last_q <= '0;
-      detail_o <= '0;
-    end else begin
-      if (stale_state != '0) stale_last_q <= stale_first;
-      if (stale_state != '0) detail_o.credit <= stale_first;
-      else if (stale_pending_q != '0) detail_o.credit <= stale_last_q;
-      else if (wrong_session) detail_o.credit <= wrong_session_detail;
-      else if (pool_full) detail_o.credit <= pool_full_detail;
-      else if (source_lost) detail_o.credit <= source_lost_detail;
-      else if (state_dropped) detail_o.credit <= state_dropped_detail;
-      else detail_o.credit <= '0;
-    end
-  end
 
 endmodule
