@@ -29,6 +29,7 @@ rtl/ingress/aln_voq_window.sv
 rtl/ingress/aln_voq_credit.sv
 rtl/ingress/aln_voq_report.sv
 rtl/ingress/aln_voq_state.sv
+rtl/ingress/aln_voq_status.sv
 rtl/ingress/aln_voq.sv
 rtl/ingress/aln_spray_rank.sv
 rtl/ingress/aln_spray_pick.sv

@@ -50,7 +50,7 @@ UNITS = {
                   "rtl/ingress/aln_voq_sched.sv",
                   "rtl/ingress/aln_voq_issue.sv", "rtl/ingress/aln_voq_slots.sv",
                   "rtl/ingress/aln_voq_window.sv", "rtl/ingress/aln_voq_credit.sv",
-                  "rtl/ingress/aln_voq_state.sv"],
+                  "rtl/ingress/aln_voq_state.sv", "rtl/ingress/aln_voq_status.sv"],
         "tests": ["voq_basic", "voq_cells", "voq_return", "voq_window", "voq_session",
                   "voq_credit_loss", "voq_random", "voq_reset", "voq_need_cap",
                   "voq_close_first", "voq_tm_errors", "voq_adopt_backlog",

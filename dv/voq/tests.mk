@@ -12,7 +12,8 @@ VOQ_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/ingress/aln_voq_pkg.sv rtl/ingress/aln_v
   rtl/ingress/aln_voq_lanes.sv rtl/ingress/aln_voq_dirty.sv rtl/ingress/aln_voq_decide.sv \
   rtl/ingress/aln_voq_table.sv rtl/ingress/aln_voq_sched.sv rtl/ingress/aln_voq_issue.sv \
   rtl/ingress/aln_voq_slots.sv rtl/ingress/aln_voq_window.sv rtl/ingress/aln_voq_credit.sv \
-  rtl/ingress/aln_voq_report.sv rtl/ingress/aln_voq_state.sv rtl/ingress/aln_voq.sv
+  rtl/ingress/aln_voq_report.sv rtl/ingress/aln_voq_state.sv rtl/ingress/aln_voq_status.sv \
+  rtl/ingress/aln_voq.sv
 
 # The scenarios share one binary so that CI builds it once
 $(BUILD)/voq_tb/Vtb_aln_voq: $(VOQ_SRCS) dv/voq/tb_aln_voq.sv

@@ -119,8 +119,8 @@ module aln_voq
   logic mismatch_event;
   logic no_command_event;
   aln_voq_id_t tm_event_voq;
-
-  assign card_open = dst_reachable_i[NumCards-1:0] & adopted;
+  logic adopt_valid;
+  logic rebase_valid;
 
   aln_voq_table u_table (
       .clk_i               (clk_i),
@@ -140,7 +140,7 @@ module aln_voq
       .charge_ready_o      (charge_ready),
       .charge_i            (charge_op),
       .epoch_i             (epoch),
-      .rebase_valid_i      (row_valid && row_restart || resend),
+      .rebase_valid_i      (rebase_valid),
       .rebase_card_i       (row_card),
       .rebase_row_i        (nonempty_row),
       .pending_voq_o       (table_pending_voq),
@@ -185,7 +185,7 @@ module aln_voq
       .issue_pending_o    (issue_pending),
       .early_voq_i        (early_voq),
       .early_pending_o    (early_pending),
-      .old_set_i          (row_valid && row_restart),
+      .old_set_i          (adopt_valid),
       .old_card_i         (row_card),
       .old_voq_i          (voq_index(seg_old_voq_i)),
       .old_o              (seg_old_o),
@@ -312,7 +312,7 @@ module aln_voq
       .seg_i        (seg_report_i),
       .session_i    (session),
       .adopted_i    (adopted),
-      .adopt_valid_i(row_valid && row_restart),
+      .adopt_valid_i(adopt_valid),
       .adopt_card_i (row_card),
       .read_i       (report_read),
       .read_card_i  (report_card),
@@ -329,7 +329,7 @@ module aln_voq
       .session_i    (session),
       .adopted_i    (adopted),
       .epoch_i      (epoch),
-      .adopt_valid_i(row_valid && row_restart),
+      .adopt_valid_i(adopt_valid),
       .adopt_card_i (row_card),
       .report_read_o(report_read),
       .report_card_o(report_card),
@@ -339,40 +339,37 @@ module aln_voq
       .cell_o       (voq_state_cell_o)
   );
 
-  assign init_done_o = init_done;
+  aln_voq_status u_status (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .reachable_i         (dst_reachable_i[NumCards-1:0]),
+      .adopted_i           (adopted),
+      .card_open_o         (card_open),
+      .row_valid_i         (row_valid),
+      .row_restart_i       (row_restart),
+      .resend_i            (resend),
+      .adopt_valid_o       (adopt_valid),
+      .rebase_valid_o      (rebase_valid),
+      .dequeue_valid_i     (tm_dequeue_valid_o),
+      .dequeue_ready_i     (tm_dequeue_ready_i),
+      .credit_added_i      (credit_added),
+      .credit_added_bytes_i(credit_added_bytes),
+      .returned_i          (returned),
+      .returned_bytes_i    (returned_bytes),
+      .mismatch_i          (mismatch_event),
+      .no_command_i        (no_command_event),
+      .tm_voq_i            (tm_event_voq),
+      .credit_stale_i      (credit_stale),
+      .credit_stale_voq_i  (credit_stale_voq),
+      .session_i           (session),
+      .adopted_event_i     (adopted_event),
+      .refused_event_i     (refused_event),
+      .refused_detail_i    (refused_detail),
+      .events_o            (events_o),
+      .detail_o            (detail_o)
+  );
 
-  // Events and their details
-  // A refused session and a stale entry in one cycle capture the refusal.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      events_o <= '0;
-      detail_o <= '0;
-    end else begin
-      detail_o.tm <= '{voq: tm_event_voq, default: '0};
-      if (refused_event) begin
-        detail_o.credit <= refused_detail;
-      end else begin
-        detail_o.credit <= '{
-            card: aln_card_t'(voq_card(credit_stale_voq)),
-            session: session[voq_card(credit_stale_voq)],
-            voq: voq_id(credit_stale_voq),
-            default: '0
-        };
-      end
-      events_o <= '{
-          dequeue_command: tm_dequeue_valid_o && tm_dequeue_ready_i,
-          credit_entry: credit_added,
-          credit_bytes: credit_added_bytes,
-          credit_returned: returned,
-          returned_bytes: returned ? returned_bytes : '0,
-          tm_count_mismatch: mismatch_event,
-          tm_no_command: no_command_event,
-          credit_stale: credit_stale,
-          session_adopted: adopted_event,
-          session_refused: refused_event
-      };
-    end
-  end
+  assign init_done_o = init_done;
 
 `ifndef SYNTHESIS
   initial begin
