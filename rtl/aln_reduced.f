@@ -61,6 +61,7 @@ rtl/egress/aln_rob_release.sv
 rtl/egress/aln_rob_control.sv
 rtl/egress/aln_rob_timeout.sv
 rtl/egress/aln_rob_seen.sv
+rtl/egress/aln_rob_hub.sv
 rtl/egress/aln_rob.sv
 rtl/egress/aln_reasm.sv
 rtl/egress/aln_csched_pkg.sv

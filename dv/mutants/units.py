@@ -39,7 +39,7 @@ UNITS = {
                   "rtl/egress/aln_rob_merge.sv", "rtl/egress/aln_rob_ready.sv",
                   "rtl/egress/aln_rob_window.sv", "rtl/egress/aln_rob_buffer.sv",
                   "rtl/egress/aln_rob_release.sv", "rtl/egress/aln_rob_control.sv",
-                  "rtl/egress/aln_rob_timeout.sv"],
+                  "rtl/egress/aln_rob_timeout.sv", "rtl/egress/aln_rob_hub.sv"],
         "tests": ["rob_reorder", "rob_link_hold", "rob_drop_burst"],
     },
     "voq": {

@@ -3,7 +3,8 @@ TESTS += rob_reorder rob_link_hold rob_small_cells
 ROB_SRCS := $(PKG_SRCS) $(LIB_SRCS) rtl/egress/aln_rob_pkg.sv rtl/egress/aln_rob_queue.sv \
   rtl/egress/aln_rob_merge.sv rtl/egress/aln_rob_ready.sv rtl/egress/aln_rob_window.sv \
   rtl/egress/aln_rob_buffer.sv rtl/egress/aln_rob_release.sv rtl/egress/aln_rob_control.sv \
-  rtl/egress/aln_rob_timeout.sv rtl/egress/aln_rob_seen.sv rtl/egress/aln_rob.sv
+  rtl/egress/aln_rob_timeout.sv rtl/egress/aln_rob_seen.sv rtl/egress/aln_rob_hub.sv \
+  rtl/egress/aln_rob.sv
 
 # The wide datapaths make large C++, which builds four times faster unoptimized
 # and still runs in under a minute.

@@ -39,17 +39,10 @@ module aln_rob
   // Initialization
   logic [RowBanks-1:0] window_init_done;
   logic buffer_init_done;
-  logic enable_q;
+  logic enable;
+  rob_wait_t now;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_q <= 1'b0;
-    end else begin
-      enable_q <= window_init_done == '1 && buffer_init_done;
-    end
-  end
-
-  assign init_done_o = enable_q;
+  assign init_done_o = enable;
 
   // Merge
   logic [RowBanks-1:0] bank_block;
@@ -61,7 +54,7 @@ module aln_rob
   aln_rob_merge u_merge (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .enable_i           (enable_q),
+      .enable_i           (enable),
       .rx_cells_i         (rx_cells_i),
       .rx_pop_o           (rx_pop_o),
       .bank_block_i       (bank_block),
@@ -85,44 +78,10 @@ module aln_rob
   rob_generation_t [NumCards-1:0] generation;
   logic renew_valid;
   logic [CardIndexBits-1:0] renew_card;
-  rob_insert_t [1:0] lane_insert;
+  rob_insert_t [RowBanks-1:0][1:0] bank_insert;
+  rob_op_t [RowBanks-1:0] bank_op;
   aln_session_t [1:0] lane_session;
   aln_ctx_index_t [1:0] lane_ctx;
-
-  always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      // Only the fields that place the cell are read here
-      /* verilator lint_off UNUSEDSIGNAL */
-      aln_cell_hdr_t header;
-      /* verilator lint_on UNUSEDSIGNAL */
-      aln_ctx_index_t ctx;
-      logic [CardIndexBits-1:0] card;
-      header = aln_cell_hdr_t'(lanes[lane].data[0][HeaderBits-1:0]);
-      card = header.src_card[CardIndexBits-1:0];
-      ctx = ctx_index('{card: header.src_card, tclass: header.tclass});
-      lane_ctx[lane] = ctx;
-      lane_session[lane] = header.session;
-      lane_insert[lane] = '{
-          valid: lanes[lane].valid,
-          lane: lane[0],
-          session_ok:
-          32'(
-          header.src_card
-          ) <
-          NumCards
-          &&
-          opened[card]
-          &&
-          session[card]
-          ==
-          header.session,
-          entry: entry_of(ctx),
-          seq: header.ctx_seq,
-          sop: header.sop,
-          eop: header.eop
-      };
-    end
-  end
 
   // Context banks
   rob_op_t op;
@@ -159,46 +118,21 @@ module aln_rob
   logic [RowBanks-1:0][BankContexts-1:0] listed;
   logic [RowBanks-1:0][BankContexts-1:0] nonempty;
 
-  // Cycle count for the waits of contexts
-  rob_wait_t now_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
-
   for (genvar bank = 0; bank < RowBanks; bank++) begin : g_bank
-    rob_insert_t [1:0] insert;
-    rob_op_t bank_op;
-
-    always_comb begin
-      for (int lane = 0; lane < 2; lane++) begin
-        insert[lane] = '0;
-        if (lanes[lane].valid && lanes[lane].bank == rob_bank_t'(bank)) begin
-          insert[lane] = lane_insert[lane];
-        end
-      end
-      bank_op = op;
-      bank_op.valid = op.valid && op.bank == rob_bank_t'(bank);
-    end
-
     aln_rob_window #(
         .Bank(rob_bank_t'(bank))
     ) u_window (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .window_cells_i   (regs_i.window_cells),
-        .now_i            (now_q),
+        .now_i            (now),
         .generation_i     (generation),
         .renew_valid_i    (renew_valid),
         .renew_card_i     (renew_card),
         .init_done_o      (window_init_done[bank]),
-        .insert_i         (insert),
+        .insert_i         (bank_insert[bank]),
         .insert_session_i (lane_session),
-        .op_i             (bank_op),
+        .op_i             (bank_op[bank]),
         .alloc_pointer_i  (alloc_pointer),
         .alloc_valid_i    (alloc_valid),
         .accept_o         (accept[bank]),
@@ -249,25 +183,6 @@ module aln_rob
   rob_pointer_t [1:0] buffer_claim_pointer;
   logic [FreeCountBits-1:0] free_count;
   rob_tag_t [1:0] accept_tag;
-  aln_ctx_index_t [1:0] b1_ctx_q;
-
-  // The tag takes the generation that the context word is stamped with
-  always_ff @(posedge clk_i) begin
-    b1_ctx_q <= lane_ctx;
-  end
-
-  always_comb begin
-    lane_accept = '0;
-    for (int bank = 0; bank < RowBanks; bank++) begin
-      lane_accept |= accept[bank];
-    end
-    for (int lane = 0; lane < 2; lane++) begin
-      accept_tag[lane] = '{
-          ctx: b1_ctx_q[lane],
-          generation: generation[b1_ctx_q[lane][CtxIndexBits-1:ClassBits]]
-      };
-    end
-  end
 
   aln_rob_buffer u_buffer (
       .clk_i               (clk_i),
@@ -318,7 +233,7 @@ module aln_rob
       .ready_i             (ready),
       .ready_held_i        (ready_held),
       .ready_stamp_i       (ready_stamp),
-      .now_i               (now_q),
+      .now_i               (now),
       .ready_pop_o         (ready_pop),
       .drop_valid_i        (drop_job_valid),
       .drop_i              (drop_job),
@@ -350,20 +265,6 @@ module aln_rob
       .ecc_uncorrectable_o (ecc_uncorrectable)
   );
 
-  // A job of an ended generation still delivers its packet, but its bytes
-  // must not reach the pool, because the session step released the source's
-  // whole share and the new session may already hold grants.
-  logic job_current;
-
-  assign job_current = job.generation == generation[job.ctx[CtxIndexBits-1:ClassBits]];
-
-  always_comb begin
-    pool_release_o = engine_release;
-    pool_drop_o = engine_drop;
-    pool_release_o.valid = engine_release.valid && job_current;
-    pool_drop_o.valid = engine_drop.valid && job_current;
-  end
-
   // Dispatch and sessions
   logic probe_valid;
   logic probe_ready;
@@ -373,7 +274,7 @@ module aln_rob
   aln_rob_control u_control (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .enable_i        (enable_q),
+      .enable_i        (enable),
       .owner_op_valid_i(owner_op_valid),
       .owner_op_i      (owner_op),
       .owner_room_o    (owner_room),
@@ -404,7 +305,7 @@ module aln_rob
   aln_rob_timeout u_timeout (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .enable_i       (enable_q),
+      .enable_i       (enable),
       .timeout_i      (regs_i.reorder_timeout),
       .restart_i      (restart),
       .restart_entry_i(restart_entry),
@@ -418,32 +319,6 @@ module aln_rob
       .timeout_done_i (timeout_done)
   );
 
-  // Window reports, one bank at a time
-  aln_rob_window_t window_next;
-
-  always_comb begin
-    window_next = '0;
-    for (int bank = 0; bank < RowBanks; bank++) begin
-      aln_ctx_index_t ctx;
-      ctx = ctx_of(rob_bank_t'(bank), window_entry[bank]);
-      if (window_valid[bank]) begin
-        window_next = '{
-            valid: 1'b1,
-            ctx: '{card: aln_card_t'(ctx[CtxIndexBits-1:ClassBits]), tclass: ctx[ClassBits-1:0]},
-            receive_point: window_point[bank]
-        };
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_o <= '0;
-    end else begin
-      window_o <= window_next;
-    end
-  end
-
   // Seen bytes for the pool audit
   aln_rob_seen u_seen (
       .clk_i       (clk_i),
@@ -456,61 +331,54 @@ module aln_rob
       .seen_o      (seen_o)
   );
 
-  // Events and their detail words
-  aln_rob_events_t events_d;
-  aln_drop_detail_t [1:0] lane_drop_d;
-  aln_timeout_detail_t timeout_detail_d;
-
-  always_comb begin
-    events_d = '0;
-    lane_drop_d = '0;
-    timeout_detail_d = '0;
-    for (int bank = 0; bank < RowBanks; bank++) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (cell_event[bank][lane] != RobCellNone) begin
-          events_d.lane_event[lane] = cell_event[bank][lane];
-          events_d.lane_ctx[lane]   = ctx_of(rob_bank_t'(bank), cell_entry[bank]);
-          lane_drop_d[lane]         = cell_detail[bank][lane];
-        end
-      end
-      if (timeout[bank] || tail_discard[bank]) begin
-        events_d.timeout_ctx = ctx_of(rob_bank_t'(bank), restart_entry[bank]);
-        timeout_detail_d     = timeout_detail[bank];
-      end
-    end
-    events_d.timeout = timeout != '0;
-    events_d.packet_lost = packet_lost != '0;
-    events_d.tail_discard = tail_discard != '0;
-    events_d.packet_released = engine_release.valid;
-    events_d.released_ctx = released_ctx;
-    events_d.ecc_corrected = ecc_corrected;
-    events_d.ecc_uncorrectable = ecc_uncorrectable;
-    events_d.control_dropped = control_dropped;
-    events_d.session_reset = renew_valid;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      events_o <= '0;
-    end else begin
-      events_o <= events_d;
-    end
-  end
-
-  // The release stage registers its ECC flags from the read data it holds,
-  // and the buffer registers the detail in step with them.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      detail_o <= '0;
-    end else begin
-      detail_o <= '{
-          lane_drop: lane_drop_d,
-          timeout: timeout_detail_d,
-          control: control_detail,
-          ecc: buffer_detail
-      };
-    end
-  end
+  // Steering, tags, reports and events
+  aln_rob_hub u_hub (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .window_init_done_i (window_init_done),
+      .buffer_init_done_i (buffer_init_done),
+      .enable_o           (enable),
+      .now_o              (now),
+      .lanes_i            (lanes),
+      .session_i          (session),
+      .opened_i           (opened),
+      .generation_i       (generation),
+      .op_i               (op),
+      .insert_o           (bank_insert),
+      .op_o               (bank_op),
+      .lane_session_o     (lane_session),
+      .lane_ctx_o         (lane_ctx),
+      .accept_i           (accept),
+      .lane_accept_o      (lane_accept),
+      .accept_tag_o       (accept_tag),
+      .job_card_i         (job.ctx[CtxIndexBits-1:ClassBits]),
+      .job_generation_i   (job.generation),
+      .engine_release_i   (engine_release),
+      .engine_drop_i      (engine_drop),
+      .pool_release_o     (pool_release_o),
+      .pool_drop_o        (pool_drop_o),
+      .window_valid_i     (window_valid),
+      .window_entry_i     (window_entry),
+      .window_point_i     (window_point),
+      .window_o           (window_o),
+      .cell_event_i       (cell_event),
+      .cell_entry_i       (cell_entry),
+      .cell_detail_i      (cell_detail),
+      .timeout_i          (timeout),
+      .packet_lost_i      (packet_lost),
+      .tail_discard_i     (tail_discard),
+      .restart_entry_i    (restart_entry),
+      .timeout_detail_i   (timeout_detail),
+      .released_ctx_i     (released_ctx),
+      .ecc_corrected_i    (ecc_corrected),
+      .ecc_uncorrectable_i(ecc_uncorrectable),
+      .ecc_detail_i       (buffer_detail),
+      .control_dropped_i  (control_dropped),
+      .control_detail_i   (control_detail),
+      .session_reset_i    (renew_valid),
+      .events_o           (events_o),
+      .detail_o           (detail_o)
+  );
 
   logic unused_inputs;
   assign unused_inputs = ^{free_count, regs_i};
@@ -526,24 +394,9 @@ module aln_rob
 
   // Lint reads disable iff as a synchronous use of the reset, which it is not
   /* verilator lint_off SYNCASYNCNET */
-  one_owner_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(timeout | tail_discard))
-  else $error("aln_rob: two timeouts or skips in one cycle");
-
-  // The dispatcher picks three cycles ahead and the merge keeps off that bank
-  op_meets_no_insert :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      op.valid |-> !(lanes[0].valid && lanes[0].bank == op.bank) &&
-      !(lanes[1].valid && lanes[1].bank == op.bank))
-  else $error("aln_rob: an operation and an insert met in one bank");
-
-  one_window_report :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(window_valid))
-  else $error("aln_rob: two window reports in one cycle");
-
   nothing_before_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !enable_q |-> rx_pop_o == '0 && !release_o[0].valid)
+      !enable |-> rx_pop_o == '0 && !release_o[0].valid)
   else $error("aln_rob: traffic before the initialization sweep ended");
   /* verilator lint_on SYNCASYNCNET */
 `endif
