@@ -31,6 +31,7 @@ rtl/ingress/aln_voq_window.sv
 rtl/ingress/aln_voq_credit.sv
 rtl/ingress/aln_voq_report.sv
 rtl/ingress/aln_voq_state.sv
+rtl/ingress/aln_voq_status.sv
 rtl/ingress/aln_voq.sv
 rtl/ingress/aln_spray_pkg.sv
 rtl/ingress/aln_spray_rank.sv
@@ -68,6 +69,7 @@ rtl/egress/aln_rob_release.sv
 rtl/egress/aln_rob_control.sv
 rtl/egress/aln_rob_timeout.sv
 rtl/egress/aln_rob_seen.sv
+rtl/egress/aln_rob_hub.sv
 rtl/egress/aln_rob.sv
 rtl/egress/aln_reasm_pkg.sv
 rtl/egress/aln_reasm_control.sv
@@ -87,6 +89,7 @@ rtl/egress/aln_csched_pack.sv
 rtl/egress/aln_csched_pool.sv
 rtl/egress/aln_csched_audit.sv
 rtl/egress/aln_csched_session.sv
+rtl/egress/aln_csched_report.sv
 rtl/egress/aln_csched.sv
 rtl/egress/aln_reach.sv
 rtl/top/aln_top.sv
