@@ -42,13 +42,13 @@ PNR_LINK_BLOCKS ?= aln_ltx aln_lrx aln_lmgr_reduced
 PNR_INGRESS_BLOCKS ?= aln_seg_control_reduced aln_seg_slice_reduced aln_voq_table_reduced \
   aln_voq_sched_reduced aln_voq_issue_reduced \
   aln_voq_slots_reduced aln_voq_window_reduced aln_voq_credit_reduced aln_voq_report_reduced \
-  aln_voq_state_reduced aln_spray_control_reduced aln_spray_slice_reduced
+  aln_voq_state_reduced aln_voq_status_reduced aln_spray_control_reduced aln_spray_slice_reduced
 PNR_EGRESS_BLOCKS ?= aln_reach_reduced aln_reasm_control_reduced aln_reasm_slice_reduced \
-  aln_csched_session_reduced aln_csched_entry_reduced \
+  aln_csched_report_reduced aln_csched_session_reduced aln_csched_entry_reduced \
   aln_csched_flow_reduced aln_csched_grant_reduced aln_csched_audit_reduced \
   aln_csched_pool_reduced aln_csched_pack_reduced aln_rob_merge_reduced aln_rob_window_reduced \
   aln_rob_buffer_reduced aln_rob_release_reduced aln_rob_control_reduced aln_rob_timeout_reduced \
-  aln_rob_seen_reduced
+  aln_rob_seen_reduced aln_rob_hub_reduced
 PNR_CSR_BLOCKS ?= aln_csr_cells_reduced aln_csr_timeouts_reduced aln_csr_releases_reduced \
   aln_csr_links_reduced aln_csr_errors_reduced
 PNR_BLOCKS ?= $(PNR_LINK_BLOCKS) $(PNR_INGRESS_BLOCKS) $(PNR_EGRESS_BLOCKS) $(PNR_CSR_BLOCKS)
