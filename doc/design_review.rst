@@ -2406,3 +2406,75 @@ ends the claim. It now steers for as long as the claim is held (CS-5).
      - Low, text incomplete
      - Reword them and add the claim to the table of requests that meet.
      - Stated in the specification and in R3-6.
+
+Review of the ring write register
+---------------------------------
+
+The link transmitter now writes the replay ring through a register and
+forwards that register to a transmit read of the slot it writes, and it
+registers the alignment compare. A reviewer who had only the requirements and
+the plan worked cases through the plan on paper after the RTL had been
+written. The spray write, the Nak and timeout replays, the late Ack, slot
+reuse, the ECC injection, a copy in UP, failures and resets, XOFF, the ring's
+wrap and an interval written mid-count held. The register adds 2,048 data
+flops to every link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 11 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - RW-1
+     - A cell with a double-bit error in its last word is being sent when a
+       Nak makes it replay. The replay reads its first word before the
+       null-cell rewrite of the slot has landed, so one pass carries the
+       cell's data header over a null payload with a good CRC, and the peer
+       accepts it.
+     - High, wrong bytes
+     - Mark the slot bad from the error flag until the rewrite lands, and
+       send every pass that overlaps the mark with an inverted CRC, or hold
+       the start of the slot until the rewrite has landed.
+     - Open. The race exists with the write unregistered as well, and no
+       test injects an uncorrectable ring error into a cell that replays at
+       once. Listed in the README's known issues.
+   * - RW-2
+     - A spray write and a null-cell rewrite want the one register in the
+       same cycle, and the plan gave no rule.
+     - Medium, text incomplete
+     - The spray write takes the register, and the rewrite waits for a
+       cycle without one and is dropped once its cell is acknowledged.
+     - Already so in the RTL (the rewrite waits for a cycle without a spray
+       write and is dropped when acknowledged). The plan's text was not
+       amended.
+   * - RW-3
+     - The link fails while the last cell with a double-bit error is
+       leaving, and the PCS holds its strobe low for about 20 cycles. The
+       rescue read-out starts 32 cycles after the failure and can meet the
+       rewrite of that slot, in the RAM or in the register.
+     - Low, wrong count or assertion
+     - Start the read-out in FAILED only once the transmitter reports its
+       ring quiet, with 32 cycles as a minimum.
+     - Open. The assertion ``rescue_after_write`` catches the case in the
+       register, and it held in every test. Listed in the README's known
+       issues.
+   * - RW-4
+     - The architecture says a delayed write stores the injection flip of
+       the fields in the cycle before the spray write, the interface says
+       the fields are read when the cell is written, and cancelling a
+       pending injection by writing an out-of-range bit changes the fields
+       while it is pending, which the interface forbids.
+     - Low, text
+     - Name one cycle in the interface and give a cancel that leaves the
+       fields alone.
+     - Open, text only.
+   * - RW-5
+     - ``ALIGN_INTERVAL`` of 0 makes an alignment word due at every
+       boundary, so nothing else is sent, and a value above about 278 puts
+       the spacing past a peer's ``ALIGN_LOSS`` of 320 cycles.
+     - Low, configuration
+     - State a legal range, or clamp the value.
+     - Open. The fault predates the register.
