@@ -1637,6 +1637,16 @@ latches the high half for the next read. Error classes capture their first
 event with its source, kinds, detail word and cycle count, and raise sticky
 status bits that drive ``irq_o`` through an enable mask.
 
+``aln_csr`` itself only connects its submodules, so that each of them can be
+laid out as a block of its own. ``aln_csr_registers`` is the APB front end. It
+decodes the address, holds the configuration registers and runs the snapshot
+window. ``aln_csr_status`` registers the event inputs and holds the block
+counters and the error sources, and it serves reads of every register that
+software cannot write. Both decode the same address table and register their
+half of the read data, and the two halves are ORed at ``prdata``. The counter
+tables (``aln_csr_sweep`` and ``aln_csr_lane``) and the capture table
+(``aln_csr_errors``) sit beside them.
+
 RAMs
 ----
 

@@ -13,6 +13,8 @@ rtl/top/aln_csr_pkg.sv
 rtl/top/aln_csr_sweep.sv
 rtl/top/aln_csr_lane.sv
 rtl/top/aln_csr_errors.sv
+rtl/top/aln_csr_registers.sv
+rtl/top/aln_csr_status.sv
 rtl/top/aln_csr.sv
 rtl/ingress/aln_seg.sv
 rtl/ingress/aln_voq_pkg.sv

@@ -1,7 +1,8 @@
 TESTS += csr_regs csr_regs_reduced csr_select_again csr_select_again_reduced
 
 CSR_SRCS := $(PKG_SRCS) rtl/lib/aln_ram_1r1w.sv rtl/top/aln_csr_pkg.sv rtl/top/aln_csr_sweep.sv \
-  rtl/top/aln_csr_lane.sv rtl/top/aln_csr_errors.sv rtl/top/aln_csr.sv
+  rtl/top/aln_csr_lane.sv rtl/top/aln_csr_errors.sv rtl/top/aln_csr_registers.sv \
+  rtl/top/aln_csr_status.sv rtl/top/aln_csr.sv
 
 $(BUILD)/csr_regs/Valn_csr: $(CSR_SRCS) dv/csr/tb_csr.cpp sw/aln_regs.h
 	mkdir -p $(BUILD)

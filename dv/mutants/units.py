@@ -30,7 +30,8 @@ UNITS = {
     },
     "csr": {
         "files": ["rtl/top/aln_csr.sv", "rtl/top/aln_csr_sweep.sv", "rtl/top/aln_csr_lane.sv",
-                  "rtl/top/aln_csr_errors.sv"],
+                  "rtl/top/aln_csr_errors.sv", "rtl/top/aln_csr_registers.sv",
+                  "rtl/top/aln_csr_status.sv"],
         "tests": ["csr_regs"],
     },
     "rob": {
