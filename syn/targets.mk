@@ -49,8 +49,8 @@ PNR_EGRESS_BLOCKS ?= aln_reach_reduced aln_reasm_control_reduced aln_reasm_slice
   aln_csched_pool_reduced aln_csched_pack_reduced aln_rob_merge_reduced aln_rob_window_reduced \
   aln_rob_buffer_reduced aln_rob_release_reduced aln_rob_control_reduced aln_rob_timeout_reduced \
   aln_rob_seen_reduced aln_rob_hub_reduced
-PNR_CSR_BLOCKS ?= aln_csr_cells_reduced aln_csr_timeouts_reduced aln_csr_releases_reduced \
-  aln_csr_links_reduced aln_csr_errors_reduced
+PNR_CSR_BLOCKS ?= aln_csr_registers_reduced aln_csr_status_reduced aln_csr_cells_reduced \
+  aln_csr_timeouts_reduced aln_csr_releases_reduced aln_csr_links_reduced aln_csr_errors_reduced
 PNR_BLOCKS ?= $(PNR_LINK_BLOCKS) $(PNR_INGRESS_BLOCKS) $(PNR_EGRESS_BLOCKS) $(PNR_CSR_BLOCKS)
 PNR_WORK ?= $(BUILD)/pnr
 
@@ -79,6 +79,7 @@ PNR_TOP_aln_csr_releases_reduced ?= aln_csr_lane
 PNR_PARAMS_aln_csr_releases_reduced ?= Entries 32 Columns 1 CountBits 48
 PNR_TOP_aln_csr_links_reduced ?= aln_csr_sweep
 PNR_PARAMS_aln_csr_links_reduced ?= Entries 4 Counters 32 CountBits 48
+PNR_PARAMS_aln_csr_errors_reduced ?= Classes 18 IndexBits 9 KindBits 8 DetailBits 32
 
 pnr_top = $(or $(PNR_TOP_$(1)),$(patsubst %_reduced,%,$(1)))
 pnr_filelist = $(if $(filter %_reduced,$(1)),$(REDUCED_F),$(FULL_F))
