@@ -36,7 +36,10 @@ ALN_MACRO_LIB_WC ?= $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 ALN_MACRO_LIB_BC ?= $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(ALN_MACRO_LIB_WC)
-export MACRO_PLACE_HALO = 2 2
+# The macro's 212 pins sit on one long edge. A halo of 10 um across that
+# edge leaves a channel of 20 um between neighbouring macros for the pins to
+# escape, where the flow's 2 um packed them 4 um apart.
+export MACRO_PLACE_HALO ?= 10 4
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners

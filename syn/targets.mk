@@ -81,6 +81,13 @@ PNR_TOP_aln_csr_links_reduced ?= aln_csr_sweep
 PNR_PARAMS_aln_csr_links_reduced ?= Entries 4 Counters 32 CountBits 48
 PNR_PARAMS_aln_csr_errors_reduced ?= Classes 18 IndexBits 9 KindBits 8 DetailBits 32
 
+# Flow settings of one block, given to the flow's make
+# aln_ltx is placed without the routability mode of global placement. With
+# it, the placer kept inflating the cells around the ring macros and had
+# not converged after 1,000 iterations, and without it the placement
+# converges and global routing judges the congestion.
+PNR_FLOW_aln_ltx ?= GPL_ROUTABILITY_DRIVEN=0
+
 pnr_top = $(or $(PNR_TOP_$(1)),$(patsubst %_reduced,%,$(1)))
 pnr_filelist = $(if $(filter %_reduced,$(1)),$(REDUCED_F),$(FULL_F))
 pnr_defines = $(if $(filter %_reduced,$(1)),-DALN_REDUCED)
@@ -90,9 +97,9 @@ pnr_env = ALN_ROOT=$(ROOT) ALN_INPUT_DELAYS=1 ALN_PNR_NAME=$(1) \
   ALN_MACRO_LIB_BC=$(PNR_WORK)/macros/fakeregfile_128x64_BC.lib \
   ALN_PNR_TOP=$(call pnr_top,$(1)) ALN_PNR_FILELIST=$(call pnr_filelist,$(1)) \
   ALN_PNR_DEFINES="$(call pnr_defines,$(1))" ALN_PNR_PARAMS="$(PNR_PARAMS_$(1))" \
-  NUM_CORES=$(PNR_THREADS)
+  ALN_PNR_FLOW="$(PNR_FLOW_$(1))" NUM_CORES=$(PNR_THREADS)
 pnr_make = $(call pnr_env,$(1)) $(MAKE) --no-print-directory -C $(dir $(ORFS_FLOW)) \
-  DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK)
+  DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_WORK) $(PNR_FLOW_$(1))
 
 # Register-file models with the hold of a library flop, one for each corner
 pnr_nldm = $(dir $(ORFS_FLOW))platforms/asap7/lib/NLDM

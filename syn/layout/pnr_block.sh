@@ -25,7 +25,7 @@ ulimit -v $((PNR_MEMORY_GB * 1024 * 1024))
 flow() {
   timeout --kill-after=60 $((PNR_HOURS * 3600)) \
     make -j1 --no-keep-going --no-print-directory -C "$(dirname "$ORFS_FLOW")" \
-    DESIGN_CONFIG="$ALN_ROOT/syn/config.mk" WORK_HOME="$PNR_WORK" "$@"
+    DESIGN_CONFIG="$ALN_ROOT/syn/config.mk" WORK_HOME="$PNR_WORK" ${ALN_PNR_FLOW:-} "$@"
   local result=$?
   if [ $result -eq 124 ] || [ $result -eq 137 ]; then
     record "stopped after $PNR_HOURS hours in $1"

@@ -41,8 +41,8 @@ def synth_cells(work, block):
 MACRO_NAME = "fakeregfile_128x64"
 MACRO_WIDTH = 8.36
 MACRO_HEIGHT = 33.6
-MACRO_HALO_X = 2.0
-MACRO_HALO_Y = 2.0
+MACRO_HALO_X = 10.0
+MACRO_HALO_Y = 4.0
 
 
 def tiling_side(macros, cell_area):
