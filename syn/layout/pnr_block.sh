@@ -26,12 +26,12 @@ flow() {
   timeout --kill-after=60 $((PNR_HOURS * 3600)) \
     make -j1 --no-keep-going --no-print-directory -C "$(dirname "$ORFS_FLOW")" \
     DESIGN_CONFIG="$ALN_ROOT/syn/config.mk" WORK_HOME="$PNR_WORK" ${ALN_PNR_FLOW:-} "$@"
-  local result=$?
+  local result=$? target=${*: -1}
   if [ $result -eq 124 ] || [ $result -eq 137 ]; then
-    record "stopped after $PNR_HOURS hours in $1"
+    record "stopped after $PNR_HOURS hours in the flow's $target"
     exit 1
   elif [ $result -ne 0 ]; then
-    record "failed in $1"
+    record "failed in the flow's $target"
     exit 1
   fi
 }
