@@ -55,10 +55,12 @@ PNR_BLOCKS ?= $(PNR_LINK_BLOCKS) $(PNR_INGRESS_BLOCKS) $(PNR_EGRESS_BLOCKS) $(PN
 PNR_WORK ?= $(BUILD)/pnr
 
 # Blocks laid out side by side, the threads of each, and the memory (GB of
-# virtual memory) and wall-clock hours after which a block counts as failed
-PNR_JOBS ?= 2
+# virtual memory) and wall-clock hours after which a block counts as failed.
+# The detailed router of a block whose core is sized by its pins took 7 to
+# 12 GB in its first iteration, so one block runs at a time by default.
+PNR_JOBS ?= 1
 PNR_THREADS ?= 4
-PNR_MEMORY_GB ?= 11
+PNR_MEMORY_GB ?= 20
 PNR_HOURS ?= 8
 
 # Largest synthesized block that goes on to placement, about what routes in

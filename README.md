@@ -293,9 +293,9 @@ whose RTL may predate the last changes; the size sweep of
 | Link killed in each direction, in a replay, returned, flapping, XOFF held, at 95% both ways | 1,275-cycle recovery, no loss or duplicate | with the dark-link rule: kill both ways 458 cycles (885 before), in 484 (874), out 498 (518), in a replay 625 (1,077), return 583 (1,015); kill in read at 50b5859, the others at ff3e411, before the FAILED state lost its alignment words. Flap (500) and XOFF hold (593) were not run again | `sim_link_kill_*`, `sim_link_return`, `sim_link_flap`, `sim_link_xoff` |
 | Interrupt after its cause, at the ports | within the testbench's bound after the cause (16 cycles, the timeout 771), since the specification gives no latency | link failure 69 cycles after the last word of a dark link (`DARK_LIMIT` 64, `sim_irq_link_kill` at 43d2535; 325 after the last alignment word before the rule), suppression 70 cycles after the last word (`sim_irq_damping` at 50b5859), error-rate retrain 4 cycles after the fourth bad cell, reorder timeout 2,235 cycles after the last cell (`REORDER_TIMEOUT` 2,048) | `sim_irq_link_kill`, `sim_irq_damping`, `sim_irq_retrain`, `sim_irq_reorder_timeout` |
 | Seven links killed 1,500 cycles apart | 1,275-cycle recovery, no loss or duplicate | 756 cycles at 50b5859 (693 before the dark-link rule) | `sim_link_kill_series` |
-| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | 421 to 696 cycles (worst kill-11) at 4d177d1, and all 16 seeds pass, the same figures as at 59dacd5; 381 to 740 at 467fa51 | `make sim-sweep-kill` |
+| The kill of `make sim-target-kill` over 40,000 cycles, 16 named seeds | 1,275-cycle recovery on every seed | 421 to 696 cycles (worst kill-11) at 4d177d1 and again at 6e64180 (the registered ring write), and all 16 seeds pass, the same figures as at 59dacd5; 381 to 740 at 467fa51 | `make sim-sweep-kill` |
 | Error burst on one link, retrained by error rate | 1,275-cycle recovery, no loss or duplicate | 728 cycles on seed 2108, 929, 767 and 820 on seeds 2203, 2204 and 2206, no loss or duplicate, with the age-ordered merge and held packets first (19685c8); 781, 894, 1,175 and 1,126 at 50b5859 | `sim_link_err_burst`, `sim_link_err_burst_2203`, `_2204`, `_2206` |
-| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes at 4d177d1, 657 to 1,064 cycles (worst burst-04), the same figures as at 59dacd5 (the RTL of the copy tag); 632 to 944 at 4c5c31f, and the rise between the two was not analysed | `make sim-sweep-burst` |
+| The error burst of `sim_link_err_burst` on 16 named seeds | 1,275-cycle recovery on every seed | every seed passes at 4d177d1 and again at 6e64180 (the registered ring write), 657 to 1,064 cycles (worst burst-04), the same figures as at 59dacd5 (the RTL of the copy tag); 632 to 944 at 4c5c31f, and the rise between the two was not analysed | `make sim-sweep-burst` |
 | Reduced build, 5% load, the fabric end of link 1 sends no Ack or Nak for 3,000 cycles | no copied cell back on the link it came from while another link reaches its destination, and a copy on another link within 651 cycles of a held cell's first send, or within the later bound after a copy that ended early (`dv/sim/README.rst`, Checks) | no cell back on link 1, every held cell copied in time, at 4c1b527: longest wait 652 cycles on the test's seed 2401, for a cell that a copy ended early before (later bound 869), and 529 to 559 cycles on seeds 2402 to 2406, run by hand with the test's arguments | `sim_copy_other_link` |
 | Reduced build, 15% load, 1e-4 cell errors | copies after a Nak round go to another link | 8 copies, none back on its own link (seed 2504), and seed 2505 by hand the same, at 4c1b527 | `sim_copy_after_nak` |
 | Murphi message model (three parts) | finish within 5 minutes, no error | 4,238,174 states, 213 s on two threads, no error, with the fresh training words of a failed link and the quiet FAILED state of an end that a fresh peer word failed (3,249,125 states before both) | `make model` |
@@ -376,13 +376,13 @@ one netlist:
 | Unit | Mode | Commit | Worst slack | Total negative slack | Cells | Area (um2, without RAMs) |
 | --- | --- | --- | --- | --- | --- | --- |
 | `aln_reach` | flat | dc53fa6 | +970 ps | 0 | 23,442 | 3,745 |
-| `aln_reasm` | flat | 20f6c41 | +811 ps | 0 | 117,605 | 14,997 |
-| `aln_csr` | flat | 20f6c41 | +753 ps | 0 | 94,146 | 16,489 |
-| `aln_seg` | flat | b3ea1cc | +832 ps | 0 | 70,311 | 10,140 |
+| `aln_reasm` | flat | a73a45c | +829 ps | 0 | 118,898 | 15,343 |
+| `aln_csr` | flat | 6463ae8 | +749 ps | 0 | 94,578 | 16,525 |
+| `aln_seg` | flat | cd7eddd | +883 ps | 0 | 66,884 | 9,855 |
 | `aln_lrx` | flat | 3eabc72 | +166 ps | 0 | 51,432 | 7,753 |
-| `aln_ltx` | flat | 3eabc72 | +60 ps | 0 | 41,350 | 5,546 |
+| `aln_ltx` | flat | 6e64180 | +96 ps | 0 | 46,270 | 6,668 |
 | `aln_lmgr` | flat | b69eaf9 | +153 ps | 0 | 104,000 | 14,071 |
-| `aln_spray` | flat | b69eaf9 | +205 ps | 0 | 239,793 | 33,600 |
+| `aln_spray` | flat | a9c6c52 | +260 ps | 0 | 244,922 | 34,086 |
 | `aln_csched` | flat | 311a850 | +402 ps | 0 | 1,243,170 | 141,046 |
 | `aln_voq` | split | c52fea6 | +2 ps | 0 | 1,331,947 | 155,912 |
 | `aln_voq_table` (alone, the lanes and the four decision banks) | flat | c52fea6 | +73 ps | 0 | 290,748 | 34,383 |
@@ -399,9 +399,19 @@ one netlist:
 
 The link manager and the spray meet at b69eaf9, where the reader tags each
 copied cell with its link and the spray keeps it off that link. The link
-transmitter and receiver were not synthesized again after their one-term
-changes for the dark-link rule (the mode that suppresses alignment words in
-FAILED, and the registered word strobe toward the manager).
+receiver was not synthesized again after its one-term change for the
+dark-link rule (the registered word strobe toward the manager).
+
+The rows of the segmenter, the spray and the reassembly unit are of their
+build from a control module and identical data slices, and the register
+block's row is of the split of its own logic into a front end and a status
+block. The link transmitter's row is of its registered ring write and
+alignment compare. Timed again with the layout's input delays in place of the
+path delay limit, it keeps the same worst slack, 747 ps from the spray's
+ring write ports and 452 ps to `pcs_tx_word_o`. The moves of the unit-level
+logic of `aln_voq`, `aln_csched` and `aln_rob` into submodules were not
+synthesized with the whole units, only as layout blocks by the flow's own
+synthesis.
 
 The link transmitter and manager meet since their events, detail words and
 counter pulses leave through registers (one cycle later at the registers,
@@ -694,93 +704,55 @@ classes, 4 links, 64-slot rings, a 512-cell reorder buffer in 4 banks and a
 
 The reduced top is 1.86 million cells after synthesis, and this machine
 routes about 60,000 ASAP7 cells in 24 GB, so `make pnr` lays the design out
-block by block: the link transmitter and receiver at full size, because every
+unit by unit: the link transmitter and receiver at full size, because every
 link replicates them, and every other unit at the reduced configuration,
-split into its kept submodules where it is still above 40,000 cells
-(`syn/README.rst`, Layout, gives the cell counts and the choice). The flow is
-found through `FLOW_HOME` or `ORFS_FLOW`, and `make pnr-report` prints setup
-and hold WNS at the slow (WC) and the fast (BC) corner, setup TNS at the slow
-and hold TNS at the fast corner, cells, area, utilization, router DRC count
-and unrouted nets for each block. It fails on a missing report and on
-negative slack at either corner. The layouts run so far:
+whole or, where it is still too large, as the blocks of its kept submodules.
+The segmenter, the spray and the reassembly unit are built from a control
+module and identical data slices, so one slice block stands for all slices.
+`syn/README.rst` (Layout) lists every block with its cell count. `make pnr`
+runs every block to its end, one at a time by default, and then prints a row for each
+with setup and hold WNS at the slow (WC) and the fast (BC) corner, setup TNS
+at WC, hold TNS at BC, cells, area, utilization, router DRC count and
+unrouted nets. It fails when any block failed in the flow, is above the
+60,000-cell limit after synthesis, has a missing report, negative slack at
+either corner, a DRC violation or an unrouted net. The flow is found through
+`FLOW_HOME` or `ORFS_FLOW`.
 
-| Block | Make target | Commit | Stage reached | Setup WNS (WC) | Setup WNS (BC) | Hold WNS (WC) | Hold WNS (BC) | Cells | DRC | Unrouted |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `aln_reach_reduced` | `make pnr PNR_BLOCKS=aln_reach_reduced` | 4d177d1 | routed | +902 ps | +1,243 ps | +48 ps | +32 ps | 1,231 | 0 | 0 |
-| `aln_csr_cells_reduced` | `make pnr PNR_BLOCKS=aln_csr_cells_reduced` | 79699bb | global routing, detailed routing stopped in its second iteration (750 violations after the first) | +939 ps on estimated wires |  |  | +23 ps on estimated wires | 5,053 | | |
-| `aln_ltx` (full size) | `make synth SYN_UNITS=aln_ltx` | 3362674 | synthesis only, with the ring write and the alignment compare registered, a version taken out of the RTL again (see Known issues) | +15 ps before placement |  |  | | 47,967 after synthesis | | |
-| `aln_ltx` (full size) | `make pnr PNR_BLOCKS=aln_ltx` | 79699bb | macro and pin placement, global placement stopped after 48 minutes before it converged (congestion), no clock tree | -129 ps before placement |  |  | +1.1 ps before the clock tree | 51,340 after synthesis | | |
-| `aln_csr_timeouts_reduced` | `make pnr PNR_BLOCKS=aln_csr_timeouts_reduced` | 4d177d1 | routed | +1,066 ps | +1,271 ps | +38 ps | +27 ps | 2,925 | 0 | 0 |
-| `aln_csr_releases_reduced` | `make pnr PNR_BLOCKS=aln_csr_releases_reduced` | 7be6404 | stopped in detailed placement, no figures | |  |  | | 11,984 after synthesis | | |
-| `aln_csr_links_reduced` | `make pnr PNR_BLOCKS=aln_csr_links_reduced` | 9accd56 | first attempt only, which stopped at macro placement, second not run | |  |  | | 13,914 after synthesis | | |
-| `aln_lmgr_reduced` | `make pnr PNR_BLOCKS=aln_lmgr_reduced` | 7be6404 | stopped in the resizing step after global placement, no figures | |  |  | | 42,090 after synthesis | | |
-| `aln_lrx` (full size) | `make pnr PNR_BLOCKS=aln_lrx` | | not run | |  |  | | 59,413 after synthesis | | |
+The layouts of this commit's blocks so far, each run with `make pnr
+PNR_BLOCKS=BLOCK` on the commit named, with the flow settings of 637c4c2
+(the 10 um macro halo) unless noted. Slack is at the slow (WC) and the fast
+(BC) corner after extraction:
 
-The first attempt at `aln_ltx` (7ee6dc7, 46,151 cells after synthesis)
-stopped in clock tree synthesis, when hold repair reached the flow's buffer
-limit after 15,697 hold buffers with -863 ps of setup slack at the write data
-of the ring macros, and the counter tables of `aln_csr` found no macro tiling
-in a core sized by their pins. The hold buffers were asked for by three
-constraints, not by paths of the design. The ports were timed from the ideal
-clock edge, so after clock tree synthesis every input arrived a whole
-insertion delay early. Hold had the 50 ps of clock uncertainty meant for
-jitter and for the skew of a tree not yet built. The platform's model of the
-register-file macro asks 50 ps of hold of every input. The layout constraints
-now time the ports from the clock pin of a flop of the block, keep the
-uncertainty for setup only and use a copy of the macro model with the hold of
-a library flop, and the core of a block with macros is sized so that its
-macros tile. On the cell-count lane of `aln_csr` these changes took hold
-repair from 674 endpoints (stopped at the buffer limit after 1,008 buffers)
-to 15 endpoints and 20 buffers.
+| Block | Commit | Stage reached | Setup WNS (WC) | Setup WNS (BC) | Hold WNS (WC) | Hold WNS (BC) | Cells | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `aln_seg_control_reduced` | 2c30b7f | routed | +436 ps | +613 ps | +17 ps | +22 ps | 8,966 | 0 | 0 |
+| `aln_reasm_control_reduced` | b752ecc | routed | +181 ps | +597 ps | +33 ps | +24 ps | 4,598 | 0 | 0 |
+| `aln_voq_issue_reduced` | 045eb32 | routed | +392 ps | +587 ps | +24 ps | +18 ps | 3,615 | 0 | 0 |
+| `aln_voq_sched_reduced` | 045eb32 | routed | +248 ps | +531 ps | +16 ps | +18 ps | 4,551 | 0 | 0 |
+| `aln_voq_status_reduced` | 7557e8d | routed | +668 ps | +712 ps | +31 ps | +25 ps | 721 | 0 | 0 |
+| `aln_csched_report_reduced` | 7557e8d | routed | +977 ps | +1,250 ps | +15 ps | +17 ps | 6,404 | 0 | 0 |
+| `aln_rob_timeout_reduced` | 045eb32 | routed | +259 ps | +524 ps | +20 ps | +16 ps | 5,528 | 0 | 0 |
+| `aln_reach_reduced` | 1192664 | routed (flow settings of 1192664, the block has no macros) | +902 ps | +1,243 ps | +48 ps | +32 ps | 1,231 | 0 | 0 |
+| `aln_csr_timeouts_reduced` | 1192664 | routed with the 2 um macro halo of 1192664, not run with the 10 um halo | +1,066 ps | +1,271 ps | +38 ps | +27 ps | 2,925 | 0 | 0 |
+| `aln_lrx` (full size) | 1192664 | global routing without overflow, detailed routing killed by the kernel's out-of-memory killer at 12.2 GB in its first iteration while other layouts ran | +10 ps on global-route wires | | +20 ps on global-route wires | | 59,300 placed | | |
+| `aln_seg_slice_reduced` | 2c30b7f | global routing without overflow, detailed routing stopped in its first iteration (6,427 violations at 80%, 6.3 GB) to free memory for `aln_ltx` | +496 ps on global-route wires | | +23 ps on global-route wires | | 19,741 placed | | |
+| `aln_reasm_slice_reduced` | b752ecc | global routing without overflow, detailed routing killed by the out-of-memory killer at 7.4 GB in its first iteration | +348 ps on global-route wires | | +24 ps on global-route wires | | | | |
+| `aln_rob_hub_reduced` | 7557e8d | global routing without overflow, detailed routing aborted at its 11 GB memory cap (a core of 0.8% sized by 6,558 port bits) | +48 ps on global-route wires | | +21 ps on global-route wires | | | | |
+| `aln_ltx` (full size) | 6e64180 | placement and clock tree synthesis done (hold met, setup -107 ps at three endpoints on estimated wires, the worst `lmgr_o.rescue_ecc_error`, a path from the ring macros through the SECDED decoders to the port); global routing was in its extra iterations against overflow (183 tiles over capacity by one track after five) when this was written | -107 ps after the clock tree | | +20 ps after the clock tree | | 58,668 after synthesis | | |
+| `aln_csr_registers_reduced`, `aln_spray_control_reduced` | 637c4c2 | global routing without overflow, detailed routing not finished when this was written | | | | | | | |
 
-Setup is another matter. The flow's synthesized `aln_ltx` misses on two
-paths of the RTL, from `regs_i.align_interval` through the alignment compare
-of the transmitter to `pcs_tx_word_o` (-167 ps) and from the lane hit of
-`ring_write_i` to the write enable and write data of the ring macros (-413 ps
-on the synthesized netlist, much of it a 48-load net that placement
-buffers). The fix is to register the alignment
-interval and the ring write in `aln_ltx`. A version with both registers met
-by 15 ps in synthesis but was taken out again, because with it error-burst
-seed burst-07 ended with a packet never delivered (see Known issues). Global placement of `aln_ltx` also
-met routing congestion (4.4% of the routing tiles overflowed after 17
-routability iterations). `syn/README.rst` (Layout) gives
-the paths, the reasons for the constraint changes and the counts of
-`make pnr-hold`.
+Every block not in this table has not been laid out: the seven blocks above
+the limit, which stop after synthesis, and the other submodule blocks of the
+VOQ unit, the credit scheduler, the reorder unit, the spray and the register
+block, and `aln_lmgr_reduced`. The run of `aln_ltx` was restarted after its
+placement with the flow's metric reports skipped up to detailed routing
+(`SKIP_REPORT_METRICS=1`), which took 30 minutes a stage at the machine's
+load and changes no result. The gate-level reset check (`make gate-reset`)
+passes on the synthesized `aln_ltx` of 6e64180 and on the routed
+`aln_reach_reduced` and `aln_csr_timeouts_reduced` of 4d177d1. The reduced
+top's synthesized netlist (1.86 million cells) has not passed a top-level
+test, and no top-level test has been run on any synthesized netlist.
 
-The second attempts ran one layout at a time on a machine at a load of about
-30. Detailed routing of the counter lane took 24 minutes for its first
-iteration and was stopped so that `aln_ltx` could run. `aln_ltx` was stopped
-in global placement, and the other counter tables, `aln_lmgr_reduced` and
-`aln_lrx` were not run, all for lack of time.
-
-The third round ran at 7be6404 beside the layout of `aln_lmgr_reduced`, one
-block at a time, on a machine at a load of 20 to 40. The timeouts lane of
-`aln_csr` routed clean in 102 minutes. The releases lane started after it
-and `aln_lmgr_reduced` had run for over two hours, and both were stopped in
-placement. The links lane and `aln_lrx` were not
-run, and `aln_ltx` with the registered ring write was left until
-`aln_lmgr_reduced` frees its memory, so no layout of it exists yet.
-
-The two routed blocks were laid out again at 4d177d1, from the RTL,
-constraints and flow of the claim steer, with the release of `rst_ni` timed
-from the port reference like the other inputs (recovery and removal at both
-corners, inside the setup and hold figures), and `make pnr-report` checks
-setup and hold at both corners. The steer changes only `aln_csched`, which
-neither block contains. The flow's synthesized netlists of both blocks at
-4d177d1 equal those of f5d32c6 once the source-file attributes are set
-aside, and the routed figures are those of the layouts at 4c1b527 and
-2c51d71 to the picosecond. No script or patch of an ECO is kept, because no
-layout was ever changed by one. The other blocks were not laid out again,
-and the units touched in RTL since their runs (`aln_ltx`, `aln_lrx`,
-`aln_spray`, `aln_lmgr`, `aln_voq`, `aln_csched`, `aln_top`) have no layout.
-
-The gate-level reset check (`make gate-reset`) passes on the routed
-`aln_reach_reduced` and `aln_csr_timeouts_reduced` of 4d177d1 and on the synthesized
-netlists of `aln_ltx` and of the cell-count lane of `aln_csr` (79699bb). It
-has not been run on `aln_ltx` with the registered ring write, because the
-flow has not synthesized that version. The reduced top's synthesized netlist
-(1.86 million cells) has not passed a top-level test, and no top-level test
-has been run on any synthesized netlist.
 
 ## Known issues
 
@@ -791,14 +763,25 @@ listed test as known only when its log shows exactly those lines, and an
 entry of kind `none` (a budget on paper, a proof outside `make formal`)
 excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
 
-- **Link transmitter timing** (`aln_ltx`). The alignment compare and the
-  ring write of the transmitter miss 425 MHz once placed (-129 and -413 ps,
-  see Reduced configuration). A version with both registered (3362674) met
-  by 15 ps in synthesis, but with it seed 9207 of `make sim-sweep-burst` left
-  one packet undelivered, seed 9204 recovered in 1,405 cycles and
-  `sim_link_err_burst_2206` lost its expected retrain, while both seeds pass
-  at 7be6404 (733 and 809 cycles). The change was taken out of the RTL, and
-  the stuck packet has not been traced.
+- **Layout** (`make pnr` fails). Seven blocks are above the 60,000-cell
+  limit after the flow's synthesis even at the reduced configuration and
+  stop there: `aln_voq_table` (178,614 cells), `aln_voq_state` (96,958),
+  `aln_voq_slots` (70,557), `aln_csched_grant` (72,662), `aln_rob_merge`
+  (88,634), `aln_rob_buffer` (174,097) and `aln_rob_window` (61,081). Each
+  needs a split like that of the data path units. The other blocks that have
+  no routed result are listed with their stage in Reduced configuration,
+  and the blocks not named there have not been laid out at all. The reduced
+  top's synthesized netlist has not passed a top-level test.
+- **Ring write register review.** RW-1 (a replay that starts before the
+  null-cell rewrite of an uncorrectable slot has landed sends the cell's
+  header over a null payload with a good CRC) and RW-3 (a rescue read-out in
+  FAILED can meet that rewrite when the PCS strobe stalls) are open, and no
+  test injects an uncorrectable ring error into a cell that replays at once.
+  The forwarding of an injected flip in word 0 is not exercised by any test.
+- **Reorder unit testbench.** `rob_reorder_reduced`, which is not in the
+  suite, fails with "context 30: unexpected E report 56" at cycle 52,605,
+  the same on the RTL before the reorder unit's logic moved into
+  `aln_rob_hub`. It was not analysed.
 
 - **Small packets** (`sim_size_64` to `sim_size_256`). The VOQ unit
   decides in four banks, and at 95% of one packet a beat both ways the
@@ -859,7 +842,7 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   reduced top's figure is of an older commit. Each unit's ports are assumed
   to be registered at both ends, so a path from one unit's port to another's
   is timed only in the whole-unit runs. Hold is reported only by the
-  layouts, and only one block is routed (see Reduced configuration). The
+  layouts, and only some blocks are routed (see Reduced configuration). The
   layouts take the hold of the register-file macros to be that of a library
   flop, a requirement on the macros, which do not exist yet, and
   time a block's ports as if its neighbours sat at the same clock insertion
