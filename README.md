@@ -182,9 +182,10 @@ Coverage kinds were not cut, because the target needs line and branch
 figures (both from `--coverage-line`) and the cover points
 (`--coverage-user`), and toggle coverage is not collected.
 
-The last clean-clone run of `.ci/run`, at 745c20d with an empty HOME on the
-8-core machine beside two seed runs, passed in 26.8 minutes wall and 128
-CPU minutes (7,259 s user and 420 s system). The steps below are those of an
+The last clean-clone run of `.ci/run`, at 9f6bde2 with an empty HOME on the
+8-core machine beside two layouts, passed in 59.0 minutes wall and 252
+CPU minutes (14,192 s user and 941 s system). The run before it, at 745c20d
+beside two seed runs, took 26.8 minutes wall and 128 CPU minutes. The steps below are those of an
 earlier run at f57e6ee, which took 71.5 minutes wall and 305 CPU minutes
 (17,146 s user and 1,159 s system) beside two layouts:
 
@@ -252,7 +253,7 @@ bytes, so the figure can never exceed 100%.
 Measured by `make test` unless another target is named. Unit figures come from
 the unit testbenches, which drive the unit alone. Every test named passed, or
 failed exactly as listed in the known issues, in a clean-clone run of
-`.ci/run` at 745c20d. The seed sweeps are outside CI and give the commit
+`.ci/run` at 9f6bde2. The seed sweeps are outside CI and give the commit
 they were run at: every sweep of the table at 4d177d1, with the claim steer. The figures of the other rows were read from the test's log at the
 commit that the row names, or, where it names none, at an earlier commit
 whose RTL may predate the last changes; the size sweep of
@@ -609,10 +610,10 @@ figures are listed with their reasons in `dv/coverage/exclusions.tsv` (the
 functions that only run at elaboration). The summary per file and cover
 point, and the annotated sources, are written to `build/coverage`.
 
-Measured by `make coverage` at 745c20d in a clean-clone run of `.ci/run`
+Measured by `make coverage` at 9f6bde2 in a clean-clone run of `.ci/run`
 over 241 unit and top-level tests, of which the seven listed in the known
-issues failed as listed: 6,217 of 6,250 lines (99.5%) and 7,107 of 7,176
-branches (99.0%), with 75 lines and 88 branches excluded, and all 65 cover
+issues failed as listed: 6,308 of 6,349 lines (99.4%) and 7,219 of 7,296
+branches (98.9%), with 75 lines and 88 branches excluded, and all 65 cover
 points hit. Four of the cover points are raised by top-level runs of their
 own:
 `RING_ECC_CORRECTED` by `sim_irq_ecc_ring_corrected`, `TM_ERROR` by
@@ -660,7 +661,7 @@ minutes, so it stays listed
 as `eqy_m042` in `dv/tests/known_issues.txt` and `make mutants-ci` runs it
 with a limit of 120 seconds and reports it without failing when it times out.
 `dv/mutants/README.rst` gives the time of each proof. In the clean-clone CI
-run at 745c20d, `make mutants-ci` killed 61 rows, proved 14 equivalent
+run at 9f6bde2, `make mutants-ci` killed 61 rows, proved 14 equivalent
 (m007, m016, m022, m023, m045, m046, m048, m050, m054, m055, m056, m058, m083,
 m087), left m033 and m037 waived and m042 undecided as listed. The six new proofs
 took 1,038 s of eqy process time together, of which m055, m056 and m058 took
@@ -738,7 +739,7 @@ PNR_BLOCKS=BLOCK` on the commit named, with the flow settings of 637c4c2
 | `aln_seg_slice_reduced` | 2c30b7f | global routing without overflow, detailed routing stopped in its first iteration (6,427 violations at 80%, 6.3 GB) to free memory for `aln_ltx` | +496 ps on global-route wires | | +23 ps on global-route wires | | 19,741 placed | | |
 | `aln_reasm_slice_reduced` | b752ecc | global routing without overflow, detailed routing killed by the out-of-memory killer at 7.4 GB in its first iteration | +348 ps on global-route wires | | +24 ps on global-route wires | | | | |
 | `aln_rob_hub_reduced` | 7557e8d | global routing without overflow, detailed routing aborted at its 11 GB memory cap (a core of 0.8% sized by 6,558 port bits) | +48 ps on global-route wires | | +21 ps on global-route wires | | | | |
-| `aln_ltx` (full size) | 6e64180 | placement and clock tree synthesis done (hold met, setup -107 ps at three endpoints on estimated wires, the worst `lmgr_o.rescue_ecc_error`, a path from the ring macros through the SECDED decoders to the port); global routing was in its extra iterations against overflow (183 tiles over capacity by one track after five) when this was written | -107 ps after the clock tree | | +20 ps after the clock tree | | 58,668 after synthesis | | |
+| `aln_ltx` (full size) | 6e64180 | global routing without overflow (it converged in its extra iterations), detailed routing not finished when this was written; setup misses at three endpoints after global routing, the worst `lmgr_o.rescue_ecc_error`, a path from the ring macros through the SECDED decoders of a rescue read to the port | -203 ps on global-route wires | | +20 ps after the clock tree | | 58,668 after synthesis | | |
 | `aln_csr_registers_reduced`, `aln_spray_control_reduced` | 637c4c2 | global routing without overflow, detailed routing not finished when this was written | | | | | | | |
 
 Every block not in this table has not been laid out: the seven blocks above
@@ -768,7 +769,14 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   stop there: `aln_voq_table` (178,614 cells), `aln_voq_state` (96,958),
   `aln_voq_slots` (70,557), `aln_csched_grant` (72,662), `aln_rob_merge`
   (88,634), `aln_rob_buffer` (174,097) and `aln_rob_window` (61,081). Each
-  needs a split like that of the data path units. The other blocks that have
+  needs a split like that of the data path units. `aln_ltx` now passes
+  global routing without overflow, but misses setup by 203 ps on
+  global-route wires at three endpoints, the worst `lmgr_o.rescue_ecc_error`:
+  the double-error flag of a rescue read leaves for the port straight from
+  the ring's 16 SECDED decoders. Registering it would move the flag a cycle
+  after `rescue_valid`, as its slot, word and syndrome already are, and the
+  link manager would have to take it there. That change was not made. The
+  other blocks that have
   no routed result are listed with their stage in Reduced configuration,
   and the blocks not named there have not been laid out at all. The reduced
   top's synthesized netlist has not passed a top-level test.
@@ -848,7 +856,7 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   time a block's ports as if its neighbours sat at the same clock insertion
   delay, so skew between blocks is left to chip-level timing.
 - **CI time.** CI runs `make lint elab model formal coverage mutants-ci`,
-  128 CPU minutes of this machine at 745c20d and 305 at f57e6ee (see CI
+  252 CPU minutes of this machine at 9f6bde2, 128 at 745c20d and 305 at f57e6ee (see CI
   time). That fits CI's 120 minutes only if the CI machine keeps the speed of
   its last runs, not on two cores like ours.
 - **Coverage and proofs.** Toggle coverage is not collected. `make formal` proves the merge's
