@@ -224,13 +224,13 @@ module aln_ltx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ring_write_q       <= 1'b0;
-      ring_write_slot_q  <= '0;
-      flip_q             <= 1'b0;
+      ring_write_q      <= 1'b0;
+      ring_write_slot_q <= '0;
+      flip_q            <= 1'b0;
     end else begin
-      ring_write_q       <= ring_write;
-      ring_write_slot_q  <= ring_write_slot;
-      flip_q             <= inject_now;
+      ring_write_q      <= ring_write;
+      ring_write_slot_q <= ring_write_slot;
+      flip_q            <= inject_now;
     end
   end
 
