@@ -740,7 +740,8 @@ PNR_BLOCKS=BLOCK` on the commit named, with the flow settings of 637c4c2
 | `aln_reasm_slice_reduced` | b752ecc | global routing without overflow, detailed routing killed by the out-of-memory killer at 7.4 GB in its first iteration | +348 ps on global-route wires | | +24 ps on global-route wires | | | | |
 | `aln_rob_hub_reduced` | 7557e8d | global routing without overflow, detailed routing aborted at its 11 GB memory cap (a core of 0.8% sized by 6,558 port bits) | +48 ps on global-route wires | | +21 ps on global-route wires | | | | |
 | `aln_ltx` (full size) | 6e64180 | global routing without overflow (it converged in its extra iterations), detailed routing not finished when this was written; setup misses at three endpoints after global routing, the worst `lmgr_o.rescue_ecc_error`, a path from the ring macros through the SECDED decoders of a rescue read to the port | -203 ps on global-route wires | | +20 ps after the clock tree | | 58,668 after synthesis | | |
-| `aln_csr_registers_reduced`, `aln_spray_control_reduced` | 637c4c2 | global routing without overflow, detailed routing not finished when this was written | | | | | | | |
+| `aln_csr_registers_reduced` | 637c4c2 | routed | +180 ps | +499 ps | +34 ps | +25 ps | 16,935 | 0 | 0 |
+| `aln_spray_control_reduced` | 637c4c2 | routed | +88 ps | +448 ps | +25 ps | +20 ps | 5,242 | 0 | 0 |
 
 Every block not in this table has not been laid out: the seven blocks above
 the limit, which stop after synthesis, and the other submodule blocks of the
