@@ -57,7 +57,7 @@ PNR_WORK ?= $(BUILD)/pnr
 # Blocks laid out side by side, the threads of each, and the memory (GB of
 # virtual memory) and wall-clock hours after which a block counts as failed.
 # The detailed router of a block whose core is sized by its pins took 7 to
-# over 14 GB in its first iteration, so one block runs at a time by default.
+# over 20 GB in its first iteration, so one block runs at a time by default.
 PNR_JOBS ?= 1
 PNR_THREADS ?= 4
 PNR_MEMORY_GB ?= 20
