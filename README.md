@@ -739,7 +739,7 @@ PNR_BLOCKS=BLOCK` on the commit named, with the flow settings of 637c4c2
 | `aln_seg_slice_reduced` | 2c30b7f | global routing without overflow, detailed routing stopped in its first iteration (6,427 violations at 80%, 6.3 GB) to free memory for `aln_ltx` | +496 ps on global-route wires | | +23 ps on global-route wires | | 19,741 placed | | |
 | `aln_reasm_slice_reduced` | b752ecc | global routing without overflow, detailed routing killed by the out-of-memory killer at 7.4 GB in its first iteration | +348 ps on global-route wires | | +24 ps on global-route wires | | | | |
 | `aln_rob_hub_reduced` | 7557e8d | global routing without overflow, detailed routing aborted at its 11 GB memory cap (a core of 0.8% sized by 6,558 port bits) | +48 ps on global-route wires | | +21 ps on global-route wires | | | | |
-| `aln_ltx` (full size) | 6e64180 | global routing without overflow (it converged in its extra iterations), detailed routing aborted at its memory cap with four threads, at 14 GB (peak 14.4 GB) and again at 20 GB (peak 20.6 GB), before its first iteration; setup misses at three endpoints after global routing, the worst `lmgr_o.rescue_ecc_error`, a path from the ring macros through the SECDED decoders of a rescue read to the port | -203 ps on global-route wires | | +20 ps after the clock tree | | 58,668 after synthesis | | |
+| `aln_ltx` (full size) | 6e64180 | global routing without overflow (it converged in its extra iterations), detailed routing aborted at its memory cap with four threads, at 14 GB (peak 14.4 GB) and again at 20 GB (peak 20.6 GB), early in its first iteration; setup misses at three endpoints after global routing, the worst `lmgr_o.rescue_ecc_error`, a path from the ring macros through the SECDED decoders of a rescue read to the port | -203 ps on global-route wires | | +20 ps after the clock tree | | 58,668 after synthesis | | |
 | `aln_csr_registers_reduced` | 637c4c2 | routed | +180 ps | +499 ps | +34 ps | +25 ps | 16,935 | 0 | 0 |
 | `aln_spray_control_reduced` | 637c4c2 | routed | +88 ps | +448 ps | +25 ps | +20 ps | 5,242 | 0 | 0 |
 
