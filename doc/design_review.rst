@@ -2438,9 +2438,12 @@ flops to every link.
      - Mark the slot bad from the error flag until the rewrite lands, and
        send every pass that overlaps the mark with an inverted CRC, or hold
        the start of the slot until the rewrite has landed.
-     - Open. The race exists with the write unregistered as well, and no
-       test injects an uncorrectable ring error into a cell that replays at
-       once. Listed in the README's known issues.
+     - Does not occur. The rewrite waits while its slot is read, and the
+       transmitter counts a cell as read from the cycle of its first read,
+       so a pass reads either the whole old cell, which leaves with its
+       CRC-32 inverted again and is counted again in
+       ``RING_ECC_UNCORRECTABLE``, or the whole null cell, because the write
+       register is forwarded to a transmit read of its slot.
    * - RW-2
      - A spray write and a null-cell rewrite want the one register in the
        same cycle, and the plan gave no rule.

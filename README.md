@@ -782,12 +782,12 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   no routed result are listed with their stage in Reduced configuration,
   and the blocks not named there have not been laid out at all. The reduced
   top's synthesized netlist has not passed a top-level test.
-- **Ring write register review.** RW-1 (a replay that starts before the
-  null-cell rewrite of an uncorrectable slot has landed sends the cell's
-  header over a null payload with a good CRC) and RW-3 (a rescue read-out in
-  FAILED can meet that rewrite when the PCS strobe stalls) are open, and no
-  test injects an uncorrectable ring error into a cell that replays at once.
-  The forwarding of an injected flip in word 0 is not exercised by any test.
+- **Ring write register review.** RW-3 (a rescue read-out in FAILED can
+  meet the null-cell rewrite of an uncorrectable slot when the PCS strobe
+  stalls) is open. RW-1 does not occur, because the rewrite waits while its
+  slot is read, from the cycle of the cell's first read. No test injects an
+  uncorrectable ring error into a cell that replays at once, and the
+  forwarding of an injected flip in word 0 is not exercised by any test.
 - **Reorder unit testbench.** `rob_reorder_reduced`, which is not in the
   suite, fails with "context 30: unexpected E report 56" at cycle 52,605,
   the same on the RTL before the reorder unit's logic moved into
