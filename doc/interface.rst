@@ -992,8 +992,12 @@ uncorrectable error found in a cell that is leaving cannot be taken back,
 because the cell's first words are already on the wire. The transmitter sends
 that cell with its CRC-32 inverted, so the receiver drops it and asks for a
 replay, and it rewrites the slot as a null cell of the same sequence and length
-(unless the cell is acknowledged first). Every later replay sends the clean
-null cell and the link stays in order. The data cell itself is lost and its
+(unless the cell is acknowledged first). The rewrite waits for a cycle
+without a spray write in which no pass of the slot is being read, from the
+cycle of that pass's first read to its last. A replay that had already
+started on the slot therefore sends the whole damaged cell again, with its
+CRC-32 inverted and counted again, and every replay that starts after the
+rewrite sends the clean null cell. The link stays in order. The data cell itself is lost and its
 packet ends in a reorder timeout at the destination.
 
 Receiver
