@@ -788,6 +788,17 @@ excuses no failure. `dv/sim/FAILURES.md` holds the top-level cases. In short:
   slot is read, from the cycle of the cell's first read. No test injects an
   uncorrectable ring error into a cell that replays at once, and the
   forwarding of an injected flip in word 0 is not exercised by any test.
+- **Second null-cell rewrite.** Found by reading `aln_ltx`, not tested. A
+  rewrite request that arrives while another rewrite still waits for a
+  cycle without a spray write is dropped. That slot then keeps its damaged
+  cell, which every replay sends with its CRC-32 inverted until the link
+  retrains or fails and the rescue drops and counts it.
+- **Head raised outside a command.** Found on paper, not tested. A command
+  sized on the VOQ's copy from before a TM drop of the head packet outside a
+  command can carry an allowance below the new head, and the TM protocol
+  does not say what the TM does then. The issue stage drops a candidate only
+  for a pending command, although the header comment of `aln_voq_issue`
+  says it also does for a decision in flight.
 - **Reorder unit testbench.** `rob_reorder_reduced`, which is not in the
   suite, fails with "context 30: unexpected E report 56" at cycle 52,605,
   the same on the RTL before the reorder unit's logic moved into
